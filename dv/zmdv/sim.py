@@ -1,0 +1,172 @@
+"""Build and run cocotb tests on Verilator."""
+
+import fcntl
+import hashlib
+import os
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build" / "sim"
+
+BUILDS = {
+    "main": {"P": 8, "NTAPS": 15, "NPHASES": 32},
+    "small": {"P": 4, "NTAPS": 25, "NPHASES": 16},
+    "mid": {"P": 16, "NTAPS": 7, "NPHASES": 64},
+    "default": {"P": 64, "NTAPS": 15, "NPHASES": 32},
+}
+
+VERILATOR_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-O3",
+]
+
+
+def _file_list(path):
+    """Expand a -F file list into source paths and include folders."""
+    sources, includes = [], []
+    base = path.parent
+    for line in path.read_text().split("\n"):
+        line = line.strip()
+        if not line or line.startswith("//"):
+            continue
+        if line.startswith("+incdir+"):
+            includes.append(base / line[len("+incdir+"):])
+        elif line.startswith("-F "):
+            more_sources, more_includes = _file_list(base / line[3:].strip())
+            sources += more_sources
+            includes += more_includes
+        elif not line.startswith("-"):
+            sources.append(base / line)
+    return sources, includes
+
+
+def _sva_list(filelist):
+    """Checker list that goes with a file list: zm_sva.f, or sva.f beside a unit list."""
+    path = ROOT / "rtl" / filelist
+    if path.name == "zm.f":
+        return path.with_name("zm_sva.f")
+    return path.with_name("sva.f")
+
+
+def design_files(filelists=("zm.f",), sva=True):
+    """Sources and include folders of the given lists under rtl/."""
+    sources, includes = [], []
+    for filelist in filelists:
+        more_sources, more_includes = _file_list(ROOT / "rtl" / filelist)
+        sources += more_sources
+        includes += more_includes
+        if sva and _sva_list(filelist).exists():
+            sva_sources, sva_includes = _file_list(_sva_list(filelist))
+            sources += sva_sources
+            includes += sva_includes
+    unique = []
+    for source in sources:
+        if source.resolve() not in [u.resolve() for u in unique]:
+            unique.append(source)
+    return unique, includes
+
+
+def _stamp(items):
+    digest = hashlib.sha256()
+    for item in items:
+        if isinstance(item, Path) and item.is_file():
+            digest.update(item.read_bytes())
+        digest.update(str(item).encode())
+    return digest.hexdigest()
+
+
+def build(
+    toplevel,
+    parameters,
+    name,
+    filelists=("zm.f",),
+    extra_sources=(),
+    extra_args=(),
+    sva=True,
+):
+    """Build a Verilator model once for a set of sources and parameters."""
+    sources, includes = design_files(filelists, sva)
+    sources += [Path(s) for s in extra_sources]
+    includes += sorted({s.parent for s in sources})
+    build_dir = BUILD / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    include_files = [f for d in includes for f in sorted(Path(d).glob("*.vh"))]
+    stamp = _stamp(
+        sources + include_files + [toplevel, sorted(parameters.items()), list(extra_args)]
+    )
+    with open(build_dir / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp_file = build_dir / ".stamp"
+        if stamp_file.exists() and stamp_file.read_text() == stamp:
+            return build_dir
+        print(f"building {toplevel} {parameters} in {build_dir}", flush=True)
+        runner = get_runner("verilator")
+        runner.build(
+            hdl_toplevel=toplevel,
+            verilog_sources=sources,
+            includes=includes,
+            parameters=parameters,
+            build_args=VERILATOR_ARGS + list(extra_args),
+            build_dir=build_dir,
+            log_file=build_dir / "build.log",
+        )
+        stamp_file.write_text(stamp)
+    return build_dir
+
+
+def run(
+    toplevel,
+    test_module,
+    parameters,
+    name,
+    filelists=("zm.f",),
+    testcase=None,
+    seed=1,
+    extra_sources=(),
+    extra_args=(),
+    extra_env=None,
+    sva=True,
+):
+    """Run one cocotb test module and fail unless every test in it passed."""
+    build_dir = build(toplevel, parameters, name, filelists, extra_sources, extra_args, sva)
+    runner = get_runner("verilator")
+    tag = testcase if isinstance(testcase, str) else "all"
+    test_dir = build_dir / f"run_{test_module}_{tag}_{seed}"
+    test_dir.mkdir(parents=True, exist_ok=True)
+    env = {
+        "PYTHONPATH": os.pathsep.join(
+            [str(ROOT / "dv"), str(ROOT / "dv" / "tests"), os.environ.get("PYTHONPATH", "")]
+        ),
+        "ZM_PARAMS": ",".join(f"{k}={v}" for k, v in parameters.items()),
+    }
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        build_dir=build_dir,
+        test_dir=test_dir,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+        log_file=test_dir / "sim.log",
+    )
+    count, failed = get_results(results)
+    assert count > 0, f"{test_module}: no test ran"
+    assert failed == 0, f"{test_module}: {failed} of {count} failed, see {test_dir}/sim.log"
+
+
+def params_from_env():
+    """Build parameters of the running simulation, as set by run()."""
+    text = os.environ.get("ZM_PARAMS", "")
+    return {k: int(v) for k, v in (item.split("=") for item in text.split(",") if item)}

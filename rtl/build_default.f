@@ -1,0 +1,4 @@
+-GP=64
+-GNTAPS=15
+-GNPHASES=32
+-F zm.f

@@ -1,0 +1,4 @@
+-GP=8
+-GNTAPS=15
+-GNPHASES=32
+-F zm.f

@@ -1,0 +1,4 @@
+-GP=16
+-GNTAPS=7
+-GNPHASES=64
+-F zm.f

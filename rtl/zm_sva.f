@@ -1,0 +1,1 @@
+-F common/sva.f
