@@ -113,7 +113,7 @@ def build(
         runner = get_runner("verilator")
         runner.build(
             hdl_toplevel=toplevel,
-            verilog_sources=sources,
+            sources=sources,
             includes=includes,
             parameters=parameters,
             build_args=VERILATOR_ARGS + list(extra_args),
@@ -153,6 +153,7 @@ def run(
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         testcase=testcase,
         seed=seed,
         build_dir=build_dir,

@@ -1,4 +1,5 @@
 +incdir+../include
++incdir+.
 zm_rst_sync.v
 zm_ram.v
 zm_cmul.v

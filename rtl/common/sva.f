@@ -1,0 +1,2 @@
+zm_commit_stage_chk.sv
+zm_recip_chk.sv
