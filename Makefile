@@ -3,6 +3,7 @@
 PYTHON ?= python3
 BUILDS ?= main small mid default
 JOBS ?= $(shell nproc)
+PYTEST_ARGS ?=
 BUILD_DIR := build
 TOP := zm_top
 
@@ -24,12 +25,12 @@ elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	@set -e; for b in main small; do \
 	  echo "elab: yosys $$b"; \
-	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -s syn/elab.ys -p "read_slang -F rtl/build_$$b.f --top $(TOP); tee -o $(BUILD_DIR)/elab/$$b.txt script syn/elab_check.ys"; \
+	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/build_$$b.f --top $(TOP); script syn/elab_check.ys"; \
 	done
 	@echo "elab: passed"
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) -q dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) -q $(PYTEST_ARGS) dv/tests
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,1 +1,94 @@
 `verilator_config
+// cdeq: overlap-save discards the first half of every inverse transform
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cdeq/zm_cdeq.v" -match "*cd_?_out_??'*"
+// cdeq: bits 15:12 and 31:28 of a coefficient word are ignored on write
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cdeq/zm_cdeq_bank.v" -match "*cd_win_wdata*"
+// ctl: the shared include files declare constants that ctl uses only in part
+lint_off -rule UNUSEDPARAM -file "*ctl/zm_ctl*.v"
+// cdeq: the shared include files declare constants that cdeq uses only in part
+lint_off -rule UNUSEDPARAM -file "*cdeq/zm_cdeq*.v"
+// mimo: the active tap count is odd, so its low bit does not change the tap mask
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mimo/zm_mimo.v" -match "*cm_pend_taps*"
+// mimo: the tap mask is used only at the product stage, the earlier commit slices are not
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mimo/zm_mimo.v" -match "*mi_mask_slices*"
+// sync and foe: the shared and unit include files declare constants that each module uses only in part
+lint_off -rule UNUSEDPARAM -file "*sync/zm_sync*"
+lint_off -rule UNUSEDPARAM -file "*foe/zm_foe*"
+// sync: the LFSR seed registers use bits 22:0
+lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*cfg_sync_seed_*"
+// sync: the peak lane index is six bits wide for every P, only the lane bits of the build are used
+lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*sy_cr_lane*"
+// sync: the energy sums are never negative, so their sign bit is not read
+lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync_lane.v" -match "*ln_a?_s4*"
+// adapt: the active tap count is odd, so its low bit does not change the tap mask
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cm_pend_taps'*"
+// adapt: the remaining bits of ADAPT_CTRL belong to the adaptation algorithms, which are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cfg_adapt_ctrl'*"
+// adapt: inputs of the adaptation algorithms, which are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_x?'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_y?'*"
+// adapt: regressors for the adaptation algorithms, which are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_reg_*"
+// adapt: cpr output for the decision-directed update, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cp_*"
+// adapt: step sizes, format and sequencer state for the adaptation algorithms, which are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cm_pend_mu'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cm_pend_format'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'seq_state'*"
+// foe: the correlation sum fits 18 bits, the upper port bits are sign copies
+lint_off -rule UNUSEDSIGNAL -file "*foe/zm_foe.v" -match "*sy_corr_*"
+// foe: the gains are used only at the pilot update stage, the earlier commit slices are not
+lint_off -rule UNUSEDSIGNAL -file "*foe/zm_foe.v" -match "*fo_gain_*"
+// cpr, demap and mon: the shared include files declare constants that each module uses only in part
+lint_off -rule UNUSEDPARAM -file "*cpr/zm_cpr*"
+lint_off -rule UNUSEDPARAM -file "*demap/zm_demap*"
+lint_off -rule UNUSEDPARAM -file "*mon/zm_mon*"
+// demap: DEMAP_CTRL uses GAIN and SIGMA_SHIFT only
+lint_off -rule UNUSEDSIGNAL -file "*demap/zm_demap.v" -match "*'cfg_demap_ctrl'*"
+// demap: the reciprocal busy flags are read only by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*demap/zm_demap.v" -match "*dm_rc_busy_*"
+// mon: the low-power limit compares the upper half of the power readout
+lint_off -rule UNUSEDSIGNAL -file "*mon/zm_mon.v" -match "*'ig_power_?'*"
+// mon: MON_WATCHDOG and MON_LOL leave their upper bits unused
+lint_off -rule UNUSEDSIGNAL -file "*mon/zm_mon.v" -match "*'cfg_mon_*"
+// mon: the capture buffer is not built, so window writes and addresses are not used
+lint_off -rule UNUSEDSIGNAL -file "*mon/zm_mon.v" -match "*'mo_win_*"
+// ingress and tr: the shared and unit include files declare constants that each module uses only in part
+lint_off -rule UNUSEDPARAM -file "*ingress/zm_ingress*"
+lint_off -rule UNUSEDPARAM -file "*tr/zm_tr*"
+// tr: the gains are used only at the block update, the earlier commit slices are not
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr.v" -match "*tr_gain_pipe*"
+// ingress: the estimators follow the front end and ignore the sequencer restart
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress.v" -match "*'seq_clear'*"
+// tr: the Horner products drop their low eight bits, and the offset bits below the fraction are not interpolated
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_farrow.v" -match "*'m?_s?'*"
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr.v" -match "*'tr_entry_t'*"
+// tr: the detector uses the first lanes of each beat only
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_ted.v" -match "*'comp_?'*"
+// tr: the loop terms are clamped in a wide word and then fit the state width
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_step_u2'*"
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_f_clamped'*"
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_gain'*"
+// ingress: block sums and means are kept wide, and only the bits that their range allows are read
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_mean*'*"
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'gsop_shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_lane.v" -match "*'ln_dc_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_lane.v" -match "*'ln_dcr_wide'*"
+// ingress: only the field bits of the configuration registers are read
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress.v" -match "*'cfg_ing_*'*"
+// ingress: the busy flags are read only by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress.v" -match "*'ig_*_busy_?'*"
+// ingress: the stage flag vectors hold every stage, and only the stages that load or measure are read
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress.v" -match "*'ig_*_st'*"
+// ingress: clamped and normalized values fit the narrower field that is read
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*_clamped'*"
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_ratio.v" -match "*'rt_den_norm'*"
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_ratio.v" -match "*'rt_num_clamp'*"
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_ratio.v" -match "*'rt_product'*"
+// top: the shared include files declare constants for every unit, the top uses few of them
+lint_off -rule UNUSEDPARAM -file "*rtl/zm_top.v"
+// reset synchronizer: its output is the asynchronous reset of every unit by design
+lint_off -rule SYNCASYNCNET -file "*rtl/common/zm_rst_sync.v"
+// mon: MON_FREQ is served by ctl from fo_freq, so mon does not read it
+lint_off -rule UNUSEDSIGNAL -file "*mon/zm_mon.v" -match "*'fo_freq'*"

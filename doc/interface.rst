@@ -1,0 +1,481 @@
+Interface
+=========
+
+You control and observe Zermatt-DSP through one APB4 completer and one
+level interrupt, next to its data ports. Everything runs on ``clk`` and
+is reset by ``rst_n``. Behind the APB port sit the register file, the
+memory windows of three units, the commit engine that applies run-time
+parameters on a chosen symbol, and the acquisition sequencer.
+
+All register addresses, field positions and reset values are defined
+once in ``rtl/include/zm_regs.vh``, and software uses the same names from
+``sw/zm_regs.h``. The tables below give them in full.
+
+Ports
+-----
+
+============================================ === ================= ====================================================================
+Port                                         Dir Width             Timing and meaning
+============================================ === ================= ====================================================================
+``clk``                                      in  1                 the only clock, 400 MHz
+``rst_n``                                    in  1                 active-low reset, asserted asynchronously, released after two clocks
+``adc_valid``                                in  1                 beat qualifier, gaps are legal and lose no samples
+``adc_xi`` .. ``adc_yq``                     in  2P x 8            T/2 samples, sample 0 (oldest) in the low bits, two's complement
+``synth_freq``                               out 16                signed frequency word, full scale +/-200 ppm
+``synth_valid``                              out 1                 one-clock update strobe for ``synth_freq``
+``llr_valid``                                out 1                 LLR beat valid, high on every valid beat while LOCKED
+``llr_sof``                                  out 1                 first beat of a superframe
+``llr_format``                               out 1                 format of this beat, 0 QPSK, 1 16QAM
+``llr_data``                                 out 2 x P x 4 x 6     LLRs as packed in the architecture, LLR output
+``paddr``                                    in  16                byte address, bits 1:0 are ignored
+``psel``, ``penable``, ``pwrite``            in  1                 APB4 transfer control
+``pwdata``                                   in  32                write data
+``pstrb``                                    in  4                 write byte strobes
+``pprot``                                    in  3                 ignored
+``prdata``                                   out 32                read data, valid with ``pready``
+``pready``                                   out 1                 transfer complete, low in reset and in every wait
+``pslverr``                                  out 1                 transfer refused, valid with ``pready``
+``irq``                                      out 1                 level, OR of the enabled ``IRQ_STATUS`` bits, one clock after them
+============================================ === ================= ====================================================================
+
+Reset
+~~~~~
+
+There is one clock domain and one reset. While ``rst_n`` is low, and for
+the two clocks of the reset synchronizer after it rises, the whole block
+is in reset: ``pready``, ``llr_valid``, ``synth_valid`` and ``irq`` are
+low, no window request is made, and no beat is accepted at the ADC input.
+An APB transfer that is in progress when reset is asserted is held with
+``pready`` low. Reset returns every register to its reset value, empties
+every pipeline and cancels an armed or in-flight commit. After reset each
+unit uses the reset values of the active bank.
+
+A transfer whose ``psel`` is high in the first clock after reset is
+served normally, whether it is in its setup or its access phase. The
+sequencer leaves IDLE in the first clock after reset when ``CTRL.SEQ_EN``
+is set, which it is at reset.
+
+APB transfers
+-------------
+
+The completer is APB4 with 32-bit data. A transfer is answered as
+follows:
+
+========================================== ====================================================
+Access                                     Answer
+========================================== ====================================================
+register read or write                     ``pready`` in the second access clock (one wait)
+window read or write                       ``pready`` in the clock after the unit acknowledges
+unmapped address                           PSLVERR, ``prdata`` zero, nothing changes
+write to a read-only register              PSLVERR, nothing changes
+read of a write-only register              zero, no error
+write with a field out of range            PSLVERR, the register keeps its value
+window write with any ``pstrb`` bit clear  PSLVERR, the window is not accessed
+window access refused by the unit          PSLVERR, ``prdata`` zero
+========================================== ====================================================
+
+``pstrb`` selects the byte lanes of a register write, and the range check
+applies to the word that results. A register write with ``pstrb`` zero
+changes nothing. The unit configuration registers hold all 32 bits. In
+the other registers reserved bits read as zero and ignore writes, except
+in range-checked registers, where a set reserved bit refuses the write.
+``pprot`` and bits 1:0 of ``paddr`` are ignored.
+
+A register write takes effect at the end of the first access clock, one
+clock before ``pready``. Anything that the description below ties to the
+clock of a write refers to the clock in which ``pready`` is high.
+
+Register map
+------------
+
+Access types: RW read and write, RO read only, W1C write one to clear, WO
+write only, CMD a command that is also readable. Reset values marked
+*unit* are given in the unit's own specification.
+
+======= =================== ====== ============== ==========================================
+Address Name                Access Reset          Contents
+======= =================== ====== ============== ==========================================
+0x0000  ``ID``              RO     0x5A4D_0100    block identification
+0x0004  ``BUILD``           RO     build          P, NTAPS and NPHASES
+0x0008  ``CTRL``            RW     0x0000_0003    sequencer and adaptation enables, restart
+0x000C  ``STATUS``          RO     live           sequencer state and unit status levels
+0x0010  ``CAUSE``           RO     0x0000_0000    last restart cause and restart count
+0x0014  ``IRQ_STATUS``      W1C    0x0000_0000    interrupt status
+0x0018  ``IRQ_ENABLE``      RW     0x0000_0000    interrupt enable
+0x001C  ``FRAME``           RO     0x0000_0000    position of the last beat that left sync
+0x0040  ``COMMIT``          CMD    0x0000_0000    commit request, reads the target superframe
+0x0044  ``COMMIT_CANCEL``   WO     0              cancel an armed commit
+0x0048  ``COMMIT_STATUS``   RO     0x0000_0000    commit state and result flags
+0x004C  ``COMMIT_LEAD``     RO     live           beats in flight from ADC to sync, bits 8:0
+0x0060  ``SH_FORMAT``       RW     0              shadow modulation format
+0x0064  ``SH_CD_BANK``      RW     0              shadow CD coefficient bank
+0x0068  ``SH_TAPS``         RW     NTAPS          shadow active tap count
+0x006C  ``SH_MU``           RW     0x8A86         shadow adaptation step sizes
+0x0070  ``SH_TR_GAIN``      RW     0x0E08         shadow timing loop gains
+0x0074  ``SH_FOE_GAIN``     RW     0x0C06         shadow fine frequency loop gains
+0x0078  ``SH_NPHASE``       RW     NPHASES        shadow test-phase count
+0x0080  ``ACT_FORMAT``      RO     0              active modulation format
+0x0084  ``ACT_CD_BANK``     RO     0              active CD coefficient bank
+0x0088  ``ACT_TAPS``        RO     NTAPS          active tap count
+0x008C  ``ACT_MU``          RO     0x8A86         active step sizes
+0x0090  ``ACT_TR_GAIN``     RO     0x0E08         active timing loop gains
+0x0094  ``ACT_FOE_GAIN``    RO     0x0C06         active fine frequency loop gains
+0x0098  ``ACT_NPHASE``      RO     NPHASES        active test-phase count
+0x0100  ``ING_SKEW``        RW     0x0000_0000    lane deskew, range checked
+0x0104  ``ING_DC``          RW     unit           zm_ingress DC removal
+0x0108  ``ING_GSOP``        RW     unit           zm_ingress orthogonalization
+0x010C  ``ING_AGC``         RW     unit           zm_ingress gain control
+0x0110  ``ING_POWER_X``     RO     live           ``ig_power_x``
+0x0114  ``ING_POWER_Y``     RO     live           ``ig_power_y``
+0x0118  ``ING_CLIP``        RO     live           ``ig_clip_y`` in 31:16, ``ig_clip_x`` in 15:0
+0x0140  ``TR_CTRL``         RW     unit           zm_tr control
+0x0144  ``TR_STATUS``       RO     live           ``tr_status``
+0x0148  ``TR_SLIPS``        RO     live           ``tr_slip_count`` in 15:0
+0x014C  ``TR_FREQ``         RO     live           ``synth_freq``, sign extended
+0x0160  ``ADAPT_CTRL``      RW     unit           zm_adapt control
+0x0164  ``ADAPT_STATUS``    RO     live           ``ad_status``
+0x0180  ``SYNC_CTRL``       RW     unit           zm_sync control
+0x0184  ``SYNC_SEED_X``     RW     0x005D_2C47    X LFSR seed, range checked
+0x0188  ``SYNC_SEED_Y``     RW     0x001B_6E93    Y LFSR seed, range checked
+0x018C  ``SYNC_STATUS``     RO     live           ``sy_status``
+0x0190  ``SYNC_MISSES``     RO     live           ``sy_misses``
+0x01A0  ``FOE_CTRL``        RW     unit           zm_foe control
+0x01A4  ``FOE_FREQ``        RO     live           ``fo_freq``
+0x01C0  ``CPR_CTRL``        RW     unit           zm_cpr control
+0x01C4  ``CPR_STATUS``      RO     live           ``cp_status``
+0x01E0  ``DEMAP_CTRL``      RW     unit           zm_demap control
+0x01E4  ``DEMAP_SIGMA_X``   RO     live           ``dm_sigma_x``
+0x01E8  ``DEMAP_SIGMA_Y``   RO     live           ``dm_sigma_y``
+0x0200  ``MON_LOS``         RW     unit           zm_mon loss-of-signal limits
+0x0204  ``MON_WATCHDOG``    RW     unit           zm_mon no-beat watchdog
+0x0208  ``MON_LOL``         RW     unit           zm_mon loss-of-lock limits
+0x020C  ``MON_STATUS``      RO     live           ``mo_status``
+0x0210  ``MON_FREQ``        RO     live           ``fo_freq``, the frequency readout
+0x0240  ``SEQ_TO_WAIT``     RW     0x2000         WAIT timeout
+0x0244  ``SEQ_TO_CMA``      RW     0x2000         CMA timeout
+0x0248  ``SEQ_TO_FRAME``    RW     0x2000         FRAME timeout
+0x024C  ``SEQ_TO_FOE``      RW     0x2000         FOE timeout
+0x0250  ``SEQ_TO_CPR``      RW     0x2000         CPR timeout
+0x0254  ``SEQ_TO_RDE``      RW     0x2000         RDE timeout
+0x0258  ``SEQ_TO_DD``       RW     0x2000         DD timeout
+0x1000  CD window           --     --             two CD coefficient banks, 4 KiB
+0x2000  tap window          --     --             MIMO taps and tracker matrix, 4 KiB
+0x4000  capture window      --     --             capture buffer, 16 KiB
+======= =================== ====== ============== ==========================================
+
+Every other address is unmapped. The unit configuration registers are
+32-bit words driven on the ``cfg_*`` port of the same name, and their
+fields are given in the unit specifications. The live status registers
+show their input in the clock of the read.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+``CTRL``:
+
+======== ==== ===== ===============================================================
+Field    Bits Reset Meaning
+======== ==== ===== ===============================================================
+SEQ_EN   0    1     the sequencer runs; low parks it in IDLE
+ADAPT_EN 1    1     the adaptation owns the taps; low gives them to the host
+RESTART  2    0     write 1 to restart acquisition from WAIT, reads 0
+======== ==== ===== ===============================================================
+
+``STATUS``:
+
+========== ===== ====================================
+Field      Bits  Meaning
+========== ===== ====================================
+STATE      3:0   sequencer state (``ZM_SEQ_*``)
+LOCKED     4     the state is LOCKED
+LOS        5     ``mo_los``
+LOL        6     ``mo_lol``
+TR_LOCK    7     ``tr_lock``
+FOUND      8     ``sy_found``
+WATCHDOG   9     ``mo_watchdog``
+FO_LOCK    10    ``fo_lock``
+CP_LOCK    11    ``cp_lock``
+CONVERGED  12    ``ad_converged``
+ARMED      13    a commit is armed
+INFLIGHT   14    a commit token is in flight
+========== ===== ====================================
+
+``CAUSE`` is written on every restart:
+
+====== ===== =================================================
+Field  Bits  Meaning
+====== ===== =================================================
+CODE   3:0   restart cause (``ZM_CAUSE_*``, see Recovery)
+STATE  7:4   the state that was left
+COUNT  31:16 restarts since reset, saturating at 65,535
+====== ===== =================================================
+
+``FRAME``:
+
+======== ===== ==============================================
+Field    Bits  Meaning
+======== ===== ==============================================
+SF       15:0  superframe index of the last beat that left sync
+BEAT     27:16 beat index of that beat within its superframe
+REBASES  31:28 ``sy_rebase`` pulses since reset, wrapping
+======== ===== ==============================================
+
+``BUILD`` holds P in bits 7:0, NTAPS in bits 15:8 and NPHASES in bits
+23:16.
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` bits are set by the events below and cleared by writing
+one. An event in the same clock as the clear of its bit leaves the bit
+set. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``.
+
+=== ================ ========================================================
+Bit Name             Set when
+=== ================ ========================================================
+0   LOCKED           the sequencer enters LOCKED
+1   LOS              a restart with cause LOS or WATCHDOG
+2   LOL              a restart with cause EVM
+3   SLIP             a restart with cause SLIP
+4   SINGULAR         a restart with cause SINGULAR
+5   FRAME_LOSS       a restart with cause FRAME
+6   TIMEOUT          a restart with cause TIMEOUT
+7   COMMIT_DONE      a commit is done
+8   COMMIT_DEFER     a commit is deferred, once per deferral
+9   COMMIT_REFUSE    a commit request is refused
+10  CAPTURE          bit 24 of ``mo_status`` rises (capture complete)
+=== ================ ========================================================
+
+Unit memory windows
+-------------------
+
+Accesses inside a window are forwarded to the unit that owns the memory,
+with the word index ``(paddr - base) / 4``. ``pready`` stays low until
+the unit acknowledges, which takes at least two clocks. The unit decides
+whether to refuse the access, and a refusal is returned as PSLVERR.
+
+=========== ======= ====== ======== ==============================================================
+Window      Base    Size   Unit     Refused when
+=========== ======= ====== ======== ==============================================================
+CD          0x1000  4 KiB  zm_cdeq  a write to the active bank, or to either bank while ``cm_bank_lock`` is high
+tap         0x2000  4 KiB  zm_adapt a write while ``CTRL.ADAPT_EN`` is high
+capture     0x4000  16 KiB zm_mon   as the zm_mon specification gives
+=========== ======= ====== ======== ==============================================================
+
+The word layout of each window is given in the unit specifications: bank
+0 of the CD window starts at 0x1000 and bank 1 at 0x1800, and the tap
+window holds the four filters, then the tracker matrix. A window write
+must set all four strobes.
+
+Hitless reconfiguration
+-----------------------
+
+The committed fields are held in three banks. You write the shadow bank
+at any time. A commit copies the shadow bank into the pending bank, which
+then stays frozen until the commit is done, and every unit switches to
+the pending values on the beat that carries the commit token. When the
+token leaves zm_demap the pending bank becomes the active bank, which you
+read at the ``ACT_*`` addresses.
+
+Committed fields
+~~~~~~~~~~~~~~~~
+
+============ ========== ========================================================= ===================
+Register     Bits       Legal values                                              Used by
+============ ========== ========================================================= ===================
+SH_FORMAT    0          0 QPSK, 1 16QAM                                           cpr, adapt, demap, mon
+SH_CD_BANK   0          0 or 1                                                    cdeq
+SH_TAPS      4:0        odd, 7 to NTAPS                                           mimo, adapt
+SH_MU        15:0       four 4-bit right shifts, each 1 to 15                     adapt
+SH_TR_GAIN   12:8, 4:0  KI and KP, 5-bit right shifts, each 1 to 31               tr
+SH_FOE_GAIN  12:8, 4:0  KI and KP, 5-bit right shifts, each 1 to 31               foe
+SH_NPHASE    6:0        16, 32 or 64, at most NPHASES                             cpr
+============ ========== ========================================================= ===================
+
+``SH_MU`` holds the CMA shift in bits 3:0, the RDE shift in bits 7:4, the
+DD shift in bits 11:8 and the tracker shift in bits 15:12. Any other bit
+set in these registers refuses the write. Two static registers are range
+checked in the same way. ``ING_SKEW`` holds the XI, XQ, YI and YQ deskew
+in bits 4:0, 12:8, 20:16 and 28:24, each 0 to 16 samples. ``SYNC_SEED_X``
+and ``SYNC_SEED_Y`` hold a non-zero 23-bit seed in bits 22:0.
+
+Making a commit
+~~~~~~~~~~~~~~~
+
+To change the committed fields:
+
+1. Write the new values into the shadow registers.
+2. Read ``FRAME`` and choose a target superframe T ahead of ``FRAME.SF``.
+3. Write T into ``COMMIT`` bits 15:0.
+4. Wait for ``COMMIT_DONE`` in ``IRQ_STATUS``, or poll ``COMMIT_STATUS``.
+
+The commit is accepted if no other commit is armed or in flight. The
+engine then counts the beats in flight between the ADC input and the
+sync output (``COMMIT_LEAD``) and puts the token (``cm_tok``) on the ADC
+beat that will leave sync as beat 0 of superframe T. From the mimo output
+on, that beat carries symbol 0 of T in lane 0, so every unit switches on
+exactly that symbol. Gaps in ``adc_valid`` do not move the switch point,
+because the count is kept in beats.
+
+The ADC beat that can carry the token is the one presented in the clock
+in which ``pready`` of the ``COMMIT`` write is high, or any later one. If
+beat 0 of T belongs to an earlier beat, the boundary has passed and the
+commit is deferred (see below). With the lead time of the chain, this
+means that a target must be more than ``COMMIT_LEAD`` beats ahead of the
+sync output when the write completes. Superframe indices are compared
+modulo 65,536, so a target more than 32,767 superframes ahead also counts
+as passed.
+
+``COMMIT_STATUS``:
+
+========== ===== ================================================================
+Field      Bits  Meaning
+========== ===== ================================================================
+ARMED      0     accepted, waiting for its token beat
+INFLIGHT   1     the token is in the chain
+DONE       2     the token has left zm_demap and the active bank is updated
+DEFERRED   3     the target moved to a later superframe
+REFUSED    4     a second commit was refused while this one was armed or in flight
+UNLOCKED   5     the sequencer was not in LOCKED at some clock from injection to done
+OFFBOUND   6     the token did not leave sync on beat 0 of the target
+CANCELLED  7     the host cancelled the commit before its token
+SF         31:16 target superframe, after any deferral
+========== ===== ================================================================
+
+An accepted commit clears DONE, DEFERRED, REFUSED, UNLOCKED, OFFBOUND and
+CANCELLED. Reading ``COMMIT`` returns SF in bits 15:0.
+
+Deferral
+~~~~~~~~
+
+While a commit is armed, it is compared on every clock with the position
+of the next ADC beat. When that position is past beat 0 of T, the target
+becomes the superframe after the one that holds the next ADC beat, DEFERRED
+is set and ``COMMIT_DEFER`` is raised. The same rule covers every way of
+missing the boundary:
+
+* a target that has already passed when the commit is written;
+* a commit written during the training of T, which is always past its
+  boundary;
+* a target closer than the lead time, whose token beat has already
+  entered the chain;
+* a rebase that moves the sync counter past T while the commit is armed.
+
+A rebase that moves the counter back leaves T ahead, and the commit is
+applied on beat 0 of T by the new count. In the clock in which a rebased
+beat leaves sync no token is injected, and a target that this clock
+would have met is deferred.
+
+Commit outcomes
+~~~~~~~~~~~~~~~
+
+========================================================= ================================================================================
+Request                                                   Outcome
+========================================================= ================================================================================
+``COMMIT`` with no commit armed or in flight              accepted, pending bank loaded, ``cm_bank_lock`` high from the ``pready`` clock
+``COMMIT`` while armed or in flight                       PSLVERR, REFUSED set, ``COMMIT_REFUSE`` raised, the first commit goes on unchanged
+``COMMIT_CANCEL`` bit 0 set while armed                   accepted, CANCELLED set, no token, ``cm_bank_lock`` low, the active bank unchanged
+``COMMIT_CANCEL`` in flight or in the injection clock     PSLVERR, the commit completes
+``COMMIT_CANCEL`` with nothing armed, or bit 0 clear      accepted, no effect
+shadow write while armed or in flight                     accepted, the pending bank is not affected
+commit while the sequencer is not LOCKED                  applied on the flywheel count of sync, UNLOCKED set
+rebase while armed                                        checked again, deferred where the boundary has passed
+rebase while the token is in flight                       token never dropped, zm_mimo moves it, OFFBOUND set, done as usual
+CD window write before acceptance or after done           forwarded, refused by zm_cdeq only if it targets the active bank
+CD window write from acceptance until done                refused by zm_cdeq (``cm_bank_lock``), PSLVERR
+reset while armed or in flight                            the commit is dropped with every bank at its reset value
+``CTRL.SEQ_EN`` cleared while in flight                   the commit completes, UNLOCKED set
+========================================================= ================================================================================
+
+Acquisition sequencer
+---------------------
+
+The sequencer runs the states of the architecture (``ZM_SEQ_*``) and
+drives ``seq_state`` to every unit. It samples every unit status input
+through one register, and a state evaluates its exit condition only from
+its 16th clock, so that the units see the new state before a status level
+of the old one can end it. A unit must drop a level that belongs to the
+earlier state within 16 clocks of a state change (for example zm_sync
+clears ``sy_found`` when FRAME is entered).
+
+Normal exits:
+
+======= ======================================================================= ===========
+State   Leaves when                                                             Goes to
+======= ======================================================================= ===========
+IDLE    ``CTRL.SEQ_EN`` is set                                                  WAIT
+WAIT    ``mo_los`` and ``mo_watchdog`` are low                                  CMA
+CMA     ``tr_lock`` and ``ad_converged``, and any re-seed has been pushed       FRAME
+FRAME   ``sy_found``                                                            FOE
+FOE     ``fo_coarse_done`` and ``fo_lock``                                      CPR
+CPR     ``cp_lock``                                                             RDE in 16QAM, DD in QPSK
+RDE     ``ad_converged``                                                        DD
+DD      ``ad_converged``, ``cp_lock``, ``fo_lock`` and no ``mo_lol``            LOCKED
+======= ======================================================================= ===========
+
+The format that selects RDE is the active format (``ACT_FORMAT``). While
+the host owns the taps, ``ad_converged`` is high, so CMA and RDE pass as
+soon as their other conditions hold. Clearing ``CTRL.SEQ_EN`` moves any
+state to IDLE in the next clock without a cause.
+
+Recovery
+~~~~~~~~
+
+Every restart writes ``CAUSE`` and raises its interrupt, with no host
+write needed. If several apply in one clock, the first row wins.
+
+=================================================== =================== ========== ============ ==============
+Event                                               In states           Restart at CAUSE.CODE   Interrupt
+=================================================== =================== ========== ============ ==============
+``CTRL.RESTART`` written with 1                     WAIT to LOCKED      WAIT       8 HOST       none
+``mo_los``                                          CMA to LOCKED       WAIT       1 LOS        LOS
+``mo_watchdog`` (no valid beat)                     CMA to LOCKED       WAIT       2 WATCHDOG   LOS
+``ad_singular``                                     CMA to LOCKED       CMA        6 SINGULAR   SINGULAR
+slip bit on a valid ``sy_tag`` beat                 LOCKED              FRAME      3 SLIP       SLIP
+``sy_found`` low (frame loss)                       FOE to LOCKED       FRAME      4 FRAME      FRAME_LOSS
+``mo_lol`` with ``MON_STATUS.LOL_MISS``             LOCKED              FRAME      4 FRAME      FRAME_LOSS
+``mo_lol`` with ``MON_STATUS.LOL_SLIP``             LOCKED              FRAME      3 SLIP       SLIP
+``mo_lol`` otherwise (pilot EVM)                    LOCKED              FRAME      5 EVM        LOL
+timeout of the current state                        WAIT to DD          WAIT       7 TIMEOUT    TIMEOUT
+=================================================== =================== ========== ============ ==============
+
+A restart at WAIT, including a re-entry of WAIT, pulses ``seq_clear`` in
+the first clock of WAIT, and the units return their loops to reset while
+keeping their configuration and active committed fields. A restart at
+FRAME keeps the taps. A singularity pulses ``seq_reseed`` in the first
+clock of CMA, and CMA is not left before ``ad_reseed_done``. A status
+change reaches ``seq_state`` two clocks after it appears at the input.
+
+Timeouts
+~~~~~~~~
+
+Each of the states WAIT to DD has a timeout register ``SEQ_TO_<state>``
+with a 16-bit count TO in units of 256 clocks. A state with TO above zero
+that has not been left otherwise is left exactly 256 x TO clocks after it
+was entered, restarting at WAIT with cause TIMEOUT. TO zero disables the
+timeout of that state. A new value takes effect in the next clock, and a
+value at or below the time already spent ends the state at once. The
+timeouts count clocks, not beats, so every state is left within its bound
+even when ``adc_valid`` stays low. Together with the no-beat watchdog of
+zm_mon, this bounds the time to leave any state other than IDLE, WAIT and
+LOCKED.
+
+Requests that meet
+------------------
+
+Besides the commit outcomes above:
+
+============================================================= ==================================================
+Requests                                                      Outcome
+============================================================= ==================================================
+write to a ``IRQ_STATUS`` bit and its event in the same clock the bit stays set
+``CTRL.RESTART`` and ``SEQ_EN`` 0 in one write                the sequencer goes to IDLE, no restart is recorded
+``CTRL.RESTART`` while in IDLE                                ignored
+``SH_TAPS`` above NTAPS or ``SH_NPHASE`` above NPHASES        PSLVERR, the shadow register keeps its value
+``ING_SKEW`` lane above 16, seed of zero                      PSLVERR, the register keeps its value
+unmapped address                                              PSLVERR, ``prdata`` zero
+access while ``rst_n`` is low                                 held with ``pready`` low until after reset
+access in the first clock after reset                         served normally
+window access while the unit is busy                          ``pready`` low until the unit acknowledges
+============================================================= ==================================================
