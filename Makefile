@@ -34,3 +34,24 @@ test:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+.PHONY: formal mutants
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@set -e; for f in dv/formal/*.sby; do \
+	  name=$$(basename $$f .sby); \
+	  echo "formal: $$name"; \
+	  if (cd dv/formal && sby -f $$name.sby --prefix ../../$(BUILD_DIR)/formal/$$name) \
+	      > $(BUILD_DIR)/formal/$$name.log 2>&1; then \
+	    grep -E "DONE" $(BUILD_DIR)/formal/$$name.log | sed 's/^SBY [0-9:]* /formal: /'; \
+	  else \
+	    grep -E "DONE|failed|Unreached|Assert failed" $(BUILD_DIR)/formal/$$name.log | tail -20; \
+	    echo "formal: $$name failed, see $(BUILD_DIR)/formal/$$name.log"; \
+	    exit 1; \
+	  fi; \
+	done
+	@echo "formal: passed"
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)

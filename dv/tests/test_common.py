@@ -16,6 +16,7 @@ COMMON = ("common/common.f",)
         ("zm_recip", {"IN_W": 24, "OUT_W": 16, "FRAC": 32}),
         ("zm_lfsr", {"NBITS": 128}),
         ("zm_commit_stage", {"WIDTH": 5, "LAT": 3, "RESET_VALUE": 9}),
+        ("zm_ram", {"WIDTH": 32, "DEPTH": 64}),
     ],
 )
 def test_common(toplevel, parameters):

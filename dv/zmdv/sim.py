@@ -9,7 +9,11 @@ from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = ROOT / "build" / "sim"
+
+# A mutant run points these at its own copy of rtl/ and its own build folder.
+RTL = Path(os.environ.get("ZM_RTL_ROOT", ROOT / "rtl")).resolve()
+BUILD = Path(os.environ.get("ZM_SIM_BUILD", ROOT / "build" / "sim")).resolve()
+BUILD_TAG = os.environ.get("ZM_BUILD_TAG", "")
 
 BUILDS = {
     "main": {"P": 8, "NTAPS": 15, "NPHASES": 32},
@@ -52,7 +56,7 @@ def _file_list(path):
 
 def _sva_list(filelist):
     """Checker list that goes with a file list: zm_sva.f, or sva.f beside a unit list."""
-    path = ROOT / "rtl" / filelist
+    path = RTL / filelist
     if path.name == "zm.f":
         return path.with_name("zm_sva.f")
     return path.with_name("sva.f")
@@ -62,7 +66,7 @@ def design_files(filelists=("zm.f",), sva=True):
     """Sources and include folders of the given lists under rtl/."""
     sources, includes = [], []
     for filelist in filelists:
-        more_sources, more_includes = _file_list(ROOT / "rtl" / filelist)
+        more_sources, more_includes = _file_list(RTL / filelist)
         sources += more_sources
         includes += more_includes
         if sva and _sva_list(filelist).exists():
@@ -98,7 +102,7 @@ def build(
     sources, includes = design_files(filelists, sva)
     sources += [Path(s) for s in extra_sources]
     includes += sorted({s.parent for s in sources})
-    build_dir = BUILD / name
+    build_dir = BUILD / (name + BUILD_TAG)
     build_dir.mkdir(parents=True, exist_ok=True)
     include_files = [f for d in includes for f in sorted(Path(d).glob("*.vh"))]
     stamp = _stamp(
@@ -111,15 +115,22 @@ def build(
             return build_dir
         print(f"building {toplevel} {parameters} in {build_dir}", flush=True)
         runner = get_runner("verilator")
-        runner.build(
-            hdl_toplevel=toplevel,
-            sources=sources,
-            includes=includes,
-            parameters=parameters,
-            build_args=VERILATOR_ARGS + list(extra_args),
-            build_dir=build_dir,
-            log_file=build_dir / "build.log",
-        )
+        try:
+            runner.build(
+                hdl_toplevel=toplevel,
+                sources=sources,
+                includes=includes,
+                parameters=parameters,
+                build_args=VERILATOR_ARGS + list(extra_args),
+                build_dir=build_dir,
+                log_file=build_dir / "build.log",
+            )
+        except BaseException:
+            # tell a mutant run that the model did not build, which is no kill
+            marker = os.environ.get("ZM_BUILD_FAIL_FILE")
+            if marker:
+                Path(marker).write_text(f"{build_dir}\n")
+            raise
         stamp_file.write_text(stamp)
     return build_dir
 

@@ -2,7 +2,7 @@
 
 module zm_commit_stage_chk #(
     parameter int WIDTH = 1,
-    parameter int LAT = 0
+    parameter int LAT   = 0
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -14,8 +14,11 @@ module zm_commit_stage_chk #(
 
   // change only on a token beat
   a_switch_on_token :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (cs_value[WIDTH-1:0] != $past(cs_value[WIDTH-1:0])) |-> (cs_valid && cs_tok) || $past(cs_valid && cs_tok));
+  assert property (@(posedge clk) disable iff (!rst_n) (cs_value[WIDTH-1:0] != $past(
+      cs_value[WIDTH-1:0]
+  )) |-> (cs_valid && cs_tok) || $past(
+      cs_valid && cs_tok
+  ));
 
   // load the pending value
   a_load_pending :
@@ -29,11 +32,20 @@ module zm_commit_stage_chk #(
     else live_q <= (live_q << 1) | 1'b1;
   end
 
+  // hold between tokens
+  a_hold_between_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[0] && !(cs_valid && cs_tok) |-> cs_value[WIDTH-1:0] == $past(
+      cs_value[WIDTH-1:0]
+  ));
+
   // follow the beat down the pipeline
   for (genvar stage = 1; stage <= LAT; stage++) begin : g_stage
     a_follow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        live_q[stage-1] |-> cs_value[stage*WIDTH+:WIDTH] == $past(cs_value[WIDTH-1:0], stage));
+        live_q[stage-1] |-> cs_value[stage*WIDTH+:WIDTH] == $past(
+        cs_value[WIDTH-1:0], stage
+    ));
   end
 
 endmodule

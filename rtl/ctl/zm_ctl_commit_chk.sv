@@ -24,8 +24,48 @@ module zm_ctl_commit_chk #(
     input logic [    SF_W-1:0] cm_target_sf,
     input logic [    SF_W-1:0] cm_in_sf,
     input logic [   POS_W-1:0] cm_in_pos_q,
-    input logic [FLIGHT_W-1:0] cm_flight_q
+    input logic [FLIGHT_W-1:0] cm_flight_q,
+    input logic                cm_rebase,
+    input logic [   POS_W-1:0] cm_sy_pos,
+    input logic                cm_cancel_ok,
+    input logic                cm_busy
 );
+
+  // token position and whether a rebase followed it
+  logic             clean_q;
+  logic [POS_W-1:0] tok_pos_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_q   <= 1'b0;
+      tok_pos_q <= '0;
+    end else if (cm_tok) begin
+      clean_q   <= 1'b1;
+      tok_pos_q <= cm_in_pos_q;
+    end else if (cm_rebase) begin
+      clean_q <= 1'b0;
+    end
+  end
+
+  // token leaves sync on its target without a rebase
+  a_tok_lands_on_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sy_valid && sy_tok && clean_q && !cm_rebase |-> cm_sy_pos == tok_pos_q);
+
+  // every commit ends once, in done or cancel
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cm_done && cm_cancel_ok));
+
+  a_busy_until_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cm_busy && !cm_done && !cm_cancel_ok |=> cm_busy);
+
+  a_outcome_ends_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_done || cm_cancel_ok |=> !cm_busy);
+
+  a_refuse_keeps_target :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_refuse && !cm_defer |=> $stable(
+      cm_target_sf
+  ));
 
   // token with a beat, from an armed engine, on the target position
   a_tok_with_beat :
@@ -125,5 +165,9 @@ bind zm_ctl_commit zm_ctl_commit_chk #(
     .cm_target_sf (cm_target_sf),
     .cm_in_sf     (cm_in_sf),
     .cm_in_pos_q  (cm_in_pos_q),
-    .cm_flight_q  (cm_flight_q)
+    .cm_flight_q  (cm_flight_q),
+    .cm_rebase    (cm_rebase),
+    .cm_sy_pos    (cm_sy_pos),
+    .cm_cancel_ok (cm_cancel_ok),
+    .cm_busy      (cm_busy)
 );

@@ -12,7 +12,10 @@ module zm_ctl_seq_chk #(
     input logic [SEQ_W-1:0] seq_state,
     input logic             seq_clear,
     input logic             seq_reseed,
-    input logic             sq_locked_enter
+    input logic             sq_locked_enter,
+    input logic             sq_watchdog_q,
+    input logic             sq_cause_valid,
+    input logic [      3:0] sq_cause
 );
 
   localparam logic [SEQ_W-1:0] IDLE = 0;
@@ -92,6 +95,25 @@ module zm_ctl_seq_chk #(
       seq_state >= WAIT && seq_state <= DD && !moved_q && dwell_q > 1 && entry_to_q != '0 |->
       dwell_q < 256 * entry_to_q);
 
+  // watchdog ends any state after WAIT
+  a_watchdog_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_watchdog_q && seq_state > WAIT |=> seq_state == WAIT || seq_state == IDLE);
+
+  // every restart records a cause that matches its target
+  a_restart_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_clear && $past(
+      seq_state
+  ) != IDLE) || seq_reseed || (seq_state == FRAME && $past(
+      seq_state
+  ) > FRAME) |-> sq_cause_valid);
+
+  a_cause_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_cause_valid |-> ((sq_cause inside {4'd1, 4'd2, 4'd7, 4'd8}) && seq_state == WAIT) ||
+      (sq_cause == 4'd6 && seq_state == CMA) ||
+      ((sq_cause inside {4'd3, 4'd4, 4'd5}) && seq_state == FRAME));
+
   c_locked :
   cover property (@(posedge clk) disable iff (!rst_n) sq_locked_enter);
   c_reseed :
@@ -111,5 +133,8 @@ bind zm_ctl_seq zm_ctl_seq_chk #(
     .seq_state      (seq_state),
     .seq_clear      (seq_clear),
     .seq_reseed     (seq_reseed),
-    .sq_locked_enter(sq_locked_enter)
+    .sq_locked_enter(sq_locked_enter),
+    .sq_watchdog_q  (sq_watchdog_q),
+    .sq_cause_valid (sq_cause_valid),
+    .sq_cause       (sq_cause)
 );

@@ -1,0 +1,211 @@
+#!/usr/bin/env python3
+"""Apply each joined mutant to a copy of rtl/ and run its test."""
+
+import argparse
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = ROOT / "dv" / "mutants"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+MAX_WAIVED = 2
+
+
+def read_list(path):
+    """Entries of a small list file, one a line, with # comments."""
+    if not path.exists():
+        return []
+    entries = []
+    for line in path.read_text().split("\n"):
+        line = line.split("#", 1)[0].strip()
+        if line:
+            entries.append(line)
+    return entries
+
+
+def read_table(path):
+    rows = []
+    for line in path.read_text().split("\n"):
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"mutants: bad row in {path}: {line}")
+        row = dict(zip(COLUMNS, fields))
+        for key in ("old", "new"):
+            row[key] = row[key].replace("\\t", "\t").replace("\\\\", "\\")
+        rows.append(row)
+    return rows
+
+
+def run_tests(tests, env, timeout, log):
+    """Run pytest node ids, returning its exit code or None on a time-out."""
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider"]
+    command += tests.split()
+    with open(log, "w") as out:
+        process = subprocess.Popen(
+            command,
+            cwd=ROOT,
+            env=env,
+            stdout=out,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def apply_mutant(row, folder):
+    """Copy rtl/ and change the one line, or report that the line is gone."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    path = folder / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return False
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return True
+
+
+def run_row(row, timeout, keep):
+    """Result of one mutant: killed, survived, no build, timeout or line gone."""
+    folder = WORK / row["id"]
+    start = time.monotonic()
+    if not apply_mutant(row, folder):
+        return row, "line gone", 0.0
+    marker = folder / "build_failed"
+    env = dict(os.environ)
+    env["ZM_RTL_ROOT"] = str(folder / "rtl")
+    env["ZM_SIM_BUILD"] = str(folder / "sim")
+    env["ZM_BUILD_TAG"] = f"_m{row['id']}"
+    env["ZM_BUILD_FAIL_FILE"] = str(marker)
+    code = run_tests(row["test"], env, timeout, folder / "test.log")
+    if code is None:
+        result = "timeout"
+    elif marker.exists():
+        result = "no build"
+    elif code == 0:
+        result = "survived"
+    elif code == 1:
+        result = "killed"
+    else:
+        result = "no build"
+    if not keep:
+        shutil.rmtree(folder / "rtl", ignore_errors=True)
+        shutil.rmtree(folder / "sim", ignore_errors=True)
+    return row, result, time.monotonic() - start
+
+
+def baseline(tests, timeout):
+    """Every test that a mutant relies on must pass on the real RTL first."""
+    WORK.mkdir(parents=True, exist_ok=True)
+    failed = []
+    for index, test in enumerate(sorted(tests)):
+        print(f"mutants: baseline {test}", flush=True)
+        code = run_tests(test, dict(os.environ), timeout, WORK / f"baseline_{index}.log")
+        if code != 0:
+            failed.append(test)
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
+    parser.add_argument("--joined", type=Path, default=HERE / "joined.txt")
+    parser.add_argument("--waived", type=Path, default=HERE / "waived.txt")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per row")
+    parser.add_argument("--no-baseline", action="store_true")
+    parser.add_argument("--keep", action="store_true", help="keep the mutant copies and builds")
+    args = parser.parse_args()
+
+    # pick the rows of joined units
+    if not args.table.exists():
+        sys.exit(f"mutants: no table {args.table}")
+    joined = set(read_list(args.joined))
+    rows = [row for row in read_table(args.table) if row["unit"] in joined]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    waived = {}
+    for entry in read_list(args.waived):
+        ident, _, reason = entry.partition(" ")
+        if not reason.strip():
+            sys.exit(f"mutants: waiver of {ident} has no reason")
+        waived[ident] = reason.strip()
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"mutants: {len(waived)} waivers, at most {MAX_WAIVED} allowed")
+    print(f"mutants: {len(rows)} rows of units {' '.join(sorted(joined))}", flush=True)
+    if not rows:
+        sys.exit("mutants: no row to run")
+
+    # check the tests on the real RTL
+    if not args.no_baseline:
+        failed = baseline({row["test"] for row in rows}, args.timeout)
+        if failed:
+            sys.exit(f"mutants: tests fail without a mutant: {' '.join(failed)}")
+
+    # run the mutants
+    results = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_row, row, args.timeout, args.keep) for row in rows]
+        for future in futures:
+            row, result, seconds = future.result()
+            results.append((row, result, seconds))
+            print(
+                f"mutants: {row['id']} {row['unit']:8s} {result:9s} {seconds:6.0f} s "
+                f"{row['file']}:{row['line']}",
+                flush=True,
+            )
+
+    # print the table
+    print()
+    print(f"{'id':3s} {'unit':8s} {'class':8s} {'result':10s} {'time':>6s}  location")
+    for row, result, seconds in results:
+        note = " (waived)" if result == "survived" and row["id"] in waived else ""
+        print(
+            f"{row['id']:3s} {row['unit']:8s} {row['class']:8s} {result:10s} {seconds:5.0f}s  "
+            f"{row['file']}:{row['line']}{note}"
+        )
+    counts = {}
+    for _, result, _ in results:
+        counts[result] = counts.get(result, 0) + 1
+    survivors = [row["id"] for row, result, _ in results if result == "survived"]
+    unwaived = [ident for ident in survivors if ident not in waived]
+    timeouts = [row["id"] for row, result, _ in results if result == "timeout"]
+    for row, result, _ in results:
+        if result in ("no build", "line gone"):
+            print(f"mutants: row {row['id']} is to be removed from the table ({result})")
+    if timeouts:
+        print(f"mutants: timed out, no kill: {' '.join(timeouts)}")
+    if counts.get("line gone"):
+        print(f"mutants: {counts['line gone']} line gone")
+    print(
+        f"mutants: {counts.get('killed', 0)} killed, {len(survivors)} survived, "
+        f"{counts.get('no build', 0)} no build"
+    )
+    sys.exit(1 if unwaived or timeouts else 0)
+
+
+if __name__ == "__main__":
+    main()
