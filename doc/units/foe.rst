@@ -1,0 +1,254 @@
+Frequency offset (zm_foe)
+=========================
+
+zm_foe removes the carrier frequency offset from both polarizations with
+one numerically controlled oscillator (NCO). The frequency word is set
+from the training correlation that zm_sync finds at detection, corrected
+from every later training, and tracked between trainings by a
+second-order loop on the pilots. The unit sits in the main path between
+zm_sync and zm_cpr and passes the tags through unchanged.
+
+Ports
+-----
+
+============================== === ============ ============================================================
+Port                           Dir Width        Meaning
+============================== === ============ ============================================================
+``clk``                        in  1            clock
+``rst_n``                      in  1            active-low asynchronous reset
+``sy_valid``                   in  1            input beat valid
+``sy_xi`` .. ``sy_yq``         in  P x 12       input symbols, lane 0 in the low bits
+``sy_tag``                     in  ``ZM_TAG_W`` frame-tagged sideband
+``sy_corr_valid``              in  1            strobe for the correlation sum
+``sy_corr_re``, ``sy_corr_im`` in  32           correlation sum with the matching reference
+``cm_pend_foe_gain``           in  16           pending loop gains, taken on the token beat
+``cfg_foe_ctrl``               in  32           ``FOE_CTRL`` register
+``seq_state``                  in  4            sequencer state
+``seq_clear``                  in  1            sequencer clear pulse
+``fo_valid``                   out 1            output beat valid
+``fo_xi`` .. ``fo_yq``         out P x 12       derotated symbols
+``fo_tag``                     out ``ZM_TAG_W`` tags of the output beat, unchanged
+``fo_coarse_done``             out 1            a coarse estimate is applied
+``fo_lock``                    out 1            the fine loop has settled
+``fo_freq``                    out 32           frequency word F, sign extended (``FOE_FREQ``)
+============================== === ============ ============================================================
+
+Registers
+---------
+
+``FOE_CTRL`` (reset ``0x0020_4001``):
+
+=========== ====== ===== ==================================================================
+Field       Bits   Reset Meaning
+=========== ====== ===== ==================================================================
+TRN_EN      0      1     correct F from every training while the fine loop runs
+HOLD        1      0     freeze the fine loop and the training correction
+LOCK_ERR    15:8   64    lock threshold on the pilot phase error, in 1/1024 turn
+LOCK_PILOTS 23:16  32    consecutive pilots under the threshold for ``fo_lock``
+=========== ====== ===== ==================================================================
+
+``FOE_FREQ`` reads ``fo_freq``. The committed field ``FOE_GAIN`` holds the
+loop gains as right shifts: KP in bits 4:0 and KI in bits 12:8 (reset KP =
+6, KI = 12).
+
+Units
+-----
+
+Phases are 24-bit unsigned numbers, with a full turn equal to 2^24. The
+frequency word F is 24-bit two's complement in turns per symbol times
+2^24, so 2^22 is +0.25 Rs and one step is ``2^-24`` Rs (1.5 kHz at 25.6
+GBd). F and the phases wrap modulo 2^24, which is harmless because a
+frequency of one turn per symbol is no frequency at all. Every offset in
+the open interval ``(-0.5, 0.5)`` Rs is therefore represented, and the
+specified range of +/-0.25 Rs lies well inside it. ``fo_freq`` is F sign
+extended, so it reads between -0.5 and +0.5 Rs.
+
+Angles from the arctangent are 16-bit two's complement with a full turn
+equal to 2^16. An angle ``e`` becomes a phase or frequency step as
+``e * 256``.
+
+NCO and derotation
+------------------
+
+The NCO holds the beat phase ``base`` and F. A valid input beat takes the
+phase of lane l (0 to P - 1) as
+
+::
+
+   phi_l = (base + l*F) mod 2^24
+   idx_l = ((phi_l + 2^13) >> 14) mod 1024
+
+and each symbol ``r`` of lane l on both polarizations is rotated as
+``zm_cmul(r, cos(idx_l) - j*sin(idx_l))`` with ``B_W = 12`` and
+``SHIFT = 11``, where ``cos`` and ``sin`` are the 12-bit ``zm_sincos`` table
+values. ``-sin`` is at least -2047, so it never overflows. After the beat,
+the NCO advances:
+
+::
+
+   base <= base + P*F + J
+   F    <= F + dF
+
+where J and dF are the loop updates that fall due on that beat (zero
+otherwise). Both are applied modulo 2^24. After reset ``base`` and F are
+zero, so the unit passes the symbols through with the table gain of
+2047/2048.
+
+Coarse estimate
+---------------
+
+On ``sy_corr_valid`` the sum ``C = sy_corr_re + j*sy_corr_im`` (bits 17:0
+of each port, signed) is given to the arctangent. Its angle ``a`` is
+``2*pi*f*T`` in 16-bit turns. With the strobe in clock t, F holds
+
+::
+
+   F = a * 256   (sign extended to 24 bits)
+
+from clock t + 9 on, replacing the old word, and ``fo_coarse_done`` rises
+in the same clock. A beat that enters in clock t + 9 or later uses the new
+F. Loading the coarse estimate also clears the loop updates in flight,
+the training in progress and the lock count. ``base`` is kept, and a beat
+that enters in clock t + 8 advances it with the old F.
+
+At the range edge the lag-1 differential angle is +/-pi/2 and the
+arctangent is exact over the full turn, so an estimate above 0.25 Rs
+simply reads as such. No edge is special, and the sign of F follows the
+sign of the angle.
+
+Fine loop
+---------
+
+The fine loop runs while ``fo_coarse_done`` is high, ``seq_state`` is FOE,
+CPR, RDE, DD or LOCKED (it has passed frame search, so every alignment and
+row exchange has landed) and HOLD is clear. Whether it runs is decided
+when a beat leaves the unit.
+
+Loop updates are placed in beats, not clocks. The input beats are
+numbered in order of arrival, and an update formed from the beat numbered
+n falls due on beat ``n + 31``, so beat ``n + 32`` is the first one that
+sees it. The loop latency is therefore 32 beats at every P and with any
+gaps.
+
+Pilot update
+~~~~~~~~~~~~
+
+On an output beat with ``plt`` set, lane 0 of each polarization is turned
+by its reference (``rotq`` below, with the quadrant taken from ``ref_x``
+and ``ref_y`` bits 1:0) and the two are added:
+
+::
+
+   z = rotq(xlane0, aX) + rotq(ylane0, aY)   (13 bits)
+   e = atan(z)
+
+``rotq(y, a)`` multiplies by ``(-j)^a``: a = 1 maps (I, Q) to (Q, -I), a = 2
+to (-I, -Q) and a = 3 to (-Q, I), and a negated -2048 becomes 2047. The
+quadrant of a reference is 0, 1, 2, 3 for the sign bits (I, Q) = (0, 0),
+(1, 0), (1, 1), (0, 1). With the gains KP and KI of that beat:
+
+::
+
+   J  = floor(e * 256 / 2^KP)
+   dF = floor(e * 256 / 2^(KI + 6))
+
+The proportional path corrects the phase by ``2^-KP`` of the error at
+each pilot, and the integral path moves the phase advance of a 64-symbol
+block by ``2^-KI`` of the error. The reset gains give a damping of 0.5 at
+about 1/64 rad per pilot.
+
+Training update
+~~~~~~~~~~~~~~~
+
+On the training beats that leave the unit, each symbol k (0 to 63) is
+turned by its reference and cut to 8 bits as in the sync correlator:
+
+::
+
+   z_k = rotq(y_k, a_k)
+   q_k = (zI_k >>> 4, zQ_k >>> 4)
+   dL_k = ((qI_k qI_(k-L) + qQ_k qQ_(k-L)) >>> 6, (qQ_k qI_(k-L) - qI_k qQ_(k-L)) >>> 6)
+
+Two sums are formed over both polarizations: D1 of the lag-1
+differentials for k = 1 to 63 and D32 of the lag-32 differentials for
+k = 32 to 63 (18 bits each). The training must be complete: it opens on a
+beat with sof and trn set, the next beats carry indices 1 to B - 1
+(``B = 64 / P``) with no other valid beat in between, and it closes on
+beat ``B - 1``. Otherwise it is dropped.
+
+The lag-1 angle ``r1 = atan(D1)`` covers the whole range. The lag-32 angle
+``r32 = atan(D32)`` is 32 times more precise but wraps every 1/32 Rs, so
+``r1`` selects its turn count:
+
+::
+
+   m     = floor((32*r1 - r32 + 2^15) / 2^16)
+   dF    = ((r32 + m*2^16) * 8) mod 2^24,   J = 0
+
+with r1 and r32 taken as signed 16-bit values. The update is numbered as
+the last training beat and is made only while the loop runs with TRN_EN
+set. It corrects F by the whole residual. An offset that changes sign
+between superframes (+0.24 to -0.24 Rs, a residual of -0.48 Rs) is
+therefore followed from the next training on, and the lag-1 error (about
+1e-3 Rs at 25 dB) only has to stay below 1/64 Rs for the turn count to be
+right.
+
+Lock
+~~~~
+
+Each pilot update compares its error with that of the previous pilot
+update. A change ``|e_n - e_(n-1)|`` (modulo 2^16) below ``LOCK_ERR * 64``
+increments a lock count (saturating at 255), and any other pilot update
+clears it. The first pilot update after a coarse load or a clear has no
+previous error and clears the count. ``fo_lock`` is high while the loop
+runs and the count is at least LOCK_PILOTS. The rule measures the
+frequency error (a change of 1/16 turn per 64-symbol block is 1e-3 Rs)
+and ignores the carrier phase, which zm_cpr removes.
+
+Arctangent
+----------
+
+The arctangent is a pipelined CORDIC in vectoring mode on 18-bit signed
+inputs (x, y), computed with 21-bit signed internal values and a 16-bit
+angle that wraps:
+
+::
+
+   if x < 0: x, y, a = -x, -y, 32768   else: a = 0
+   for i = 0 .. 13:
+       if y >= 0: x, y, a = x + (y >>> i), y - (x >>> i), a + T[i]
+       else:      x, y, a = x - (y >>> i), y + (x >>> i), a - T[i]
+   result = a mod 2^16
+
+with ``T = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1``
+(``round(2^16 * atan(2^-i) / (2*pi))``). Its latency is 8 clocks.
+
+Committed gains
+---------------
+
+``FOE_GAIN`` is held in a ``zm_commit_stage`` on the input stream. The
+gains used for a pilot update are those of the pilot's own beat, so a
+commit takes effect on the first pilot at or after the token.
+
+Latency
+-------
+
+=============================================== ======
+Path                                            Clocks
+=============================================== ======
+``sy_*`` to ``fo_*``                            7
+``sy_corr_valid`` to the new F                  9
+pilot beat at ``fo_*`` to its update written    10
+last training beat at ``fo_*`` to its update    17
+=============================================== ======
+
+The beat-numbered loop latency above holds as long as the clock latency
+from an input beat to its update is under 31 clocks, which it is.
+
+Reset
+-----
+
+Reset and ``seq_clear`` zero ``base``, F, the updates in flight and the
+lock count, and clear ``fo_coarse_done`` and ``fo_lock``. Reset also
+returns the gains to their reset values. The data path is not cleared, so
+beats already inside leave normally.

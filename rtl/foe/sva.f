@@ -1,0 +1,2 @@
++incdir+../include
+zm_foe_chk.sv

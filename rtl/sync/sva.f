@@ -1,0 +1,2 @@
++incdir+../include
+zm_sync_chk.sv

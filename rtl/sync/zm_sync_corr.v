@@ -1,0 +1,433 @@
+// Training correlator
+
+module zm_sync_corr #(
+    parameter P = 64
+) (
+    clk,
+    rst_n,
+    cr_clear,
+    cr_enable,
+    cr_valid,
+    cr_xi,
+    cr_xq,
+    cr_yi,
+    cr_yq,
+    cr_beat,
+    cr_ref_x,
+    cr_ref_y,
+    cr_thresh,
+    cr_out_valid,
+    cr_out_beat,
+    cr_found,
+    cr_mag,
+    cr_lane,
+    cr_c_re,
+    cr_c_im
+);
+
+  `include "zm_params.vh"
+  `include "zm_regs.vh"
+  `include "zm_sync_defs.vh"
+
+  localparam BEAT_W = $clog2(ZM_BEATS_SF);
+  localparam HIST_BEATS = (ZM_SYNC_TERMS - 1 + P - 1) / P;
+  localparam WIN = (HIST_BEATS + 1) * P;
+  localparam LANE_IDX_W = 6;
+  localparam FRONT_LAT = 4;
+  localparam LANE_LAT = 7;
+  localparam PEAK_LAT = 3;
+  localparam OUT_LAT = FRONT_LAT + LANE_LAT + PEAK_LAT;
+  localparam WARM_W = 5;
+  localparam [WARM_W-1:0] WARM_BEATS = HIST_BEATS[WARM_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire cr_clear;
+  input wire cr_enable;
+  input wire cr_valid;
+  input wire [ZM_SYM_BUS-1:0] cr_xi;
+  input wire [ZM_SYM_BUS-1:0] cr_xq;
+  input wire [ZM_SYM_BUS-1:0] cr_yi;
+  input wire [ZM_SYM_BUS-1:0] cr_yq;
+  input wire [BEAT_W-1:0] cr_beat;
+  input wire [ZM_SYNC_TRN_BITS-1:0] cr_ref_x;
+  input wire [ZM_SYNC_TRN_BITS-1:0] cr_ref_y;
+  input wire [ZM_SYNC_TH_W-1:0] cr_thresh;
+  output wire cr_out_valid;
+  output wire [BEAT_W-1:0] cr_out_beat;
+  output wire [ZM_SYNC_PAIRS-1:0] cr_found;
+  output wire [ZM_SYNC_PAIRS*ZM_SYNC_MAG_W-1:0] cr_mag;
+  output wire [ZM_SYNC_PAIRS*LANE_IDX_W-1:0] cr_lane;
+  output wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] cr_c_re;
+  output wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] cr_c_im;
+
+  wire cr_flush;
+
+  // side copy of the stream
+  reg cr_valid_c1;
+  reg [ZM_SYM_BUS-1:0] cr_sym_c1[0:3];
+  reg [BEAT_W-1:0] cr_beat_c1;
+
+  // quantized symbols and products
+  reg [ZM_SYNC_Q_W-1:0] cr_q_c1[0:3][0:P-1];
+  reg [ZM_SYNC_Q_W-1:0] cr_last_q[0:3];
+  reg [ZM_SYNC_Q_W-1:0] cr_prev_q_c1[0:3][0:P-1];
+  reg cr_valid_c2;
+  reg [ZM_SYNC_PROD_W-1:0] cr_prod_c2[0:1][0:3][0:P-1];
+
+  // differentials
+  reg cr_valid_c3;
+  reg [ZM_SYNC_D_W-1:0] cr_d_re_c3[0:1][0:P-1];
+  reg [ZM_SYNC_D_W-1:0] cr_d_im_c3[0:1][0:P-1];
+  reg [ZM_SYNC_D_W-1:0] cr_abs_re_c3[0:1][0:P-1];
+  reg [ZM_SYNC_D_W-1:0] cr_abs_im_c3[0:1][0:P-1];
+  reg [ZM_SYNC_D_W-1:0] cr_mag_c3[0:1][0:P-1];
+  reg [ZM_SYNC_PROD_W:0] cr_sum_re_c2[0:1][0:P-1];
+  reg [ZM_SYNC_PROD_W:0] cr_sum_im_c2[0:1][0:P-1];
+  reg cr_valid_c4;
+  reg [P*ZM_SYNC_D_W-1:0] cr_d_re_c4[0:1];
+  reg [P*ZM_SYNC_D_W-1:0] cr_d_im_c4[0:1];
+  reg [P*ZM_SYNC_DMAG_W-1:0] cr_dmag_c4[0:1];
+
+  // history of earlier beats, oldest first
+  reg [HIST_BEATS*P*ZM_SYNC_D_W-1:0] cr_hist_re[0:1];
+  reg [HIST_BEATS*P*ZM_SYNC_D_W-1:0] cr_hist_im[0:1];
+  reg [HIST_BEATS*P*ZM_SYNC_DMAG_W-1:0] cr_hist_mag[0:1];
+  wire [WIN*ZM_SYNC_D_W-1:0] cr_win_re[0:1];
+  wire [WIN*ZM_SYNC_D_W-1:0] cr_win_im[0:1];
+  wire [WIN*ZM_SYNC_DMAG_W-1:0] cr_win_mag[0:1];
+  reg [WARM_W-1:0] cr_warm;
+
+  // reference steps
+  wire [ZM_SYNC_TRN_BITS-1:0] cr_ref[0:1];
+  reg [ZM_SYNC_TERMS*2-1:0] cr_step[0:1];
+
+  // valid and beat beside the lanes
+  reg [OUT_LAT-FRONT_LAT-1:0] cr_valid_pipe;
+  reg [BEAT_W-1:0] cr_beat_pipe[0:OUT_LAT-1];
+
+  // lane outputs
+  wire [ZM_SYNC_PAIRS-1:0] cr_lane_pass[0:P-1];
+  wire [ZM_SYNC_PAIRS*ZM_SYNC_MAG_W-1:0] cr_lane_mag[0:P-1];
+  wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] cr_lane_re[0:P-1];
+  wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] cr_lane_im[0:P-1];
+
+  integer pol;
+  integer lane;
+  integer part;
+  integer step;
+
+  // quadrant of a reference symbol from its sign bits
+  function [1:0] quadrant;
+    input [1:0] signs;
+    begin
+      quadrant = {signs[1], signs[1] ^ signs[0]};
+    end
+  endfunction
+
+  // hold the correlator while no search runs
+  assign cr_flush = cr_clear || !cr_enable;
+
+  // register the side copy
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_valid_c1 <= 1'b0;
+    end else begin
+      cr_valid_c1 <= cr_valid && !cr_flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      cr_sym_c1[0] <= cr_xi;
+      cr_sym_c1[1] <= cr_xq;
+      cr_sym_c1[2] <= cr_yi;
+      cr_sym_c1[3] <= cr_yq;
+      cr_beat_c1   <= cr_beat;
+    end
+  end
+
+  // cut to eight bits and pair with the previous symbol
+  always @(*) begin
+    for (part = 0; part < 4; part = part + 1) begin
+      for (lane = 0; lane < P; lane = lane + 1) begin
+        cr_q_c1[part][lane] = cr_sym_c1[part][lane*ZM_SW+ZM_SYNC_Q_SHIFT+:ZM_SYNC_Q_W];
+        if (lane == 0) begin
+          cr_prev_q_c1[part][lane] = cr_last_q[part];
+        end else begin
+          cr_prev_q_c1[part][lane] = cr_sym_c1[part][(lane-1)*ZM_SW+ZM_SYNC_Q_SHIFT+:ZM_SYNC_Q_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (part = 0; part < 4; part = part + 1) begin
+        cr_last_q[part] <= {ZM_SYNC_Q_W{1'b0}};
+      end
+    end else if (cr_flush) begin
+      for (part = 0; part < 4; part = part + 1) begin
+        cr_last_q[part] <= {ZM_SYNC_Q_W{1'b0}};
+      end
+    end else if (cr_valid_c1) begin
+      for (part = 0; part < 4; part = part + 1) begin
+        cr_last_q[part] <= cr_q_c1[part][P-1];
+      end
+    end
+  end
+
+  // form the four products per symbol
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
+        for (lane = 0; lane < P; lane = lane + 1) begin
+          cr_prod_c2[pol][0][lane] <= $signed(
+              cr_q_c1[2*pol][lane]
+          ) * $signed(
+              cr_prev_q_c1[2*pol][lane]
+          );
+          cr_prod_c2[pol][1][lane] <= $signed(
+              cr_q_c1[2*pol+1][lane]
+          ) * $signed(
+              cr_prev_q_c1[2*pol+1][lane]
+          );
+          cr_prod_c2[pol][2][lane] <= $signed(
+              cr_q_c1[2*pol+1][lane]
+          ) * $signed(
+              cr_prev_q_c1[2*pol][lane]
+          );
+          cr_prod_c2[pol][3][lane] <= $signed(
+              cr_q_c1[2*pol][lane]
+          ) * $signed(
+              cr_prev_q_c1[2*pol+1][lane]
+          );
+        end
+      end
+    end
+  end
+
+  // add and scale the differentials
+  always @(*) begin
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      for (lane = 0; lane < P; lane = lane + 1) begin
+        cr_sum_re_c2[pol][lane] = $signed(cr_prod_c2[pol][0][lane]) +
+            $signed(cr_prod_c2[pol][1][lane]);
+        cr_sum_im_c2[pol][lane] = $signed(cr_prod_c2[pol][2][lane]) -
+            $signed(cr_prod_c2[pol][3][lane]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
+        for (lane = 0; lane < P; lane = lane + 1) begin
+          cr_d_re_c3[pol][lane] <= cr_sum_re_c2[pol][lane][ZM_SYNC_PROD_W:ZM_SYNC_D_SHIFT];
+          cr_d_im_c3[pol][lane] <= cr_sum_im_c2[pol][lane][ZM_SYNC_PROD_W:ZM_SYNC_D_SHIFT];
+        end
+      end
+    end
+  end
+
+  // approximate the differential magnitudes
+  always @(*) begin
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      for (lane = 0; lane < P; lane = lane + 1) begin
+        cr_abs_re_c3[pol][lane] = cr_d_re_c3[pol][lane][ZM_SYNC_D_W-1] ?
+            -cr_d_re_c3[pol][lane] : cr_d_re_c3[pol][lane];
+        cr_abs_im_c3[pol][lane] = cr_d_im_c3[pol][lane][ZM_SYNC_D_W-1] ?
+            -cr_d_im_c3[pol][lane] : cr_d_im_c3[pol][lane];
+        if (cr_abs_re_c3[pol][lane] >= cr_abs_im_c3[pol][lane]) begin
+          cr_mag_c3[pol][lane] = cr_abs_re_c3[pol][lane] + (cr_abs_im_c3[pol][lane] >> 1);
+        end else begin
+          cr_mag_c3[pol][lane] = cr_abs_im_c3[pol][lane] + (cr_abs_re_c3[pol][lane] >> 1);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
+        for (lane = 0; lane < P; lane = lane + 1) begin
+          cr_d_re_c4[pol][lane*ZM_SYNC_D_W+:ZM_SYNC_D_W] <= cr_d_re_c3[pol][lane];
+          cr_d_im_c4[pol][lane*ZM_SYNC_D_W+:ZM_SYNC_D_W] <= cr_d_im_c3[pol][lane];
+          cr_dmag_c4[pol][lane*ZM_SYNC_DMAG_W+:ZM_SYNC_DMAG_W] <=
+              cr_mag_c3[pol][lane][ZM_SYNC_DMAG_W-1:0];
+        end
+      end
+    end
+  end
+
+  // pipeline the valid bits of the front end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_valid_c2 <= 1'b0;
+      cr_valid_c3 <= 1'b0;
+      cr_valid_c4 <= 1'b0;
+    end else begin
+      cr_valid_c2 <= cr_valid_c1 && !cr_flush;
+      cr_valid_c3 <= cr_valid_c2 && !cr_flush;
+      cr_valid_c4 <= cr_valid_c3 && !cr_flush;
+    end
+  end
+
+  // shift the history on every valid beat
+  genvar gh;
+  generate
+    for (gh = 0; gh < 2; gh = gh + 1) begin : g_hist
+      if (HIST_BEATS > 1) begin : g_long
+        always @(posedge clk) begin
+          if (cr_enable) begin
+            if (cr_valid_c4) begin
+              cr_hist_re[gh] <= {
+                cr_d_re_c4[gh], cr_hist_re[gh][HIST_BEATS*P*ZM_SYNC_D_W-1:P*ZM_SYNC_D_W]
+              };
+              cr_hist_im[gh] <= {
+                cr_d_im_c4[gh], cr_hist_im[gh][HIST_BEATS*P*ZM_SYNC_D_W-1:P*ZM_SYNC_D_W]
+              };
+              cr_hist_mag[gh] <= {
+                cr_dmag_c4[gh], cr_hist_mag[gh][HIST_BEATS*P*ZM_SYNC_DMAG_W-1:P*ZM_SYNC_DMAG_W]
+              };
+            end
+          end
+        end
+      end else begin : g_short
+        always @(posedge clk) begin
+          if (cr_enable) begin
+            if (cr_valid_c4) begin
+              cr_hist_re[gh]  <= cr_d_re_c4[gh];
+              cr_hist_im[gh]  <= cr_d_im_c4[gh];
+              cr_hist_mag[gh] <= cr_dmag_c4[gh];
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // count beats until the history holds real differentials
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_warm <= {WARM_W{1'b0}};
+    end else if (cr_flush) begin
+      cr_warm <= {WARM_W{1'b0}};
+    end else if (cr_valid_c4 && cr_warm <= WARM_BEATS) begin
+      cr_warm <= cr_warm + 1'b1;
+    end
+  end
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < 2; gp = gp + 1) begin : g_win
+      assign cr_win_re[gp]  = {cr_d_re_c4[gp], cr_hist_re[gp]};
+      assign cr_win_im[gp]  = {cr_d_im_c4[gp], cr_hist_im[gp]};
+      assign cr_win_mag[gp] = {cr_dmag_c4[gp], cr_hist_mag[gp]};
+    end
+  endgenerate
+
+  // derive the reference steps from the training bits
+  assign cr_ref[0] = cr_ref_x;
+  assign cr_ref[1] = cr_ref_y;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_step[0] <= {ZM_SYNC_TERMS * 2{1'b0}};
+      cr_step[1] <= {ZM_SYNC_TERMS * 2{1'b0}};
+    end else begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
+        for (step = 1; step <= ZM_SYNC_TERMS; step = step + 1) begin
+          cr_step[pol][(step-1)*2+:2] <= quadrant(cr_ref[pol][2*step+:2]) -
+              quadrant(cr_ref[pol][2*(step-1)+:2]);
+        end
+      end
+    end
+  end
+
+  // carry valid and beat beside the lanes and the peak
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_valid_pipe <= {(OUT_LAT - FRONT_LAT) {1'b0}};
+    end else if (cr_flush) begin
+      cr_valid_pipe <= {(OUT_LAT - FRONT_LAT) {1'b0}};
+    end else begin
+      cr_valid_pipe <= {cr_valid_pipe[OUT_LAT-FRONT_LAT-2:0], cr_valid_c4 && cr_warm > WARM_BEATS};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      cr_beat_pipe[0] <= cr_beat_c1;
+      for (step = 1; step < OUT_LAT; step = step + 1) begin
+        cr_beat_pipe[step] <= cr_beat_pipe[step-1];
+      end
+    end
+  end
+
+  assign cr_out_valid = cr_valid_pipe[OUT_LAT-FRONT_LAT-1];
+  assign cr_out_beat  = cr_beat_pipe[OUT_LAT-2];
+
+  // evaluate every candidate lane
+  genvar gl;
+  generate
+    for (gl = 0; gl < P; gl = gl + 1) begin : g_lane
+      localparam FIRST = HIST_BEATS * P + gl - (ZM_SYNC_TERMS - 1);
+      zm_sync_lane u_lane (
+          .clk(clk),
+          .ln_enable(cr_enable),
+          .ln_dx_re(cr_win_re[0][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
+          .ln_dx_im(cr_win_im[0][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
+          .ln_dy_re(cr_win_re[1][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
+          .ln_dy_im(cr_win_im[1][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
+          .ln_magx(cr_win_mag[0][FIRST*ZM_SYNC_DMAG_W+:ZM_SYNC_TERMS*ZM_SYNC_DMAG_W]),
+          .ln_magy(cr_win_mag[1][FIRST*ZM_SYNC_DMAG_W+:ZM_SYNC_TERMS*ZM_SYNC_DMAG_W]),
+          .ln_ux(cr_step[0]),
+          .ln_uy(cr_step[1]),
+          .ln_thresh(cr_thresh),
+          .ln_pass(cr_lane_pass[gl]),
+          .ln_mag(cr_lane_mag[gl]),
+          .ln_c_re(cr_lane_re[gl]),
+          .ln_c_im(cr_lane_im[gl])
+      );
+    end
+  endgenerate
+
+  // find the best lane of each pair
+  generate
+    for (gp = 0; gp < ZM_SYNC_PAIRS; gp = gp + 1) begin : g_peak
+      reg [63:0] cr_pk_pass;
+      reg [64*ZM_SYNC_MAG_W-1:0] cr_pk_mag;
+      reg [64*ZM_SYNC_C_W-1:0] cr_pk_re;
+      reg [64*ZM_SYNC_C_W-1:0] cr_pk_im;
+      integer pk_lane;
+      always @(*) begin
+        cr_pk_pass = 64'd0;
+        cr_pk_mag  = {64 * ZM_SYNC_MAG_W{1'b0}};
+        cr_pk_re   = {64 * ZM_SYNC_C_W{1'b0}};
+        cr_pk_im   = {64 * ZM_SYNC_C_W{1'b0}};
+        for (pk_lane = 0; pk_lane < P; pk_lane = pk_lane + 1) begin
+          cr_pk_pass[pk_lane] = cr_lane_pass[pk_lane][gp];
+          cr_pk_mag[pk_lane*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W] =
+              cr_lane_mag[pk_lane][gp*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W];
+          cr_pk_re[pk_lane*ZM_SYNC_C_W+:ZM_SYNC_C_W] = cr_lane_re[pk_lane][gp*ZM_SYNC_C_W+:ZM_SYNC_C_W];
+          cr_pk_im[pk_lane*ZM_SYNC_C_W+:ZM_SYNC_C_W] = cr_lane_im[pk_lane][gp*ZM_SYNC_C_W+:ZM_SYNC_C_W];
+        end
+      end
+      zm_sync_peak u_peak (
+          .clk(clk),
+          .pk_enable(cr_enable),
+          .pk_pass(cr_pk_pass),
+          .pk_mag(cr_pk_mag),
+          .pk_c_re(cr_pk_re),
+          .pk_c_im(cr_pk_im),
+          .pk_found(cr_found[gp]),
+          .pk_best_mag(cr_mag[gp*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W]),
+          .pk_best_lane(cr_lane[gp*LANE_IDX_W+:LANE_IDX_W]),
+          .pk_best_re(cr_c_re[gp*ZM_SYNC_C_W+:ZM_SYNC_C_W]),
+          .pk_best_im(cr_c_im[gp*ZM_SYNC_C_W+:ZM_SYNC_C_W])
+      );
+    end
+  endgenerate
+
+endmodule
