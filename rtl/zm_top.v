@@ -36,8 +36,12 @@ module zm_top #(
     output wire irq
 );
 
+  // The shared include files declare constants for every unit, and the top
+  // level uses few of them.
+  /* verilator lint_off UNUSEDPARAM */
 `include "zm_params.vh"
 `include "zm_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   wire rst_sync_n;
 
@@ -153,6 +157,9 @@ module zm_top #(
   wire [4*ZM_TAP_W-1:0] ad_trk_re;
   wire [4*ZM_TAP_W-1:0] ad_trk_im;
   wire ad_trk_load;
+  wire [4*ZM_TAP_W-1:0] ad_rot_re;
+  wire [4*ZM_TAP_W-1:0] ad_rot_im;
+  wire ad_rot_load;
   wire ad_converged;
   wire ad_singular;
   wire ad_reseed_done;
@@ -168,6 +175,8 @@ module zm_top #(
   wire [ZM_LANE_W-1:0] sy_shift;
   wire sy_shift_req;
   wire sy_swap_req;
+  wire [2:0] sy_yshift;
+  wire sy_yshift_req;
   wire sy_corr_valid;
   wire [31:0] sy_corr_re;
   wire [31:0] sy_corr_im;
@@ -436,6 +445,9 @@ module zm_top #(
       .ad_trk_re(ad_trk_re),
       .ad_trk_im(ad_trk_im),
       .ad_trk_load(ad_trk_load),
+      .ad_rot_re(ad_rot_re),
+      .ad_rot_im(ad_rot_im),
+      .ad_rot_load(ad_rot_load),
       .mi_valid(mi_valid),
       .mi_xi(mi_xi),
       .mi_xq(mi_xq),
@@ -482,6 +494,8 @@ module zm_top #(
       .seq_clear(seq_clear),
       .seq_reseed(seq_reseed),
       .sy_swap_req(sy_swap_req),
+      .sy_yshift(sy_yshift),
+      .sy_yshift_req(sy_yshift_req),
       .ad_win_req(ad_win_req),
       .ad_win_we(ad_win_we),
       .ad_win_addr(ad_win_addr),
@@ -496,6 +510,9 @@ module zm_top #(
       .ad_trk_re(ad_trk_re),
       .ad_trk_im(ad_trk_im),
       .ad_trk_load(ad_trk_load),
+      .ad_rot_re(ad_rot_re),
+      .ad_rot_im(ad_rot_im),
+      .ad_rot_load(ad_rot_load),
       .ad_converged(ad_converged),
       .ad_singular(ad_singular),
       .ad_reseed_done(ad_reseed_done),
@@ -534,6 +551,8 @@ module zm_top #(
       .sy_shift(sy_shift),
       .sy_shift_req(sy_shift_req),
       .sy_swap_req(sy_swap_req),
+      .sy_yshift(sy_yshift),
+      .sy_yshift_req(sy_yshift_req),
       .sy_corr_valid(sy_corr_valid),
       .sy_corr_re(sy_corr_re),
       .sy_corr_im(sy_corr_im),

@@ -1,2 +1,3 @@
 +incdir+../include
+zm_adapt_det.v
 zm_adapt.v

@@ -1,0 +1,2 @@
++incdir+../include
+zm_adapt_sva.sv

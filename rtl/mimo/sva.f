@@ -1,0 +1,2 @@
++incdir+../include
+zm_mimo_sva.sv
