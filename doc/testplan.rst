@@ -1,0 +1,202 @@
+Test plan
+=========
+
+The block is verified at the top level by a cocotb and pyuvm testbench
+that drives ``zm_top`` from a simulated optical link and checks every unit
+boundary against a bit-exact transaction model. Unit testbenches exist only
+for the hardest units (cdeq, cpr, adapt) and for the shared modules, and are
+described in the unit specifications.
+
+Testbench
+---------
+
+The testbench lives in ``dv/``. You run it with ``make test``, or one file
+at a time with ``pytest dv/tests/test_top_acquire.py``.
+
+=============================== ================================================================
+Part                            Contents
+=============================== ================================================================
+``zmdv/framing.py``             superframe, LFSR, Gray maps, max-log LLRs in floating point
+``zmdv/channel.py``             transmitter pulse shaping, channel, receiver front end and ADC
+``zmdv/synth.py``               sampling synthesizer model
+``zmdv/coeffs.py``              CD bank contents and fixed MIMO taps computed from the channel
+``zmdv/float_rx.py``            floating-point receiver of the same algorithms
+``zmdv/apb.py``                 APB4 requester
+``zmdv/env.py``                 ADC driver with gaps, decoder model, symbol monitor, pyuvm agents
+``zmdv/boundary.py``            unit-boundary probe and comparison against ``zmdv/model``
+``zmdv/model/``                 bit-exact transaction model of every unit
+``tests/top/``                  cocotb test modules of ``zm_top``
+``tests/test_top_*.py``         pytest entries, one build per parameter set
+``tests/test_channel.py``       checks of the channel, the transmitter and the float receiver
+=============================== ================================================================
+
+Each top-level test is a pyuvm ``uvm_test``. Its environment holds the ADC
+agent, the APB agent and the decoder monitor, and the bench object that
+they share is passed through the configuration database. The ADC driver
+and the decoder model run in one coroutine per clock, which keeps the P=8
+top level above 2,000 beats per second of testbench time. Every test runs
+under a clock watchdog and prints its progress (sequencer states, commits,
+superframes received) while it runs.
+
+Channel
+~~~~~~~
+
+All channel figures are normalized to the symbol rate, so a test gives the
+same conditions at every P. Figures in physical units are converted at the
+25.6 GBd reference rate and 1550 nm.
+
+================== =========================================================================
+Impairment         Model
+================== =========================================================================
+pulse shape        root-raised cosine, roll-off 0.2, at T/2
+CD                 all-pass quadratic phase, given in ps/nm
+DGD                differential delay in symbols between two rotated axes
+SOP rotation       rotation about a fixed Stokes axis, given in rad/s
+frequency offset   given in cycles per symbol (fraction of Rs)
+phase noise        Wiener process, given as linewidth times symbol period
+IQ imbalance       gain and quadrature angle error per polarization
+DC                 per lane, in ADC LSB
+skew               per lane, in T/2 samples, fractional values allowed
+clock offset       sender clock in ppm against the synthesizer setting
+AWGN               Es/N0 per polarization, added at the ADC
+ADC                8-bit rounding and clipping, 28 LSB rms per lane by default
+================== =========================================================================
+
+The synthesizer model applies a ``synth_freq`` word two timing-loop
+blocks (2 x 256/P clocks) after its ``synth_valid`` strobe, with full scale
+at +/-200 ppm, inside the four blocks that zm_tr allows. The ADC driver
+generates beats eight at a time, so a new setting can reach the samples
+up to eight beats later than that.
+
+Expected values
+~~~~~~~~~~~~~~~
+
+Bit-exact expected values come from the unit models, which are driven with
+the probed inputs of each unit. The first unit whose output differs from
+its model is reported with the stream, beat, lane and field. The LLR
+output is checked by the demap model, and the decoder model checks
+``llr_sof``, ``llr_format`` and the LLR range on every beat and compares
+hard decisions with the sent bits. The output SNR is measured on the cpr
+output against the sent symbols, and the float receiver sets the bound
+for it.
+
+Fixed taps and CD coefficients are computed from the channel. The CD set
+is a least-squares fit of 2P + 1 taps to the inverse dispersion over the
+occupied band (including the carrier offset), scaled to a largest magnitude
+of 1.0. The taps are the MMSE solution for what the CD filter leaves,
+at the sampling phase where a band-edge timing detector settles, scaled
+from the AGC level of 512 rms per component to symbols at 1024.
+
+Features and cover points
+-------------------------
+
+============================== ================================================= ============================================ ==========
+Feature                        Cover points                                      Test                                         Status
+============================== ================================================= ============================================ ==========
+acquisition, fixed taps        reset to LOCKED in QPSK and in 16QAM, CD bank     ``AcquireQpsk``, ``Acquire16qam``            written
+                               loaded and committed while unlocked
+bit-exact chain                every unit boundary and the LLR port match the    every test with the probe on                 written
+                               models
+output SNR                     DUT against float model and channel SNR, printed  ``AcquireQpsk``, ``Acquire16qam``            written
+gaps in ``adc_valid``          random gaps, gaps inside the training, inside a   ``GapsInTrainingPilotCommit``                written
+                               pilot block and around a commit token
+format change                  QPSK to 16QAM on the programmed superframe,       ``FormatChangeUnderTraffic``                 written
+                               no bit error
+CD bank switch                 switch to a reloaded bank under traffic           ``GapsInTrainingPilotCommit``                written
+reset                          asynchronous reset in mid-traffic, a transfer     ``ResetMidTraffic``                          written
+                               held across reset, a read in the first clock
+                               after reset, reset values, relock
+P=64 build                     acquisition and one bit-exact superframe          ``SmokeAcquire``                             written
+deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
+timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
+coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
+                               superframes                                       ``FrequencySignChange``
+polarization swap (R2)         swapped channel, row exchange, lock within four   ``SwappedPolarization``                      written
+                               superframes
+quarter-turn slips (R6)        slip at symbol 16,330 and at block boundaries 0,  ``QuarterTurnSlips``                         written
+                               1, 100 and 254, no bit error
+interpolator slip              one-symbol timing step on a block boundary,       ``InterpolatorSlipOnBlockBoundary``          written
+                               counted, tagged at mimo, cause SLIP, relock
+LOS (R7)                       all-zero input, ``adc_valid`` held low,           ``LosAllZero``, ``LosValidLow``,             written
+                               saturated input, each with cause and recovery     ``SaturatedInput``
+accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``                           written
+                               0.25 symbol DGD, 1 Mrad/s
+acquisition target             19 of 20 seeded channels lock within four         ``test_top_acquisition_19_of_20``            written
+                               superframes, misses printed
+cycle-slip target              10^6 symbols at 16 dB, no rotated block           ``CycleSlips``                               written
+reconfiguration target         50 random commits at 22 dB, every field           none                                         not yet
+alignment offsets (R1)         DD convergence at every offset 0 to P-1           none                                         not yet
+IQ imbalance and DC residual   residual after ingress against the specified      none                                         not yet
+                               limit
+AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only
+commit during loss of lock     rebase with a token in flight (R5)                none                                         not yet
+singularity                    re-seed of the Y row and restart from CMA         none                                         not yet
+capture buffer (R11)           raw record equal to the driven samples            none                                         not yet
+CD bank write refusal (R4)     writes to each bank before, during and after a    none at the top level                        unit test
+                               commit
+out-of-range commit (R12)      SH_TAPS and SH_NPHASE above the build maximum     none at the top level                        ctl test
+============================== ================================================= ============================================ ==========
+
+Seeds
+-----
+
+Every test uses a fixed seed named after its case (for example
+``SEED_QPSK_METRO``), and the channel, the data bits, the noise and the
+gap pattern are drawn from separate generators derived from it. The same
+seed and channel give the same ADC samples as long as the synthesizer word
+sequence is the same.
+
+Channel and float receiver checks
+---------------------------------
+
+``dv/tests/test_channel.py`` checks the testbench itself against direct
+NumPy computations and runs without the RTL.
+
+================================== ==============================================================
+Test                               Check
+================================== ==============================================================
+``lfsr_recurrence_and_seed``       LFSR output obeys b(n) = b(n-23) xor b(n-18), seed first
+``lfsr_matches_model_and_header``  same bits as the unit models, seeds equal to the register header
+``gray_maps``                      16QAM and QPSK levels, slicer round trip, unit power
+``maxlog_signs_follow_decisions``  LLR signs equal the hard decisions
+``superframe_layout``              64 training, 255 pilots, outer corners, data power
+``pack_order``                     sample 0 in the low bits
+``awgn_sets_the_snr``              matched-filter SNR within 0.3 dB of the set value
+``frequency_offset_rotates``       measured rotation equals the set offset
+``cd_is_undone_by_the_bank``       residual after the CD set below 2 %, every coefficient legal
+``skew_delays_one_lane``           a 16-sample skew delays exactly that lane
+``clock_offset_and_synth``         synthesizer delay, word scale and sample spacing
+``quantizer_saturates_and_zeroes`` saturated and all-zero ADC modes
+``float_receiver_fixed_taps``      float receiver within 1.2 dB of 18 dB on the accuracy channel
+                                   without SOP rotation, coarse offset within 0.002 Rs
+================================== ==============================================================
+
+Results
+-------
+
+The table gives the state of the top-level tests at P=8. Runs from the CI
+setting start from a random initial state (``+verilator+rand+reset+2``).
+
+==================== ========================================================================
+Test                 Result
+==================== ========================================================================
+``AcquireQpsk``      random initial state: the first tap window write is never acknowledged
+                     (zm_adapt keeps shifting the Y row, its ``sy_yshift`` inputs are not
+                     connected). Zero initial state: LOCKED after 2.79 superframes, BER
+                     5.3e-4 (all errors in block 0 of the first output superframe), output
+                     SNR 18.3/18.2 dB against 19.3/19.2 dB for the float model at 20 dB.
+                     ingress, cdeq, tr, mimo, sync, adapt and mon match their models, cpr,
+                     foe and demap do not.
+other P=8 tests      expected to stop at the same tap window write, marked as known failures
+P=64 smoke test      not run, it needs its own make target (``ZM_RUN_P64=1``)
+==================== ========================================================================
+
+Known limits
+------------
+
+The float receiver has CMA and radius-directed adaptation but no
+decision-directed LMS stage and no polarization tracker. Its accuracy bound
+is therefore taken with taps computed from the channel, on the same
+channel without SOP rotation. The fixed taps assume that the timing loop
+settles with the symbol instant on the even sample of each pair, which is
+where a band-edge detector settles for a symmetric pulse.

@@ -1,0 +1,289 @@
+"""Directed top-level cases: deskew, pull-in, offsets, swap, slips, LOS and AGC recovery."""
+
+import numpy as np
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+from zmdv import channel, framing, regs
+
+from .bench import TopTest
+
+SEED_DESKEW_I = 5101
+SEED_DESKEW_Q = 5102
+SEED_PULL_UP = 5201
+SEED_PULL_DOWN = 5202
+SEED_FO_EDGE_UP = 5301
+SEED_FO_EDGE_DOWN = 5302
+SEED_FO_SIGN = 5303
+SEED_SWAP = 5401
+SEED_QUARTER = 5501
+SEED_TR_SLIP = 5601
+SEED_LOS_ZERO = 5701
+SEED_LOS_VALID = 5702
+SEED_SATURATE = 5703
+
+QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
+CLIPPED_SKEW = 16
+
+
+def skew_word(xi, xq, yi, yq):
+    return xi | (xq << 8) | (yi << 16) | (yq << 24)
+
+
+class Directed(TopTest):
+    CLOCKS = 12 * 2048 * 3
+    FORMAT = framing.QPSK
+
+    async def lock_and_check(self, frames=4, run=2.2, max_ber=1e-4):
+        bench = self.bench
+        await bench.acquire(frames=frames)
+        await bench.run_frames(run)
+        return bench.check_decoder(min_frames=1, max_ber=max_ber)
+
+
+@pyuvm.test()
+class DeskewIOnLanes(Directed):
+    """XI and YI arrive 16 samples late; XQ and YQ are delayed 16 in ingress, XI and YI 0."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, skew=(16.0, 0.0, 16.0, 0.0), **QUIET)
+    SEED = SEED_DESKEW_I
+
+    async def body(self):
+        await self.bench.apb.write_ok(regs.REG_ING_SKEW, skew_word(0, CLIPPED_SKEW, 0, CLIPPED_SKEW))
+        await self.lock_and_check()
+        self.bench.check_boundaries()
+
+
+@pyuvm.test()
+class DeskewQOnLanes(Directed):
+    """XQ and YQ arrive 16 samples late; XI and YI are delayed 16 in ingress."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, skew=(0.0, 16.0, 0.0, 16.0), **QUIET)
+    SEED = SEED_DESKEW_Q
+
+    async def body(self):
+        await self.bench.apb.write_ok(regs.REG_ING_SKEW, skew_word(CLIPPED_SKEW, 0, CLIPPED_SKEW, 0))
+        await self.lock_and_check()
+        self.bench.check_boundaries()
+
+
+class PullIn(Directed):
+    """The sender clock is off by PPM; the timing loop pulls the synthesizer to it without a slip."""
+
+    PPM = 0.0
+    BLOCKS = 400
+    CLOCKS = 16 * 2048 * 3
+
+    async def body(self):
+        bench = self.bench
+        start = bench.adc.beats
+        await bench.acquire(frames=6)
+        block_beats = 256 // bench.p
+        while bench.adc.beats < start + self.BLOCKS * block_beats:
+            await ClockCycles(bench.dut.clk, 1024)
+        synth_ppm = bench.synth.ppm()
+        word = await bench.apb.read_ok(regs.REG_TR_FREQ)
+        slips = await bench.apb.read_ok(regs.REG_TR_SLIPS)
+        bench.log(f"after {self.BLOCKS} blocks: synthesizer at {synth_ppm:+.1f} ppm (TR_FREQ 0x{word:08x}), "
+                  f"sender {self.PPM:+.1f} ppm, {slips & 0xFFFF} slips")
+        assert abs(synth_ppm - self.PPM) < 5.0, f"synthesizer at {synth_ppm:.1f} ppm, sender {self.PPM} ppm"
+        assert slips & 0xFFFF == 0, "slip during pull-in"
+        await bench.run_frames(2.2)
+        bench.check_decoder(min_frames=1, max_ber=1e-4)
+
+
+@pyuvm.test()
+class PullInUp(PullIn):
+    PPM = 200.0
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=200.0, **QUIET)
+    SEED = SEED_PULL_UP
+
+
+@pyuvm.test()
+class PullInDown(PullIn):
+    PPM = -200.0
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=-200.0, **QUIET)
+    SEED = SEED_PULL_DOWN
+
+
+@pyuvm.test()
+class FrequencyEdgeUp(Directed):
+    """Carrier offset of +0.24 Rs, near the edge of the coarse estimator."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=0.24, **QUIET)
+    SEED = SEED_FO_EDGE_UP
+
+    async def body(self):
+        await self.lock_and_check()
+
+
+@pyuvm.test()
+class FrequencyEdgeDown(Directed):
+    """Carrier offset of -0.24 Rs."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=-0.24, **QUIET)
+    SEED = SEED_FO_EDGE_DOWN
+
+    async def body(self):
+        await self.lock_and_check()
+
+
+@pyuvm.test()
+class FrequencySignChange(Directed):
+    """Lock at +0.24 Rs, then the offset turns to -0.24 Rs between superframes and the receiver locks again."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=0.24, **QUIET)
+    SEED = SEED_FO_SIGN
+    CLOCKS = 16 * 2048 * 3
+
+    async def body(self):
+        bench = self.bench
+        await self.lock_and_check(run=1.2)
+        bench.cfg.freq_offset = -0.24
+        bench.log(f"offset changed to -0.24 Rs from sent superframe {len(bench.link.optical.frames)}")
+        await bench.run_frames(1)
+        await bench.wait_lock(frames=4)
+        await bench.run_frames(2.2)
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"cause after the sign change: 0x{cause:08x}")
+
+
+@pyuvm.test()
+class SwappedPolarization(Directed):
+    """Swapped polarizations with taps for the unswapped channel: sync exchanges the rows and the link locks."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, cd_ps_nm=300.0, jones_theta=np.pi / 2, freq_offset=0.08)
+    SEED = SEED_SWAP
+
+    async def body(self):
+        bench = self.bench
+        unswapped = channel.ChannelConfig(**{**bench.cfg.__dict__, "jones_theta": 0.0})
+        await bench.acquire(frames=4, tap_cfg=unswapped)
+        await bench.run_frames(2.2)
+        bench.check_decoder(min_frames=1, max_ber=1e-4)
+        bench.check_boundaries()
+
+
+@pyuvm.test()
+class QuarterTurnSlips(Directed):
+    """Quarter-turn phase steps at symbol 16,330 and at block boundaries; no uncorrected symbol leaves."""
+
+    SEED = SEED_QUARTER
+    CLOCKS = 14 * 2048 * 3
+    CHANNEL = channel.ChannelConfig(
+        snr_db=20.0,
+        phase_steps=tuple(
+            [(6 * framing.SF_LEN + 16330, np.pi / 2)]
+            + [(7 * framing.SF_LEN + framing.TRN_LEN + framing.BLK_LEN * b, -np.pi / 2) for b in (0, 1, 100, 254)]
+        ),
+        **QUIET,
+    )
+
+    async def body(self):
+        bench = self.bench
+        await bench.acquire(frames=4)
+        while len(bench.link.optical.frames) < 10:
+            await bench.run_frames(0.5)
+        bench.check_decoder(min_frames=4, max_ber=0.0)
+        received = {bench.decoder.compare(bench.link.optical.frames, k)[0]
+                    for k, f in enumerate(bench.decoder.frames) if f["beats"] == bench.beats_per_frame}
+        bench.log(f"sent superframes received whole: {sorted(received)}")
+        assert {6, 7} <= received, "the superframes with the phase steps did not all leave while locked"
+        value, _ = await bench.status()
+        assert value & regs.STATUS_LOCKED, "lock lost at a quarter-turn slip"
+
+
+@pyuvm.test()
+class InterpolatorSlipOnBlockBoundary(Directed):
+    """A sender clock beyond the synthesizer range forces interpolator slips; each is counted, tagged and reported."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, **QUIET)
+    SEED = SEED_TR_SLIP
+    CLOCKS = 16 * 2048 * 3
+    FORCED_PPM = 300.0
+
+    async def body(self):
+        bench = self.bench
+        await bench.acquire(frames=4)
+        await bench.run_frames(1)
+        slips_before = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
+        bench.adc.flush()
+        bench.cfg.clock_ppm = self.FORCED_PPM
+        bench.log(f"sender clock moved to {self.FORCED_PPM} ppm, beyond the synthesizer range")
+        slips = slips_before
+        for _ in range(16):
+            await bench.run_frames(0.25)
+            slips = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
+            if slips != slips_before:
+                break
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"slip counter {slips_before} -> {slips}, cause 0x{cause:08x}")
+        assert slips != slips_before, "no slip counted"
+        assert cause & regs.CAUSE_CODE_MASK == regs.load()["ZM_CAUSE_SLIP"], "restart cause is not SLIP"
+        tagged = [rec["mi_tag"] for rec in bench.probe.records if rec.get("mi_valid") and (rec.get("mi_tag", 0) >> 1) & 1]
+        assert tagged, "no beat tagged with the slip at the mimo output"
+        beat_field = (tagged[0] >> regs.TAG_BEAT) & ((1 << regs.BEAT_W) - 1)
+        bench.log(f"first slip tagged at mimo, beat field {beat_field}")
+
+        # return the clock to nominal and relock without a host write
+        bench.adc.flush()
+        bench.cfg.clock_ppm = 0.0
+        bench.decoder.reset()
+        await bench.wait_lock(frames=5)
+
+
+class LossOfSignal(Directed):
+    """Locked traffic, then an impairment for HOLD beats, then recovery without a host write."""
+
+    HOLD = 3000
+    CAUSE = regs.load()["ZM_CAUSE_LOS"]
+
+    def impair(self, on):
+        raise NotImplementedError
+
+    async def body(self):
+        bench = self.bench
+        await self.lock_and_check(run=1.2)
+        self.impair(True)
+        await ClockCycles(bench.dut.clk, self.HOLD)
+        value, state = await bench.status()
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"impaired: status 0x{value:08x}, cause 0x{cause:08x}")
+        assert not value & regs.STATUS_LOCKED, "still locked without signal"
+        assert cause & regs.CAUSE_CODE_MASK == self.CAUSE, f"cause {cause & regs.CAUSE_CODE_MASK}, expected {self.CAUSE}"
+        self.impair(False)
+        bench.decoder.reset()
+        await bench.wait_lock(frames=5)
+        await bench.run_frames(2.2)
+        bench.check_decoder(min_frames=1, max_ber=1e-4)
+
+
+@pyuvm.test()
+class LosAllZero(LossOfSignal):
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, **QUIET)
+    SEED = SEED_LOS_ZERO
+
+    def impair(self, on):
+        self.bench.adc.flush()
+        self.bench.link.adc.mode = "zero" if on else "signal"
+
+
+@pyuvm.test()
+class LosValidLow(LossOfSignal):
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, **QUIET)
+    SEED = SEED_LOS_VALID
+    HOLD = 3 * regs.load()["ZM_RST_MON_WATCHDOG"]
+    CAUSE = regs.load()["ZM_CAUSE_WATCHDOG"]
+
+    def impair(self, on):
+        self.bench.adc.hold_low = on
+
+
+@pyuvm.test()
+class SaturatedInput(LossOfSignal):
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, **QUIET)
+    SEED = SEED_SATURATE
+
+    def impair(self, on):
+        self.bench.adc.flush()
+        self.bench.link.adc.mode = "saturate" if on else "signal"

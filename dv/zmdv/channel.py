@@ -1,0 +1,310 @@
+"""Optical channel, receiver front end and ADC, normalized to the symbol rate."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy import signal
+
+from . import framing
+
+# Reference point for the figures given in physical units.
+RS_REF = 25.6e9
+WAVELENGTH = 1550e-9
+LIGHT_SPEED = 299792458.0
+
+TX_TAPS = 257
+INTERP_TAPS = 32
+ADC_BITS = 8
+ADC_MIN = -(1 << (ADC_BITS - 1))
+ADC_MAX = (1 << (ADC_BITS - 1)) - 1
+LANES = ("xi", "xq", "yi", "yq")
+
+
+@dataclass
+class ChannelConfig:
+    """Channel conditions. Times are in symbols and frequencies in cycles per symbol."""
+
+    snr_db: float = None
+    cd_ps_nm: float = 0.0
+    dgd: float = 0.0
+    jones_theta: float = 0.0
+    jones_phi: float = 0.0
+    sop_rate: float = 0.0
+    freq_offset: float = 0.0
+    linewidth_ts: float = 0.0
+    clock_ppm: float = 0.0
+    skew: tuple = (0.0, 0.0, 0.0, 0.0)
+    iq_gain_db: tuple = (0.0, 0.0)
+    iq_phase_deg: tuple = (0.0, 0.0)
+    dc: tuple = (0.0, 0.0, 0.0, 0.0)
+    rolloff: float = 0.2
+    adc_rms: float = 28.0
+    initial_phase: float = 0.0
+    phase_steps: tuple = ()
+
+    @staticmethod
+    def sop_rate_from_rad_s(rad_s):
+        """SOP rotation in rad per symbol from rad/s at the reference symbol rate."""
+        return rad_s / RS_REF
+
+    @staticmethod
+    def ppm(value):
+        return value * 1e-6
+
+
+def cd_phase(freq, cd_ps_nm):
+    """CD phase in rad at freq cycles per symbol (positive ps/nm is normal fiber)."""
+    dl = cd_ps_nm * 1e-3
+    f_hz = np.asarray(freq) * RS_REF
+    return -np.pi * WAVELENGTH**2 * dl * f_hz**2 / LIGHT_SPEED
+
+
+def cd_response(freq, cd_ps_nm):
+    return np.exp(1j * cd_phase(freq, cd_ps_nm))
+
+
+def rrc_response(freq, rolloff):
+    """Root-raised-cosine amplitude at freq cycles per symbol, unit at DC."""
+    f = np.abs(np.asarray(freq, dtype=float))
+    low = (1.0 - rolloff) / 2.0
+    high = (1.0 + rolloff) / 2.0
+    out = np.zeros_like(f)
+    out[f <= low] = 1.0
+    band = (f > low) & (f < high)
+    if rolloff > 0:
+        out[band] = np.sqrt(0.5 * (1.0 + np.cos(np.pi / rolloff * (f[band] - low))))
+    return out
+
+
+def jones(theta, phi):
+    """Unitary polarization rotation."""
+    c, s = np.cos(theta), np.sin(theta)
+    return np.array([[c, -s * np.exp(-1j * phi)], [s * np.exp(1j * phi), c]])
+
+
+def channel_response(freq, cfg):
+    """2x2 response of pulse shaping, CD, DGD and the static rotation at freq."""
+    freq = np.asarray(freq, dtype=float)
+    common = rrc_response(freq, cfg.rolloff) * cd_response(freq, cfg.cd_ps_nm)
+    delay = np.exp(-1j * np.pi * freq * cfg.dgd)
+    rot = jones(cfg.jones_theta, cfg.jones_phi)
+    response = np.zeros((freq.size, 2, 2), dtype=complex)
+    response[:, 0, :] = (common * delay)[:, None] * rot[0][None, :]
+    response[:, 1, :] = (common / delay)[:, None] * rot[1][None, :]
+    return response
+
+
+def fir_from_response(cfg, ntaps=TX_TAPS, nfft=4096):
+    """2x2 FIR at T/2 spacing (index [out, in, tap]) centred on tap ntaps // 2."""
+    freq = np.fft.fftfreq(nfft, d=0.5)
+    response = channel_response(freq, cfg)
+    impulse = np.fft.ifft(response, axis=0)
+    impulse = np.roll(impulse, ntaps // 2, axis=0)[:ntaps]
+    window = signal.windows.kaiser(ntaps, 8.0)
+    fir = impulse * window[:, None, None]
+    return np.transpose(fir, (1, 2, 0))
+
+
+def sop_matrix(angle):
+    """Time-varying rotation about a fixed axis of the Poincare sphere."""
+    c, s = np.cos(angle), np.sin(angle)
+    return c, s
+
+
+class OpticalChannel:
+    """Produces the received field of both polarizations on the transmitter's T/2 grid."""
+
+    def __init__(self, cfg, transmitter, rng):
+        self.cfg = cfg
+        self.tx = transmitter
+        self.rng = rng
+        self.fir = fir_from_response(cfg)
+        # normalize to unit average power per polarization at T/2
+        self.fir *= np.sqrt(2.0 / np.sum(np.abs(self.fir[0]) ** 2))
+        self.delay = TX_TAPS // 2
+        self.history = np.zeros((2, TX_TAPS - 1), dtype=complex)
+        self.grid_start = 0
+        self.phase_noise = 0.0
+        self.frames = []
+
+    def next_block(self):
+        """Field of the next superframe, 2 x 32768 complex samples at T/2."""
+        frame = self.tx.next_frame()
+        self.frames.append(frame)
+        upsampled = np.zeros((2, 2 * framing.SF_LEN), dtype=complex)
+        upsampled[:, 0::2] = frame.symbols
+        padded = np.concatenate([self.history, upsampled], axis=1)
+        self.history = padded[:, -(TX_TAPS - 1):]
+        out = np.zeros_like(upsampled)
+        for row in range(2):
+            for col in range(2):
+                out[row] += signal.oaconvolve(padded[col], self.fir[row, col], mode="valid")
+        n = self.grid_start + np.arange(out.shape[1])
+        self.grid_start += out.shape[1]
+        cfg = self.cfg
+
+        # rotate the polarization over time
+        if cfg.sop_rate:
+            c, s = sop_matrix(cfg.sop_rate * n / 2.0)
+            out = np.stack([c * out[0] - s * out[1], s * out[0] + c * out[1]])
+
+        # apply carrier offset and laser phase noise
+        phase = cfg.initial_phase + 2.0 * np.pi * cfg.freq_offset * n / 2.0
+        for symbol, step in cfg.phase_steps:
+            phase = phase + np.where(n >= 2 * symbol + self.delay, step, 0.0)
+        if cfg.linewidth_ts:
+            steps = self.rng.normal(0.0, np.sqrt(np.pi * cfg.linewidth_ts), n.size)
+            walk = self.phase_noise + np.cumsum(steps)
+            self.phase_noise = walk[-1]
+            phase = phase + walk
+        out = out * np.exp(1j * phase)[None, :]
+
+        # apply hybrid IQ imbalance
+        lanes = np.empty((4, out.shape[1]))
+        for pol in range(2):
+            gain = 10.0 ** (cfg.iq_gain_db[pol] / 20.0)
+            angle = np.deg2rad(cfg.iq_phase_deg[pol])
+            re, im = out[pol].real, out[pol].imag
+            lanes[2 * pol] = re
+            lanes[2 * pol + 1] = gain * (np.cos(angle) * im + np.sin(angle) * re)
+        return lanes
+
+
+INTERP_PHASES = 1024
+
+
+def _interp_table():
+    """Kaiser-windowed sinc weights for INTERP_PHASES + 1 fractional positions."""
+    frac = np.arange(INTERP_PHASES + 1) / INTERP_PHASES
+    k = np.arange(INTERP_TAPS) - (INTERP_TAPS // 2 - 1)
+    x = k[None, :] - frac[:, None]
+    half = INTERP_TAPS / 2.0
+    window = np.i0(8.0 * np.sqrt(np.clip(1.0 - (x / half) ** 2, 0.0, None))) / np.i0(8.0)
+    return np.sinc(x) * window
+
+
+INTERP_TABLE = _interp_table()
+INTERP_OFFSETS = np.arange(INTERP_TAPS) - (INTERP_TAPS // 2 - 1)
+
+
+class AdcSampler:
+    """Samples the four lanes with skew and clock offset, adds noise and quantizes."""
+
+    def __init__(self, cfg, optical, rng, synth=None):
+        self.cfg = cfg
+        self.optical = optical
+        self.rng = rng
+        self.synth = synth
+        self.buffer = np.zeros((4, 0))
+        self.buffer_start = 0
+        self.time = float(INTERP_TAPS + max(abs(s) for s in cfg.skew) + 4)
+        self.scale = cfg.adc_rms / np.sqrt(0.5)
+        self.noise_std = 0.0
+        if cfg.snr_db is not None:
+            self.noise_std = np.sqrt(1.0 / 10.0 ** (cfg.snr_db / 10.0))
+        self.mode = "signal"
+        self.samples_out = 0
+
+    def step(self):
+        """Sample spacing in grid samples for the current synthesizer setting."""
+        synth_ppm = self.synth.ppm() if self.synth is not None else 0.0
+        return (1.0 + self.cfg.clock_ppm * 1e-6) / (1.0 + synth_ppm * 1e-6)
+
+    def _ensure(self, last):
+        while self.buffer_start + self.buffer.shape[1] <= last + INTERP_TAPS:
+            self.buffer = np.concatenate([self.buffer, self.optical.next_block()], axis=1)
+        drop = int(self.time) - INTERP_TAPS - 64 - self.buffer_start
+        if drop > 65536:
+            self.buffer = self.buffer[:, drop:]
+            self.buffer_start += drop
+
+    def jump(self, samples):
+        """Step the sampling time by samples T/2 periods, as a clock glitch would."""
+        self.time += samples
+
+    def sample(self, count):
+        """Next count samples of every lane as int8 (4 x count)."""
+        times = self.time + self.step() * np.arange(count)
+        self.time = times[-1] + self.step()
+        self.samples_out += count
+        if self.mode == "zero":
+            return np.zeros((4, count), dtype=np.int8)
+        self._ensure(int(times[-1]) + int(max(self.cfg.skew)) + 2)
+        t = times[None, :] - np.asarray(self.cfg.skew, dtype=float)[:, None] - self.buffer_start
+        base = np.floor(t).astype(np.int64)
+        phase = np.rint((t - base) * INTERP_PHASES).astype(np.int64)
+        index = base[:, :, None] + INTERP_OFFSETS[None, None, :]
+        lanes = np.arange(4)[:, None, None]
+        out = np.einsum("lnk,lnk->ln", self.buffer[lanes, index], INTERP_TABLE[phase])
+        out += self.noise_std * self.rng.standard_normal(out.shape)
+        codes = np.rint(out * self.scale + np.asarray(self.cfg.dc)[:, None])
+        if self.mode == "saturate":
+            codes = np.where(out >= 0, ADC_MAX, ADC_MIN)
+        return np.clip(codes, ADC_MIN, ADC_MAX).astype(np.int8)
+
+
+def pack_lane(samples):
+    """Pack int8 samples of one lane (oldest first) into an integer, sample 0 in the low bits."""
+    return int.from_bytes(np.ascontiguousarray(samples, dtype=np.int8).tobytes(), "little")
+
+
+def unpack_lane(value, count, width=8):
+    """Signed elements of a packed bus, element 0 in the low bits."""
+    mask = (1 << width) - 1
+    out = np.empty(count, dtype=np.int64)
+    for k in range(count):
+        element = (value >> (k * width)) & mask
+        out[k] = element - (1 << width) if element >> (width - 1) else element
+    return out
+
+
+def unpack_bus(value, count, width):
+    """Vectorized unpack of a packed signed bus."""
+    nbytes = (count * width + 7) // 8
+    raw = np.frombuffer(int(value).to_bytes(nbytes, "little"), dtype=np.uint8)
+    bits = np.unpackbits(raw, bitorder="little")[: count * width].reshape(count, width)
+    weights = 1 << np.arange(width, dtype=np.int64)
+    unsigned = bits.astype(np.int64) @ weights
+    return np.where(unsigned >= (1 << (width - 1)), unsigned - (1 << width), unsigned)
+
+
+def unpack_many(values, count, width):
+    """Vectorized unpack of many packed signed buses: array (len(values) x count)."""
+    nbytes = (count * width + 7) // 8
+    raw = np.frombuffer(b"".join(int(v).to_bytes(nbytes, "little") for v in values), dtype=np.uint8)
+    bits = np.unpackbits(raw.reshape(len(values), nbytes), axis=1, bitorder="little")
+    bits = bits[:, : count * width].reshape(len(values), count, width)
+    unsigned = bits.astype(np.int64) @ (1 << np.arange(width, dtype=np.int64))
+    return np.where(unsigned >= 1 << (width - 1), unsigned - (1 << width), unsigned)
+
+
+@dataclass
+class Link:
+    """Transmitter, channel and ADC put together."""
+
+    cfg: ChannelConfig
+    seed: int
+    fmt: int = framing.QPSK
+    synth: object = None
+    rng: np.random.Generator = field(init=False)
+
+    def __post_init__(self):
+        self.rng = np.random.default_rng(self.seed)
+        self.tx = framing.Transmitter(np.random.default_rng(self.seed + 1), self.fmt)
+        self.optical = OpticalChannel(self.cfg, self.tx, np.random.default_rng(self.seed + 2))
+        self.adc = AdcSampler(self.cfg, self.optical, np.random.default_rng(self.seed + 3), self.synth)
+
+    def beat(self, p):
+        """One ADC beat of 2P samples per lane: int8 array (4 x 2P)."""
+        return self.adc.sample(2 * p)
+
+    def beats(self, p, count):
+        """count ADC beats at the synthesizer setting now in force: int8 array (count x 4 x 2P)."""
+        samples = self.adc.sample(2 * p * count)
+        return samples.reshape(4, count, 2 * p).transpose(1, 0, 2)
+
+    def beat_of_symbol(self, frame, symbol, p):
+        """ADC beat that holds the given symbol of a sent superframe, for a static clock."""
+        grid = 2 * (frame * framing.SF_LEN + symbol) + self.optical.delay
+        first = INTERP_TAPS + max(abs(s) for s in self.cfg.skew) + 4
+        return int((grid - first) / (1.0 + self.cfg.clock_ppm * 1e-6)) // (2 * p)

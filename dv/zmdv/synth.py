@@ -1,0 +1,44 @@
+"""Sampling synthesizer model."""
+
+from collections import deque
+
+SYNTH_W = 16
+FULL_SCALE_PPM = 200.0
+
+
+def word_to_ppm(word):
+    """Signed 16-bit frequency word to a sampling-clock offset in ppm."""
+    word = int(word) & ((1 << SYNTH_W) - 1)
+    if word >> (SYNTH_W - 1):
+        word -= 1 << SYNTH_W
+    return word * FULL_SCALE_PPM / (1 << (SYNTH_W - 1))
+
+
+class SynthModel:
+    """Answers synth_freq after a fixed number of clocks, clamped to the pull range.
+
+    Call clock() once per DUT clock with the sampled synth_valid and synth_freq.
+    The ADC sampler asks ppm() for the offset in force.
+    """
+
+    def __init__(self, delay=16, initial_ppm=0.0, limit_ppm=FULL_SCALE_PPM):
+        self.delay = delay
+        self.limit = limit_ppm
+        self.current = initial_ppm
+        self.pipe = deque([None] * delay)
+        self.updates = 0
+        self.history = []
+
+    def clock(self, valid, word):
+        self.pipe.append(word_to_ppm(word) if valid else None)
+        arrived = self.pipe.popleft()
+        if arrived is not None:
+            self.current = max(-self.limit, min(self.limit, arrived))
+            self.updates += 1
+
+    def ppm(self):
+        return self.current
+
+    def force(self, ppm):
+        """Override the offset in force, for pull-in tests."""
+        self.current = ppm
