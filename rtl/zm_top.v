@@ -624,7 +624,16 @@ module zm_top #(
       .cp_tag(cp_tag),
       .cp_lock(cp_lock),
       .cp_uncorrectable(cp_uncorrectable),
-      .cp_status(cp_status)
+      .cp_status(cp_status),
+      // pre-hold path for the decision-directed update of zm_adapt
+      .cp_pre_valid(),
+      .cp_pre_xi(),
+      .cp_pre_xq(),
+      .cp_pre_yi(),
+      .cp_pre_yq(),
+      .cp_pre_phase_x(),
+      .cp_pre_phase_y(),
+      .cp_pre_tag()
   );
 
   zm_demap #(
@@ -671,6 +680,7 @@ module zm_top #(
       .cp_tag(cp_tag),
       .cp_uncorrectable(cp_uncorrectable),
       .fo_freq(fo_freq),
+      .cm_pend_format(cm_pend_format),
       .cfg_mon_los(cfg_mon_los),
       .cfg_mon_watchdog(cfg_mon_watchdog),
       .cfg_mon_lol(cfg_mon_lol),

@@ -1,2 +1,3 @@
 +incdir+../include
+// zm_demap_refpow comes from demap/demap.f
 zm_mon.v

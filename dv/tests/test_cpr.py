@@ -1,0 +1,41 @@
+"""Phase recovery unit testbench."""
+
+import os
+
+import pytest
+
+from zmdv.sim import BUILDS, run
+
+# The phase search unrolls into very large C++ functions, and -Os on them
+# takes most of the build time.
+os.environ.setdefault("MAKEFLAGS", "OPT_FAST=-O1")
+
+FILES = ("common/common.f", "cpr/cpr.f")
+TESTS = [
+    "steady_tracking",
+    "latency_back_to_back",
+    "slips_corrected",
+    "slips_without_correction",
+    "commit_count_and_format",
+    "reset_in_traffic",
+    "bitexact_model",
+    "states_and_clear_model",
+]
+
+
+def parameters(build):
+    return {"P": BUILDS[build]["P"], "NPHASES": BUILDS[build]["NPHASES"]}
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_cpr_main(testcase):
+    run("zm_cpr", "cpr.cpr_tb", parameters("main"), "cpr_main", filelists=FILES, testcase=testcase)
+
+
+@pytest.mark.parametrize("build", ["small", "mid"])
+@pytest.mark.parametrize(
+    "testcase", ["steady_tracking", "latency_back_to_back", "slips_corrected", "bitexact_model"]
+)
+def test_cpr_range(build, testcase):
+    run("zm_cpr", "cpr.cpr_tb", parameters(build), f"cpr_{build}", filelists=FILES,
+        testcase=testcase)

@@ -1,0 +1,1 @@
+zm_cpr_chk.sv

@@ -1,0 +1,1 @@
+zm_demap_chk.sv

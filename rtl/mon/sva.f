@@ -1,0 +1,1 @@
+zm_mon_chk.sv

@@ -1,0 +1,309 @@
+// Link monitor
+
+module zm_mon #(
+    parameter P = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire adc_valid,
+    input wire ig_stat_valid,
+    input wire [31:0] ig_power_x,
+    input wire [31:0] ig_power_y,
+    input wire [15:0] ig_clip_x,
+    input wire [15:0] ig_clip_y,
+
+    input wire sy_frame_miss,
+    input wire sy_frame_ok,
+
+    input wire cp_valid,
+    input wire [P*12-1:0] cp_xi,
+    input wire [P*12-1:0] cp_xq,
+    input wire [P*12-1:0] cp_yi,
+    input wire [P*12-1:0] cp_yq,
+    input wire [36+4*P-1:0] cp_tag,
+    input wire cp_uncorrectable,
+
+    input wire [0:0] cm_pend_format,
+    input wire [31:0] fo_freq,
+    input wire [31:0] cfg_mon_los,
+    input wire [31:0] cfg_mon_watchdog,
+    input wire [31:0] cfg_mon_lol,
+    input wire [3:0] seq_state,
+    input wire seq_clear,
+
+    input wire mo_win_req,
+    input wire mo_win_we,
+    input wire [11:0] mo_win_addr,
+    input wire [31:0] mo_win_wdata,
+    output reg mo_win_ack,
+    output wire [31:0] mo_win_rdata,
+    output wire mo_win_err,
+
+    output reg mo_los,
+    output reg mo_watchdog,
+    output reg mo_lol,
+    output wire [31:0] mo_status
+);
+
+  `include "zm_params.vh"
+  `include "zm_regs.vh"
+
+  localparam WD_W = ZM_MON_WD_CLOCKS_W;
+  localparam MISS_W = 4;
+  localparam POW_W = 23;
+  localparam SUM_W = POW_W + 11;
+  localparam COUNT_W = 11;
+  localparam THRESH_W = 2 * ZM_MON_EVM_MAX_W + 4;
+  localparam SHIFT_MAX = 10;
+  localparam UNCORR_W = 8;
+
+  // signal causes
+  reg mo_los_low_q;
+  reg mo_los_clip_q;
+  reg [WD_W-1:0] mo_idle_q;
+  wire [WD_W-1:0] mo_idle_next;
+  wire [WD_W-1:0] mo_wd_clocks;
+  wire [15:0] mo_pwr_min;
+  wire [15:0] mo_clip_max;
+
+  // lock causes
+  wire mo_lol_state;
+  reg [MISS_W-1:0] mo_misses_q;
+  reg mo_lol_miss_q;
+  reg mo_lol_evm_q;
+  reg mo_lol_slip_q;
+  reg [UNCORR_W-1:0] mo_uncorr_q;
+  wire [MISS_W-1:0] mo_miss_max;
+  wire [ZM_MON_EVM_MAX_W-1:0] mo_evm_max;
+  reg [3:0] mo_evm_shift_q;
+  reg [THRESH_W-1:0] mo_evm_thresh_q;
+  wire [ZM_FMT_W-1:0] mo_format_s0;
+  reg mo_valid_s1;
+  reg [ZM_FMT_W-1:0] mo_format_s1;
+  reg [4*ZM_SYM_BUS-1:0] mo_sym_s1;
+  reg mo_trn_s1;
+  reg mo_plt_s1;
+  reg [2*P-1:0] mo_ref_x_s1;
+  reg [2*P-1:0] mo_ref_y_s1;
+  wire mo_term_valid;
+  wire [POW_W-1:0] mo_term_x;
+  wire [POW_W-1:0] mo_term_y;
+  reg [COUNT_W-1:0] mo_count_q;
+  reg [SUM_W-1:0] mo_sum_x_q;
+  reg [SUM_W-1:0] mo_sum_y_q;
+  wire [SUM_W-1:0] mo_sum_x_next;
+  wire [SUM_W-1:0] mo_sum_y_next;
+  wire [COUNT_W-1:0] mo_count_next;
+  wire mo_block_end;
+  wire [SUM_W-1:0] mo_mean_x;
+  wire [SUM_W-1:0] mo_mean_y;
+  wire mo_evm_over;
+  wire [2*ZM_MON_EVM_MAX_W-1:0] mo_evm_square;
+
+  assign mo_pwr_min   = cfg_mon_los[ZM_MON_PWR_MIN+:16];
+  assign mo_clip_max  = cfg_mon_los[ZM_MON_CLIP_MAX+:16];
+  assign mo_wd_clocks = cfg_mon_watchdog[WD_W-1:0];
+  assign mo_miss_max  = cfg_mon_lol[ZM_MON_MISS_MAX+:ZM_MON_MISS_MAX_W];
+  assign mo_evm_max   = cfg_mon_lol[ZM_MON_EVM_MAX+:ZM_MON_EVM_MAX_W];
+
+  // evaluate low power and clipping on each statistics strobe
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_los_low_q <= 1'b0;
+      mo_los_clip_q <= 1'b0;
+      mo_los <= 1'b0;
+    end else if (ig_stat_valid) begin
+      mo_los_low_q <= (ig_power_x[31:16] < mo_pwr_min) || (ig_power_y[31:16] < mo_pwr_min);
+      mo_los_clip_q <= (ig_clip_x > mo_clip_max) || (ig_clip_y > mo_clip_max);
+      mo_los <= (ig_power_x[31:16] < mo_pwr_min) || (ig_power_y[31:16] < mo_pwr_min) ||
+          (ig_clip_x > mo_clip_max) || (ig_clip_y > mo_clip_max);
+    end
+  end
+
+  // count clocks without an ADC beat
+  assign mo_idle_next = adc_valid ? {WD_W{1'b0}} : ((&mo_idle_q) ? mo_idle_q : mo_idle_q + 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_idle_q   <= {WD_W{1'b0}};
+      mo_watchdog <= 1'b0;
+    end else begin
+      mo_idle_q   <= mo_idle_next;
+      mo_watchdog <= (mo_wd_clocks != {WD_W{1'b0}}) && (mo_idle_next >= mo_wd_clocks);
+    end
+  end
+
+  assign mo_lol_state = (seq_state == ZM_SEQ_DD) || (seq_state == ZM_SEQ_LOCKED);
+
+  // count consecutive frame misses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_misses_q <= {MISS_W{1'b0}};
+    end else if (seq_clear || !mo_lol_state) begin
+      mo_misses_q <= {MISS_W{1'b0}};
+    end else if (sy_frame_miss) begin
+      mo_misses_q <= (&mo_misses_q) ? mo_misses_q : mo_misses_q + 1'b1;
+    end else if (sy_frame_ok) begin
+      mo_misses_q <= {MISS_W{1'b0}};
+    end
+  end
+
+  // committed format for the pilot references
+  zm_commit_stage #(
+      .WIDTH(ZM_FMT_W),
+      .LAT(0),
+      .RESET_VALUE(ZM_RST_FORMAT)
+  ) u_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cs_valid(cp_valid),
+      .cs_tok(cp_tag[ZM_TAG_TOK]),
+      .cs_pend(cm_pend_format),
+      .cs_value(mo_format_s0)
+  );
+
+  // register the cpr output beat
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_valid_s1  <= 1'b0;
+      mo_format_s1 <= ZM_RST_FORMAT;
+    end else begin
+      mo_valid_s1  <= cp_valid;
+      mo_format_s1 <= mo_format_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    mo_sym_s1   <= {cp_yq, cp_yi, cp_xq, cp_xi};
+    mo_trn_s1   <= cp_tag[ZM_TAG_TRN];
+    mo_plt_s1   <= cp_tag[ZM_TAG_PLT];
+    mo_ref_x_s1 <= cp_tag[ZM_TAG_REFX+:2*P];
+    mo_ref_y_s1 <= cp_tag[ZM_TAG_REFY+:2*P];
+  end
+
+  // pilot error power
+  zm_demap_refpow #(
+      .P(P)
+  ) u_refpow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rp_valid(mo_valid_s1),
+      .rp_xi(mo_sym_s1[0*ZM_SYM_BUS+:ZM_SYM_BUS]),
+      .rp_xq(mo_sym_s1[1*ZM_SYM_BUS+:ZM_SYM_BUS]),
+      .rp_yi(mo_sym_s1[2*ZM_SYM_BUS+:ZM_SYM_BUS]),
+      .rp_yq(mo_sym_s1[3*ZM_SYM_BUS+:ZM_SYM_BUS]),
+      .rp_trn(mo_trn_s1),
+      .rp_plt(mo_plt_s1),
+      .rp_ref_x(mo_ref_x_s1),
+      .rp_ref_y(mo_ref_y_s1),
+      .rp_format(mo_format_s1[0]),
+      .rp_term_valid(mo_term_valid),
+      .rp_term_x(mo_term_x),
+      .rp_term_y(mo_term_y)
+  );
+
+  assign mo_evm_square = {{ZM_MON_EVM_MAX_W{1'b0}}, mo_evm_max} * {{ZM_MON_EVM_MAX_W{1'b0}}, mo_evm_max};
+
+  // hold the EVM limit and block length
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_evm_shift_q  <= 4'd0;
+      mo_evm_thresh_q <= {THRESH_W{1'b0}};
+    end else begin
+      mo_evm_shift_q <= (cfg_mon_lol[ZM_MON_EVM_SHIFT+:ZM_MON_EVM_SHIFT_W] > SHIFT_MAX) ?
+          SHIFT_MAX : cfg_mon_lol[ZM_MON_EVM_SHIFT+:ZM_MON_EVM_SHIFT_W];
+      mo_evm_thresh_q <= {mo_evm_square, 4'd0};
+    end
+  end
+
+  assign mo_sum_x_next = mo_sum_x_q + {{(SUM_W - POW_W) {1'b0}}, mo_term_x};
+  assign mo_sum_y_next = mo_sum_y_q + {{(SUM_W - POW_W) {1'b0}}, mo_term_y};
+  assign mo_count_next = mo_count_q + 1'b1;
+  assign mo_block_end = mo_term_valid && mo_lol_state &&
+      (mo_count_next == ({{(COUNT_W - 1) {1'b0}}, 1'b1} << mo_evm_shift_q));
+  assign mo_mean_x = mo_sum_x_next >> mo_evm_shift_q;
+  assign mo_mean_y = mo_sum_y_next >> mo_evm_shift_q;
+  assign mo_evm_over = (mo_evm_max != {ZM_MON_EVM_MAX_W{1'b0}}) &&
+      ((mo_mean_x > {{(SUM_W - THRESH_W) {1'b0}}, mo_evm_thresh_q}) ||
+       (mo_mean_y > {{(SUM_W - THRESH_W) {1'b0}}, mo_evm_thresh_q}));
+
+  // average the pilot error power over a block
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_count_q <= {COUNT_W{1'b0}};
+      mo_sum_x_q <= {SUM_W{1'b0}};
+      mo_sum_y_q <= {SUM_W{1'b0}};
+    end else if (seq_clear || !mo_lol_state || mo_block_end) begin
+      mo_count_q <= {COUNT_W{1'b0}};
+      mo_sum_x_q <= {SUM_W{1'b0}};
+      mo_sum_y_q <= {SUM_W{1'b0}};
+    end else if (mo_term_valid) begin
+      mo_count_q <= mo_count_next;
+      mo_sum_x_q <= mo_sum_x_next;
+      mo_sum_y_q <= mo_sum_y_next;
+    end
+  end
+
+  // loss-of-lock causes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_lol_miss_q <= 1'b0;
+      mo_lol_evm_q <= 1'b0;
+      mo_lol_slip_q <= 1'b0;
+      mo_lol <= 1'b0;
+    end else begin
+      mo_lol <= mo_lol_miss_q || mo_lol_evm_q || mo_lol_slip_q;
+      if (seq_clear || !mo_lol_state) begin
+        mo_lol_miss_q <= 1'b0;
+        mo_lol_evm_q  <= 1'b0;
+        mo_lol_slip_q <= 1'b0;
+      end else begin
+        mo_lol_miss_q <= (mo_miss_max != {MISS_W{1'b0}}) && (mo_misses_q >= mo_miss_max);
+        if (mo_block_end) begin
+          mo_lol_evm_q <= mo_evm_over;
+        end
+        if (cp_uncorrectable) begin
+          mo_lol_slip_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // count uncorrectable slips since reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_uncorr_q <= {UNCORR_W{1'b0}};
+    end else if (cp_uncorrectable && !(&mo_uncorr_q)) begin
+      mo_uncorr_q <= mo_uncorr_q + 1'b1;
+    end
+  end
+
+  assign mo_status = {
+    8'd0,
+    mo_uncorr_q,
+    4'd0,
+    mo_misses_q,
+    mo_lol_slip_q,
+    mo_lol_evm_q,
+    mo_lol_miss_q,
+    mo_lol,
+    mo_watchdog,
+    mo_los_clip_q,
+    mo_los_low_q,
+    mo_los
+  };
+
+  // Refuse every window access, because the capture buffer is not built.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_win_ack <= 1'b0;
+    end else begin
+      mo_win_ack <= mo_win_req && !mo_win_ack;
+    end
+  end
+
+  assign mo_win_err   = mo_win_ack;
+  assign mo_win_rdata = 32'd0;
+
+endmodule
