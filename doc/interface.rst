@@ -97,7 +97,7 @@ Address Name                Access Reset          Contents
 ======= =================== ====== ============== ==========================================
 0x0000  ``ID``              RO     0x5A4D_0100    block identification
 0x0004  ``BUILD``           RO     build          P, NTAPS and NPHASES
-0x0008  ``CTRL``            RW     0x0000_0003    sequencer and adaptation enables, restart
+0x0008  ``CTRL``            RW     0x0000_0001    sequencer and adaptation enables, restart
 0x000C  ``STATUS``          RO     live           sequencer state and unit status levels
 0x0010  ``CAUSE``           RO     0x0000_0000    last restart cause and restart count
 0x0014  ``IRQ_STATUS``      W1C    0x0000_0000    interrupt status
@@ -177,7 +177,7 @@ Control and status
 Field    Bits Reset Meaning
 ======== ==== ===== ===============================================================
 SEQ_EN   0    1     the sequencer runs; low parks it in IDLE
-ADAPT_EN 1    1     the adaptation owns the taps; low gives them to the host
+ADAPT_EN 1    0     the adaptation owns the taps; low gives them to the host
 RESTART  2    0     write 1 to restart acquisition from WAIT, reads 0
 ======== ==== ===== ===============================================================
 

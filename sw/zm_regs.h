@@ -24,7 +24,7 @@
 #define ZM_CTRL_ADAPT_EN 1
 #define ZM_CTRL_RESTART 2
 #define ZM_CTRL_W 3
-#define ZM_RST_CTRL 0x00000003u
+#define ZM_RST_CTRL 0x00000001u
 
 #define ZM_STATUS_STATE 0
 #define ZM_STATUS_LOCKED 4

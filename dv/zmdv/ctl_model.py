@@ -124,7 +124,7 @@ def _build(params):
 REGS = [
     Reg("ID", 0x0000, "RO", ID_VALUE),
     Reg("BUILD", 0x0004, "RO", _build),
-    Reg("CTRL", 0x0008, "RW", 0x3, held=0x3),
+    Reg("CTRL", 0x0008, "RW", 0x1, held=0x3),
     Reg("STATUS", 0x000C, "RO"),
     Reg("CAUSE", 0x0010, "RO", 0),
     Reg("IRQ_STATUS", 0x0014, "W1C", 0, held=IRQ_MASK),

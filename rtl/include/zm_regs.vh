@@ -24,7 +24,7 @@ localparam ZM_CTRL_SEQ_EN = 0;
 localparam ZM_CTRL_ADAPT_EN = 1;
 localparam ZM_CTRL_RESTART = 2;
 localparam ZM_CTRL_W = 3;
-localparam ZM_RST_CTRL = 32'h0000_0003;
+localparam ZM_RST_CTRL = 32'h0000_0001;
 
 localparam ZM_STATUS_STATE = 0;
 localparam ZM_STATUS_LOCKED = 4;
@@ -224,7 +224,7 @@ localparam ZM_FOE_CTRL_LOCK_PILOTS = 16;
 // phase recovery
 localparam ZM_REG_CPR_CTRL = 16'h01C0;
 localparam ZM_REG_CPR_STATUS = 16'h01C4;
-localparam ZM_RST_CPR_CTRL = 32'h0000_0204;
+localparam ZM_RST_CPR_CTRL = 32'h0000_0208;
 localparam ZM_CPR_HALF = 0;
 localparam ZM_CPR_HALF_W = 4;
 localparam ZM_CPR_LOCK_REFS = 8;

@@ -1,2 +1,7 @@
 +incdir+../include
++incdir+.
+zm_tr_tree.v
+zm_tr_farrow.v
+zm_tr_ted.v
+zm_tr_loop.v
 zm_tr.v

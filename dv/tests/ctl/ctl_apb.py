@@ -51,7 +51,7 @@ async def reset_values(dut):
         elif reg.access == "WO":
             assert await env.apb.read(reg.addr) == 0, f"{reg.name} reads non-zero"
     ctrl = await env.apb.read(cm.BY_NAME["CTRL"].addr)
-    assert ctrl == 0x3, f"CTRL reset {ctrl:#x}"
+    assert ctrl == 0x1, f"CTRL reset {ctrl:#x}"
     status = await env.apb.read(cm.BY_NAME["COMMIT_STATUS"].addr)
     assert status == 0, f"COMMIT_STATUS after reset {status:#x}"
     assert int(dut.irq.value) == 0

@@ -1,0 +1,339 @@
+zm_tr: timing recovery
+======================
+
+zm_tr resamples the CD-compensated T/2 samples with a cubic Farrow
+interpolator and closes a timing loop around it. A band-edge detector in
+its time-domain form measures the timing error on the interpolated
+samples. A PI loop steers the interpolator phase with its proportional
+path and the sampling synthesizer with its integral path, and a slow
+third path from the interpolator offset into the synthesizer word brings
+the offset back to zero. The integer part of the offset is elastic within
++/-W samples (W = 8). Leaving that range wraps the offset by one symbol,
+which drops or repeats one symbol, and the slip is counted and flagged
+on the beat where it happens.
+
+The latency is 12 clocks at every P. Output beat n leaves exactly 12
+clocks after input beat n, and ``tr_valid`` and ``tr_sb`` are delayed by
+the same number of clocks.
+
+Ports
+-----
+
+=================== ===== ======== ===============================================
+Port                Dir   Width    Meaning
+=================== ===== ======== ===============================================
+``clk``             in    1        clock
+``rst_n``           in    1        active-low asynchronous reset
+``cd_valid``        in    1        input beat valid
+``cd_xi``           in    2P x 12  X in-phase samples, lane k at ``[k*12 +: 12]``
+``cd_xq``           in    2P x 12  X quadrature samples
+``cd_yi``           in    2P x 12  Y in-phase samples
+``cd_yq``           in    2P x 12  Y quadrature samples
+``cd_sb``           in    8        sample-domain sideband
+``cm_pend_tr_gain`` in    16       pending loop gains, taken on the token beat
+``cfg_tr_ctrl``     in    32       ``TR_CTRL`` register
+``seq_state``       in    4        sequencer state
+``seq_clear``       in    1        sequencer restart pulse
+``tr_valid``        out   1        output beat valid
+``tr_xi``           out   2P x 12  X in-phase samples
+``tr_xq``           out   2P x 12  X quadrature samples
+``tr_yi``           out   2P x 12  Y in-phase samples
+``tr_yq``           out   2P x 12  Y quadrature samples
+``tr_sb``           out   8        sideband, slip bit set on a slip beat
+``synth_freq``      out   16       signed frequency word to the synthesizer
+``synth_valid``     out   1        one-clock strobe: ``synth_freq`` was loaded
+``tr_lock``         out   1        level: the timing loop is locked
+``tr_slip_count``   out   16       slips since reset, saturating
+``tr_status``       out   32       ``TR_STATUS`` register
+=================== ===== ======== ===============================================
+
+The token and the lane field of ``cd_sb`` pass through unchanged. Bit 1
+of ``tr_sb`` is set on the one beat that carries a slip, described below.
+
+Interpolator
+------------
+
+Every input beat n brings 2P samples per component, x[2Pn] to
+x[2Pn + 2P - 1], counted over valid beats. Each beat is interpolated with
+one offset t (in samples, with 16 fraction bits), read once per beat.
+Its integer part k = floor(t) lies in [-W, W], and the interpolator uses
+the top 8 fraction bits, mu = floor(256 (t - k)).
+Output sample j of beat n, for each of the four components separately,
+is taken at position
+
+   2Pn + j + t - (W + 2)
+
+that is, a fixed delay of W + 2 samples plus the offset. With
+m = 2Pn + j + k - (W + 2) and the four samples a = x[m-1], b = x[m],
+c = x[m+1], d = x[m+2], the cubic Lagrange interpolator is computed in
+the Farrow form, in this order, with ``>>>`` an arithmetic right shift
+(floor):
+
+   h3 = (d - a) + 3 (b - c)
+
+   g2 = 3 (a - 2b + c)
+
+   g1 = 3 (2c - b) - (2a + d)
+
+   h2 = g2 + ((h3 * mu) >>> 8)
+
+   h1 = g1 + ((h2 * mu) >>> 8)
+
+   h0 = 6b + ((h1 * mu) >>> 8)
+
+   y = sat((h0 * 10923 + 32768) >>> 16, 12)
+
+where mu is the unsigned fraction 0 to 255 and 10923 / 65536
+approximates 1/6. These are six times the usual Farrow coefficients, so
+every step is an integer. With mu = 0 the output equals b exactly. Samples
+before the first valid beat after reset are zero. The unit keeps the last
+2W + 3 samples of every component in a history register that moves only
+on valid beats, so the interpolator reaches across beat boundaries at
+every P.
+
+Timing detector
+---------------
+
+The detector works on the interpolated output. For each polarization and
+each symbol lane i = 0 to NT - 1 of a beat, with y0 = y[2i],
+y1 = y[2i + 1] and y2 = y[2i + 2] (complex, 12-bit parts):
+
+   e_i = Re{ y1 * conj(y0 - y2) } = y1r (y0r - y2r) + y1i (y0i - y2i)
+
+   r_i = |y0|^2 - |y1|^2
+
+NT = min(P/2, 16) lanes are used, a subset that keeps the detector small
+at large P. e is the band-edge timing error in its time-domain (Gardner)
+form, and r is the in-phase band-edge component, which is large and
+positive when the even samples sit on the symbol centres. Together they
+form the band-edge phasor r + j e whose angle is the timing phase.
+
+Blocks
+~~~~~~
+
+The loop updates once per block of B = 256 / P valid beats, that is 512
+samples at every P, so the loop behaves the same in symbol time at every
+P. Over block b the unit sums e and r over both polarizations, the NT
+lanes and the B beats, a total of C = 2 * NT * B terms, and scales
+
+   eps = E >>> (log2(C) - 2)
+
+   rho = R >>> (log2(C) - 2)
+
+=== ==== ==== ====== ==========================
+P   B    NT   C      Delay D (blocks)
+=== ==== ==== ====== ==========================
+4   64   2    256    2
+8   32   4    256    2
+16  16   8    256    3
+64  4    16   128    7
+=== ==== ==== ====== ==========================
+
+Loop update
+-----------
+
+The loop state is the offset t (signed, 16 fraction bits), the frequency
+accumulator f (signed 32 bits, the synthesizer word with 16 fraction
+bits), the filtered band-edge level rf, the lock flag and a gear count A.
+At the end of block b, using the state before the update:
+
+#. ``kp = max(KP - A, 0)`` and ``ki = max(KI - 2A, 0)``, with KP and KI
+   the committed shifts in effect for the last beat of the block.
+#. ``step = clamp(eps >>> kp, -32768, 32768)``.
+#. ``f' = clamp(f - ((eps * 2^18) >>> ki) - ((t * 2^23) >>> (ki + RC)), -2^31, 2^31 - 1)``.
+#. ``t' = t + step``.
+#. If ``t' >= (W + 1) * 65536``, t' is reduced by 2 * 65536 and the update
+   is a slip. If ``t' < -W * 65536``, t' is increased by 2 * 65536 and the
+   update is a slip.
+#. ``rf' = rf + ((rho - rf) >>> 4)``.
+#. ``synth_freq = f' >>> 16`` is loaded and ``synth_valid`` is high for
+   one clock.
+
+The offset used by the interpolator for every beat of block b + D is the
+t' of the update at the end of block b, where D is given in the table
+above. For the first D blocks after the loop starts the offset is zero.
+D covers the 22 clocks from the interpolator select to the updated state,
+so the interpolator phase is exact in beats, whatever the gaps between
+beats.
+
+A slip takes effect on the first beat of block b + D. That beat carries
+the slip bit in ``tr_sb``, and ``tr_slip_count`` increments as it enters.
+When t grows past the range, the output jumps back by two samples, so one
+symbol is repeated. When t falls below it, the output jumps forward by
+two samples, so one symbol is dropped. The number of beats never changes.
+
+Lock and gear
+~~~~~~~~~~~~~
+
+With the threshold ``TH = LOCK_THR * 2048``, each update first checks
+whether it is bad, that is ``rf' < TH / 2`` or a slip. A bad update
+clears ``tr_lock`` and the lock count, sets A to ``ACQ`` and clears the
+gear count. Otherwise two steps follow, in this order:
+
+#. If ``tr_lock`` was high before the update and A is not zero, the gear
+   count increments. When it would reach 16, A decreases by one and the
+   count returns to zero.
+#. If ``rf' >= TH``, the lock count increments, and the update that finds
+   it at 15 sets ``tr_lock`` (16 good updates in a row). If ``rf' < TH``,
+   the lock count returns to zero and ``tr_lock`` keeps its value.
+
+A is set to ``ACQ`` when the loop starts. The loop therefore acquires
+with a bandwidth 2^ACQ times the tracking bandwidth at the same damping,
+and narrows in steps of one every 16 updates once it is locked.
+
+Recentering
+~~~~~~~~~~~
+
+Both the offset path and the synthesizer integrator are driven by the
+same error, so with a plain PI loop the offset settles at
+(kp/ki) times the frequency step and never returns. With the default
+gains that ratio is 77 blocks, so a frequency step of 200 ppm (0.102
+samples per block) would leave an offset of 7.9 samples, at the edge of
+W = 8 at every P, and with the acquisition gears it would be several
+times larger. The third term in step 3 feeds the offset itself into the
+synthesizer word, so the only equilibrium is t = 0 and the synthesizer
+carries the whole frequency offset. With the default RC = 4 the term has
+about a quarter of the weight of the integral term per sample of error,
+below the stability limit of one. The offset then decays with a time
+constant of about 130 blocks (33,000 symbols). The largest offset during
+a pull-in from +/-200 ppm at P = 4, 8 and 16 is under 2 samples, which
+leaves a margin of 6 samples to W. Because the gains and the block are
+defined per 512 samples, these figures do not depend on P.
+
+The recentering term stays below the stability limit while
+``2^(RC - 2) * Kd > 1``, where Kd is the detector gain in eps per sample
+of timing error divided by 2^19 (about 1.0 at roll-off 0.2, and lower
+for a smaller roll-off). RC must therefore be at least 4, and 5 for
+roll-offs below 0.1. The damping stays the same when KI moves by two for
+every step of KP, and the default pair (KP 8, KI 14) gives a damping of
+about 0.8.
+
+Synthesizer
+-----------
+
+``synth_freq`` is signed, and the word w raises the sampling frequency by
+w / 32768 x 200 ppm (full scale +/-200 ppm). It is loaded once per block
+while the loop runs, so the update rate is one word per 512 samples. The
+loop assumes that a new word acts on the ADC samples within 4 blocks.
+The word saturates at the ends of the range, and the offset path then
+holds the rest.
+
+Pull-in
+~~~~~~~
+
+The bounds below hold with the default gains and registers, for a QPSK
+or 16QAM signal at the AGC level with a raised-cosine spectrum of
+roll-off 0.2 or more, an SNR of 15 dB or more and a sampling-clock offset
+of up to +/-200 ppm, at P = 4, 8 and 16. They were found with a
+floating-point model of the loop, which locked within 60 blocks and had
+no slip in every case, and they include a margin for the channel
+impairments of the system tests.
+
+============================================== ===================
+Quantity                                       Bound
+============================================== ===================
+``tr_lock`` set                                within 200 blocks
+``synth_freq`` within 5 ppm of the offset       within 400 blocks
+slips during the pull-in                       none
+offset t after 800 blocks                      within +/-1 sample
+============================================== ===================
+
+At P = 8 a block is 32 beats, so the lock bound is 6,400 beats.
+
+At P = 64 the delay D is 7 blocks (28 beats, 3,584 samples), because the
+22 clocks of loop latency hold 64 symbols each. The timing phase then
+moves too far within the loop delay for the loop to pull in from the
+full range, and a wide acquisition gear makes the loop oscillate. The
+unit therefore limits A to at most 2 at P = 64, whatever ``ACQ`` holds.
+The pull-in range at P = 64 is +/-20 ppm, and the bounds above hold
+within it.
+
+Sequencer states and control
+----------------------------
+
+The loop runs while ``TR_EN`` is set and ``seq_state`` is CMA or any
+later state. In IDLE and WAIT, while ``TR_EN`` is clear, and in the clock
+of ``seq_clear``, the loop state is held at its reset values: t = 0,
+f = 0, rf = 0, the lock flag and count clear, A = ACQ, the block counter
+at the start of a block and no update pending. ``synth_freq`` is then
+zero. When the loop stops with a word other than zero, ``synth_valid``
+is high for one clock as the word returns to zero.
+The interpolator keeps running with t = 0, so the unit is then a delay.
+When the loop starts, the next valid beat is the first beat of block 0.
+
+``tr_slip_count`` is cleared only by reset.
+
+Committed gains
+~~~~~~~~~~~~~~~
+
+The loop gains ``cm_pend_tr_gain`` are a committed field, held in a
+``zm_commit_stage`` that takes the pending value on the valid beat whose
+sideband carries the token at the unit input. The update at the end of
+a block uses the gains in effect for the last beat of that block.
+
+====== ====== ==========================================================
+Bits   Field  Meaning
+====== ====== ==========================================================
+4:0    KP     proportional right shift (reset 8)
+12:8   KI     integral right shift (reset 14)
+====== ====== ==========================================================
+
+Registers
+---------
+
+``TR_CTRL`` (``0x0140``, reset ``0x0010_0431``)
+
+====== ============ ====================================================
+Bits   Field        Meaning
+====== ============ ====================================================
+0      ``TR_EN``    loop enabled
+6:4    ``ACQ``      acquisition gear, gain shift while not locked (at most 2 is used at P = 64)
+11:8   ``RC``       recentering shift above KI
+23:16  ``LOCK_THR`` lock threshold on rf, in units of 2048
+====== ============ ====================================================
+
+A field change applies at the next loop update.
+
+``TR_STATUS`` (``0x0144``, read only)
+
+====== =========== =====================================================
+Bits   Field       Meaning
+====== =========== =====================================================
+7:0    ``MU``      fraction of the offset in use
+12:8   ``INT``     integer part of the offset in use, signed
+16     ``LOCK``    ``tr_lock``
+17     ``RUN``     the loop runs
+22:20  ``GEAR``    gear count A
+====== =========== =====================================================
+
+Reset
+-----
+
+The unit has one clock domain and ``rst_n`` resets all of it. Reset
+clears the valid and sideband pipelines, so beats in flight are lost and
+``tr_valid`` is low until the first beat after reset has passed through.
+It clears the history to zero, holds the loop in its reset state as
+described above, sets ``synth_freq`` to zero, clears ``synth_valid``,
+``tr_lock`` and ``tr_slip_count``, and sets the committed gains to
+``ZM_RST_TR_GAIN``. While ``rst_n`` is low the unit takes no beat. A
+valid beat in the first clock after reset is taken. The sample datapath
+has no reset, and its contents are never used without a valid bit.
+
+Verification
+------------
+
+The bound checker ``zm_tr_chk`` asserts the fixed latency of the beat
+stream, that the token and lane pass unchanged and the slip bit comes
+only from a slip, that the slip count steps by one per slip, that the
+offset stays inside the elastic range, that every ring slot is written
+before the block that reads it, and that ``synth_freq`` changes only
+with ``synth_valid``. The unit tests (``dv/tests/test_tr_unit.py``)
+drive a NumPy channel whose sampling clock answers ``synth_freq``.
+
+============================ ===========================================================
+Test                         Check
+============================ ===========================================================
+``delay_and_reset``          with the loop stopped every output equals the input delayed by W + 2 samples, with bubbles, a reset in mid-traffic and a beat in the first clock after reset, at P = 4, 8, 16 and 64
+``pull_in``                  +200 and -200 ppm at P = 8 and +/-20 ppm at P = 64: the pull-in bounds above
+``forced_slip``              600 ppm, beyond the synthesizer range: slips occur, each on the first beat of a block, and the count equals the flagged beats
+============================ ===========================================================

@@ -1,0 +1,184 @@
+"""zm_ingress unit testbench: deskew, reset, residuals and AGC settling against NumPy."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from zmdv.model import fxp
+from zmdv.sim import params_from_env
+
+LANES = ("xi", "xq", "yi", "yq")
+CFG_OFF = {"cfg_ing_skew": 0, "cfg_ing_dc": 0, "cfg_ing_gsop": 0, "cfg_ing_agc": 0}
+CFG_RESET = {"cfg_ing_skew": 0, "cfg_ing_dc": 0x102, "cfg_ing_gsop": 0x801, "cfg_ing_agc": 0x0200_0081}
+TARGET = 2 * 512**2
+
+
+def half_beats(p):
+    return 8192 // min(2 * p, 16)
+
+
+async def start(dut, cfg):
+    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
+    dut.rst_n.value = 0
+    for name in ("adc_valid", "cm_tok", "cm_tok_lane", "seq_clear"):
+        getattr(dut, name).value = 0
+    for name, value in cfg.items():
+        getattr(dut, name).value = value
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+def drive(dut, raw):
+    for row, lane in enumerate(LANES):
+        getattr(dut, f"adc_{lane}").value = fxp.pack(raw[row], 8)
+
+
+def read_beat(dut, p):
+    return np.stack([fxp.unpack(int(getattr(dut, f"ig_{lane}").value.to_unsigned()), 2 * p, 12) for lane in LANES])
+
+
+def delayed(stream, samples):
+    out = np.zeros_like(stream)
+    if samples:
+        out[samples:] = stream[:-samples]
+    else:
+        out[:] = stream
+    return out
+
+
+@cocotb.test()
+async def deskew_and_reset(dut):
+    """Identity coefficients: the output is 16 times each lane delayed by its skew, also across a reset."""
+    p = params_from_env()["P"]
+    rng = np.random.default_rng(2)
+    skews = (0, 16, 5, 11)
+    cfg = dict(CFG_OFF, cfg_ing_skew=skews[0] | skews[1] << 8 | skews[2] << 16 | skews[3] << 24)
+    await start(dut, cfg)
+    reset_clock = 120
+    segments, seen = [[], []], [[], []]
+    segment = 0
+    for clock in range(280):
+        in_reset = reset_clock <= clock < reset_clock + 3
+        dut.rst_n.value = 0 if in_reset else 1
+        if clock == reset_clock:
+            segment = 1
+        first_after = clock == reset_clock + 3
+        valid = not in_reset and clock < 260 and (first_after or rng.random() >= 0.25)
+        dut.adc_valid.value = int(valid)
+        token = valid and rng.random() < 0.1
+        dut.cm_tok.value = int(token)
+        lane = int(rng.integers(0, 64))
+        dut.cm_tok_lane.value = lane
+        if valid:
+            raw = rng.integers(-128, 128, (4, 2 * p))
+            drive(dut, raw)
+            segments[segment].append((raw, int(token) | lane << 2))
+        await ReadOnly()
+        if dut.rst_n.value and dut.ig_valid.value:
+            seen[segment].append((read_beat(dut, p), int(dut.ig_sb.value)))
+        await RisingEdge(dut.clk)
+    dut._log.info(f"beats before reset {len(segments[0])} (out {len(seen[0])}), after {len(segments[1])} (out {len(seen[1])})")
+    assert len(seen[1]) == len(segments[1])
+    for part in range(2):
+        if not seen[part]:
+            continue
+        stream = np.concatenate([raw for raw, _ in segments[part]], axis=1)
+        expect = np.stack([16 * delayed(stream[row], skews[row]) for row in range(4)])
+        got = np.concatenate([beat for beat, _ in seen[part]], axis=1)
+        assert np.array_equal(got, expect[:, : got.shape[1]]), f"segment {part} differs from the deskewed input"
+        assert [sb for _, sb in seen[part]] == [sb for _, sb in segments[part]][: len(seen[part])]
+
+
+def impaired(rng, p, sigma, dc=(0, 0, 0, 0), gain_q=(1.0, 1.0), phase_deg=0.0):
+    phase = np.deg2rad(phase_deg)
+    i = rng.normal(0, sigma, (2, 2 * p))
+    q = rng.normal(0, sigma, (2, 2 * p))
+    raw = np.empty((4, 2 * p))
+    raw[0] = i[0] + dc[0]
+    raw[1] = gain_q[0] * (q[0] * np.cos(phase) + i[0] * np.sin(phase)) + dc[1]
+    raw[2] = i[1] + dc[2]
+    raw[3] = gain_q[1] * (q[1] * np.cos(phase) - i[1] * np.sin(phase)) + dc[3]
+    return np.clip(np.round(raw), -128, 127).astype(np.int64)
+
+
+async def run_periods(dut, p, source, periods):
+    """Drive back-to-back beats and return the output beats of the measurement half of the last period."""
+    half = half_beats(p)
+    total = periods * 2 * half
+    kept = []
+    for beat in range(total + 8):
+        dut.adc_valid.value = int(beat < total)
+        if beat < total:
+            drive(dut, source(beat))
+        await ReadOnly()
+        out_index = beat - 7
+        if dut.ig_valid.value and total - 2 * half <= out_index < total - half:
+            kept.append(read_beat(dut, p))
+        await RisingEdge(dut.clk)
+        if beat % (2 * half) == 0:
+            dut._log.info(f"period {beat // (2 * half)}")
+    return np.concatenate(kept, axis=1).astype(float)
+
+
+def residuals(dut, out, gains):
+    result = []
+    for pol in range(2):
+        i, q = out[2 * pol], out[2 * pol + 1]
+        dc = max(abs(i.mean()), abs(q.mean())) / (16 * gains[pol] / 1024)
+        power_db = 10 * np.log10((i**2 + q**2).mean() / TARGET)
+        iq_db = 10 * np.log10((i**2).mean() / (q**2).mean())
+        corr = abs((i * q).mean()) / (i**2).mean()
+        dut._log.info(f"pol {pol}: DC {dc:.2f} ADC LSB, power {power_db:+.2f} dB, I/Q {iq_db:+.3f} dB, correlation {corr:.4f}")
+        result.append((dc, power_db, iq_db, corr))
+    return result
+
+
+def gains(dut):
+    return [int(dut.u_pol_x.pl_g_next_q.value), int(dut.u_pol_y.pl_g_next_q.value)]
+
+
+@cocotb.test()
+async def residual_bounds(dut):
+    """DC, I/Q imbalance and level after the stated number of periods."""
+    p = params_from_env()["P"]
+    rng = np.random.default_rng(4)
+    await start(dut, CFG_RESET)
+    periods = int(os.environ.get("IG_PERIODS", "8"))
+    out = await run_periods(
+        dut, p, lambda _: impaired(rng, p, 30, (12, -9, 15, -16), (1.3, 0.75), 12.0), periods
+    )
+    for dc, power_db, iq_db, corr in residuals(dut, out, gains(dut)):
+        assert dc < 4
+        assert abs(power_db) < 0.5
+        assert abs(iq_db) < 0.4
+        assert corr < 0.04
+
+
+@cocotb.test()
+async def agc_saturated(dut):
+    """From a saturated input the level settles, and after a weak input and silence it recovers."""
+    p = params_from_env()["P"]
+    rng = np.random.default_rng(6)
+    await start(dut, CFG_RESET)
+
+    def saturated(_):
+        return np.where(rng.random((4, 2 * p)) < 0.5, -128, 127)
+
+    out = await run_periods(dut, p, saturated, 6)
+    power_db = [10 * np.log10((out[2 * k] ** 2 + out[2 * k + 1] ** 2).mean() / TARGET) for k in range(2)]
+    dut._log.info(f"saturated input after 6 periods: power {power_db[0]:+.2f} / {power_db[1]:+.2f} dB, gains {gains(dut)}")
+    assert max(abs(v) for v in power_db) < 0.5
+    await run_periods(dut, p, lambda _: impaired(rng, p, 2), 6)
+    weak_gains = gains(dut)
+    await run_periods(dut, p, lambda _: np.zeros((4, 2 * p), dtype=np.int64), 2)
+    held = gains(dut)
+    dut._log.info(f"weak input gains {weak_gains}, after silence {held}")
+    assert held == weak_gains
+    out = await run_periods(dut, p, lambda _: impaired(rng, p, 30), 8)
+    power_db = [10 * np.log10((out[2 * k] ** 2 + out[2 * k + 1] ** 2).mean() / TARGET) for k in range(2)]
+    dut._log.info(f"recovered after 8 periods: power {power_db[0]:+.2f} / {power_db[1]:+.2f} dB, gains {gains(dut)}")
+    assert max(abs(v) for v in power_db) < 0.5

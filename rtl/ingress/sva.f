@@ -1,0 +1,1 @@
+zm_ingress_chk.sv

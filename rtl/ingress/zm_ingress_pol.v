@@ -1,0 +1,570 @@
+// Ingress polarization: Gram-Schmidt, AGC and statistics
+
+module zm_ingress_pol #(
+    parameter P = 64
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              pl_gsop_en,
+    input  wire [       3:0] pl_gsop_min,
+    input  wire              pl_agc_en,
+    input  wire [       3:0] pl_agc_min,
+    input  wire [      10:0] pl_agc_target,
+    input  wire              pl_load_s2,
+    input  wire              pl_load_s4,
+    input  wire              pl_valid_s3,
+    input  wire              pl_first_s3,
+    input  wire              pl_meas_s3,
+    input  wire              pl_last_s3,
+    input  wire              pl_valid_s6,
+    input  wire              pl_first_s6,
+    input  wire              pl_meas_s6,
+    input  wire              pl_last_s6,
+    input  wire              pl_valid_s8,
+    input  wire              pl_first_s8,
+    input  wire              pl_meas_s8,
+    input  wire              pl_last_s8,
+    input  wire [ 2*P*8-1:0] pl_di_s2,
+    input  wire [ 2*P*8-1:0] pl_dq_s2,
+    input  wire [2*P*13-1:0] pl_vi_s3,
+    input  wire [2*P*13-1:0] pl_vq_s3,
+    output wire [2*P*12-1:0] pl_out_i_s7,
+    output wire [2*P*12-1:0] pl_out_q_s7,
+    output reg               pl_stat_valid,
+    output reg  [      31:0] pl_power,
+    output reg  [      15:0] pl_clip,
+    output wire              pl_gsop_busy,
+    output wire              pl_agc_busy
+);
+
+  `include "zm_params.vh"
+  `include "zm_ingress.vh"
+
+  localparam GROUPS = (ZM_NS + ZM_IG_GROUP - 1) / ZM_IG_GROUP;
+  localparam SW = ZM_IG_STAT_W;
+  localparam NUM_W = 28;
+  localparam DEN_W = 27;
+  localparam signed [17:0] E_MAX = 18'sd32767;
+  localparam signed [17:0] E_MIN = -18'sd32768;
+  localparam signed [17:0] C_MAX = 18'sd65535;
+  localparam signed [34:0] A_MAX = 35'sd32767;
+  localparam signed [34:0] A_MIN = ZM_IG_A_MIN;
+  localparam signed [34:0] B_MAX = 35'sd32767;
+  localparam signed [34:0] B_MIN = -35'sd32768;
+  localparam signed [34:0] G_MAX = 35'sd65535;
+  localparam signed [34:0] G_MIN = 35'sd1;
+  localparam signed [SW-1:0] CLIP_MAX = 65535;
+
+  // coefficient state, written once per period
+  reg signed [       ZM_IG_COEF_W-1:0] pl_a_next_q;
+  reg signed [       ZM_IG_COEF_W-1:0] pl_b_next_q;
+  reg        [       ZM_IG_COEF_W-1:0] pl_g_next_q;
+
+  // coefficient copies per lane group
+  reg        [GROUPS*ZM_IG_COEF_W-1:0] pl_a_q;
+  reg        [GROUPS*ZM_IG_COEF_W-1:0] pl_b_q;
+  reg        [GROUPS*ZM_IG_COEF_W-1:0] pl_g_q;
+
+  genvar group;
+  genvar lane;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_coef
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pl_a_q[group*ZM_IG_COEF_W+:ZM_IG_COEF_W] <= ZM_IG_A_ONE;
+          pl_b_q[group*ZM_IG_COEF_W+:ZM_IG_COEF_W] <= {ZM_IG_COEF_W{1'b0}};
+          pl_g_q[group*ZM_IG_COEF_W+:ZM_IG_COEF_W] <= ZM_IG_G_ONE;
+        end else begin
+          if (pl_load_s2) begin
+            pl_a_q[group*ZM_IG_COEF_W+:ZM_IG_COEF_W] <= pl_a_next_q;
+            pl_b_q[group*ZM_IG_COEF_W+:ZM_IG_COEF_W] <= pl_b_next_q;
+          end
+          if (pl_load_s4) begin
+            pl_g_q[group*ZM_IG_COEF_W+:ZM_IG_COEF_W] <= pl_g_next_q;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // sample datapath
+  wire [ZM_IG_NST*18-1:0] pl_raw_terms_s3;
+  wire [ZM_NS*3-1:0] pl_clip_terms_s3;
+  wire [ZM_IG_NST*27-1:0] pl_ii_terms_s6;
+  wire [ZM_IG_NST*27-1:0] pl_qq_terms_s6;
+  wire [ZM_IG_NST*27-1:0] pl_iq_terms_s6;
+  wire [ZM_IG_NST*25-1:0] pl_out_terms_s8;
+
+  generate
+    for (lane = 0; lane < ZM_NS; lane = lane + 1) begin : g_lane
+      localparam LANE_GROUP = lane / ZM_IG_GROUP;
+      wire signed [ZM_IG_COEF_W-1:0] coef_a;
+      wire signed [ZM_IG_COEF_W-1:0] coef_b;
+      wire signed [ZM_IG_COEF_W:0] coef_g;
+      wire signed [7:0] di;
+      wire signed [7:0] dq;
+      wire signed [12:0] vi;
+      wire signed [12:0] vq;
+      wire signed [29:0] gsop_sum;
+      wire signed [15:0] gsop_shift;
+      wire signed [29:0] agc_round_i;
+      wire signed [29:0] agc_round_q;
+      reg [2:0] clip_s3;
+      reg signed [28:0] prod_a_s4;
+      reg signed [28:0] prod_b_s4;
+      reg signed [12:0] vi_s4;
+      reg signed [12:0] gi_s5;
+      reg signed [12:0] gq_s5;
+      reg signed [29:0] mi_s6;
+      reg signed [29:0] mq_s6;
+      reg signed [11:0] out_i_s7;
+      reg signed [11:0] out_q_s7;
+
+      assign coef_a = pl_a_q[LANE_GROUP*ZM_IG_COEF_W+:ZM_IG_COEF_W];
+      assign coef_b = pl_b_q[LANE_GROUP*ZM_IG_COEF_W+:ZM_IG_COEF_W];
+      assign coef_g = {1'b0, pl_g_q[LANE_GROUP*ZM_IG_COEF_W+:ZM_IG_COEF_W]};
+      assign di = pl_di_s2[lane*8+:8];
+      assign dq = pl_dq_s2[lane*8+:8];
+      assign vi = pl_vi_s3[lane*13+:13];
+      assign vq = pl_vq_s3[lane*13+:13];
+
+      // count clipped ADC samples
+      always @(posedge clk) begin
+        clip_s3 <= {2'b00, (di == -8'sd128) || (di == 8'sd127)} + {2'b00, (dq == -8'sd128) || (dq == 8'sd127)};
+      end
+      assign pl_clip_terms_s3[lane*3+:3] = clip_s3;
+
+      // orthogonalize the quadrature lane
+      always @(posedge clk) begin
+        prod_a_s4 <= coef_a * vq;
+        prod_b_s4 <= coef_b * vi;
+        vi_s4 <= vi;
+      end
+
+      assign gsop_sum = ($signed(
+          {prod_a_s4[28], prod_a_s4}
+      ) + $signed(
+          {prod_b_s4[28], prod_b_s4}
+      ) + 30'sd8192) >>> 14;
+      assign gsop_shift = gsop_sum[15:0];
+
+      always @(posedge clk) begin
+        gi_s5 <= vi_s4;
+        if (gsop_sum > 30'sd4095) begin
+          gq_s5 <= 13'sd4095;
+        end else if (gsop_sum < -30'sd4096) begin
+          gq_s5 <= -13'sd4096;
+        end else begin
+          gq_s5 <= gsop_shift[12:0];
+        end
+      end
+
+      // scale to the target level
+      always @(posedge clk) begin
+        mi_s6 <= coef_g * gi_s5;
+        mq_s6 <= coef_g * gq_s5;
+      end
+
+      assign agc_round_i = (mi_s6 + 30'sd512) >>> 10;
+      assign agc_round_q = (mq_s6 + 30'sd512) >>> 10;
+
+      always @(posedge clk) begin
+        out_i_s7 <= (agc_round_i > 30'sd2047) ? 12'sd2047 : (agc_round_i < -30'sd2048) ? -12'sd2048 : agc_round_i[11:0];
+        out_q_s7 <= (agc_round_q > 30'sd2047) ? 12'sd2047 : (agc_round_q < -30'sd2048) ? -12'sd2048 : agc_round_q[11:0];
+      end
+
+      assign pl_out_i_s7[lane*12+:12] = out_i_s7;
+      assign pl_out_q_s7[lane*12+:12] = out_q_s7;
+
+      // statistics lanes
+      if (lane < ZM_IG_NST) begin : g_stat
+        wire signed [15:0] di_square;
+        wire signed [15:0] dq_square;
+        wire signed [25:0] ii_product;
+        wire signed [25:0] qq_product;
+        wire signed [25:0] iq_product;
+        wire signed [23:0] oi_square;
+        wire signed [23:0] oq_square;
+        reg signed  [17:0] raw_s3;
+        reg signed  [26:0] ii_s6;
+        reg signed  [26:0] qq_s6;
+        reg signed  [26:0] iq_s6;
+        reg signed  [24:0] out_s8;
+
+        assign di_square  = di * di;
+        assign dq_square  = dq * dq;
+        assign ii_product = gi_s5 * gi_s5;
+        assign qq_product = gq_s5 * gq_s5;
+        assign iq_product = gi_s5 * gq_s5;
+        assign oi_square  = out_i_s7 * out_i_s7;
+        assign oq_square  = out_q_s7 * out_q_s7;
+
+        always @(posedge clk) begin
+          raw_s3 <= {{2{di_square[15]}}, di_square} + {{2{dq_square[15]}}, dq_square};
+          ii_s6  <= {ii_product[25], ii_product};
+          qq_s6  <= {qq_product[25], qq_product};
+          iq_s6  <= {iq_product[25], iq_product};
+          out_s8 <= {oi_square[23], oi_square} + {oq_square[23], oq_square};
+        end
+
+        assign pl_raw_terms_s3[lane*18+:18] = raw_s3;
+        assign pl_ii_terms_s6[lane*27+:27]  = ii_s6;
+        assign pl_qq_terms_s6[lane*27+:27]  = qq_s6;
+        assign pl_iq_terms_s6[lane*27+:27]  = iq_s6;
+        assign pl_out_terms_s8[lane*25+:25] = out_s8;
+      end
+    end
+  endgenerate
+
+  // block sums
+  wire pl_raw_done;
+  wire pl_clip_done;
+  wire pl_ii_done;
+  wire pl_qq_done;
+  wire pl_iq_done;
+  wire pl_out_done;
+  wire signed [SW-1:0] pl_raw_sum;
+  wire signed [SW-1:0] pl_clip_sum;
+  wire signed [SW-1:0] pl_ii_sum;
+  wire signed [SW-1:0] pl_qq_sum;
+  wire signed [SW-1:0] pl_iq_sum;
+  wire signed [SW-1:0] pl_out_sum;
+
+  zm_ingress_stat #(
+      .N    (ZM_IG_NST),
+      .IN_W (18),
+      .SUM_W(SW)
+  ) u_raw_stat (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .st_valid(pl_valid_s3),
+      .st_first(pl_first_s3),
+      .st_meas (pl_meas_s3),
+      .st_last (pl_last_s3),
+      .st_terms(pl_raw_terms_s3),
+      .st_done (pl_raw_done),
+      .st_sum  (pl_raw_sum)
+  );
+
+  zm_ingress_stat #(
+      .N    (ZM_NS),
+      .IN_W (3),
+      .SUM_W(SW)
+  ) u_clip_stat (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .st_valid(pl_valid_s3),
+      .st_first(pl_first_s3),
+      .st_meas (pl_meas_s3),
+      .st_last (pl_last_s3),
+      .st_terms(pl_clip_terms_s3),
+      .st_done (pl_clip_done),
+      .st_sum  (pl_clip_sum)
+  );
+
+  zm_ingress_stat #(
+      .N    (ZM_IG_NST),
+      .IN_W (27),
+      .SUM_W(SW)
+  ) u_ii_stat (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .st_valid(pl_valid_s6),
+      .st_first(pl_first_s6),
+      .st_meas (pl_meas_s6),
+      .st_last (pl_last_s6),
+      .st_terms(pl_ii_terms_s6),
+      .st_done (pl_ii_done),
+      .st_sum  (pl_ii_sum)
+  );
+
+  zm_ingress_stat #(
+      .N    (ZM_IG_NST),
+      .IN_W (27),
+      .SUM_W(SW)
+  ) u_qq_stat (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .st_valid(pl_valid_s6),
+      .st_first(pl_first_s6),
+      .st_meas (pl_meas_s6),
+      .st_last (pl_last_s6),
+      .st_terms(pl_qq_terms_s6),
+      .st_done (pl_qq_done),
+      .st_sum  (pl_qq_sum)
+  );
+
+  zm_ingress_stat #(
+      .N    (ZM_IG_NST),
+      .IN_W (27),
+      .SUM_W(SW)
+  ) u_iq_stat (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .st_valid(pl_valid_s6),
+      .st_first(pl_first_s6),
+      .st_meas (pl_meas_s6),
+      .st_last (pl_last_s6),
+      .st_terms(pl_iq_terms_s6),
+      .st_done (pl_iq_done),
+      .st_sum  (pl_iq_sum)
+  );
+
+  zm_ingress_stat #(
+      .N    (ZM_IG_NST),
+      .IN_W (25),
+      .SUM_W(SW)
+  ) u_out_stat (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .st_valid(pl_valid_s8),
+      .st_first(pl_first_s8),
+      .st_meas (pl_meas_s8),
+      .st_last (pl_last_s8),
+      .st_terms(pl_out_terms_s8),
+      .st_done (pl_out_done),
+      .st_sum  (pl_out_sum)
+  );
+
+  // publish power and clip count
+  wire signed [SW-1:0] pl_power_mean;
+
+  assign pl_power_mean = pl_raw_sum >>> (ZM_IG_LOG_N - 8);
+
+  reg [31:0] pl_power_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_power_held_q <= 32'd0;
+      pl_stat_valid <= 1'b0;
+      pl_power <= 32'd0;
+      pl_clip <= 16'd0;
+    end else begin
+      if (pl_raw_done) begin
+        pl_power_held_q <= pl_power_mean[31:0];
+      end
+      pl_stat_valid <= pl_clip_done;
+      if (pl_clip_done) begin
+        pl_power <= pl_raw_done ? pl_power_mean[31:0] : pl_power_held_q;
+        pl_clip  <= (pl_clip_sum > CLIP_MAX) ? 16'hFFFF : pl_clip_sum[15:0];
+      end
+    end
+  end
+
+  // means of the measurement block
+  wire signed [SW-1:0] pl_ii_mean_wide;
+  wire signed [SW-1:0] pl_qq_mean_wide;
+  wire signed [SW-1:0] pl_iq_mean_wide;
+  wire signed [SW-1:0] pl_out_mean_wide;
+  wire [DEN_W-1:0] pl_ii_mean;
+  wire [DEN_W-1:0] pl_qq_mean;
+  wire signed [NUM_W-1:0] pl_iq_mean;
+  wire [DEN_W-1:0] pl_out_mean;
+  wire [DEN_W-1:0] pl_target_power;
+
+  assign pl_ii_mean_wide = pl_ii_sum >>> ZM_IG_LOG_N;
+  assign pl_qq_mean_wide = pl_qq_sum >>> ZM_IG_LOG_N;
+  assign pl_iq_mean_wide = pl_iq_sum >>> ZM_IG_LOG_N;
+  assign pl_out_mean_wide = pl_out_sum >>> ZM_IG_LOG_N;
+  assign pl_ii_mean = pl_ii_mean_wide[DEN_W-1:0];
+  assign pl_qq_mean = pl_qq_mean_wide[DEN_W-1:0];
+  assign pl_iq_mean = pl_iq_mean_wide[NUM_W-1:0];
+  assign pl_out_mean = pl_out_mean_wide[DEN_W-1:0];
+
+  // target power, twice the square of the target rms
+  reg [DEN_W-1:0] pl_target_power_q;
+  wire [21:0] pl_target_square;
+
+  assign pl_target_square = pl_agc_target * pl_agc_target;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_target_power_q <= {DEN_W{1'b0}};
+    end else begin
+      pl_target_power_q <= {{(DEN_W - 23) {1'b0}}, pl_target_square, 1'b0};
+    end
+  end
+
+  assign pl_target_power = pl_target_power_q;
+
+  // Gram-Schmidt update
+  wire pl_gsop_low;
+  wire pl_gsop_start;
+  wire pl_e_busy;
+  wire pl_c_busy;
+  wire pl_e_done;
+  wire pl_c_done;
+  wire signed [17:0] pl_e_quot;
+  wire signed [17:0] pl_c_quot;
+  wire [NUM_W-1:0] pl_gsop_num;
+  wire [DEN_W-1:0] pl_gsop_den;
+  reg pl_gsop_busy_q;
+  reg pl_gsop_r1;
+  reg pl_gsop_r2;
+  reg signed [ZM_IG_COEF_W:0] pl_gsop_c_r1;
+  reg signed [ZM_IG_COEF_W-1:0] pl_gsop_t_r1;
+  reg signed [34:0] pl_prod_a_r2;
+  reg signed [34:0] pl_prod_b_r2;
+  wire signed [17:0] pl_e_clamped;
+  wire signed [17:0] pl_c_clamped;
+  wire signed [18:0] pl_t_sum;
+  wire signed [18:0] pl_t_clamped;
+  wire signed [34:0] pl_a_shift;
+  wire signed [34:0] pl_b_shift;
+
+  assign pl_gsop_low = ((pl_ii_mean >> pl_gsop_min) == {DEN_W{1'b0}}) || ((pl_qq_mean >> pl_gsop_min) == {DEN_W{1'b0}});
+  assign pl_gsop_start = pl_ii_done && pl_qq_done && pl_iq_done && pl_gsop_en && !pl_gsop_low;
+  assign pl_gsop_num = {pl_ii_mean[DEN_W-2:0], 1'b0} + pl_ii_mean + {1'b0, pl_qq_mean};
+  assign pl_gsop_den = pl_ii_mean + {pl_qq_mean[DEN_W-2:0], 1'b0} + pl_qq_mean;
+
+  zm_ingress_ratio #(
+      .NUM_W(NUM_W),
+      .DEN_W(DEN_W)
+  ) u_e_ratio (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rt_start(pl_gsop_start),
+      .rt_num  (-pl_iq_mean),
+      .rt_den  (pl_ii_mean),
+      .rt_busy (pl_e_busy),
+      .rt_done (pl_e_done),
+      .rt_quot (pl_e_quot)
+  );
+
+  zm_ingress_ratio #(
+      .NUM_W(NUM_W),
+      .DEN_W(DEN_W)
+  ) u_c_ratio (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rt_start(pl_gsop_start),
+      .rt_num  (pl_gsop_num),
+      .rt_den  (pl_gsop_den),
+      .rt_busy (pl_c_busy),
+      .rt_done (pl_c_done),
+      .rt_quot (pl_c_quot)
+  );
+
+  assign pl_e_clamped = (pl_e_quot > E_MAX) ? E_MAX : (pl_e_quot < E_MIN) ? E_MIN : pl_e_quot;
+  assign pl_c_clamped = (pl_c_quot > C_MAX) ? C_MAX : (pl_c_quot < 18'sd0) ? 18'sd0 : pl_c_quot;
+  assign pl_t_sum = {{3{pl_b_next_q[ZM_IG_COEF_W-1]}}, pl_b_next_q} + {pl_e_clamped[17], pl_e_clamped};
+  assign pl_t_clamped = (pl_t_sum > 19'sd32767) ? 19'sd32767 : (pl_t_sum < -19'sd32768) ? -19'sd32768 : pl_t_sum;
+  assign pl_a_shift = pl_prod_a_r2 >>> 14;
+  assign pl_b_shift = pl_prod_b_r2 >>> 14;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_gsop_busy_q <= 1'b0;
+      pl_gsop_r1 <= 1'b0;
+      pl_gsop_r2 <= 1'b0;
+      pl_gsop_c_r1 <= {(ZM_IG_COEF_W + 1) {1'b0}};
+      pl_gsop_t_r1 <= {ZM_IG_COEF_W{1'b0}};
+      pl_prod_a_r2 <= 35'sd0;
+      pl_prod_b_r2 <= 35'sd0;
+      pl_a_next_q <= ZM_IG_A_ONE;
+      pl_b_next_q <= {ZM_IG_COEF_W{1'b0}};
+    end else begin
+      pl_gsop_r1 <= pl_c_done && pl_e_done;
+      pl_gsop_r2 <= pl_gsop_r1;
+
+      // clamp the ratios and form the products
+      if (pl_c_done) begin
+        pl_gsop_c_r1 <= pl_c_clamped[ZM_IG_COEF_W:0];
+        pl_gsop_t_r1 <= pl_t_clamped[ZM_IG_COEF_W-1:0];
+      end
+      if (pl_gsop_r1) begin
+        pl_prod_a_r2 <= pl_gsop_c_r1 * pl_a_next_q;
+        pl_prod_b_r2 <= pl_gsop_c_r1 * pl_gsop_t_r1;
+      end
+
+      // write the coefficients for the next period
+      if (pl_ii_done && !pl_gsop_en) begin
+        pl_a_next_q <= ZM_IG_A_ONE;
+        pl_b_next_q <= {ZM_IG_COEF_W{1'b0}};
+      end else if (pl_gsop_r2) begin
+        pl_a_next_q <= (pl_a_shift > A_MAX) ? A_MAX[15:0] : (pl_a_shift < A_MIN) ? A_MIN[15:0] : pl_a_shift[15:0];
+        pl_b_next_q <= (pl_b_shift > B_MAX) ? B_MAX[15:0] : (pl_b_shift < B_MIN) ? B_MIN[15:0] : pl_b_shift[15:0];
+      end
+
+      if (pl_gsop_start) begin
+        pl_gsop_busy_q <= 1'b1;
+      end else if (pl_gsop_r2) begin
+        pl_gsop_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pl_gsop_busy = pl_gsop_busy_q || pl_e_busy || pl_c_busy;
+
+  // AGC update
+  wire pl_agc_low;
+  wire pl_agc_start;
+  wire pl_g_busy;
+  wire pl_g_done;
+  wire signed [17:0] pl_g_quot;
+  wire [NUM_W-1:0] pl_agc_num;
+  wire [DEN_W-1:0] pl_agc_den;
+  wire signed [17:0] pl_cg_clamped;
+  wire signed [34:0] pl_g_shift;
+  reg pl_agc_busy_q;
+  reg pl_agc_r1;
+  reg pl_agc_r2;
+  reg signed [ZM_IG_COEF_W:0] pl_agc_c_r1;
+  reg signed [34:0] pl_prod_g_r2;
+
+  assign pl_agc_low   = (pl_out_mean >> pl_agc_min) == {DEN_W{1'b0}};
+  assign pl_agc_start = pl_out_done && pl_agc_en && !pl_agc_low;
+  assign pl_agc_num   = {pl_target_power[DEN_W-2:0], 1'b0} + pl_target_power + {1'b0, pl_out_mean};
+  assign pl_agc_den   = pl_target_power + {pl_out_mean[DEN_W-2:0], 1'b0} + pl_out_mean;
+
+  zm_ingress_ratio #(
+      .NUM_W(NUM_W),
+      .DEN_W(DEN_W)
+  ) u_g_ratio (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rt_start(pl_agc_start),
+      .rt_num  (pl_agc_num),
+      .rt_den  (pl_agc_den),
+      .rt_busy (pl_g_busy),
+      .rt_done (pl_g_done),
+      .rt_quot (pl_g_quot)
+  );
+
+  assign pl_cg_clamped = (pl_g_quot > C_MAX) ? C_MAX : (pl_g_quot < 18'sd0) ? 18'sd0 : pl_g_quot;
+  assign pl_g_shift = pl_prod_g_r2 >>> 14;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_agc_busy_q <= 1'b0;
+      pl_agc_r1 <= 1'b0;
+      pl_agc_r2 <= 1'b0;
+      pl_agc_c_r1 <= {(ZM_IG_COEF_W + 1) {1'b0}};
+      pl_prod_g_r2 <= 35'sd0;
+      pl_g_next_q <= ZM_IG_G_ONE;
+    end else begin
+      pl_agc_r1 <= pl_g_done;
+      pl_agc_r2 <= pl_agc_r1;
+      if (pl_g_done) begin
+        pl_agc_c_r1 <= pl_cg_clamped[ZM_IG_COEF_W:0];
+      end
+      if (pl_agc_r1) begin
+        pl_prod_g_r2 <= pl_agc_c_r1 * $signed({1'b0, pl_g_next_q});
+      end
+      if (pl_out_done && !pl_agc_en) begin
+        pl_g_next_q <= ZM_IG_G_ONE;
+      end else if (pl_agc_r2) begin
+        pl_g_next_q <= (pl_g_shift > G_MAX) ? G_MAX[15:0] : (pl_g_shift < G_MIN) ? G_MIN[15:0] : pl_g_shift[15:0];
+      end
+      if (pl_agc_start) begin
+        pl_agc_busy_q <= 1'b1;
+      end else if (pl_agc_r2) begin
+        pl_agc_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pl_agc_busy = pl_agc_busy_q || pl_g_busy;
+
+endmodule

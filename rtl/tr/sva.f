@@ -1,0 +1,1 @@
+zm_tr_chk.sv

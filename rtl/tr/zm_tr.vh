@@ -1,0 +1,37 @@
+// Timing recovery sizes
+//
+// Included inside a module body after its parameter P is declared.
+
+// elastic range and interpolator window
+localparam ZM_TR_RANGE = 8;
+localparam ZM_TR_HIST = 2 * ZM_TR_RANGE + 3;
+localparam ZM_TR_WIN = 2 * P + ZM_TR_HIST;
+localparam ZM_TR_SEL_W = 5;
+localparam ZM_TR_MU_W = 8;
+localparam ZM_TR_GROUP = 16;
+localparam ZM_TR_GROUPS = (2 * P + ZM_TR_GROUP - 1) / ZM_TR_GROUP;
+
+// offset and frequency formats
+localparam ZM_TR_T_W = 22;
+localparam ZM_TR_FRAC = 16;
+localparam ZM_TR_F_W = 32;
+localparam ZM_TR_STEP_MAX = 32768;
+localparam ZM_TR_ONE_SIXTH = 10923;
+
+// detector lanes and block
+localparam ZM_TR_NT = (P / 2 < 16) ? P / 2 : 16;
+localparam ZM_TR_BLOCK = 256 / P;
+localparam ZM_TR_BLOCK_W = (ZM_TR_BLOCK > 1) ? $clog2(ZM_TR_BLOCK) : 1;
+localparam ZM_TR_TERMS_LOG = $clog2(2 * ZM_TR_NT * ZM_TR_BLOCK);
+localparam ZM_TR_SUM_W = 40;
+
+// pipeline
+localparam ZM_TR_LAT = 12;
+localparam ZM_TR_LOOP_LAT = 22;
+localparam ZM_TR_DELAY = 1 + (ZM_TR_LOOP_LAT + ZM_TR_BLOCK - 1) / ZM_TR_BLOCK;
+localparam ZM_TR_RING_W = (ZM_TR_DELAY > 1) ? $clog2(ZM_TR_DELAY) : 1;
+
+// lock and gear
+localparam ZM_TR_ACQ_MAX = (ZM_TR_DELAY > 3) ? 2 : 7;
+localparam ZM_TR_LOCK_BLOCKS = 16;
+localparam ZM_TR_GEAR_BLOCKS = 16;

@@ -1,0 +1,134 @@
+// Timing recovery checker
+
+module zm_tr_chk #(
+    parameter int P = 64,
+    parameter int DELAY = 2,
+    parameter int RING_W = 1,
+    parameter int RANGE = 8
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     cd_valid,
+    input logic        [       7:0] cd_sb,
+    input logic                     tr_valid,
+    input logic        [       7:0] tr_sb,
+    input logic                     tr_run,
+    input logic                     tr_first_in,
+    input logic                     tr_last_in,
+    input logic                     tr_slip_in,
+    input logic        [RING_W-1:0] tr_slot_q,
+    input logic        [RING_W-1:0] lp_slot_u2,
+    input logic                     lp_done_u2,
+    input logic signed [      21:0] lp_t_q,
+    input logic        [      15:0] tr_slip_count,
+    input logic        [      15:0] synth_freq,
+    input logic                     synth_valid
+);
+
+  localparam int LAT = 12;
+  localparam int T_HIGH = (RANGE + 1) * 65536;
+  localparam int T_LOW = -RANGE * 65536;
+
+  // count clocks since reset release
+  logic [LAT:0] live_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= '0;
+    else live_q <= {live_q[LAT-1:0], 1'b1};
+  end
+
+  // fixed latency of the beat stream
+  a_valid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q[LAT-1] |-> tr_valid == $past(
+      cd_valid, LAT
+  ));
+
+  // token and lane pass unchanged, slip only from this unit
+  a_sideband :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[LAT-1] && tr_valid |-> {tr_sb[7:2], tr_sb[0]} == $past(
+      {cd_sb[7:2], cd_sb[0]}, LAT
+  ));
+
+  a_slip_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_q[LAT-1] && tr_valid |-> tr_sb[1] == ($past(
+      tr_slip_in, LAT
+  ) || $past(
+      cd_sb[1], LAT
+  )));
+
+  // slips are counted one at a time
+  a_slip_count :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_slip_count != $past(
+      tr_slip_count
+  ) |-> $past(
+      tr_slip_in
+  ) && tr_slip_count == $past(
+      tr_slip_count
+  ) + 16'd1);
+
+  // offset stays inside the elastic range
+  a_offset_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(lp_t_q) < T_HIGH && int'(lp_t_q) >= T_LOW);
+
+  // every slot is rewritten before the block that reads it
+  logic [DELAY-1:0] fresh_q;
+  logic [7:0] blocks_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q  <= '0;
+      blocks_q <= '0;
+    end else if (!tr_run) begin
+      fresh_q  <= '0;
+      blocks_q <= '0;
+    end else begin
+      if (tr_first_in) fresh_q[tr_slot_q] <= 1'b0;
+      if (lp_done_u2) fresh_q[lp_slot_u2] <= 1'b1;
+      if (tr_last_in && blocks_q != 8'hFF) blocks_q <= blocks_q + 8'd1;
+    end
+  end
+
+  a_ring_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_run && tr_first_in && blocks_q >= DELAY |-> fresh_q[tr_slot_q]);
+
+  a_ring_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_first_in && lp_done_u2 |-> tr_slot_q != lp_slot_u2);
+
+  // the word is zero while the loop is stopped
+  a_word_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !tr_run ##1 !tr_run |-> synth_freq == 16'd0);
+
+  a_word_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) synth_freq != $past(
+      synth_freq
+  ) |-> synth_valid);
+
+endmodule
+
+bind zm_tr zm_tr_chk #(
+    .P     (P),
+    .DELAY (ZM_TR_DELAY),
+    .RING_W(ZM_TR_RING_W),
+    .RANGE (ZM_TR_RANGE)
+) u_tr_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cd_valid     (cd_valid),
+    .cd_sb        (cd_sb),
+    .tr_valid     (tr_valid),
+    .tr_sb        (tr_sb),
+    .tr_run       (tr_run),
+    .tr_first_in  (tr_first_in),
+    .tr_last_in   (tr_last_in),
+    .tr_slip_in   (tr_slip_in),
+    .tr_slot_q    (tr_slot_q),
+    .lp_slot_u2   (u_loop.lp_slot_u2),
+    .lp_done_u2   (u_loop.lp_done_u2),
+    .lp_t_q       (u_loop.lp_t_q),
+    .tr_slip_count(tr_slip_count),
+    .synth_freq   (synth_freq),
+    .synth_valid  (synth_valid)
+);

@@ -1,0 +1,269 @@
+// Timing loop filter
+
+module zm_tr_loop #(
+    parameter P = 64,
+    parameter DELAY = 2,
+    parameter RING_W = 1,
+    parameter ENTRY_W = 23
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            lp_run,
+    input  wire                            lp_valid,
+    input  wire                            lp_first,
+    input  wire                            lp_last,
+    input  wire        [       RING_W-1:0] lp_slot,
+    input  wire signed [           40-1:0] lp_err,
+    input  wire signed [           40-1:0] lp_level,
+    input  wire        [             15:0] lp_gain,
+    input  wire        [              2:0] lp_acq,
+    input  wire        [              3:0] lp_recenter,
+    input  wire        [              7:0] lp_lock_thr,
+    output wire        [DELAY*ENTRY_W-1:0] lp_ring,
+    output reg signed  [             15:0] lp_word,
+    output reg                             lp_word_load,
+    output reg                             lp_lock,
+    output reg         [              2:0] lp_gear
+);
+
+  `include "zm_params.vh"
+  `include "zm_regs.vh"
+  `include "zm_tr.vh"
+
+  localparam WIDE_W = 72;
+  localparam SHIFT_W = 6;
+  localparam COUNT_W = 5;
+  localparam signed [ZM_TR_T_W-1:0] T_HIGH = (ZM_TR_RANGE + 1) * 65536;
+  localparam signed [ZM_TR_T_W-1:0] T_LOW = -ZM_TR_RANGE * 65536;
+  localparam signed [ZM_TR_T_W-1:0] T_WRAP = 2 * 65536;
+  localparam signed [WIDE_W-1:0] F_MAX = 72'sh7FFF_FFFF;
+  localparam signed [WIDE_W-1:0] F_MIN = -72'sh8000_0000;
+  localparam signed [WIDE_W-1:0] STEP_MAX = ZM_TR_STEP_MAX;
+
+  // block sums
+  reg signed [ZM_TR_SUM_W-1:0] lp_err_acc_q;
+  reg signed [ZM_TR_SUM_W-1:0] lp_level_acc_q;
+  reg lp_done_a1;
+  reg [RING_W-1:0] lp_slot_a1;
+  reg [4:0] lp_kp_gain_a1;
+  reg [4:0] lp_ki_gain_a1;
+
+  // scaled statistics and shifts
+  reg signed [ZM_TR_SUM_W-1:0] lp_eps_u1;
+  reg signed [ZM_TR_SUM_W-1:0] lp_rho_u1;
+  reg [SHIFT_W-1:0] lp_kp_u1;
+  reg [SHIFT_W-1:0] lp_ki_u1;
+  reg lp_done_u1;
+  reg [RING_W-1:0] lp_slot_u1;
+
+  // update terms
+  reg signed [WIDE_W-1:0] lp_step_u2;
+  reg signed [WIDE_W-1:0] lp_int_u2;
+  reg signed [WIDE_W-1:0] lp_rec_u2;
+  reg signed [ZM_TR_SUM_W-1:0] lp_rf_step_u2;
+  reg lp_done_u2;
+  reg [RING_W-1:0] lp_slot_u2;
+
+  // loop state
+  reg signed [ZM_TR_T_W-1:0] lp_t_q;
+  reg signed [ZM_TR_F_W-1:0] lp_f_q;
+  reg signed [ZM_TR_SUM_W-1:0] lp_rf_q;
+  reg [COUNT_W-1:0] lp_lock_count_q;
+  reg [COUNT_W-1:0] lp_gear_count_q;
+  reg lp_fresh_q;
+  reg [ENTRY_W-1:0] lp_ring_q[0:DELAY-1];
+
+  wire [4:0] lp_kp_gain;
+  wire [4:0] lp_ki_gain;
+  wire [SHIFT_W-1:0] lp_kp_geared;
+  wire [SHIFT_W-1:0] lp_ki_geared;
+  wire signed [WIDE_W-1:0] lp_eps_wide;
+  wire signed [WIDE_W-1:0] lp_t_wide;
+  wire signed [WIDE_W-1:0] lp_step_raw;
+  wire signed [WIDE_W-1:0] lp_f_sum;
+  wire signed [WIDE_W-1:0] lp_f_clamped;
+  wire signed [ZM_TR_T_W-1:0] lp_t_sum;
+  wire lp_wrap_high;
+  wire lp_wrap_low;
+  wire signed [ZM_TR_T_W-1:0] lp_t_next;
+  wire signed [ZM_TR_SUM_W-1:0] lp_rf_next;
+  wire signed [ZM_TR_SUM_W-1:0] lp_threshold;
+  wire lp_good;
+  wire lp_bad;
+  wire lp_slip;
+  integer entry;
+
+  // accumulate the block
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_err_acc_q <= {ZM_TR_SUM_W{1'b0}};
+      lp_level_acc_q <= {ZM_TR_SUM_W{1'b0}};
+      lp_done_a1 <= 1'b0;
+      lp_slot_a1 <= {RING_W{1'b0}};
+      lp_kp_gain_a1 <= ZM_RST_TR_GAIN[ZM_GAIN_KP+:ZM_GAIN_SHIFT_W];
+      lp_ki_gain_a1 <= ZM_RST_TR_GAIN[ZM_GAIN_KI+:ZM_GAIN_SHIFT_W];
+    end else if (!lp_run) begin
+      lp_err_acc_q <= {ZM_TR_SUM_W{1'b0}};
+      lp_level_acc_q <= {ZM_TR_SUM_W{1'b0}};
+      lp_done_a1 <= 1'b0;
+      lp_slot_a1 <= {RING_W{1'b0}};
+    end else begin
+      lp_done_a1 <= lp_valid && lp_last;
+      if (lp_valid) begin
+        lp_err_acc_q   <= (lp_first ? {ZM_TR_SUM_W{1'b0}} : lp_err_acc_q) + lp_err;
+        lp_level_acc_q <= (lp_first ? {ZM_TR_SUM_W{1'b0}} : lp_level_acc_q) + lp_level;
+      end
+      if (lp_valid && lp_last) begin
+        lp_slot_a1 <= lp_slot;
+        lp_kp_gain_a1 <= lp_gain[ZM_GAIN_KP+:ZM_GAIN_SHIFT_W];
+        lp_ki_gain_a1 <= lp_gain[ZM_GAIN_KI+:ZM_GAIN_SHIFT_W];
+      end
+    end
+  end
+
+  // scale and select the gear
+  assign lp_kp_gain = lp_kp_gain_a1;
+  assign lp_ki_gain = lp_ki_gain_a1;
+  assign lp_kp_geared = ({1'b0, lp_kp_gain} > {3'b000, lp_gear}) ? {1'b0, lp_kp_gain} - {3'b000, lp_gear} : {SHIFT_W{1'b0}};
+  assign lp_ki_geared = ({1'b0, lp_ki_gain} > {2'b00, lp_gear, 1'b0}) ? {1'b0, lp_ki_gain} - {2'b00, lp_gear, 1'b0} : {SHIFT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_eps_u1  <= {ZM_TR_SUM_W{1'b0}};
+      lp_rho_u1  <= {ZM_TR_SUM_W{1'b0}};
+      lp_kp_u1   <= {SHIFT_W{1'b0}};
+      lp_ki_u1   <= {SHIFT_W{1'b0}};
+      lp_done_u1 <= 1'b0;
+      lp_slot_u1 <= {RING_W{1'b0}};
+    end else begin
+      lp_done_u1 <= lp_run && lp_done_a1;
+      lp_eps_u1  <= lp_err_acc_q >>> (ZM_TR_TERMS_LOG - 2);
+      lp_rho_u1  <= lp_level_acc_q >>> (ZM_TR_TERMS_LOG - 2);
+      lp_kp_u1   <= lp_kp_geared;
+      lp_ki_u1   <= lp_ki_geared;
+      lp_slot_u1 <= lp_slot_a1;
+    end
+  end
+
+  // form the proportional, integral and recentering terms
+  assign lp_eps_wide = {{(WIDE_W - ZM_TR_SUM_W) {lp_eps_u1[ZM_TR_SUM_W-1]}}, lp_eps_u1};
+  assign lp_t_wide   = {{(WIDE_W - ZM_TR_T_W) {lp_t_q[ZM_TR_T_W-1]}}, lp_t_q};
+  assign lp_step_raw = lp_eps_wide >>> lp_kp_u1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_step_u2 <= {WIDE_W{1'b0}};
+      lp_int_u2 <= {WIDE_W{1'b0}};
+      lp_rec_u2 <= {WIDE_W{1'b0}};
+      lp_rf_step_u2 <= {ZM_TR_SUM_W{1'b0}};
+      lp_done_u2 <= 1'b0;
+      lp_slot_u2 <= {RING_W{1'b0}};
+    end else begin
+      lp_done_u2 <= lp_run && lp_done_u1;
+      lp_step_u2 <= (lp_step_raw > STEP_MAX) ? STEP_MAX : (lp_step_raw < -STEP_MAX) ? -STEP_MAX : lp_step_raw;
+      lp_int_u2 <= (lp_eps_wide <<< 18) >>> lp_ki_u1;
+      lp_rec_u2 <= (lp_t_wide <<< 23) >>> (lp_ki_u1 + {2'b00, lp_recenter});
+      lp_rf_step_u2 <= (lp_rho_u1 - lp_rf_q) >>> 4;
+      lp_slot_u2 <= lp_slot_u1;
+    end
+  end
+
+  // next offset with the elastic wrap
+  assign lp_t_sum = lp_t_q + lp_step_u2[ZM_TR_T_W-1:0];
+  assign lp_wrap_high = lp_t_sum >= T_HIGH;
+  assign lp_wrap_low = lp_t_sum < T_LOW;
+  assign lp_t_next = lp_wrap_high ? lp_t_sum - T_WRAP : lp_wrap_low ? lp_t_sum + T_WRAP : lp_t_sum;
+  assign lp_slip = lp_wrap_high || lp_wrap_low;
+
+  // next frequency word
+  assign lp_f_sum = {{(WIDE_W - ZM_TR_F_W) {lp_f_q[ZM_TR_F_W-1]}}, lp_f_q} - lp_int_u2 - lp_rec_u2;
+  assign lp_f_clamped = (lp_f_sum > F_MAX) ? F_MAX : (lp_f_sum < F_MIN) ? F_MIN : lp_f_sum;
+
+  // lock on the band-edge level
+  assign lp_rf_next = lp_rf_q + lp_rf_step_u2;
+  assign lp_threshold = {{(ZM_TR_SUM_W - 19) {1'b0}}, lp_lock_thr, 11'd0};
+  assign lp_good = lp_rf_next >= lp_threshold;
+  assign lp_bad = (lp_rf_next < (lp_threshold >>> 1)) || lp_slip;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_t_q <= {ZM_TR_T_W{1'b0}};
+      lp_f_q <= {ZM_TR_F_W{1'b0}};
+      lp_rf_q <= {ZM_TR_SUM_W{1'b0}};
+      lp_lock <= 1'b0;
+      lp_lock_count_q <= {COUNT_W{1'b0}};
+      lp_gear <= 3'd0;
+      lp_gear_count_q <= {COUNT_W{1'b0}};
+      lp_fresh_q <= 1'b1;
+      lp_word <= 16'sd0;
+      lp_word_load <= 1'b0;
+      for (entry = 0; entry < DELAY; entry = entry + 1) begin
+        lp_ring_q[entry] <= {ENTRY_W{1'b0}};
+      end
+    end else if (!lp_run) begin
+      lp_t_q <= {ZM_TR_T_W{1'b0}};
+      lp_f_q <= {ZM_TR_F_W{1'b0}};
+      lp_rf_q <= {ZM_TR_SUM_W{1'b0}};
+      lp_lock <= 1'b0;
+      lp_lock_count_q <= {COUNT_W{1'b0}};
+      lp_gear <= lp_acq;
+      lp_gear_count_q <= {COUNT_W{1'b0}};
+      lp_fresh_q <= 1'b0;
+      lp_word <= 16'sd0;
+      lp_word_load <= lp_word != 16'sd0;
+      for (entry = 0; entry < DELAY; entry = entry + 1) begin
+        lp_ring_q[entry] <= {ENTRY_W{1'b0}};
+      end
+    end else begin
+      lp_word_load <= lp_done_u2;
+
+      // take the acquisition gear when the loop starts from reset
+      lp_fresh_q   <= 1'b0;
+      if (lp_fresh_q) begin
+        lp_gear <= lp_acq;
+      end
+
+      if (lp_done_u2) begin
+        lp_t_q <= lp_t_next;
+        lp_f_q <= lp_f_clamped[ZM_TR_F_W-1:0];
+        lp_rf_q <= lp_rf_next;
+        lp_word <= lp_f_clamped[ZM_TR_F_W-1:ZM_TR_FRAC];
+        lp_ring_q[lp_slot_u2] <= {lp_slip, lp_t_next};
+
+        // narrow the gear while locked
+        if (lp_bad) begin
+          lp_lock <= 1'b0;
+          lp_lock_count_q <= {COUNT_W{1'b0}};
+          lp_gear <= lp_acq;
+          lp_gear_count_q <= {COUNT_W{1'b0}};
+        end else begin
+          if (lp_lock && lp_gear != 3'd0) begin
+            if (lp_gear_count_q == ZM_TR_GEAR_BLOCKS - 1) begin
+              lp_gear <= lp_gear - 3'd1;
+              lp_gear_count_q <= {COUNT_W{1'b0}};
+            end else begin
+              lp_gear_count_q <= lp_gear_count_q + 1'b1;
+            end
+          end
+          if (lp_good) begin
+            if (lp_lock_count_q == ZM_TR_LOCK_BLOCKS - 1) begin
+              lp_lock <= 1'b1;
+            end else begin
+              lp_lock_count_q <= lp_lock_count_q + 1'b1;
+            end
+          end else begin
+            lp_lock_count_q <= {COUNT_W{1'b0}};
+          end
+        end
+      end
+    end
+  end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < DELAY; slot = slot + 1) begin : g_ring
+      assign lp_ring[slot*ENTRY_W+:ENTRY_W] = lp_ring_q[slot];
+    end
+  endgenerate
+
+endmodule
