@@ -1,0 +1,156 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later from the same two
+documents. Each row gives the failing case they showed, its severity, the
+fix now in the design, and the test or run that covers it. A test marked
+as failing is listed in the README known issues.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - #
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - R1
+     - The aligner sat after mimo, so at offset 3 (P=8) each DD error met a
+       regressor three symbols off, and at P=64 the pilot lane fell outside
+       the adaptation lanes three times in four.
+     - high
+     - Alignment moved to the mimo input window. The mimo output is frame
+       aligned, and the adaptation lanes are the first lanes, lane 0
+       included.
+     - ``test_mimo_unit`` (``alignment_offsets``: every shift 0 to P-1 at
+       P=8 against the reference). Top-level DD convergence at every
+       offset is not yet written, because the DD update is not built.
+   * - R2
+     - A swap found after the training that the coarse FOE used gave a
+       random frequency estimate and a lost superframe.
+     - high
+     - The coarse statistic is the correlation sum with the matching
+       reference. The row exchange lands on a marked beat, and the fine
+       loop starts after the mark.
+     - ``test_sync_unit`` (``swapped_outputs``) and
+       ``test_top_directed[SwappedPolarization]`` (failing).
+   * - R3
+     - A change of test-phase count mixed two phase grids in one window,
+       and the estimate fell 13 to 35 degrees off.
+     - high
+     - Distances are always on the NPHASES grid, run-time counts are
+       divisors with a stride, and a straddling window takes its argmin
+       over the centre symbol's subset.
+     - ``test_cpr_main[commit_count_and_format]`` (32, 16, 32, 16, 32
+       phases and both formats, no symbol error). The 50-commit
+       reconfiguration target is not yet written.
+   * - R4
+     - The CD bank selected by an armed commit could still be written, so
+       cdeq switched to a half-stale bank.
+     - high
+     - Writes to both banks are refused from commit acceptance until the
+       commit is done.
+     - ``test_ctl_commit`` (``bank_lock``) and ``test_cdeq``
+       (``window``).
+   * - R5
+     - A rebase with a token in flight either lost the commit or broke its
+       switch point.
+     - high
+     - An armed commit is checked again on a rebase. A token in flight is
+       moved to the next aligned beat and flagged off-boundary.
+     - ``test_ctl_commit`` (``rebase``) and the ``zm_ctl_commit`` proof of
+       ``make formal``.
+   * - R6
+     - A slip at symbol 16,330 was found only at symbol 64 of the next
+       superframe, after 54 rotated symbols had left.
+     - medium
+     - Every training symbol is also a quadrant reference in cpr.
+     - ``test_cpr_main[slips_corrected]`` and
+       ``test_top_directed[QuarterTurnSlips]`` (failing).
+   * - R7
+     - With ``adc_valid`` held low nothing exited.
+     - medium
+     - LOS includes a no-beat watchdog counted in clocks, every sequencer
+       state has a timeout in clocks, and an armed commit can be cancelled.
+     - ``test_ctl_seq`` (``timeouts``, ``watchdog_and_los``), the
+       ``zm_ctl_seq`` proof, and ``test_top_directed[LosValidLow]``
+       (failing).
+   * - R8
+     - A 64-clock DD loop at P=64 lags a 1 Mrad/s rotation by 0.20 rad.
+     - high
+     - A one-tap 2x2 tracker after the FIR, updated every beat, with its
+       loop within 10 clocks.
+     - ``test_top_accuracy`` (failing, the tracker update is not built).
+       The P=64 accuracy run is not yet written.
+   * - R9
+     - The DD loop budget at P=8 was filled by the plan's own stages.
+     - medium
+     - The correlator works on a side copy, and the tag stage adds one
+       clock to the main path.
+     - Latencies are stated in each unit document. The measured loop
+       latency in a top-level test is not yet written.
+   * - R10
+     - P=4 with 7 taps cannot equalize 1,000 ps/nm.
+     - medium
+     - The builds pair P=4 with 25 taps and P=16 with 7 taps, and the cdeq
+       document states the reach per P.
+     - ``test_cdeq`` at P = 4, 8, 16 and 64, ``test_cpr_range`` on the
+       small and mid builds. Top-level runs at each build's stated CD are
+       not yet written.
+   * - R11
+     - Capture kept one beat in 16, too short for a training sequence.
+     - medium
+     - The capture buffer is banked 2P entries wide.
+     - Not yet written, because the capture buffer is not built.
+   * - R12
+     - A commit of 25 taps or 64 phases cannot apply on the default build.
+     - medium
+     - No change to the sizes. A commit value beyond the build maximum is
+       refused with PSLVERR.
+     - ``test_ctl_apb`` (``out_of_range``) on all four builds.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - #
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - S1
+     - After a re-seed, Y's main tap sat two T/2 samples from X's, so Y's
+       output was one symbol off X's and one alignment shift could not
+       serve both. Frame search repeated forever.
+     - high
+     - sync measures the X and Y offsets separately and orders a Y row
+       shift by whole symbols (``sy_yshift``), which adapt applies as a
+       marked tap set before the alignment.
+     - ``test_sync_unit`` (``y_one_symbol_late``) and ``test_adapt_unit``
+       (``row_operations``).
+   * - S2
+     - With the rotation on the receiver side of the DGD, a flat tracker
+       after the FIR left crosstalk that cost about 5 dB at P=64.
+     - high
+     - A 2x2 rotation stage ahead of the FIR, with its own matrix swapped
+       like the tracker's and readable over APB. Its update belongs to the
+       adaptation.
+     - ``test_mimo_unit`` (matrix loads and swaps against the
+       reference). Rotation on each side of the DGD at the top level is
+       not yet written, because the update is not built.
+   * - S3
+     - The interpolator offset never returned to zero, so at P=64 drift
+       beyond 61 ppm slipped symbols.
+     - medium
+     - A slow integral term from the interpolator's total offset feeds the
+       synthesizer word, so the offset's only resting point is zero.
+     - ``test_tr_unit`` (``pull_in`` at +/-200 ppm at P=8 and +/-20 ppm at
+       P=64). The full range at P=64 is a known issue.

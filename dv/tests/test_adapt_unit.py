@@ -1,0 +1,17 @@
+"""zm_adapt unit checks."""
+
+import pytest
+
+from zmdv.sim import BUILDS, run
+
+
+@pytest.mark.parametrize("build", ["main", "small"])
+def test_adapt_unit(build):
+    parameters = {key: BUILDS[build][key] for key in ("P", "NTAPS")}
+    run(
+        "zm_adapt",
+        "adapt.adapt_tb",
+        parameters,
+        f"adapt_unit_{build}",
+        filelists=("common/common.f", "adapt/adapt.f"),
+    )
