@@ -32,6 +32,10 @@ VERILATOR_ARGS = [
     "--x-initial",
     "unique",
     "-O3",
+    # Split the generated C++ so large builds compile in parallel and in
+    # bounded memory.
+    "--output-split-cfuncs",
+    "1000",
 ]
 
 

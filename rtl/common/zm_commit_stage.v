@@ -33,13 +33,19 @@ module zm_commit_stage #(
   generate
     if (LAT > 0) begin : g_pipe
       reg [WIDTH*LAT-1:0] cs_pipe_q;
-      integer stage;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cs_pipe_q <= {LAT{RESET_VALUE}};
+          cs_pipe_q[WIDTH-1:0] <= RESET_VALUE;
         end else begin
           cs_pipe_q[WIDTH-1:0] <= cs_value_s0;
-          for (stage = 1; stage < LAT; stage = stage + 1) begin
+        end
+      end
+      genvar stage;
+      for (stage = 1; stage < LAT; stage = stage + 1) begin : g_stage
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cs_pipe_q[stage*WIDTH+:WIDTH] <= RESET_VALUE;
+          end else begin
             cs_pipe_q[stage*WIDTH+:WIDTH] <= cs_pipe_q[(stage-1)*WIDTH+:WIDTH];
           end
         end

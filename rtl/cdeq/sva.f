@@ -1,0 +1,2 @@
+zm_cdeq_chk.sv
+zm_cdeq_coef_chk.sv
