@@ -32,10 +32,14 @@ TESTS = {
     "ctl": "dv/tests/test_ctl.py::test_ctl_apb[main] dv/tests/test_ctl.py::test_ctl_commit[main] "
     "dv/tests/test_ctl.py::test_ctl_seq[main]",
     "common": "dv/tests/test_common.py",
-    "cdeq": "dv/tests/test_cdeq.py",
+    "cdeq": "dv/tests/test_cdeq.py::test_cdeq[8-identity] dv/tests/test_cdeq.py::test_cdeq[8-overlap_save] dv/tests/test_cdeq.py::test_cdeq[8-bank_switch] dv/tests/test_cdeq.py::test_cdeq[8-window] dv/tests/test_cdeq.py::test_cdeq[8-reset_in_traffic]",
     "cpr": "dv/tests/test_cpr.py::test_cpr_main",
     "ingress": "dv/tests/test_ingress_unit.py",
     "tr": "dv/tests/test_tr_unit.py",
+    "sync": "dv/tests/test_sync_unit.py",
+    "foe": "dv/tests/test_foe_unit.py",
+    "mimo": "dv/tests/test_mimo_unit.py",
+    "adapt": "dv/tests/test_adapt_unit.py",
 }
 TOP_TEST = "dv/tests/test_top_acquire.py"
 

@@ -79,8 +79,14 @@ def apply_mutant(row, folder):
         return False
     lines = path.read_text().split("\n")
     number = int(row["line"])
+
+    # follow a line that moved within its file; it is gone only when its
+    # text is no longer there exactly once
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return False
+        matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        number = matches[0] + 1
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
