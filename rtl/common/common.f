@@ -7,3 +7,4 @@ zm_lfsr.v
 zm_sincos.v
 zm_recip.v
 zm_commit_stage.v
+zm_refpow.v

@@ -1,4 +1,3 @@
 +incdir+../include
 zm_demap_delay.v
-zm_demap_refpow.v
 zm_demap.v

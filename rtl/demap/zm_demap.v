@@ -40,6 +40,8 @@ module zm_demap #(
   localparam SUM_W = POW_W + 11;
   localparam COUNT_W = 11;
   localparam GAIN_W = ZM_DEMAP_GAIN_W;
+  // clocks from an input beat to its reference term, as zm_refpow is built
+  localparam TERM_LAT = 5 + (ZM_LANE_W + 1) / 2;
   localparam SHIFT_MIN = 5;
   localparam SHIFT_MAX = 10;
   localparam SCALE_SHIFT = 14;
@@ -77,6 +79,7 @@ module zm_demap #(
   wire [POW_W-1:0] dm_term_x;
   wire [POW_W-1:0] dm_term_y;
   wire dm_counting;
+  reg [TERM_LAT-1:0] dm_counting_q;
   wire dm_idle;
   reg [3:0] dm_shift_q;
   reg [GAIN_W-1:0] dm_gain_q;
@@ -224,7 +227,7 @@ module zm_demap #(
   endgenerate
 
   // error power of the reference symbols
-  zm_demap_refpow #(
+  zm_refpow #(
       .P(P)
   ) u_refpow (
       .clk(clk),
@@ -244,7 +247,19 @@ module zm_demap #(
       .rp_term_y(dm_term_y)
   );
 
-  assign dm_counting = (seq_state == ZM_SEQ_DD) || (seq_state == ZM_SEQ_LOCKED);
+  // Delay the counting state to the term of the beat, so a reference beat
+  // counts by the state in the clock it entered.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dm_counting_q <= {TERM_LAT{1'b0}};
+    end else begin
+      dm_counting_q <= {
+        dm_counting_q[TERM_LAT-2:0], (seq_state == ZM_SEQ_DD) || (seq_state == ZM_SEQ_LOCKED)
+      };
+    end
+  end
+
+  assign dm_counting = dm_counting_q[TERM_LAT-1];
   assign dm_idle = (seq_state == ZM_SEQ_IDLE) || (seq_state == ZM_SEQ_WAIT);
 
   // hold the block length and gain

@@ -102,3 +102,5 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/zm_top.v" -match "*cp_pre_*"
 // mimo and adapt: the shared include files declare constants that each module uses only in part
 lint_off -rule UNUSEDPARAM -file "*mimo/zm_mimo*"
 lint_off -rule UNUSEDPARAM -file "*adapt/zm_adapt*"
+// refpow: the shared include files declare constants that it uses only in part
+lint_off -rule UNUSEDPARAM -file "*common/zm_refpow*"

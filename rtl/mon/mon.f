@@ -1,3 +1,2 @@
 +incdir+../include
-// zm_demap_refpow comes from demap/demap.f
 zm_mon.v

@@ -49,6 +49,8 @@ module zm_mon #(
   `include "zm_params.vh"
   `include "zm_regs.vh"
 
+  // The ingress power carries 8 fraction bits, so whole LSB^2 start at bit 8.
+  localparam PWR_LSB = 8;
   localparam WD_W = ZM_MON_WD_CLOCKS_W;
   localparam MISS_W = 4;
   localparam POW_W = 23;
@@ -65,6 +67,8 @@ module zm_mon #(
   wire [WD_W-1:0] mo_idle_next;
   wire [WD_W-1:0] mo_wd_clocks;
   wire [15:0] mo_pwr_min;
+  wire [15:0] mo_pwr_x;
+  wire [15:0] mo_pwr_y;
   wire [15:0] mo_clip_max;
 
   // lock causes
@@ -102,6 +106,8 @@ module zm_mon #(
   wire [2*ZM_MON_EVM_MAX_W-1:0] mo_evm_square;
 
   assign mo_pwr_min   = cfg_mon_los[ZM_MON_PWR_MIN+:16];
+  assign mo_pwr_x     = ig_power_x[PWR_LSB+:16];
+  assign mo_pwr_y     = ig_power_y[PWR_LSB+:16];
   assign mo_clip_max  = cfg_mon_los[ZM_MON_CLIP_MAX+:16];
   assign mo_wd_clocks = cfg_mon_watchdog[WD_W-1:0];
   assign mo_miss_max  = cfg_mon_lol[ZM_MON_MISS_MAX+:ZM_MON_MISS_MAX_W];
@@ -114,9 +120,9 @@ module zm_mon #(
       mo_los_clip_q <= 1'b0;
       mo_los <= 1'b0;
     end else if (ig_stat_valid) begin
-      mo_los_low_q <= (ig_power_x[31:16] < mo_pwr_min) || (ig_power_y[31:16] < mo_pwr_min);
+      mo_los_low_q <= (mo_pwr_x < mo_pwr_min) || (mo_pwr_y < mo_pwr_min);
       mo_los_clip_q <= (ig_clip_x > mo_clip_max) || (ig_clip_y > mo_clip_max);
-      mo_los <= (ig_power_x[31:16] < mo_pwr_min) || (ig_power_y[31:16] < mo_pwr_min) ||
+      mo_los <= (mo_pwr_x < mo_pwr_min) || (mo_pwr_y < mo_pwr_min) ||
           (ig_clip_x > mo_clip_max) || (ig_clip_y > mo_clip_max);
     end
   end
@@ -183,7 +189,7 @@ module zm_mon #(
   end
 
   // pilot error power
-  zm_demap_refpow #(
+  zm_refpow #(
       .P(P)
   ) u_refpow (
       .clk(clk),

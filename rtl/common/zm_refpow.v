@@ -1,6 +1,6 @@
 // Reference symbol error power
 
-module zm_demap_refpow #(
+module zm_refpow #(
     parameter P = 8
 ) (
     input  wire            clk,

@@ -1,0 +1,159 @@
+"""Unit RTL against its transaction model through the boundary checker.
+
+Random traffic with bubbles, rare tokens and control pulses is driven into
+one unit, every port is probed once per clock, and boundary.check replays
+the inputs through the model. A reset in mid-traffic splits the run.
+"""
+
+import os
+import pickle
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+from zmdv import boundary
+from zmdv.model import chain, frame, fxp
+from zmdv.sim import params_from_env
+
+CLOCKS = int(os.environ.get("ZM_MODEL_CLOCKS", "600"))
+
+
+class Stimulus:
+    """Random per-clock inputs of one unit, with a frame-tagged symbol stream where it needs one."""
+
+    def __init__(self, unit, p, ntaps, nphases, rng):
+        self.unit, self.p, self.ntaps, self.nphases = unit, p, ntaps, nphases
+        self.rng = rng
+        self.beat = 0
+        self.config = dict(chain.RESET_CONFIG)
+        self.config.update({"cm_pend_taps": ntaps, "cm_pend_nphase": nphases})
+        self.config["seq_state"] = {"cpr": 8, "demap": 8, "foe": 5, "sync": 8, "mon": 8}.get(unit, 2)
+
+    def lanes(self, count, width=fxp.SW, scale=700):
+        high = min(scale, (1 << (width - 1)) - 1)
+        return [fxp.pack(self.rng.integers(-high, high + 1, count), width) for _ in range(4)]
+
+    def symbol_tag(self, token):
+        tag = frame.frame_tag(self.p, 0, self.beat % (fxp.SF_LEN // self.p), fxp.SEED_X, fxp.SEED_Y)
+        tag.token = token
+        self.beat += 1
+        return tag.encode(self.p)
+
+    def clock(self, clock):
+        rng = self.rng
+        rec = dict(self.config)
+        valid = int(rng.random() < 0.8)
+        token = int(valid and rng.random() < 0.02)
+        if token:
+            self.config["cm_pend_format"] = int(rng.integers(0, 2))
+            self.config["cm_pend_cd_bank"] = 0
+            self.config["cm_pend_taps"] = int(rng.choice([7, 9, self.ntaps]))
+            self.config["cm_pend_nphase"] = int(rng.choice([16, self.nphases]))
+            rec.update({k: self.config[k] for k in ("cm_pend_format", "cm_pend_taps", "cm_pend_nphase")})
+        lane = int(rng.integers(0, self.p))
+        unit = self.unit
+        if unit == "ingress":
+            buses = self.lanes(2 * self.p, fxp.ADC_W, 127)
+            rec.update({"adc_valid": valid, "cm_tok": token, "cm_tok_lane": lane})
+            rec.update({f"adc_{b}": v for b, v in zip(frame.BUS_NAMES, buses)})
+        elif unit in ("cdeq", "tr", "mimo"):
+            prefix = boundary.MODELS[unit].INPUTS[0].split("_")[0]
+            buses = self.lanes(2 * self.p)
+            rec.update({f"{prefix}_valid": valid, f"{prefix}_sb": frame.sideband(token=token, lane=lane)})
+            rec.update({f"{prefix}_{b}": v for b, v in zip(frame.BUS_NAMES, buses)})
+            if unit == "mimo":
+                rec.update({"sy_shift": lane, "sy_shift_req": int(rng.random() < 0.01),
+                            "ad_taps_load": 0, "ad_taps_mark": 0, "ad_trk_load": 0})
+                if rng.random() < 0.02:
+                    rec.update({"ad_taps_load": 1, "ad_taps_mark": int(rng.random() < 0.5),
+                                "ad_taps_re": fxp.pack(rng.integers(-4000, 4000, 4 * self.ntaps), 16),
+                                "ad_taps_im": fxp.pack(rng.integers(-4000, 4000, 4 * self.ntaps), 16)})
+                if rng.random() < 0.02:
+                    rec.update({"ad_trk_load": 1, "ad_trk_re": fxp.pack(rng.integers(8000, 16384, 4), 16),
+                                "ad_trk_im": fxp.pack(rng.integers(-3000, 3000, 4), 16)})
+        else:
+            prefix = {"sync": "mi", "foe": "sy", "cpr": "fo", "demap": "cp", "mon": "cp", "adapt": "mi"}[unit]
+            buses = self.lanes(self.p)
+            rec[f"{prefix}_valid"] = valid
+            rec[f"{prefix}_tag"] = self.symbol_tag(token) if valid else 0
+            rec.update({f"{prefix}_{b}": v for b, v in zip(frame.BUS_NAMES, buses)})
+            if unit == "cpr":
+                rec.update({"sy_quad_valid": int(rng.random() < 0.01), "sy_quad_x": lane & 3, "sy_quad_y": 3 - (lane & 3)})
+            if unit == "foe":
+                strobe = int(rng.random() < 0.005)
+                rec.update({"sy_corr_valid": strobe, "sy_corr_re": int(rng.integers(-60000, 60000)) & 0xFFFFFFFF,
+                            "sy_corr_im": int(rng.integers(-60000, 60000)) & 0xFFFFFFFF})
+            if unit == "mon":
+                rec.update({"adc_valid": int(rng.random() < 0.9), "ig_stat_valid": int(rng.random() < 0.01),
+                            "ig_power_x": int(rng.integers(0, 1 << 22)), "ig_power_y": int(rng.integers(0, 1 << 22)),
+                            "ig_clip_x": int(rng.integers(0, 100)), "ig_clip_y": int(rng.integers(0, 100)),
+                            "sy_frame_miss": int(rng.random() < 0.01), "sy_frame_ok": int(rng.random() < 0.01),
+                            "cp_uncorrectable": int(rng.random() < 0.002), "cfg_mon_watchdog": 6})
+            if unit == "adapt":
+                rec.update({"seq_reseed": int(rng.random() < 0.005), "sy_swap_req": int(rng.random() < 0.005),
+                            "seq_clear": int(rng.random() < 0.003)})
+        return rec
+
+
+async def drive_and_check(dut, unit):
+    params = params_from_env()
+    p = params["P"]
+    ntaps = params.get("NTAPS", 15)
+    nphases = params.get("NPHASES", 32)
+    seed = int(os.environ.get("ZM_SEED", "1"))
+    rng = np.random.default_rng(seed)
+    stimulus = Stimulus(unit, p, ntaps, nphases, rng)
+    model = boundary.MODELS[unit](p, ntaps, nphases)
+    inputs = [n for n in model.INPUTS if hasattr(dut, n)]
+
+    def idle():
+        for name in inputs:
+            getattr(dut, name).value = 0
+        for name, value in stimulus.config.items():
+            if name in inputs:
+                getattr(dut, name).value = value
+
+    cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
+    dut.rst_n.value = 0
+    idle()
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    probe = boundary.Probe(dut, [unit], p, ntaps, nphases).start()
+    reset_at = random.Random(seed).randrange(CLOCKS // 3, 2 * CLOCKS // 3)
+    dut._log.info(f"{unit}: {CLOCKS} clocks of random traffic, reset at clock {reset_at}")
+    for clock in range(CLOCKS):
+        await RisingEdge(dut.clk)
+        in_reset = reset_at <= clock < reset_at + 3
+        dut.rst_n.value = 0 if clock < 2 or in_reset else 1
+        rec = stimulus.clock(clock)
+        # Upstream units share the reset, so only the ADC side can be valid while it is low.
+        if clock < 2 or in_reset:
+            for name in rec:
+                if name.endswith("_valid") and name != "adc_valid":
+                    rec[name] = 0
+        for name in inputs:
+            if name in rec:
+                getattr(dut, name).value = rec[name]
+        if clock % 200 == 0:
+            dut._log.info(f"{unit}: clock {clock}")
+    await RisingEdge(dut.clk)
+    probe.stop()
+    dump = os.environ.get("ZM_MODEL_DUMP")
+    if dump:
+        with open(dump, "wb") as handle:
+            pickle.dump(probe.records, handle)
+    if probe.missing:
+        dut._log.info(f"{unit}: ports not on the unit, left out: {', '.join(probe.missing)}")
+    mismatch, summary = boundary.check(unit, probe.records[1:], p, ntaps, nphases)
+    dut._log.info(f"{unit}: events compared {summary}")
+    assert mismatch is None, str(mismatch)
+    assert sum(summary.values()) > 0, "nothing was compared"
+
+
+@cocotb.test()
+async def model_against_rtl(dut):
+    """Every output event of the unit equals its model's."""
+    await drive_and_check(dut, os.environ["ZM_MODEL_UNIT"])

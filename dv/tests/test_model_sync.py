@@ -1,0 +1,130 @@
+"""sync model: detection, alignment, rebase, tags and the training check."""
+
+import numpy as np
+import pytest
+
+from model_drive import bus_fields
+from zmdv.model import frame, fxp, sync
+
+CTRL = 0x3003_0800
+
+
+def superframes(p, count, offset, freq, rng, swap=False, noise=20.0):
+    """Received QPSK symbols of both polarizations, superframe 0 starting at `offset`."""
+    total = offset + count * fxp.SF_LEN + 4 * p
+    n = np.arange(total) - offset
+    pos = n % fxp.SF_LEN
+    out = []
+    for seed in (fxp.SEED_X, fxp.SEED_Y):
+        signs, is_ref = frame.reference_signs(seed)
+        data_signs = rng.integers(0, 2, (total, 2))
+        sign = np.where(is_ref[pos][:, None], signs[pos], data_signs)
+        sym = (1 - 2 * sign[:, 0]) + 1j * (1 - 2 * sign[:, 1])
+        sym[n < 0] = (1 - 2 * data_signs[n < 0, 0]) + 1j * (1 - 2 * data_signs[n < 0, 1])
+        out.append(sym)
+    if swap:
+        out.reverse()
+    rot = np.exp(2j * np.pi * freq * np.arange(total))
+    result = []
+    for sym in out:
+        value = 724 * sym * rot + noise * (rng.normal(size=total) + 1j * rng.normal(size=total))
+        result.append(np.clip(np.round(value.real), -2048, 2047).astype(np.int64))
+        result.append(np.clip(np.round(value.imag), -2048, 2047).astype(np.int64))
+    return np.stack(result)
+
+
+def drive(p, symbols, beats, seq=3, respond=True, settle=16):
+    """Feed aligned beats to the model, answering a shift request as mimo would.
+
+    The sequencer enters `seq` after `settle` beats, so the correlator
+    history is full when the search starts.
+    """
+    model = sync.SyncModel(p)
+    shift = 0
+    pending = None
+    answered = 0
+    start = 0
+    for clock in range(beats):
+        rec = {"mi_valid": 1, "mi_tag": 0, "mi_shift": shift, "cp_valid": 0, "cp_tag": 0,
+               "cfg_sync_ctrl": CTRL, "cfg_sync_seed_x": fxp.SEED_X, "cfg_sync_seed_y": fxp.SEED_Y,
+               "seq_state": seq if clock >= settle else 2, "seq_clear": 0, "_clock": clock}
+        if pending is not None and respond:
+            shift, pending = pending, None
+            rec["mi_tag"] = 1 << frame.TAG_MARK
+            rec["mi_shift"] = shift
+        first = start + clock * p + shift
+        rec.update(bus_fields("mi", symbols[:, first: first + p]))
+        rec.update(bus_fields("cp", np.zeros((4, p), dtype=np.int64)))
+        model.clock(rec)
+        if len(model.expect["shift"]) > answered:
+            answered = len(model.expect["shift"])
+            pending = model.expect["shift"][-1]["shift"]
+    return model
+
+
+@pytest.mark.parametrize("p, offset, freq", [(8, 29, 0.05), (4, 101, -0.2), (16, 3, 0.12), (64, 200, 0.24)])
+def test_detect_and_rebase(p, offset, freq):
+    rng = np.random.default_rng(offset)
+    symbols = superframes(p, 2, offset, freq, rng)
+    beats = (offset + fxp.SF_LEN + 3 * fxp.TRN_LEN) // p + 20
+    model = drive(p, symbols, beats)
+    assert len(model.expect["corr"]) == 1, "exactly one detection"
+    corr = model.expect["corr"][0]
+    angle = np.angle(fxp.sfield(corr["corr_re"], 0, 32) + 1j * fxp.sfield(corr["corr_im"], 0, 32)) / (2 * np.pi)
+    shift = model.expect["shift"][0]["shift"]
+    print(f"P={p}: offset {offset}, shift {shift}, angle {angle:.4f} turn for {freq} Rs")
+    assert shift == offset % p
+    assert abs(angle - freq) < 0.01
+    assert len(model.expect["rebase"]) == 1 and model.found
+    # after the rebase the beat index names the superframe position of lane 0
+    events = model.expect["stream"]
+    marked = [k for k, e in enumerate(events) if e["mark"]]
+    assert len(marked) == 1
+    for clock in range(marked[0], len(events)):
+        lane0 = clock * p + shift - offset
+        assert events[clock]["beat"] * p == lane0 % fxp.SF_LEN
+    before = events[marked[0] - 1]["beat"]
+    assert before == (marked[0] - 1) % (fxp.SF_LEN // p)
+
+
+def test_crossed_references_order_a_swap():
+    p = 8
+    rng = np.random.default_rng(9)
+    symbols = superframes(p, 2, 40, 0.03, rng, swap=True)
+    model = drive(p, symbols, (40 + fxp.SF_LEN + 3 * fxp.TRN_LEN) // p + 40)
+    assert len(model.expect["swap"]) == 1
+    assert model.state == sync.SWAP
+
+
+def test_no_search_outside_frame_state():
+    p = 8
+    rng = np.random.default_rng(2)
+    symbols = superframes(p, 1, 40, 0.0, rng)
+    model = drive(p, symbols, 40, seq=2)
+    assert not model.expect["corr"] and not model.expect["shift"]
+    beats = [e["beat"] for e in model.expect["stream"]]
+    assert beats == list(range(40))
+
+
+@pytest.mark.parametrize("rotation", [0, 1, 3])
+def test_training_check(rotation):
+    p = 8
+    model = sync.SyncModel(p)
+    model.found = 1
+    signs, _ = frame.reference_signs(fxp.SEED_X)
+    signs_y, _ = frame.reference_signs(fxp.SEED_Y)
+    for beat in range(10):
+        tag = frame.frame_tag(p, 1, beat, fxp.SEED_X, fxp.SEED_Y)
+        lanes = beat * p + np.arange(p)
+        data = []
+        for s in (signs, signs_y):
+            sym = ((1 - 2 * s[lanes, 0]) + 1j * (1 - 2 * s[lanes, 1])) * 724 * (1j) ** rotation
+            data += [np.round(sym.real).astype(np.int64), np.round(sym.imag).astype(np.int64)]
+        rec = {"mi_valid": 0, "mi_tag": 0, "mi_shift": 0, "cp_valid": 1, "cp_tag": tag.encode(p),
+               "cfg_sync_ctrl": CTRL, "cfg_sync_seed_x": fxp.SEED_X, "cfg_sync_seed_y": fxp.SEED_Y,
+               "seq_state": 4, "seq_clear": 0, "_clock": beat}
+        rec.update(bus_fields("cp", np.stack(data)))
+        rec.update(bus_fields("mi", np.zeros((4, p), dtype=np.int64)))
+        model.clock(rec)
+    assert model.expect["check"] == [{"ok": 1, "miss": 0}]
+    assert model.expect["quad"] == [{"quad_x": rotation, "quad_y": rotation}]

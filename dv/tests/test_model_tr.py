@@ -1,0 +1,83 @@
+"""tr model: Farrow interpolator against Lagrange interpolation, and the timing loop on a delayed signal."""
+
+import numpy as np
+import pytest
+
+from model_drive import bus_fields, run
+from zmdv.model import fxp, tr
+
+
+def test_farrow_against_lagrange():
+    rng = np.random.default_rng(1)
+    a, b, c, d = (rng.integers(-1500, 1500, 4000) for _ in range(4))
+    worst = 0.0
+    for mu in (0, 1, 64, 128, 200, 255):
+        got = tr.farrow(a, b, c, d, mu)
+        x = mu / 256
+        # Lagrange basis on the points -1, 0, 1, 2
+        want = (-x * (x - 1) * (x - 2) / 6 * a + (x + 1) * (x - 1) * (x - 2) / 2 * b
+                - (x + 1) * x * (x - 2) / 2 * c + (x + 1) * x * (x - 1) / 6 * d)
+        inside = np.abs(want) < 2000
+        worst = max(worst, np.max(np.abs(got - want)[inside]))
+        if mu == 0:
+            assert np.array_equal(got, np.clip(b, -2048, 2047))
+    print(f"largest difference from Lagrange interpolation {worst:.2f} LSB")
+    assert worst < 2.5
+
+
+def shaped_samples(count, delay, rng, rolloff=0.25):
+    """T/2 samples of a raised-cosine QPSK signal, delayed by `delay` samples, at about 512 rms."""
+    symbols = (1 - 2 * rng.integers(0, 2, count)) + 1j * (1 - 2 * rng.integers(0, 2, count))
+    up = np.zeros(2 * count, dtype=complex)
+    up[0::2] = symbols
+    freq = np.fft.fftfreq(up.size, d=0.5)
+    mag = np.where(np.abs(freq) <= (1 - rolloff) / 2, 1.0,
+                   np.where(np.abs(freq) >= (1 + rolloff) / 2, 0.0,
+                            0.5 * (1 + np.cos(np.pi / rolloff * (np.abs(freq) - (1 - rolloff) / 2)))))
+    shaped = np.fft.ifft(np.fft.fft(up) * mag * np.exp(-2j * np.pi * freq * delay / 2))
+    shaped *= 512 / np.sqrt(np.mean(np.abs(shaped) ** 2))
+    return shaped
+
+
+def records_for(p, x, y, seq_state=2):
+    records = []
+    for beat in range(x.size // (2 * p)):
+        lanes = slice(beat * 2 * p, (beat + 1) * 2 * p)
+        data = np.stack([np.round(v[lanes]) for v in (x.real, x.imag, y.real, y.imag)]).astype(np.int64)
+        rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": 0x0010_0431,
+               "seq_state": seq_state, "seq_clear": 0}
+        rec.update(bus_fields("cd", np.clip(data, -2048, 2047)))
+        records.append(rec)
+    return records
+
+
+def test_delay_when_idle():
+    p = 8
+    rng = np.random.default_rng(2)
+    x = shaped_samples(64 * p, 0.0, rng)
+    model = run(tr.TrModel(p), records_for(p, x, x, seq_state=1))
+    out = np.concatenate([e["xi"] for e in model.expect["stream"]])
+    want = np.clip(np.round(x.real), -2048, 2047)
+    assert np.array_equal(out[tr.W + 2:], want[: -(tr.W + 2)])
+    assert not model.expect["synth"]
+
+
+@pytest.mark.parametrize("delay", [0.6, -0.45])
+def test_loop_locks_on_a_delayed_signal(delay):
+    p = 16
+    rng = np.random.default_rng(3)
+    blocks = 100
+    count = blocks * 256
+    x = shaped_samples(count, delay, rng)
+    y = shaped_samples(count, delay, rng)
+    model = run(tr.TrModel(p), records_for(p, x, y))
+    words = [fxp.sfield(e["freq"], 0, 16) for e in model.expect["synth"]]
+    print(f"delay {delay}: offset {model.t / 65536:+.3f} samples, lock {model.lock}, "
+          f"{len(words)} updates, last word {words[-1]}")
+    assert len(words) == blocks
+    assert model.lock == 1
+    assert model.slip_count == 0
+    # The interpolator reads the delayed stream at the delay, modulo one symbol (two samples). Without
+    # a synthesizer in the loop the recentering term drives the word to its rail, which is not checked.
+    residual = ((model.t / 65536 - delay) + 1) % 2 - 1
+    assert abs(residual) < 0.15

@@ -1,0 +1,281 @@
+"""Unit-boundary checker: run each unit's model on its probed inputs.
+
+A top-level test records the zm_top wires of the units it checks, one
+record per clock, with `Probe`. `check` then replays a unit's inputs through
+its transaction model and compares the model's events with the probed
+outputs in order, so the first mismatch names the unit, the event (beat),
+the lane and the field where the design first departs from the model.
+"""
+
+from dataclasses import dataclass
+
+from .model import adapt, cdeq, cpr, demap, foe, ingress, mimo, mon, sync, tr
+from .model.base import compare_event
+from .model.frame import Tag
+
+MODELS = {
+    "ingress": ingress.IngressModel,
+    "cdeq": cdeq.CdeqModel,
+    "tr": tr.TrModel,
+    "mimo": mimo.MimoModel,
+    "adapt": adapt.AdaptModel,
+    "sync": sync.SyncModel,
+    "foe": foe.FoeModel,
+    "cpr": cpr.CprModel,
+    "demap": demap.DemapModel,
+    "mon": mon.MonModel,
+}
+
+# signals that not every build of zm_top has yet
+OPTIONAL = {
+    "ad_rot_re", "ad_rot_im", "ad_rot_load",
+    "sy_yshift", "sy_yshift_req", "sy_yshift_dir",
+    "mo_freq",
+}
+
+# wide payloads are read only in clocks where their qualifier is high
+QUALIFIER = {}
+for _prefix in ("adc", "ig", "cd", "tr", "mi", "sy", "fo", "cp"):
+    for _bus in ("xi", "xq", "yi", "yq"):
+        QUALIFIER[f"{_prefix}_{_bus}"] = f"{_prefix}_valid"
+for _prefix in ("ig", "cd", "tr"):
+    QUALIFIER[f"{_prefix}_sb"] = f"{_prefix}_valid"
+for _prefix in ("mi", "sy", "fo", "cp"):
+    QUALIFIER[f"{_prefix}_tag"] = f"{_prefix}_valid"
+for _bus in ("xi", "xq", "yi", "yq"):
+    QUALIFIER[f"mi_reg_{_bus}"] = "mi_reg_valid"
+for _set in ("taps", "trk", "rot"):
+    QUALIFIER[f"ad_{_set}_re"] = f"ad_{_set}_load"
+    QUALIFIER[f"ad_{_set}_im"] = f"ad_{_set}_load"
+QUALIFIER["llr_data"] = "llr_valid"
+
+RESET = "rst_sync_n"
+
+
+@dataclass
+class Mismatch:
+    """First difference between a unit's model and its probed outputs."""
+
+    unit: str
+    stream: str
+    beat: int
+    lane: object
+    field: str
+    expected: object
+    seen: object
+    clock: int = -1
+
+    def __str__(self):
+        lane = "" if self.lane is None else f" lane {self.lane}"
+        return (
+            f"{self.unit}: {self.stream} event {self.beat}{lane} field {self.field}: "
+            f"expected {self.expected}, seen {self.seen} (clock {self.clock})"
+        )
+
+
+def unit_signals(units, p=8, ntaps=15, nphases=32):
+    """Every zm_top signal that the checks of the given units need."""
+    names = [RESET]
+    for unit in units:
+        model = MODELS[unit](p, ntaps, nphases)
+        for name in model.signals():
+            names.append(name.lstrip("~") if isinstance(name, str) else name)
+    flat = []
+    for name in names:
+        flat += list(name) if isinstance(name, tuple) else [name]
+    return list(dict.fromkeys(flat))
+
+
+class Probe:
+    """Record zm_top signals once per clock, in the read-only phase after the rising edge."""
+
+    def __init__(self, dut, units, p=8, ntaps=15, nphases=32):
+        self.dut = dut
+        self.handles = {}
+        self.missing = []
+        for name in unit_signals(units, p, ntaps, nphases):
+            handle = getattr(dut, name, None)
+            if handle is None and name == RESET:
+                handle = getattr(dut, "rst_n", None)
+            if handle is None:
+                self.missing.append(name)
+            else:
+                self.handles[name] = handle
+        self.always = [n for n in self.handles if n not in QUALIFIER]
+        self.qualified = [(n, QUALIFIER[n]) for n in self.handles if n in QUALIFIER]
+        self.records = []
+        self._task = None
+
+    async def _run(self):
+        from cocotb.triggers import ReadOnly, RisingEdge
+
+        clk = self.dut.clk
+        while True:
+            await RisingEdge(clk)
+            await ReadOnly()
+            rec = {name: int(self.handles[name].value) for name in self.always}
+            for name, qualifier in self.qualified:
+                rec[name] = int(self.handles[name].value) if rec.get(qualifier, 0) else 0
+            self.records.append(rec)
+
+    def start(self):
+        import cocotb
+
+        self._task = cocotb.start_soon(self._run())
+        return self
+
+    def stop(self):
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
+
+
+def _observe_edges(model, rec, previous, seen):
+    for stream, (strobe, _) in model.OUTPUTS.items():
+        if isinstance(strobe, tuple):
+            fire = any(rec.get(name, 0) for name in strobe)
+        elif strobe.startswith("~"):
+            name = strobe[1:]
+            if name not in rec:
+                continue
+            fire = previous.get(name) != rec[name]
+            previous[name] = rec[name]
+        else:
+            fire = bool(rec.get(strobe, 0))
+        if fire:
+            event = model.observe(stream, rec)
+            event["_clock"] = rec["_clock"]
+            seen[stream].append(event)
+
+
+def _matches(expected, seen):
+    if expected.get("_skip"):
+        return None
+    options = [expected] + list(expected.get("_alt", []))
+    first = None
+    for option in options:
+        result = compare_event({k: v for k, v in option.items() if not k.startswith("_")}, seen)
+        if result is None:
+            return None
+        first = first or result
+    return first
+
+
+def _strobe_names(strobe):
+    names = strobe if isinstance(strobe, tuple) else (strobe,)
+    return [name.lstrip("~") for name in names]
+
+
+def _compare_segment(unit, model, seen, start, available):
+    """First mismatch of one reset segment, or None."""
+    # Beats still inside the model count as in flight, which the allowance below covers.
+    flush = getattr(model, "flush", None)
+    if flush is not None:
+        flush()
+    for stream, expected in model.expect.items():
+        if not all(name in available for name in _strobe_names(model.OUTPUTS[stream][0])):
+            continue
+        got = seen[stream]
+        for index in range(min(len(expected), len(got))):
+            result = _matches(expected[index], got[index])
+            if result is not None:
+                field, lane, want, have = result
+                return Mismatch(unit, stream, index, lane, field, want, have, start + got[index]["_clock"])
+        if len(got) > len(expected):
+            extra = got[len(expected)]
+            return Mismatch(unit, stream, len(expected), None, "count", len(expected), len(got),
+                            start + extra["_clock"])
+        allowance = getattr(model, "LATENCY", 0) + 2
+        if len(expected) - len(got) > allowance:
+            return Mismatch(unit, stream, len(got), None, "count", len(expected), len(got), -1)
+    return None
+
+
+def check(unit, records, p=8, ntaps=15, nphases=32, streams=None):
+    """Replay one unit's probed inputs through its model.
+
+    Returns (mismatch or None, summary dict of events compared per stream).
+    A record with the synchronized reset low ends a segment, and the model
+    restarts from reset when it is released.
+    """
+    if unit not in MODELS:
+        raise KeyError(f"no model for unit {unit}")
+    cls = MODELS[unit]
+    model = cls(p, ntaps, nphases)
+    needed = [n for n in model.INPUTS if n not in OPTIONAL]
+    if records:
+        absent = [n for n in needed if n not in records[0]]
+        if absent:
+            raise KeyError(f"{unit}: probe lacks {', '.join(absent)}")
+    available = set(records[0]) if records else set()
+    summary = {stream: 0 for stream in model.OUTPUTS}
+    seen = {stream: [] for stream in model.OUTPUTS}
+    previous = {}
+    start = 0
+    in_reset = False
+    for clock, rec in enumerate(records):
+        if not rec.get(RESET, 1):
+            if not in_reset:
+                mismatch = _compare_segment(unit, model, seen, start, available)
+                if mismatch is not None:
+                    return mismatch, summary
+                for stream in seen:
+                    summary[stream] += len(seen[stream])
+            in_reset = True
+            continue
+        if in_reset:
+            model = cls(p, ntaps, nphases)
+            seen = {stream: [] for stream in model.OUTPUTS}
+            previous = {}
+            start = clock
+            in_reset = False
+        rec = dict(rec)
+        rec["_clock"] = clock - start
+        model.clock(rec)
+        _observe_edges(model, rec, previous, seen)
+    if not in_reset:
+        mismatch = _compare_segment(unit, model, seen, start, available)
+        if mismatch is not None:
+            return mismatch, summary
+        for stream in seen:
+            summary[stream] += len(seen[stream])
+    if streams is not None:
+        summary = {s: summary[s] for s in streams}
+    return None, summary
+
+
+def check_all(records, units, p=8, ntaps=15, nphases=32, log=print):
+    """Check every listed unit; return the mismatches found, logging each result."""
+    failures = []
+    for unit in units:
+        mismatch, summary = check(unit, records, p, ntaps, nphases)
+        counts = ", ".join(f"{stream} {count}" for stream, count in summary.items())
+        if mismatch is None:
+            log(f"boundary {unit}: match ({counts})")
+        else:
+            log(f"boundary {unit}: MISMATCH {mismatch}")
+            failures.append(mismatch)
+    return failures
+
+
+
+def token_landings(records, p):
+    """(clock, superframe, beat, moved) of every token beat at the sync tag output."""
+    landings = []
+    for clock, rec in enumerate(records):
+        if rec.get("sy_valid") and rec.get("sy_tag", 0) & 1:
+            tag = Tag.decode(rec["sy_tag"], p)
+            landings.append((clock, tag.sf, tag.beat, tag.moved))
+    return landings
+
+
+def check_commit(records, p, target_sf):
+    """A commit lands on beat 0 of its target superframe, on the aligned beat, exactly once."""
+    landings = token_landings(records, p)
+    if len(landings) != 1:
+        return Mismatch("commit", "token", len(landings), None, "count", 1, len(landings))
+    clock, sf, beat, moved = landings[0]
+    for name, want, seen in (("sf", target_sf, sf), ("beat", 0, beat), ("moved", 0, moved)):
+        if want != seen:
+            return Mismatch("commit", "token", 0, None, name, want, seen, clock)
+    return None

@@ -1,0 +1,1 @@
+"""Bit-exact transaction models of the Zermatt-DSP units."""

@@ -1,0 +1,290 @@
+"""zm_cpr model: blind phase search, unwrap, quadrant references and hold."""
+
+import math
+from collections import deque
+
+import numpy as np
+
+from . import frame, fxp
+from .base import UnitModel
+from .commit import CommitStage
+
+REF_STATES = (5, 6, 7, 8)
+QUARTER = 256
+
+
+def quad_of_signs(sign_i, sign_q):
+    """Quadrant (I sign, Q sign): (0,0) 0, (1,0) 1, (1,1) 2, (0,1) 3."""
+    sign_i = np.asarray(sign_i)
+    sign_q = np.asarray(sign_q)
+    return np.where(sign_q == 0, np.where(sign_i == 0, 0, 1), np.where(sign_i == 1, 2, 3))
+
+
+def rotate_table(re, im, phase):
+    """Remove a table phase: zm_cmul(r, cos - j sin) with SHIFT 11, 12-bit out."""
+    cos, sin = fxp.sincos(phase)
+    return fxp.cmul(re, im, cos, -sin, 11, fxp.SW)
+
+
+def rotate_quarters(re, im, turns):
+    """Multiply by (-j)^turns, negation saturating."""
+    turns = np.asarray(turns) % 4
+    neg_re = fxp.sat(-re, fxp.SW)
+    neg_im = fxp.sat(-im, fxp.SW)
+    out_re = np.select([turns == 0, turns == 1, turns == 2], [re, im, neg_re], neg_im)
+    out_im = np.select([turns == 0, turns == 1, turns == 2], [im, neg_re, neg_im], re)
+    return out_re, out_im
+
+
+def slice_levels(y, fmt):
+    """Nearest level of a dimension in the beat's format."""
+    if fmt == frame.FMT_QPSK:
+        return np.where(y >= 0, frame.QPSK_LEVEL, -frame.QPSK_LEVEL)
+    level = np.where(np.abs(y) < 648, frame.QAM_INNER, frame.QAM_OUTER)
+    return np.where(y >= 0, level, -level)
+
+
+def distances(re, im, fmt, nphases):
+    """d for every test phase: arrays (NPHASES, lanes)."""
+    phases = (np.arange(nphases) * QUARTER // nphases)[:, None]
+    yr, yi = rotate_table(re[None, :], im[None, :], phases)
+    qr = np.minimum(np.abs(yr - slice_levels(yr, fmt)), 1023) >> 3
+    qi = np.minimum(np.abs(yi - slice_levels(yi, fmt)), 1023) >> 3
+    return qr * qr + qi * qi
+
+
+class CprModel(UnitModel):
+    NAME = "cpr"
+    INPUTS = (
+        "fo_valid", "fo_xi", "fo_xq", "fo_yi", "fo_yq", "fo_tag",
+        "cm_pend_format", "cm_pend_nphase", "sy_quad_x", "sy_quad_y", "sy_quad_valid",
+        "cfg_cpr_ctrl", "seq_state", "seq_clear",
+    )
+    OUTPUTS = {
+        "stream": ("cp_valid", ("cp_xi", "cp_xq", "cp_yi", "cp_yq", "cp_tag")),
+        "uncorrectable": ("cp_uncorrectable", ()),
+        "lock": ("~cp_lock", ("cp_lock",)),
+    }
+
+    def __init__(self, p, ntaps=15, nphases=32):
+        super().__init__(p, ntaps, nphases)
+        self.look = -(-16 // p)
+        self.hold_len = fxp.BLK_LEN // p
+        lat_p = math.ceil(math.log2(p) / 2)
+        lat_a = math.ceil(math.log2(nphases) / 2)
+        self.LATENCY = 16 + lat_p + lat_a + self.look + self.hold_len
+        # clocks from the arrival of beat m + look to beat m entering the hold
+        self.entry_delay = self.LATENCY - self.hold_len - 1 - self.look
+        self.skip_until = 0
+        self.reset()
+
+    def reset(self):
+        self.time = 0
+        self.commit = CommitStage({"format": frame.FMT_QPSK, "nphase": self.nphases})
+        self.beats = deque()
+        self.next_estimate = 0
+        self.arrived = 0
+        self.ready = deque()
+        self.hold = deque()
+        self.quad_pending = None
+        self.epoch = 0
+        self.slips = 0
+        self.uncorr = 0
+        self.lock = None
+        self.clear_loops()
+
+    def clear_loops(self):
+        self.carry_a = np.zeros(2, dtype=np.int64)
+        self.carry_u = np.zeros(2, dtype=np.int64)
+        self.off = np.zeros(2, dtype=np.int64)
+        self.resolved = 0
+        self.set_lock(0)
+        self.agree = 0
+        self.symbol = 0
+        self.open_start = np.zeros(2, dtype=np.int64)
+
+    def set_lock(self, value):
+        if value != self.lock:
+            self.emit("lock", {"lock": value})
+        self.lock = value
+
+    # window estimate of beat m, once beat m + look has arrived
+    def estimate(self, ctrl):
+        m = self.next_estimate
+        first = m - self.look
+        parts = []
+        for k in range(first, m + self.look + 1):
+            entry = self.beats[k - self.base] if 0 <= k - self.base < len(self.beats) else None
+            if entry is None or k < self.epoch:
+                parts.append(np.zeros((2, self.nphases, self.p), dtype=np.int64))
+            else:
+                parts.append(entry["d"])
+        d = np.concatenate(parts, axis=2)
+        half = max(1, fxp.field(ctrl, 0, 4))
+        csum = np.concatenate([np.zeros((2, self.nphases, 1), dtype=np.int64), np.cumsum(d, axis=2)], axis=2)
+        centre = self.look * self.p + np.arange(self.p)
+        sums = csum[:, :, centre + half + 1] - csum[:, :, centre - half]
+        entry = self.beats[m - self.base]
+        count = entry["nphase"]
+        subset = (np.arange(self.nphases) * count) % self.nphases == 0
+        masked = np.where(subset[None, :, None], sums, np.iinfo(np.int64).max)
+        a = masked.argmin(axis=1)
+
+        # unwrap across lanes with the carry from the previous beat
+        prev = np.concatenate([self.carry_a[:, None], a[:, :-1]], axis=1)
+        diff = a - prev
+        half_n = self.nphases // 2
+        jump = np.where(diff > half_n, -1, np.where(diff < -half_n, 1, 0))
+        step = diff + jump * self.nphases
+        u = (self.carry_u[:, None] + np.cumsum(jump, axis=1)) % 4
+        self.carry_a = a[:, -1].copy()
+        self.carry_u = u[:, -1].copy()
+        candidate = np.abs(step) >= self.nphases // 4
+
+        data = entry["data"]
+        phase = a * QUARTER // self.nphases
+        zr = np.empty((2, self.p), dtype=np.int64)
+        zi = np.empty((2, self.p), dtype=np.int64)
+        for pol in range(2):
+            zr[pol], zi[pol] = rotate_table(data[2 * pol], data[2 * pol + 1], phase[pol])
+        self.next_estimate += 1
+        return {"zr": zr, "zi": zi, "u": u, "candidate": candidate, "tag": entry["tag"],
+                "side": entry["side"], "index": m}
+
+    def enter_hold(self, beat, rec, ctrl):
+        state_ok = rec["seq_state"] in REF_STATES
+        if not state_ok:
+            self.resolved = 0
+            self.agree = 0
+            self.set_lock(0)
+            self.quad_pending = None
+        tag = beat["tag"]
+        p = self.p
+        applied = False
+        if self.quad_pending is not None and state_ok and not self.lock:
+            quads = np.array(self.quad_pending, dtype=np.int64)
+            for held in self.hold:
+                held["t"] += quads[:, None]
+            self.off = (self.off + quads) % 4
+            self.quad_pending = None
+            self.resolved = 1
+            applied = True
+            if fxp.field(ctrl, 8, 4) == 0:
+                self.set_lock(1)
+
+        beat["t"] = np.zeros((2, p), dtype=np.int64)
+        beat["start"] = self.symbol
+        self.hold.append(beat)
+        ref_lane = None
+        if tag.trn:
+            ref_lane = p - 1
+        elif tag.plt:
+            ref_lane = 0
+        errors = np.zeros(2, dtype=np.int64)
+        for lane in range(p):
+            index = self.symbol + lane
+            for pol in range(2):
+                beat["t"][pol, lane] = beat["u"][pol, lane] + self.off[pol]
+                if beat["candidate"][pol, lane]:
+                    self.open_start[pol] = index
+            if lane != ref_lane:
+                continue
+            for pol in range(2):
+                ref = tag.ref_x if pol == 0 else tag.ref_y
+                qref = quad_of_signs((ref >> (2 * lane)) & 1, (ref >> (2 * lane + 1)) & 1)
+                z_sign_i = int(beat["zr"][pol, lane] < 0)
+                z_sign_q = int(beat["zi"][pol, lane] < 0)
+                qz = quad_of_signs(z_sign_i, z_sign_q)
+                errors[pol] = (qz - beat["t"][pol, lane] - qref) % 4
+            self.reference(errors, index, ctrl, state_ok, applied)
+        self.symbol += p
+        if len(self.hold) > self.hold_len + 1:
+            raise RuntimeError("cpr model: hold overflow")
+        if len(self.hold) == self.hold_len + 1:
+            self.leave(self.hold.popleft())
+
+    def reference(self, errors, index, ctrl, state_ok, applied):
+        if state_ok and self.lock:
+            if (errors == 2).any():
+                self.emit("uncorrectable", {})
+                self.uncorr = min(self.uncorr + 1, 255)
+                self.set_lock(0)
+                self.resolved = 0
+            elif not fxp.field(ctrl, 16, 1):
+                for pol in range(2):
+                    if errors[pol] in (1, 3):
+                        self.correct(pol, int(errors[pol]), index)
+                        self.off[pol] = (self.off[pol] + errors[pol]) % 4
+                        self.slips = min(self.slips + 1, 255)
+        elif state_ok and self.resolved and not applied:
+            if (errors == 0).all():
+                self.agree += 1
+            else:
+                self.agree = 0
+            if self.agree >= fxp.field(ctrl, 8, 4):
+                self.set_lock(1)
+        self.open_start[:] = index + 1
+
+    def correct(self, pol, error, index):
+        for held in self.hold:
+            lanes = held["start"] + np.arange(self.p)
+            hit = (lanes >= self.open_start[pol]) & (lanes <= index)
+            held["t"][pol] += np.where(hit, error, 0)
+
+    def leave(self, beat):
+        out = np.empty((4, self.p), dtype=np.int64)
+        for pol in range(2):
+            out[2 * pol], out[2 * pol + 1] = rotate_quarters(beat["zr"][pol], beat["zi"][pol], beat["t"][pol])
+        event = self.symbol_event(frame.Beat(out, beat["side"]))
+        if beat["index"] < self.skip_until:
+            event["_skip"] = True
+        self.emit("stream", event)
+
+    def flush(self):
+        """Let every estimated beat enter the hold, as further clocks would."""
+        while self.ready:
+            _, beat = self.ready.popleft()
+            self.enter_hold(beat, self.last_rec, self.last_rec["cfg_cpr_ctrl"])
+
+    def clock(self, rec):
+        t = self.time
+        self.last_rec = rec
+        ctrl = rec["cfg_cpr_ctrl"]
+        while self.ready and self.ready[0][0] <= t:
+            _, beat = self.ready.popleft()
+            self.enter_hold(beat, rec, ctrl)
+        # Outputs whose window or hold spans a clear are undefined, so they are not compared.
+        if rec["seq_clear"]:
+            self.clear_loops()
+            self.epoch = self.arrived
+            self.skip_until = self.arrived + self.look + self.hold_len + 2
+        if rec["sy_quad_valid"] and not self.lock and rec["seq_state"] in REF_STATES:
+            self.quad_pending = (rec["sy_quad_x"], rec["sy_quad_y"])
+        if rec["fo_valid"]:
+            beat = self.symbol_beat(rec, "fo", "fo_tag")
+            tag = frame.Tag.decode(beat.side, self.p)
+            pending = {"format": rec["cm_pend_format"], "nphase": rec["cm_pend_nphase"]}
+            active = self.commit.beat(tag.token, pending)
+            d = np.stack([
+                distances(beat.data[2 * pol], beat.data[2 * pol + 1], active["format"], self.nphases)
+                for pol in range(2)
+            ])
+            if not self.beats:
+                self.base = self.arrived
+            self.beats.append({"data": beat.data, "side": beat.side, "tag": tag, "d": d,
+                               "nphase": active["nphase"]})
+            self.arrived += 1
+            while self.next_estimate + self.look < self.arrived:
+                est = self.estimate(ctrl)
+                self.ready.append((t + self.entry_delay, est))
+            while len(self.beats) > 2 * self.look + 2:
+                self.beats.popleft()
+                self.base += 1
+        self.time += 1
+
+    def observe(self, stream, rec):
+        if stream == "stream":
+            return self.symbol_event(self.symbol_beat(rec, "cp", "cp_tag"))
+        if stream == "lock":
+            return {"lock": rec["cp_lock"]}
+        return {}

@@ -1,0 +1,208 @@
+"""zm_foe model: NCO derotation, coarse estimate and pilot-aided fine loop."""
+
+from collections import deque
+
+import numpy as np
+
+from . import frame, fxp
+from .base import UnitModel
+from .commit import CommitStage
+
+PHASE_W = 24
+ANGLE_W = 16
+CORDIC_W = 21
+CORDIC_TABLE = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
+RUN_STATES = (4, 5, 6, 7, 8)
+LOOP_DELAY = 31
+OUT_DELAY = 7
+COARSE_DELAY = 9
+RST_GAIN = 0x0C06
+
+
+def atan(x, y):
+    """Vectoring CORDIC angle of (x, y), 16-bit two's complement, full turn 2^16."""
+    x, y = int(x), int(y)
+    angle = 0
+    if x < 0:
+        x, y, angle = -x, -y, 32768
+    for i, step in enumerate(CORDIC_TABLE):
+        if y >= 0:
+            x, y, angle = x + (y >> i), y - (x >> i), angle + step
+        else:
+            x, y, angle = x - (y >> i), y + (x >> i), angle - step
+        x = int(fxp.wrap(x, CORDIC_W))
+        y = int(fxp.wrap(y, CORDIC_W))
+    return int(fxp.wrap(angle, ANGLE_W))
+
+
+def ref_quadrant(ref, lane):
+    sign_i = (ref >> (2 * lane)) & 1
+    sign_q = (ref >> (2 * lane + 1)) & 1
+    return [[0, 3], [1, 2]][sign_i][sign_q]
+
+
+def rotq(re, im, quad):
+    """Multiply by (-j)^quad, negation saturating."""
+    neg_re = fxp.sat(-fxp.i64(re), fxp.SW)
+    neg_im = fxp.sat(-fxp.i64(im), fxp.SW)
+    quad = np.asarray(quad) % 4
+    out_re = np.select([quad == 0, quad == 1, quad == 2], [re, im, neg_re], neg_im)
+    out_im = np.select([quad == 0, quad == 1, quad == 2], [im, neg_re, neg_im], re)
+    return out_re, out_im
+
+
+class FoeModel(UnitModel):
+    NAME = "foe"
+    INPUTS = (
+        "sy_valid", "sy_xi", "sy_xq", "sy_yi", "sy_yq", "sy_tag",
+        "sy_corr_valid", "sy_corr_re", "sy_corr_im",
+        "cm_pend_foe_gain", "cfg_foe_ctrl", "seq_state", "seq_clear",
+    )
+    OUTPUTS = {
+        "stream": ("fo_valid", ("fo_xi", "fo_xq", "fo_yi", "fo_yq", "fo_tag")),
+        "freq": ("~fo_freq", ("fo_freq",)),
+        "coarse": ("~fo_coarse_done", ("fo_coarse_done",)),
+        "lock": ("~fo_lock", ("fo_lock",)),
+    }
+    LATENCY = OUT_DELAY
+
+    def __init__(self, p, ntaps=15, nphases=32):
+        super().__init__(p, ntaps, nphases)
+        self.block_beats = max(1, fxp.BLK_LEN // p)
+        self.reset()
+
+    def reset(self):
+        self.time = 0
+        self.commit = CommitStage({"gain": RST_GAIN})
+        self.number = 0
+        self.leaving = deque()
+        self.coarse_due = deque()
+        self.shown = {}
+        self.clear()
+
+    def clear(self):
+        self.base = 0
+        self.freq = 0
+        self.updates = {}
+        self.lock_count = 0
+        self.coarse_done = 0
+        self.training = None
+        self.coarse_due.clear()
+        self.show("freq", 0)
+        self.show("coarse", 0)
+
+    def show(self, stream, value):
+        if self.shown.get(stream) != value:
+            self.shown[stream] = value
+            self.emit(stream, {stream: value})
+
+    def running(self, rec):
+        return self.coarse_done and rec["seq_state"] in RUN_STATES and not fxp.field(rec["cfg_foe_ctrl"], 1, 1)
+
+    def derotate(self, data):
+        lanes = np.arange(self.p, dtype=np.int64)
+        phase = (self.base + lanes * self.freq) & ((1 << PHASE_W) - 1)
+        index = ((phase + (1 << 13)) >> 14) & 1023
+        cos, sin = fxp.sincos(index)
+        out = np.empty_like(data)
+        for pol in range(2):
+            out[2 * pol], out[2 * pol + 1] = fxp.cmul(data[2 * pol], data[2 * pol + 1], cos, -sin, 11, fxp.SW)
+        return out
+
+    def add_update(self, number, jump, dfreq):
+        due = number + LOOP_DELAY
+        old_jump, old_dfreq = self.updates.get(due, (0, 0))
+        self.updates[due] = (old_jump + jump, old_dfreq + dfreq)
+
+    def pilot_update(self, out, tag, number, gain, ctrl):
+        zr, zi = 0, 0
+        for pol, ref in ((0, tag.ref_x), (1, tag.ref_y)):
+            re, im = rotq(out[2 * pol, 0], out[2 * pol + 1, 0], ref_quadrant(ref, 0))
+            zr += int(re)
+            zi += int(im)
+        error = atan(zr, zi)
+        kp = fxp.field(gain, 0, 5)
+        ki = fxp.field(gain, 8, 5)
+        self.add_update(number, (error * 256) >> kp, (error * 256) >> (ki + 6))
+        if abs(error) < fxp.field(ctrl, 8, 8) * 64:
+            self.lock_count = min(self.lock_count + 1, 255)
+        else:
+            self.lock_count = 0
+
+    def training_update(self, out, tag, number, ctrl, running):
+        if tag.sof and tag.trn:
+            self.training = {"next": 1, "prev": None, "sum": np.zeros(2, dtype=np.int64)}
+        elif self.training is not None and tag.trn and tag.beat == self.training["next"]:
+            self.training["next"] += 1
+        else:
+            self.training = None
+            return
+        quads = np.array([[ref_quadrant(ref, lane) for lane in range(self.p)] for ref in (tag.ref_x, tag.ref_y)])
+        for pol in range(2):
+            re, im = rotq(out[2 * pol], out[2 * pol + 1], quads[pol])
+            q_re, q_im = re >> 4, im >> 4
+            prev = self.training["prev"]
+            prev_re = np.concatenate([[0 if prev is None else prev[pol][0]], q_re[:-1]])
+            prev_im = np.concatenate([[0 if prev is None else prev[pol][1]], q_im[:-1]])
+            dr = (q_re * prev_re + q_im * prev_im) >> 6
+            di = (q_im * prev_re - q_re * prev_im) >> 6
+            if prev is None:
+                dr[0] = di[0] = 0
+            self.training["sum"] += np.array([dr.sum(), di.sum()])
+            self.training.setdefault("last", {})[pol] = (int(q_re[-1]), int(q_im[-1]))
+        self.training["prev"] = self.training["last"]
+        self.training["last"] = {}
+        if tag.beat != self.block_beats - 1:
+            return
+        total = fxp.wrap(self.training["sum"], 18)
+        self.training = None
+        if running and fxp.field(ctrl, 0, 1):
+            self.add_update(number, 0, atan(total[0], total[1]) * 256)
+
+    def leave(self, rec):
+        while self.leaving and self.leaving[0][0] + OUT_DELAY <= self.time:
+            _, number, out, side, gain = self.leaving.popleft()
+            tag = frame.Tag.decode(side, self.p)
+            ctrl = rec["cfg_foe_ctrl"]
+            running = self.running(rec)
+            if tag.plt and running:
+                self.pilot_update(out, tag, number, gain, ctrl)
+            self.training_update(out, tag, number, ctrl, running)
+
+    def clock(self, rec):
+        t = self.time
+        if rec["seq_clear"]:
+            self.clear()
+        while self.coarse_due and self.coarse_due[0][0] <= t:
+            _, angle = self.coarse_due.popleft()
+            self.freq = int(fxp.uwrap(angle * 256, PHASE_W))
+            self.updates = {}
+            self.lock_count = 0
+            self.coarse_done = 1
+        self.leave(rec)
+        if rec["sy_valid"]:
+            beat = self.symbol_beat(rec, "sy", "sy_tag")
+            tag = frame.Tag.decode(beat.side, self.p)
+            gain = self.commit.beat(tag.token, {"gain": rec["cm_pend_foe_gain"]})["gain"]
+            out = self.derotate(beat.data)
+            self.emit("stream", self.symbol_event(frame.Beat(out, beat.side)))
+            self.leaving.append((t, self.number, out, beat.side, gain))
+            jump, dfreq = self.updates.pop(self.number, (0, 0))
+            mask = (1 << PHASE_W) - 1
+            self.base = (self.base + self.p * self.freq + jump) & mask
+            self.freq = (self.freq + dfreq) & mask
+            self.number += 1
+        if rec["sy_corr_valid"]:
+            corr_re = fxp.sfield(rec["sy_corr_re"], 0, 18)
+            corr_im = fxp.sfield(rec["sy_corr_im"], 0, 18)
+            self.coarse_due.append((t + COARSE_DELAY, atan(corr_re, corr_im)))
+        self.show("freq", int(fxp.wrap(self.freq, PHASE_W)) & 0xFFFFFFFF)
+        self.show("coarse", self.coarse_done)
+        running = self.running(rec)
+        self.show("lock", int(bool(running and self.lock_count >= fxp.field(rec["cfg_foe_ctrl"], 16, 8))))
+        self.time += 1
+
+    def observe(self, stream, rec):
+        if stream == "stream":
+            return self.symbol_event(self.symbol_beat(rec, "fo", "fo_tag"))
+        return {stream: rec[{"freq": "fo_freq", "coarse": "fo_coarse_done", "lock": "fo_lock"}[stream]]}

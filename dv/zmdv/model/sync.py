@@ -1,0 +1,300 @@
+"""zm_sync model: correlator and search, flywheel tag stage, training check."""
+
+from collections import deque
+
+import numpy as np
+
+from . import frame, fxp
+from .base import UnitModel
+
+SEQ_FRAME = 3
+
+IDLE, SEARCH, HOLD, SETTLE, ALIGN, SWAP, FOUND = range(7)
+PAIRS = ("XX", "YY", "XY", "YX")
+ALIGN_LIMIT = 256
+SETTLE_BEATS = 64
+
+
+def quadrant(sign_i, sign_q):
+    """Quadrant 0..3 of the sign pairs (+,+), (-,+), (-,-), (+,-); 1 is negative."""
+    sign_i = np.asarray(sign_i)
+    sign_q = np.asarray(sign_q)
+    return np.where(sign_q == 0, np.where(sign_i == 0, 0, 1), np.where(sign_i == 1, 2, 3))
+
+
+def mag(re, im):
+    a, b = np.abs(re), np.abs(im)
+    return np.maximum(a, b) + (np.minimum(a, b) >> 1)
+
+
+def reference_steps(seed):
+    """u_R[k] for k = 1..63 (index 0 unused)."""
+    bits = frame.lfsr_bits(seed & ((1 << fxp.LFSR_W) - 1))
+    signs = bits[: 2 * fxp.TRN_LEN].reshape(-1, 2)
+    quad = quadrant(signs[:, 0], signs[:, 1])
+    steps = np.zeros(fxp.TRN_LEN, dtype=np.int64)
+    steps[1:] = (quad[1:] - quad[:-1]) % 4
+    return steps
+
+
+def rotate_quarter(re, im, step):
+    """Multiply by (-j)^step, vectorized over step."""
+    out_re = np.select([step == 0, step == 1, step == 2], [re, im, -re], -im)
+    out_im = np.select([step == 0, step == 1, step == 2], [im, -re, -im], re)
+    return out_re, out_im
+
+
+class SyncModel(UnitModel):
+    NAME = "sync"
+    INPUTS = (
+        "mi_valid", "mi_xi", "mi_xq", "mi_yi", "mi_yq", "mi_tag", "mi_shift",
+        "cp_valid", "cp_xi", "cp_xq", "cp_yi", "cp_yq", "cp_tag",
+        "cfg_sync_ctrl", "cfg_sync_seed_x", "cfg_sync_seed_y", "seq_state", "seq_clear",
+    )
+    OUTPUTS = {
+        "stream": ("sy_valid", ("sy_xi", "sy_xq", "sy_yi", "sy_yq", "sy_tag")),
+        "corr": ("sy_corr_valid", ("sy_corr_re", "sy_corr_im")),
+        "shift": ("sy_shift_req", ("sy_shift",)),
+        "swap": ("sy_swap_req", ()),
+        "yshift": ("sy_yshift_req", ("sy_yshift",)),
+        "rebase": ("sy_rebase", ()),
+        "check": (("sy_frame_ok", "sy_frame_miss"), ("sy_frame_ok", "sy_frame_miss")),
+        "quad": ("sy_quad_valid", ("sy_quad_x", "sy_quad_y")),
+    }
+    LATENCY = 1
+
+    def __init__(self, p, ntaps=15, nphases=32):
+        super().__init__(p, ntaps, nphases)
+        self.beats_sf = fxp.SF_LEN // p
+        self.block_beats = max(1, fxp.BLK_LEN // p)
+        self.hold_beats = -(-68 // p)
+        lanes = np.arange(p)[:, None]
+        steps = np.arange(1, fxp.TRN_LEN)[None, :]
+        # history index of d[n0 + k] for the P candidates of a beat
+        self.cand_index = lanes + steps
+        self.reset()
+
+    def reset(self):
+        self.time = 0
+        self.sf = 0
+        self.beat_index = None
+        self.misses = 0
+        self.clear()
+
+    def clear(self):
+        self.state = IDLE
+        self.found = 0
+        self.quad_done = 0
+        self.last_sym = np.zeros((2, 2), dtype=np.int64)
+        self.diff = np.zeros((2, 2, fxp.TRN_LEN - 1), dtype=np.int64)
+        self.position = 0
+        self.beat_log = deque(maxlen=fxp.TRN_LEN // self.p + self.hold_beats + 4)
+        self.check = None
+        self.prev_seq = None
+
+    # differentials of one beat, both outputs
+    def differentials(self, data):
+        q = np.stack([data[0::2] >> 4, data[1::2] >> 4], axis=1)
+        prev = np.concatenate([self.last_sym[:, :, None], q[:, :, :-1]], axis=2)
+        dr = (q[:, 0] * prev[:, 0] + q[:, 1] * prev[:, 1]) >> 6
+        di = (q[:, 1] * prev[:, 0] - q[:, 0] * prev[:, 1]) >> 6
+        self.last_sym = q[:, :, -1].copy()
+        return np.stack([dr, di], axis=1)
+
+    def correlate(self, d, ctrl, seeds):
+        """Correlations of the P candidates of this beat for the four pairs."""
+        history = np.concatenate([self.diff, d], axis=2)
+        self.diff = history[:, :, -(fxp.TRN_LEN - 1):]
+        thresh = fxp.field(ctrl, 0, 12)
+        results = {}
+        for name in PAIRS:
+            out = 0 if name[0] == "X" else 1
+            steps = reference_steps(seeds[0 if name[1] == "X" else 1])[1:]
+            re = history[out, 0][self.cand_index]
+            im = history[out, 1][self.cand_index]
+            rr, ri = rotate_quarter(re, im, steps[None, :])
+            c_re = rr.sum(axis=1)
+            c_im = ri.sum(axis=1)
+            amp = mag(re, im).sum(axis=1)
+            c_mag = mag(c_re, c_im)
+            passed = c_mag * 4096 > thresh * amp
+            results[name] = (c_re, c_im, c_mag, passed)
+        return results
+
+    def keep_peaks(self, results, first_position):
+        for name in PAIRS:
+            c_re, c_im, c_mag, passed = results[name]
+            for k in np.nonzero(passed)[0]:
+                best = self.peaks.get(name)
+                if best is None or c_mag[k] > best[2]:
+                    self.peaks[name] = (int(c_re[k]), int(c_im[k]), int(c_mag[k]), first_position + int(k))
+
+    def beat_of(self, position):
+        """(counter index, shift, lane) of the beat that holds a stream position."""
+        for start, index, shift in self.beat_log:
+            if start <= position < start + self.p:
+                return index, shift, position - start
+        # A candidate that reaches back before the log (or before the first beat
+        # after a clear) is placed by counting back from the oldest logged beat.
+        start, index, shift = self.beat_log[0]
+        back = (start - position + self.p - 1) // self.p
+        return (index - back) % self.beats_sf, shift, position - (start - back * self.p)
+
+    def end_hold(self, ctrl):
+        order = {name: k for k, name in enumerate(PAIRS)}
+        winner = max(self.peaks, key=lambda name: (self.peaks[name][2], -order[name]))
+        partner = {"XX": "YY", "YY": "XX", "XY": "YX", "YX": "XY"}[winner]
+        if partner in self.peaks and fxp.field(ctrl, 16, 1):
+            pos = {name[0]: self.peaks[name][3] for name in (winner, partner)}
+            yshift = (pos["Y"] - pos["X"]) % fxp.SF_LEN
+            if yshift >= fxp.SF_LEN // 2:
+                yshift -= fxp.SF_LEN
+            if 1 <= abs(yshift) <= 2:
+                self.emit("yshift", {"yshift": yshift & 7})
+                self.state = SETTLE
+                self.settle = 0
+                return
+        c_re, c_im, _, n0 = self.peaks[winner]
+        index, shift, lane = self.beat_of(n0)
+        self.shift = (shift + lane) % self.p
+        self.base = index + int(shift + lane >= self.p)
+        self.crossed = winner in ("XY", "YX")
+        self.emit("corr", {"corr_re": c_re & 0xFFFFFFFF, "corr_im": c_im & 0xFFFFFFFF})
+        self.emit("shift", {"shift": self.shift})
+        self.state = ALIGN
+        self.wait = 0
+
+    def search_beat(self, beat, ctrl, seeds, tag):
+        """Correlator and search control for one mimo output beat."""
+        d = self.differentials(beat.data)
+        first = self.position - (fxp.TRN_LEN - 1)
+        results = self.correlate(d, ctrl, seeds)
+        any_pass = any(results[name][3].any() for name in PAIRS)
+        if self.state == SEARCH and any_pass:
+            self.state = HOLD
+            self.peaks = {}
+            self.hold_left = self.hold_beats
+            self.keep_peaks(results, first)
+        elif self.state == HOLD:
+            self.keep_peaks(results, first)
+            self.hold_left -= 1
+            if self.hold_left == 0:
+                self.end_hold(ctrl)
+        elif self.state == SETTLE:
+            self.settle += 1
+            if self.settle >= SETTLE_BEATS:
+                self.state = SEARCH
+
+    def count(self, tag, mi_shift, ctrl):
+        """Flywheel counter, with the rebase of the alignment."""
+        if self.beat_index is None:
+            index = 0
+        else:
+            index = (self.beat_index + 1) % self.beats_sf
+        rebased = False
+        if self.state == SWAP:
+            if tag.mark:
+                self.state = FOUND
+                self.found = 1
+            else:
+                self.wait += 1
+                if self.wait >= ALIGN_LIMIT:
+                    self.state = SEARCH
+        elif self.state == ALIGN:
+            if tag.mark and mi_shift == self.shift:
+                index = (index - self.base) % self.beats_sf
+                rebased = True
+            else:
+                self.wait += 1
+                if self.wait >= ALIGN_LIMIT:
+                    self.state = SEARCH
+        if self.beat_index is not None and index == 0:
+            self.sf = (self.sf + 1) & ((1 << fxp.SF_W) - 1)
+        self.beat_index = index
+        if rebased:
+            self.emit("rebase", {})
+            self.quad_done = 0
+            if self.crossed and fxp.field(ctrl, 17, 1):
+                self.emit("swap", {})
+                self.state = SWAP
+                self.wait = 0
+            else:
+                self.state = FOUND
+                self.found = 1
+        return index, rebased
+
+    def training_check(self, beat, tag, ctrl):
+        if tag.sof and tag.trn:
+            self.check = {"next": 1, "counts": np.zeros((2, 4), dtype=np.int64)}
+        elif self.check is not None and tag.trn and tag.beat == self.check["next"]:
+            self.check["next"] += 1
+        else:
+            self.check = None
+            return
+        for pol, ref in ((0, tag.ref_x), (1, tag.ref_y)):
+            bits = np.array([(ref >> k) & 1 for k in range(2 * self.p)]).reshape(-1, 2)
+            a_ref = quadrant(bits[:, 0], bits[:, 1])
+            sym_i = (beat.data[2 * pol] < 0).astype(np.int64)
+            sym_q = (beat.data[2 * pol + 1] < 0).astype(np.int64)
+            a_sym = quadrant(sym_i, sym_q)
+            self.check["counts"][pol] += np.bincount((a_sym - a_ref) % 4, minlength=4)
+        if tag.beat != self.block_beats - 1:
+            return
+        counts = self.check["counts"]
+        self.check = None
+        best = counts.argmax(axis=1)
+        agree = fxp.field(ctrl, 24, 7)
+        passed = bool((counts.max(axis=1) >= agree).all())
+        if not self.found:
+            return
+        self.emit("check", {"ok": int(passed), "miss": int(not passed)})
+        if passed and not self.quad_done:
+            self.quad_done = 1
+            self.emit("quad", {"quad_x": int(best[0]), "quad_y": int(best[1])})
+        if not passed:
+            self.misses = min(self.misses + 1, (1 << 32) - 1)
+
+    def clock(self, rec):
+        ctrl = rec["cfg_sync_ctrl"]
+        seeds = (rec["cfg_sync_seed_x"], rec["cfg_sync_seed_y"])
+        seq = rec["seq_state"]
+        if rec["seq_clear"]:
+            self.clear()
+        else:
+            if seq == SEQ_FRAME and self.prev_seq != SEQ_FRAME:
+                self.state = SEARCH
+                self.found = 0
+            elif seq != SEQ_FRAME and self.state not in (FOUND, IDLE):
+                self.state = IDLE
+            self.prev_seq = seq
+
+        if rec["mi_valid"]:
+            beat = self.symbol_beat(rec, "mi", "mi_tag")
+            tag = frame.Tag.decode(beat.side, self.p)
+            index, _ = self.count(tag, rec["mi_shift"], ctrl)
+            self.beat_log.append((self.position, index, rec["mi_shift"]))
+            self.search_beat(beat, ctrl, seeds, tag)
+            self.position += self.p
+            out = frame.frame_tag(self.p, self.sf, index, seeds[0] & 0x7FFFFF, seeds[1] & 0x7FFFFF)
+            out.token, out.slip, out.mark, out.moved = tag.token, tag.slip, tag.mark, tag.moved
+            self.emit("stream", self.symbol_event(frame.Beat(beat.data, out.encode(self.p))))
+
+        if rec["cp_valid"]:
+            beat = self.symbol_beat(rec, "cp", "cp_tag")
+            self.training_check(beat, frame.Tag.decode(beat.side, self.p), ctrl)
+        self.time += 1
+
+    def observe(self, stream, rec):
+        if stream == "stream":
+            return self.symbol_event(self.symbol_beat(rec, "sy", "sy_tag"))
+        if stream == "corr":
+            return {"corr_re": rec["sy_corr_re"], "corr_im": rec["sy_corr_im"]}
+        if stream == "shift":
+            return {"shift": rec["sy_shift"]}
+        if stream == "yshift":
+            return {"yshift": rec["sy_yshift"]}
+        if stream == "check":
+            return {"ok": rec["sy_frame_ok"], "miss": rec["sy_frame_miss"]}
+        if stream == "quad":
+            return {"quad_x": rec["sy_quad_x"], "quad_y": rec["sy_quad_y"]}
+        return {}
