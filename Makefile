@@ -4,6 +4,7 @@ PYTHON ?= python3
 BUILDS ?= main small mid default
 JOBS ?= $(shell nproc)
 PYTEST_ARGS ?=
+MUTANT_ARGS ?=
 BUILD_DIR := build
 TOP := zm_top
 
@@ -54,4 +55,4 @@ formal:
 	@echo "formal: passed"
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_ARGS)
