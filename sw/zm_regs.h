@@ -224,7 +224,7 @@
 /* phase recovery */
 #define ZM_REG_CPR_CTRL 0x01C0u
 #define ZM_REG_CPR_STATUS 0x01C4u
-#define ZM_RST_CPR_CTRL 0x00000204u
+#define ZM_RST_CPR_CTRL 0x00000208u
 #define ZM_CPR_HALF 0
 #define ZM_CPR_HALF_W 4
 #define ZM_CPR_LOCK_REFS 8
@@ -253,7 +253,7 @@
 #define ZM_REG_MON_LOL 0x0208u
 #define ZM_REG_MON_STATUS 0x020Cu
 #define ZM_REG_MON_FREQ 0x0210u
-#define ZM_RST_MON_LOS 0x00400010u
+#define ZM_RST_MON_LOS 0x00400020u
 #define ZM_RST_MON_WATCHDOG 0x00001000u
 #define ZM_RST_MON_LOL 0x00063003u
 #define ZM_MON_PWR_MIN 0
@@ -295,6 +295,10 @@
 /* unit memory windows */
 #define ZM_WIN_CD_BASE 0x1000u
 #define ZM_WIN_CD_SIZE 0x1000u
+#define ZM_WIN_CD_BANK1 0x1800u
+#define ZM_CD_BANK_BIT 9u
+#define ZM_CD_RE 0u
+#define ZM_CD_IM 16u
 #define ZM_WIN_TAP_BASE 0x2000u
 #define ZM_WIN_TAP_SIZE 0x1000u
 #define ZM_WIN_CAP_BASE 0x4000u

@@ -175,9 +175,11 @@ before it leaves. Lanes after the reference lane enter with the new
 ``off``. Every error of 1 or 3 found while locked counts one slip in
 ``CPR_STATUS.SLIPS``, also when ``NO_CORR`` is set.
 
-A reference error of 2 while locked corrects nothing, pulses
-``cp_uncorrectable``, counts in ``CPR_STATUS.UNCORR`` and clears both the
-lock and the resolved state.
+A reference error of 2 on a polarization while locked corrects nothing on
+that polarization, pulses ``cp_uncorrectable``, counts in
+``CPR_STATUS.UNCORR`` and clears both the lock and the resolved state. A
+slip found on the other polarization by the same reference is still
+corrected and counted.
 
 The output symbol is ``z`` of the leaving beat rotated by its final
 ``t`` quarter turns. References are at most 64 symbols apart within a
@@ -202,7 +204,9 @@ While locked, ``sy_quad_valid`` is ignored.
 While resolved and unlocked, each reference beat entering the hold that
 is used on both polarizations, other than the one on which the quadrants
 are applied, counts as agreeing when both polarizations have ``e = 0``. An agreeing reference increments the
-agreement count and any other reference clears it. The unit locks when
+agreement count (saturating at 15) and any other such reference clears it.
+A reference beat that is not used on both polarizations leaves the count
+unchanged. The unit locks when
 the count reaches ``CPR_CTRL.LOCK_REFS`` (at once for zero). No
 correction is made while unlocked.
 

@@ -103,8 +103,9 @@ block ends at least 32 clocks after the previous one, so the reciprocal
 is never busy at a start. ``S`` is limited to ``2^24 - 1`` before the
 reciprocal.
 
-Reference beats are counted only while ``seq_state`` is DD or LOCKED. In
-any other state the block sum and count stay at zero, and ``S`` and ``R``
+A reference beat is counted when ``seq_state`` is DD or LOCKED in the
+clock in which the beat enters demap. In any other state the block sum and
+count stay at zero, and ``S`` and ``R``
 keep their values, except in IDLE and WAIT as stated above.
 
 Output stream

@@ -50,12 +50,15 @@ Loss of signal
 On every ``ig_stat_valid`` strobe both causes are evaluated from the
 strobed values and held until the next strobe:
 
-* low power, when ``ig_power_x[31:16]`` or ``ig_power_y[31:16]`` is below
-  ``MON_LOS.PWR_MIN``,
+* low power, when ``ig_power_x[23:8]`` or ``ig_power_y[23:8]`` (the mean
+  complex power in whole ADC LSB^2) is below ``MON_LOS.PWR_MIN``,
 * clipping, when ``ig_clip_x`` or ``ig_clip_y`` is above
   ``MON_LOS.CLIP_MAX``.
 
 ``mo_los`` is the OR of the two, registered one clock after the strobe.
+The reset limit of 32 LSB^2 is 4 LSB rms per component, 6 dB below the
+lowest input level that zm_ingress is specified for (8 LSB rms), so the
+block acquires from reset values at every specified level.
 Both causes are zero after reset. They are not affected by ``seq_clear``
 or by the sequencer state.
 
@@ -118,12 +121,12 @@ reset.
 Registers
 ---------
 
-``MON_LOS`` (read and write, reset ``0x0040_0010``):
+``MON_LOS`` (read and write, reset ``0x0040_0020``):
 
 ======== ===== ====== ====================================================
 Field    Bits  Reset  Meaning
 ======== ===== ====== ====================================================
-PWR_MIN  15:0  0x10   low-power limit on bits 31:16 of the power readout
+PWR_MIN  15:0  0x20   low-power limit on bits 23:8 of the power readout
 CLIP_MAX 31:16 0x40   clip count limit per statistics period
 ======== ===== ====== ====================================================
 

@@ -28,9 +28,9 @@ def test_watchdog_edges():
 
 
 def test_loss_of_signal():
-    records = [idle(), idle(ig_stat_valid=1, ig_power_x=0x000F_0000, ig_power_y=0x0100_0000), idle(), idle(),
-               idle(ig_stat_valid=1, ig_power_x=0x0010_0000, ig_power_y=0x0010_0000, ig_clip_y=0x41), idle(),
-               idle(ig_stat_valid=1, ig_power_x=0x0010_0000, ig_power_y=0x0010_0000, ig_clip_x=0x40), idle()]
+    records = [idle(), idle(ig_stat_valid=1, ig_power_x=0x0000_0F00, ig_power_y=0x0001_0000), idle(), idle(),
+               idle(ig_stat_valid=1, ig_power_x=0x0000_1000, ig_power_y=0x0000_1000, ig_clip_y=0x41), idle(),
+               idle(ig_stat_valid=1, ig_power_x=0x0000_1000, ig_power_y=0x0000_1000, ig_clip_x=0x40), idle()]
     model = run(mon.MonModel(P), records)
     assert [e["los"] for e in model.expect["los"]] == [0, 1, 0]
 

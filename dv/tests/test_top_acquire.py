@@ -4,18 +4,18 @@ import pytest
 
 from zmdv.sim import BUILDS, run
 
-# From a random initial state zm_adapt keeps shifting the Y row, because
-# zm_top leaves its sy_yshift inputs unconnected, and the tap window is
-# never acknowledged.
-TAP_WINDOW_HANG = pytest.mark.xfail(
-    reason="unconnected sy_yshift inputs of zm_adapt stall the tap window, so load_taps times out",
+# Known issue, kept in the suite until the design is fixed.
+CHAIN_MISMATCH = pytest.mark.xfail(
+    reason="the chain does not yet match its unit models at P=8: cpr and foe outputs differ from the "
+    "models (seed 1101: first cpr mismatch at clock 4830, first foe mismatch at clock 8329), and the "
+    "first output superframe carries bit errors",
     strict=False,
 )
 
 TESTS = ["AcquireQpsk", "Acquire16qam"]
 
 
-@TAP_WINDOW_HANG
+@CHAIN_MISMATCH
 @pytest.mark.parametrize("testcase", TESTS)
 def test_top_acquire(testcase):
     run("zm_top", "top.top_acquire", BUILDS["main"], "top_main", testcase=testcase)

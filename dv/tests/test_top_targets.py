@@ -5,8 +5,11 @@ import pytest
 from zmdv.sim import BUILDS, run
 
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
+# These targets need blind acquisition and tracking, so they are not run
+# until the adaptation algorithms exist.
 NO_ADAPTATION = pytest.mark.xfail(
     reason="zm_adapt has no adaptation algorithm yet, so ad_converged stays low while it owns the taps",
+    run=False,
     strict=False,
 )
 

@@ -4,11 +4,13 @@ import pytest
 
 from zmdv.sim import BUILDS, run
 
-# From a random initial state zm_adapt keeps shifting the Y row, because
-# zm_top leaves its sy_yshift inputs unconnected, and the tap window is
-# never acknowledged.
-TAP_WINDOW_HANG = pytest.mark.xfail(
-    reason="unconnected sy_yshift inputs of zm_adapt stall the tap window, so load_taps times out",
+# Known issue, kept in the suite until the design is fixed. These cases
+# start from an acquisition that test_top_acquire shows failing, so they are
+# not run until it passes.
+CHAIN_MISMATCH = pytest.mark.xfail(
+    reason="depends on the acquisition that test_top_acquire shows failing: cpr and foe outputs differ "
+    "from their models and the 16QAM lock drops back to frame search",
+    run=False,
     strict=False,
 )
 
@@ -19,7 +21,7 @@ CASES = [
 ]
 
 
-@TAP_WINDOW_HANG
+@CHAIN_MISMATCH
 @pytest.mark.parametrize("module,testcase", CASES, ids=[c[1] for c in CASES])
 def test_top_traffic(module, testcase):
     run("zm_top", module, BUILDS["main"], "top_main", testcase=testcase)

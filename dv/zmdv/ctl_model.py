@@ -173,7 +173,7 @@ REGS = [
     Reg("DEMAP_CTRL", 0x01E0, "RW", None),
     Reg("DEMAP_SIGMA_X", 0x01E4, "RO"),
     Reg("DEMAP_SIGMA_Y", 0x01E8, "RO"),
-    Reg("MON_LOS", 0x0200, "RW", 0x00400010),
+    Reg("MON_LOS", 0x0200, "RW", 0x00400020),
     Reg("MON_WATCHDOG", 0x0204, "RW", 0x00001000),
     Reg("MON_LOL", 0x0208, "RW", None),
     Reg("MON_STATUS", 0x020C, "RO"),

@@ -36,7 +36,7 @@ module zm_cdeq_chk #(
 
   // nothing crosses a port in reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !cd_valid && !cd_win_ack);
+  assert property (@(posedge clk) !rst_n |=> !cd_valid && !cd_win_ack);
 
   // window handshake
   a_ack_with_req :

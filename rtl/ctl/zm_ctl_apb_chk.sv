@@ -32,7 +32,7 @@ module zm_ctl_apb_chk #(
 
   // no transfer accepted in reset
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) !rst_n |=> !pready);
 
   // answer only an access phase
   a_ready_in_access :

@@ -1,6 +1,8 @@
 """Top-level bench shared by the zm_top tests."""
 
 import dataclasses
+import os
+import pickle
 
 import cocotb
 import numpy as np
@@ -159,20 +161,6 @@ class Bench:
         """Hold the sequencer in IDLE and give the taps to the host."""
         await self.apb.write_ok(regs.REG_CTRL, 0)
 
-    async def set_los_limit(self):
-        """Put the LOS power limit below the ADC level of the link.
-
-        The reset limit (0x10 on bits 31:16 of a power with 8 fraction bits)
-        is 4,096 LSB^2 per polarization, about 45 LSB rms per lane, which is
-        above the ADC level that the tests use, so the limit is set to a
-        quarter of the expected power.
-        """
-        power = 2.0 * self.cfg.adc_rms**2
-        limit = max(1, int(power * 256 / 65536 / 4))
-        value = (await self.apb.read_ok(regs.REG_MON_LOS)) & 0xFFFF0000 | limit
-        await self.apb.write_ok(regs.REG_MON_LOS, value)
-        self.log(f"MON_LOS.PWR_MIN set to {limit} for {self.cfg.adc_rms} LSB rms per lane")
-
     async def acquire(self, frames=4, bank=None, tap_cfg=None):
         """Reset to lock with the CD bank and fixed taps loaded over APB.
 
@@ -181,7 +169,6 @@ class Bench:
         """
         await self.check_id()
         await self.park()
-        await self.set_los_limit()
         active = (await self.apb.read_ok(regs.REG_SH_CD_BANK + regs.ACTIVE_OFFSET)) & 1
         bank = 1 - active if bank is None else bank
         gain = await self.load_cd_bank(bank)
@@ -196,6 +183,12 @@ class Bench:
         self.adc.stop()
         if self.probe is not None:
             self.probe.stop()
+            dump = os.environ.get("ZM_PROBE_DUMP")
+            if dump:
+                # keep the records, so the models can be replayed without a simulation
+                with open(dump, "wb") as handle:
+                    pickle.dump(self.probe.records, handle)
+                self.log(f"probe records written to {dump}")
 
     def check_decoder(self, min_frames=1, max_ber=None):
         """Decoder model errors, then bit errors of every whole output superframe."""

@@ -40,7 +40,6 @@ class AccuracyTarget(TopTest):
         bench = self.bench
         await bench.check_id()
         await bench.park()
-        await bench.set_los_limit()
         await bench.load_cd_bank(1)
         await bench.commit({regs.REG_SH_CD_BANK: 1, regs.REG_SH_FORMAT: self.FORMAT}, ahead=2)
         await bench.enable(adapt=True)
@@ -68,7 +67,6 @@ class SeededAcquisition(TopTest):
         bench = self.bench
         await bench.check_id()
         await bench.park()
-        await bench.set_los_limit()
         await bench.load_cd_bank(1)
         await bench.commit({regs.REG_SH_CD_BANK: 1, regs.REG_SH_FORMAT: self.FORMAT}, ahead=2)
         await bench.enable(adapt=True)
@@ -110,7 +108,6 @@ class CycleSlips(TopTest):
         bench = self.bench
         await bench.check_id()
         await bench.park()
-        await bench.set_los_limit()
         await bench.load_cd_bank(1)
         await bench.commit({regs.REG_SH_CD_BANK: 1, regs.REG_SH_FORMAT: self.FORMAT}, ahead=2)
         await bench.enable(adapt=True)

@@ -44,7 +44,7 @@ RESET_CONFIG = {
     "cfg_foe_ctrl": 0x0020_4001,
     "cfg_cpr_ctrl": 0x0000_0204,
     "cfg_demap_ctrl": 0x0000_0608,
-    "cfg_mon_los": 0x0040_0010,
+    "cfg_mon_los": 0x0040_0020,
     "cfg_mon_watchdog": 0x0000_1000,
     "cfg_mon_lol": 0x0006_3003,
     "seq_state": 8,

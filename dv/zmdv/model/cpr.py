@@ -73,8 +73,12 @@ class CprModel(UnitModel):
         lat_p = math.ceil(math.log2(p) / 2)
         lat_a = math.ceil(math.log2(nphases) / 2)
         self.LATENCY = 16 + lat_p + lat_a + self.look + self.hold_len
-        # clocks from the arrival of beat m + look to beat m entering the hold
-        self.entry_delay = self.LATENCY - self.hold_len - 1 - self.look
+        # clocks from the input of a beat to its window stage, and from the
+        # window stage of beat m + look to the unwrap stages and the hold entry of beat m
+        self.window_delay = 7 + lat_p
+        self.index_delay = 3 + lat_a
+        self.quarter_delay = 4 + lat_a + lat_p
+        self.entry_delay = 8 + lat_a
         self.skip_until = 0
         self.reset()
 
@@ -82,8 +86,13 @@ class CprModel(UnitModel):
         self.time = 0
         self.commit = CommitStage({"format": frame.FMT_QPSK, "nphase": self.nphases})
         self.beats = deque()
+        self.base = 0
         self.next_estimate = 0
         self.arrived = 0
+        self.arrival_clock = []
+        self.windowed = 0
+        self.to_index = deque()
+        self.to_quarter = deque()
         self.ready = deque()
         self.hold = deque()
         self.quad_pending = None
@@ -97,11 +106,21 @@ class CprModel(UnitModel):
         self.carry_a = np.zeros(2, dtype=np.int64)
         self.carry_u = np.zeros(2, dtype=np.int64)
         self.off = np.zeros(2, dtype=np.int64)
+        self.symbol = 0
+        self.open_start = np.zeros(2, dtype=np.int64)
+        self.clear_lock()
+
+    def clear_lock(self):
         self.resolved = 0
         self.set_lock(0)
         self.agree = 0
-        self.symbol = 0
-        self.open_start = np.zeros(2, dtype=np.int64)
+        self.quad_pending = None
+
+    def clear_hold(self):
+        """seq_clear at the hold entry: offsets, open symbols and lock state."""
+        self.off[:] = 0
+        self.open_start[:] = self.symbol
+        self.clear_lock()
 
     def set_lock(self, value):
         if value != self.lock:
@@ -130,17 +149,6 @@ class CprModel(UnitModel):
         masked = np.where(subset[None, :, None], sums, np.iinfo(np.int64).max)
         a = masked.argmin(axis=1)
 
-        # unwrap across lanes with the carry from the previous beat
-        prev = np.concatenate([self.carry_a[:, None], a[:, :-1]], axis=1)
-        diff = a - prev
-        half_n = self.nphases // 2
-        jump = np.where(diff > half_n, -1, np.where(diff < -half_n, 1, 0))
-        step = diff + jump * self.nphases
-        u = (self.carry_u[:, None] + np.cumsum(jump, axis=1)) % 4
-        self.carry_a = a[:, -1].copy()
-        self.carry_u = u[:, -1].copy()
-        candidate = np.abs(step) >= self.nphases // 4
-
         data = entry["data"]
         phase = a * QUARTER // self.nphases
         zr = np.empty((2, self.p), dtype=np.int64)
@@ -148,16 +156,28 @@ class CprModel(UnitModel):
         for pol in range(2):
             zr[pol], zi[pol] = rotate_table(data[2 * pol], data[2 * pol + 1], phase[pol])
         self.next_estimate += 1
-        return {"zr": zr, "zi": zi, "u": u, "candidate": candidate, "tag": entry["tag"],
-                "side": entry["side"], "index": m}
+        return {"a": a, "zr": zr, "zi": zi, "tag": entry["tag"], "side": entry["side"], "index": m}
+
+    def unwrap_index(self, est):
+        """First unwrap stage: jumps and slip candidates against the last estimate."""
+        a = est["a"]
+        prev = np.concatenate([self.carry_a[:, None], a[:, :-1]], axis=1)
+        diff = a - prev
+        half_n = self.nphases // 2
+        jump = np.where(diff > half_n, -1, np.where(diff < -half_n, 1, 0))
+        step = diff + jump * self.nphases
+        self.carry_a = a[:, -1].copy()
+        est["jump"] = jump
+        est["candidate"] = np.abs(step) >= self.nphases // 4
+
+    def unwrap_quarter(self, est):
+        """Second unwrap stage: quarter counts with the carry from the previous beat."""
+        u = (self.carry_u[:, None] + np.cumsum(est["jump"], axis=1)) % 4
+        self.carry_u = u[:, -1].copy()
+        est["u"] = u
 
     def enter_hold(self, beat, rec, ctrl):
         state_ok = rec["seq_state"] in REF_STATES
-        if not state_ok:
-            self.resolved = 0
-            self.agree = 0
-            self.set_lock(0)
-            self.quad_pending = None
         tag = beat["tag"]
         p = self.p
         applied = False
@@ -168,6 +188,7 @@ class CprModel(UnitModel):
             self.off = (self.off + quads) % 4
             self.quad_pending = None
             self.resolved = 1
+            self.agree = 0
             applied = True
             if fxp.field(ctrl, 8, 4) == 0:
                 self.set_lock(1)
@@ -181,6 +202,7 @@ class CprModel(UnitModel):
         elif tag.plt:
             ref_lane = 0
         errors = np.zeros(2, dtype=np.int64)
+        used = np.zeros(2, dtype=bool)
         for lane in range(p):
             index = self.symbol + lane
             for pol in range(2):
@@ -196,34 +218,37 @@ class CprModel(UnitModel):
                 z_sign_q = int(beat["zi"][pol, lane] < 0)
                 qz = quad_of_signs(z_sign_i, z_sign_q)
                 errors[pol] = (qz - beat["t"][pol, lane] - qref) % 4
-            self.reference(errors, index, ctrl, state_ok, applied)
+                # a reference far off its diagonal is not used on this polarization
+                zr = abs(int(beat["zr"][pol, lane]))
+                zi = abs(int(beat["zi"][pol, lane]))
+                used[pol] = state_ok and 4 * min(zr, zi) >= max(zr, zi)
+            self.reference(errors, used, index, ctrl, applied)
         self.symbol += p
         if len(self.hold) > self.hold_len + 1:
             raise RuntimeError("cpr model: hold overflow")
         if len(self.hold) == self.hold_len + 1:
             self.leave(self.hold.popleft())
 
-    def reference(self, errors, index, ctrl, state_ok, applied):
-        if state_ok and self.lock:
-            if (errors == 2).any():
+    def reference(self, errors, used, index, ctrl, applied):
+        if applied:
+            pass
+        elif self.lock:
+            for pol in range(2):
+                if used[pol] and errors[pol] in (1, 3):
+                    self.slips = min(self.slips + 1, 255)
+                    if not fxp.field(ctrl, 16, 1):
+                        self.correct(pol, int(errors[pol]), index)
+                        self.off[pol] = (self.off[pol] + errors[pol]) % 4
+            if (used & (errors == 2)).any():
                 self.emit("uncorrectable", {})
                 self.uncorr = min(self.uncorr + 1, 255)
                 self.set_lock(0)
                 self.resolved = 0
-            elif not fxp.field(ctrl, 16, 1):
-                for pol in range(2):
-                    if errors[pol] in (1, 3):
-                        self.correct(pol, int(errors[pol]), index)
-                        self.off[pol] = (self.off[pol] + errors[pol]) % 4
-                        self.slips = min(self.slips + 1, 255)
-        elif state_ok and self.resolved and not applied:
-            if (errors == 0).all():
-                self.agree += 1
-            else:
-                self.agree = 0
+        elif self.resolved and used.all():
+            self.agree = min(self.agree + 1, 15) if (errors == 0).all() else 0
             if self.agree >= fxp.field(ctrl, 8, 4):
                 self.set_lock(1)
-        self.open_start[:] = index + 1
+        self.open_start[used] = index + 1
 
     def correct(self, pol, error, index):
         for held in self.hold:
@@ -242,24 +267,66 @@ class CprModel(UnitModel):
 
     def flush(self):
         """Let every estimated beat enter the hold, as further clocks would."""
+        rec = self.last_rec
+        self.windowed = self.arrived
+        while self.next_estimate + self.look < self.windowed:
+            self.to_index.append((0, self.estimate(rec["cfg_cpr_ctrl"])))
+        for _, est in self.to_index:
+            self.unwrap_index(est)
+            self.to_quarter.append((0, est))
+        self.to_index.clear()
+        for _, est in self.to_quarter:
+            self.unwrap_quarter(est)
+            self.ready.append((0, est))
+        self.to_quarter.clear()
         while self.ready:
             _, beat = self.ready.popleft()
-            self.enter_hold(beat, self.last_rec, self.last_rec["cfg_cpr_ctrl"])
+            self.enter_hold(beat, rec, rec["cfg_cpr_ctrl"])
 
     def clock(self, rec):
         t = self.time
         self.last_rec = rec
         ctrl = rec["cfg_cpr_ctrl"]
+        state_ok = rec["seq_state"] in REF_STATES
+
+        # Every stage works on the beat it holds in this clock with the state
+        # of the previous clock, and seq_clear then resets that state.
         while self.ready and self.ready[0][0] <= t:
             _, beat = self.ready.popleft()
             self.enter_hold(beat, rec, ctrl)
+        while self.to_quarter and self.to_quarter[0][0] <= t:
+            _, est = self.to_quarter.popleft()
+            self.unwrap_quarter(est)
+            self.ready.append((t + self.entry_delay - self.quarter_delay, est))
+        while self.to_index and self.to_index[0][0] <= t:
+            _, est = self.to_index.popleft()
+            self.unwrap_index(est)
+            self.to_quarter.append((t + self.quarter_delay - self.index_delay, est))
+
         # Outputs whose window or hold spans a clear are undefined, so they are not compared.
         if rec["seq_clear"]:
-            self.clear_loops()
-            self.epoch = self.arrived
+            self.carry_a[:] = 0
+            self.carry_u[:] = 0
+            self.clear_hold()
+            while self.windowed < self.arrived and self.arrival_clock[self.windowed] + self.window_delay <= t:
+                self.windowed += 1
+            self.epoch = self.windowed
             self.skip_until = self.arrived + self.look + self.hold_len + 2
-        if rec["sy_quad_valid"] and not self.lock and rec["seq_state"] in REF_STATES:
+        elif not state_ok:
+            self.clear_lock()
+        elif rec["sy_quad_valid"] and not self.lock:
             self.quad_pending = (rec["sy_quad_x"], rec["sy_quad_y"])
+
+        # window decisions for the beats that reach the window stage
+        while self.windowed < self.arrived and self.arrival_clock[self.windowed] + self.window_delay <= t:
+            self.windowed += 1
+        while self.next_estimate + self.look < self.windowed:
+            est = self.estimate(ctrl)
+            self.to_index.append((t + self.index_delay, est))
+        while len(self.beats) > 1 and self.base < self.next_estimate - self.look:
+            self.beats.popleft()
+            self.base += 1
+
         if rec["fo_valid"]:
             beat = self.symbol_beat(rec, "fo", "fo_tag")
             tag = frame.Tag.decode(beat.side, self.p)
@@ -273,13 +340,8 @@ class CprModel(UnitModel):
                 self.base = self.arrived
             self.beats.append({"data": beat.data, "side": beat.side, "tag": tag, "d": d,
                                "nphase": active["nphase"]})
+            self.arrival_clock.append(t)
             self.arrived += 1
-            while self.next_estimate + self.look < self.arrived:
-                est = self.estimate(ctrl)
-                self.ready.append((t + self.entry_delay, est))
-            while len(self.beats) > 2 * self.look + 2:
-                self.beats.popleft()
-                self.base += 1
         self.time += 1
 
     def observe(self, stream, rec):

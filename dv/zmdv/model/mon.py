@@ -84,7 +84,7 @@ class MonModel(UnitModel):
         if rec["ig_stat_valid"]:
             low_limit = fxp.field(los, 0, 16)
             clip_limit = fxp.field(los, 16, 16)
-            self.los_low = int(min(rec["ig_power_x"] >> 16, rec["ig_power_y"] >> 16) < low_limit)
+            self.los_low = int(min(fxp.field(rec["ig_power_x"], 8, 16), fxp.field(rec["ig_power_y"], 8, 16)) < low_limit)
             self.los_clip = int(max(rec["ig_clip_x"], rec["ig_clip_y"]) > clip_limit)
             self.los_due = self.los_low | self.los_clip
 
