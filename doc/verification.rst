@@ -203,7 +203,8 @@ units listed in ``dv/mutants/joined.txt``, first runs their tests on the
 unchanged RTL and stops if any of them fails, and then runs the rows in
 parallel (``JOBS``). For each row it copies ``rtl/`` to
 ``build/mutants/<id>/rtl``, checks that the old text is still on its line,
-puts in the new text, and runs the row's tests against the copy with
+puts in the new text (following the line if an edit has moved it within
+its file), and runs the row's tests against the copy with
 ``ZM_RTL_ROOT`` pointing at it. The Verilator models of a row are built in
 ``build/mutants/<id>/sim`` under build names that end in the row id.
 
@@ -227,8 +228,27 @@ each because it was shown to be equivalent to the design with eqy or mcy.
 A survivor that is not equivalent needs a new test.
 
 A zm_ctl row builds the ``main`` model once and runs its three test
-modules in about 45 s. A row of the shared modules builds six small
+modules in about 45 s. A row of the shared modules builds seven small
 models and takes about 3 minutes. Both figures were measured with other
-builds running on the same machine. Note that ``dv/tests/test_common.py``
-does not instantiate ``zm_ram``, so a fault in that file survives until a
-test of the RAM wrapper exists.
+builds running on the same machine.
+
+Status
+~~~~~~
+
+The table holds 30 rows drawn across every unit. The rows of ``common``
+and ``ctl`` run in CI. One run of the other rows whose unit tests pass,
+stopped before it finished, gave the results below. Those units join CI
+once each of their rows is killed, shown equivalent or waived.
+
+==== ======= ========================================================================
+Row  Unit    Result of the first run
+==== ======= ========================================================================
+01   cdeq    killed (``test_cdeq[8-identity]``)
+06   cpr     killed
+10   cpr     killed
+12   sync    killed
+16   cdeq    killed
+09   foe     survived: a reset value of the training-enable pipe
+13   sync    survived: the clear value of the correlator history
+others       not finished
+==== ======= ========================================================================

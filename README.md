@@ -126,6 +126,11 @@ an expected failure), or a feature not yet built, with its reason.
   estimate varies by about 0.1 dB. The tighter figures were the unit's own
   targets, not the requirements'.
 - Coverage is not measured yet. It joins CI once the top-level tests pass.
+- Only the mutants of the shared modules and zm_ctl run in CI. The units
+  cdeq, cpr, ingress, tr, sync, foe, mimo and adapt have passing unit tests,
+  so their rows are due in CI now, but their first run was not finished in
+  time, and rows 09 (foe) and 13 (sync) survived it. The status is in
+  `doc/verification.rst`.
 - `make synth`, `make pnr` and the gate-level check from X are not built,
   so no timing figure exists. Paths at risk: the cpr slicer stage (subtract,
   negate and compare), the 30 to 34-bit adder stages of the mimo sum tree
