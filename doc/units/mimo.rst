@@ -214,9 +214,7 @@ output            u + 18  ``mi_valid`` and the output beat formed at beat N
 lane 0 lies in input beat b leaves 18 clocks after beat b + D has entered,
 which is 18 + D clocks after beat b for back-to-back beats. Because the
 unit needs D beats of look-ahead, an output beat is held in the window
-until those beats have arrived. After reset the first D input beats give
-no output beat, because their lane 0 would lie before the first beat, so
-output beat b is always input beat b.
+until those beats have arrived.
 
 The tracker matrix is used seven clocks after the taps for the same beat,
 and the taps six clocks after the rotation matrix. zm_adapt delays its loads by the same amounts, so a push of all

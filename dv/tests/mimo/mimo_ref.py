@@ -149,8 +149,5 @@ class MimoModel:
         self.expected.setdefault(beat["t"] + 6, {})["reg"] = regs
 
     def _trk(self, beat, inp):
-        # the first look-ahead beats after reset give no output beat
-        if beat["n"] < self.d:
-            return
         out = [mat_apply(self.trk, xo, yo) for xo, yo in beat["fir"]]
         self.expected.setdefault(beat["t"] + 18, {})["out"] = (out, beat)

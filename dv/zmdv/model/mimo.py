@@ -99,7 +99,6 @@ class MimoModel(UnitModel):
         self.shift = 0
         self.pending = deque()
         self.held_token = None
-        self.formed = 0
         self.active_taps = self.ntaps
         self.mark_loads = []
 
@@ -201,11 +200,8 @@ class MimoModel(UnitModel):
         while self.pending and self.pending[0][0] + STAGE_TRK < t:
             u, window, sides, pend_taps = self.pending.popleft()
             event, reg_event = self.form(u, window, sides, pend_taps)
-            # the first look-ahead beats after reset give no output beat
-            if self.formed >= self.ahead:
-                self.emit("reg", reg_event)
-                self.emit("stream", event)
-            self.formed += 1
+            self.emit("reg", reg_event)
+            self.emit("stream", event)
         oldest = self.pending[0][0] if self.pending else t
         for log in (self.rot, self.taps, self.trk):
             log.trim(oldest)

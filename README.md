@@ -118,6 +118,12 @@ an expected failure), or a feature not yet built, with its reason.
   P = 64 cdeq cases are expected failures that are not run, and the P = 64
   smoke test runs only with `ZM_RUN_P64=1 make test`. P = 64 is checked by
   lint only.
+- After reset, zm_mimo sends out one beat for every input beat from the
+  first, so its first look-ahead beats (two at P = 8) are made from the
+  empty history. Every commit token then leaves sync that many beats after
+  its target, and a commit applied while unlocked is flagged off its
+  boundary. A fix that holds those beats back broke the mimo unit checks and
+  its latency assertion and was taken out again.
 - `test_model_rtl` finds two RTL departures from the unit models: zm_sync
   leaves `ref_x` and `ref_y` zero on the first beat after a reset, and the
   zm_demap checker `a_valid_locked` fires a few clocks after reset at P = 8.
