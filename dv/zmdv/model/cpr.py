@@ -83,6 +83,7 @@ class CprModel(UnitModel):
         self.reset()
 
     def reset(self):
+        self.last_rec = None
         self.time = 0
         self.commit = CommitStage({"format": frame.FMT_QPSK, "nphase": self.nphases})
         self.beats = deque()
@@ -268,6 +269,8 @@ class CprModel(UnitModel):
     def flush(self):
         """Let every estimated beat enter the hold, as further clocks would."""
         rec = self.last_rec
+        if rec is None:
+            return
         self.windowed = self.arrived
         while self.next_estimate + self.look < self.windowed:
             self.to_index.append((0, self.estimate(rec["cfg_cpr_ctrl"])))
