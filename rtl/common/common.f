@@ -8,3 +8,4 @@ zm_sincos.v
 zm_recip.v
 zm_commit_stage.v
 zm_refpow.v
+zm_delay.v

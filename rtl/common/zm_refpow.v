@@ -120,7 +120,7 @@ module zm_refpow #(
       end
 
       // carry lane 0 beside the tree
-      zm_demap_delay #(
+      zm_delay #(
           .WIDTH(POW_W),
           .DEPTH(TREE_LAT)
       ) u_first (

@@ -2,7 +2,6 @@
 zm_cpr_prefix.v
 zm_cpr_argmin.v
 zm_cpr_quarter.v
-zm_cpr_delay.v
 zm_cpr_dist.v
 zm_cpr_window.v
 zm_cpr_unwrap.v

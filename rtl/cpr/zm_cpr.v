@@ -199,7 +199,7 @@ module zm_cpr #(
     end
   end
 
-  zm_cpr_delay #(
+  zm_delay #(
       .WIDTH(SIDE_W + ZM_NPH_W),
       .DEPTH(DIST_LAT)
   ) u_dist_beat (
@@ -259,7 +259,7 @@ module zm_cpr #(
   );
 
   // line the unwrap up with the fine rotation
-  zm_cpr_delay #(
+  zm_delay #(
       .WIDTH(2 * (2 * P + P + P * IDX_W)),
       .DEPTH(UNWRAP_PAD)
   ) u_unwrap_pad (
@@ -280,7 +280,7 @@ module zm_cpr #(
 
   assign cp_valid_e = cp_fine_valid_q[FINE_LAT-1];
 
-  zm_cpr_delay #(
+  zm_delay #(
       .WIDTH(ZM_TAG_W),
       .DEPTH(FINE_LAT)
   ) u_tag_pad (
@@ -289,7 +289,7 @@ module zm_cpr #(
       .dl_out(cp_tag_e)
   );
 
-  zm_cpr_delay #(
+  zm_delay #(
       .WIDTH(SYM_W),
       .DEPTH(ZM_SINCOS_LAT)
   ) u_sym_pad (

@@ -1,3 +1,2 @@
 +incdir+../include
-zm_demap_delay.v
 zm_demap.v

@@ -1,6 +1,6 @@
 // Data delay line
 
-module zm_demap_delay #(
+module zm_delay #(
     parameter WIDTH = 1,
     parameter DEPTH = 1
 ) (
