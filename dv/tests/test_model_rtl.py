@@ -34,7 +34,6 @@ def has_rtl(unit):
 KNOWN = {
     ("sync", "main"): "the first beat after reset leaves sync with ref_x and ref_y zero, the model gives the seed's references",
     ("sync", "small"): "the first beat after reset leaves sync with ref_x and ref_y zero, the model gives the seed's references",
-    ("demap", "main"): "the bound checker assertion a_valid_locked fails a few clocks after reset, with seq_state LOCKED throughout",
 }
 
 

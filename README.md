@@ -124,9 +124,11 @@ an expected failure), or a feature not yet built, with its reason.
   its target, and a commit applied while unlocked is flagged off its
   boundary. A fix that holds those beats back broke the mimo unit checks and
   its latency assertion and was taken out again.
-- `test_model_rtl` finds two RTL departures from the unit models: zm_sync
-  leaves `ref_x` and `ref_y` zero on the first beat after a reset, and the
-  zm_demap checker `a_valid_locked` fires a few clocks after reset at P = 8.
+- `test_model_rtl` finds that zm_sync leaves `ref_x` and `ref_y` zero on
+  the first beat after a reset, where the model gives the seed's references.
+- `.ci/run` takes about 32 minutes on an 8-core machine, against an aim of
+  ten. Lint of the P = 64 build and the Verilator builds of the unit and
+  top-level tests take most of it.
 - The I/Q residual bounds of zm_ingress were widened from 0.2 dB and 0.02
   to 0.4 dB and 0.04 after the first runs showed that one 8,192-sample
   estimate varies by about 0.1 dB. The tighter figures were the unit's own
