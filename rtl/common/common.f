@@ -9,3 +9,4 @@ zm_recip.v
 zm_commit_stage.v
 zm_refpow.v
 zm_delay.v
+zm_sum_tree.v

@@ -1,6 +1,5 @@
 +incdir+../include
 +incdir+.
-zm_ingress_tree.v
 zm_ingress_stat.v
 zm_ingress_ratio.v
 zm_ingress_lane.v

@@ -27,7 +27,7 @@ module zm_ingress_stat #(
   wire st_add;
 
   // sum the lanes of one beat
-  zm_ingress_tree #(
+  zm_sum_tree #(
       .N    (N),
       .IN_W (IN_W),
       .OUT_W(SUM_W)

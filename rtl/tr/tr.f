@@ -1,6 +1,5 @@
 +incdir+../include
 +incdir+.
-zm_tr_tree.v
 zm_tr_farrow.v
 zm_tr_ted.v
 zm_tr_loop.v

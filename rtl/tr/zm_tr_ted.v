@@ -94,7 +94,7 @@ module zm_tr_ted #(
   endgenerate
 
   // sum over lanes and polarizations
-  zm_tr_tree #(
+  zm_sum_tree #(
       .N    (TERMS),
       .IN_W (TERM_W),
       .OUT_W(ZM_TR_SUM_W)
@@ -104,7 +104,7 @@ module zm_tr_ted #(
       .tree_sum(te_err)
   );
 
-  zm_tr_tree #(
+  zm_sum_tree #(
       .N    (TERMS),
       .IN_W (TERM_W),
       .OUT_W(ZM_TR_SUM_W)

@@ -1,6 +1,6 @@
 // Pipelined adder tree
 
-module zm_ingress_tree #(
+module zm_sum_tree #(
     parameter N = 16,
     parameter IN_W = 16,
     parameter OUT_W = 20
