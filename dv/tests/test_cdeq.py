@@ -17,10 +17,6 @@ SLOW_64 = pytest.mark.xfail(
     strict=False,
 )
 
-# Split the generated functions: the transforms flatten into one function of
-# tens of thousands of statements, which the C++ compiler takes an hour over.
-SPLIT = ["--output-split-cfuncs", "1000"]
-
 
 @pytest.mark.parametrize("p", SIZES)
 @pytest.mark.parametrize("kind", ["forward", "inverse"])
@@ -34,7 +30,6 @@ def test_cdeq_transform(p, kind):
         f"cdeq_{kind}_{points}",
         filelists=CDEQ,
         extra_env={"CDEQ_TRANSFORM": kind},
-        extra_args=SPLIT,
     )
 
 
@@ -51,5 +46,4 @@ def test_cdeq(p, testcase):
         f"cdeq_p{p}",
         filelists=CDEQ,
         testcase=testcase,
-        extra_args=SPLIT,
     )

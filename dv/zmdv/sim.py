@@ -36,7 +36,17 @@ VERILATOR_ARGS = [
     # bounded memory.
     "--output-split-cfuncs",
     "1000",
+    # Give VPI the nets of the top module only (and of its instances for the
+    # unit benches that read one level down). The runner marks every net
+    # public, which multiplies the generated C++ several times over and
+    # keeps Verilator from optimizing the internal nets away.
+    "--no-public-flat-rw",
 ]
+
+# Module depth whose nets the benches read; the zm_top benches read the top
+# nets only.
+PUBLIC_DEPTH = {"zm_top": 1}
+PUBLIC_DEPTH_UNIT = 2
 
 
 def _file_list(path):
@@ -93,6 +103,15 @@ def _stamp(items):
     return digest.hexdigest()
 
 
+def build_name(toplevel, parameters, filelists, extra_sources, args, sva):
+    """Folder name of a build: top, parameters and a digest of the rest."""
+    values = "_".join(f"{k}{v}" for k, v in sorted(parameters.items()))
+    digest = hashlib.sha256(
+        repr((list(filelists), [str(s) for s in extra_sources], args, sva)).encode()
+    ).hexdigest()[:8]
+    return f"{toplevel}_{values}_{digest}" if values else f"{toplevel}_{digest}"
+
+
 def build(
     toplevel,
     parameters,
@@ -102,22 +121,29 @@ def build(
     extra_args=(),
     sva=True,
 ):
-    """Build a Verilator model once for a set of sources and parameters."""
+    """Build a Verilator model once for a set of sources and parameters.
+
+    Tests that ask for the same top, parameters, lists and arguments share one
+    build folder, whatever name they give.
+    """
     sources, includes = design_files(filelists, sva)
     sources += [Path(s) for s in extra_sources]
     includes += sorted({s.parent for s in sources})
-    build_dir = BUILD / (name + BUILD_TAG)
+    args = VERILATOR_ARGS + [
+        "--public-depth",
+        str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT)),
+    ]
+    args += list(extra_args)
+    build_dir = BUILD / (build_name(toplevel, parameters, filelists, extra_sources, args, sva) + BUILD_TAG)
     build_dir.mkdir(parents=True, exist_ok=True)
     include_files = [f for d in includes for f in sorted(Path(d).glob("*.vh"))]
-    stamp = _stamp(
-        sources + include_files + [toplevel, sorted(parameters.items()), list(extra_args)]
-    )
+    stamp = _stamp(sources + include_files + [toplevel, sorted(parameters.items()), args])
     with open(build_dir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp_file = build_dir / ".stamp"
         if stamp_file.exists() and stamp_file.read_text() == stamp:
             return build_dir
-        print(f"building {toplevel} {parameters} in {build_dir}", flush=True)
+        print(f"building {toplevel} {parameters} for {name} in {build_dir}", flush=True)
         runner = get_runner("verilator")
         try:
             runner.build(
@@ -125,7 +151,7 @@ def build(
                 sources=sources,
                 includes=includes,
                 parameters=parameters,
-                build_args=VERILATOR_ARGS + list(extra_args),
+                build_args=args,
                 build_dir=build_dir,
                 log_file=build_dir / "build.log",
             )
@@ -156,7 +182,7 @@ def run(
     build_dir = build(toplevel, parameters, name, filelists, extra_sources, extra_args, sva)
     runner = get_runner("verilator")
     tag = testcase if isinstance(testcase, str) else "all"
-    test_dir = build_dir / f"run_{test_module}_{tag}_{seed}"
+    test_dir = build_dir / f"run_{name}_{test_module}_{tag}_{seed}"
     test_dir.mkdir(parents=True, exist_ok=True)
     env = {
         "PYTHONPATH": os.pathsep.join(

@@ -3,19 +3,19 @@
 module zm_cdeq_dit_bfly #(
     parameter DW = 16,
     parameter TW_W = 16,
-    parameter [TW_W-1:0] TW_RE = 16'h4000,
-    parameter [TW_W-1:0] TW_IM = 16'h0000,
     parameter HALVE = 0
 ) (
-    input  wire          clk,
-    input  wire [DW-1:0] cd_a_re,
-    input  wire [DW-1:0] cd_a_im,
-    input  wire [DW-1:0] cd_b_re,
-    input  wire [DW-1:0] cd_b_im,
-    output reg  [DW-1:0] cd_top_re,
-    output reg  [DW-1:0] cd_top_im,
-    output reg  [DW-1:0] cd_bot_re,
-    output reg  [DW-1:0] cd_bot_im
+    input  wire            clk,
+    input  wire [TW_W-1:0] cd_tw_re,
+    input  wire [TW_W-1:0] cd_tw_im,
+    input  wire [  DW-1:0] cd_a_re,
+    input  wire [  DW-1:0] cd_a_im,
+    input  wire [  DW-1:0] cd_b_re,
+    input  wire [  DW-1:0] cd_b_im,
+    output reg  [  DW-1:0] cd_top_re,
+    output reg  [  DW-1:0] cd_top_im,
+    output reg  [  DW-1:0] cd_bot_re,
+    output reg  [  DW-1:0] cd_bot_im
 );
 
   localparam TW_SHIFT = 14;
@@ -67,8 +67,8 @@ module zm_cdeq_dit_bfly #(
       .clk (clk),
       .a_re(cd_b_re),
       .a_im(cd_b_im),
-      .b_re(TW_RE),
-      .b_im(TW_IM),
+      .b_re(cd_tw_re),
+      .b_im(cd_tw_im),
       .p_re(cd_rot_re_s3),
       .p_im(cd_rot_im_s3)
   );

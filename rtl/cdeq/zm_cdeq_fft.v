@@ -39,12 +39,12 @@ module zm_cdeq_fft #(
 
         // forward twiddle is cos - j sin
         zm_cdeq_dif_bfly #(
-            .DW   (DW),
-            .TW_W (CD_TW_W),
-            .TW_RE(TW_COS),
-            .TW_IM(-TW_SIN)
+            .DW  (DW),
+            .TW_W(CD_TW_W)
         ) u_bfly (
             .clk      (clk),
+            .cd_tw_re (TW_COS),
+            .cd_tw_im (-TW_SIN),
             .cd_a_re  (cd_level_re[SRC+TOP*DW+:DW]),
             .cd_a_im  (cd_level_im[SRC+TOP*DW+:DW]),
             .cd_b_re  (cd_level_re[SRC+BOT*DW+:DW]),

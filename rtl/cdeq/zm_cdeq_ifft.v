@@ -44,11 +44,11 @@ module zm_cdeq_ifft #(
         zm_cdeq_dit_bfly #(
             .DW   (DW),
             .TW_W (CD_TW_W),
-            .TW_RE(TW_COS),
-            .TW_IM(TW_SIN),
             .HALVE(HALVE)
         ) u_bfly (
             .clk      (clk),
+            .cd_tw_re (TW_COS),
+            .cd_tw_im (TW_SIN),
             .cd_a_re  (cd_level_re[SRC+TOP*DW+:DW]),
             .cd_a_im  (cd_level_im[SRC+TOP*DW+:DW]),
             .cd_b_re  (cd_level_re[SRC+BOT*DW+:DW]),
