@@ -131,7 +131,9 @@ differential of index k (1 to 63) is the quadrant step
    u_R[k] = (a[k] - a[k-1]) mod 4
 
 The references are recomputed from the seed registers every clock and
-registered, so a seed write takes effect two clocks later.
+registered, so a seed write takes effect two clocks later. The register
+also loads while reset is asserted, so the first beat after reset already
+carries the references of the seed registers' reset values.
 
 Correlation
 -----------

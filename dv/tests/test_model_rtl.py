@@ -31,10 +31,7 @@ def has_rtl(unit):
     return any(Path(ROOT / "rtl" / unit).glob("zm_*.v"))
 
 
-KNOWN = {
-    ("sync", "main"): "the first beat after reset leaves sync with ref_x and ref_y zero, the model gives the seed's references",
-    ("sync", "small"): "the first beat after reset leaves sync with ref_x and ref_y zero, the model gives the seed's references",
-}
+KNOWN = {}
 
 
 def cases():

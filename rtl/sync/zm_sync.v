@@ -196,14 +196,12 @@ module zm_sync #(
       .lfsr_next ()
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sy_ref_x_q <= {ZM_SYNC_REF_BITS{1'b0}};
-      sy_ref_y_q <= {ZM_SYNC_REF_BITS{1'b0}};
-    end else begin
-      sy_ref_x_q <= sy_ref_x_bits;
-      sy_ref_y_q <= sy_ref_y_bits;
-    end
+  // The reference register has no reset and loads in every clock, also
+  // during reset, so the first tagged beat after reset carries the seed's
+  // references rather than zeros.
+  always @(posedge clk) begin
+    sy_ref_x_q <= sy_ref_x_bits;
+    sy_ref_y_q <= sy_ref_y_bits;
   end
 
   // Number the beat at the tag stage. Only the mark of the requested shift
