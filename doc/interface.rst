@@ -151,6 +151,22 @@ Address Name                Access Reset          Contents
 0x0208  ``MON_LOL``         RW     unit           zm_mon loss-of-lock limits
 0x020C  ``MON_STATUS``      RO     live           ``mo_status``
 0x0210  ``MON_FREQ``        RO     live           ``fo_freq``, the frequency readout
+0x0214  ``MON_MEAS``        RW     unit           zm_mon SNR and BER windows
+0x0218  ``MON_SNR_X``       RO     0x0000_0000    X pilot SNR
+0x021C  ``MON_SNR_Y``       RO     0x0000_0000    Y pilot SNR
+0x0220  ``MON_EVM``         RO     0x0000_0000    X and Y pilot EVM
+0x0224  ``MON_MSE_X``       RO     0x0000_0000    X mean pilot error power
+0x0228  ``MON_MSE_Y``       RO     0x0000_0000    Y mean pilot error power
+0x022C  ``MON_MEAS_STATUS`` RO     0x0000_0000    published and dropped windows
+0x0230  ``MON_BER_X``       RO     0x0000_0000    X training bit errors
+0x0234  ``MON_BER_Y``       RO     0x0000_0000    Y training bit errors
+0x0238  ``MON_BER_BITS``    RO     0x0000_0000    training bits per polarization
+0x023C  ``MON_FREQ_COARSE`` RO     0x0000_0000    coarse part of ``fo_freq``
+0x0260  ``MON_FREQ_FINE``   RO     0x0000_0000    fine part of ``fo_freq``
+0x0264  ``MON_CAP_CTRL``    RW     unit           capture source, triggers, pre-trigger depth
+0x0268  ``MON_CAP_CMD``     WO     0              capture arm, trigger and abort
+0x026C  ``MON_CAP_STATUS``  RO     0x0000_0000    capture state and trigger
+0x0270  ``MON_CAP_FRAME``   RO     0x0000_0000    frame position of the trigger beat
 0x0240  ``SEQ_TO_WAIT``     RW     0x2000         WAIT timeout
 0x0244  ``SEQ_TO_CMA``      RW     0x2000         CMA timeout
 0x0248  ``SEQ_TO_FRAME``    RW     0x2000         FRAME timeout
@@ -260,12 +276,13 @@ Window      Base    Size   Unit     Refused when
 =========== ======= ====== ======== ==============================================================
 CD          0x1000  4 KiB  zm_cdeq  a write to the active bank, or to either bank while ``cm_bank_lock`` is high
 tap         0x2000  4 KiB  zm_adapt a write while ``CTRL.ADAPT_EN`` is high
-capture     0x4000  16 KiB zm_mon   as the zm_mon specification gives
+capture     0x4000  16 KiB zm_mon   every write, and a read unless a complete record is held (capture DONE)
 =========== ======= ====== ======== ==============================================================
 
 The word layout of each window is given in the unit specifications: bank
-0 of the CD window starts at 0x1000 and bank 1 at 0x1800, and the tap
-window holds the four filters, then the tracker matrix. A window write
+0 of the CD window starts at 0x1000 and bank 1 at 0x1800, the tap
+window holds the four filters, then the tracker matrix, and the capture
+window holds the record in time order, oldest entry at 0x4000. A window write
 must set all four strobes.
 
 Hitless reconfiguration
@@ -478,4 +495,10 @@ unmapped address                                              PSLVERR, ``prdata`
 access while ``rst_n`` is low                                 held with ``pready`` low until after reset
 access in the first clock after reset                         served normally
 window access while the unit is busy                          ``pready`` low until the unit acknowledges
+capture window read while a capture is armed or running       PSLVERR, ``prdata`` zero, the capture goes on
+``MON_CAP_CMD`` ARM while a capture is armed or running       the capture restarts empty in ARMED
+``MON_CAP_CMD`` with ABORT and ARM or TRIGGER                 ABORT wins, the capture is IDLE
+capture trigger (host or event) after the first one           ignored, ``MON_CAP_STATUS.MISSED`` set until DONE
+capture trigger events of several causes in one clock         the lowest cause code is recorded
+``MON_CAP_CTRL`` or ``MON_MEAS`` write while measuring        taken at the next ARM or the next window
 ============================================================= ==================================================

@@ -5,12 +5,14 @@ zm_mon watches the link and tells the sequencer when to restart. It
 raises loss of signal (LOS) from the ingress power and clip statistics, a
 separate watchdog when no ADC beat arrives for a programmed number of
 clocks, and loss of lock (LOL) from frame misses, pilot EVM and
-uncorrectable slips. The frequency-offset readout ``MON_FREQ`` is the
-``fo_freq`` word of zm_foe, which ctl reads directly.
+uncorrectable slips. For the host it measures the SNR and EVM of each
+polarization from the pilots, estimates the pre-FEC bit error ratio from
+the training symbols, splits the frequency offset of zm_foe into its
+coarse and fine parts, and records raw ADC samples or cpr output symbols
+in a 4,096-entry capture buffer that you read through the capture window.
 
-The pilot SNR and EVM registers, the pre-FEC BER estimate and the 4,096
-entry capture buffer are not built yet. Every access to the capture window
-is answered with an error, which ctl returns as PSLVERR.
+Every measurement taps a stream without changing it. The unit adds no
+latency to the chain.
 
 Ports
 -----
@@ -18,21 +20,27 @@ Ports
 ============================= === ============= ================================================
 Port                          Dir Width         Meaning
 ============================= === ============= ================================================
-``adc_valid``                 in  1             ADC beat valid, for the watchdog
+``adc_valid``                 in  1             ADC beat valid, for the watchdog and the capture
+``adc_xi`` .. ``adc_yq``      in  2P x 8        raw ADC samples, for the capture
 ``ig_stat_valid``             in  1             strobe of the ingress statistics
 ``ig_power_x``, ``_y``        in  32            ingress power per polarization
 ``ig_clip_x``, ``_y``         in  16            ingress clip count per polarization
 ``sy_frame_miss``             in  1             training check failed on a superframe
 ``sy_frame_ok``               in  1             training check passed on a superframe
+``sy_corr_valid``             in  1             strobe of the correlation sum that loads the coarse estimate in zm_foe
 ``cp_valid``                  in  1             cpr output beat valid
 ``cp_xi`` .. ``cp_yq``        in  P x 12        cpr output symbols
 ``cp_tag``                    in  ``ZM_TAG_W``  cpr output tags
 ``cp_uncorrectable``          in  1             uncorrectable slip pulse from cpr
+``dm_tok``                    in  1             the commit token left zm_demap (commit done)
 ``cm_pend_format``            in  1             pending format, taken on the token beat
-``fo_freq``                   in  32            frequency word of zm_foe, not used by mon
+``fo_freq``                   in  32            frequency word F of zm_foe
 ``cfg_mon_los``               in  32            ``MON_LOS`` register
 ``cfg_mon_watchdog``          in  32            ``MON_WATCHDOG`` register
 ``cfg_mon_lol``               in  32            ``MON_LOL`` register
+``cfg_mon_meas``              in  32            ``MON_MEAS`` register
+``cfg_mon_cap_ctrl``          in  32            ``MON_CAP_CTRL`` register
+``cfg_mon_cap_cmd``           in  3             bits 2:0 of a ``MON_CAP_CMD`` write, high for the one clock of the write
 ``seq_state``                 in  4             sequencer state
 ``seq_clear``                 in  1             sequencer clear pulse
 ``mo_win_*``                  --  --            capture window request and answer
@@ -40,9 +48,13 @@ Port                          Dir Width         Meaning
 ``mo_watchdog``               out 1             no ADC beat for the programmed time
 ``mo_lol``                    out 1             loss of lock
 ``mo_status``                 out 32            ``MON_STATUS`` register
+``mo_regs``                   out 13 x 32       the read-only measurement and capture registers, word k at ``[32k +: 32]``
 ============================= === ============= ================================================
 
-``cm_pend_format`` is new compared with the first top-level port list.
+``mo_regs`` carries the registers in the order of their word index
+``ZM_MON_RO_*`` in ``zm_regs.vh``: SNR_X, SNR_Y, EVM, MSE_X, MSE_Y,
+MEAS_STATUS, BER_X, BER_Y, BER_BITS, FREQ_COARSE, FREQ_FINE, CAP_STATUS and
+CAP_FRAME. The register file shows each word in the clock of the read.
 
 Loss of signal
 --------------
@@ -96,27 +108,292 @@ EVM block are cleared.
 * Uncorrectable slips: a ``cp_uncorrectable`` pulse sets the cause, which
   stays set until it is cleared by a state change or ``seq_clear``.
 
-``mo_lol`` is the registered OR of the three causes.
+``mo_lol`` is the registered OR of the three causes. This fast EVM check
+is separate from the SNR and EVM measurement below, which the host reads.
 
-The format used for the EVM reference levels is taken from
-``cm_pend_format`` on the valid cpr output beat with the ``token`` tag.
-After reset it is QPSK.
+The format used for the reference levels of the LOL check, the SNR and
+EVM measurement and the BER estimate is taken from ``cm_pend_format`` on
+the valid cpr output beat with the ``token`` tag. After reset it is QPSK.
+Each beat is measured in its own format, so a commit changes the
+references on exactly the token beat.
+
+Frames and blocks
+-----------------
+
+The SNR and EVM measurement and the BER estimate both run on the valid
+beats at the cpr output and average over whole superframes, as told by
+the ``sof`` tag. They run in every sequencer state, because the tags come
+from the flywheel counter of zm_sync. You should read them only while the
+sequencer is LOCKED (``STATUS.LOCKED``).
+
+Each of the two measurements has its own window of ``2^S`` superframes,
+where S is ``MON_MEAS.SNR_SHIFT`` for the SNR and EVM and
+``MON_MEAS.BER_SHIFT`` for the BER. The beats are taken in order, and each
+measurement keeps an open flag, a superframe count ``n`` and its own copy
+``s`` of S:
+
+* A valid beat with ``sof`` set first closes the open window if
+  ``n = 2^s``, or else increments ``n`` when a window is open. If no window
+  is open (after reset, after ``seq_clear`` or because the beat closed
+  one), the beat opens a window with ``n = 1``, empty sums and ``s``
+  taken from the register in the clock of the beat.
+* Every valid beat of an open window then adds its contribution,
+  including the beat that opened it.
+
+So a window spans exactly ``2^s`` superframes from one ``sof`` beat to
+the next ``sof`` beat that starts a window, and a change of the shift
+applies from the next window. ``seq_clear`` discards the open window of
+both measurements without publishing it. A window is published only if it
+contains exactly the expected number of reference symbols (below). If it
+does not, which happens when zm_sync rebases its counter inside the
+window, the window is dropped and a drop count is incremented instead.
+Reset clears the windows, the published registers and the counts.
+
+SNR and EVM
+-----------
+
+Every valid beat with ``plt`` set contributes its pilot, lane 0 of each
+polarization. With the pilot components ``I`` and ``Q`` (12-bit two's
+complement, ``cp_xi[11:0]`` and ``cp_xq[11:0]`` for X), the reference sign
+bits ``ref_x[1:0]`` (bit 0 for I, bit 1 for Q, 1 for negative) and the
+corner level ``L`` (972 in 16QAM, 724 in QPSK, in the format of the beat),
+the error power is exact::
+
+   eI = I - (ref bit 0 ? -L : L)         (13-bit signed)
+   eQ = Q - (ref bit 1 ? -L : L)
+   p  = eI^2 + eQ^2                     (25-bit unsigned)
+
+Y is formed in the same way from ``cp_yi``, ``cp_yq`` and ``ref_y``. A
+window adds ``p`` into a 48-bit sum ``E`` per polarization and counts the
+pilots in ``NP`` (24 bits, the same for both polarizations). A window of
+``2^s`` superframes expects ``NP = 255 * 2^s`` pilots. When it closes with
+that count, the mean error power of each polarization is::
+
+   M = floor(E * 257 / 2^(16 + s))      (25 bits)
+
+because 257 / 2^16 stands for 1/255 (0.002 % low). From M, with the unit
+symbol power ``ZM_SYM_ONE^2 = 2^20`` taken as the signal power:
+
+====== ========================================== ================ ====================================
+Result Arithmetic                                 Format           Meaning
+====== ========================================== ================ ====================================
+MSE    ``M``                                      unsigned integer mean pilot error power, 2^20 is 0 dB
+SNR    ``min(floor(2^28 / M), 2^24 - 1)``         unsigned 16.8    linear SNR, ``2^20 / M``
+EVM    ``min(floor(sqrt(M * 2^12)), 2^16 - 1)``   unsigned 0.16    RMS EVM, ``sqrt(M / 2^20)``
+====== ========================================== ================ ====================================
+
+``floor(sqrt(x))`` is the exact integer square root. An M of zero gives
+the largest SNR, ``2^24 - 1``, and an EVM of zero. The SNR in dB is
+``10 * log10(SNR / 256)`` and the EVM in percent is ``100 * EVM / 65536``.
+SNR is computed by ``zm_recip`` (``IN_W = 25``, ``OUT_W = 24``,
+``FRAC = 28``) and EVM by a multicycle square root. Because the pilots sit
+on the outer corners, noise and phase error are measured on the corner
+amplitude, and M is the error power per symbol relative to the average
+symbol power of both formats.
+
+The registers ``MON_SNR_X``, ``MON_SNR_Y``, ``MON_EVM``, ``MON_MSE_X`` and
+``MON_MSE_Y`` and the count ``MON_MEAS_STATUS.BLOCKS`` all change in the
+same clock, at most 64 clocks after the closing ``sof`` beat is at the
+unit input. A dropped window increments ``MON_MEAS_STATUS.SNR_DROPS``
+instead and leaves the five registers unchanged.
+
+BER estimate
+------------
+
+Every valid beat with ``trn`` set contributes all P lanes of each
+polarization, and every component ``y`` (I or Q, 12-bit) is decided as
+zm_demap would decide it. With the reference sign bit ``r`` of that
+component:
+
+* the sign bit is in error when ``(y < 0) != r`` (zero counts as
+  positive),
+* in 16QAM the level bit is in error when ``-648 < y < 648``, because the
+  reference is always an outer level.
+
+A QPSK training symbol carries 2 bits and a 16QAM training symbol 4 bits,
+in the format of its beat. A window adds the bit errors of each
+polarization into a 24-bit count per polarization, and the bits of one
+polarization into a 24-bit bit count (the same for X and Y). It also
+counts the training symbols of one polarization and expects
+``64 * 2^s``. When it closes with that count, ``MON_BER_X``,
+``MON_BER_Y``, ``MON_BER_BITS`` and ``MON_MEAS_STATUS.WINDOWS`` change in
+the same clock, at most 64 clocks after the closing ``sof`` beat is at the
+unit input. Otherwise ``MON_MEAS_STATUS.BER_DROPS`` is incremented.
+
+The estimate is ``MON_BER_X / MON_BER_BITS``. It is taken on corner
+symbols only, which in 16QAM have two nearest neighbours instead of the
+average of three, so at a given SNR it reads about 0.8 times the BER of
+random data. A window of ``2^15`` superframes holds up to ``2^23`` bits,
+so no count overflows.
+
+Frequency readout
+-----------------
+
+zm_foe holds one frequency word F, 24-bit two's complement in turns per
+symbol times 2^24, so one step is ``2^-24`` Rs (1.526 kHz at 25.6 GBd) and
+``2^22`` is +0.25 Rs. ``MON_FREQ`` reads F directly. zm_mon splits it into
+the coarse estimate and the part that the fine loop and the training
+corrections have added since:
+
+* The coarse word C is loaded with ``fo_freq[23:0]`` in the ninth clock
+  after an ``sy_corr_valid`` strobe, the clock in which zm_foe first
+  shows the new estimate. ``seq_clear`` and reset set C to zero, and
+  ``seq_clear`` wins over a load in the same clock.
+* The fine word is ``(F - C) mod 2^24``.
+
+``MON_FREQ_COARSE`` and ``MON_FREQ_FINE`` read C and the fine word, each
+sign extended to 32 bits. Both are registered from the same clock, so in
+every clock their sum modulo 2^24 is F of the previous clock. To convert,
+multiply by ``Rs / 2^24``.
+
+Capture buffer
+--------------
+
+The capture buffer holds 4,096 entries of 32 bits. It is written a whole
+beat at a time, 2P entries in one row, so it holds ``R = 2048 / P``
+consecutive beats (512, 256, 128 and 32 beats at P = 4, 8, 16 and 64).
+The source is chosen by ``MON_CAP_CTRL.SOURCE``:
+
+======== ============================ =================== ====================================================
+SOURCE   Beats written                Entry k of a beat   Entry format
+======== ============================ =================== ====================================================
+0 raw    every ``adc_valid`` beat     T/2 sample k        bits 7:0 XI, 15:8 XQ, 23:16 YI, 31:24 YQ, as at the ADC port
+1 symbol every valid cpr output beat  X lane k (k < P),   bits 15:0 I and 31:16 Q, each sign extended from 12 bits
+                                      Y lane k - P
+======== ============================ =================== ====================================================
+
+Beats with ``valid`` low are not written, so the record holds
+consecutive valid beats however the beats are spaced.
+
+Capture sequence
+~~~~~~~~~~~~~~~~
+
+The capture has four states, shown in ``MON_CAP_STATUS.STATE``:
+
+====== ===== ==============================================================
+State  Code  Behaviour
+====== ===== ==============================================================
+IDLE   0     no record, window reads are refused
+ARMED  1     every source beat is written, waiting for the trigger
+POST   2     triggered, writing the beats after the trigger
+DONE   3     the record is complete and can be read
+====== ===== ==============================================================
+
+1. Write ``MON_CAP_CTRL`` with the source, the trigger enables and the
+   pre-trigger depth PRE in beats. These are sampled by the ARM command,
+   and a write while a capture runs applies to the next one.
+2. Write ``MON_CAP_CMD`` with ARM set. The state becomes ARMED in the
+   clock of ``pready``, and the first beat written is the first source
+   beat presented at the unit input in that clock or later.
+3. The capture triggers on a host TRIGGER command or on an enabled event.
+   The trigger beat is the first source beat presented in the clock after
+   the event or later. It is written like every other beat, and the state
+   moves to POST with it.
+4. After ``R - K`` beats from the trigger beat on, the trigger beat
+   included, the state becomes DONE, where K is the number of beats kept
+   before the trigger beat: ``K = min(PRE', B)``, with ``PRE' = min(PRE,
+   R - 1)`` and B the number of beats written since ARM before the trigger
+   beat. The record is therefore always R beats long, and the trigger beat
+   is beat K of it.
+5. ``MON_STATUS.CAPTURE`` (bit 24) is high in DONE, and its rise raises
+   the ``CAPTURE`` interrupt. DONE is entered at most three clocks after
+   the last beat of the record is presented.
+
+The trigger events are:
+
+======= ======== ==================================================================================
+Cause   Code     Event in a clock (the enable bit of ``MON_CAP_CTRL`` must be set)
+======= ======== ==================================================================================
+HOST    1        a ``MON_CAP_CMD`` write with TRIGGER set, in its first access clock (always enabled)
+LOL     2        ``mo_lol`` rises
+SLIP    3        a valid cpr output beat with the ``slip`` tag, or a ``cp_uncorrectable`` pulse
+LOS     4        ``mo_los`` or ``mo_watchdog`` rises
+COMMIT  5        ``dm_tok`` (a commit is done)
+======= ======== ==================================================================================
+
+"Rises" means high in this clock and low in the clock before, and after
+reset the clock before counts as low. Events count only in ARMED. When
+events of several causes come in one clock, the lowest code is recorded.
+In POST, and in ARMED once a trigger is pending, any further host trigger
+or enabled event is ignored and sets ``MON_CAP_STATUS.MISSED``. In IDLE
+and DONE every trigger is ignored without a flag.
+
+``MON_CAP_STATUS`` records the state, the source and cause of the record,
+MISSED and K. For a symbol record ``MON_CAP_FRAME`` holds the superframe
+index and beat index tags of the trigger beat, and for a raw record it
+reads zero.
+
+Commands
+~~~~~~~~
+
+``MON_CAP_CMD`` is write-only and reads zero. Its bits act in the clock
+of the write, and several can be set at once.
+
+================================= ============================================================
+Command                           Outcome
+================================= ============================================================
+ARM                               from any state: start a new capture in ARMED, clear MISSED, CAUSE, K and CAP_FRAME
+ARM and TRIGGER                   start a capture with the trigger pending, so the first beat written is the trigger beat (K = 0)
+TRIGGER in ARMED                  trigger with cause HOST
+TRIGGER in IDLE or DONE           ignored
+TRIGGER in POST                   ignored, MISSED set
+ABORT                             from any state: go to IDLE, the record is lost
+ABORT with ARM or TRIGGER         ABORT wins
+================================= ============================================================
+
+Reading the record
+~~~~~~~~~~~~~~~~~~
+
+Word w of the capture window (byte address ``0x4000 + 4w``, w from 0 to
+4,095) is entry ``w mod 2P`` of beat ``floor(w / 2P)`` of the record,
+counted from the oldest beat, so you read the record in time order
+starting at the window base. The unit rotates the address; the RAM row
+that holds the oldest beat is not visible.
+
+=============================================== =====================================================
+Window access                                   Outcome
+=============================================== =====================================================
+read in DONE                                    the entry, no error
+read in IDLE, ARMED or POST                     refused, PSLVERR, ``prdata`` zero, the capture goes on
+any write                                       refused, PSLVERR, the buffer is unchanged
+=============================================== =====================================================
+
+Every request is answered with a one-clock ``mo_win_ack`` in the third
+clock after the first clock in which ``mo_win_req`` is high (a request
+first seen in clock c is answered in clock c + 3), with ``mo_win_rdata``
+and ``mo_win_err`` valid in that clock. The request must be dropped in
+the clock after the acknowledge. Because APB transfers do not overlap, a
+window read never meets a command, and the buffer has one port: it is
+written only in ARMED and POST and read only in DONE.
+
+Buffer organization
+~~~~~~~~~~~~~~~~~~~
+
+The buffer is one ``zm_ram`` of R rows by 64P bits, entry k of a row in
+bits ``[32k +: 32]``. The wrapper maps it onto the one-port ASAP7 macros,
+tiled side by side and, where R exceeds the macro depth, stacked:
+
+== === ============ ===================== ======
+P  R   Row          Macro                 Count
+== === ============ ===================== ======
+4  512 256 bits     ``fakeram7_256x256``  2
+8  256 512 bits     ``fakeram7_256x256``  2
+16 128 1,024 bits   ``fakeram7_128x64``   16
+64 32  4,096 bits   ``fakeram7_64x256``   16
+== === ============ ===================== ======
+
+At P = 64 only half of each macro's rows are used, because the platform
+has no macro shallower than 64 rows. A row is written on every beat, so
+a macro needs no write mask.
 
 Reset
 -----
 
-While ``rst_n`` is low every cause, count and output is zero and no window
-request is answered. The watchdog counter starts from zero when reset ends,
-so ``mo_watchdog`` can rise at the earliest ``CLOCKS`` clocks later.
-
-Capture window
---------------
-
-Every request on ``mo_win_req`` is answered with a one-clock
-``mo_win_ack`` in the clock after the request is seen, with
-``mo_win_err`` high and ``mo_win_rdata`` zero. The request must be
-dropped in the clock after the acknowledge. No acknowledge is given in
-reset.
+While ``rst_n`` is low every cause, count, window, published register and
+output is zero, the capture is IDLE and no window request is answered.
+The buffer contents are not reset, and no record exists after reset. The
+watchdog counter starts from zero when reset ends, so ``mo_watchdog`` can
+rise at the earliest ``CLOCKS`` clocks later.
 
 Registers
 ---------
@@ -163,5 +440,83 @@ LOL_EVM   6     pilot EVM cause
 LOL_SLIP  7     uncorrectable-slip cause
 MISSES    11:8  consecutive frame misses, saturating at 15
 UNCORR    23:16 ``cp_uncorrectable`` pulses since reset, saturating at 255
+CAPTURE   24    the capture is DONE
 ========= ===== ======================================================
 
+``MON_MEAS`` (read and write, reset ``0x0000_0402``):
+
+========== ===== ===== ==================================================
+Field      Bits  Reset Meaning
+========== ===== ===== ==================================================
+SNR_SHIFT  3:0   2     SNR and EVM window of ``2^SNR_SHIFT`` superframes
+BER_SHIFT  11:8  4     BER window of ``2^BER_SHIFT`` superframes
+========== ===== ===== ==================================================
+
+The shifts take every value from 0 to 15. The other bits are held but
+not used.
+
+Read-only measurement registers (all zero after reset):
+
+=================== ======= ========== ===== ====================================================
+Register            Address Field      Bits  Meaning
+=================== ======= ========== ===== ====================================================
+``MON_SNR_X``       0x0218  SNR        23:0  X SNR, unsigned 16.8
+``MON_SNR_Y``       0x021C  SNR        23:0  Y SNR, unsigned 16.8
+``MON_EVM``         0x0220  X          15:0  X RMS EVM, unsigned 0.16
+\                           Y          31:16 Y RMS EVM, unsigned 0.16
+``MON_MSE_X``       0x0224  MSE        24:0  X mean pilot error power M
+``MON_MSE_Y``       0x0228  MSE        24:0  Y mean pilot error power M
+``MON_MEAS_STATUS`` 0x022C  BLOCKS     7:0   SNR windows published, wrapping
+\                           SNR_DROPS  15:8  SNR windows dropped, wrapping
+\                           WINDOWS    23:16 BER windows published, wrapping
+\                           BER_DROPS  31:24 BER windows dropped, wrapping
+``MON_BER_X``       0x0230  ERRORS     23:0  X bit errors of the last BER window
+``MON_BER_Y``       0x0234  ERRORS     23:0  Y bit errors of the last BER window
+``MON_BER_BITS``    0x0238  BITS       23:0  bits of one polarization in the last BER window
+``MON_FREQ_COARSE`` 0x023C  FREQ       31:0  coarse frequency C, sign extended
+``MON_FREQ_FINE``   0x0260  FREQ       31:0  fine frequency ``F - C``, sign extended
+=================== ======= ========== ===== ====================================================
+
+``MON_CAP_CTRL`` (read and write, reset ``0x0000_0000``):
+
+========== ===== ===== ==================================================
+Field      Bits  Reset Meaning
+========== ===== ===== ==================================================
+SOURCE     0     0     0 raw ADC samples, 1 cpr output symbols
+EN_LOL     4     0     trigger on the rise of ``mo_lol``
+EN_SLIP    5     0     trigger on a slip tag or an uncorrectable slip
+EN_LOS     6     0     trigger on the rise of ``mo_los`` or ``mo_watchdog``
+EN_COMMIT  7     0     trigger when a commit is done
+PRE        24:16 0     pre-trigger depth in beats, values from R up read as R - 1
+========== ===== ===== ==================================================
+
+``MON_CAP_CMD`` (write only, reads zero):
+
+======= ==== ==========================================
+Field   Bits Meaning
+======= ==== ==========================================
+ARM     0    start a capture
+TRIGGER 1    host trigger
+ABORT   2    stop and discard the capture
+======= ==== ==========================================
+
+``MON_CAP_STATUS`` (read only, zero after reset):
+
+======== ===== ==========================================================
+Field    Bits  Meaning
+======== ===== ==========================================================
+STATE    1:0   0 IDLE, 1 ARMED, 2 POST, 3 DONE
+SOURCE   2     source of the current or last capture
+MISSED   3     a trigger was ignored since ARM
+CAUSE    6:4   cause code of the trigger, set with the event, 0 until then
+PRE      24:16 K, beats of the record before the trigger beat
+======== ===== ==========================================================
+
+``MON_CAP_FRAME`` (read only, zero after reset and on ARM):
+
+===== ===== ==============================================================
+Field Bits  Meaning
+===== ===== ==============================================================
+SF    15:0  ``sf`` tag of the trigger beat (symbol records)
+BEAT  27:16 ``beat`` tag of the trigger beat (symbol records)
+===== ===== ==============================================================
