@@ -134,6 +134,9 @@ Address Name                Access Reset          Contents
 0x014C  ``TR_FREQ``         RO     live           ``synth_freq``, sign extended
 0x0160  ``ADAPT_CTRL``      RW     unit           zm_adapt control
 0x0164  ``ADAPT_STATUS``    RO     live           ``ad_status``
+0x0168  ``ADAPT_THR``       RW     0x019A_0400    zm_adapt convergence thresholds
+0x016C  ``ADAPT_ERR``       RO     live           ``ad_err``
+0x0170  ``ADAPT_CENTROID``  RO     live           ``ad_centroid``
 0x0180  ``SYNC_CTRL``       RW     unit           zm_sync control
 0x0184  ``SYNC_SEED_X``     RW     0x005D_2C47    X LFSR seed, range checked
 0x0188  ``SYNC_SEED_Y``     RW     0x001B_6E93    Y LFSR seed, range checked
@@ -267,6 +270,13 @@ The word layout of each window is given in the unit specifications: bank
 0 of the CD window starts at 0x1000 and bank 1 at 0x1800, and the tap
 window holds the four filters, then the tracker matrix. A window write
 must set all four strobes.
+
+The tap window stays readable while the adaptation owns the taps. zm_adapt
+sees such a read within 75 clocks (the longest run of its pending row
+operations) and returns the coefficient as it is in that clock, so the
+loops are never stopped by an access and a set read word by word can mix
+two updates. A write in that state is refused with PSLVERR and changes
+nothing.
 
 Hitless reconfiguration
 -----------------------

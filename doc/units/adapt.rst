@@ -10,64 +10,83 @@ exchange for a polarization swap, the re-seed of the Y row, the
 whole-symbol shift of the Y row and the restart to reset values) and
 detects a singular 2x2 response.
 
-The adaptation algorithms (CMA, radius-directed and decision-directed
-updates, the tracker and rotation updates, leakage and tap centering) are
-not built yet. Until they are, the working set changes only through the
-window and the row operations, and the inputs that they will use
-(``mi_x*``, ``mi_reg_*``, ``cp_*``, ``cm_pend_mu``, ``cm_pend_format``
-and ``seq_state``) are ignored.
+The adaptation runs while ``CTRL.ADAPT_EN`` is high. Three loops share
+one error front end:
+
+- the FIR loop updates the four filters once per block of beats, from a
+  blind error (CMA or radius-directed) at the mimo output during
+  acquisition and from a decision-directed error at the cpr output in
+  tracking;
+- the tracker loop updates the tracker matrix on every beat from the blind
+  error, within 10 clocks of the output beat;
+- the rotation loop updates the rotation matrix ahead of the FIR on every
+  beat from the same blind error, so that rotation of the polarization on
+  either side of the DGD is followed.
+
+All three write the working set, and each new set is pushed to zm_mimo
+whole in the clock after it is written.
 
 Ports
 -----
 
-====================== === =================== ===================================================================================
-Port                   Dir Width               Meaning
-====================== === =================== ===================================================================================
-``clk``                in  1                   clock
-``rst_n``              in  1                   active-low asynchronous reset
-``mi_valid``           in  1                   mimo output beat valid
-``mi_x*``, ``mi_y*``   in  P x 12 each         mimo output symbols (reserved for the adaptation)
-``mi_tag``             in  36 + 4P             mimo output tag, the token bit is used
-``mi_reg_valid``       in  1                   regressor valid (reserved)
-``mi_reg_*``           in  NADAPT x NTAPS x 12 regressors (reserved)
-``cp_valid``, ``cp_*`` in  P x 12 each         cpr output stream (reserved)
-``cm_pend_taps``       in  5                   pending active tap count, taken on the mimo output token
-``cm_pend_mu``         in  16                  pending step sizes (reserved)
-``cm_pend_format``     in  1                   pending format (reserved)
-``cfg_ctrl``           in  32                  ``CTRL``, bit ``ZM_CTRL_ADAPT_EN`` gives the taps to the adaptation
-``cfg_adapt_ctrl``     in  32                  ``ADAPT_CTRL``
-``seq_state``          in  4                   sequencer state (reserved)
-``seq_clear``          in  1                   restart pulse
-``seq_reseed``         in  1                   re-seed request pulse
-``sy_swap_req``        in  1                   row exchange request pulse
-``sy_yshift_req``      in  1                   Y row shift request pulse
-``sy_yshift``          in  3                   with ``sy_yshift_req``: signed Y row shift in symbols, positive moves the Y output earlier
-``ad_win_req``         in  1                   window request
-``ad_win_we``          in  1                   window write
-``ad_win_addr``        in  12                  window word index
-``ad_win_wdata``       in  32                  write data
-``ad_win_ack``         out 1                   one-clock acknowledge
-``ad_win_rdata``       out 32                  read data, valid with the acknowledge
-``ad_win_err``         out 1                   access refused, valid with the acknowledge
-``ad_taps_re``         out 4 x NTAPS x 16      working tap set, real parts, filter f tap n at ``[(f*NTAPS + n)*16 +: 16]``
-``ad_taps_im``         out 4 x NTAPS x 16      working tap set, imaginary parts
-``ad_taps_load``       out 1                   mimo loads the tap set
-``ad_taps_mark``       out 1                   with ``ad_taps_load``: the set comes from a row operation
-``ad_rot_re``          out 4 x 16              working rotation matrix r00, r01, r10, r11, real parts
-``ad_rot_im``          out 4 x 16              working rotation matrix, imaginary parts
-``ad_rot_load``        out 1                   mimo loads the rotation matrix
-``ad_trk_re``          out 4 x 16              working tracker matrix m00, m01, m10, m11, real parts
-``ad_trk_im``          out 4 x 16              working tracker matrix, imaginary parts
-``ad_trk_load``        out 1                   mimo loads the tracker matrix
-``ad_converged``       out 1                   level, high while the host owns the taps
-``ad_singular``        out 1                   one-clock pulse: the 2x2 response became singular
-``ad_reseed_done``     out 1                   one-clock pulse: the re-seeded set is being loaded
-``ad_status``          out 32                  contents of ``ADAPT_STATUS``
-====================== === =================== ===================================================================================
+========================== === =================== ===============================================================================
+Port                       Dir Width               Meaning
+========================== === =================== ===============================================================================
+``clk``                    in  1                   clock
+``rst_n``                  in  1                   active-low asynchronous reset
+``mi_valid``               in  1                   mimo output beat valid
+``mi_x*``, ``mi_y*``       in  P x 12 each         mimo output symbols
+``mi_tag``                 in  ``ZM_TAG_W``        mimo output tag, the token bit is used
+``mi_reg_valid``           in  1                   regressor valid
+``mi_reg_*``               in  NADAPT x NTAPS x 12 regressors of the adaptation lanes, lane k tap n at ``[(k*NTAPS + n)*12 +: 12]``
+``fo_valid``               in  1                   foe output beat valid
+``fo_phase``               in  NADAPT x 10         NCO table phase of lanes 0 to NADAPT - 1 of the foe output beat
+``cp_pre_valid``           in  1                   cpr beat valid before the hold
+``cp_pre_x*``, ``_y*``     in  P x 12 each         cpr symbols before the hold (no slip correction)
+``cp_pre_phase_x``, ``_y`` in  P x 10 each         total phase removed by cpr from each symbol
+``cp_pre_tag``             in  ``ZM_TAG_W``        tags of the cpr beat before the hold
+``cm_pend_taps``           in  5                   pending active tap count, taken on the mimo output token
+``cm_pend_mu``             in  16                  pending step sizes
+``cm_pend_format``         in  1                   pending format
+``cfg_ctrl``               in  32                  ``CTRL``, bit ``ZM_CTRL_ADAPT_EN`` gives the taps to the adaptation
+``cfg_adapt_ctrl``         in  32                  ``ADAPT_CTRL``
+``cfg_adapt_thr``          in  32                  ``ADAPT_THR``
+``seq_state``              in  4                   sequencer state
+``seq_clear``              in  1                   restart pulse
+``seq_reseed``             in  1                   re-seed request pulse
+``sy_swap_req``            in  1                   row exchange request pulse
+``sy_yshift_req``          in  1                   Y row shift request pulse
+``sy_yshift``              in  3                   with ``sy_yshift_req``: signed Y row shift in symbols, positive moves the Y output earlier
+``ad_win_req``             in  1                   window request
+``ad_win_we``              in  1                   window write
+``ad_win_addr``            in  12                  window word index
+``ad_win_wdata``           in  32                  write data
+``ad_win_ack``             out 1                   one-clock acknowledge
+``ad_win_rdata``           out 32                  read data, valid with the acknowledge
+``ad_win_err``             out 1                   access refused, valid with the acknowledge
+``ad_taps_re``             out 4 x NTAPS x 16      working tap set, real parts, filter f tap n at ``[(f*NTAPS + n)*16 +: 16]``
+``ad_taps_im``             out 4 x NTAPS x 16      working tap set, imaginary parts
+``ad_taps_load``           out 1                   mimo loads the tap set
+``ad_taps_mark``           out 1                   with ``ad_taps_load``: the set comes from a row operation
+``ad_rot_re``              out 4 x 16              working rotation matrix r00, r01, r10, r11, real parts
+``ad_rot_im``              out 4 x 16              working rotation matrix, imaginary parts
+``ad_rot_load``            out 1                   mimo loads the rotation matrix
+``ad_trk_re``              out 4 x 16              working tracker matrix m00, m01, m10, m11, real parts
+``ad_trk_im``              out 4 x 16              working tracker matrix, imaginary parts
+``ad_trk_load``            out 1                   mimo loads the tracker matrix
+``ad_converged``           out 1                   level, see Convergence
+``ad_singular``            out 1                   one-clock pulse: the 2x2 response became singular
+``ad_reseed_done``         out 1                   one-clock pulse: the re-seeded set is being loaded
+``ad_status``              out 32                  contents of ``ADAPT_STATUS``
+``ad_err``                 out 32                  contents of ``ADAPT_ERR``
+``ad_centroid``            out 32                  contents of ``ADAPT_CENTROID``
+========================== === =================== ===============================================================================
 
-``sy_yshift_req``, ``sy_yshift``, ``ad_rot_re``, ``ad_rot_im`` and
-``ad_rot_load`` are not yet connected in ``zm_top``. The Y row shift
-inputs are driven by zm_sync and the rotation outputs go to zm_mimo.
+NADAPT is ``ZM_NADAPT``, min(P, 16), and the adaptation lanes are lanes 0
+to NADAPT - 1 of every aligned beat, so lane 0, which carries the pilots,
+is always one of them. ``a = log2(NADAPT)`` below. ``fo_phase`` is an
+added output of zm_foe: the table index ``idx_l`` of lane l that rotated
+the symbols of the same output beat.
 
 Coefficients
 ------------
@@ -80,9 +99,303 @@ centred unit tap on hxx and hyy (tap C = (NTAPS - 1) / 2 is 16384, every
 other tap zero) and the identity for both matrices, which equals the
 reset contents of zm_mimo, so no push is needed after reset.
 
+Each coefficient of the working set is held as a 24-bit accumulator with
+1.0 = 2^22, and the 16-bit value that zm_mimo, the window and the
+detector see is ``floor(acc / 256)``. A window write of value v sets the
+accumulator to ``v * 256``. Row operations act on the accumulators, with
+negation saturating at 2^23 - 1.
+
 The taps are owned by the host while ``CTRL.ADAPT_EN`` is low and by the
 adaptation while it is high. Ownership decides only whether window writes
 are accepted. Row operations are carried out under either owner.
+
+Adaptation
+----------
+
+Notation
+~~~~~~~~
+
+All arithmetic is two's complement and exact unless a step names a
+rounding. ``floor(v / 2^s)`` is an arithmetic right shift. ``rnd_s(v)`` is
+``floor(v / 2^s) + bit (s - 1) of v``, that is round half up, and
+``rnd_0(v) = v``. ``satN(v)`` clips v to the N-bit signed range. Symbols
+and errors are 12-bit I and Q with 1.0 = 1024, ``conj`` negates the
+imaginary part (saturating), and a complex product is
+``(a + jb)(c + jd) = (ac - bd) + j(ad + bc)`` with exact parts. A clock
+offset such as "clock t + 6" counts from the clock t in which the beat is
+on the unit inputs with its valid high.
+
+Modes
+~~~~~
+
+The unit registers ``seq_state`` once. With the registered state S and
+the format F of the beat (16QAM or QPSK, see Step sizes and format):
+
+========================= ============== ===================== =======================
+S                         FIR error      Blind error           Tracker and rotation
+========================= ============== ===================== =======================
+IDLE, WAIT                none           --                    no update
+CMA, FRAME                blind          CMA                   updated
+FOE, CPR, RDE             blind          RDE if F is 16QAM,    updated
+                                         otherwise CMA
+DD, LOCKED                decision       as in FOE             updated
+========================= ============== ===================== =======================
+
+Nothing is updated while ``CTRL.ADAPT_EN`` is low or while the unit is
+suspended (see Suspension). ``ADAPT_CTRL.FIR_EN``, ``TRK_EN`` and
+``ROT_EN`` disable the write of each loop separately, and the FIR loop
+still measures its error power when ``FIR_EN`` is low.
+
+Blind error
+~~~~~~~~~~~
+
+For each adaptation lane k of a valid mimo output beat and each
+polarization, with the output symbol ``y = yi + j yq``:
+
+::
+
+   pw  = yi^2 + yq^2                         (1.0 = 2^20)
+   R   = 1048576 for CMA in QPSK, 1384120 for CMA in 16QAM
+   R   = 209715 if pw < 629146, 1048576 if pw < 1468006, else 1887437   (RDE)
+   dq  = sat16(floor((R - pw) / 64))         (1.0 = 16384)
+   e   = sat12(rnd_14(y * dq)), on I and Q
+
+The blind error e is the descent direction: a tap moves by a positive
+multiple of ``e * conj(regressor)``.
+
+Decision-directed error
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For each adaptation lane k of a valid ``cp_pre`` beat and each
+polarization, with the symbol z before the hold:
+
+- the target d is the reference symbol on every lane of a ``trn`` beat
+  and on lane 0 of a ``plt`` beat, taken from ``ref_x`` or ``ref_y`` as
+  +/-972 (16QAM) or +/-724 (QPSK) per dimension, with bit value 1
+  negative;
+- otherwise d is the decision per dimension: in QPSK +724 for a value at
+  or above zero and -724 below it, and in 16QAM 972 for ``v >= 648``, 324
+  for ``0 <= v < 648``, -324 for ``-648 <= v < 0`` and -972 below;
+- ``ec = sat12(d - z)`` on I and Q;
+- the phase ``theta = (fo_phase[k] + cp_pre_phase_p[k]) mod 1024`` adds
+  the NCO phase of lane k of the same beat to the cpr phase of that
+  polarization;
+- ``em = zm_cmul(ec, cos(theta) + j sin(theta))`` with ``B_W = 12``,
+  ``SHIFT = 11`` and the ``zm_sincos`` table values, which rotates the
+  error back into the mimo output domain.
+
+The format F used by the decision is that of the ``cp_pre`` beat (a
+``zm_commit_stage`` on the ``cp_pre_tag`` token), and the NCO phase is
+matched to the beat by counting valid beats, because zm_cpr neither drops
+nor adds one.
+
+Error at the FIR output
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The FIR taps see the error before the tracker. With the working tracker
+matrix M (16-bit values) of the clock named in the timing table, the
+error of either kind becomes, per lane,
+
+::
+
+   ex' = sat12(rnd_14(conj(m00) ex + conj(m10) ey))
+   ey' = sat12(rnd_14(conj(m01) ex + conj(m11) ey))
+
+where each line sums its two complex products exactly before the one
+rounding.
+
+FIR update
+~~~~~~~~~~
+
+Every beat whose error reaches the gradient stage in a FIR mode adds,
+for filter f, tap n and lane k,
+
+::
+
+   g[f][n] += e'[f](k) * conj(r[f](k, n))
+
+summed exactly over the NADAPT lanes, where e'[f] is ex' for hxx and hxy
+and ey' for hyx and hyy, and r[f](k, n) is the regressor ``mi_reg_x`` (for
+hxx and hyx) or ``mi_reg_y`` (for hxy and hyy) of lane k, tap n of the
+same beat. The regressors of every mimo output beat are kept in a
+64-entry history, written on ``mi_reg_valid`` and read for the beat that
+the error belongs to, so the pairing holds at every P and with any gaps.
+
+A block is ``2^b`` gradient beats, ``b = min(ADAPT_CTRL.BLOCK, 4)``. The
+block sum ``A[f][n]`` starts at zero after a block end, a mode change
+(the FIR error of the entering beat differs from the previous one), a
+suspension, ``seq_clear`` or reset. At the last beat of a block every
+accumulator is written, real and imaginary parts separately, as
+
+::
+
+   s    = m + a + b - 2
+   leak = floor(acc / 2^L) if L > 0, else 0
+   acc  = sat24(acc - leak + rnd_s(A[f][n]))     for an active tap
+   acc  = 0                                       for an inactive tap
+
+where m is the step-size shift of the mode (``MU_CMA``, ``MU_RDE`` or
+``MU_DD``) of the last beat of the block and L is ``ADAPT_CTRL.LEAK``. A
+tap is active under the same rule and the same committed count as in
+zm_mimo. This is an LMS step of ``2^-m`` on the gradient averaged over
+the lanes and beats of the block.
+
+Tracker update
+~~~~~~~~~~~~~~
+
+On every valid mimo output beat in a tracker mode, per lane k, with the
+output symbols x and y and the blind error's dq values of both
+polarizations:
+
+::
+
+   Y00 = sat16(rnd_7(xi^2 + xq^2)),  Y11 = the same for y
+   Y01 = sat16(rnd_7(x conj(y))) on I and Q (1.0 = 2^13)
+   Z0j = dq_x * Y0j,  Z1j = dq_y * Y1j,  Y10 = conj(Y01)
+   A[i][j] = sat16(floor((sum over k of floor(Z_ij(k) / 2^13)) / 2^a))
+   X = A * M                                  (2x2 complex matrix product, exact)
+   m_ij acc = sat24(m_ij acc + rnd_s(X_ij)),  s = MU_TRK + 6
+
+A is ``e y^H`` averaged over the lanes, with 1.0 = 16384, and ``A * M``
+stands for ``e y_fir^H``, using ``M^H`` as the inverse of the tracker. The
+M of the product is the working matrix of the clock in the timing table.
+
+Rotation update
+~~~~~~~~~~~~~~~
+
+On the same beats, with the blind errors e (before the tracker) and the
+centre-tap regressors ``u(k) = mi_reg(k, C)`` of both polarizations of
+the same beat:
+
+::
+
+   S[i][j] = sat16(floor((sum over k of e_i(k) conj(u_j(k))) / 2^(6 + a)))
+   Q       = (M G)^H, Q = sat16(floor(M G / 2^12)) before the transpose
+   T       = sat16(floor(Q S / 2^14))
+   X       = T * Rm                            (Rm the working rotation matrix)
+   r_ij acc = sat24(r_ij acc + rnd_s(X_ij)),   s = MU_TRK + 6
+
+G is the 2x2 response ``g_f`` of the singularity detector (1.0 = 4096), so
+Q carries the error back through the tracker and the flat part of the
+FIR. Q is recomputed every clock from the M and G of two clocks before.
+
+Tap centering
+~~~~~~~~~~~~~
+
+The unit computes, on every clock, from the working tap set,
+
+::
+
+   E[n] = sum over the four filters of (re >> 8)^2 + (im >> 8)^2
+   T    = sum over n of E[n]
+   D    = sum over n of (n - C) E[n]
+
+where re and im are the 16-bit tap values. The centroid is D / T taps
+from the centre tap, and ``ADAPT_CENTROID`` reports D and T.
+
+While S is CMA, ``ADAPT_CTRL.CENTER_EN`` and ``CTRL.ADAPT_EN`` are high,
+and no window request is pending, the unit requests a centering shift
+when ``D >= 2T`` (k = +1) or ``D <= -2T`` with T above zero (k = -1),
+using the D and T of the working set 10 clocks earlier, and only when no
+row operation has been carried out in the last 16 clocks. A centering
+shift is a row operation that moves all four filters by one symbol,
+``h'[n] = h[n + 2k]``, zero filled, with an unmarked push of the taps.
+The net count of centering shifts is kept in ``ADAPT_ERR.CSHIFT``. In
+every other state the centroid is only reported.
+
+Convergence
+~~~~~~~~~~~
+
+Each beat that enters the FIR gradient also adds
+``sum over k and both polarizations of eI'^2 + eQ'^2`` to a block power
+sum W. At the block end
+
+::
+
+   POWER = min(65535, floor(W / 2^(1 + a + b + 8)))
+
+which is the mean error power per symbol with 1.0 = 4096. A block is
+below threshold when POWER is below ``ADAPT_THR.THR`` for a blind error,
+or below ``ADAPT_THR.DD_THR`` for a decision error. ``ADAPT_ERR.COUNT``
+counts consecutive blocks below threshold (saturating at 255) and is
+cleared by a block at or above it, a mode change, a suspension,
+``seq_clear`` and reset. ``ad_converged`` is high while
+``CTRL.ADAPT_EN`` is low, and otherwise while COUNT is at least
+``ADAPT_CTRL.CONV_BLOCKS`` and S is CMA to LOCKED.
+
+Step sizes and format
+~~~~~~~~~~~~~~~~~~~~~
+
+The step-size shifts m (4 bits each, ``ZM_MU_CMA``, ``ZM_MU_RDE``,
+``ZM_MU_DD`` and ``ZM_MU_TRK`` fields of ``cm_pend_mu``) and the format
+are held in two ``zm_commit_stage`` instances: one whose token is the
+token bit of a valid mimo output beat, which serves the blind error,
+the tracker and the rotation, and one on the ``cp_pre`` token, which
+serves the decision error. Each beat carries its own values through the
+pipeline, so a commit switches every loop on the token beat. After reset
+the values are ``ZM_RST_MU`` and ``ZM_RST_FORMAT``.
+
+Suspension
+~~~~~~~~~~
+
+The unit is suspended while a row operation is pending or its push is in
+flight. No loop writes the working set then, and the FIR block and the
+convergence count restart. A row operation carried out in a clock also
+cancels any loop write of that clock, and the gradients of beats already
+in the pipelines are discarded when they reach a write in a suspended
+clock.
+
+Timing
+~~~~~~
+
+For a beat on ``mi_*`` in clock t (blind) or on ``cp_pre_*`` in clock t
+(decision):
+
+======================================== ================ ================
+Step                                     Blind            Decision
+======================================== ================ ================
+error e (or em) registered               end of t + 4     end of t + 5
+tracker M read for the error at the FIR  clock t + 5      clock t + 6
+regressor history read                   clock t + 7      clock t + 8
+block sum updated                        end of t + 12    end of t + 13
+accumulators written at a block end      end of t + 13    end of t + 14
+``ad_taps_load``                         clock t + 14     clock t + 15
+taps in use at the mimo FIR stage        clock t + 15     clock t + 16
+======================================== ================ ================
+
+======================================== ================
+Tracker and rotation step                Clock (beat on ``mi_*`` in t)
+======================================== ================
+M read for ``A * M``                     t + 6
+tracker accumulators written             end of t + 8
+``ad_trk_load``                          t + 9
+tracker matrix in use in zm_mimo         t + 10
+S registered                             end of t + 8
+Q read for ``Q S``                       t + 9
+Rm read for ``T * Rm``                   t + 11
+rotation accumulators written            end of t + 13
+``ad_rot_load``                          t + 14
+rotation matrix in use in zm_mimo        t + 15
+======================================== ================
+
+A loop write in a suspended clock is dropped, and so is its load strobe.
+
+Loop latencies
+~~~~~~~~~~~~~~
+
+=================================================== ===================== ======
+Loop                                                From                  Clocks
+=================================================== ===================== ======
+tracker: output beat to the matrix in use           ``mi_*``              10
+DD: output beat to taps in use, P = 8, no gaps      ``mi_*``              46
+rotation: output beat to the matrix in use          ``mi_*``              15
+=================================================== ===================== ======
+
+The DD figure is 16 clocks in zm_adapt plus the path from the mimo output
+to ``cp_pre`` (1 in zm_sync, 7 in zm_foe and 22 in zm_cpr at P = 8 with 32
+phases), for a block of one beat. Each further beat in a block adds one
+clock per beat for the first beat of the block. Both bounds are checked
+by assertions in ``zm_adapt_sva``.
 
 Tap window
 ----------
@@ -123,7 +436,12 @@ changed, nothing pushed) when:
 - it is a write and ``CTRL.ADAPT_EN`` is high.
 
 Reads are allowed under either owner. A write that is not refused returns
-``ad_win_rdata`` zero.
+``ad_win_rdata`` zero. A read while the adaptation runs returns the
+16-bit value of the working set in the clock in which the request is
+seen, which includes every loop write up to the end of the clock before.
+The loops keep running during the access, so two reads of one set can
+come from different updates. To read one consistent set, clear
+``ADAPT_CTRL.FIR_EN``, ``TRK_EN`` and ``ROT_EN`` first.
 
 Window timing
 ~~~~~~~~~~~~~
@@ -135,7 +453,10 @@ write data and ``CTRL.ADAPT_EN`` in that clock, and a write takes effect
 at the end of it. ``ad_win_ack`` is high for one clock, in the next clock.
 A request that is still high in the clock of the acknowledge is not taken
 as a new one. An access waits for every pending row operation and its
-push, which is at most 75 clocks when all four operations are pending.
+push, 15 clocks for each, so at most 75 clocks when the five operations
+are pending. Loop writes never delay an access, and no centering shift is
+requested while ``ad_win_req`` is high, so the wait stays bounded while
+the adaptation runs.
 
 Pushes
 ------
@@ -157,6 +478,11 @@ and zm_mimo samples them with the strobe. A push is in flight from clock
 t + 1 until its last strobe. ``ad_reseed_done`` is high in the clock of
 the ``ad_taps_load`` of a re-seed.
 
+A loop write at the end of clock t raises the load strobe of its own set
+in clock t + 1, without a mark and outside the push schedule, so each
+loop reaches zm_mimo as soon as its set is written. A load strobe is high
+when either source asks for it.
+
 Row operations
 --------------
 
@@ -175,6 +501,7 @@ Priority Request           Change to the working set                            
 2        ``seq_reseed``    ``hyy[n] = conj(hxx[NTAPS-1-n])``, ``hyx[n] = -conj(hxy[NTAPS-1-n])``, ``m10 = -conj(m01)``, ``m11 = conj(m00)`` taps marked, tracker
 3        ``sy_swap_req``   exchange hxx with hyx, hxy with hyy, m00 with m11 and m01 with m10                                               taps marked, tracker
 4        ``sy_yshift_req`` hyx and hyy move by two taps per symbol of ``sy_yshift``, zero filled                                                           taps marked
+5        centering         all four filters move by two taps, ``h'[n] = h[n + 2k]``, zero filled (see Tap centering)                          taps
 ======== ================= ================================================================================================================ ====================
 
 Negation and conjugation saturate, so -(-32768) is 32767. The tracker
@@ -183,7 +510,8 @@ together with the FIR output.
 
 ``seq_clear`` is carried out only while ``CTRL.ADAPT_EN`` is high, because
 host-owned taps are configuration. Under either owner it cancels any
-pending re-seed, exchange and shift and clears the Y shift count.
+pending re-seed, exchange and shift (the Y row shift and the centering
+shift) and clears the Y shift and centering counts.
 
 The Y row shift moves the Y output by whole symbols so that the two
 outputs can be brought into the same symbol when their main taps lie in
@@ -228,21 +556,62 @@ The active tap count is held in a ``zm_commit_stage`` whose token is the
 token bit of ``mi_tag`` on a valid mimo output beat, so it switches on the
 same beat as the count in zm_mimo. After reset it is NTAPS.
 
-``ad_converged`` is high while ``CTRL.ADAPT_EN`` is low. While it is high
-the level will come from the adaptation algorithms, and until they are
-built it stays low.
+The responses ``g_f`` are also the G of the rotation update. G in clock
+c comes from the working set of clock c - 4.
 
 Registers
 ---------
 
-``ADAPT_CTRL`` (``0x0160``, reset ``0x0000_0020``):
+``ADAPT_CTRL`` (``0x0160``, reset ``0x100F_0020``):
+
+====== ================ ===== =========================================================
+Bits   Field            Reset Meaning
+====== ================ ===== =========================================================
+7:0    ``SING_THR``     32    singular when mag is below this value (256 is a unit determinant)
+10:8   ``BLOCK``        0     FIR block of 2^BLOCK beats, values above 4 act as 4
+15:12  ``LEAK``         0     FIR leakage shift L, 0 disables leakage
+16     ``FIR_EN``       1     the FIR loop writes the taps
+17     ``TRK_EN``       1     the tracker loop writes the tracker matrix
+18     ``ROT_EN``       1     the rotation loop writes the rotation matrix
+19     ``CENTER_EN``    1     tap centering during CMA
+23:20                   0     write zero
+31:24  ``CONV_BLOCKS``  16    blocks below threshold for ``ad_converged``
+====== ================ ===== =========================================================
+
+``ADAPT_THR`` (``0x0168``, reset ``0x019A_0400``):
+
+====== ============== ===== ===========================================================
+Bits   Field          Reset Meaning
+====== ============== ===== ===========================================================
+15:0   ``THR``        1024  CMA and RDE error power threshold, 1.0 = 4096
+31:16  ``DD_THR``     410   decision error power threshold, 1.0 = 4096
+====== ============== ===== ===========================================================
+
+``ADAPT_ERR`` (``0x016C``, read only):
 
 ====== ============== ===========================================================
 Bits   Field          Meaning
 ====== ============== ===========================================================
-7:0    ``SING_THR``   singular when mag is below this value (256 is a unit determinant)
-31:8                  reserved for the adaptation, write zero
+15:0   ``POWER``      POWER of the last FIR block
+23:16  ``COUNT``      consecutive blocks below threshold
+25:24  ``MODE``       FIR error of the last block: 0 none, 1 CMA, 2 RDE, 3 decision
+27:26                 zero
+31:28  ``CSHIFT``     net centering shift in symbols, signed, saturating at -8 and 7
 ====== ============== ===========================================================
+
+``ADAPT_CENTROID`` (``0x0170``, read only):
+
+====== ============== ===========================================================
+Bits   Field          Meaning
+====== ============== ===========================================================
+15:0   ``MOMENT``     ``sat16(floor(D / 16))``, signed
+31:16  ``ENERGY``     ``min(65535, floor(T / 16))``
+====== ============== ===========================================================
+
+The centroid is MOMENT / ENERGY taps after the centre tap, where a
+positive value means that the energy lies towards tap NTAPS - 1 (earlier
+samples). Both fields show the working set of ten clocks before the
+read.
 
 ``ADAPT_STATUS`` (``0x0164``, read only):
 
@@ -270,15 +639,21 @@ to finish, and a window access waits for both. So:
 - a ``PUSH`` write always pushes the set as it is after every earlier
   write and operation;
 - two operations requested together are carried out in priority order,
-  each with its own push, at least 15 clocks apart.
+  each with its own push, at least 15 clocks apart;
+- a loop write and a row operation in the same clock: the operation is
+  carried out and the loop write is dropped (see Suspension);
+- a window read and a loop write in the same clock: the read returns the
+  value before the write.
 
 Reset
 -----
 
 The chip has a single clock domain, and ``rst_n`` resets the whole unit.
 It sets the working set to its reset values, clears every pending
-operation, push in flight, the Y shift count and the detector, sets the
-active tap count to NTAPS, and drops an access in progress without an
+operation, push in flight, the Y shift and centering counts, the
+detector, every loop pipeline, block sum, regressor history and
+convergence count, sets the active tap count, step sizes and format to
+their reset values, and drops an access in progress without an
 acknowledge. All load strobes and pulses are low during reset and in the
 clock after it. While ``rst_n`` is low the unit sees no request. In the
 first clock after reset a pending window request is seen and a row
