@@ -210,11 +210,19 @@ tracker           u + 13  tracker matrix in use
 output            u + 18  ``mi_valid`` and the output beat formed at beat N
 ================= ======= ===================================================
 
-``mi_valid`` is ``tr_valid`` delayed by 18 clocks. The output beat whose
+``mi_valid`` is ``tr_valid`` delayed by 18 clocks, except for the first D
+valid input beats after reset, which give no output beat. The output beat whose
 lane 0 lies in input beat b leaves 18 clocks after beat b + D has entered,
 which is 18 + D clocks after beat b for back-to-back beats. Because the
 unit needs D beats of look-ahead, an output beat is held in the window
-until those beats have arrived.
+until those beats have arrived. After reset the first D input beats give
+no output beat, because their lane 0 would lie in the empty history. The
+first output beat therefore has lane 0 in input beat 0, and output beat b
+always has lane 0 in input beat b. The commit engine relies on this when
+it counts beats in flight, so that a token lands on the output beat that
+holds its symbol 0. A sequencer restart
+(``seq_clear``) does not reach the unit, whose history then holds received
+beats, so no beat is dropped after it.
 
 The tracker matrix is used seven clocks after the taps for the same beat,
 and the taps six clocks after the rotation matrix. zm_adapt delays its loads by the same amounts, so a push of all
@@ -296,7 +304,7 @@ Reset
 The chip has a single clock domain, and ``rst_n`` resets the whole unit.
 It clears the valid and tag pipelines, so beats in flight are lost, and
 ``mi_valid`` and ``mi_reg_valid`` stay low until a beat entered after
-reset reaches them. It sets the sample history to zero, the shift to zero
+reset and past the first D beats reaches them. It sets the sample history to zero, the shift to zero
 with no request pending, the taps and both matrices to their reset values,
 the active tap count to NTAPS, and clears any held token and mark. While
 ``rst_n`` is low the unit takes no beat, no shift request and no load. In

@@ -92,9 +92,13 @@ def test_full_chain_keeps_every_beat():
     outputs = link.run(beats, valid=valid, tokens={30: 2}, drain=120)
     counts = {unit: len(outputs[unit]) for unit in chain.STREAM_UNITS}
     print("beats per unit:", counts)
-    for unit in ("ingress", "cdeq", "tr", "mimo", "sync", "foe"):
+    # mimo holds its last look-ahead beats until later beats arrive
+    held = link.models["mimo"].ahead
+    for unit in ("ingress", "cdeq", "tr"):
         assert counts[unit] == 120, unit
-    assert counts["cpr"] == 120 - link.models["cpr"].look - link.models["cpr"].hold_len
+    for unit in ("mimo", "sync", "foe"):
+        assert counts[unit] == 120 - held, unit
+    assert counts["cpr"] == 120 - held - link.models["cpr"].look - link.models["cpr"].hold_len
     assert counts["demap"] == 0, "no LLRs outside LOCKED"
     tokens = [k for k, e in enumerate(outputs["cdeq"]) if e["token"]]
     assert tokens == [30] and outputs["cdeq"][30]["lane"] == 2

@@ -26,7 +26,6 @@ def trk_record(rec, re, im):
 def expected_fir(stream, taps, trk, p, ntaps, beats, shift):
     """Symbols of every output beat from a NumPy convolution of the sample stream."""
     centre = (ntaps - 1) // 2
-    ahead = mimo.window_constants(p, ntaps)[1]
     x = stream[0] + 1j * stream[1]
     y = stream[2] + 1j * stream[3]
     pad = 4 * p * 4
@@ -35,7 +34,7 @@ def expected_fir(stream, taps, trk, p, ntaps, beats, shift):
     h = taps[0] + 1j * taps[1]
     out = []
     for n in range(beats):
-        c = 2 * p * (n - ahead) + 2 * shift + 2 * np.arange(p) + pad
+        c = 2 * p * n + 2 * shift + 2 * np.arange(p) + pad
         idx = c[:, None] + centre - np.arange(ntaps)[None, :]
         fir = []
         for row in (0, 2):
@@ -68,7 +67,7 @@ def test_fir_against_convolution(p, ntaps):
             beats.append(data)
     model = run(mimo.MimoModel(p, ntaps), records)
     got = stream_data(model.expect["stream"])
-    want = expected_fir(np.concatenate(beats, axis=1), taps, trk, p, ntaps, len(beats), 0)
+    want = expected_fir(np.concatenate(beats, axis=1), taps, trk, p, ntaps, len(model.expect["stream"]), 0)
     print(f"P={p} NTAPS={ntaps}: {len(beats)} beats against a direct convolution")
     assert np.array_equal(got, want)
     reg = model.expect["reg"][5]["reg_xi"].reshape(min(p, 16), ntaps)
@@ -100,11 +99,11 @@ def test_active_taps_and_shift():
     marks = [k for k, e in enumerate(events) if e["mark"]]
     tokens = [k for k, e in enumerate(events) if e["token"]]
     # the request in clock 10 reaches the beat at the alignment stage, which entered in clock 5
-    assert marks == [5]
-    assert [e["shift"] for e in events[4:7]] == [0, 3, 3]
-    # token beat 24 is evaluated on the output beat formed at beat 24 + D with shift 3 = lane
     ahead = model.ahead
-    assert tokens == [24 + ahead] and events[24 + ahead]["moved"] == 0
+    assert marks == [5 - ahead]
+    assert [e["shift"] for e in events[4 - ahead:7 - ahead]] == [0, 3, 3]
+    # token beat 24 is evaluated on its own output beat, formed at beat 24 + D, with shift 3 = lane
+    assert tokens == [24] and events[24]["moved"] == 0
     stream = np.concatenate(beats, axis=1)
     inactive = taps.copy()
     inactive[:, :, np.abs(np.arange(ntaps) - 7) > 3] = 0
@@ -114,7 +113,7 @@ def test_active_taps_and_shift():
     got = stream_data(events)
     lanes = slice(tokens[0] * p, None)
     assert np.array_equal(got[:, lanes], short[:, lanes])
-    assert np.array_equal(got[:, 6 * p: tokens[0] * p], full[:, 6 * p: tokens[0] * p])
+    assert np.array_equal(got[:, (6 - ahead) * p: tokens[0] * p], full[:, (6 - ahead) * p: tokens[0] * p])
 
 
 @pytest.mark.parametrize("lane, placed, moved", [(3, 0, 0), (1, 0, 1), (5, 1, 1)])
@@ -131,5 +130,5 @@ def test_token_placement(lane, placed, moved):
     model = run(mimo.MimoModel(p), records)
     events = model.expect["stream"]
     tokens = [k for k, e in enumerate(events) if e["token"]]
-    assert tokens == [8 + model.ahead + placed]
+    assert tokens == [8 + placed]
     assert events[tokens[0]]["moved"] == moved

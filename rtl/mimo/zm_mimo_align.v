@@ -31,6 +31,8 @@ module zm_mimo_align #(
   localparam OUT_SAMPLES = 2 * P - 1 + 2 * CENTRE;
   localparam LEVELS = ZM_LANE_W;
   localparam SHIFT_W = ZM_LANE_W;
+  localparam FILL_W = $clog2(LOOKAHEAD + 1);
+  localparam [FILL_W-1:0] FILL_FULL = LOOKAHEAD[FILL_W-1:0];
 
   reg [HIST_SAMPLES*ELEM_W-1:0] al_hist_q;
   reg [ZM_SB_W-1:0] al_sb_hist_q[0:LOOKAHEAD-1];
@@ -38,6 +40,8 @@ module zm_mimo_align #(
   reg [SHIFT_W-1:0] al_pend_shift_q;
   reg [SHIFT_W-1:0] al_shift_use_q;
   reg al_tok_carry_q;
+  reg [FILL_W-1:0] al_fill_q;
+  wire al_primed;
 
   wire al_apply;
   wire [SHIFT_W-1:0] al_shift_next;
@@ -86,6 +90,18 @@ module zm_mimo_align #(
     end
   end
 
+  // Hold back the outputs of the first look-ahead beats after reset. Their
+  // lane 0 would come from the empty history, so they would be invented beats.
+  assign al_primed = (al_fill_q == FILL_FULL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_fill_q <= {FILL_W{1'b0}};
+    end else if (al_in_valid && !al_primed) begin
+      al_fill_q <= al_fill_q + 1'b1;
+    end
+  end
+
   // place the token of the beat that holds lane 0
   assign al_base_sb = al_sb_hist_q[LOOKAHEAD-1];
   assign al_base_tok = al_base_sb[ZM_SB_TOK];
@@ -105,11 +121,11 @@ module zm_mimo_align #(
       al_shift_q <= {SHIFT_W{1'b0}};
       al_tok_carry_q <= 1'b0;
     end else begin
-      al_valid_q <= al_in_valid;
-      al_tok_q   <= al_in_valid && al_tok_here;
-      al_moved_q <= al_in_valid && (al_tok_carry_q || al_tok_early);
-      al_slip_q  <= al_in_valid && al_base_sb[ZM_SB_SLIP];
-      al_mark_q  <= al_in_valid && al_apply;
+      al_valid_q <= al_in_valid && al_primed;
+      al_tok_q   <= al_in_valid && al_primed && al_tok_here;
+      al_moved_q <= al_in_valid && al_primed && (al_tok_carry_q || al_tok_early);
+      al_slip_q  <= al_in_valid && al_primed && al_base_sb[ZM_SB_SLIP];
+      al_mark_q  <= al_in_valid && al_primed && al_apply;
       if (al_in_valid) begin
         al_shift_q <= al_shift_next;
         al_tok_carry_q <= al_tok_later;

@@ -1,7 +1,8 @@
 // Equalizer checker
 
 module zm_mimo_sva #(
-    parameter int P = 8
+    parameter int P = 8,
+    parameter int NTAPS = 15
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -23,6 +24,19 @@ module zm_mimo_sva #(
   localparam int TAG_SLIP = 1;
   localparam int TAG_MARK = 2;
   localparam int TAG_MOVED = 6;
+  localparam int LOOKAHEAD = (4 * P - 4 + (NTAPS - 1) / 2) / (2 * P);
+
+  // count the look-ahead beats after reset, which leave no output beat
+  logic [7:0] fill_q;
+  logic primed;
+  assign primed = fill_q == 8'(LOOKAHEAD);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+    end else if (tr_valid && !primed) begin
+      fill_q <= fill_q + 8'd1;
+    end
+  end
 
   // delay the input valid by the unit latency
   logic [  LATENCY:0] live_q;
@@ -33,7 +47,7 @@ module zm_mimo_sva #(
       valid_q <= '0;
     end else begin
       live_q  <= {live_q[LATENCY-1:0], 1'b1};
-      valid_q <= {valid_q[LATENCY-2:0], tr_valid};
+      valid_q <= {valid_q[LATENCY-2:0], tr_valid && primed};
     end
   end
 
@@ -51,7 +65,7 @@ module zm_mimo_sva #(
     end
   end
 
-  // one output beat per input beat, fixed latency
+  // one output beat per input beat after the look-ahead, fixed latency
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n) live_q[LATENCY] |-> mi_valid == valid_q[LATENCY-1]);
 
@@ -91,7 +105,8 @@ module zm_mimo_sva #(
 endmodule
 
 bind zm_mimo zm_mimo_sva #(
-    .P(P)
+    .P(P),
+    .NTAPS(NTAPS)
 ) u_mimo_sva (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -119,6 +119,9 @@ class MimoModel:
         beat.update(shift=s, c0=2 * p * base + 2 * s, tok=bool(tok), moved=bool(moved), slip=bool(slip), mark=mark)
 
     def _fir(self, beat, inp):
+        # the first look-ahead beats after reset are dropped before the FIR
+        if beat["n"] < self.d:
+            return
         if self.mark_pend:
             beat["mark"] = True
             self.mark_pend = False
@@ -149,5 +152,7 @@ class MimoModel:
         self.expected.setdefault(beat["t"] + 6, {})["reg"] = regs
 
     def _trk(self, beat, inp):
+        if beat["n"] < self.d:
+            return
         out = [mat_apply(self.trk, xo, yo) for xo, yo in beat["fir"]]
         self.expected.setdefault(beat["t"] + 18, {})["out"] = (out, beat)

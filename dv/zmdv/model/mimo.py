@@ -99,6 +99,7 @@ class MimoModel(UnitModel):
         self.shift = 0
         self.pending = deque()
         self.held_token = None
+        self.formed = 0
         self.active_taps = self.ntaps
         self.mark_loads = []
 
@@ -126,7 +127,7 @@ class MimoModel(UnitModel):
         m_re, m_im = self.rot.at(t)
         return np.stack(matrix_apply(m_re, m_im, data[0], data[1], data[2], data[3]))
 
-    def form(self, u, window, sides, pend_taps):
+    def form(self, u, window, sides, pend_taps, primed=True):
         """Output event of the beat that entered in clock u."""
         p, c = self.p, self.centre
         tag = frame.Tag()
@@ -161,8 +162,9 @@ class MimoModel(UnitModel):
         fir = u + STAGE_FIR
         taps_re, taps_im, _ = self.taps.at(fir)
         # The first beat that uses a marked set carries one mark, however many marked sets it skipped.
+        # A dropped look-ahead beat never reaches the FIR, so it leaves the mark pending.
         used = [load for load in self.mark_loads if load + 1 <= fir]
-        if used:
+        if used and primed:
             tag.mark = 1
             self.mark_loads = [load for load in self.mark_loads if load + 1 > fir]
         half = self.active_taps // 2
@@ -199,9 +201,13 @@ class MimoModel(UnitModel):
     def process(self, t):
         while self.pending and self.pending[0][0] + STAGE_TRK < t:
             u, window, sides, pend_taps = self.pending.popleft()
-            event, reg_event = self.form(u, window, sides, pend_taps)
-            self.emit("reg", reg_event)
-            self.emit("stream", event)
+            # the first look-ahead beats after reset give no output beat
+            primed = self.formed >= self.ahead
+            event, reg_event = self.form(u, window, sides, pend_taps, primed)
+            if primed:
+                self.emit("reg", reg_event)
+                self.emit("stream", event)
+            self.formed += 1
         oldest = self.pending[0][0] if self.pending else t
         for log in (self.rot, self.taps, self.trk):
             log.trim(oldest)
