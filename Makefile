@@ -8,19 +8,24 @@ MUTANT_ARGS ?=
 BUILD_DIR := build
 TOP := zm_top
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test test-p64 speed elab clean
 
 all: lint test elab
 
-lint:
-	@mkdir -p $(BUILD_DIR)/lint
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -F rtl/build_$$b.f; \
-	  echo "lint: slang $$b"; \
-	  slang --quiet --top $(TOP) -F rtl/build_$$b.f; \
-	done
+# Each build is linted by its own pair of rules, so make -j runs them side
+# by side and the long P=64 lint overlaps the others.
+LINT_RULES := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint: $(LINT_RULES)
 	@echo "lint: passed"
+
+lint-verilator-%:
+	@echo "lint: verilator $*"
+	@verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -F rtl/build_$*.f
+
+lint-slang-%:
+	@echo "lint: slang $*"
+	@slang --quiet --top $(TOP) -F rtl/build_$*.f
 
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
@@ -31,7 +36,15 @@ elab:
 	@echo "elab: passed"
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) -q $(PYTEST_ARGS) dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) -q -m "not p64 and not speed" $(PYTEST_ARGS) dv/tests
+
+# the P=64 unit and top-level tests, which share the longest builds
+test-p64:
+	$(PYTHON) -m pytest -n 2 -q -m p64 $(PYTEST_ARGS) dv/tests
+
+# simulated beats per second of the P=8 top level
+speed:
+	$(PYTHON) -m pytest -q -s -m speed dv/tests/test_top_smoke.py
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -8,14 +8,9 @@ CDEQ = ("common/common.f", "cdeq/cdeq.f")
 SIZES = [4, 8, 16]
 CASES = ["identity", "overlap_save", "bank_switch", "window", "reset_in_traffic"]
 
-# P=64 runs a smoke subset, and its 256-point transforms are covered
-# through the whole unit.
+# P=64 runs a smoke subset from make test-p64, and its 256-point transforms
+# are covered through the whole unit.
 SMOKE_64 = ["overlap_save", "bank_switch"]
-SLOW_64 = pytest.mark.xfail(
-    reason="Verilator turns the P=64 unit into 774 MB of C++, which does not build within the CI budget",
-    run=False,
-    strict=False,
-)
 
 
 @pytest.mark.parametrize("p", SIZES)
@@ -36,7 +31,7 @@ def test_cdeq_transform(p, kind):
 @pytest.mark.parametrize(
     "p, testcase",
     [(p, case) for p in SIZES for case in CASES]
-    + [pytest.param(64, case, marks=SLOW_64) for case in SMOKE_64],
+    + [pytest.param(64, case, marks=pytest.mark.p64) for case in SMOKE_64],
 )
 def test_cdeq(p, testcase):
     run(

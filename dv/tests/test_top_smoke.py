@@ -1,16 +1,31 @@
-"""zm_top at P=64: acquisition and a short bit-exact run."""
-
-import os
+"""zm_top smoke test of every build: acquisition with fixed taps and a bit-exact run."""
 
 import pytest
 
 from zmdv.sim import BUILDS, run
 
-# The P=64 top level takes far longer to build than the CI budget allows, so
-# it runs only when ZM_RUN_P64=1 is set, from its own make target.
-P64 = pytest.mark.skipif(os.environ.get("ZM_RUN_P64") != "1", reason="P=64 build runs from its own make target")
+
+@pytest.mark.parametrize("build", ["small", "mid"])
+def test_top_smoke(build):
+    run("zm_top", "top.top_smoke", BUILDS[build], f"top_{build}", testcase="SmokeAcquire")
 
 
-@P64
+@pytest.mark.p64
 def test_top_smoke_p64():
     run("zm_top", "top.top_smoke", BUILDS["default"], "top_default", testcase="SmokeAcquire")
+
+
+# The architecture's simulation budget for the P=8 top level under cocotb,
+# which applies to the whole bench. The other two cases show where the time goes.
+SPEED_TARGET = 2000
+
+
+@pytest.mark.speed
+@pytest.mark.parametrize("testcase", ["SpeedFull", "SpeedNoProbe", "SpeedSimulator"])
+def test_top_speed(testcase, tmp_path):
+    path = tmp_path / "speed.txt"
+    run("zm_top", "top.top_smoke", BUILDS["main"], "top_main", testcase=testcase, extra_env={"ZM_SPEED_FILE": str(path)})
+    name, rate = path.read_text().split()
+    print(f"\n{name}: {float(rate):.0f} beats per second at P=8 (budget {SPEED_TARGET} for the whole bench)")
+    if name == "SpeedFull":
+        assert float(rate) >= SPEED_TARGET, f"{float(rate):.0f} beats per second, below {SPEED_TARGET}"

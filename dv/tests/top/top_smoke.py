@@ -1,27 +1,97 @@
-"""Smoke test of the P=64 build: acquisition and a short bit-exact run."""
+"""Smoke test of every build: acquisition and a bit-exact run."""
 
+import dataclasses
+import os
+import time
+
+import cocotb
 import pyuvm
+from cocotb.triggers import Timer
 
-from zmdv import channel, framing
+from zmdv import channel, env, framing
 
-from .bench import METRO, TopTest
+from .bench import CLOCK_NS, METRO, TopTest, build_params
 
-SEED_SMOKE = 6401
+SEED_SMOKE = 6400
+RUN_FRAMES = 2
+MAX_BER = 1e-4
+
+# CD of each build, within the reach of its overlap-save filter
+CD_PS_NM = {4: 300.0, 8: 500.0, 16: 1000.0, 64: 2000.0}
 
 
 @pyuvm.test()
 class SmokeAcquire(TopTest):
-    """Reset to lock in QPSK at 20 dB and one superframe checked bit for bit."""
+    """Reset to lock in QPSK at 20 dB with fixed taps, then two superframes checked bit for bit."""
 
-    CHANNEL = channel.ChannelConfig(snr_db=20.0, **METRO)
-    SEED = SEED_SMOKE
+    P = build_params()["P"]
+    CHANNEL = dataclasses.replace(channel.ChannelConfig(snr_db=20.0, **METRO), cd_ps_nm=CD_PS_NM[P])
+    SEED = SEED_SMOKE + P
     FORMAT = framing.QPSK
-    CLOCKS = 14 * 256 * 4
+    # four superframes to lock, the run and a margin
+    CLOCKS = 10 * framing.SF_LEN // P
 
     async def body(self):
         bench = self.bench
-        await bench.acquire(frames=8)
-        await bench.run_frames(1.2)
-        bench.check_decoder(min_frames=1, max_ber=1e-4)
+        await bench.acquire(frames=4)
+        await bench.run_frames(RUN_FRAMES + 1.2)
+        bench.check_decoder(min_frames=RUN_FRAMES, max_ber=MAX_BER)
         bench.report_snr()
         bench.check_boundaries()
+
+
+class SpeedBase(TopTest):
+    """Simulated beats per second over acquisition and one superframe, written to ZM_SPEED_FILE."""
+
+    P = build_params()["P"]
+    CHANNEL = dataclasses.replace(channel.ChannelConfig(snr_db=20.0, **METRO), cd_ps_nm=CD_PS_NM[P])
+    SEED = SEED_SMOKE + P
+    FORMAT = framing.QPSK
+    CLOCKS = 10 * framing.SF_LEN // P
+
+    async def body(self):
+        bench = self.bench
+        start_beats = bench.adc.beats
+        start = time.perf_counter()
+        await bench.acquire(frames=4)
+        await bench.run_frames(1)
+        rate = (bench.adc.beats - start_beats) / (time.perf_counter() - start)
+        probes = "with the boundary probes" if self.PROBE else "without the boundary probes"
+        bench.log(f"simulation speed: {rate:.0f} beats per second at P={bench.p}, {probes}")
+        path = os.environ.get("ZM_SPEED_FILE")
+        if path:
+            with open(path, "a") as handle:
+                handle.write(f"{type(self).__name__} {rate:.1f}\n")
+
+
+@pyuvm.test()
+class SpeedFull(SpeedBase):
+    """Beats per second of the whole bench, as the acquisition tests run it."""
+
+    PROBE = True
+
+
+@pyuvm.test()
+class SpeedNoProbe(SpeedBase):
+    """Beats per second with the ADC driver, decoder and symbol monitor only."""
+
+    PROBE = False
+
+
+@cocotb.test()
+async def SpeedSimulator(dut):
+    """Beats per second of the simulator alone: clock, reset and a constant ADC input, no Python per clock."""
+    params = build_params()
+    for lane in channel.LANES:
+        getattr(dut, f"adc_{lane}").value = 0
+    dut.adc_valid.value = 1
+    await env.clock_and_reset(dut, CLOCK_NS)
+    clocks = 4 * framing.SF_LEN // params["P"]
+    start = time.perf_counter()
+    await Timer(clocks * CLOCK_NS, unit="ns")
+    rate = clocks / (time.perf_counter() - start)
+    dut._log.info(f"simulation speed: {rate:.0f} beats per second at P={params['P']}, simulator alone")
+    path = os.environ.get("ZM_SPEED_FILE")
+    if path:
+        with open(path, "a") as handle:
+            handle.write(f"SpeedSimulator {rate:.1f}\n")
