@@ -16,7 +16,9 @@ def test_top_smoke_p64():
 
 
 # The architecture's simulation budget for the P=8 top level under cocotb,
-# which applies to the whole bench. The other two cases show where the time goes.
+# which applies to the whole bench and is checked against process time, so
+# that other jobs on the machine do not count. The other two cases show where
+# the time goes.
 SPEED_TARGET = 2000
 
 
@@ -25,7 +27,8 @@ SPEED_TARGET = 2000
 def test_top_speed(testcase, tmp_path):
     path = tmp_path / "speed.txt"
     run("zm_top", "top.top_smoke", BUILDS["main"], "top_main", testcase=testcase, extra_env={"ZM_SPEED_FILE": str(path)})
-    name, rate = path.read_text().split()
-    print(f"\n{name}: {float(rate):.0f} beats per second at P=8 (budget {SPEED_TARGET} for the whole bench)")
+    name, wall, cpu = path.read_text().split()
+    print(f"\n{name}: {float(cpu):.0f} beats per process second, {float(wall):.0f} per wall second at P=8 "
+          f"(budget {SPEED_TARGET} for the whole bench)")
     if name == "SpeedFull":
-        assert float(rate) >= SPEED_TARGET, f"{float(rate):.0f} beats per second, below {SPEED_TARGET}"
+        assert float(cpu) >= SPEED_TARGET, f"{float(cpu):.0f} beats per process second, below {SPEED_TARGET}"

@@ -40,6 +40,21 @@ class SmokeAcquire(TopTest):
         bench.check_boundaries()
 
 
+def report_speed(name, beats, start, what):
+    """Log beats per second of wall time and of process time, and append them to ZM_SPEED_FILE.
+
+    Process time counts the simulator and Python together and leaves out the
+    time that other jobs on a loaded machine take.
+    """
+    wall = beats / (time.perf_counter() - start[0])
+    cpu = beats / (time.process_time() - start[1])
+    cocotb.log.info(f"simulation speed: {wall:.0f} beats per wall second, {cpu:.0f} per process second, {what}")
+    path = os.environ.get("ZM_SPEED_FILE")
+    if path:
+        with open(path, "a") as handle:
+            handle.write(f"{name} {wall:.1f} {cpu:.1f}\n")
+
+
 class SpeedBase(TopTest):
     """Simulated beats per second over acquisition and one superframe, written to ZM_SPEED_FILE."""
 
@@ -52,16 +67,11 @@ class SpeedBase(TopTest):
     async def body(self):
         bench = self.bench
         start_beats = bench.adc.beats
-        start = time.perf_counter()
+        start = (time.perf_counter(), time.process_time())
         await bench.acquire(frames=4)
         await bench.run_frames(1)
-        rate = (bench.adc.beats - start_beats) / (time.perf_counter() - start)
         probes = "with the boundary probes" if self.PROBE else "without the boundary probes"
-        bench.log(f"simulation speed: {rate:.0f} beats per second at P={bench.p}, {probes}")
-        path = os.environ.get("ZM_SPEED_FILE")
-        if path:
-            with open(path, "a") as handle:
-                handle.write(f"{type(self).__name__} {rate:.1f}\n")
+        report_speed(type(self).__name__, bench.adc.beats - start_beats, start, f"P={bench.p}, {probes}")
 
 
 @pyuvm.test()
@@ -87,11 +97,6 @@ async def SpeedSimulator(dut):
     dut.adc_valid.value = 1
     await env.clock_and_reset(dut, CLOCK_NS)
     clocks = 4 * framing.SF_LEN // params["P"]
-    start = time.perf_counter()
+    start = (time.perf_counter(), time.process_time())
     await Timer(clocks * CLOCK_NS, unit="ns")
-    rate = clocks / (time.perf_counter() - start)
-    dut._log.info(f"simulation speed: {rate:.0f} beats per second at P={params['P']}, simulator alone")
-    path = os.environ.get("ZM_SPEED_FILE")
-    if path:
-        with open(path, "a") as handle:
-            handle.write(f"SpeedSimulator {rate:.1f}\n")
+    report_speed("SpeedSimulator", clocks, start, f"P={params['P']}, simulator alone")
