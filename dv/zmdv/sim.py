@@ -44,15 +44,9 @@ VERILATOR_ARGS = [
 ]
 
 # Module depth whose nets the benches read. The zm_top and zm_cdeq benches
-# read the top nets only, and a hierarchical block counts its depth from its
-# own top, so a larger depth there would make every butterfly public.
+# read the top nets only.
 PUBLIC_DEPTH = {"zm_top": 1, "zm_cdeq": 1}
 PUBLIC_DEPTH_UNIT = 2
-
-# Builds from this P on verilate the blocks listed in hier.vlt separately.
-HIER_MIN_P = 64
-HIER_VLT = RTL / "lint" / "hier.vlt"
-HIER_ARGS = ["--hierarchical", "-j", "4"]
 
 
 def _file_list(path):
@@ -139,9 +133,6 @@ def build(
         "--public-depth",
         str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT)),
     ]
-    if parameters.get("P", 0) >= HIER_MIN_P and toplevel in ("zm_top", "zm_cdeq"):
-        sources.append(HIER_VLT)
-        args += HIER_ARGS
     args += list(extra_args)
     build_dir = BUILD / (build_name(toplevel, parameters, filelists, extra_sources, args, sva) + BUILD_TAG)
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -153,11 +144,6 @@ def build(
         if stamp_file.exists() and stamp_file.read_text() == stamp:
             return build_dir
         print(f"building {toplevel} {parameters} for {name} in {build_dir}", flush=True)
-        # Verilator skips a run whose inputs are unchanged, which leaves an
-        # interrupted hierarchical build without its makefile.
-        if not (build_dir / "Vtop.mk").exists():
-            for dat in build_dir.glob("*__verFiles.dat"):
-                dat.unlink()
         runner = get_runner("verilator")
         try:
             runner.build(
