@@ -33,8 +33,9 @@ Part                            Contents
 Each top-level test is a pyuvm ``uvm_test``. Its environment holds the ADC
 agent, the APB agent and the decoder monitor, and the bench object that
 they share is passed through the configuration database. The ADC driver
-and the decoder model run in one coroutine per clock, which keeps the P=8
-top level above 2,000 beats per second of testbench time. Every test runs
+and the decoder model run in one coroutine per clock. The simulation budget
+is 2,000 beats per second at P=8 for the whole bench, and ``make speed``
+measures it (see Results). Every test runs
 under a clock watchdog and prints its progress (sequencer states, commits,
 superframes received) while it runs.
 
@@ -106,7 +107,9 @@ CD bank switch                 switch to a reloaded bank under traffic          
 reset                          asynchronous reset in mid-traffic, a transfer     ``ResetMidTraffic``                          written
                                held across reset, a read in the first clock
                                after reset, reset values, relock
-P=64 build                     acquisition and one bit-exact superframe          ``SmokeAcquire``                             written
+every build                    acquisition with fixed taps and two bit-exact     ``SmokeAcquire``                             written
+                               superframes at P=4, 16 and 64 (P=64 from
+                               ``make test-p64``)
 deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
@@ -174,7 +177,8 @@ Test                               Check
 Results
 -------
 
-The table gives the state of the top-level tests at P=8. Runs from the CI
+The table gives the state of the top-level tests at P=8 and of the smoke test
+at the other builds. Runs from the CI
 setting start from a random initial state (``+verilator+rand+reset+2``).
 
 ==================== ========================================================================
@@ -188,7 +192,14 @@ Test                 Result
                      ingress, cdeq, tr, mimo, sync, adapt and mon match their models, cpr,
                      foe and demap do not.
 other P=8 tests      expected to stop at the same tap window write, marked as known failures
-P=64 smoke test      not run, it needs its own make target (``ZM_RUN_P64=1``)
+``SmokeAcquire``     P=4, CD 300 ps/nm: LOCKED after 1.97 superframes, two output
+                     superframes without bit errors, output SNR 19.5/19.5 dB against
+                     18.7/18.5 dB for the float model at 20 dB. ingress, cdeq, tr, mimo,
+                     sync, cpr, demap and mon match their models, adapt and foe do not.
+                     P=16 and P=64 have not yet run to the end.
+simulation speed     ``make speed`` at P=8, in beats per second of process time: 303 for
+                     the whole bench, 627 without the boundary probes, 1,740 for the
+                     simulator alone
 ==================== ========================================================================
 
 Known limits

@@ -5,29 +5,29 @@ import pytest
 from zmdv.sim import BUILDS, run
 
 # Known issues, kept in the suite until the chain matches its unit models.
-FOE_MISMATCH_SMALL = pytest.mark.xfail(
-    reason="the chain does not yet match its unit models at P=4: locks and decodes two superframes "
-    "without bit errors, but the foe output differs from the model (seed 6404: first mismatch at "
-    "clock 16529, foe stream event 16443 lane 1 field xi)",
+CHAIN_MISMATCH_SMALL = pytest.mark.xfail(
+    reason="the chain does not yet match its unit models at P=4: it locks and decodes two superframes "
+    "without bit errors, but two boundaries differ from their models (seed 6404): adapt at clock 1 "
+    "(converged event 0: expected 1, seen 0) and foe at clock 16529 (stream event 16443 lane 1 field xi)",
     strict=False,
 )
-FOE_MISMATCH_OTHER = pytest.mark.xfail(
-    reason="the chain does not match its unit models at P=4 and P=8 (first mismatch in foe), and this "
-    "build has not yet been seen to pass",
+CHAIN_MISMATCH_OTHER = pytest.mark.xfail(
+    reason="the chain does not match its unit models at P=4 (adapt and foe) and P=8 (cpr and foe), and "
+    "this build has not yet been seen to pass",
     strict=False,
 )
 
 
 @pytest.mark.parametrize(
     "build",
-    [pytest.param("small", marks=FOE_MISMATCH_SMALL), pytest.param("mid", marks=FOE_MISMATCH_OTHER)],
+    [pytest.param("small", marks=CHAIN_MISMATCH_SMALL), pytest.param("mid", marks=CHAIN_MISMATCH_OTHER)],
 )
 def test_top_smoke(build):
     run("zm_top", "top.top_smoke", BUILDS[build], f"top_{build}", testcase="SmokeAcquire")
 
 
 @pytest.mark.p64
-@FOE_MISMATCH_OTHER
+@CHAIN_MISMATCH_OTHER
 def test_top_smoke_p64():
     run("zm_top", "top.top_smoke", BUILDS["default"], "top_default", testcase="SmokeAcquire")
 
