@@ -178,8 +178,8 @@ Results
 -------
 
 The table gives the state of the top-level tests at P=8 and of the smoke test
-at the other builds. Runs from the CI
-setting start from a random initial state (``+verilator+rand+reset+2``).
+at the other builds. Runs from the CI setting start from a random initial
+state (``+verilator+rand+reset+2``).
 
 ==================== ========================================================================
 Test                 Result
