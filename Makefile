@@ -38,7 +38,7 @@ elab:
 test:
 	$(PYTHON) -m pytest -n $(JOBS) -q -m "not p64 and not speed" $(PYTEST_ARGS) dv/tests
 
-# the P=64 unit and top-level tests, which share the longest builds
+# the tests on the P=64 builds of zm_cdeq and zm_top, the longest to compile
 test-p64:
 	$(PYTHON) -m pytest -n 2 -q -m p64 $(PYTEST_ARGS) dv/tests
 
