@@ -106,7 +106,9 @@ First review
      - Capture kept one beat in 16, too short for a training sequence.
      - medium
      - The capture buffer is banked 2P entries wide.
-     - Not yet written, because the capture buffer is not built.
+     - ``test_mon_unit`` at P = 8 (a raw record with random gaps and a
+       symbol record, each compared entry by entry with the driven beats).
+       The top-level capture test is not yet written.
    * - R12
      - A commit of 25 taps or 64 phases cannot apply on the default build.
      - medium

@@ -131,7 +131,7 @@ IQ imbalance and DC residual   residual after ingress against the specified     
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only
 commit during loss of lock     rebase with a token in flight (R5)                none                                         not yet
 singularity                    re-seed of the Y row and restart from CMA         none                                         not yet
-capture buffer (R11)           raw record equal to the driven samples            none                                         not yet
+capture buffer (R11)           raw record equal to the driven samples            none at the top level                        unit test
 CD bank write refusal (R4)     writes to each bank before, during and after a    none at the top level                        unit test
                                commit
 out-of-range commit (R12)      SH_TAPS and SH_NPHASE above the build maximum     none at the top level                        ctl test

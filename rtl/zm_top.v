@@ -62,6 +62,9 @@ module zm_top #(
   wire [31:0] cfg_mon_los;
   wire [31:0] cfg_mon_watchdog;
   wire [31:0] cfg_mon_lol;
+  wire [31:0] cfg_mon_meas;
+  wire [31:0] cfg_mon_cap_ctrl;
+  wire [ZM_MON_CMD_W-1:0] cfg_mon_cap_cmd;
 
   // pending bank and token
   wire [ZM_FMT_W-1:0] cm_pend_format;
@@ -222,6 +225,7 @@ module zm_top #(
   wire mo_watchdog;
   wire mo_lol;
   wire [31:0] mo_status;
+  wire [32*ZM_MON_RO_N-1:0] mo_regs;
 
   // reset release
   zm_rst_sync u_rst_sync (
@@ -264,6 +268,9 @@ module zm_top #(
       .cfg_mon_los(cfg_mon_los),
       .cfg_mon_watchdog(cfg_mon_watchdog),
       .cfg_mon_lol(cfg_mon_lol),
+      .cfg_mon_meas(cfg_mon_meas),
+      .cfg_mon_cap_ctrl(cfg_mon_cap_ctrl),
+      .cfg_mon_cap_cmd(cfg_mon_cap_cmd),
       .cm_pend_format(cm_pend_format),
       .cm_pend_cd_bank(cm_pend_cd_bank),
       .cm_pend_taps(cm_pend_taps),
@@ -334,7 +341,8 @@ module zm_top #(
       .mo_los(mo_los),
       .mo_watchdog(mo_watchdog),
       .mo_lol(mo_lol),
-      .mo_status(mo_status)
+      .mo_status(mo_status),
+      .mo_regs(mo_regs)
   );
 
   zm_ingress #(
@@ -665,6 +673,10 @@ module zm_top #(
       .clk(clk),
       .rst_n(rst_sync_n),
       .adc_valid(adc_valid),
+      .adc_xi(adc_xi),
+      .adc_xq(adc_xq),
+      .adc_yi(adc_yi),
+      .adc_yq(adc_yq),
       .ig_stat_valid(ig_stat_valid),
       .ig_power_x(ig_power_x),
       .ig_power_y(ig_power_y),
@@ -672,6 +684,7 @@ module zm_top #(
       .ig_clip_y(ig_clip_y),
       .sy_frame_miss(sy_frame_miss),
       .sy_frame_ok(sy_frame_ok),
+      .sy_corr_valid(sy_corr_valid),
       .cp_valid(cp_valid),
       .cp_xi(cp_xi),
       .cp_xq(cp_xq),
@@ -679,11 +692,15 @@ module zm_top #(
       .cp_yq(cp_yq),
       .cp_tag(cp_tag),
       .cp_uncorrectable(cp_uncorrectable),
+      .dm_tok(dm_tok),
       .fo_freq(fo_freq),
       .cm_pend_format(cm_pend_format),
       .cfg_mon_los(cfg_mon_los),
       .cfg_mon_watchdog(cfg_mon_watchdog),
       .cfg_mon_lol(cfg_mon_lol),
+      .cfg_mon_meas(cfg_mon_meas),
+      .cfg_mon_cap_ctrl(cfg_mon_cap_ctrl),
+      .cfg_mon_cap_cmd(cfg_mon_cap_cmd),
       .seq_state(seq_state),
       .seq_clear(seq_clear),
       .mo_win_req(mo_win_req),
@@ -696,7 +713,8 @@ module zm_top #(
       .mo_los(mo_los),
       .mo_watchdog(mo_watchdog),
       .mo_lol(mo_lol),
-      .mo_status(mo_status)
+      .mo_status(mo_status),
+      .mo_regs(mo_regs)
   );
 
 endmodule

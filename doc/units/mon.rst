@@ -143,7 +143,8 @@ measurement keeps an open flag, a superframe count ``n`` and its own copy
 So a window spans exactly ``2^s`` superframes from one ``sof`` beat to
 the next ``sof`` beat that starts a window, and a change of the shift
 applies from the next window. ``seq_clear`` discards the open window of
-both measurements without publishing it. A window is published only if it
+both measurements without publishing it, and a beat presented in the
+clock of ``seq_clear`` is taken after the clear. A window is published only if it
 contains exactly the expected number of reference symbols (below). If it
 does not, which happens when zm_sync rebases its counter inside the
 window, the window is dropped and a drop count is incremented instead.
@@ -316,7 +317,9 @@ reset the clock before counts as low. Events count only in ARMED. When
 events of several causes come in one clock, the lowest code is recorded.
 In POST, and in ARMED once a trigger is pending, any further host trigger
 or enabled event is ignored and sets ``MON_CAP_STATUS.MISSED``. In IDLE
-and DONE every trigger is ignored without a flag.
+and DONE every trigger is ignored without a flag, and so is every event in
+the clock of an ARM command (a TRIGGER in the same write is the
+exception given below).
 
 ``MON_CAP_STATUS`` records the state, the source and cause of the record,
 MISSED and K. For a symbol record ``MON_CAP_FRAME`` holds the superframe

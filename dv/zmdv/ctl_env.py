@@ -293,7 +293,7 @@ STATUS_INPUTS_1 = (
 STATUS_INPUTS_W = (
     "ig_power_x", "ig_power_y", "ig_clip_x", "ig_clip_y", "tr_slip_count", "tr_status",
     "synth_freq", "ad_status", "sy_status", "sy_misses", "fo_freq", "cp_status", "dm_sigma_x",
-    "dm_sigma_y", "mo_status",
+    "dm_sigma_y", "mo_status", "mo_regs",
 )
 
 
@@ -303,6 +303,8 @@ def status_values(seed):
     values = {}
     for name in STATUS_INPUTS_W:
         width = 16 if name in ("ig_clip_x", "ig_clip_y", "tr_slip_count", "synth_freq") else 32
+        if name == "mo_regs":
+            width = 32 * len(cm.MON_RO_WORDS)
         values[name] = rng.getrandbits(width)
     # keep the sequencer inputs of mo_status quiet
     values["mo_status"] &= ~((1 << cm.MON_ST_LOL_MISS) | (1 << cm.MON_ST_LOL_SLIP) |

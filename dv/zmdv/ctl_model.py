@@ -120,6 +120,14 @@ def _build(params):
     return params["P"] | params["NTAPS"] << 8 | params["NPHASES"] << 16
 
 
+# zm_mon read-only words on mo_regs, in word order
+MON_RO_WORDS = (
+    ("SNR_X", 0x0218), ("SNR_Y", 0x021C), ("EVM", 0x0220), ("MSE_X", 0x0224),
+    ("MSE_Y", 0x0228), ("MEAS_STATUS", 0x022C), ("BER_X", 0x0230), ("BER_Y", 0x0234),
+    ("BER_BITS", 0x0238), ("FREQ_COARSE", 0x023C), ("FREQ_FINE", 0x0260),
+    ("CAP_STATUS", 0x026C), ("CAP_FRAME", 0x0270),
+)
+
 # access: RW, RO (live status), RC (committed, read only), W1C, WO, CMD (commit request)
 REGS = [
     Reg("ID", 0x0000, "RO", ID_VALUE),
@@ -178,6 +186,12 @@ REGS = [
     Reg("MON_LOL", 0x0208, "RW", None),
     Reg("MON_STATUS", 0x020C, "RO"),
     Reg("MON_FREQ", 0x0210, "RO"),
+    Reg("MON_MEAS", 0x0214, "RW", None),
+] + [
+    Reg(f"MON_{name}", addr, "RO") for name, addr in MON_RO_WORDS
+] + [
+    Reg("MON_CAP_CTRL", 0x0264, "RW", None),
+    Reg("MON_CAP_CMD", 0x0268, "WO", 0),
 ] + [
     Reg(f"SEQ_TO_{STATE_NAMES[state]}", 0x0240 + 4 * index, "RW", 0x2000, held=0xFFFF)
     for index, state in enumerate(TIMED_STATES)
@@ -189,7 +203,8 @@ BY_ADDR = {reg.addr: reg for reg in REGS}
 # unit configuration registers, whose reset values the unit sections define
 UNIT_DEFINED_RESET = (
     "ING_SKEW", "ING_DC", "ING_GSOP", "ING_AGC", "TR_CTRL", "ADAPT_CTRL", "SYNC_CTRL",
-    "FOE_CTRL", "CPR_CTRL", "DEMAP_CTRL", "MON_LOS", "MON_WATCHDOG", "MON_LOL",
+    "FOE_CTRL", "CPR_CTRL", "DEMAP_CTRL", "MON_LOS", "MON_WATCHDOG", "MON_LOL", "MON_MEAS",
+    "MON_CAP_CTRL",
 )
 
 # live status registers and the inputs they show
@@ -210,6 +225,10 @@ STATUS_SOURCES = {
     "MON_STATUS": lambda s: s["mo_status"],
     "MON_FREQ": lambda s: s["fo_freq"],
 }
+STATUS_SOURCES.update({
+    f"MON_{name}": (lambda s, word=word: s["mo_regs"] >> (32 * word) & 0xFFFFFFFF)
+    for word, (name, _) in enumerate(MON_RO_WORDS)
+})
 
 COMMITTED = ("FORMAT", "CD_BANK", "TAPS", "MU", "TR_GAIN", "FOE_GAIN", "NPHASE")
 

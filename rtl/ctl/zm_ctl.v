@@ -34,6 +34,9 @@ module zm_ctl #(
     cfg_mon_los,
     cfg_mon_watchdog,
     cfg_mon_lol,
+    cfg_mon_meas,
+    cfg_mon_cap_ctrl,
+    cfg_mon_cap_cmd,
     cm_pend_format,
     cm_pend_cd_bank,
     cm_pend_taps,
@@ -104,7 +107,8 @@ module zm_ctl #(
     mo_los,
     mo_watchdog,
     mo_lol,
-    mo_status
+    mo_status,
+    mo_regs
 );
 
   `include "zm_params.vh"
@@ -142,6 +146,9 @@ module zm_ctl #(
   output wire [31:0] cfg_mon_los;
   output wire [31:0] cfg_mon_watchdog;
   output wire [31:0] cfg_mon_lol;
+  output wire [31:0] cfg_mon_meas;
+  output wire [31:0] cfg_mon_cap_ctrl;
+  output wire [ZM_MON_CMD_W-1:0] cfg_mon_cap_cmd;
 
   // pending bank and token
   output wire [ZM_FMT_W-1:0] cm_pend_format;
@@ -223,6 +230,7 @@ module zm_ctl #(
   input wire mo_watchdog;
   input wire mo_lol;
   input wire [31:0] mo_status;
+  input wire [32*ZM_MON_RO_N-1:0] mo_regs;
 
 
   // APB to register file
@@ -382,6 +390,7 @@ module zm_ctl #(
       .mo_watchdog(mo_watchdog),
       .mo_lol(mo_lol),
       .mo_status(mo_status),
+      .mo_regs(mo_regs),
       .cfg_ctrl(cfg_ctrl),
       .cfg_ing_skew(cfg_ing_skew),
       .cfg_ing_dc(cfg_ing_dc),
@@ -398,6 +407,9 @@ module zm_ctl #(
       .cfg_mon_los(cfg_mon_los),
       .cfg_mon_watchdog(cfg_mon_watchdog),
       .cfg_mon_lol(cfg_mon_lol),
+      .cfg_mon_meas(cfg_mon_meas),
+      .cfg_mon_cap_ctrl(cfg_mon_cap_ctrl),
+      .cfg_mon_cap_cmd(cfg_mon_cap_cmd),
       .cm_pend_format(cm_pend_format),
       .cm_pend_cd_bank(cm_pend_cd_bank),
       .cm_pend_taps(cm_pend_taps),

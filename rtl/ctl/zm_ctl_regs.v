@@ -69,6 +69,7 @@ module zm_ctl_regs #(
     mo_watchdog,
     mo_lol,
     mo_status,
+    mo_regs,
     cfg_ctrl,
     cfg_ing_skew,
     cfg_ing_dc,
@@ -85,6 +86,9 @@ module zm_ctl_regs #(
     cfg_mon_los,
     cfg_mon_watchdog,
     cfg_mon_lol,
+    cfg_mon_meas,
+    cfg_mon_cap_ctrl,
+    cfg_mon_cap_cmd,
     cm_pend_format,
     cm_pend_cd_bank,
     cm_pend_taps,
@@ -171,6 +175,7 @@ module zm_ctl_regs #(
   input wire mo_watchdog;
   input wire mo_lol;
   input wire [31:0] mo_status;
+  input wire [32*ZM_MON_RO_N-1:0] mo_regs;
 
   // configuration, pending bank and interrupt
   output wire [31:0] cfg_ctrl;
@@ -189,6 +194,9 @@ module zm_ctl_regs #(
   output wire [31:0] cfg_mon_los;
   output wire [31:0] cfg_mon_watchdog;
   output wire [31:0] cfg_mon_lol;
+  output wire [31:0] cfg_mon_meas;
+  output wire [31:0] cfg_mon_cap_ctrl;
+  output wire [ZM_MON_CMD_W-1:0] cfg_mon_cap_cmd;
   output wire [ZM_FMT_W-1:0] cm_pend_format;
   output wire [ZM_BANK_W-1:0] cm_pend_cd_bank;
   output wire [ZM_TAPS_W-1:0] cm_pend_taps;
@@ -234,6 +242,8 @@ module zm_ctl_regs #(
   reg [31:0] rg_mon_los_q;
   reg [31:0] rg_mon_watchdog_q;
   reg [31:0] rg_mon_lol_q;
+  reg [31:0] rg_mon_meas_q;
+  reg [31:0] rg_mon_cap_ctrl_q;
 
   // shadow, pending and active banks
   reg [ZM_FMT_W-1:0] rg_sh_format_q;
@@ -497,6 +507,31 @@ module zm_ctl_regs #(
       end
       ZM_REG_MON_STATUS: rg_old = mo_status;
       ZM_REG_MON_FREQ: rg_old = fo_freq;
+      ZM_REG_MON_MEAS: begin
+        rg_old = rg_mon_meas_q;
+        rg_writable = 1'b1;
+      end
+      ZM_REG_MON_SNR_X: rg_old = mo_regs[ZM_MON_RO_SNR_X*32+:32];
+      ZM_REG_MON_SNR_Y: rg_old = mo_regs[ZM_MON_RO_SNR_Y*32+:32];
+      ZM_REG_MON_EVM: rg_old = mo_regs[ZM_MON_RO_EVM*32+:32];
+      ZM_REG_MON_MSE_X: rg_old = mo_regs[ZM_MON_RO_MSE_X*32+:32];
+      ZM_REG_MON_MSE_Y: rg_old = mo_regs[ZM_MON_RO_MSE_Y*32+:32];
+      ZM_REG_MON_MEAS_STATUS: rg_old = mo_regs[ZM_MON_RO_MEAS_STATUS*32+:32];
+      ZM_REG_MON_BER_X: rg_old = mo_regs[ZM_MON_RO_BER_X*32+:32];
+      ZM_REG_MON_BER_Y: rg_old = mo_regs[ZM_MON_RO_BER_Y*32+:32];
+      ZM_REG_MON_BER_BITS: rg_old = mo_regs[ZM_MON_RO_BER_BITS*32+:32];
+      ZM_REG_MON_FREQ_COARSE: rg_old = mo_regs[ZM_MON_RO_FREQ_COARSE*32+:32];
+      ZM_REG_MON_FREQ_FINE: rg_old = mo_regs[ZM_MON_RO_FREQ_FINE*32+:32];
+      ZM_REG_MON_CAP_CTRL: begin
+        rg_old = rg_mon_cap_ctrl_q;
+        rg_writable = 1'b1;
+      end
+      ZM_REG_MON_CAP_CMD: begin
+        rg_old = 32'd0;
+        rg_writable = 1'b1;
+      end
+      ZM_REG_MON_CAP_STATUS: rg_old = mo_regs[ZM_MON_RO_CAP_STATUS*32+:32];
+      ZM_REG_MON_CAP_FRAME: rg_old = mo_regs[ZM_MON_RO_CAP_FRAME*32+:32];
       ZM_REG_SEQ_TO_WAIT: begin
         rg_old = {16'd0, rg_seq_to_q[0*ZM_SEQ_TO_W+:ZM_SEQ_TO_W]};
         rg_writable = 1'b1;
@@ -539,7 +574,7 @@ module zm_ctl_regs #(
       rg_err = !rg_writable || !rg_range_ok ||
           ((ap_addr == ZM_REG_COMMIT) && cm_busy) ||
           ((ap_addr == ZM_REG_COMMIT_CANCEL) && cm_cancel_block);
-    end else if (ap_addr != ZM_REG_COMMIT_CANCEL) begin
+    end else if ((ap_addr != ZM_REG_COMMIT_CANCEL) && (ap_addr != ZM_REG_MON_CAP_CMD)) begin
       rg_rdata = rg_old;
     end
   end
@@ -550,6 +585,8 @@ module zm_ctl_regs #(
   assign cm_cancel_req = rg_wr && (ap_addr == ZM_REG_COMMIT_CANCEL) &&
       rg_merged[ZM_COMMIT_CANCEL_REQ];
   assign sq_restart = rg_wr && (ap_addr == ZM_REG_CTRL) && rg_merged[ZM_CTRL_RESTART];
+  assign cfg_mon_cap_cmd = (rg_wr && (ap_addr == ZM_REG_MON_CAP_CMD)) ?
+      rg_merged[ZM_MON_CMD_W-1:0] : {ZM_MON_CMD_W{1'b0}};
 
   // write control, interrupt enable and timeouts
   always @(posedge clk or negedge rst_n) begin
@@ -591,6 +628,8 @@ module zm_ctl_regs #(
       rg_mon_los_q <= ZM_RST_MON_LOS;
       rg_mon_watchdog_q <= ZM_RST_MON_WATCHDOG;
       rg_mon_lol_q <= ZM_RST_MON_LOL;
+      rg_mon_meas_q <= ZM_RST_MON_MEAS;
+      rg_mon_cap_ctrl_q <= ZM_RST_MON_CAP_CTRL;
     end else if (rg_wr) begin
       case (ap_addr)
         ZM_REG_ING_SKEW: rg_ing_skew_q <= rg_merged;
@@ -608,6 +647,8 @@ module zm_ctl_regs #(
         ZM_REG_MON_LOS: rg_mon_los_q <= rg_merged;
         ZM_REG_MON_WATCHDOG: rg_mon_watchdog_q <= rg_merged;
         ZM_REG_MON_LOL: rg_mon_lol_q <= rg_merged;
+        ZM_REG_MON_MEAS: rg_mon_meas_q <= rg_merged;
+        ZM_REG_MON_CAP_CTRL: rg_mon_cap_ctrl_q <= rg_merged;
         default: ;
       endcase
     end
@@ -755,6 +796,8 @@ module zm_ctl_regs #(
   assign cfg_mon_los = rg_mon_los_q;
   assign cfg_mon_watchdog = rg_mon_watchdog_q;
   assign cfg_mon_lol = rg_mon_lol_q;
+  assign cfg_mon_meas = rg_mon_meas_q;
+  assign cfg_mon_cap_ctrl = rg_mon_cap_ctrl_q;
   assign cm_pend_format = rg_pd_format_q;
   assign cm_pend_cd_bank = rg_pd_cd_bank_q;
   assign cm_pend_taps = rg_pd_taps_q;

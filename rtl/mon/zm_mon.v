@@ -7,6 +7,10 @@ module zm_mon #(
     input wire rst_n,
 
     input wire adc_valid,
+    input wire [P*16-1:0] adc_xi,
+    input wire [P*16-1:0] adc_xq,
+    input wire [P*16-1:0] adc_yi,
+    input wire [P*16-1:0] adc_yq,
     input wire ig_stat_valid,
     input wire [31:0] ig_power_x,
     input wire [31:0] ig_power_y,
@@ -15,6 +19,7 @@ module zm_mon #(
 
     input wire sy_frame_miss,
     input wire sy_frame_ok,
+    input wire sy_corr_valid,
 
     input wire cp_valid,
     input wire [P*12-1:0] cp_xi,
@@ -23,12 +28,16 @@ module zm_mon #(
     input wire [P*12-1:0] cp_yq,
     input wire [36+4*P-1:0] cp_tag,
     input wire cp_uncorrectable,
+    input wire dm_tok,
 
     input wire [0:0] cm_pend_format,
     input wire [31:0] fo_freq,
     input wire [31:0] cfg_mon_los,
     input wire [31:0] cfg_mon_watchdog,
     input wire [31:0] cfg_mon_lol,
+    input wire [31:0] cfg_mon_meas,
+    input wire [31:0] cfg_mon_cap_ctrl,
+    input wire [2:0] cfg_mon_cap_cmd,
     input wire [3:0] seq_state,
     input wire seq_clear,
 
@@ -36,14 +45,15 @@ module zm_mon #(
     input wire mo_win_we,
     input wire [11:0] mo_win_addr,
     input wire [31:0] mo_win_wdata,
-    output reg mo_win_ack,
+    output wire mo_win_ack,
     output wire [31:0] mo_win_rdata,
     output wire mo_win_err,
 
     output reg mo_los,
     output reg mo_watchdog,
     output reg mo_lol,
-    output wire [31:0] mo_status
+    output wire [31:0] mo_status,
+    output wire [32*13-1:0] mo_regs
 );
 
   `include "zm_params.vh"
@@ -59,6 +69,8 @@ module zm_mon #(
   localparam THRESH_W = 2 * ZM_MON_EVM_MAX_W + 4;
   localparam SHIFT_MAX = 10;
   localparam UNCORR_W = 8;
+  localparam FREQ_W = 24;
+  localparam COARSE_LAT = 9;
 
   // signal causes
   reg mo_los_low_q;
@@ -104,6 +116,33 @@ module zm_mon #(
   wire [SUM_W-1:0] mo_mean_y;
   wire mo_evm_over;
   wire [2*ZM_MON_EVM_MAX_W-1:0] mo_evm_square;
+
+  // measurements
+  wire [ZM_MON_SNR_W-1:0] mo_snr_x;
+  wire [ZM_MON_SNR_W-1:0] mo_snr_y;
+  wire [ZM_MON_EVM_W-1:0] mo_evm_x;
+  wire [ZM_MON_EVM_W-1:0] mo_evm_y;
+  wire [ZM_MON_MSE_W-1:0] mo_mse_x;
+  wire [ZM_MON_MSE_W-1:0] mo_mse_y;
+  wire [ZM_MON_MS_COUNT_W-1:0] mo_blocks;
+  wire [ZM_MON_MS_COUNT_W-1:0] mo_snr_drops;
+  wire [ZM_MON_BER_W-1:0] mo_ber_x;
+  wire [ZM_MON_BER_W-1:0] mo_ber_y;
+  wire [ZM_MON_BER_W-1:0] mo_ber_bits;
+  wire [ZM_MON_MS_COUNT_W-1:0] mo_windows;
+  wire [ZM_MON_MS_COUNT_W-1:0] mo_ber_drops;
+
+  // frequency readout
+  reg [COARSE_LAT-1:0] mo_corr_q;
+  reg [FREQ_W-1:0] mo_coarse_q;
+  reg [FREQ_W-1:0] mo_fine_q;
+  reg [FREQ_W-1:0] mo_coarse_next;
+
+  // capture
+  wire [31:0] mo_cap_status;
+  wire [31:0] mo_cap_frame;
+  wire mo_cap_done;
+  wire mo_inputs_unused;
 
   assign mo_pwr_min   = cfg_mon_los[ZM_MON_PWR_MIN+:16];
   assign mo_pwr_x     = ig_power_x[PWR_LSB+:16];
@@ -286,7 +325,8 @@ module zm_mon #(
   end
 
   assign mo_status = {
-    8'd0,
+    7'd0,
+    mo_cap_done,
     mo_uncorr_q,
     4'd0,
     mo_misses_q,
@@ -300,16 +340,136 @@ module zm_mon #(
     mo_los
   };
 
-  // Refuse every window access, because the capture buffer is not built.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mo_win_ack <= 1'b0;
-    end else begin
-      mo_win_ack <= mo_win_req && !mo_win_ack;
+  // pilot SNR and EVM
+  zm_mon_snr u_snr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sn_valid(cp_valid),
+      .sn_sof(cp_tag[ZM_TAG_SOF]),
+      .sn_plt(cp_tag[ZM_TAG_PLT]),
+      .sn_xi(cp_xi[11:0]),
+      .sn_xq(cp_xq[11:0]),
+      .sn_yi(cp_yi[11:0]),
+      .sn_yq(cp_yq[11:0]),
+      .sn_ref_x(cp_tag[ZM_TAG_REFX+:2]),
+      .sn_ref_y(cp_tag[ZM_TAG_REFY+:2]),
+      .sn_format(mo_format_s0[0]),
+      .seq_clear(seq_clear),
+      .cfg_shift(cfg_mon_meas[ZM_MON_SNR_SHIFT+:ZM_MON_MEAS_SHIFT_W]),
+      .sn_snr_x(mo_snr_x),
+      .sn_snr_y(mo_snr_y),
+      .sn_evm_x(mo_evm_x),
+      .sn_evm_y(mo_evm_y),
+      .sn_mse_x(mo_mse_x),
+      .sn_mse_y(mo_mse_y),
+      .sn_blocks(mo_blocks),
+      .sn_drops(mo_snr_drops)
+  );
+
+  // training bit errors
+  zm_mon_ber #(
+      .P(P)
+  ) u_ber (
+      .clk(clk),
+      .rst_n(rst_n),
+      .br_valid(cp_valid),
+      .br_sof(cp_tag[ZM_TAG_SOF]),
+      .br_trn(cp_tag[ZM_TAG_TRN]),
+      .br_xi(cp_xi),
+      .br_xq(cp_xq),
+      .br_yi(cp_yi),
+      .br_yq(cp_yq),
+      .br_ref_x(cp_tag[ZM_TAG_REFX+:2*P]),
+      .br_ref_y(cp_tag[ZM_TAG_REFY+:2*P]),
+      .br_format(mo_format_s0[0]),
+      .seq_clear(seq_clear),
+      .cfg_shift(cfg_mon_meas[ZM_MON_BER_SHIFT+:ZM_MON_MEAS_SHIFT_W]),
+      .br_errors_x(mo_ber_x),
+      .br_errors_y(mo_ber_y),
+      .br_bits(mo_ber_bits),
+      .br_windows(mo_windows),
+      .br_drops(mo_ber_drops)
+  );
+
+  // Take the coarse word in the ninth clock after the correlation strobe,
+  // the first clock in which zm_foe shows it.
+  always @(*) begin
+    mo_coarse_next = mo_coarse_q;
+    if (seq_clear) begin
+      mo_coarse_next = {FREQ_W{1'b0}};
+    end else if (mo_corr_q[COARSE_LAT-1]) begin
+      mo_coarse_next = fo_freq[FREQ_W-1:0];
     end
   end
 
-  assign mo_win_err   = mo_win_ack;
-  assign mo_win_rdata = 32'd0;
+  // split the frequency word into coarse and fine parts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_corr_q   <= {COARSE_LAT{1'b0}};
+      mo_coarse_q <= {FREQ_W{1'b0}};
+      mo_fine_q   <= {FREQ_W{1'b0}};
+    end else begin
+      mo_corr_q   <= {mo_corr_q[COARSE_LAT-2:0], sy_corr_valid};
+      mo_coarse_q <= mo_coarse_next;
+      mo_fine_q   <= fo_freq[FREQ_W-1:0] - mo_coarse_next;
+    end
+  end
+
+  // capture buffer
+  zm_mon_cap #(
+      .P(P)
+  ) u_cap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_valid(adc_valid),
+      .adc_xi(adc_xi),
+      .adc_xq(adc_xq),
+      .adc_yi(adc_yi),
+      .adc_yq(adc_yq),
+      .cp_valid(cp_valid),
+      .cp_xi(cp_xi),
+      .cp_xq(cp_xq),
+      .cp_yi(cp_yi),
+      .cp_yq(cp_yq),
+      .cp_sf(cp_tag[ZM_TAG_SF+:ZM_SF_W]),
+      .cp_beat(cp_tag[ZM_TAG_BEAT+:ZM_BEAT_W]),
+      .ev_lol(mo_lol),
+      .ev_los(mo_los || mo_watchdog),
+      .ev_slip((cp_valid && cp_tag[ZM_TAG_SLIP]) || cp_uncorrectable),
+      .ev_commit(dm_tok),
+      .cfg_mon_cap_ctrl(cfg_mon_cap_ctrl),
+      .cfg_mon_cap_cmd(cfg_mon_cap_cmd),
+      .mo_win_req(mo_win_req),
+      .mo_win_we(mo_win_we),
+      .mo_win_addr(mo_win_addr),
+      .mo_win_ack(mo_win_ack),
+      .mo_win_rdata(mo_win_rdata),
+      .mo_win_err(mo_win_err),
+      .ca_status(mo_cap_status),
+      .ca_frame(mo_cap_frame),
+      .ca_done(mo_cap_done)
+  );
+
+  // Captured entries are never written over the window, and F has 24 bits.
+  assign mo_inputs_unused = ^{mo_win_wdata, fo_freq[31:FREQ_W]};
+
+  // read-only register words
+  assign mo_regs[ZM_MON_RO_SNR_X*32+:32] = {{(32 - ZM_MON_SNR_W) {1'b0}}, mo_snr_x};
+  assign mo_regs[ZM_MON_RO_SNR_Y*32+:32] = {{(32 - ZM_MON_SNR_W) {1'b0}}, mo_snr_y};
+  assign mo_regs[ZM_MON_RO_EVM*32+:32] = {mo_evm_y, mo_evm_x};
+  assign mo_regs[ZM_MON_RO_MSE_X*32+:32] = {{(32 - ZM_MON_MSE_W) {1'b0}}, mo_mse_x};
+  assign mo_regs[ZM_MON_RO_MSE_Y*32+:32] = {{(32 - ZM_MON_MSE_W) {1'b0}}, mo_mse_y};
+  assign mo_regs[ZM_MON_RO_MEAS_STATUS*32+:32] = {
+    mo_ber_drops, mo_windows, mo_snr_drops, mo_blocks
+  };
+  assign mo_regs[ZM_MON_RO_BER_X*32+:32] = {{(32 - ZM_MON_BER_W) {1'b0}}, mo_ber_x};
+  assign mo_regs[ZM_MON_RO_BER_Y*32+:32] = {{(32 - ZM_MON_BER_W) {1'b0}}, mo_ber_y};
+  assign mo_regs[ZM_MON_RO_BER_BITS*32+:32] = {{(32 - ZM_MON_BER_W) {1'b0}}, mo_ber_bits};
+  assign mo_regs[ZM_MON_RO_FREQ_COARSE*32+:32] = {
+    {(32 - FREQ_W) {mo_coarse_q[FREQ_W-1]}}, mo_coarse_q
+  };
+  assign mo_regs[ZM_MON_RO_FREQ_FINE*32+:32] = {{(32 - FREQ_W) {mo_fine_q[FREQ_W-1]}}, mo_fine_q};
+  assign mo_regs[ZM_MON_RO_CAP_STATUS*32+:32] = mo_cap_status;
+  assign mo_regs[ZM_MON_RO_CAP_FRAME*32+:32] = mo_cap_frame;
 
 endmodule

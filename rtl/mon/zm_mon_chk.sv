@@ -8,10 +8,11 @@ module zm_mon_chk (
     input logic mo_watchdog,
     input logic mo_win_req,
     input logic mo_win_ack,
-    input logic mo_win_err
+    input logic mo_win_err,
+    input logic [31:0] mo_win_rdata
 );
 
-  // window answers: one clock, never on the rising request
+  // window answers: one clock, three clocks after the request rises
   a_ack_answers :
   assert property (@(posedge clk) disable iff (!rst_n) mo_win_ack |-> mo_win_req);
 
@@ -21,8 +22,14 @@ module zm_mon_chk (
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) mo_win_ack |=> !mo_win_ack);
 
+  a_ack_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(mo_win_req) |-> ##3 mo_win_ack);
+
   a_err_with_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) mo_win_err == mo_win_ack);
+  assert property (@(posedge clk) disable iff (!rst_n) mo_win_err |-> mo_win_ack);
+
+  a_err_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n) mo_win_err |-> (mo_win_rdata == '0));
 
   // a beat ends the watchdog and a zero limit disables it
   a_watchdog_beat :
@@ -41,5 +48,6 @@ bind zm_mon zm_mon_chk u_mon_chk (
     .mo_watchdog(mo_watchdog),
     .mo_win_req(mo_win_req),
     .mo_win_ack(mo_win_ack),
-    .mo_win_err(mo_win_err)
+    .mo_win_err(mo_win_err),
+    .mo_win_rdata(mo_win_rdata)
 );
