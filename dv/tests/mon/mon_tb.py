@@ -262,6 +262,7 @@ def corner_symbols(bench, noise, fmt):
         beats_sf = fxp.SF_LEN // p
         beat = index % beats_sf
         tag = frame.frame_tag(p, index // beats_sf, beat, SEED_X, SEED_Y)
+        tag.token = int(index == 0)
         lanes = []
         for pol, ref in ((0, tag.ref_x), (1, tag.ref_y)):
             for dim in range(2):
@@ -316,14 +317,14 @@ def expected_ber(window_beats, fmt):
     return errors, bits
 
 
-@cocotb.test()
-async def snr_and_ber(dut):
+async def measure(dut, fmt, noise):
     """One-superframe windows of noisy corners give the SNR, EVM and BER of the arithmetic."""
-    bench = Bench(dut, 4)
+    bench = Bench(dut, 4 + fmt)
     await bench.start()
     p = bench.p
     dut.cfg_mon_meas.value = 0x0000_0000
-    make = corner_symbols(bench, noise=400.0, fmt=0)
+    dut.cm_pend_format.value = fmt
+    make = corner_symbols(bench, noise=noise, fmt=fmt)
     beats_sf = fxp.SF_LEN // p
     while bench.sym_beat < 2 * beats_sf + 1:
         await bench.step(0.0, 0.9, symbols_fn=make)
@@ -332,13 +333,24 @@ async def snr_and_ber(dut):
     status = bench.regs("MEAS_STATUS")
     assert status & 0xFF == 2 and status >> 16 & 0xFF == 2, f"MEAS_STATUS {status:#x}"
     window = [b for b in bench.cp_beats if beats_sf <= b[2].sf * beats_sf + b[2].beat < 2 * beats_sf]
-    (snr_x, evm_x, mse_x), (snr_y, evm_y, mse_y) = expected_snr(bench, window, 0)
+    (snr_x, evm_x, mse_x), (snr_y, evm_y, mse_y) = expected_snr(bench, window, fmt)
     got = (bench.regs("SNR_X"), bench.regs("SNR_Y"), bench.regs("EVM"), bench.regs("MSE_X"),
            bench.regs("MSE_Y"))
     want = (snr_x, snr_y, evm_x | evm_y << 16, mse_x, mse_y)
     assert got == want, f"read {got}, expected {want}"
-    errors, bits = expected_ber(window, 0)
+    errors, bits = expected_ber(window, fmt)
     got = (bench.regs("BER_X"), bench.regs("BER_Y"), bench.regs("BER_BITS"))
     assert got == (errors[0], errors[1], bits), f"BER read {got}, expected {errors}, {bits}"
     log(dut, f"SNR {10 * math.log10(snr_x / 256):.2f} dB, EVM {100 * evm_x / 65536:.2f} %, "
         f"BER {errors[0]}/{bits}")
+
+
+@cocotb.test()
+async def snr_and_ber_qpsk(dut):
+    await measure(dut, fmt=0, noise=400.0)
+
+
+@cocotb.test()
+async def snr_and_ber_16qam(dut):
+    """The format comes from the token beat, and the level bits count in 16QAM."""
+    await measure(dut, fmt=1, noise=170.0)
