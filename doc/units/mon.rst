@@ -389,6 +389,28 @@ At P = 64 only half of each macro's rows are used, because the platform
 has no macro shallower than 64 rows. A row is written on every beat, so
 a macro needs no write mask.
 
+``zm_ram`` is the shared one-port RAM wrapper (read before write, no
+reset, read data in the clock after the enable and held until the next
+one). An array of at most 4,096 bits stays in flops. A larger one is tiled
+from one macro shape, chosen in this order:
+
+==================================== =====================
+Shape                                Macro
+==================================== =====================
+depth up to 64                       ``fakeram7_64x256``
+depth up to 128                      ``fakeram7_128x64``
+width up to 39 and depth above 256   ``fakeram7_2048x39``
+width of 256 or more                 ``fakeram7_256x256``
+any other                            ``fakeram7_256x32``
+==================================== =====================
+
+The tiles are placed side by side for the width and stacked for the
+depth, and the wrapper selects the stacked tile by the upper address
+bits. The simulation models of the macros are in ``rtl/common/macros``.
+They are listed with the sources for simulation, lint and elaboration,
+and a synthesis run must leave them out and read the macros from the
+platform's libraries instead.
+
 Reset
 -----
 
