@@ -144,10 +144,11 @@ So a window spans exactly ``2^s`` superframes from one ``sof`` beat to
 the next ``sof`` beat that starts a window, and a change of the shift
 applies from the next window. ``seq_clear`` discards the open window of
 both measurements without publishing it, and a beat presented in the
-clock of ``seq_clear`` is taken after the clear. A window is published only if it
-contains exactly the expected number of reference symbols (below). If it
-does not, which happens when zm_sync rebases its counter inside the
-window, the window is dropped and a drop count is incremented instead.
+clock of ``seq_clear`` is taken after the clear. A window is published
+only if it contains exactly the expected number of reference symbols
+(below). If it does not, which happens when zm_sync rebases its counter
+inside the window, the window is dropped and a drop count is incremented
+instead.
 Reset clears the windows, the published registers and the counts.
 
 SNR and EVM
@@ -221,10 +222,10 @@ counts the training symbols of one polarization and expects
 the same clock, at most 64 clocks after the closing ``sof`` beat is at the
 unit input. Otherwise ``MON_MEAS_STATUS.BER_DROPS`` is incremented.
 
-The estimate is ``MON_BER_X / MON_BER_BITS``. It is taken on corner
-symbols only, which in 16QAM have two nearest neighbours instead of the
-average of three, so at a given SNR it reads about 0.8 times the BER of
-random data. A window of ``2^15`` superframes holds up to ``2^23`` bits,
+The estimate is ``MON_BER_X / MON_BER_BITS``. In QPSK it estimates the
+BER of the data directly. In 16QAM it is taken on corner symbols only,
+which have two nearest neighbours instead of the average of three, so at
+a given SNR it reads about two thirds of the BER of random data. A window of ``2^15`` superframes holds up to ``2^23`` bits,
 so no count overflows.
 
 Frequency readout

@@ -7,8 +7,9 @@ from zmdv.sim import BUILDS, run
 FILELISTS = ("common/common.f", "mon/mon.f")
 
 
-def test_mon_unit():
-    run("zm_mon", "mon.mon_tb", {"P": BUILDS["main"]["P"]}, "mon_main", filelists=FILELISTS)
+@pytest.mark.parametrize("build", ["main", "small", "mid"])
+def test_mon_unit(build):
+    run("zm_mon", "mon.mon_tb", {"P": BUILDS[build]["P"]}, f"mon_{build}", filelists=FILELISTS)
 
 
 @pytest.mark.parametrize(
