@@ -354,3 +354,26 @@ async def snr_and_ber_qpsk(dut):
 async def snr_and_ber_16qam(dut):
     """The format comes from the token beat, and the level bits count in 16QAM."""
     await measure(dut, fmt=1, noise=170.0)
+
+
+@cocotb.test()
+async def reset_mid_capture(dut):
+    """A reset in POST empties the capture, and a read right after it is refused."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    dut.cfg_mon_cap_ctrl.value = 0x0000_0000
+    await bench.step(1.0, cmd=ARM | TRIGGER)
+    for _ in range(20):
+        await bench.step(1.0)
+    assert bench.cap_state() == POST
+    dut.rst_n.value = 0
+    await bench.step(1.0)
+    assert bench.cap_state() == IDLE and bench.regs("CAP_STATUS") == 0, "reset left the capture"
+    assert int(dut.mo_win_ack.value) == 0
+    dut.rst_n.value = 1
+    data, err, waited = await bench.window(3)
+    assert err == 1 and data == 0 and waited == 3, "read after reset answered"
+    await bench.step(1.0, cmd=ARM | TRIGGER)
+    while bench.cap_state() != DONE:
+        await bench.step(1.0)
+    log(dut, "capture restarted after a reset in mid-record")
