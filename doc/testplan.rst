@@ -196,7 +196,9 @@ other P=8 tests      expected to stop at the same tap window write, marked as kn
                      superframes without bit errors, output SNR 19.5/19.5 dB against
                      18.7/18.5 dB for the float model at 20 dB. ingress, cdeq, tr, mimo,
                      sync, cpr, demap and mon match their models, adapt and foe do not.
-                     P=16 and P=64 have not yet run to the end.
+                     P=16, CD 1,000 ps/nm: LOCKED after 1.78 superframes, but no whole
+                     output superframe in the 3.2 superframes after lock. P=64 has not
+                     yet run to the end.
 simulation speed     ``make speed`` at P=8, in beats per second of process time: 303 for
                      the whole bench, 627 without the boundary probes, 1,740 for the
                      simulator alone

@@ -11,23 +11,29 @@ CHAIN_MISMATCH_SMALL = pytest.mark.xfail(
     "(converged event 0: expected 1, seen 0) and foe at clock 16529 (stream event 16443 lane 1 field xi)",
     strict=False,
 )
-CHAIN_MISMATCH_OTHER = pytest.mark.xfail(
-    reason="the chain does not match its unit models at P=4 (adapt and foe) and P=8 (cpr and foe), and "
-    "this build has not yet been seen to pass",
+NO_OUTPUT_MID = pytest.mark.xfail(
+    reason="at P=16 the chain locks after 1.78 superframes (seed 6416), but no whole output superframe "
+    "reaches the LLR port in the 3.2 superframes after lock; the boundary checks, which now run first, "
+    "have not been run on this build",
+    strict=False,
+)
+NOT_RUN_P64 = pytest.mark.xfail(
+    reason="the P=64 top level has not yet run to the end; the chain does not match its unit models at "
+    "P=4 (adapt and foe) and P=8 (cpr and foe)",
     strict=False,
 )
 
 
 @pytest.mark.parametrize(
     "build",
-    [pytest.param("small", marks=CHAIN_MISMATCH_SMALL), pytest.param("mid", marks=CHAIN_MISMATCH_OTHER)],
+    [pytest.param("small", marks=CHAIN_MISMATCH_SMALL), pytest.param("mid", marks=NO_OUTPUT_MID)],
 )
 def test_top_smoke(build):
     run("zm_top", "top.top_smoke", BUILDS[build], f"top_{build}", testcase="SmokeAcquire")
 
 
 @pytest.mark.p64
-@CHAIN_MISMATCH_OTHER
+@NOT_RUN_P64
 def test_top_smoke_p64():
     run("zm_top", "top.top_smoke", BUILDS["default"], "top_default", testcase="SmokeAcquire")
 

@@ -36,9 +36,10 @@ class SmokeAcquire(TopTest):
         bench = self.bench
         await bench.acquire(frames=4)
         await bench.run_frames(RUN_FRAMES + 1.2)
+        # check the unit boundaries first, so a failure names the first unit that differs
+        bench.check_boundaries()
         bench.check_decoder(min_frames=RUN_FRAMES, max_ber=MAX_BER)
         bench.report_snr()
-        bench.check_boundaries()
 
 
 def report_speed(name, beats, start, what):
