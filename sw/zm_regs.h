@@ -160,7 +160,7 @@
 #define ZM_REG_TR_STATUS 0x0144u
 #define ZM_REG_TR_SLIPS 0x0148u
 #define ZM_REG_TR_FREQ 0x014Cu
-#define ZM_RST_TR_CTRL 0x00100431u
+#define ZM_RST_TR_CTRL 0x20103433u
 
 /* equalizer and adaptation */
 #define ZM_REG_ADAPT_CTRL 0x0160u
@@ -325,6 +325,12 @@
 #define ZM_TR_CTRL_ACQ 4
 #define ZM_TR_CTRL_RC 8
 #define ZM_TR_CTRL_LOCK_THR 16
+#define ZM_TR_CTRL_AID 1
+#define ZM_TR_CTRL_AID_ROUNDS 12
+#define ZM_TR_CTRL_AID_THR 24
+#define ZM_TR_ST_SLIP 18
+#define ZM_TR_ST_AID 19
+#define ZM_TR_ST_AID_ROUNDS 24
 
 /* sequencer states */
 #define ZM_SEQ_W 4

@@ -1,28 +1,42 @@
-"""zm_tr unit tests: delay and reset, pull-in and forced slips."""
+"""zm_tr unit tests: delay and reset, pull-in with the frequency aid, a clock ramp and forced slips."""
 
 import pytest
 
 from zmdv.sim import run
 
 TR = ("common/common.f", "tr/tr.f")
+OFFSETS = [-200, -100, 0, 100, 200]
+
+
+def tr_run(p, testcase, **env):
+    run("zm_tr", "tr.tr_unit_tb", {"P": p}, f"tr_unit_p{p}", filelists=TR, testcase=testcase,
+        extra_env={key: str(value) for key, value in env.items()})
 
 
 @pytest.mark.parametrize("p", [4, 8, 16, 64])
 def test_tr_delay_and_reset(p):
-    run("zm_tr", "tr.tr_unit_tb", {"P": p}, f"tr_unit_p{p}", filelists=TR, testcase="delay_and_reset")
+    tr_run(p, "delay_and_reset")
 
 
-@pytest.mark.parametrize("offset", [200, -200])
-def test_tr_pull_in(offset):
-    run("zm_tr", "tr.tr_unit_tb", {"P": 8}, "tr_unit_p8", filelists=TR, testcase="pull_in",
-        extra_env={"TR_OFFSET_PPM": str(offset)})
+@pytest.mark.parametrize("offset", OFFSETS)
+@pytest.mark.parametrize("p", [4, 8, 16, 64])
+def test_tr_pull_in(p, offset):
+    tr_run(p, "pull_in", TR_OFFSET_PPM=offset, TR_BLOCKS=300)
 
 
-@pytest.mark.parametrize("offset", [20, -20])
-def test_tr_pull_in_p64(offset):
-    run("zm_tr", "tr.tr_unit_tb", {"P": 64}, "tr_unit_p64", filelists=TR, testcase="pull_in",
-        extra_env={"TR_OFFSET_PPM": str(offset)})
+@pytest.mark.parametrize("p, offset", [(8, 200), (64, -200)])
+def test_tr_recentering(p, offset):
+    tr_run(p, "pull_in", TR_OFFSET_PPM=offset, TR_BLOCKS=820)
+
+
+def test_tr_ramp():
+    tr_run(8, "ramp", TR_BLOCKS=1000)
 
 
 def test_tr_forced_slip():
-    run("zm_tr", "tr.tr_unit_tb", {"P": 8}, "tr_unit_p8", filelists=TR, testcase="forced_slip")
+    tr_run(8, "forced_slip", TR_BLOCKS=260)
+
+
+@pytest.mark.parametrize("p, offset", [(8, -200), (4, 150)])
+def test_tr_model_with_aid(p, offset):
+    tr_run(p, "pull_in", TR_OFFSET_PPM=offset, TR_BLOCKS=220, TR_CHECK_MODEL=1)

@@ -160,7 +160,7 @@ localparam ZM_REG_TR_CTRL = 16'h0140;
 localparam ZM_REG_TR_STATUS = 16'h0144;
 localparam ZM_REG_TR_SLIPS = 16'h0148;
 localparam ZM_REG_TR_FREQ = 16'h014C;
-localparam ZM_RST_TR_CTRL = 32'h0010_0431;
+localparam ZM_RST_TR_CTRL = 32'h2010_3433;
 
 // equalizer and adaptation
 localparam ZM_REG_ADAPT_CTRL = 16'h0160;
@@ -325,3 +325,9 @@ localparam ZM_TR_CTRL_EN = 0;
 localparam ZM_TR_CTRL_ACQ = 4;
 localparam ZM_TR_CTRL_RC = 8;
 localparam ZM_TR_CTRL_LOCK_THR = 16;
+localparam ZM_TR_CTRL_AID = 1;
+localparam ZM_TR_CTRL_AID_ROUNDS = 12;
+localparam ZM_TR_CTRL_AID_THR = 24;
+localparam ZM_TR_ST_SLIP = 18;
+localparam ZM_TR_ST_AID = 19;
+localparam ZM_TR_ST_AID_ROUNDS = 24;

@@ -69,6 +69,35 @@ module zm_tr #(
   assign tr_lock_thr = cfg_tr_ctrl[ZM_TR_CTRL_LOCK_THR+:8];
   assign tr_run = tr_enable && (seq_state >= ZM_SEQ_CMA) && (seq_state <= ZM_SEQ_LOCKED) && !seq_clear;
 
+  // take the aid fields as the loop starts
+  reg tr_run_q;
+  reg tr_aid_enable_q;
+  reg [3:0] tr_aid_rounds_q;
+  reg [7:0] tr_aid_thr_q;
+  wire tr_start;
+  wire tr_aid_enable;
+  wire [3:0] tr_aid_rounds_max;
+  wire [7:0] tr_aid_thr;
+
+  assign tr_start = tr_run && !tr_run_q;
+  assign tr_aid_enable = tr_start ? cfg_tr_ctrl[ZM_TR_CTRL_AID] : tr_aid_enable_q;
+  assign tr_aid_rounds_max = tr_start ? cfg_tr_ctrl[ZM_TR_CTRL_AID_ROUNDS+:4] : tr_aid_rounds_q;
+  assign tr_aid_thr = tr_start ? cfg_tr_ctrl[ZM_TR_CTRL_AID_THR+:8] : tr_aid_thr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_run_q <= 1'b0;
+      tr_aid_enable_q <= 1'b0;
+      tr_aid_rounds_q <= 4'd0;
+      tr_aid_thr_q <= 8'd0;
+    end else begin
+      tr_run_q <= tr_run;
+      tr_aid_enable_q <= tr_aid_enable;
+      tr_aid_rounds_q <= tr_aid_rounds_max;
+      tr_aid_thr_q <= tr_aid_thr;
+    end
+  end
+
   // committed gains
   wire [ZM_GAIN_W*(FLAG_DELAY+1)-1:0] tr_gain_pipe;
   wire [ZM_GAIN_W-1:0] tr_gain_acc;
@@ -339,6 +368,9 @@ module zm_tr #(
   wire tr_word_load;
   wire tr_lock_q;
   wire [2:0] tr_gear;
+  wire tr_aid;
+  wire [3:0] tr_aid_rounds;
+  wire tr_slipped;
 
   zm_tr_loop #(
       .P      (P),
@@ -346,24 +378,30 @@ module zm_tr #(
       .RING_W (ZM_TR_RING_W),
       .ENTRY_W(ENTRY_W)
   ) u_loop (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lp_run      (tr_run),
-      .lp_valid    (tr_flag_out[0]),
-      .lp_first    (tr_flag_out[1]),
-      .lp_last     (tr_flag_out[2]),
-      .lp_slot     (tr_flag_out[3+:ZM_TR_RING_W]),
-      .lp_err      (tr_err),
-      .lp_level    (tr_level),
-      .lp_gain     (tr_gain_acc),
-      .lp_acq      (tr_acq),
-      .lp_recenter (tr_recenter),
-      .lp_lock_thr (tr_lock_thr),
-      .lp_ring     (tr_ring),
-      .lp_word     (tr_word),
-      .lp_word_load(tr_word_load),
-      .lp_lock     (tr_lock_q),
-      .lp_gear     (tr_gear)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lp_run           (tr_run),
+      .lp_valid         (tr_flag_out[0]),
+      .lp_first         (tr_flag_out[1]),
+      .lp_last          (tr_flag_out[2]),
+      .lp_slot          (tr_flag_out[3+:ZM_TR_RING_W]),
+      .lp_err           (tr_err),
+      .lp_level         (tr_level),
+      .lp_gain          (tr_gain_acc),
+      .lp_acq           (tr_acq),
+      .lp_recenter      (tr_recenter),
+      .lp_lock_thr      (tr_lock_thr),
+      .lp_aid_enable    (tr_aid_enable),
+      .lp_aid_rounds_max(tr_aid_rounds_max),
+      .lp_aid_threshold (tr_aid_thr),
+      .lp_ring          (tr_ring),
+      .lp_word          (tr_word),
+      .lp_word_load     (tr_word_load),
+      .lp_lock          (tr_lock_q),
+      .lp_gear          (tr_gear),
+      .lp_aid           (tr_aid),
+      .lp_aid_rounds    (tr_aid_rounds),
+      .lp_slipped       (tr_slipped)
   );
 
   assign synth_freq = tr_word;
@@ -374,6 +412,18 @@ module zm_tr #(
   wire [ZM_TR_SEL_W-1:0] tr_status_int;
 
   assign tr_status_int = tr_status_sel_q - SEL_CENTRE;
-  assign tr_status = {9'd0, tr_gear, 2'b00, tr_run, tr_lock_q, 3'd0, tr_status_int, tr_status_mu_q};
+  assign tr_status = {
+    4'd0,
+    tr_aid_rounds,
+    1'b0,
+    tr_gear,
+    tr_aid,
+    tr_slipped,
+    tr_run,
+    tr_lock_q,
+    3'd0,
+    tr_status_int,
+    tr_status_mu_q
+  };
 
 endmodule

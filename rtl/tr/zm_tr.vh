@@ -31,6 +31,22 @@ localparam ZM_TR_LOOP_LAT = 22;
 localparam ZM_TR_DELAY = 1 + (ZM_TR_LOOP_LAT + ZM_TR_BLOCK - 1) / ZM_TR_BLOCK;
 localparam ZM_TR_RING_W = (ZM_TR_DELAY > 1) ? $clog2(ZM_TR_DELAY) : 1;
 
+// frequency aid
+localparam ZM_TR_AID_ITER = 14;
+localparam ZM_TR_AID_XY_W = 26;
+localparam ZM_TR_AID_LAT = 24;
+localparam ZM_TR_AID_AHEAD = (ZM_TR_AID_LAT + ZM_TR_BLOCK - 1) / ZM_TR_BLOCK;
+localparam ZM_TR_AID_SLOTS = ZM_TR_AID_AHEAD + 1;
+localparam ZM_TR_AID_SLOT_W = $clog2(ZM_TR_AID_SLOTS);
+localparam ZM_TR_AID_SYNTH = 4;
+localparam ZM_TR_AID_SKIP = ZM_TR_AID_AHEAD + ZM_TR_DELAY + ZM_TR_AID_SYNTH - 1;
+localparam ZM_TR_AID_LEN = 32;
+localparam ZM_TR_AID_COUNT_W = 6;
+localparam ZM_TR_AID_SCALE = 2500;
+localparam ZM_TR_AID_THR_SHIFT = 22;
+localparam ZM_TR_AID_DELTA_W = 40;
+localparam ZM_TR_AID_ENTRY_W = ZM_TR_AID_DELTA_W + 2;
+
 // lock and gear
 localparam ZM_TR_ACQ_MAX = (ZM_TR_DELAY > 3) ? 2 : 7;
 localparam ZM_TR_LOCK_BLOCKS = 16;

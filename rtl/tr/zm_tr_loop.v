@@ -19,11 +19,17 @@ module zm_tr_loop #(
     input  wire        [              2:0] lp_acq,
     input  wire        [              3:0] lp_recenter,
     input  wire        [              7:0] lp_lock_thr,
+    input  wire                            lp_aid_enable,
+    input  wire        [              3:0] lp_aid_rounds_max,
+    input  wire        [              7:0] lp_aid_threshold,
     output wire        [DELAY*ENTRY_W-1:0] lp_ring,
     output reg signed  [             15:0] lp_word,
     output reg                             lp_word_load,
     output reg                             lp_lock,
-    output reg         [              2:0] lp_gear
+    output reg         [              2:0] lp_gear,
+    output reg                             lp_aid,
+    output wire        [              3:0] lp_aid_rounds,
+    output reg                             lp_slipped
 );
 
   `include "zm_params.vh"
@@ -39,6 +45,14 @@ module zm_tr_loop #(
   localparam signed [WIDE_W-1:0] F_MAX = 72'sh7FFF_FFFF;
   localparam signed [WIDE_W-1:0] F_MIN = -72'sh8000_0000;
   localparam signed [WIDE_W-1:0] STEP_MAX = ZM_TR_STEP_MAX;
+  localparam AID_SLOT_W = ZM_TR_AID_SLOT_W;
+  localparam AID_ENTRY_W = ZM_TR_AID_ENTRY_W;
+  localparam AID_DELTA_W = ZM_TR_AID_DELTA_W;
+  localparam integer AID_SLOT_LAST_INT = ZM_TR_AID_SLOTS - 1;
+  localparam integer AID_AHEAD_INT = ZM_TR_AID_AHEAD;
+  localparam [AID_SLOT_W-1:0] AID_SLOT_LAST = AID_SLOT_LAST_INT[AID_SLOT_W-1:0];
+  localparam [AID_SLOT_W-1:0] AID_SLOT_FIRST = 1;
+  localparam [COUNT_W-1:0] AID_AHEAD = AID_AHEAD_INT[COUNT_W-1:0];
 
   // block sums
   reg signed [ZM_TR_SUM_W-1:0] lp_err_acc_q;
@@ -61,6 +75,7 @@ module zm_tr_loop #(
   reg signed [WIDE_W-1:0] lp_int_u2;
   reg signed [WIDE_W-1:0] lp_rec_u2;
   reg signed [ZM_TR_SUM_W-1:0] lp_rf_step_u2;
+  reg lp_aid_u2;
   reg lp_done_u2;
   reg [RING_W-1:0] lp_slot_u2;
 
@@ -92,6 +107,57 @@ module zm_tr_loop #(
   wire lp_bad;
   wire lp_slip;
   integer entry;
+
+  // frequency aid on the block statistics
+  wire [ZM_TR_AID_SLOTS*AID_ENTRY_W-1:0] lp_aid_ring;
+  wire [AID_ENTRY_W-1:0] lp_aid_entry;
+  wire lp_aid_entry_active;
+  wire signed [AID_DELTA_W-1:0] lp_aid_entry_delta;
+  wire signed [WIDE_W-1:0] lp_aid_delta_wide;
+  reg [AID_SLOT_W-1:0] lp_aid_slot_q;
+  reg [COUNT_W-1:0] lp_aid_primed_q;
+
+  zm_tr_aid #(
+      .P      (P),
+      .SLOTS  (ZM_TR_AID_SLOTS),
+      .ENTRY_W(AID_ENTRY_W)
+  ) u_aid (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ai_run       (lp_run),
+      .ai_enable    (lp_aid_enable),
+      .ai_rounds_max(lp_aid_rounds_max),
+      .ai_threshold (lp_aid_threshold),
+      .ai_valid     (lp_done_u1),
+      .ai_level     (lp_rho_u1),
+      .ai_err       (lp_eps_u1),
+      .ai_ring      (lp_aid_ring),
+      .ai_rounds    (lp_aid_rounds)
+  );
+
+  // Updates before the first aid entry of the run use the start entry (active when enabled),
+  // because the ring slots they would read are not written yet.
+  assign lp_aid_entry = lp_aid_ring[lp_aid_slot_q*AID_ENTRY_W+:AID_ENTRY_W];
+  assign lp_aid_entry_active = (lp_aid_primed_q == AID_AHEAD) ? lp_aid_entry[AID_ENTRY_W-1] : lp_aid_enable;
+  assign lp_aid_entry_delta = (lp_aid_primed_q == AID_AHEAD) ? lp_aid_entry[AID_DELTA_W-1:0] : {AID_DELTA_W{1'b0}};
+  assign lp_aid_delta_wide = {
+    {(WIDE_W - AID_DELTA_W) {lp_aid_entry_delta[AID_DELTA_W-1]}}, lp_aid_entry_delta
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_aid_slot_q   <= AID_SLOT_FIRST;
+      lp_aid_primed_q <= {COUNT_W{1'b0}};
+    end else if (!lp_run) begin
+      lp_aid_slot_q   <= AID_SLOT_FIRST;
+      lp_aid_primed_q <= {COUNT_W{1'b0}};
+    end else if (lp_done_u1) begin
+      lp_aid_slot_q <= (lp_aid_slot_q == AID_SLOT_LAST) ? {AID_SLOT_W{1'b0}} : lp_aid_slot_q + 1'b1;
+      if (lp_aid_primed_q != AID_AHEAD) begin
+        lp_aid_primed_q <= lp_aid_primed_q + 1'b1;
+      end
+    end
+  end
 
   // accumulate the block
   always @(posedge clk or negedge rst_n) begin
@@ -156,13 +222,23 @@ module zm_tr_loop #(
       lp_int_u2 <= {WIDE_W{1'b0}};
       lp_rec_u2 <= {WIDE_W{1'b0}};
       lp_rf_step_u2 <= {ZM_TR_SUM_W{1'b0}};
+      lp_aid_u2 <= 1'b0;
       lp_done_u2 <= 1'b0;
       lp_slot_u2 <= {RING_W{1'b0}};
     end else begin
       lp_done_u2 <= lp_run && lp_done_u1;
-      lp_step_u2 <= (lp_step_raw > STEP_MAX) ? STEP_MAX : (lp_step_raw < -STEP_MAX) ? -STEP_MAX : lp_step_raw;
-      lp_int_u2 <= (lp_eps_wide <<< 18) >>> lp_ki_u1;
-      lp_rec_u2 <= (lp_t_wide <<< 23) >>> (lp_ki_u1 + {2'b00, lp_recenter});
+      lp_aid_u2  <= lp_aid_entry_active;
+
+      // While the aid runs the offset is held and the word moves only by its corrections.
+      if (lp_aid_entry_active) begin
+        lp_step_u2 <= {WIDE_W{1'b0}};
+        lp_int_u2  <= lp_aid_delta_wide;
+        lp_rec_u2  <= {WIDE_W{1'b0}};
+      end else begin
+        lp_step_u2 <= (lp_step_raw > STEP_MAX) ? STEP_MAX : (lp_step_raw < -STEP_MAX) ? -STEP_MAX : lp_step_raw;
+        lp_int_u2 <= (lp_eps_wide <<< 18) >>> lp_ki_u1;
+        lp_rec_u2 <= (lp_t_wide <<< 23) >>> (lp_ki_u1 + {2'b00, lp_recenter});
+      end
       lp_rf_step_u2 <= (lp_rho_u1 - lp_rf_q) >>> 4;
       lp_slot_u2 <= lp_slot_u1;
     end
@@ -197,6 +273,8 @@ module zm_tr_loop #(
       lp_fresh_q <= 1'b1;
       lp_word <= 16'sd0;
       lp_word_load <= 1'b0;
+      lp_aid <= 1'b0;
+      lp_slipped <= 1'b0;
       for (entry = 0; entry < DELAY; entry = entry + 1) begin
         lp_ring_q[entry] <= {ENTRY_W{1'b0}};
       end
@@ -211,6 +289,8 @@ module zm_tr_loop #(
       lp_fresh_q <= 1'b0;
       lp_word <= 16'sd0;
       lp_word_load <= lp_word != 16'sd0;
+      lp_aid <= 1'b0;
+      lp_slipped <= 1'b0;
       for (entry = 0; entry < DELAY; entry = entry + 1) begin
         lp_ring_q[entry] <= {ENTRY_W{1'b0}};
       end
@@ -229,9 +309,15 @@ module zm_tr_loop #(
         lp_rf_q <= lp_rf_next;
         lp_word <= lp_f_clamped[ZM_TR_F_W-1:ZM_TR_FRAC];
         lp_ring_q[lp_slot_u2] <= {lp_slip, lp_t_next};
+        lp_aid <= lp_aid_u2;
+        if (lp_slip) begin
+          lp_slipped <= 1'b1;
+        end
 
-        // narrow the gear while locked
-        if (lp_bad) begin
+        // narrow the gear while locked, and hold the lock count while the aid runs
+        if (lp_aid_u2) begin
+          lp_lock_count_q <= {COUNT_W{1'b0}};
+        end else if (lp_bad) begin
           lp_lock <= 1'b0;
           lp_lock_count_q <= {COUNT_W{1'b0}};
           lp_gear <= lp_acq;

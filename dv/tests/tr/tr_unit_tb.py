@@ -1,4 +1,4 @@
-"""zm_tr unit testbench: delay, reset, pull-in and slips against NumPy."""
+"""zm_tr unit testbench: delay, reset, pull-in, ramp and slips against NumPy and the model."""
 
 import os
 
@@ -7,12 +7,13 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from zmdv import boundary
 from zmdv.model import fxp
 from zmdv.sim import params_from_env
 
 SEQ_WAIT = 1
 SEQ_CMA = 2
-TR_CTRL = 0x0010_0431
+TR_CTRL = 0x2010_3433
 TR_GAIN = 0x0E08
 DELAY_SAMPLES = 10
 BUSES = ("xi", "xq", "yi", "yq")
@@ -35,16 +36,20 @@ class Channel:
         self.p = p
         self.offset = offset_ppm * 1e-6
         self.rng = np.random.default_rng(seed)
-        self.symbols = {}
+        self.base = -64
+        self.drawn = self.base
+        self.table = np.zeros((2, 0), dtype=complex)
         self.time = 40.0
         self.word = 0
         self.noise = 512 * 10 ** (-snr_db / 20)
 
-    def symbol(self, pol, index):
-        key = (pol, index)
-        if key not in self.symbols:
-            self.symbols[key] = complex(self.rng.choice([-1, 1]), self.rng.choice([-1, 1])) * 512 / 0.93
-        return self.symbols[key]
+    def symbol_run(self, pol, first, last):
+        """Symbols first to last of one polarization, drawn as they are first needed."""
+        while self.drawn < last + 1:
+            more = self.rng.choice([-1.0, 1.0], (2, 2, 1024))
+            self.table = np.concatenate([self.table, (more[:, 0] + 1j * more[:, 1]) * 512 / 0.93], axis=1)
+            self.drawn += 1024
+        return self.table[pol, first - self.base:last + 1 - self.base]
 
     def beat(self):
         """One beat of 2P samples per component, rows xi, xq, yi, yq."""
@@ -57,7 +62,7 @@ class Channel:
         shape = rc_pulse((times[:, None] - 2 * index[None, :]) / 2)
         out = np.empty((4, 2 * self.p))
         for pol in range(2):
-            values = np.array([self.symbol(pol, int(n)) for n in index])
+            values = self.symbol_run(pol, first, last)
             x = shape @ values
             x += self.rng.normal(0, self.noise, x.shape) + 1j * self.rng.normal(0, self.noise, x.shape)
             out[2 * pol] = x.real
@@ -138,74 +143,138 @@ async def delay_and_reset(dut):
     assert int(dut.synth_freq.value) == 0 and int(dut.tr_lock.value) == 0
 
 
-async def closed_loop(dut, offset_ppm, blocks):
+def status_offset(status):
+    """Offset in use from TR_STATUS, in samples."""
+    whole = ((status >> 8) & 31) - (32 if (status >> 12) & 1 else 0)
+    return whole + (status & 255) / 256
+
+
+async def closed_loop(dut, channel, blocks, ramp=None, check_model=False):
+    """Run the loop against the channel; return per-block words, lock block, slips and the offset trace."""
     p = params_from_env()["P"]
     block = 256 // p
-    channel = Channel(p, offset_ppm, seed=11)
+    probe = boundary.Probe(dut, ["tr"], p).start() if check_model else None
     await start(dut, SEQ_CMA)
     lock_block = None
+    handover = None
     words = []
-    beats = 0
-    slips = 0
-    t_log = []
-    while beats < blocks * block:
+    flagged = []
+    offsets = []
+    statuses = []
+    beat_out = 0
+    for beat in range(blocks * block):
+        if ramp is not None:
+            channel.offset = ramp(beat / block) * 1e-6
         dut.cd_valid.value = 1
         drive(dut, channel.beat())
-        beats += 1
         await ReadOnly()
+        status = int(dut.tr_status.value.to_unsigned())
+        offsets.append(status_offset(status))
+        statuses.append(status)
         if dut.synth_valid.value:
             channel.word = dut.synth_freq.value.to_signed()
             words.append(channel.word)
+            if handover is None and not (status >> 19) & 1:
+                handover = len(words)
             if lock_block is None and dut.tr_lock.value:
                 lock_block = len(words)
-        if dut.tr_valid.value and int(dut.tr_sb.value) & 2:
-            slips += 1
-        t_log.append(int(dut.tr_status.value.to_unsigned()))
-        await RisingEdge(dut.clk)
-        if beats % (64 * block) == 0:
-            dut._log.info(f"block {beats // block}: word {channel.word * 200 / 32768:+.1f} ppm, lock {int(dut.tr_lock.value)}")
-    ppm = np.array(words) * 200 / 32768
-    status = t_log[-1]
-    offset = ((status >> 8) & 31) - (32 if (status >> 12) & 1 else 0) + (status & 255) / 256
-    settle = next((n for n in range(len(ppm)) if np.all(np.abs(ppm[n:] + offset_ppm) < 5)), None)
-    dut._log.info(f"offset {offset_ppm:+.0f} ppm: lock at block {lock_block}, word within 5 ppm from block {settle}, "
-                  f"final word {ppm[-1]:+.2f} ppm, final offset {offset:+.2f} samples, slips {slips}")
-    return lock_block, settle, offset, slips
-
-
-@cocotb.test()
-async def pull_in(dut):
-    """Pull-in through the synthesizer from the stated offset, within the stated bounds."""
-    offset_ppm = float(os.environ.get("TR_OFFSET_PPM", "200"))
-    lock_block, settle, offset, slips = await closed_loop(dut, offset_ppm, 820)
-    assert lock_block is not None and lock_block <= 200
-    assert settle is not None and settle <= 400
-    assert abs(offset) <= 1.0
-    assert slips == 0
-
-
-@cocotb.test()
-async def forced_slip(dut):
-    """A frequency beyond the synthesizer range walks the offset to the edge and slips on a block boundary."""
-    p = params_from_env()["P"]
-    block = 256 // p
-    channel = Channel(p, 600.0, seed=5)
-    await start(dut, SEQ_CMA)
-    flagged = []
-    beat_out = 0
-    for beat in range(900 * block):
-        dut.cd_valid.value = 1
-        drive(dut, channel.beat())
-        await ReadOnly()
-        if dut.synth_valid.value:
-            channel.word = dut.synth_freq.value.to_signed()
         if dut.tr_valid.value:
             if int(dut.tr_sb.value) & 2:
                 flagged.append(beat_out)
             beat_out += 1
         await RisingEdge(dut.clk)
-    count = int(dut.tr_slip_count.value)
-    dut._log.info(f"slip beats {flagged[:8]}, count {count}")
+        if (beat + 1) % (64 * block) == 0:
+            dut._log.info(f"block {(beat + 1) // block}: word {channel.word * 200 / 32768:+.1f} ppm, "
+                          f"offset {offsets[-1]:+.2f}, aid rounds {(status >> 24) & 15}, lock {int(dut.tr_lock.value)}")
+    dut.cd_valid.value = 0
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    if probe is not None:
+        probe.stop()
+        mismatch, summary = boundary.check("tr", probe.records[1:], p)
+        dut._log.info(f"model against RTL: events compared {summary}")
+        assert mismatch is None, str(mismatch)
+        assert summary.get("synth", 0) > 0 and summary.get("stream", 0) > 0, "nothing was compared"
+    return {
+        "words": np.array(words) * 200 / 32768,
+        "lock": lock_block,
+        "handover": handover,
+        "flagged": flagged,
+        "offsets": np.array(offsets),
+        "statuses": statuses,
+        "count": int(dut.tr_slip_count.value),
+        "block": block,
+    }
+
+
+@cocotb.test()
+async def pull_in(dut):
+    """Pull-in from the stated offset: lock in time, no slip, and the synthesizer carries the offset."""
+    p = params_from_env()["P"]
+    offset_ppm = float(os.environ.get("TR_OFFSET_PPM", "200"))
+    blocks = int(os.environ.get("TR_BLOCKS", "300"))
+    check_model = os.environ.get("TR_CHECK_MODEL", "0") == "1"
+    result = await closed_loop(dut, Channel(p, offset_ppm, seed=11 + p), blocks, check_model=check_model)
+    ppm = result["words"]
+    block = result["block"]
+    after = result["offsets"][-block:]
+    lock = result["lock"]
+    settle = next((n for n in range(len(ppm)) if np.all(np.abs(ppm[n:] + offset_ppm) < 5)), None)
+    peak = np.max(np.abs(result["offsets"]))
+    dut._log.info(f"P={p} {offset_ppm:+.0f} ppm: aid hands over at block {result['handover']}, lock at block {lock} "
+                  f"({None if lock is None else lock * 256} symbols), word within 5 ppm from block {settle}, "
+                  f"final word {ppm[-1]:+.2f} ppm, largest offset {peak:.2f} samples, final offset {after[-1]:+.2f}, "
+                  f"slips {result['count']}")
+    assert lock is not None and lock <= 200, f"no lock within 200 blocks (lock at {lock})"
+    assert result["count"] == 0 and not result["flagged"], f"{result['count']} slips"
+    assert settle is not None and settle <= 400
+    if blocks >= 800:
+        assert abs(after[-1]) <= 1.0, f"offset {after[-1]:+.2f} samples after {blocks} blocks"
+
+
+@cocotb.test()
+async def ramp(dut):
+    """A slow ramp of the clock offset across the range after lock, with no slip."""
+    p = params_from_env()["P"]
+    blocks = int(os.environ.get("TR_BLOCKS", "1000"))
+    hold = 200
+    span = blocks - 2 * hold
+
+    def offset_at(block):
+        return -200.0 + 400.0 * min(max(block - hold, 0.0), span) / span
+
+    channel = Channel(p, -200.0, seed=23)
+    result = await closed_loop(dut, channel, blocks, ramp=offset_at)
+    ppm = result["words"]
+    rate = 400.0 / span
+    peak = np.max(np.abs(result["offsets"][hold * result["block"]:]))
+    dut._log.info(f"P={p} ramp -200 to +200 ppm at {rate:.2f} ppm per block: lock at block {result['lock']}, "
+                  f"final word {ppm[-1]:+.2f} ppm, largest offset after lock {peak:.2f} samples, slips {result['count']}")
+    assert result["lock"] is not None and result["lock"] <= hold
+    assert result["count"] == 0 and not result["flagged"], f"{result['count']} slips"
+    assert abs(ppm[-1] + 200.0) < 5
+
+
+@cocotb.test()
+async def forced_slip(dut):
+    """Beyond the synthesizer range the offset walks to the edge and slips on block boundaries."""
+    p = params_from_env()["P"]
+    blocks = int(os.environ.get("TR_BLOCKS", "260"))
+    result = await closed_loop(dut, Channel(p, 600.0, seed=5), blocks, check_model=True)
+    block = result["block"]
+    flagged = result["flagged"]
+    offsets = result["offsets"]
+    statuses = result["statuses"]
+    # input beats whose offset jumps by about two samples: a wrap of the elastic range
+    # TR_STATUS shows the offset of the beat taken one clock earlier
+    jumps = [n - 1 for n in range(1, len(offsets)) if abs(offsets[n] - offsets[n - 1]) > 1.5]
+    first_slip = jumps[0] if jumps else None
+    dut._log.info(f"slip beats {flagged[:8]}, offset jumps {jumps[:8]}, count {result['count']}")
     assert len(flagged) >= 1
-    assert count == len(flagged)
-    assert all(index % block == 0 for index in flagged)
+    assert result["count"] == len(flagged)
+    assert all(index % block == 0 for index in flagged), "a slip off a block boundary"
+    assert flagged == jumps[: len(flagged)], "slip bit on another beat than the offset wrap"
+    slip_bits = [(status >> 18) & 1 for status in statuses]
+    delay = 1 + (22 + block - 1) // block
+    assert not any(slip_bits[:first_slip - (delay + 1) * block]), "TR_STATUS SLIP before the first slip"
+    assert slip_bits[-1] == 1, "TR_STATUS SLIP clear after slips"

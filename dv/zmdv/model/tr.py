@@ -18,6 +18,15 @@ LOCK_BLOCKS = 16
 GEAR_BLOCKS = 16
 DELAY = {4: 2, 8: 2, 16: 3, 64: 7}
 
+# frequency aid: blocks from a block's statistics to the update that uses its aid entry,
+# CORDIC arctangents in 2^-16 turns, measurement length and the f units per angle unit
+AID_AHEAD = {4: 1, 8: 1, 16: 2, 64: 6}
+AID_SYNTH_BLOCKS = 4
+AID_ATAN = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
+AID_LEN = 32
+AID_SCALE = 2500
+AID_THR_SHIFT = 22
+
 
 def farrow(a, b, c, d, mu):
     """Cubic Lagrange interpolation at fraction mu / 256 between b and c."""
@@ -32,6 +41,67 @@ def farrow(a, b, c, d, mu):
 
 def clamp(value, low, high):
     return max(low, min(high, int(value)))
+
+
+def phasor_angle(level, err):
+    """Angle of level + j err in 2^-16 turns, by a vectoring CORDIC on the sums shifted by 4."""
+    x = level >> 4
+    y = err >> 4
+    z = 0
+    if x < 0:
+        x, y, z = -x, -y, 0x8000
+    for i, atan in enumerate(AID_ATAN):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + atan
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - atan
+    return z & 0xFFFF
+
+
+class FrequencyAid:
+    """Measures the band-edge phasor's angle slope and gives one entry per block for the loop."""
+
+    def __init__(self, p, ctrl):
+        self.enabled = bool(fxp.field(ctrl, 1, 1))
+        self.rounds_max = fxp.field(ctrl, 12, 4)
+        self.threshold = fxp.field(ctrl, 24, 8) << AID_THR_SHIFT
+        self.skip_len = AID_AHEAD[p] + DELAY[p] + AID_SYNTH_BLOCKS - 1
+        self.mode = "measure" if self.enabled else "done"
+        self.count = 0
+        self.rounds = 0
+        self.last = False
+        self.previous = 0
+        self.unwrapped = 0
+        self.acc = 0
+
+    def block(self, level, err):
+        """Entry (active, load, delta) of one block's statistics."""
+        if self.mode == "done":
+            return (False, False, 0)
+        if self.mode == "skip":
+            self.count -= 1
+            if self.count == 0:
+                self.mode = "done" if self.last else "measure"
+            return (True, False, 0)
+        angle = phasor_angle(level, err)
+        k = self.count
+        if k == 0:
+            self.unwrapped = 0
+            self.acc = 0
+        else:
+            diff = (angle - self.previous) & 0xFFFF
+            self.unwrapped += diff - ((diff >> 15) << 16)
+        self.previous = angle
+        self.acc += self.unwrapped if k >= AID_LEN // 2 else -self.unwrapped
+        self.count += 1
+        if self.count < AID_LEN:
+            return (True, False, 0)
+        delta = -self.acc * AID_SCALE
+        self.rounds += 1
+        self.last = self.rounds >= self.rounds_max or abs(delta) < self.threshold
+        self.mode = "skip"
+        self.count = self.skip_len
+        return (True, True, delta)
 
 
 class TrModel(UnitModel):
@@ -55,6 +125,7 @@ class TrModel(UnitModel):
         self.terms = 2 * self.lanes * self.block
         self.scale = fxp.clog2(self.terms) - 2
         self.delay = DELAY[p]
+        self.aid_ahead = AID_AHEAD[p]
         self.reset()
 
     def reset(self):
@@ -84,7 +155,16 @@ class TrModel(UnitModel):
         # offsets (and slip flags) for the coming blocks, block b + D from the update of block b
         self.offsets = deque()
         self.current = (0, False)
+        self.aid = FrequencyAid(self.p, 0)
+        self.aid_entries = deque()
+        self.aid_active = False
+        self.slipped = False
         self.show_lock()
+
+    def acq(self, ctrl):
+        """Acquisition gear, limited to 2 where the loop delay is long."""
+        acq = fxp.field(ctrl, 4, 3)
+        return min(acq, 2) if self.delay > 3 else acq
 
     def show_lock(self):
         if self.lock != self.lock_shown:
@@ -115,14 +195,26 @@ class TrModel(UnitModel):
     def update(self, ctrl, gain):
         eps = self.sum_e >> self.scale
         rho = self.sum_r >> self.scale
-        acq = fxp.field(ctrl, 4, 3)
+        acq = self.acq(ctrl)
         if self.gear is None:
             self.gear = acq
         kp = max(fxp.field(gain, 0, 5) - self.gear, 0)
         ki = max(fxp.field(gain, 8, 5) - 2 * self.gear, 0)
         rc = fxp.field(ctrl, 8, 4)
-        step = clamp(eps >> kp, -32768, 32768)
-        f = clamp(self.f - ((eps << 18) >> ki) - ((self.t << 23) >> (ki + rc)), -(1 << 31), (1 << 31) - 1)
+
+        # aid entry of an earlier block, or the start entry
+        self.aid_entries.append(self.aid.block(rho, eps))
+        if self.block_index >= self.aid_ahead:
+            active, load, delta = self.aid_entries.popleft()
+        else:
+            active, load, delta = (self.aid.enabled, False, 0)
+        self.aid_active = active
+        if active:
+            step = 0
+            f = clamp(self.f + (delta if load else 0), -(1 << 31), (1 << 31) - 1)
+        else:
+            step = clamp(eps >> kp, -32768, 32768)
+            f = clamp(self.f - ((eps << 18) >> ki) - ((self.t << 23) >> (ki + rc)), -(1 << 31), (1 << 31) - 1)
         t = self.t + step
         slip = False
         if t >= (W + 1) * 65536:
@@ -138,7 +230,11 @@ class TrModel(UnitModel):
 
         # lock and gear
         threshold = fxp.field(ctrl, 16, 8) * 2048
-        if slip or self.rf < threshold // 2:
+        if slip:
+            self.slipped = True
+        if active:
+            self.lock_count = 0
+        elif slip or self.rf < threshold // 2:
             self.lock = 0
             self.lock_count = 0
             self.gear = acq
@@ -164,7 +260,8 @@ class TrModel(UnitModel):
             self.stop_loop(announce=True)
         if run and not self.running:
             self.stop_loop(announce=False)
-            self.gear = fxp.field(ctrl, 4, 3)
+            self.gear = self.acq(ctrl)
+            self.aid = FrequencyAid(self.p, ctrl)
         self.running = run
 
         if rec["cd_valid"]:
