@@ -84,7 +84,7 @@ module zm_tr_aid #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ai_mode_q <= MODE_DONE;
+      ai_mode_q <= MODE_MEASURE;
       ai_count_q <= {COUNT_W{1'b0}};
       ai_rounds <= 4'd0;
       ai_previous_q <= 16'd0;

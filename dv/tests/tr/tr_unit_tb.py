@@ -191,6 +191,10 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False):
         await RisingEdge(dut.clk)
     if probe is not None:
         probe.stop()
+        if os.environ.get("TR_DUMP"):
+            import pickle
+            with open(os.environ["TR_DUMP"], "wb") as handle:
+                pickle.dump(probe.records, handle)
         mismatch, summary = boundary.check("tr", probe.records[1:], p)
         dut._log.info(f"model against RTL: events compared {summary}")
         assert mismatch is None, str(mismatch)
