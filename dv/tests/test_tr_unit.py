@@ -8,8 +8,9 @@ TR = ("common/common.f", "tr/tr.f")
 OFFSETS = [-200, -100, 0, 100, 200]
 
 
-def tr_run(p, testcase, **env):
-    run("zm_tr", "tr.tr_unit_tb", {"P": p}, f"tr_unit_p{p}", filelists=TR, testcase=testcase,
+def tr_run(p, testcase, seed=1, **env):
+    # Cases of one build run in parallel, and each seed has its own run folder.
+    run("zm_tr", "tr.tr_unit_tb", {"P": p}, f"tr_unit_p{p}", filelists=TR, testcase=testcase, seed=seed,
         extra_env={key: str(value) for key, value in env.items()})
 
 
@@ -21,12 +22,12 @@ def test_tr_delay_and_reset(p):
 @pytest.mark.parametrize("offset", OFFSETS)
 @pytest.mark.parametrize("p", [4, 8, 16, 64])
 def test_tr_pull_in(p, offset):
-    tr_run(p, "pull_in", TR_OFFSET_PPM=offset, TR_BLOCKS=300)
+    tr_run(p, "pull_in", seed=1000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=300)
 
 
 @pytest.mark.parametrize("p, offset", [(8, 200), (64, -200)])
 def test_tr_recentering(p, offset):
-    tr_run(p, "pull_in", TR_OFFSET_PPM=offset, TR_BLOCKS=820)
+    tr_run(p, "pull_in", seed=2000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=820)
 
 
 def test_tr_ramp():
@@ -39,4 +40,4 @@ def test_tr_forced_slip():
 
 @pytest.mark.parametrize("p, offset", [(8, -200), (4, 150)])
 def test_tr_model_with_aid(p, offset):
-    tr_run(p, "pull_in", TR_OFFSET_PPM=offset, TR_BLOCKS=220, TR_CHECK_MODEL=1)
+    tr_run(p, "pull_in", seed=3000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=220, TR_CHECK_MODEL=1)

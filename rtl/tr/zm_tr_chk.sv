@@ -4,25 +4,38 @@ module zm_tr_chk #(
     parameter int P = 64,
     parameter int DELAY = 2,
     parameter int RING_W = 1,
-    parameter int RANGE = 8
+    parameter int RANGE = 8,
+    parameter int AID_SLOTS = 2,
+    parameter int AID_SLOT_W = 1,
+    parameter int AID_AHEAD = 1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     cd_valid,
-    input logic        [       7:0] cd_sb,
-    input logic                     tr_valid,
-    input logic        [       7:0] tr_sb,
-    input logic                     tr_run,
-    input logic                     tr_first_in,
-    input logic                     tr_last_in,
-    input logic                     tr_slip_in,
-    input logic        [RING_W-1:0] tr_slot_q,
-    input logic        [RING_W-1:0] lp_slot_u2,
-    input logic                     lp_done_u2,
-    input logic signed [      21:0] lp_t_q,
-    input logic        [      15:0] tr_slip_count,
-    input logic        [      15:0] synth_freq,
-    input logic                     synth_valid
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         cd_valid,
+    input logic        [           7:0] cd_sb,
+    input logic                         tr_valid,
+    input logic        [           7:0] tr_sb,
+    input logic                         tr_run,
+    input logic                         tr_first_in,
+    input logic                         tr_last_in,
+    input logic                         tr_slip_in,
+    input logic        [    RING_W-1:0] tr_slot_q,
+    input logic        [    RING_W-1:0] lp_slot_u2,
+    input logic                         lp_done_u2,
+    input logic signed [          21:0] lp_t_q,
+    input logic        [          15:0] tr_slip_count,
+    input logic        [          15:0] synth_freq,
+    input logic                         synth_valid,
+    input logic                         tr_lock,
+    input logic                         lp_aid,
+    input logic                         lp_aid_u2,
+    input logic                         lp_done_u1,
+    input logic        [AID_SLOT_W-1:0] lp_aid_slot_q,
+    input logic        [           4:0] lp_aid_primed_q,
+    input logic                         ai_valid_a4,
+    input logic        [AID_SLOT_W-1:0] ai_slot_a4,
+    input logic        [           3:0] ai_rounds,
+    input logic        [           3:0] ai_rounds_max
 );
 
   localparam int LAT = 12;
@@ -106,29 +119,86 @@ module zm_tr_chk #(
       synth_freq
   ) |-> synth_valid);
 
+  // the aid holds the offset and never runs in lock
+  a_aid_holds_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_run && lp_done_u2 && lp_aid_u2 |=> lp_t_q == $past(
+      lp_t_q
+  ));
+
+  a_aid_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_aid |-> !tr_lock);
+
+  // the handover is final until the loop restarts
+  logic handed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) handed_q <= 1'b0;
+    else if (!tr_run) handed_q <= 1'b0;
+    else if (lp_done_u2 && !lp_aid_u2) handed_q <= 1'b1;
+  end
+
+  a_aid_handover_final :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_run && handed_q && lp_done_u2 |-> !lp_aid_u2);
+
+  a_aid_rounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ai_rounds <= ((ai_rounds_max == 4'd0) ? 4'd1 : ai_rounds_max));
+
+  // every aid entry is written before the update that reads it
+  logic [AID_SLOTS-1:0] aid_fresh_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aid_fresh_q <= '0;
+    else if (!tr_run) aid_fresh_q <= '0;
+    else begin
+      if (lp_done_u1 && lp_aid_primed_q == 5'(AID_AHEAD)) aid_fresh_q[lp_aid_slot_q] <= 1'b0;
+      if (ai_valid_a4) aid_fresh_q[ai_slot_a4] <= 1'b1;
+    end
+  end
+
+  a_aid_ring_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_run && lp_done_u1 && lp_aid_primed_q == 5'(AID_AHEAD) |-> aid_fresh_q[lp_aid_slot_q]);
+
+  a_aid_ring_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lp_done_u1 && ai_valid_a4 |-> lp_aid_slot_q != ai_slot_a4);
+
 endmodule
 
 bind zm_tr zm_tr_chk #(
-    .P     (P),
-    .DELAY (ZM_TR_DELAY),
-    .RING_W(ZM_TR_RING_W),
-    .RANGE (ZM_TR_RANGE)
+    .P         (P),
+    .DELAY     (ZM_TR_DELAY),
+    .RING_W    (ZM_TR_RING_W),
+    .RANGE     (ZM_TR_RANGE),
+    .AID_SLOTS (ZM_TR_AID_SLOTS),
+    .AID_SLOT_W(ZM_TR_AID_SLOT_W),
+    .AID_AHEAD (ZM_TR_AID_AHEAD)
 ) u_tr_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .cd_valid     (cd_valid),
-    .cd_sb        (cd_sb),
-    .tr_valid     (tr_valid),
-    .tr_sb        (tr_sb),
-    .tr_run       (tr_run),
-    .tr_first_in  (tr_first_in),
-    .tr_last_in   (tr_last_in),
-    .tr_slip_in   (tr_slip_in),
-    .tr_slot_q    (tr_slot_q),
-    .lp_slot_u2   (u_loop.lp_slot_u2),
-    .lp_done_u2   (u_loop.lp_done_u2),
-    .lp_t_q       (u_loop.lp_t_q),
-    .tr_slip_count(tr_slip_count),
-    .synth_freq   (synth_freq),
-    .synth_valid  (synth_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cd_valid       (cd_valid),
+    .cd_sb          (cd_sb),
+    .tr_valid       (tr_valid),
+    .tr_sb          (tr_sb),
+    .tr_run         (tr_run),
+    .tr_first_in    (tr_first_in),
+    .tr_last_in     (tr_last_in),
+    .tr_slip_in     (tr_slip_in),
+    .tr_slot_q      (tr_slot_q),
+    .lp_slot_u2     (u_loop.lp_slot_u2),
+    .lp_done_u2     (u_loop.lp_done_u2),
+    .lp_t_q         (u_loop.lp_t_q),
+    .tr_slip_count  (tr_slip_count),
+    .synth_freq     (synth_freq),
+    .synth_valid    (synth_valid),
+    .tr_lock        (tr_lock),
+    .lp_aid         (u_loop.lp_aid),
+    .lp_aid_u2      (u_loop.lp_aid_u2),
+    .lp_done_u1     (u_loop.lp_done_u1),
+    .lp_aid_slot_q  (u_loop.lp_aid_slot_q),
+    .lp_aid_primed_q(u_loop.lp_aid_primed_q),
+    .ai_valid_a4    (u_loop.u_aid.ai_valid_a4),
+    .ai_slot_a4     (u_loop.u_aid.ai_slot_a4),
+    .ai_rounds      (u_loop.u_aid.ai_rounds),
+    .ai_rounds_max  (u_loop.u_aid.ai_rounds_max)
 );
