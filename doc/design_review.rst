@@ -152,5 +152,5 @@ Second review
      - medium
      - A slow integral term from the interpolator's total offset feeds the
        synthesizer word, so the offset's only resting point is zero.
-     - ``test_tr_unit`` (``pull_in`` at +/-200 ppm at P=8 and +/-20 ppm at
-       P=64). The full range at P=64 is a known issue.
+     - ``test_tr_unit`` (``pull_in`` from -200 to +200 ppm at P=4, 8, 16
+       and 64 with the frequency aid, ``recentering`` and ``ramp``).

@@ -7,7 +7,10 @@ its time-domain form measures the timing error on the interpolated
 samples. A PI loop steers the interpolator phase with its proportional
 path and the sampling synthesizer with its integral path, and a slow
 third path from the interpolator offset into the synthesizer word brings
-the offset back to zero. The integer part of the offset is elastic within
+the offset back to zero. When the loop starts, a frequency aid first
+measures the clock offset from the rotation of the band-edge phasor and
+loads the synthesizer word directly, and the PI loop takes over once the
+measured offset is small. The integer part of the offset is elastic within
 +/-W samples (W = 8). Leaving that range wraps the offset by one symbol,
 which drops or repeats one symbol, and the slip is counted and flagged
 on the beat where it happens.
@@ -142,6 +145,12 @@ At the end of block b, using the state before the update:
 #. ``step = clamp(eps >>> kp, -32768, 32768)``.
 #. ``f' = clamp(f - ((eps * 2^18) >>> ki) - ((t * 2^23) >>> (ki + RC)), -2^31, 2^31 - 1)``.
 #. ``t' = t + step``.
+
+While the aid entry of the update is active (see Frequency aid below),
+steps 2 and 3 are replaced by ``step = 0`` and ``f' = clamp(f - c, -2^31,
+2^31 - 1)``, where c is the correction carried by the entry (zero on
+most blocks). The offset is therefore held, and the recentering term is
+not applied.
 #. If ``t' >= (W + 1) * 65536``, t' is reduced by 2 * 65536 and the update
    is a slip. If ``t' < -W * 65536``, t' is increased by 2 * 65536 and the
    update is a slip.
@@ -165,8 +174,9 @@ two samples, so one symbol is dropped. The number of beats never changes.
 Lock and gear
 ~~~~~~~~~~~~~
 
-With the threshold ``TH = LOCK_THR * 2048``, each update first checks
-whether it is bad, that is ``rf' < TH / 2`` or a slip. A bad update
+An update with an active aid entry clears the lock count and changes
+nothing else in this section. With the threshold ``TH = LOCK_THR * 2048``,
+every other update first checks whether it is bad, that is ``rf' < TH / 2`` or a slip. A bad update
 clears ``tr_lock`` and the lock count, sets A to ``ACQ`` and clears the
 gear count. Otherwise two steps follow, in this order:
 
@@ -180,6 +190,72 @@ gear count. Otherwise two steps follow, in this order:
 A is set to ``ACQ`` when the loop starts. The loop therefore acquires
 with a bandwidth 2^ACQ times the tracking bandwidth at the same damping,
 and narrows in steps of one every 16 updates once it is locked.
+
+Frequency aid
+~~~~~~~~~~~~~
+
+The phasor r + j e turns once for every symbol (two samples) that the
+sampling phase moves, so its angle changes from block to block at a rate
+set by the clock offset alone. A relative clock offset x moves the angle
+by 2^24 x in units of 2^-16 turn per block, at any loop delay, detector
+gain or roll-off. The aid measures this rate with the offset and the
+synthesizer word held, and loads the synthesizer integrator with the
+result. Because nothing moves while it measures, the loop delay only
+adds settling time.
+
+The angle of every block is taken from the scaled sums by a vectoring
+CORDIC of 14 steps. With x = rho >>> 4, y = eps >>> 4 and z = 0, the
+vector is first turned into the right half-plane (if x < 0, then x = -x,
+y = -y and z = 0x8000). Step i = 0 to 13 then computes, with
+``a_i = round(65536 atan(2^-i) / (2 pi))`` (8192, 4836, 2555, 1297, 651,
+326, 163, 81, 41, 20, 10, 5, 3, 1):
+
+   if y >= 0: x' = x + (y >>> i), y' = y - (x >>> i), z' = z + a_i
+
+   else: x' = x - (y >>> i), y' = y + (x >>> i), z' = z - a_i
+
+and the angle is z modulo 2^16.
+
+A measurement covers N = 32 consecutive blocks k = 0 to 31. With u_0 = 0
+and u_k = u_(k-1) + d_k, where d_k is the angle difference of blocks k
+and k - 1 wrapped into [-2^15, 2^15), the aid forms
+
+   S = (u_16 + ... + u_31) - (u_0 + ... + u_15)
+
+   c = 2500 S
+
+S is 256 times the angle slope per block, and c is the matching change
+of f (2^16 per word step of 200 / 32768 ppm). The update that carries the
+entry of the last block of the measurement subtracts c from f. The aid
+then skips the next G = A + D + 3 blocks, which covers the entry delay A,
+the loop delay D and the 4 blocks the synthesizer may take to act, and
+measures again.
+
+The aid hands over after a measurement whose correction is small,
+``|c| < AID_THR * 2^22`` (AID_THR is in units of 64 word steps, 0.39 ppm),
+or after ``AID_ROUNDS`` measurements (at least one). That last correction
+is still applied, G blocks are skipped once more, and the PI loop runs
+from the next update with the gear at ``ACQ``. ``TR_STATUS.AID`` is high
+while the updates are made by the aid and clears at the first PI update.
+The aid runs once each time the loop starts and takes ``AID``,
+``AID_ROUNDS`` and ``AID_THR`` at that moment. With ``AID`` clear, the PI
+loop runs from the first update.
+
+The aid works in the shadow of the block pipeline. The entry of block b
+(active or not, and its correction) is used by the update at the end of
+block b + A, with A = ceil(24 / B) as in the table below, because the
+CORDIC and the measurement take up to 24 clocks after the block sums.
+The first A updates after the loop starts use an active entry without a
+correction when ``AID`` is set.
+
+=== ===== ===== ===== =========================================
+P   A     D     G     Blocks to handover with two measurements
+=== ===== ===== ===== =========================================
+4   1     2     6     76
+8   1     2     6     76
+16  2     3     8     80
+64  6     7     16    96
+=== ===== ===== ===== =========================================
 
 Recentering
 ~~~~~~~~~~~
@@ -281,18 +357,22 @@ Bits   Field  Meaning
 Registers
 ---------
 
-``TR_CTRL`` (``0x0140``, reset ``0x0010_0431``)
+``TR_CTRL`` (``0x0140``, reset ``0x2010_3433``)
 
-====== ============ ====================================================
-Bits   Field        Meaning
-====== ============ ====================================================
-0      ``TR_EN``    loop enabled
-6:4    ``ACQ``      acquisition gear, gain shift while not locked (at most 2 is used at P = 64)
-11:8   ``RC``       recentering shift above KI
-23:16  ``LOCK_THR`` lock threshold on rf, in units of 2048
-====== ============ ====================================================
+====== ============== ====================================================
+Bits   Field          Meaning
+====== ============== ====================================================
+0      ``TR_EN``      loop enabled
+1      ``AID``        frequency aid at loop start (reset 1)
+6:4    ``ACQ``        acquisition gear, gain shift while not locked (at most 2 is used at P = 64)
+11:8   ``RC``         recentering shift above KI
+15:12  ``AID_ROUNDS`` most aid measurements before the handover (reset 3, 0 acts as 1)
+23:16  ``LOCK_THR``   lock threshold on rf, in units of 2048
+31:24  ``AID_THR``    handover threshold of the aid correction, in units of 64 word steps (reset 32, 12.5 ppm)
+====== ============== ====================================================
 
-A field change applies at the next loop update.
+A change of ``ACQ``, ``RC`` or ``LOCK_THR`` applies at the next loop
+update. The aid fields are taken when the loop starts.
 
 ``TR_STATUS`` (``0x0144``, read only)
 
@@ -303,8 +383,14 @@ Bits   Field       Meaning
 12:8   ``INT``     integer part of the offset in use, signed
 16     ``LOCK``    ``tr_lock``
 17     ``RUN``     the loop runs
+18     ``SLIP``    a slip has occurred since the loop started
+19     ``AID``     the last loop update was made by the aid
 22:20  ``GEAR``    gear count A
+27:24  ``ROUNDS``  aid measurements made since the loop started
 ====== =========== =====================================================
+
+``SLIP`` is set by the update that wraps the offset, D blocks before the
+slip beat leaves the unit, and is cleared when the loop stops.
 
 Reset
 -----

@@ -81,3 +81,36 @@ def test_loop_locks_on_a_delayed_signal(delay):
     # a synthesizer in the loop the recentering term drives the word to its rail, which is not checked.
     residual = ((model.t / 65536 - delay) + 1) % 2 - 1
     assert abs(residual) < 0.15
+
+
+def test_phasor_angle_against_atan2():
+    rng = np.random.default_rng(4)
+    level = rng.integers(-(1 << 25), 1 << 25, 3000)
+    err = rng.integers(-(1 << 25), 1 << 25, 3000)
+    got = np.array([tr.phasor_angle(int(a), int(b)) for a, b in zip(level, err)])
+    want = np.arctan2(err >> 4, level >> 4) / (2 * np.pi) * 65536
+    diff = (got - want + 32768) % 65536 - 32768
+    print(f"largest CORDIC angle error {np.max(np.abs(diff)):.2f} in 2^-16 turns")
+    assert np.max(np.abs(diff)) < 8
+
+
+@pytest.mark.parametrize("offset_ppm", [120.0, -170.0])
+def test_aid_measures_the_clock_offset(offset_ppm):
+    from tr.tr_unit_tb import Channel
+
+    p = 16
+    channel = Channel(p, offset_ppm, seed=7)
+    ctrl = (32 << 24) | (0x10 << 16) | (1 << 12) | (4 << 8) | (3 << 4) | 3
+    model = tr.TrModel(p)
+    blocks = tr.AID_LEN + tr.AID_AHEAD[p] + 1
+    for _ in range(blocks * 256 // p):
+        rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": ctrl,
+               "seq_state": 2, "seq_clear": 0}
+        rec.update(bus_fields("cd", channel.beat()))
+        model.clock(rec)
+    words = [fxp.sfield(e["freq"], 0, 16) for e in model.expect["synth"]]
+    loaded = words[-1] * 200 / 32768
+    print(f"clock offset {offset_ppm:+.1f} ppm: aid word {loaded:+.2f} ppm after {len(words)} updates")
+    assert all(w == 0 for w in words[:tr.AID_LEN + tr.AID_AHEAD[p] - 1])
+    assert abs(loaded + offset_ppm) < 6
+    assert model.t == 0
