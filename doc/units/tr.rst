@@ -300,10 +300,10 @@ Pull-in
 The bounds below hold with the default gains and registers, for a QPSK
 or 16QAM signal at the AGC level with a raised-cosine spectrum of
 roll-off 0.2 or more, an SNR of 15 dB or more and a sampling-clock offset
-of up to +/-200 ppm, at P = 4, 8 and 16. They were found with a
-floating-point model of the loop, which locked within 60 blocks and had
-no slip in every case, and they include a margin for the channel
-impairments of the system tests.
+of up to +/-200 ppm, at P = 4, 8, 16 and 64. Most of the lock time is the
+aid: one or two measurements with their settling time (see the table
+under Frequency aid), then the 16 good updates that the lock count
+needs.
 
 ============================================== ===================
 Quantity                                       Bound
@@ -317,12 +317,19 @@ offset t after 800 blocks                      within +/-1 sample
 At P = 8 a block is 32 beats, so the lock bound is 6,400 beats.
 
 At P = 64 the delay D is 7 blocks (28 beats, 3,584 samples), because the
-22 clocks of loop latency hold 64 symbols each. The timing phase then
-moves too far within the loop delay for the loop to pull in from the
-full range, and a wide acquisition gear makes the loop oscillate. The
-unit therefore limits A to at most 2 at P = 64, whatever ``ACQ`` holds.
-The pull-in range at P = 64 is +/-20 ppm, and the bounds above hold
-within it.
+22 clocks of loop latency hold 64 symbols each. The PI loop alone then
+pulls in from about +/-20 ppm only, and a wide acquisition gear makes it
+oscillate. The aid does not depend on the delay and hands over within
+its threshold (12.5 ppm by default), and the unit limits A to at most 2
+at P = 64, whatever ``ACQ`` holds.
+
+Elastic range
+~~~~~~~~~~~~~
+
+W = 8 at every P. The offset only moves once the aid has handed over,
+so its excursion is set by what the PI loop still has to pull in and
+track, not by the initial clock offset. At P = 64, where the loop is
+slowest, WRANGE_TEXT
 
 Sequencer states and control
 ----------------------------
@@ -334,7 +341,9 @@ f = 0, rf = 0, the lock flag and count clear, A = ACQ, the block counter
 at the start of a block and no update pending. ``synth_freq`` is then
 zero. When the loop stops with a word other than zero, ``synth_valid``
 is high for one clock as the word returns to zero.
-The interpolator keeps running with t = 0, so the unit is then a delay.
+The interpolator keeps running with t = 0, so the unit is then a delay,
+and the aid starts again with its first measurement when the loop
+restarts.
 When the loop starts, the next valid beat is the first beat of block 0.
 
 ``tr_slip_count`` is cleared only by reset.
@@ -413,13 +422,29 @@ stream, that the token and lane pass unchanged and the slip bit comes
 only from a slip, that the slip count steps by one per slip, that the
 offset stays inside the elastic range, that every ring slot is written
 before the block that reads it, and that ``synth_freq`` changes only
-with ``synth_valid``. The unit tests (``dv/tests/test_tr_unit.py``)
-drive a NumPy channel whose sampling clock answers ``synth_freq``.
+with ``synth_valid``. For the aid it asserts that an aid update holds the
+offset, that the loop is never locked while the aid runs, that the
+handover is final until the loop restarts, that the number of
+measurements stays within ``AID_ROUNDS``, and that every aid entry is
+written before the update that reads it.
+
+The unit tests (``dv/tests/test_tr_unit.py``) drive a NumPy channel of
+QPSK on both polarizations at 20 dB whose sampling clock answers
+``synth_freq`` on the next beat. Each test prints its lock block, the
+aid handover block and the largest offset.
 
 ============================ ===========================================================
 Test                         Check
 ============================ ===========================================================
 ``delay_and_reset``          with the loop stopped every output equals the input delayed by W + 2 samples, with bubbles, a reset in mid-traffic and a beat in the first clock after reset, at P = 4, 8, 16 and 64
-``pull_in``                  +200 and -200 ppm at P = 8 and +/-20 ppm at P = 64: the pull-in bounds above
-``forced_slip``              600 ppm, beyond the synthesizer range: slips occur, each on the first beat of a block, and the count equals the flagged beats
+``pull_in``                  -200, -100, 0, +100 and +200 ppm at P = 4, 8, 16 and 64, for 200 blocks at P = 4 and 8 (lock by block 160) and for 240 and 300 blocks at P = 16 and 64 (lock by block 200): no slip, and the word within 5 ppm of the offset to the end
+``recentering``              +200 ppm at P = 16 and -200 ppm at P = 64 for 820 blocks: all pull-in bounds, including the offset after 800 blocks
+``ramp``                     P = 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
+``forced_slip``              P = 8 at 600 ppm, beyond the synthesizer range: slips occur, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, and the model matches the RTL
+``model_with_aid``           -200 ppm at P = 8 and +150 ppm at P = 64 for 220 blocks, the aid active for the first 76 to 96 blocks: every output beat, word, lock and slip count equal to the model
 ============================ ===========================================================
+
+The model tests (``dv/tests/test_model_tr.py``) check the Farrow
+interpolator against Lagrange interpolation, the CORDIC angle against
+``arctan2`` (within 8 units of 2^-16 turn), and that the aid alone loads
+a word within 6 ppm of a clock offset of +120 or -170 ppm at P = 16.

@@ -19,25 +19,30 @@ def test_tr_delay_and_reset(p):
     tr_run(p, "delay_and_reset")
 
 
+# blocks per pull-in case: enough for the 200-block lock bound where a block is cheap to
+# simulate, and 40 blocks past a lock by block 160 where it is not
+BLOCKS = {4: 200, 8: 200, 16: 240, 64: 300}
+
+
 @pytest.mark.parametrize("offset", OFFSETS)
 @pytest.mark.parametrize("p", [4, 8, 16, 64])
 def test_tr_pull_in(p, offset):
-    tr_run(p, "pull_in", seed=1000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=300)
+    tr_run(p, "pull_in", seed=1000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=BLOCKS[p])
 
 
-@pytest.mark.parametrize("p, offset", [(8, 200), (64, -200)])
+@pytest.mark.parametrize("p, offset", [(16, 200), (64, -200)])
 def test_tr_recentering(p, offset):
     tr_run(p, "pull_in", seed=2000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=820)
 
 
 def test_tr_ramp():
-    tr_run(8, "ramp", TR_BLOCKS=1000)
+    tr_run(16, "ramp", TR_BLOCKS=700)
 
 
 def test_tr_forced_slip():
     tr_run(8, "forced_slip", TR_BLOCKS=260)
 
 
-@pytest.mark.parametrize("p, offset", [(8, -200), (4, 150)])
+@pytest.mark.parametrize("p, offset", [(8, -200), (64, 150)])
 def test_tr_model_with_aid(p, offset):
     tr_run(p, "pull_in", seed=3000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=220, TR_CHECK_MODEL=1)

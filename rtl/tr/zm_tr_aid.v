@@ -40,7 +40,7 @@ module zm_tr_aid #(
   localparam [1:0] MODE_SKIP = 2'd1;
   localparam [1:0] MODE_DONE = 2'd2;
 
-  // phasor angle of every block
+  // take the phasor angle of every block
   wire ai_angle_valid;
   wire [15:0] ai_angle;
 
@@ -57,7 +57,7 @@ module zm_tr_aid #(
       .an_angle      (ai_angle)
   );
 
-  // block state: measure, skip while a load settles, or done
+  // track the measure, skip and done modes
   reg [1:0] ai_mode_q;
   reg [COUNT_W-1:0] ai_count_q;
   reg ai_last_q;
@@ -188,7 +188,7 @@ module zm_tr_aid #(
     end
   end
 
-  // later half minus earlier half
+  // subtract the earlier half from the later half
   reg signed [ACC_W-1:0] ai_acc_q;
   reg ai_valid_a3;
   reg ai_active_a3;
@@ -224,7 +224,7 @@ module zm_tr_aid #(
     end
   end
 
-  // frequency correction of the measurement
+  // scale the slope to a frequency correction
   reg signed [PROD_W-1:0] ai_prod_a4;
   reg ai_valid_a4;
   reg ai_active_a4;

@@ -191,10 +191,6 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False):
         await RisingEdge(dut.clk)
     if probe is not None:
         probe.stop()
-        if os.environ.get("TR_DUMP"):
-            import pickle
-            with open(os.environ["TR_DUMP"], "wb") as handle:
-                pickle.dump(probe.records, handle)
         mismatch, summary = boundary.check("tr", probe.records[1:], p)
         dut._log.info(f"model against RTL: events compared {summary}")
         assert mismatch is None, str(mismatch)
@@ -229,7 +225,9 @@ async def pull_in(dut):
                   f"({None if lock is None else lock * 256} symbols), word within 5 ppm from block {settle}, "
                   f"final word {ppm[-1]:+.2f} ppm, largest offset {peak:.2f} samples, final offset {after[-1]:+.2f}, "
                   f"slips {result['count']}")
-    assert lock is not None and lock <= 200, f"no lock within 200 blocks (lock at {lock})"
+    # a short run needs 40 blocks after the lock to show that no slip follows it
+    last_lock = min(200, blocks - 40)
+    assert lock is not None and lock <= last_lock, f"no lock by block {last_lock} (lock at {lock})"
     assert result["count"] == 0 and not result["flagged"], f"{result['count']} slips"
     assert settle is not None and settle <= 400
     if blocks >= 800:
@@ -240,9 +238,9 @@ async def pull_in(dut):
 async def ramp(dut):
     """A slow ramp of the clock offset across the range after lock, with no slip."""
     p = params_from_env()["P"]
-    blocks = int(os.environ.get("TR_BLOCKS", "1000"))
+    blocks = int(os.environ.get("TR_BLOCKS", "700"))
     hold = 200
-    span = blocks - 2 * hold
+    span = blocks - hold - 100
 
     def offset_at(block):
         return -200.0 + 400.0 * min(max(block - hold, 0.0), span) / span
