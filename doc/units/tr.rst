@@ -146,17 +146,18 @@ At the end of block b, using the state before the update:
 #. ``f' = clamp(f - ((eps * 2^18) >>> ki) - ((t * 2^23) >>> (ki + RC)), -2^31, 2^31 - 1)``.
 #. ``t' = t + step``.
 
-While the aid entry of the update is active (see Frequency aid below),
-steps 2 and 3 are replaced by ``step = 0`` and ``f' = clamp(f - c, -2^31,
-2^31 - 1)``, where c is the correction carried by the entry (zero on
-most blocks). The offset is therefore held, and the recentering term is
-not applied.
 #. If ``t' >= (W + 1) * 65536``, t' is reduced by 2 * 65536 and the update
    is a slip. If ``t' < -W * 65536``, t' is increased by 2 * 65536 and the
    update is a slip.
 #. ``rf' = rf + ((rho - rf) >>> 4)``.
 #. ``synth_freq = f' >>> 16`` is loaded and ``synth_valid`` is high for
    one clock.
+
+While the aid entry of the update is active (see Frequency aid below),
+steps 2 and 3 are replaced by ``step = 0`` and ``f' = clamp(f - c, -2^31,
+2^31 - 1)``, where c is the correction carried by the entry (zero on
+most blocks). The offset is therefore held, and the recentering term is
+not applied.
 
 The offset used by the interpolator for every beat of block b + D is the
 t' of the update at the end of block b, where D is given in the table
@@ -175,10 +176,10 @@ Lock and gear
 ~~~~~~~~~~~~~
 
 An update with an active aid entry clears the lock count and changes
-nothing else in this section. With the threshold ``TH = LOCK_THR * 2048``,
-every other update first checks whether it is bad, that is ``rf' < TH / 2`` or a slip. A bad update
-clears ``tr_lock`` and the lock count, sets A to ``ACQ`` and clears the
-gear count. Otherwise two steps follow, in this order:
+nothing else in this section. With the threshold ``TH = LOCK_THR *
+2048``, every other update first checks whether it is bad, that is
+``rf' < TH / 2`` or a slip. A bad update clears ``tr_lock`` and the lock
+count, sets A to ``ACQ`` and clears the gear count. Otherwise two steps follow, in this order:
 
 #. If ``tr_lock`` was high before the update and A is not zero, the gear
    count increments. When it would reach 16, A decreases by one and the
@@ -248,14 +249,17 @@ CORDIC and the measurement take up to 24 clocks after the block sums.
 The first A updates after the loop starts use an active entry without a
 correction when ``AID`` is set.
 
-=== ===== ===== ===== =========================================
-P   A     D     G     Blocks to handover with two measurements
-=== ===== ===== ===== =========================================
-4   1     2     6     76
-8   1     2     6     76
-16  2     3     8     80
-64  6     7     16    96
-=== ===== ===== ===== =========================================
+With two measurements, the first PI update is the update at the end of
+block 2 (32 + G) + A.
+
+=== ===== ===== ===== ===================================
+P   A     D     G     First PI update, two measurements
+=== ===== ===== ===== ===================================
+4   1     2     6     77
+8   1     2     6     77
+16  2     3     8     82
+64  6     7     16    102
+=== ===== ===== ===== ===================================
 
 Recentering
 ~~~~~~~~~~~
