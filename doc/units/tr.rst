@@ -275,10 +275,11 @@ synthesizer word, so the only equilibrium is t = 0 and the synthesizer
 carries the whole frequency offset. With the default RC = 4 the term has
 about a quarter of the weight of the integral term per sample of error,
 below the stability limit of one. The offset then decays with a time
-constant of about 130 blocks (33,000 symbols). The largest offset during
-a pull-in from +/-200 ppm at P = 4, 8 and 16 is under 2 samples, which
-leaves a margin of 6 samples to W. Because the gains and the block are
-defined per 512 samples, these figures do not depend on P.
+constant of about 130 blocks (33,000 symbols). Because the gains and
+the block are defined per 512 samples, these figures do not depend on P.
+With the aid the PI loop starts within a few ppm of the clock offset,
+and the largest offset during a pull-in from +/-200 ppm is under 0.6
+samples at P = 4, 8 and 16 and under 0.8 samples at P = 64.
 
 The recentering term stays below the stability limit while
 ``2^(RC - 2) * Kd > 1``, where Kd is the detector gain in eps per sample
@@ -331,9 +332,17 @@ Elastic range
 ~~~~~~~~~~~~~
 
 W = 8 at every P. The offset only moves once the aid has handed over,
-so its excursion is set by what the PI loop still has to pull in and
-track, not by the initial clock offset. At P = 64, where the loop is
-slowest, WRANGE_TEXT
+so its excursion is set by the residual that the PI loop still pulls in
+(at most the handover threshold plus the spread of one measurement, a
+few ppm) and by later drift, not by the initial clock offset. At P = 64,
+where the loop is slowest, the pull-in from +/-200 ppm peaks at 0.8
+samples in ``test_tr_unit::test_tr_pull_in``. Without the aid the same
+pull-in would leave about 26 samples (kp/ki times the step in the wide
+gear), far outside any practical range. W = 8 therefore keeps a margin
+of more than 7 samples at P = 64 for frequency steps and drift after
+lock. The range is not reduced below 8 because W + 2 is the fixed delay
+of the interpolator and 2W + 3 samples the size of its history, both
+part of the unit latency that the other units rely on.
 
 Sequencer states and control
 ----------------------------

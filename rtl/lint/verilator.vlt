@@ -72,6 +72,9 @@ lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_ted.v" -match "*'comp_?'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_step_u2'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_f_clamped'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_gain'*"
+// tr: the aid angle reads bits 29:4 of the block sums, which their range bounds
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_angle.v" -match "*'an_level'*"
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_angle.v" -match "*'an_err'*"
 // ingress: block sums and means are kept wide, and only the bits that their range allows are read
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_mean*'*"
