@@ -336,9 +336,9 @@ so its excursion is set by the residual that the PI loop still pulls in
 (at most the handover threshold plus the spread of one measurement, a
 few ppm) and by later drift, not by the initial clock offset. At P = 64,
 where the loop is slowest, the pull-in from +/-200 ppm peaks at 0.8
-samples in ``test_tr_unit::test_tr_pull_in``. Without the aid the same
-pull-in would leave about 26 samples (kp/ki times the step in the wide
-gear), far outside any practical range. W = 8 therefore keeps a margin
+samples in ``test_tr_unit::test_tr_pull_in``. Without the aid, the PI loop in
+its wide gear would hold about 26 samples while it carries 200 ppm at
+P = 64 (kp/ki times the step), far outside any practical range. W = 8 therefore keeps a margin
 of more than 7 samples at P = 64 for frequency steps and drift after
 lock. The range is not reduced below 8 because W + 2 is the fixed delay
 of the interpolator and 2W + 3 samples the size of its history, both
