@@ -30,7 +30,9 @@ def test_tr_pull_in(p, offset):
     tr_run(p, "pull_in", seed=1000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=BLOCKS[p])
 
 
-@pytest.mark.parametrize("p, offset", [(16, 200), (64, -200)])
+# offsets inside the synthesizer range, so the word is not held at a rail and the
+# recentering term can bring the offset back
+@pytest.mark.parametrize("p, offset", [(16, 150), (64, -150)])
 def test_tr_recentering(p, offset):
     tr_run(p, "pull_in", seed=2000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=820)
 
