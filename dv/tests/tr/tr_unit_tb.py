@@ -261,8 +261,9 @@ async def ramp(dut):
 async def forced_slip(dut):
     """Beyond the synthesizer range the offset walks to the edge and slips on block boundaries."""
     p = params_from_env()["P"]
-    blocks = int(os.environ.get("TR_BLOCKS", "260"))
-    result = await closed_loop(dut, Channel(p, 600.0, seed=5), blocks, check_model=True)
+    blocks = int(os.environ.get("TR_BLOCKS", "420"))
+    offset_ppm = float(os.environ.get("TR_SLIP_PPM", "300"))
+    result = await closed_loop(dut, Channel(p, offset_ppm, seed=5), blocks, check_model=True)
     block = result["block"]
     flagged = result["flagged"]
     offsets = result["offsets"]
