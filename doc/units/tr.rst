@@ -453,8 +453,8 @@ Test                         Check
 ``pull_in``                  -200, -100, 0, +100 and +200 ppm at P = 4, 8, 16 and 64, for 200 blocks at P = 4 and 8 (lock by block 160) and for 240 and 300 blocks at P = 16 and 64 (lock by block 200): no slip, and the word within 5 ppm of the offset to the end
 ``recentering``              +150 ppm at P = 16 and -150 ppm at P = 64 for 820 blocks: all pull-in bounds, including the offset after 800 blocks
 ``ramp``                     P = 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
-``forced_slip``              P = 8 at 600 ppm, beyond the synthesizer range: slips occur, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, and the model matches the RTL
-``model_with_aid``           -200 ppm at P = 8 and +150 ppm at P = 64 for 220 blocks, the aid active for the first 76 to 96 blocks: every output beat, word, lock and slip count equal to the model
+``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: slips occur, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, and the model matches the RTL
+``model_with_aid``           -200 ppm at P = 8 for 220 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
 ============================ ===========================================================
 
 The model tests (``dv/tests/test_model_tr.py``) check the Farrow
