@@ -278,8 +278,12 @@ below the stability limit of one. The offset then decays with a time
 constant of about 130 blocks (33,000 symbols). Because the gains and
 the block are defined per 512 samples, these figures do not depend on P.
 With the aid the PI loop starts within a few ppm of the clock offset,
-and the largest offset during a pull-in from +/-200 ppm is under 0.6
-samples at P = 4, 8 and 16 and under 0.8 samples at P = 64.
+and the largest offset during a pull-in is under 0.8 samples at every P
+in the unit tests. The recentering still applies after the handover and
+returns the offset to within 0.05 samples by block 820 (``recentering``).
+It cannot act while the word sits at a rail, for example at exactly
++/-200 ppm, and the offset then stays where it was when the word reached
+the rail (0.65 samples at P = 64 and -200 ppm).
 
 The recentering term stays below the stability limit while
 ``2^(RC - 2) * Kd > 1``, where Kd is the detector gain in eps per sample
