@@ -41,8 +41,6 @@ def test_tr_ramp():
     tr_run(16, "ramp", TR_BLOCKS=700)
 
 
-@pytest.mark.xfail(strict=False, reason="changed to P = 16 at 300 ppm after a run at P = 8 and 600 ppm gave no "
-                   "slip within 260 blocks, and not yet rerun")
 def test_tr_forced_slip():
     tr_run(16, "forced_slip", TR_SLIP_PPM=300, TR_BLOCKS=420)
 
