@@ -1,3 +1,12 @@
 +incdir+../include
 zm_adapt_det.v
+zm_adapt_matmul.v
+zm_adapt_blind.v
+zm_adapt_dd.v
+zm_adapt_back.v
+zm_adapt_hist.v
+zm_adapt_grad.v
+zm_adapt_rot.v
+zm_adapt_cent.v
+zm_adapt_store.v
 zm_adapt.v

@@ -1,4 +1,4 @@
-// Tap owner
+// Tap owner and adaptation
 
 module zm_adapt #(
     parameter P = 64,
@@ -19,18 +19,24 @@ module zm_adapt #(
     input wire [((P<16)?P : 16)*NTAPS*12-1:0] mi_reg_yi,
     input wire [((P<16)?P : 16)*NTAPS*12-1:0] mi_reg_yq,
 
-    input wire              cp_valid,
-    input wire [  P*12-1:0] cp_xi,
-    input wire [  P*12-1:0] cp_xq,
-    input wire [  P*12-1:0] cp_yi,
-    input wire [  P*12-1:0] cp_yq,
-    input wire [36+4*P-1:0] cp_tag,
+    input wire                         fo_valid,
+    input wire [((P<16)?P : 16)*10-1:0] fo_phase,
+
+    input wire              cp_pre_valid,
+    input wire [  P*12-1:0] cp_pre_xi,
+    input wire [  P*12-1:0] cp_pre_xq,
+    input wire [  P*12-1:0] cp_pre_yi,
+    input wire [  P*12-1:0] cp_pre_yq,
+    input wire [  P*10-1:0] cp_pre_phase_x,
+    input wire [  P*10-1:0] cp_pre_phase_y,
+    input wire [36+4*P-1:0] cp_pre_tag,
 
     input wire [ 4:0] cm_pend_taps,
     input wire [15:0] cm_pend_mu,
     input wire        cm_pend_format,
     input wire [31:0] cfg_ctrl,
     input wire [31:0] cfg_adapt_ctrl,
+    input wire [31:0] cfg_adapt_thr,
     input wire [ 3:0] seq_state,
     input wire        seq_clear,
     input wire        seq_reseed,
@@ -59,33 +65,38 @@ module zm_adapt #(
     output reg                   ad_converged,
     output wire                  ad_singular,
     output wire                  ad_reseed_done,
-    output wire [          31:0] ad_status
+    output wire [          31:0] ad_status,
+    output wire [          31:0] ad_err,
+    output wire [          31:0] ad_centroid
 );
 
   `include "zm_params.vh"
   `include "zm_regs.vh"
 
-  // coefficient store
-  localparam CENTRE = (NTAPS - 1) / 2;
-  localparam COEFS = 4 * NTAPS;
+  localparam NADAPT = ZM_NADAPT;
+  localparam LANE_BITS = $clog2(NADAPT);
+  localparam SW = ZM_SW;
   localparam TAP_W = ZM_TAP_W;
-  localparam [TAP_W-1:0] TAP_ONE = ZM_TAP_ONE[TAP_W-1:0];
-  localparam [TAP_W-1:0] TAP_MAX = {1'b0, {TAP_W - 1{1'b1}}};
-  localparam [TAP_W-1:0] TAP_MIN = {1'b1, {TAP_W - 1{1'b0}}};
-  localparam FILTER_XX = 0;
-  localparam FILTER_XY = 1;
-  localparam FILTER_YX = 2;
-  localparam FILTER_YY = 3;
-  localparam M00 = 0;
-  localparam M01 = 1;
-  localparam M10 = 2;
-  localparam M11 = 3;
+  localparam CENTRE = (NTAPS - 1) / 2;
+  localparam BLK_W = 2 * SW + 1 + LANE_BITS + 4;
+  localparam MM_W = 34;
+  localparam LANES_W = NADAPT * SW;
+  localparam PTR_W = 6;
 
   // push schedule, matching the stage offsets in zm_mimo
   localparam ROT_TO_TAPS = 6;
   localparam TAPS_TO_TRK = 7;
   localparam TAPS_DELAY = 1 + ROT_TO_TAPS;
   localparam TRK_DELAY = TAPS_DELAY + TAPS_TO_TRK;
+
+  // loop pipeline offsets from the beat on the inputs
+  localparam BLIND_ERR_LAT = 5;
+  localparam DD_ERR_LAT = 6;
+  localparam BACK_LAT = 3;
+  localparam TRK_STEP_LAT = 8;
+  localparam ROT_STEP_LAT = 13;
+  localparam CENTRE_REG_LAT = 12 + BLIND_ERR_LAT;
+  localparam CENTER_GUARD = 16;
 
   // window decode
   localparam INDEX_W = ZM_WIN_AW;
@@ -95,46 +106,63 @@ module zm_adapt #(
   localparam [TAP_INDEX_W-1:0] NTAPS_INDEX = NTAPS[TAP_INDEX_W-1:0];
   localparam [INDEX_W-1:0] PUSH_INDEX = ZM_TAPWIN_PUSH[INDEX_W-1:0];
 
-  // Y shift step and count limits
+  // Y and centering shift counts
   localparam YSTEP_W = 3;
   localparam YSHIFT_W = ZM_AD_STATUS_YSHIFT_W;
   localparam [YSHIFT_W-1:0] YSHIFT_MAX = {1'b0, {YSHIFT_W - 1{1'b1}}};
   localparam [YSHIFT_W-1:0] YSHIFT_MIN = {1'b1, {YSHIFT_W - 1{1'b0}}};
 
-  reg [TAP_W-1:0] ad_tap_re_q[0:COEFS-1];
-  reg [TAP_W-1:0] ad_tap_im_q[0:COEFS-1];
-  reg [TAP_W-1:0] ad_trk_re_q[0:3];
-  reg [TAP_W-1:0] ad_trk_im_q[0:3];
-  reg [TAP_W-1:0] ad_rot_re_q[0:3];
-  reg [TAP_W-1:0] ad_rot_im_q[0:3];
+  // FIR error kinds
+  localparam [1:0] MODE_NONE = 2'd0;
+  localparam [1:0] MODE_CMA = 2'd1;
+  localparam [1:0] MODE_RDE = 2'd2;
+  localparam [1:0] MODE_DD = 2'd3;
+
+  // committed fields carried with each beat: mu, format
+  localparam FIELDS_W = ZM_MU_W + 1;
+
+  reg [3:0] ad_state_q;
 
   reg ad_clear_pend_q;
   reg ad_reseed_pend_q;
   reg ad_swap_pend_q;
   reg ad_yshift_pend_q;
+  reg ad_center_pend_q;
+  reg ad_center_late_q;
   reg [YSTEP_W-1:0] ad_yshift_step_q;
   reg [YSHIFT_W-1:0] ad_yshift_count_q;
+  reg [YSHIFT_W-1:0] ad_center_count_q;
+  reg [4:0] ad_center_guard_q;
 
   reg ad_push_rot_q;
   reg [TAPS_DELAY-1:0] ad_push_taps_q;
   reg [TAPS_DELAY-1:0] ad_push_mark_q;
   reg [TAPS_DELAY-1:0] ad_push_reseed_q;
   reg [TRK_DELAY-1:0] ad_push_trk_q;
+  reg ad_fir_wrote_q;
+  reg ad_trk_wrote_q;
+  reg ad_rot_wrote_q;
 
   reg ad_singular_prev_q;
+  reg [PTR_W-1:0] ad_mi_count_q;
+  reg [PTR_W-1:0] ad_cp_count_q;
 
   wire ad_adapt_en;
-  wire [YSHIFT_W:0] ad_yshift_sum;
   wire ad_in_flight;
   wire ad_any_pend;
+  wire ad_suspended;
   wire ad_exec_clear;
   wire ad_exec_reseed;
   wire ad_exec_swap;
   wire ad_exec_yshift;
+  wire ad_exec_center;
+  wire ad_exec_any;
   wire ad_push_start_rot;
   wire ad_push_start_taps;
   wire ad_push_start_trk;
   wire ad_push_start_mark;
+  wire [YSHIFT_W:0] ad_yshift_sum;
+  wire [YSHIFT_W:0] ad_center_sum;
 
   wire ad_win_seen;
   wire ad_win_is_tap;
@@ -146,38 +174,90 @@ module zm_adapt #(
   wire [1:0] ad_win_filter;
   wire [TAP_INDEX_W-1:0] ad_win_tap;
   wire [1:0] ad_win_element;
+  wire [7:0] ad_win_slot;
   reg [31:0] ad_win_read;
 
   wire [NTAPS-1:0] ad_pend_mask;
   wire [NTAPS-1:0] ad_active_mask;
   wire ad_det_singular;
   wire [15:0] ad_det_mag;
+  wire [4*16-1:0] ad_gain_re;
+  wire [4*16-1:0] ad_gain_im;
+
+  // configuration fields
+  wire [2:0] ad_block = cfg_adapt_ctrl[ZM_ADAPT_BLOCK+:ZM_ADAPT_BLOCK_W];
+  wire [3:0] ad_leak = cfg_adapt_ctrl[ZM_ADAPT_LEAK+:ZM_ADAPT_LEAK_W];
+  wire ad_fir_en = cfg_adapt_ctrl[ZM_ADAPT_FIR_EN];
+  wire ad_trk_en = cfg_adapt_ctrl[ZM_ADAPT_TRK_EN];
+  wire ad_rot_en = cfg_adapt_ctrl[ZM_ADAPT_ROT_EN];
+  wire ad_center_en = cfg_adapt_ctrl[ZM_ADAPT_CENTER_EN];
+  wire [7:0] ad_conv_blocks = cfg_adapt_ctrl[ZM_ADAPT_CONV_BLOCKS+:ZM_ADAPT_CONV_BLOCKS_W];
 
   assign ad_adapt_en = cfg_ctrl[ZM_CTRL_ADAPT_EN];
 
+  // sequencer state seen by the loops
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_state_q <= ZM_SEQ_IDLE;
+    end else begin
+      ad_state_q <= seq_state;
+    end
+  end
+
+  wire ad_state_blind = (ad_state_q >= ZM_SEQ_CMA) && (ad_state_q <= ZM_SEQ_LOCKED);
+  wire ad_state_rde = (ad_state_q >= ZM_SEQ_FOE) && (ad_state_q <= ZM_SEQ_LOCKED);
+  wire ad_state_fir_dd = (ad_state_q == ZM_SEQ_DD) || (ad_state_q == ZM_SEQ_LOCKED);
+  wire ad_state_fir_blind = ad_state_blind && !ad_state_fir_dd;
+
   // serialize row operations behind pushes in flight
   assign ad_in_flight = ad_push_rot_q || (|ad_push_taps_q) || (|ad_push_trk_q);
-  assign ad_any_pend = ad_clear_pend_q || ad_reseed_pend_q || ad_swap_pend_q || ad_yshift_pend_q;
+  assign ad_any_pend = ad_clear_pend_q || ad_reseed_pend_q || ad_swap_pend_q ||
+      ad_yshift_pend_q || ad_center_pend_q;
+  assign ad_suspended = ad_in_flight || ad_any_pend;
   assign ad_exec_clear = !ad_in_flight && ad_clear_pend_q;
   assign ad_exec_reseed = !ad_in_flight && !ad_clear_pend_q && ad_reseed_pend_q;
   assign ad_exec_swap = !ad_in_flight && !ad_clear_pend_q && !ad_reseed_pend_q && ad_swap_pend_q;
   assign ad_exec_yshift = !ad_in_flight && !ad_clear_pend_q && !ad_reseed_pend_q &&
       !ad_swap_pend_q && ad_yshift_pend_q;
+  assign ad_exec_center = !ad_in_flight && !ad_clear_pend_q && !ad_reseed_pend_q &&
+      !ad_swap_pend_q && !ad_yshift_pend_q && ad_center_pend_q;
+  assign ad_exec_any = ad_exec_clear || ad_exec_reseed || ad_exec_swap || ad_exec_yshift ||
+      ad_exec_center;
+
+  // centering request from the centroid of the set eight clocks ago
+  wire signed [27:0] ad_moment;
+  wire [27:0] ad_energy;
+  wire ad_cent_late;
+  wire ad_cent_early;
+  wire ad_center_req = (ad_state_q == ZM_SEQ_CMA) && ad_center_en && ad_adapt_en && !ad_win_req &&
+      (ad_center_guard_q == 5'd0) && !ad_any_pend && !ad_in_flight && (ad_cent_late || ad_cent_early);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ad_clear_pend_q  <= 1'b0;
+      ad_clear_pend_q <= 1'b0;
       ad_reseed_pend_q <= 1'b0;
-      ad_swap_pend_q   <= 1'b0;
+      ad_swap_pend_q <= 1'b0;
       ad_yshift_pend_q <= 1'b0;
+      ad_center_pend_q <= 1'b0;
+      ad_center_late_q <= 1'b0;
       ad_yshift_step_q <= {YSTEP_W{1'b0}};
+      ad_center_guard_q <= 5'd0;
     end else begin
-      ad_clear_pend_q  <= (seq_clear && ad_adapt_en) || (ad_clear_pend_q && !ad_exec_clear);
+      ad_clear_pend_q <= (seq_clear && ad_adapt_en) || (ad_clear_pend_q && !ad_exec_clear);
       ad_reseed_pend_q <= !seq_clear && (seq_reseed || (ad_reseed_pend_q && !ad_exec_reseed));
-      ad_swap_pend_q   <= !seq_clear && (sy_swap_req || (ad_swap_pend_q && !ad_exec_swap));
+      ad_swap_pend_q <= !seq_clear && (sy_swap_req || (ad_swap_pend_q && !ad_exec_swap));
       ad_yshift_pend_q <= !seq_clear && (sy_yshift_req || (ad_yshift_pend_q && !ad_exec_yshift));
+      ad_center_pend_q <= !seq_clear && (ad_center_req || (ad_center_pend_q && !ad_exec_center));
       if (sy_yshift_req) begin
         ad_yshift_step_q <= sy_yshift;
+      end
+      if (ad_center_req) begin
+        ad_center_late_q <= ad_cent_late;
+      end
+      if (ad_exec_any) begin
+        ad_center_guard_q <= CENTER_GUARD[4:0];
+      end else if (ad_center_guard_q != 5'd0) begin
+        ad_center_guard_q <= ad_center_guard_q - 5'd1;
       end
     end
   end
@@ -187,6 +267,7 @@ module zm_adapt #(
   assign ad_win_filter = ad_win_addr[6:5];
   assign ad_win_tap = ad_win_addr[TAP_INDEX_W-1:0];
   assign ad_win_element = ad_win_addr[1:0];
+  assign ad_win_slot = {6'd0, ad_win_filter} * NTAPS[7:0] + {3'd0, ad_win_tap};
   assign ad_win_is_tap = (ad_win_addr[INDEX_W-1:7] == 0) && (ad_win_tap < NTAPS_INDEX);
   assign ad_win_is_trk = (ad_win_addr[INDEX_W-1:2] == TRK_INDEX[INDEX_W-1:2]);
   assign ad_win_is_rot = (ad_win_addr[INDEX_W-1:2] == ROT_INDEX[INDEX_W-1:2]);
@@ -200,13 +281,12 @@ module zm_adapt #(
     ad_win_read = 32'd0;
     if (ad_win_is_tap) begin
       ad_win_read = {
-        ad_tap_im_q[tap_slot(ad_win_filter, ad_win_tap)],
-        ad_tap_re_q[tap_slot(ad_win_filter, ad_win_tap)]
+        ad_taps_im[ad_win_slot*TAP_W+:TAP_W], ad_taps_re[ad_win_slot*TAP_W+:TAP_W]
       };
     end else if (ad_win_is_trk) begin
-      ad_win_read = {ad_trk_im_q[ad_win_element], ad_trk_re_q[ad_win_element]};
+      ad_win_read = {ad_trk_im[ad_win_element*TAP_W+:TAP_W], ad_trk_re[ad_win_element*TAP_W+:TAP_W]};
     end else if (ad_win_is_rot) begin
-      ad_win_read = {ad_rot_im_q[ad_win_element], ad_rot_re_q[ad_win_element]};
+      ad_win_read = {ad_rot_im[ad_win_element*TAP_W+:TAP_W], ad_rot_re[ad_win_element*TAP_W+:TAP_W]};
     end
   end
 
@@ -226,7 +306,7 @@ module zm_adapt #(
 
   // start pushes from row operations and PUSH writes
   assign ad_push_start_rot = ad_exec_clear || (ad_win_write && ad_win_is_push && ad_win_wdata[ZM_PUSH_ROT]);
-  assign ad_push_start_taps = ad_exec_clear || ad_exec_reseed || ad_exec_swap || ad_exec_yshift ||
+  assign ad_push_start_taps = ad_exec_any ||
       (ad_win_write && ad_win_is_push && ad_win_wdata[ZM_PUSH_TAPS]);
   assign ad_push_start_trk = ad_exec_clear || ad_exec_reseed || ad_exec_swap ||
       (ad_win_write && ad_win_is_push && ad_win_wdata[ZM_PUSH_TRK]);
@@ -248,122 +328,514 @@ module zm_adapt #(
     end
   end
 
-  assign ad_rot_load = ad_push_rot_q;
-  assign ad_taps_load = ad_push_taps_q[TAPS_DELAY-1];
+  assign ad_rot_load = ad_push_rot_q || ad_rot_wrote_q;
+  assign ad_taps_load = ad_push_taps_q[TAPS_DELAY-1] || ad_fir_wrote_q;
   assign ad_taps_mark = ad_push_mark_q[TAPS_DELAY-1];
   assign ad_reseed_done = ad_push_reseed_q[TAPS_DELAY-1];
-  assign ad_trk_load = ad_push_trk_q[TRK_DELAY-1];
+  assign ad_trk_load = ad_push_trk_q[TRK_DELAY-1] || ad_trk_wrote_q;
 
-  // working set updates, one source per clock
-  integer tap;
-  integer element;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (tap = 0; tap < COEFS; tap = tap + 1) begin
-        ad_tap_re_q[tap] <= reset_tap(tap);
-        ad_tap_im_q[tap] <= {TAP_W{1'b0}};
-      end
-      for (element = 0; element < 4; element = element + 1) begin
-        ad_trk_re_q[element] <= reset_element(element);
-        ad_trk_im_q[element] <= {TAP_W{1'b0}};
-        ad_rot_re_q[element] <= reset_element(element);
-        ad_rot_im_q[element] <= {TAP_W{1'b0}};
-      end
-    end else if (ad_exec_clear) begin
-      for (tap = 0; tap < COEFS; tap = tap + 1) begin
-        ad_tap_re_q[tap] <= reset_tap(tap);
-        ad_tap_im_q[tap] <= {TAP_W{1'b0}};
-      end
-      for (element = 0; element < 4; element = element + 1) begin
-        ad_trk_re_q[element] <= reset_element(element);
-        ad_trk_im_q[element] <= {TAP_W{1'b0}};
-        ad_rot_re_q[element] <= reset_element(element);
-        ad_rot_im_q[element] <= {TAP_W{1'b0}};
-      end
-    end else if (ad_exec_reseed) begin
-      for (tap = 0; tap < NTAPS; tap = tap + 1) begin
-        ad_tap_re_q[FILTER_YY*NTAPS+tap] <= ad_tap_re_q[FILTER_XX*NTAPS+NTAPS-1-tap];
-        ad_tap_im_q[FILTER_YY*NTAPS+tap] <= negate(ad_tap_im_q[FILTER_XX*NTAPS+NTAPS-1-tap]);
-        ad_tap_re_q[FILTER_YX*NTAPS+tap] <= negate(ad_tap_re_q[FILTER_XY*NTAPS+NTAPS-1-tap]);
-        ad_tap_im_q[FILTER_YX*NTAPS+tap] <= ad_tap_im_q[FILTER_XY*NTAPS+NTAPS-1-tap];
-      end
-      ad_trk_re_q[M10] <= negate(ad_trk_re_q[M01]);
-      ad_trk_im_q[M10] <= ad_trk_im_q[M01];
-      ad_trk_re_q[M11] <= ad_trk_re_q[M00];
-      ad_trk_im_q[M11] <= negate(ad_trk_im_q[M00]);
-    end else if (ad_exec_swap) begin
-      for (tap = 0; tap < 2 * NTAPS; tap = tap + 1) begin
-        ad_tap_re_q[tap] <= ad_tap_re_q[2*NTAPS+tap];
-        ad_tap_im_q[tap] <= ad_tap_im_q[2*NTAPS+tap];
-        ad_tap_re_q[2*NTAPS+tap] <= ad_tap_re_q[tap];
-        ad_tap_im_q[2*NTAPS+tap] <= ad_tap_im_q[tap];
-      end
-      for (element = 0; element < 4; element = element + 1) begin
-        ad_trk_re_q[element] <= ad_trk_re_q[3-element];
-        ad_trk_im_q[element] <= ad_trk_im_q[3-element];
-      end
-    end else if (ad_exec_yshift) begin
-      for (tap = 0; tap < NTAPS; tap = tap + 1) begin
-        ad_tap_re_q[FILTER_YX*NTAPS+tap] <= shifted_tap(ad_yshift_step_q, FILTER_YX, tap, 1'b0);
-        ad_tap_im_q[FILTER_YX*NTAPS+tap] <= shifted_tap(ad_yshift_step_q, FILTER_YX, tap, 1'b1);
-        ad_tap_re_q[FILTER_YY*NTAPS+tap] <= shifted_tap(ad_yshift_step_q, FILTER_YY, tap, 1'b0);
-        ad_tap_im_q[FILTER_YY*NTAPS+tap] <= shifted_tap(ad_yshift_step_q, FILTER_YY, tap, 1'b1);
-      end
-    end else if (ad_win_write && ad_win_is_tap) begin
-      ad_tap_re_q[tap_slot(ad_win_filter, ad_win_tap)] <= ad_win_wdata[TAP_W-1:0];
-      ad_tap_im_q[tap_slot(ad_win_filter, ad_win_tap)] <= ad_win_wdata[2*TAP_W-1:TAP_W];
-    end else if (ad_win_write && ad_win_is_trk) begin
-      ad_trk_re_q[ad_win_element] <= ad_win_wdata[TAP_W-1:0];
-      ad_trk_im_q[ad_win_element] <= ad_win_wdata[2*TAP_W-1:TAP_W];
-    end else if (ad_win_write && ad_win_is_rot) begin
-      ad_rot_re_q[ad_win_element] <= ad_win_wdata[TAP_W-1:0];
-      ad_rot_im_q[ad_win_element] <= ad_win_wdata[2*TAP_W-1:TAP_W];
-    end
-  end
-
-  // net Y row shift, cleared by a restart
+  // net Y row and centering shifts, cleared by a restart
   assign ad_yshift_sum = {ad_yshift_count_q[YSHIFT_W-1], ad_yshift_count_q} +
       {{(YSHIFT_W + 1 - YSTEP_W) {ad_yshift_step_q[YSTEP_W-1]}}, ad_yshift_step_q};
+  assign ad_center_sum = {ad_center_count_q[YSHIFT_W-1], ad_center_count_q} +
+      (ad_center_late_q ? {{YSHIFT_W{1'b0}}, 1'b1} : {(YSHIFT_W + 1) {1'b1}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ad_yshift_count_q <= {YSHIFT_W{1'b0}};
+      ad_center_count_q <= {YSHIFT_W{1'b0}};
     end else if (seq_clear) begin
       ad_yshift_count_q <= {YSHIFT_W{1'b0}};
-    end else if (ad_exec_yshift) begin
-      if ($signed(ad_yshift_sum) > $signed({1'b0, YSHIFT_MAX})) begin
-        ad_yshift_count_q <= YSHIFT_MAX;
-      end else if ($signed(ad_yshift_sum) < $signed({1'b1, YSHIFT_MIN})) begin
-        ad_yshift_count_q <= YSHIFT_MIN;
-      end else begin
-        ad_yshift_count_q <= ad_yshift_sum[YSHIFT_W-1:0];
+      ad_center_count_q <= {YSHIFT_W{1'b0}};
+    end else begin
+      if (ad_exec_yshift) begin
+        ad_yshift_count_q <= clamp_count(ad_yshift_sum);
+      end
+      if (ad_exec_center) begin
+        ad_center_count_q <= clamp_count(ad_center_sum);
       end
     end
   end
 
-  // flatten the working set onto the push buses
-  genvar slot;
-  generate
-    for (slot = 0; slot < COEFS; slot = slot + 1) begin : g_taps_bus
-      assign ad_taps_re[slot*TAP_W+:TAP_W] = ad_tap_re_q[slot];
-      assign ad_taps_im[slot*TAP_W+:TAP_W] = ad_tap_im_q[slot];
+  // committed fields for the mimo side and the cpr side
+  wire [FIELDS_W-1:0] ad_mi_fields;
+  wire [FIELDS_W-1:0] ad_cp_fields;
+
+  zm_commit_stage #(
+      .WIDTH      (FIELDS_W),
+      .LAT        (0),
+      .RESET_VALUE({ZM_RST_FORMAT, ZM_RST_MU})
+  ) u_mi_commit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cs_valid(mi_valid),
+      .cs_tok  (mi_tag[ZM_TAG_TOK]),
+      .cs_pend ({cm_pend_format, cm_pend_mu}),
+      .cs_value(ad_mi_fields)
+  );
+
+  zm_commit_stage #(
+      .WIDTH      (FIELDS_W),
+      .LAT        (0),
+      .RESET_VALUE({ZM_RST_FORMAT, ZM_RST_MU})
+  ) u_cp_commit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cs_valid(cp_pre_valid),
+      .cs_tok  (cp_pre_tag[ZM_TAG_TOK]),
+      .cs_pend ({cm_pend_format, cm_pend_mu}),
+      .cs_value(ad_cp_fields)
+  );
+
+  // beat numbers index the regressor history
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_mi_count_q <= {PTR_W{1'b0}};
+      ad_cp_count_q <= {PTR_W{1'b0}};
+    end else begin
+      if (mi_valid) begin
+        ad_mi_count_q <= ad_mi_count_q + 1'b1;
+      end
+      if (cp_pre_valid) begin
+        ad_cp_count_q <= ad_cp_count_q + 1'b1;
+      end
     end
-    for (slot = 0; slot < 4; slot = slot + 1) begin : g_mat_bus
-      assign ad_trk_re[slot*TAP_W+:TAP_W] = ad_trk_re_q[slot];
-      assign ad_trk_im[slot*TAP_W+:TAP_W] = ad_trk_im_q[slot];
-      assign ad_rot_re[slot*TAP_W+:TAP_W] = ad_rot_re_q[slot];
-      assign ad_rot_im[slot*TAP_W+:TAP_W] = ad_rot_im_q[slot];
+  end
+
+  // blind error and tracker gradient
+  wire ad_bl_rde = ad_state_rde && ad_mi_fields[ZM_MU_W];
+  wire ad_bl_err_valid;
+  wire [LANES_W-1:0] ad_bl_ex_re;
+  wire [LANES_W-1:0] ad_bl_ex_im;
+  wire [LANES_W-1:0] ad_bl_ey_re;
+  wire [LANES_W-1:0] ad_bl_ey_im;
+  wire ad_bl_grad_valid;
+  wire [4*16-1:0] ad_bl_grad_re;
+  wire [4*16-1:0] ad_bl_grad_im;
+
+  zm_adapt_blind #(
+      .NADAPT(NADAPT)
+  ) u_blind (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bl_valid     (mi_valid),
+      .bl_rde       (ad_bl_rde),
+      .bl_qam       (ad_mi_fields[ZM_MU_W]),
+      .bl_xi        (mi_xi[LANES_W-1:0]),
+      .bl_xq        (mi_xq[LANES_W-1:0]),
+      .bl_yi        (mi_yi[LANES_W-1:0]),
+      .bl_yq        (mi_yq[LANES_W-1:0]),
+      .bl_err_valid (ad_bl_err_valid),
+      .bl_ex_re     (ad_bl_ex_re),
+      .bl_ex_im     (ad_bl_ex_im),
+      .bl_ey_re     (ad_bl_ey_re),
+      .bl_ey_im     (ad_bl_ey_im),
+      .bl_grad_valid(ad_bl_grad_valid),
+      .bl_grad_re   (ad_bl_grad_re),
+      .bl_grad_im   (ad_bl_grad_im)
+  );
+
+  // sideband of a blind beat: pointer, TRK, RDE and CMA shifts, RDE, tracker mode
+  localparam BL_SIDE_W = PTR_W + 3 * ZM_MU_SHIFT_W + 2;
+  localparam SIDE_CMA = 2;
+  localparam SIDE_RDE = SIDE_CMA + ZM_MU_SHIFT_W;
+  localparam SIDE_TRK = SIDE_RDE + ZM_MU_SHIFT_W;
+  localparam SIDE_PTR = SIDE_TRK + ZM_MU_SHIFT_W;
+  wire [BL_SIDE_W-1:0] ad_bl_side_t0 = {
+    ad_mi_count_q,
+    ad_mi_fields[ZM_MU_TRK+:ZM_MU_SHIFT_W],
+    ad_mi_fields[ZM_MU_RDE+:ZM_MU_SHIFT_W],
+    ad_mi_fields[ZM_MU_CMA+:ZM_MU_SHIFT_W],
+    ad_bl_rde,
+    ad_state_blind
+  };
+  wire [BL_SIDE_W-1:0] ad_bl_side_err;
+  wire [ZM_MU_SHIFT_W:0] ad_bl_side_grad;
+  wire [ZM_MU_SHIFT_W:0] ad_bl_side_trk;
+  wire [ZM_MU_SHIFT_W-1:0] ad_rot_mu;
+
+  zm_delay #(
+      .WIDTH(BL_SIDE_W),
+      .DEPTH(BLIND_ERR_LAT)
+  ) u_bl_side_err (
+      .clk   (clk),
+      .dl_in (ad_bl_side_t0),
+      .dl_out(ad_bl_side_err)
+  );
+
+  zm_delay #(
+      .WIDTH(ZM_MU_SHIFT_W + 1),
+      .DEPTH(1)
+  ) u_bl_side_grad (
+      .clk   (clk),
+      .dl_in ({ad_bl_side_err[SIDE_TRK+:ZM_MU_SHIFT_W], ad_bl_side_err[0]}),
+      .dl_out(ad_bl_side_grad)
+  );
+
+  zm_delay #(
+      .WIDTH(ZM_MU_SHIFT_W + 1),
+      .DEPTH(TRK_STEP_LAT - BLIND_ERR_LAT - 1)
+  ) u_bl_side_trk (
+      .clk   (clk),
+      .dl_in (ad_bl_side_grad),
+      .dl_out(ad_bl_side_trk)
+  );
+
+  zm_delay #(
+      .WIDTH(ZM_MU_SHIFT_W),
+      .DEPTH(ROT_STEP_LAT - TRK_STEP_LAT)
+  ) u_rot_mu (
+      .clk   (clk),
+      .dl_in (ad_bl_side_trk[ZM_MU_SHIFT_W:1]),
+      .dl_out(ad_rot_mu)
+  );
+
+  // tracker step A M
+  wire [4*MM_W-1:0] ad_trk_step_re;
+  wire [4*MM_W-1:0] ad_trk_step_im;
+  reg [1:0] ad_trk_step_valid_q;
+
+  zm_adapt_matmul u_trk_step (
+      .clk    (clk),
+      .mm_a_re(ad_bl_grad_re),
+      .mm_a_im(ad_bl_grad_im),
+      .mm_b_re(ad_trk_re),
+      .mm_b_im(ad_trk_im),
+      .mm_p_re(ad_trk_step_re),
+      .mm_p_im(ad_trk_step_im)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_trk_step_valid_q <= 2'd0;
+    end else begin
+      ad_trk_step_valid_q <= {ad_trk_step_valid_q[0], ad_bl_grad_valid && ad_bl_side_grad[0]};
+    end
+  end
+
+  wire ad_trk_we = ad_trk_step_valid_q[1] && ad_bl_side_trk[0] && ad_adapt_en && ad_trk_en &&
+      !ad_suspended;
+  wire [4:0] ad_trk_shift = {1'b0, ad_bl_side_trk[ZM_MU_SHIFT_W:1]} + 5'd6;
+
+  // rotation step Q S Rm with Q = (M G)^H
+  wire [4*MM_W-1:0] ad_mg_re;
+  wire [4*MM_W-1:0] ad_mg_im;
+  wire [4*16-1:0] ad_back_re;
+  wire [4*16-1:0] ad_back_im;
+  wire [4*MM_W-1:0] ad_rot_step_re;
+  wire [4*MM_W-1:0] ad_rot_step_im;
+  wire ad_rot_step_valid;
+  wire [4*LANES_W-1:0] ad_centre_reg;
+  wire [4*LANES_W-1:0] ad_centre_reg_now;
+
+  zm_adapt_matmul u_mg (
+      .clk    (clk),
+      .mm_a_re(ad_trk_re),
+      .mm_a_im(ad_trk_im),
+      .mm_b_re(ad_gain_re),
+      .mm_b_im(ad_gain_im),
+      .mm_p_re(ad_mg_re),
+      .mm_p_im(ad_mg_im)
+  );
+
+  genvar element;
+  generate
+    for (element = 0; element < 4; element = element + 1) begin : g_back
+      localparam integer TRANSPOSED = 2 * (element % 2) + element / 2;
+      assign ad_back_re[element*16+:16] = sat16($signed(ad_mg_re[TRANSPOSED*MM_W+:MM_W]) >>> 12);
+      assign ad_back_im[element*16+:16] = sat16(-($signed(ad_mg_im[TRANSPOSED*MM_W+:MM_W]) >>> 12));
     end
   endgenerate
 
+  genvar lane;
+  generate
+    for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_centre
+      localparam integer SLOT = (lane * NTAPS + CENTRE) * SW;
+      assign ad_centre_reg_now[0*LANES_W+lane*SW+:SW] = mi_reg_xi[SLOT+:SW];
+      assign ad_centre_reg_now[1*LANES_W+lane*SW+:SW] = mi_reg_xq[SLOT+:SW];
+      assign ad_centre_reg_now[2*LANES_W+lane*SW+:SW] = mi_reg_yi[SLOT+:SW];
+      assign ad_centre_reg_now[3*LANES_W+lane*SW+:SW] = mi_reg_yq[SLOT+:SW];
+    end
+  endgenerate
+
+  zm_delay #(
+      .WIDTH(4 * LANES_W),
+      .DEPTH(CENTRE_REG_LAT)
+  ) u_centre_delay (
+      .clk   (clk),
+      .dl_in (ad_centre_reg_now),
+      .dl_out(ad_centre_reg)
+  );
+
+  zm_adapt_rot #(
+      .NADAPT(NADAPT)
+  ) u_rot (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rt_valid     (ad_bl_err_valid && ad_bl_side_err[0]),
+      .rt_ex_re     (ad_bl_ex_re),
+      .rt_ex_im     (ad_bl_ex_im),
+      .rt_ey_re     (ad_bl_ey_re),
+      .rt_ey_im     (ad_bl_ey_im),
+      .rt_ux_re     (ad_centre_reg[0*LANES_W+:LANES_W]),
+      .rt_ux_im     (ad_centre_reg[1*LANES_W+:LANES_W]),
+      .rt_uy_re     (ad_centre_reg[2*LANES_W+:LANES_W]),
+      .rt_uy_im     (ad_centre_reg[3*LANES_W+:LANES_W]),
+      .rt_back_re   (ad_back_re),
+      .rt_back_im   (ad_back_im),
+      .rt_rot_re    (ad_rot_re),
+      .rt_rot_im    (ad_rot_im),
+      .rt_step_valid(ad_rot_step_valid),
+      .rt_step_re   (ad_rot_step_re),
+      .rt_step_im   (ad_rot_step_im)
+  );
+
+  wire ad_rot_we = ad_rot_step_valid && ad_adapt_en && ad_rot_en && !ad_suspended;
+  wire [4:0] ad_rot_shift = {1'b0, ad_rot_mu} + 5'd6;
+
+  // decision-directed error from the cpr beat before the hold
+  wire ad_dd_err_valid;
+  wire [LANES_W-1:0] ad_dd_ex_re;
+  wire [LANES_W-1:0] ad_dd_ex_im;
+  wire [LANES_W-1:0] ad_dd_ey_re;
+  wire [LANES_W-1:0] ad_dd_ey_im;
+  wire [PTR_W+ZM_MU_SHIFT_W-1:0] ad_dd_side;
+
+  zm_adapt_dd #(
+      .NADAPT(NADAPT)
+  ) u_dd (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dd_fo_valid (fo_valid),
+      .dd_fo_phase (fo_phase),
+      .dd_valid    (cp_pre_valid),
+      .dd_qam      (ad_cp_fields[ZM_MU_W]),
+      .dd_trn      (cp_pre_tag[ZM_TAG_TRN]),
+      .dd_plt      (cp_pre_tag[ZM_TAG_PLT]),
+      .dd_ref_x    (cp_pre_tag[ZM_TAG_REFX+:2*NADAPT]),
+      .dd_ref_y    (cp_pre_tag[ZM_TAG_REFY+:2*NADAPT]),
+      .dd_xi       (cp_pre_xi[LANES_W-1:0]),
+      .dd_xq       (cp_pre_xq[LANES_W-1:0]),
+      .dd_yi       (cp_pre_yi[LANES_W-1:0]),
+      .dd_yq       (cp_pre_yq[LANES_W-1:0]),
+      .dd_phase_x  (cp_pre_phase_x[NADAPT*10-1:0]),
+      .dd_phase_y  (cp_pre_phase_y[NADAPT*10-1:0]),
+      .dd_err_valid(ad_dd_err_valid),
+      .dd_ex_re    (ad_dd_ex_re),
+      .dd_ex_im    (ad_dd_ex_im),
+      .dd_ey_re    (ad_dd_ey_re),
+      .dd_ey_im    (ad_dd_ey_im)
+  );
+
+  zm_delay #(
+      .WIDTH(PTR_W + ZM_MU_SHIFT_W),
+      .DEPTH(DD_ERR_LAT)
+  ) u_dd_side (
+      .clk   (clk),
+      .dl_in ({ad_cp_count_q, ad_cp_fields[ZM_MU_DD+:ZM_MU_SHIFT_W]}),
+      .dl_out(ad_dd_side)
+  );
+
+  // FIR error source, chosen by the state when the error is ready
+  wire ad_src_dd = ad_state_fir_dd && ad_dd_err_valid;
+  wire ad_src_blind = ad_state_fir_blind && ad_bl_err_valid;
+  wire ad_src_valid = ad_src_dd || ad_src_blind;
+  wire [1:0] ad_src_mode = ad_src_dd ? MODE_DD : ad_bl_side_err[1] ? MODE_RDE : MODE_CMA;
+  wire [3:0] ad_src_mu = ad_src_dd ? ad_dd_side[ZM_MU_SHIFT_W-1:0] :
+      ad_bl_side_err[1] ? ad_bl_side_err[SIDE_RDE+:ZM_MU_SHIFT_W] :
+      ad_bl_side_err[SIDE_CMA+:ZM_MU_SHIFT_W];
+  wire [PTR_W-1:0] ad_src_ptr = ad_src_dd ? ad_dd_side[ZM_MU_SHIFT_W+:PTR_W] :
+      ad_bl_side_err[SIDE_PTR+:PTR_W];
+
+  wire [LANES_W-1:0] ad_fx_re;
+  wire [LANES_W-1:0] ad_fx_im;
+  wire [LANES_W-1:0] ad_fy_re;
+  wire [LANES_W-1:0] ad_fy_im;
+
+  zm_adapt_back #(
+      .NADAPT(NADAPT)
+  ) u_back (
+      .clk      (clk),
+      .bk_trk_re(ad_trk_re),
+      .bk_trk_im(ad_trk_im),
+      .bk_ex_re (ad_src_dd ? ad_dd_ex_re : ad_bl_ex_re),
+      .bk_ex_im (ad_src_dd ? ad_dd_ex_im : ad_bl_ex_im),
+      .bk_ey_re (ad_src_dd ? ad_dd_ey_re : ad_bl_ey_re),
+      .bk_ey_im (ad_src_dd ? ad_dd_ey_im : ad_bl_ey_im),
+      .bk_fx_re (ad_fx_re),
+      .bk_fx_im (ad_fx_im),
+      .bk_fy_re (ad_fy_re),
+      .bk_fy_im (ad_fy_im)
+  );
+
+  reg [BACK_LAT-1:0] ad_src_valid_q;
+  reg [1:0] ad_src_mode_q[0:BACK_LAT-1];
+  reg [3:0] ad_src_mu_q[0:BACK_LAT-1];
+  reg [PTR_W-1:0] ad_src_ptr_q[0:BACK_LAT-2];
+
+  integer stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_src_valid_q <= {BACK_LAT{1'b0}};
+    end else begin
+      ad_src_valid_q <= {ad_src_valid_q[BACK_LAT-2:0], ad_src_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    ad_src_mode_q[0] <= ad_src_mode;
+    ad_src_mu_q[0] <= ad_src_mu;
+    ad_src_ptr_q[0] <= ad_src_ptr;
+    for (stage = 1; stage < BACK_LAT; stage = stage + 1) begin
+      ad_src_mode_q[stage] <= ad_src_mode_q[stage-1];
+      ad_src_mu_q[stage] <= ad_src_mu_q[stage-1];
+    end
+    for (stage = 1; stage < BACK_LAT - 1; stage = stage + 1) begin
+      ad_src_ptr_q[stage] <= ad_src_ptr_q[stage-1];
+    end
+  end
+
+  // regressors of the beat whose error is ready
+  localparam REG_W = NADAPT * NTAPS * SW;
+  wire [REG_W-1:0] ad_rd_xi;
+  wire [REG_W-1:0] ad_rd_xq;
+  wire [REG_W-1:0] ad_rd_yi;
+  wire [REG_W-1:0] ad_rd_yq;
+
+  zm_adapt_hist #(
+      .NADAPT(NADAPT),
+      .NTAPS (NTAPS)
+  ) u_hist (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .hs_wr    (mi_reg_valid),
+      .hs_xi    (mi_reg_xi),
+      .hs_xq    (mi_reg_xq),
+      .hs_yi    (mi_reg_yi),
+      .hs_yq    (mi_reg_yq),
+      .hs_rd_ptr(ad_src_ptr_q[BACK_LAT-2]),
+      .hs_rd_xi (ad_rd_xi),
+      .hs_rd_xq (ad_rd_xq),
+      .hs_rd_yi (ad_rd_yi),
+      .hs_rd_yq (ad_rd_yq)
+  );
+
+  // FIR gradient, block sums and convergence
+  wire ad_grad_clear = ad_suspended || seq_clear || !ad_adapt_en;
+  wire ad_grad_end;
+  wire [1:0] ad_grad_mode;
+  wire [4*NTAPS*BLK_W-1:0] ad_delta_re;
+  wire [4*NTAPS*BLK_W-1:0] ad_delta_im;
+  wire [15:0] ad_power;
+  wire [7:0] ad_conv_count;
+
+  zm_adapt_grad #(
+      .NADAPT(NADAPT),
+      .NTAPS (NTAPS)
+  ) u_grad (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .gr_valid   (ad_src_valid_q[BACK_LAT-1]),
+      .gr_mode    (ad_src_mode_q[BACK_LAT-1]),
+      .gr_mu      (ad_src_mu_q[BACK_LAT-1]),
+      .gr_fx_re   (ad_fx_re),
+      .gr_fx_im   (ad_fx_im),
+      .gr_fy_re   (ad_fy_re),
+      .gr_fy_im   (ad_fy_im),
+      .gr_rx_re   (ad_rd_xi),
+      .gr_rx_im   (ad_rd_xq),
+      .gr_ry_re   (ad_rd_yi),
+      .gr_ry_im   (ad_rd_yq),
+      .gr_clear   (ad_grad_clear),
+      .gr_block   (ad_block),
+      .gr_thr     (cfg_adapt_thr[ZM_ADAPT_THR_CMA+:ZM_ADAPT_THR_W]),
+      .gr_dd_thr  (cfg_adapt_thr[ZM_ADAPT_THR_DD+:ZM_ADAPT_THR_W]),
+      .gr_end     (ad_grad_end),
+      .gr_end_mode(ad_grad_mode),
+      .gr_delta_re(ad_delta_re),
+      .gr_delta_im(ad_delta_im),
+      .gr_power   (ad_power),
+      .gr_count   (ad_conv_count)
+  );
+
+  wire ad_fir_we = ad_grad_end && ad_adapt_en && ad_fir_en && !ad_suspended;
+
+  // coefficient accumulators
+  zm_adapt_store #(
+      .NTAPS(NTAPS),
+      .BLK_W(BLK_W)
+  ) u_store (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .st_exec_clear  (ad_exec_clear),
+      .st_exec_reseed (ad_exec_reseed),
+      .st_exec_swap   (ad_exec_swap),
+      .st_exec_yshift (ad_exec_yshift),
+      .st_yshift_step (ad_yshift_step_q),
+      .st_exec_center (ad_exec_center),
+      .st_center_late (ad_center_late_q),
+      .st_win_tap_we  (ad_win_write && ad_win_is_tap),
+      .st_win_trk_we  (ad_win_write && ad_win_is_trk),
+      .st_win_rot_we  (ad_win_write && ad_win_is_rot),
+      .st_win_filter  (ad_win_filter),
+      .st_win_tap     (ad_win_tap),
+      .st_win_element (ad_win_element),
+      .st_win_wdata   (ad_win_wdata),
+      .st_fir_we      (ad_fir_we),
+      .st_fir_delta_re(ad_delta_re),
+      .st_fir_delta_im(ad_delta_im),
+      .st_fir_leak    (ad_leak),
+      .st_active_mask (ad_active_mask),
+      .st_trk_we      (ad_trk_we),
+      .st_trk_step_re (ad_trk_step_re),
+      .st_trk_step_im (ad_trk_step_im),
+      .st_trk_shift   (ad_trk_shift),
+      .st_rot_we      (ad_rot_we),
+      .st_rot_step_re (ad_rot_step_re),
+      .st_rot_step_im (ad_rot_step_im),
+      .st_rot_shift   (ad_rot_shift),
+      .st_taps_re     (ad_taps_re),
+      .st_taps_im     (ad_taps_im),
+      .st_trk_re      (ad_trk_re),
+      .st_trk_im      (ad_trk_im),
+      .st_rot_re      (ad_rot_re),
+      .st_rot_im      (ad_rot_im)
+  );
+
+  // loop writes load their own set in the next clock
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_fir_wrote_q <= 1'b0;
+      ad_trk_wrote_q <= 1'b0;
+      ad_rot_wrote_q <= 1'b0;
+    end else begin
+      ad_fir_wrote_q <= ad_fir_we;
+      ad_trk_wrote_q <= ad_trk_we;
+      ad_rot_wrote_q <= ad_rot_we;
+    end
+  end
+
+  // tap centroid
+  zm_adapt_cent #(
+      .NTAPS(NTAPS)
+  ) u_cent (
+      .clk       (clk),
+      .ct_taps_re(ad_taps_re),
+      .ct_taps_im(ad_taps_im),
+      .ct_moment (ad_moment),
+      .ct_energy (ad_energy),
+      .ct_late   (ad_cent_late),
+      .ct_early  (ad_cent_early)
+  );
+
   // active tap count, switched by the mimo output token
   generate
-    for (slot = 0; slot < NTAPS; slot = slot + 1) begin : g_mask
-      localparam integer DISTANCE = (slot > CENTRE) ? slot - CENTRE : CENTRE - slot;
+    for (element = 0; element < NTAPS; element = element + 1) begin : g_mask
+      localparam integer DISTANCE = (element > CENTRE) ? element - CENTRE : CENTRE - element;
       if (DISTANCE == 0) begin : g_centre
-        assign ad_pend_mask[slot] = 1'b1;
+        assign ad_pend_mask[element] = 1'b1;
       end else begin : g_outer
-        assign ad_pend_mask[slot] = (cm_pend_taps[ZM_TAPS_W-1:1] >= DISTANCE[ZM_TAPS_W-2:0]);
+        assign ad_pend_mask[element] = (cm_pend_taps[ZM_TAPS_W-1:1] >= DISTANCE[ZM_TAPS_W-2:0]);
       end
     end
   endgenerate
@@ -393,16 +865,19 @@ module zm_adapt #(
       .dt_enable   (ad_adapt_en),
       .dt_threshold(cfg_adapt_ctrl[ZM_ADAPT_SING_THR+:ZM_ADAPT_SING_THR_W]),
       .dt_singular (ad_det_singular),
-      .dt_mag      (ad_det_mag)
+      .dt_mag      (ad_det_mag),
+      .dt_gain_re  (ad_gain_re),
+      .dt_gain_im  (ad_gain_im)
   );
 
+  // convergence level and status words
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ad_singular_prev_q <= 1'b0;
       ad_converged <= 1'b0;
     end else begin
       ad_singular_prev_q <= ad_det_singular;
-      ad_converged <= !ad_adapt_en;
+      ad_converged <= !ad_adapt_en || (ad_state_blind && (ad_conv_count >= ad_conv_blocks));
     end
   end
 
@@ -416,53 +891,38 @@ module zm_adapt #(
   assign ad_status[ZM_AD_STATUS_DET-1:ZM_AD_STATUS_YSHIFT+YSHIFT_W] = 8'd0;
   assign ad_status[ZM_AD_STATUS_DET+:16] = ad_det_mag;
 
-  function integer tap_slot;
-    input [1:0] filter;
-    input [TAP_INDEX_W-1:0] index;
-    begin
-      tap_slot = filter * NTAPS + {{(32 - TAP_INDEX_W) {1'b0}}, index};
-    end
-  endfunction
+  assign ad_err[ZM_AD_ERR_POWER+:16] = ad_power;
+  assign ad_err[ZM_AD_ERR_COUNT+:8] = ad_conv_count;
+  assign ad_err[ZM_AD_ERR_MODE+:2] = ad_grad_mode;
+  assign ad_err[ZM_AD_ERR_CSHIFT-1:ZM_AD_ERR_MODE+2] = 2'd0;
+  assign ad_err[ZM_AD_ERR_CSHIFT+:YSHIFT_W] = ad_center_count_q;
 
-  function [TAP_W-1:0] reset_tap;
-    input integer slot_index;
+  assign ad_centroid[ZM_AD_CENTROID_MOMENT+:16] = sat16($signed({{6{ad_moment[27]}}, ad_moment}) >>> 4);
+  assign ad_centroid[ZM_AD_CENTROID_ENERGY+:16] = (ad_energy[27:4] > 24'd65535) ? 16'hFFFF :
+      ad_energy[19:4];
+
+  function [YSHIFT_W-1:0] clamp_count;
+    input [YSHIFT_W:0] sum;
     begin
-      if (slot_index == FILTER_XX * NTAPS + CENTRE || slot_index == FILTER_YY * NTAPS + CENTRE) begin
-        reset_tap = TAP_ONE;
+      if ($signed(sum) > $signed({1'b0, YSHIFT_MAX})) begin
+        clamp_count = YSHIFT_MAX;
+      end else if ($signed(sum) < $signed({1'b1, YSHIFT_MIN})) begin
+        clamp_count = YSHIFT_MIN;
       end else begin
-        reset_tap = {TAP_W{1'b0}};
+        clamp_count = sum[YSHIFT_W-1:0];
       end
     end
   endfunction
 
-  function [TAP_W-1:0] reset_element;
-    input integer element_index;
+  function [15:0] sat16;
+    input signed [MM_W-1:0] value;
     begin
-      reset_element = (element_index == M00 || element_index == M11) ? TAP_ONE : {TAP_W{1'b0}};
-    end
-  endfunction
-
-  function [TAP_W-1:0] negate;
-    input [TAP_W-1:0] value;
-    begin
-      negate = (value == TAP_MIN) ? TAP_MAX : (~value + 1'b1);
-    end
-  endfunction
-
-  function [TAP_W-1:0] shifted_tap;
-    input [YSTEP_W-1:0] step;
-    input integer filter;
-    input integer index;
-    input imaginary;
-    integer source;
-    begin
-      source = index + 2 * $signed({{(32 - YSTEP_W) {step[YSTEP_W-1]}}, step});
-      if (source < 0 || source >= NTAPS) begin
-        shifted_tap = {TAP_W{1'b0}};
-      end else if (imaginary) begin
-        shifted_tap = ad_tap_im_q[filter*NTAPS+source];
+      if (value > 32767) begin
+        sat16 = 16'h7FFF;
+      end else if (value < -32768) begin
+        sat16 = 16'h8000;
       end else begin
-        shifted_tap = ad_tap_re_q[filter*NTAPS+source];
+        sat16 = value[15:0];
       end
     end
   endfunction

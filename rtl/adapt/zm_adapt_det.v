@@ -11,7 +11,9 @@ module zm_adapt_det #(
     input  wire                  dt_enable,
     input  wire [           7:0] dt_threshold,
     output reg                   dt_singular,
-    output reg  [          15:0] dt_mag
+    output reg  [          15:0] dt_mag,
+    output wire [        4*16-1:0] dt_gain_re,
+    output wire [        4*16-1:0] dt_gain_im
 );
 
   localparam TAP_W = 16;
@@ -93,6 +95,15 @@ module zm_adapt_det #(
       dt_resp_s4[index] <= clip(dt_sum_s3[index] >>> SUM_SHIFT);
     end
   end
+
+  // responses as a 2x2 matrix for the rotation update
+  genvar element;
+  generate
+    for (element = 0; element < 4; element = element + 1) begin : g_gain
+      assign dt_gain_re[element*TAP_W+:TAP_W] = dt_resp_s4[2*element];
+      assign dt_gain_im[element*TAP_W+:TAP_W] = dt_resp_s4[2*element+1];
+    end
+  endgenerate
 
   // determinant gxx gyy - gxy gyx
   localparam XX_RE = 0;

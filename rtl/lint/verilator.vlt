@@ -104,3 +104,10 @@ lint_off -rule UNUSEDPARAM -file "*mimo/zm_mimo*"
 lint_off -rule UNUSEDPARAM -file "*adapt/zm_adapt*"
 // refpow: the shared include files declare constants that it uses only in part
 lint_off -rule UNUSEDPARAM -file "*common/zm_refpow*"
+// adapt: lanes two samples apart share regressor samples, so the history keeps one copy of each
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_hist.v" -match "*hs_??'*"
+// adapt: only the top eight bits of each tap enter the centroid energy
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_cent.v" -match "*ct_taps_??'*"
+// adapt: the reported energy drops its four low bits, and the odd tap count makes bit 0 redundant
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*ad_energy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*cm_pend_taps*"

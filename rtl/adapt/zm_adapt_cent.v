@@ -1,0 +1,107 @@
+// Tap energy centroid
+
+module zm_adapt_cent #(
+    parameter NTAPS = 15
+) (
+    input wire clk,
+
+    input wire [4*NTAPS*16-1:0] ct_taps_re,
+    input wire [4*NTAPS*16-1:0] ct_taps_im,
+
+    output wire signed [27:0] ct_moment,
+    output wire        [27:0] ct_energy,
+    output reg                ct_late,
+    output reg                ct_early
+);
+
+  localparam CENTRE = (NTAPS - 1) / 2;
+  localparam TOP_W = 8;
+  localparam SQ_W = 2 * TOP_W;
+  localparam E_W = SQ_W + 3;
+  localparam M_W = 28;
+  localparam TREE_LAT = ($clog2(NTAPS) + 1) / 2;
+  localparam TREE_PAD = 3 - TREE_LAT;
+
+  wire [NTAPS*M_W-1:0] ct_weighted;
+  wire [NTAPS*M_W-1:0] ct_plain;
+  wire signed [M_W-1:0] ct_moment_tree;
+  wire signed [M_W-1:0] ct_energy_tree;
+
+  genvar tap;
+  genvar part;
+  generate
+    for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
+      localparam integer DISTANCE = tap - CENTRE;
+      localparam signed [M_W-1:0] OFFSET = DISTANCE[M_W-1:0];
+      reg [SQ_W-1:0] sq_s1[0:7];
+      reg [E_W-1:0] half_s2[0:1];
+      reg [E_W-1:0] energy_s3;
+      reg signed [M_W-1:0] weighted_s4;
+      reg [E_W-1:0] energy_s4;
+
+      // squares of the top eight bits of every part
+      for (part = 0; part < 8; part = part + 1) begin : g_part
+        localparam integer SLOT = ((part / 2) * NTAPS + tap) * 16;
+        wire signed [TOP_W-1:0] top = (part % 2 == 0) ? ct_taps_re[SLOT+8+:TOP_W] : ct_taps_im[SLOT+8+:TOP_W];
+        wire signed [SQ_W-1:0] product = top * top;
+        always @(posedge clk) begin
+          sq_s1[part] <= product;
+        end
+      end
+
+      // energy of the tap position
+      always @(posedge clk) begin
+        half_s2[0] <= (widen(sq_s1[0]) + widen(sq_s1[1])) + (widen(sq_s1[2]) + widen(sq_s1[3]));
+        half_s2[1] <= (widen(sq_s1[4]) + widen(sq_s1[5])) + (widen(sq_s1[6]) + widen(sq_s1[7]));
+        energy_s3 <= half_s2[0] + half_s2[1];
+        weighted_s4 <= OFFSET * $signed({{(M_W - E_W) {1'b0}}, energy_s3});
+        energy_s4 <= energy_s3;
+      end
+
+      assign ct_weighted[tap*M_W+:M_W] = weighted_s4;
+      assign ct_plain[tap*M_W+:M_W] = {{(M_W - E_W) {1'b0}}, energy_s4};
+    end
+  endgenerate
+
+  // moment and total energy
+  zm_sum_tree #(
+      .N    (NTAPS),
+      .IN_W (M_W),
+      .OUT_W(M_W)
+  ) u_moment (
+      .clk     (clk),
+      .tree_in (ct_weighted),
+      .tree_sum(ct_moment_tree)
+  );
+  zm_sum_tree #(
+      .N    (NTAPS),
+      .IN_W (M_W),
+      .OUT_W(M_W)
+  ) u_energy (
+      .clk     (clk),
+      .tree_in (ct_plain),
+      .tree_sum(ct_energy_tree)
+  );
+  zm_delay #(
+      .WIDTH(2 * M_W),
+      .DEPTH(TREE_PAD)
+  ) u_pad (
+      .clk   (clk),
+      .dl_in ({ct_energy_tree, ct_moment_tree}),
+      .dl_out({ct_energy, ct_moment})
+  );
+
+  // one symbol off centre in either direction
+  always @(posedge clk) begin
+    ct_late  <= ct_moment >= $signed({ct_energy[M_W-2:0], 1'b0});
+    ct_early <= (ct_moment <= -$signed({ct_energy[M_W-2:0], 1'b0})) && (ct_energy != 0);
+  end
+
+  function [E_W-1:0] widen;
+    input [SQ_W-1:0] value;
+    begin
+      widen = {{(E_W - SQ_W) {1'b0}}, value};
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,295 @@
+// FIR gradient, block sum and error power
+
+module zm_adapt_grad #(
+    parameter NADAPT = 8,
+    parameter NTAPS  = 15
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                       gr_valid,
+    input wire [                1:0] gr_mode,
+    input wire [                3:0] gr_mu,
+    input wire [      NADAPT*12-1:0] gr_fx_re,
+    input wire [      NADAPT*12-1:0] gr_fx_im,
+    input wire [      NADAPT*12-1:0] gr_fy_re,
+    input wire [      NADAPT*12-1:0] gr_fy_im,
+    input wire [NADAPT*NTAPS*12-1:0] gr_rx_re,
+    input wire [NADAPT*NTAPS*12-1:0] gr_rx_im,
+    input wire [NADAPT*NTAPS*12-1:0] gr_ry_re,
+    input wire [NADAPT*NTAPS*12-1:0] gr_ry_im,
+
+    input wire        gr_clear,
+    input wire [ 2:0] gr_block,
+    input wire [15:0] gr_thr,
+    input wire [15:0] gr_dd_thr,
+
+    output reg                                                 gr_end,
+    output reg  [                                         1:0] gr_end_mode,
+    output wire [4*NTAPS*(25+((NADAPT>1)?$clog2(NADAPT):0)+4)-1:0] gr_delta_re,
+    output wire [4*NTAPS*(25+((NADAPT>1)?$clog2(NADAPT):0)+4)-1:0] gr_delta_im,
+    output reg  [                                        15:0] gr_power,
+    output reg  [                                         7:0] gr_count
+);
+
+  localparam SW = 12;
+  localparam FILTERS = 4;
+  localparam COEFS = FILTERS * NTAPS;
+  localparam PROD_W = 2 * SW;
+  localparam COMB_W = PROD_W + 1;
+  localparam LANE_BITS = (NADAPT > 1) ? $clog2(NADAPT) : 0;
+  localparam LANE_W = COMB_W + LANE_BITS;
+  localparam BLK_W = LANE_W + 4;
+  localparam TREE_LAT = (((NADAPT > 1) ? $clog2(NADAPT) : 1) + 1) / 2;
+  localparam TREE_PAD = 2 - TREE_LAT;
+  localparam TERMS = 4 * NADAPT;
+  localparam SQ_W = PROD_W;
+  localparam PW_LANE_W = SQ_W + $clog2(TERMS);
+  localparam PW_W = PW_LANE_W + 4;
+  localparam PW_LAT = ($clog2(TERMS) + 1) / 2;
+  localparam PW_PAD = 3 - PW_LAT;
+  localparam STAGES = 4;
+  localparam MAX_BLOCK = 4;
+
+  reg [STAGES-1:0] gr_valid_q;
+  reg [1:0] gr_mode_q[0:STAGES-1];
+  reg [3:0] gr_mu_q[0:STAGES-1];
+
+  reg [4:0] gr_fill_q;
+  reg [1:0] gr_blk_mode_q;
+  reg signed [BLK_W-1:0] gr_acc_re_q[0:COEFS-1];
+  reg signed [BLK_W-1:0] gr_acc_im_q[0:COEFS-1];
+  reg signed [BLK_W-1:0] gr_delta_re_q[0:COEFS-1];
+  reg signed [BLK_W-1:0] gr_delta_im_q[0:COEFS-1];
+  reg [PW_W-1:0] gr_pw_acc_q;
+
+  wire signed [LANE_W-1:0] gr_lane_re[0:COEFS-1];
+  wire signed [LANE_W-1:0] gr_lane_im[0:COEFS-1];
+  wire [PW_LANE_W-1:0] gr_pw_lane;
+  wire [TERMS*SQ_W-1:0] gr_sq_s1;
+
+  wire [2:0] gr_b;
+  wire gr_take;
+  wire gr_first;
+  wire [4:0] gr_fill_next;
+  wire gr_last;
+  wire [4:0] gr_shift;
+  wire [PW_W-1:0] gr_pw_sum;
+  wire [PW_W-1:0] gr_pw_scaled;
+  wire [15:0] gr_pw_clipped;
+  wire gr_below;
+
+  // beat sideband follows the products
+  integer stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gr_valid_q <= {STAGES{1'b0}};
+    end else begin
+      gr_valid_q <= {gr_valid_q[STAGES-2:0], gr_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    gr_mode_q[0] <= gr_mode;
+    gr_mu_q[0] <= gr_mu;
+    for (stage = 1; stage < STAGES; stage = stage + 1) begin
+      gr_mode_q[stage] <= gr_mode_q[stage-1];
+      gr_mu_q[stage] <= gr_mu_q[stage-1];
+    end
+  end
+
+  // e conj(r) per lane, filter and tap, summed over the lanes
+  genvar filter;
+  genvar tap;
+  genvar lane;
+  generate
+    for (filter = 0; filter < FILTERS; filter = filter + 1) begin : g_filter
+      for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
+        localparam integer COEF = filter * NTAPS + tap;
+        wire [NADAPT*LANE_W-1:0] comb_re;
+        wire [NADAPT*LANE_W-1:0] comb_im;
+        wire signed [LANE_W-1:0] tree_re;
+        wire signed [LANE_W-1:0] tree_im;
+
+        for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
+          localparam integer SLOT = (lane * NTAPS + tap) * SW;
+          wire signed [SW-1:0] er = (filter < 2) ? gr_fx_re[lane*SW+:SW] : gr_fy_re[lane*SW+:SW];
+          wire signed [SW-1:0] ei = (filter < 2) ? gr_fx_im[lane*SW+:SW] : gr_fy_im[lane*SW+:SW];
+          wire signed [SW-1:0] rr = (filter % 2 == 0) ? gr_rx_re[SLOT+:SW] : gr_ry_re[SLOT+:SW];
+          wire signed [SW-1:0] ri = (filter % 2 == 0) ? gr_rx_im[SLOT+:SW] : gr_ry_im[SLOT+:SW];
+          reg signed [PROD_W-1:0] rr_s1, ii_s1, ir_s1, ri_s1;
+          reg signed [COMB_W-1:0] re_s2, im_s2;
+
+          always @(posedge clk) begin
+            rr_s1 <= er * rr;
+            ii_s1 <= ei * ri;
+            ir_s1 <= ei * rr;
+            ri_s1 <= er * ri;
+          end
+
+          always @(posedge clk) begin
+            re_s2 <= {rr_s1[PROD_W-1], rr_s1} + {ii_s1[PROD_W-1], ii_s1};
+            im_s2 <= {ir_s1[PROD_W-1], ir_s1} - {ri_s1[PROD_W-1], ri_s1};
+          end
+
+          assign comb_re[lane*LANE_W+:LANE_W] = {{LANE_BITS{re_s2[COMB_W-1]}}, re_s2};
+          assign comb_im[lane*LANE_W+:LANE_W] = {{LANE_BITS{im_s2[COMB_W-1]}}, im_s2};
+        end
+
+        zm_sum_tree #(
+            .N    (NADAPT),
+            .IN_W (LANE_W),
+            .OUT_W(LANE_W)
+        ) u_tree_re (
+            .clk     (clk),
+            .tree_in (comb_re),
+            .tree_sum(tree_re)
+        );
+        zm_sum_tree #(
+            .N    (NADAPT),
+            .IN_W (LANE_W),
+            .OUT_W(LANE_W)
+        ) u_tree_im (
+            .clk     (clk),
+            .tree_in (comb_im),
+            .tree_sum(tree_im)
+        );
+        zm_delay #(
+            .WIDTH(2 * LANE_W),
+            .DEPTH(TREE_PAD)
+        ) u_pad (
+            .clk   (clk),
+            .dl_in ({tree_im, tree_re}),
+            .dl_out({gr_lane_im[COEF], gr_lane_re[COEF]})
+        );
+
+        assign gr_delta_re[COEF*BLK_W+:BLK_W] = gr_delta_re_q[COEF];
+        assign gr_delta_im[COEF*BLK_W+:BLK_W] = gr_delta_im_q[COEF];
+      end
+    end
+
+    // error power of the beat
+    for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_power
+      reg [SQ_W-1:0] sq_s1[0:3];
+      always @(posedge clk) begin
+        sq_s1[0] <= square(gr_fx_re[lane*SW+:SW]);
+        sq_s1[1] <= square(gr_fx_im[lane*SW+:SW]);
+        sq_s1[2] <= square(gr_fy_re[lane*SW+:SW]);
+        sq_s1[3] <= square(gr_fy_im[lane*SW+:SW]);
+      end
+      assign gr_sq_s1[(4*lane+0)*SQ_W+:SQ_W] = sq_s1[0];
+      assign gr_sq_s1[(4*lane+1)*SQ_W+:SQ_W] = sq_s1[1];
+      assign gr_sq_s1[(4*lane+2)*SQ_W+:SQ_W] = sq_s1[2];
+      assign gr_sq_s1[(4*lane+3)*SQ_W+:SQ_W] = sq_s1[3];
+    end
+  endgenerate
+
+  // squares are below 2^22, so the signed tree never overflows
+  wire signed [PW_LANE_W-1:0] gr_pw_tree;
+  zm_sum_tree #(
+      .N    (TERMS),
+      .IN_W (SQ_W),
+      .OUT_W(PW_LANE_W)
+  ) u_power_tree (
+      .clk     (clk),
+      .tree_in (gr_sq_s1),
+      .tree_sum(gr_pw_tree)
+  );
+  zm_delay #(
+      .WIDTH(PW_LANE_W),
+      .DEPTH(PW_PAD)
+  ) u_power_pad (
+      .clk   (clk),
+      .dl_in (gr_pw_tree),
+      .dl_out(gr_pw_lane)
+  );
+
+  // block bookkeeping
+  assign gr_b = (gr_block > MAX_BLOCK) ? MAX_BLOCK[2:0] : gr_block;
+  assign gr_take = gr_valid_q[STAGES-1] && !gr_clear;
+  assign gr_first = (gr_fill_q == 5'd0) || (gr_mode_q[STAGES-1] != gr_blk_mode_q);
+  assign gr_fill_next = (gr_first ? 5'd0 : gr_fill_q) + 5'd1;
+  assign gr_last = gr_fill_next >= (5'd1 << gr_b);
+  assign gr_shift = {1'b0, gr_mu_q[STAGES-1]} + LANE_BITS[4:0] + {2'b00, gr_b} - 5'd2;
+  assign gr_pw_sum = (gr_first ? {PW_W{1'b0}} : gr_pw_acc_q) + {{(PW_W - PW_LANE_W) {1'b0}}, gr_pw_lane};
+  assign gr_pw_scaled = gr_pw_sum >> (LANE_BITS[4:0] + {2'b00, gr_b} + 5'd9);
+  assign gr_pw_clipped = (gr_pw_scaled > 65535) ? 16'hFFFF : gr_pw_scaled[15:0];
+  assign gr_below = gr_pw_clipped < ((gr_mode_q[STAGES-1] == 2'd3) ? gr_dd_thr : gr_thr);
+
+  integer coef;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gr_fill_q <= 5'd0;
+      gr_blk_mode_q <= 2'd0;
+      gr_end <= 1'b0;
+      gr_end_mode <= 2'd0;
+      gr_power <= 16'd0;
+      gr_count <= 8'd0;
+      gr_pw_acc_q <= {PW_W{1'b0}};
+    end else begin
+      gr_end <= gr_take && gr_last;
+      if (gr_clear) begin
+        gr_fill_q <= 5'd0;
+        gr_count <= 8'd0;
+      end else if (gr_take) begin
+        gr_blk_mode_q <= gr_mode_q[STAGES-1];
+        gr_pw_acc_q <= gr_pw_sum;
+        gr_fill_q <= gr_last ? 5'd0 : gr_fill_next;
+        if (gr_last) begin
+          gr_end_mode <= gr_mode_q[STAGES-1];
+          gr_power <= gr_pw_clipped;
+          if (!gr_below) begin
+            gr_count <= 8'd0;
+          end else if (gr_mode_q[STAGES-1] != gr_end_mode) begin
+            gr_count <= 8'd1;
+          end else if (gr_count != 8'hFF) begin
+            gr_count <= gr_count + 8'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // block sums and the rounded step at the last beat
+  always @(posedge clk) begin
+    for (coef = 0; coef < COEFS; coef = coef + 1) begin
+      if (gr_take) begin
+        gr_acc_re_q[coef] <= (gr_first ? {BLK_W{1'b0}} : gr_acc_re_q[coef]) + widen(gr_lane_re[coef]);
+        gr_acc_im_q[coef] <= (gr_first ? {BLK_W{1'b0}} : gr_acc_im_q[coef]) + widen(gr_lane_im[coef]);
+        gr_delta_re_q[coef] <= step(
+            (gr_first ? {BLK_W{1'b0}} : gr_acc_re_q[coef]) + widen(gr_lane_re[coef]), gr_shift
+        );
+        gr_delta_im_q[coef] <= step(
+            (gr_first ? {BLK_W{1'b0}} : gr_acc_im_q[coef]) + widen(gr_lane_im[coef]), gr_shift
+        );
+      end
+    end
+  end
+
+  function signed [BLK_W-1:0] widen;
+    input signed [LANE_W-1:0] value;
+    begin
+      widen = {{(BLK_W - LANE_W) {value[LANE_W-1]}}, value};
+    end
+  endfunction
+
+  function signed [BLK_W-1:0] step;
+    input signed [BLK_W-1:0] value;
+    input [4:0] shift;
+    reg signed [BLK_W-1:0] half;
+    begin
+      half = (shift == 5'd0) ? {BLK_W{1'b0}} : ((value >>> (shift - 5'd1)) & {{(BLK_W - 1) {1'b0}}, 1'b1});
+      step = (value >>> shift) + half;
+    end
+  endfunction
+
+  function [SQ_W-1:0] square;
+    input signed [SW-1:0] value;
+    reg signed [2*SW-1:0] product;
+    begin
+      product = value * value;
+      square = product[SQ_W-1:0];
+    end
+  endfunction
+
+endmodule
