@@ -31,6 +31,7 @@ Port                           Dir Width        Meaning
 ``fo_coarse_done``             out 1            a coarse estimate is applied
 ``fo_lock``                    out 1            the fine loop has settled
 ``fo_freq``                    out 32           frequency word F, sign extended (``FOE_FREQ``)
+``fo_phase``                   out NADAPT x 10  table index ``idx_l`` of lanes 0 to NADAPT - 1 of the output beat
 ============================== === ============ ============================================================
 
 Registers

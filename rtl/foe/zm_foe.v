@@ -26,7 +26,8 @@ module zm_foe #(
     fo_tag,
     fo_coarse_done,
     fo_lock,
-    fo_freq
+    fo_freq,
+    fo_phase
 );
 
   `include "zm_params.vh"
@@ -66,6 +67,7 @@ module zm_foe #(
   output reg fo_coarse_done;
   output wire fo_lock;
   output wire [31:0] fo_freq;
+  output wire [ZM_NADAPT*ZM_PHASE_W-1:0] fo_phase;
 
   // NCO state
   reg [ZM_FOE_PH_W-1:0] fo_base;
@@ -395,6 +397,24 @@ module zm_foe #(
   end
 
   assign fo_valid = fo_valid_pipe[OUT_LAT-1];
+
+  // table phases of the adaptation lanes, aligned with the output beat
+  wire [ZM_NADAPT*ZM_PHASE_W-1:0] fo_index_adapt_f2;
+  genvar adapt_lane;
+  generate
+    for (adapt_lane = 0; adapt_lane < ZM_NADAPT; adapt_lane = adapt_lane + 1) begin : g_phase_out
+      assign fo_index_adapt_f2[adapt_lane*ZM_PHASE_W+:ZM_PHASE_W] = fo_index_f2[adapt_lane];
+    end
+  endgenerate
+
+  zm_delay #(
+      .WIDTH(ZM_NADAPT * ZM_PHASE_W),
+      .DEPTH(OUT_LAT - PHASE_LAT)
+  ) u_phase_out (
+      .clk   (clk),
+      .dl_in (fo_index_adapt_f2),
+      .dl_out(fo_phase)
+  );
   assign fo_tag   = fo_tag_pipe[OUT_LAT-1];
 
   // turn the pilots by their references and add them
