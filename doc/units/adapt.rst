@@ -128,8 +128,14 @@ on the unit inputs with its valid high.
 Modes
 ~~~~~
 
-The unit registers ``seq_state`` once. With the registered state S and
-the format F of the beat (16QAM or QPSK, see Step sizes and format):
+The unit registers ``seq_state`` once, and S below is that registered
+state. The blind error kind (CMA or RDE) and whether the beat drives the
+tracker and rotation loops are decided with the S of the clock in which
+the beat is on ``mi_*``. The FIR error source is decided with the S of
+the clock in which the error enters the back-rotation (t + 5 for a blind
+error, t + 6 for a decision error, see Timing), so in a clock where S
+names the decision error only decision errors enter. With the format F
+of the beat (16QAM or QPSK, see Step sizes and format):
 
 ========================= ============== ===================== =======================
 S                         FIR error      Blind error           Tracker and rotation
@@ -221,10 +227,13 @@ same beat. The regressors of every mimo output beat are kept in a
 64-entry history, written on ``mi_reg_valid`` and read for the beat that
 the error belongs to, so the pairing holds at every P and with any gaps.
 
-A block is ``2^b`` gradient beats, ``b = min(ADAPT_CTRL.BLOCK, 4)``. The
-block sum ``A[f][n]`` starts at zero after a block end, a mode change
-(the FIR error of the entering beat differs from the previous one), a
-suspension, ``seq_clear`` or reset. At the last beat of a block every
+A block is ``2^b`` gradient beats, ``b = min(ADAPT_CTRL.BLOCK, 4)``, and
+it ends with the beat that brings its count to at least 2^b (b is read
+in the clock of that beat). The block sum ``A[f][n]`` starts at zero
+after a block end, a mode change (the FIR error of the entering beat
+differs from that of the previous entering beat), and in any clock in
+which the unit is suspended, ``seq_clear`` is high or ``CTRL.ADAPT_EN``
+is low; a beat that reaches the block sum in such a clock is dropped. At the last beat of a block every
 accumulator is written, real and imaginary parts separately, as
 
 ::
@@ -243,15 +252,16 @@ the lanes and beats of the block.
 Tracker update
 ~~~~~~~~~~~~~~
 
-On every valid mimo output beat in a tracker mode, per lane k, with the
+On every valid mimo output beat in a tracker mode (S is CMA to LOCKED in
+the clock of the beat), per lane k, with the
 output symbols x and y and the blind error's dq values of both
 polarizations:
 
 ::
 
    Y00 = sat16(rnd_7(xi^2 + xq^2)),  Y11 = the same for y
-   Y01 = sat16(rnd_7(x conj(y))) on I and Q (1.0 = 2^13)
-   Z0j = dq_x * Y0j,  Z1j = dq_y * Y1j,  Y10 = conj(Y01)
+   Y01 = sat16(rnd_7(x conj(y))),  Y10 = sat16(rnd_7(y conj(x))), on I and Q (1.0 = 2^13)
+   Z0j = dq_x * Y0j,  Z1j = dq_y * Y1j
    A[i][j] = sat16(floor((sum over k of floor(Z_ij(k) / 2^13)) / 2^a))
    X = A * M                                  (2x2 complex matrix product, exact)
    m_ij acc = sat24(m_ij acc + rnd_s(X_ij)),  s = MU_TRK + 6
@@ -270,14 +280,15 @@ the same beat:
 ::
 
    S[i][j] = sat16(floor((sum over k of e_i(k) conj(u_j(k))) / 2^(6 + a)))
-   Q       = (M G)^H, Q = sat16(floor(M G / 2^12)) before the transpose
+   N       = M G                               (exact)
+   Q[i][j] = sat16(floor(Re N[j][i] / 2^12)) - j sat16(-floor(Im N[j][i] / 2^12))
    T       = sat16(floor(Q S / 2^14))
    X       = T * Rm                            (Rm the working rotation matrix)
    r_ij acc = sat24(r_ij acc + rnd_s(X_ij)),   s = MU_TRK + 6
 
-G is the 2x2 response ``g_f`` of the singularity detector (1.0 = 4096), so
-Q carries the error back through the tracker and the flat part of the
-FIR. Q is recomputed every clock from the M and G of two clocks before.
+G is the 2x2 response ``g_f`` of the singularity detector (1.0 = 4096),
+and Q approximates ``(M G)^H``, which carries the error back through the
+tracker and the flat part of the FIR. Q is recomputed every clock from the M and G of two clocks before.
 
 Tap centering
 ~~~~~~~~~~~~~
@@ -295,9 +306,12 @@ from the centre tap, and ``ADAPT_CENTROID`` reports D and T.
 
 While S is CMA, ``ADAPT_CTRL.CENTER_EN`` and ``CTRL.ADAPT_EN`` are high,
 and no window request is pending, the unit requests a centering shift
-when ``D >= 2T`` (k = +1) or ``D <= -2T`` with T above zero (k = -1),
-using the D and T of the working set 10 clocks earlier, and only when no
-row operation has been carried out in the last 16 clocks. A centering
+when T is above zero and ``D >= 2T`` (k = +1) or ``D <= -2T`` (k = -1),
+using the D and T of the working set eight clocks earlier (the set as
+registered at the end of clock c - 9 for a request in clock c), and only
+when no row operation is pending or in flight and none has been carried
+out in the last 16 clocks. The request is carried out as the lowest
+priority row operation. A centering
 shift is a row operation that moves all four filters by one symbol,
 ``h'[n] = h[n + 2k]``, zero filled, with an unmarked push of the taps.
 The net count of centering shifts is kept in ``ADAPT_ERR.CSHIFT``. In
@@ -318,10 +332,11 @@ which is the mean error power per symbol with 1.0 = 4096. A block is
 below threshold when POWER is below ``ADAPT_THR.THR`` for a blind error,
 or below ``ADAPT_THR.DD_THR`` for a decision error. ``ADAPT_ERR.COUNT``
 counts consecutive blocks below threshold (saturating at 255) and is
-cleared by a block at or above it, a mode change, a suspension,
-``seq_clear`` and reset. ``ad_converged`` is high while
-``CTRL.ADAPT_EN`` is low, and otherwise while COUNT is at least
-``ADAPT_CTRL.CONV_BLOCKS`` and S is CMA to LOCKED.
+set to 0 by a block at or above it, to 1 by a block below threshold
+whose mode differs from that of the previous block, and to 0 in the
+clocks that clear the block sum. ``ad_converged`` is registered: in
+clock t + 1 it is high when, in clock t, ``CTRL.ADAPT_EN`` was low, or
+COUNT was at least ``ADAPT_CTRL.CONV_BLOCKS`` and S was CMA to LOCKED.
 
 Step sizes and format
 ~~~~~~~~~~~~~~~~~~~~~
@@ -610,8 +625,8 @@ Bits   Field          Meaning
 
 The centroid is MOMENT / ENERGY taps after the centre tap, where a
 positive value means that the energy lies towards tap NTAPS - 1 (earlier
-samples). Both fields show the working set of ten clocks before the
-read.
+samples). Both fields show the working set as registered seven clocks
+before the clock of the read.
 
 ``ADAPT_STATUS`` (``0x0164``, read only):
 
