@@ -53,6 +53,7 @@ module zm_top #(
   wire [31:0] cfg_ing_agc;
   wire [31:0] cfg_tr_ctrl;
   wire [31:0] cfg_adapt_ctrl;
+  wire [31:0] cfg_adapt_thr;
   wire [31:0] cfg_sync_ctrl;
   wire [31:0] cfg_sync_seed_x;
   wire [31:0] cfg_sync_seed_y;
@@ -164,6 +165,8 @@ module zm_top #(
   wire ad_singular;
   wire ad_reseed_done;
   wire [31:0] ad_status;
+  wire [31:0] ad_err;
+  wire [31:0] ad_centroid;
 
   // frame synchronization
   wire sy_valid;
@@ -200,6 +203,17 @@ module zm_top #(
   wire fo_coarse_done;
   wire fo_lock;
   wire [31:0] fo_freq;
+  wire [ZM_NADAPT*ZM_PHASE_W-1:0] fo_phase;
+
+  // cpr beat before the hold, for the decision-directed error
+  wire cp_pre_valid;
+  wire [ZM_SYM_BUS-1:0] cp_pre_xi;
+  wire [ZM_SYM_BUS-1:0] cp_pre_xq;
+  wire [ZM_SYM_BUS-1:0] cp_pre_yi;
+  wire [ZM_SYM_BUS-1:0] cp_pre_yq;
+  wire [P*ZM_PHASE_W-1:0] cp_pre_phase_x;
+  wire [P*ZM_PHASE_W-1:0] cp_pre_phase_y;
+  wire [ZM_TAG_W-1:0] cp_pre_tag;
 
   // phase recovery
   wire cp_valid;
@@ -255,6 +269,7 @@ module zm_top #(
       .cfg_ing_agc(cfg_ing_agc),
       .cfg_tr_ctrl(cfg_tr_ctrl),
       .cfg_adapt_ctrl(cfg_adapt_ctrl),
+      .cfg_adapt_thr(cfg_adapt_thr),
       .cfg_sync_ctrl(cfg_sync_ctrl),
       .cfg_sync_seed_x(cfg_sync_seed_x),
       .cfg_sync_seed_y(cfg_sync_seed_y),
@@ -317,6 +332,8 @@ module zm_top #(
       .ad_singular(ad_singular),
       .ad_reseed_done(ad_reseed_done),
       .ad_status(ad_status),
+      .ad_err(ad_err),
+      .ad_centroid(ad_centroid),
       .sy_found(sy_found),
       .sy_frame_ok(sy_frame_ok),
       .sy_frame_miss(sy_frame_miss),
@@ -479,17 +496,22 @@ module zm_top #(
       .mi_reg_xq(mi_reg_xq),
       .mi_reg_yi(mi_reg_yi),
       .mi_reg_yq(mi_reg_yq),
-      .cp_valid(cp_valid),
-      .cp_xi(cp_xi),
-      .cp_xq(cp_xq),
-      .cp_yi(cp_yi),
-      .cp_yq(cp_yq),
-      .cp_tag(cp_tag),
+      .fo_valid(fo_valid),
+      .fo_phase(fo_phase),
+      .cp_pre_valid(cp_pre_valid),
+      .cp_pre_xi(cp_pre_xi),
+      .cp_pre_xq(cp_pre_xq),
+      .cp_pre_yi(cp_pre_yi),
+      .cp_pre_yq(cp_pre_yq),
+      .cp_pre_phase_x(cp_pre_phase_x),
+      .cp_pre_phase_y(cp_pre_phase_y),
+      .cp_pre_tag(cp_pre_tag),
       .cm_pend_taps(cm_pend_taps),
       .cm_pend_mu(cm_pend_mu),
       .cm_pend_format(cm_pend_format),
       .cfg_ctrl(cfg_ctrl),
       .cfg_adapt_ctrl(cfg_adapt_ctrl),
+      .cfg_adapt_thr(cfg_adapt_thr),
       .seq_state(seq_state),
       .seq_clear(seq_clear),
       .seq_reseed(seq_reseed),
@@ -516,7 +538,9 @@ module zm_top #(
       .ad_converged(ad_converged),
       .ad_singular(ad_singular),
       .ad_reseed_done(ad_reseed_done),
-      .ad_status(ad_status)
+      .ad_status(ad_status),
+      .ad_err(ad_err),
+      .ad_centroid(ad_centroid)
   );
 
   zm_sync #(
@@ -593,7 +617,8 @@ module zm_top #(
       .fo_tag(fo_tag),
       .fo_coarse_done(fo_coarse_done),
       .fo_lock(fo_lock),
-      .fo_freq(fo_freq)
+      .fo_freq(fo_freq),
+      .fo_phase(fo_phase)
   );
 
   zm_cpr #(
@@ -626,14 +651,14 @@ module zm_top #(
       .cp_uncorrectable(cp_uncorrectable),
       .cp_status(cp_status),
       // pre-hold path for the decision-directed update of zm_adapt
-      .cp_pre_valid(),
-      .cp_pre_xi(),
-      .cp_pre_xq(),
-      .cp_pre_yi(),
-      .cp_pre_yq(),
-      .cp_pre_phase_x(),
-      .cp_pre_phase_y(),
-      .cp_pre_tag()
+      .cp_pre_valid(cp_pre_valid),
+      .cp_pre_xi(cp_pre_xi),
+      .cp_pre_xq(cp_pre_xq),
+      .cp_pre_yi(cp_pre_yi),
+      .cp_pre_yq(cp_pre_yq),
+      .cp_pre_phase_x(cp_pre_phase_x),
+      .cp_pre_phase_y(cp_pre_phase_y),
+      .cp_pre_tag(cp_pre_tag)
   );
 
   zm_demap #(

@@ -292,7 +292,7 @@ STATUS_INPUTS_1 = (
 )
 STATUS_INPUTS_W = (
     "ig_power_x", "ig_power_y", "ig_clip_x", "ig_clip_y", "tr_slip_count", "tr_status",
-    "synth_freq", "ad_status", "sy_status", "sy_misses", "fo_freq", "cp_status", "dm_sigma_x",
+    "synth_freq", "ad_status", "ad_err", "ad_centroid", "sy_status", "sy_misses", "fo_freq", "cp_status", "dm_sigma_x",
     "dm_sigma_y", "mo_status",
 )
 

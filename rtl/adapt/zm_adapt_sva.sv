@@ -1,6 +1,8 @@
 // Tap owner checker
 
-module zm_adapt_sva (
+module zm_adapt_sva #(
+    parameter int P = 8
+) (
     input logic        clk,
     input logic        rst_n,
     input logic [31:0] cfg_ctrl,
@@ -19,7 +21,20 @@ module zm_adapt_sva (
     input logic        ad_exec_clear,
     input logic        ad_exec_reseed,
     input logic        ad_exec_swap,
-    input logic        ad_exec_yshift
+    input logic        ad_exec_yshift,
+    input logic        ad_exec_center,
+    input logic        ad_fir_we,
+    input logic        ad_trk_we,
+    input logic        ad_rot_we,
+    input logic        ad_fir_wrote_q,
+    input logic        ad_trk_wrote_q,
+    input logic [ 1:0] ad_grad_mode,
+    input logic        mi_valid,
+    input logic        mi_reg_valid,
+    input logic        fo_valid,
+    input logic        cp_pre_valid,
+    input logic [ 5:0] ad_mi_count_q,
+    input logic [ 5:0] ad_cp_count_q
 );
 
   localparam int ADAPT_EN = 1;
@@ -43,12 +58,19 @@ module zm_adapt_sva (
   // one change of the working set per clock, never during a push
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {ad_win_write, ad_exec_clear, ad_exec_reseed, ad_exec_swap, ad_exec_yshift}
+      {ad_win_write, ad_exec_clear, ad_exec_reseed, ad_exec_swap, ad_exec_yshift, ad_exec_center}
   ));
+
+  // loops never write during a row operation or a push
+  a_loops_suspended :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ad_in_flight || ad_exec_clear || ad_exec_reseed || ad_exec_swap || ad_exec_yshift ||
+       ad_exec_center) |-> !(ad_fir_we || ad_trk_we || ad_rot_we));
 
   a_no_change_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ad_in_flight |-> !(ad_win_write || ad_exec_clear || ad_exec_reseed || ad_exec_swap || ad_exec_yshift));
+      ad_in_flight |-> !(ad_win_write || ad_exec_clear || ad_exec_reseed || ad_exec_swap ||
+                         ad_exec_yshift || ad_exec_center));
 
   // marks and completions ride on a tap load
   a_mark_with_load :
@@ -70,9 +92,62 @@ module zm_adapt_sva (
   a_singular_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ad_singular |=> !ad_singular);
 
+  // tracker loop: a loop load 9 clocks after its beat, in use one clock later
+  localparam int TRK_LOAD = 9;
+  localparam int TRK_BOUND = 10;
+  localparam int DD_LOAD = 15;
+  localparam int DD_BOUND = 64;
+  localparam int HIST_DEPTH = 64;
+  localparam int PHASE_DEPTH = 32;
+
+  a_trk_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ad_trk_wrote_q |-> $past(mi_valid, TRK_LOAD) && (TRK_LOAD + 1 <= TRK_BOUND));
+
+  // DD loop: mimo output beat to the taps in use, checked at P = 8 without gaps
+  int unsigned cycle;
+  int unsigned last_gap;
+  int unsigned stamp[HIST_DEPTH];
+  int hist_fill;
+  int phase_fill;
+  logic seen_cp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      last_gap <= 0;
+      hist_fill <= 0;
+      phase_fill <= 0;
+      seen_cp <= 1'b0;
+    end else begin
+      if (cp_pre_valid) seen_cp <= 1'b1;
+      cycle <= cycle + 1;
+      if (!mi_valid) last_gap <= cycle;
+      if (mi_valid) stamp[ad_mi_count_q] <= cycle;
+      hist_fill <= hist_fill + int'(mi_reg_valid) - int'(cp_pre_valid);
+      phase_fill <= phase_fill + int'(fo_valid) - int'(cp_pre_valid);
+    end
+  end
+
+  a_dd_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (P == 8) && ad_fir_wrote_q && (ad_grad_mode == 2'd3) && $past(cp_pre_valid, DD_LOAD) &&
+      (last_gap < stamp[$past(ad_cp_count_q, DD_LOAD)]) |->
+      (cycle + 1 - stamp[$past(ad_cp_count_q, DD_LOAD)] <= DD_BOUND));
+
+  // beats between the regressor export and the cpr error fit the history, once cpr delivers
+  a_hist_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) seen_cp |-> hist_fill < HIST_DEPTH);
+
+  a_phase_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen_cp |-> phase_fill >= 0 && phase_fill < PHASE_DEPTH);
+
 endmodule
 
-bind zm_adapt zm_adapt_sva u_adapt_sva (
+bind zm_adapt zm_adapt_sva #(
+    .P(P)
+) u_adapt_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .cfg_ctrl      (cfg_ctrl),
@@ -91,5 +166,18 @@ bind zm_adapt zm_adapt_sva u_adapt_sva (
     .ad_exec_clear (ad_exec_clear),
     .ad_exec_reseed(ad_exec_reseed),
     .ad_exec_swap  (ad_exec_swap),
-    .ad_exec_yshift(ad_exec_yshift)
+    .ad_exec_yshift(ad_exec_yshift),
+    .ad_exec_center(ad_exec_center),
+    .ad_fir_we     (ad_fir_we),
+    .ad_trk_we     (ad_trk_we),
+    .ad_rot_we     (ad_rot_we),
+    .ad_fir_wrote_q(ad_fir_wrote_q),
+    .ad_trk_wrote_q(ad_trk_wrote_q),
+    .ad_grad_mode  (ad_grad_mode),
+    .mi_valid      (mi_valid),
+    .mi_reg_valid  (mi_reg_valid),
+    .fo_valid      (fo_valid),
+    .cp_pre_valid  (cp_pre_valid),
+    .ad_mi_count_q (ad_mi_count_q),
+    .ad_cp_count_q (ad_cp_count_q)
 );

@@ -25,6 +25,7 @@ module zm_ctl #(
     cfg_ing_agc,
     cfg_tr_ctrl,
     cfg_adapt_ctrl,
+    cfg_adapt_thr,
     cfg_sync_ctrl,
     cfg_sync_seed_x,
     cfg_sync_seed_y,
@@ -87,6 +88,8 @@ module zm_ctl #(
     ad_singular,
     ad_reseed_done,
     ad_status,
+    ad_err,
+    ad_centroid,
     sy_found,
     sy_frame_ok,
     sy_frame_miss,
@@ -133,6 +136,7 @@ module zm_ctl #(
   output wire [31:0] cfg_ing_agc;
   output wire [31:0] cfg_tr_ctrl;
   output wire [31:0] cfg_adapt_ctrl;
+  output wire [31:0] cfg_adapt_thr;
   output wire [31:0] cfg_sync_ctrl;
   output wire [31:0] cfg_sync_seed_x;
   output wire [31:0] cfg_sync_seed_y;
@@ -205,6 +209,8 @@ module zm_ctl #(
   input wire ad_singular;
   input wire ad_reseed_done;
   input wire [31:0] ad_status;
+  input wire [31:0] ad_err;
+  input wire [31:0] ad_centroid;
   input wire sy_found;
   input wire sy_frame_ok;
   input wire sy_frame_miss;
@@ -369,6 +375,8 @@ module zm_ctl #(
       .synth_freq(synth_freq),
       .ad_converged(ad_converged),
       .ad_status(ad_status),
+      .ad_err(ad_err),
+      .ad_centroid(ad_centroid),
       .sy_found(sy_found),
       .sy_status(sy_status),
       .sy_misses(sy_misses),
@@ -389,6 +397,7 @@ module zm_ctl #(
       .cfg_ing_agc(cfg_ing_agc),
       .cfg_tr_ctrl(cfg_tr_ctrl),
       .cfg_adapt_ctrl(cfg_adapt_ctrl),
+      .cfg_adapt_thr(cfg_adapt_thr),
       .cfg_sync_ctrl(cfg_sync_ctrl),
       .cfg_sync_seed_x(cfg_sync_seed_x),
       .cfg_sync_seed_y(cfg_sync_seed_y),

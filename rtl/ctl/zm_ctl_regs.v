@@ -56,6 +56,8 @@ module zm_ctl_regs #(
     synth_freq,
     ad_converged,
     ad_status,
+    ad_err,
+    ad_centroid,
     sy_found,
     sy_status,
     sy_misses,
@@ -76,6 +78,7 @@ module zm_ctl_regs #(
     cfg_ing_agc,
     cfg_tr_ctrl,
     cfg_adapt_ctrl,
+    cfg_adapt_thr,
     cfg_sync_ctrl,
     cfg_sync_seed_x,
     cfg_sync_seed_y,
@@ -158,6 +161,8 @@ module zm_ctl_regs #(
   input wire [15:0] synth_freq;
   input wire ad_converged;
   input wire [31:0] ad_status;
+  input wire [31:0] ad_err;
+  input wire [31:0] ad_centroid;
   input wire sy_found;
   input wire [31:0] sy_status;
   input wire [31:0] sy_misses;
@@ -180,6 +185,7 @@ module zm_ctl_regs #(
   output wire [31:0] cfg_ing_agc;
   output wire [31:0] cfg_tr_ctrl;
   output wire [31:0] cfg_adapt_ctrl;
+  output wire [31:0] cfg_adapt_thr;
   output wire [31:0] cfg_sync_ctrl;
   output wire [31:0] cfg_sync_seed_x;
   output wire [31:0] cfg_sync_seed_y;
@@ -225,6 +231,7 @@ module zm_ctl_regs #(
   reg [31:0] rg_ing_agc_q;
   reg [31:0] rg_tr_ctrl_q;
   reg [31:0] rg_adapt_ctrl_q;
+  reg [31:0] rg_adapt_thr_q;
   reg [31:0] rg_sync_ctrl_q;
   reg [31:0] rg_seed_x_q;
   reg [31:0] rg_seed_y_q;
@@ -451,6 +458,12 @@ module zm_ctl_regs #(
         rg_writable = 1'b1;
       end
       ZM_REG_ADAPT_STATUS: rg_old = ad_status;
+      ZM_REG_ADAPT_THR: begin
+        rg_old = rg_adapt_thr_q;
+        rg_writable = 1'b1;
+      end
+      ZM_REG_ADAPT_ERR: rg_old = ad_err;
+      ZM_REG_ADAPT_CENTROID: rg_old = ad_centroid;
       ZM_REG_SYNC_CTRL: begin
         rg_old = rg_sync_ctrl_q;
         rg_writable = 1'b1;
@@ -582,6 +595,7 @@ module zm_ctl_regs #(
       rg_ing_agc_q <= ZM_RST_ING_AGC;
       rg_tr_ctrl_q <= ZM_RST_TR_CTRL;
       rg_adapt_ctrl_q <= ZM_RST_ADAPT_CTRL;
+      rg_adapt_thr_q <= ZM_RST_ADAPT_THR;
       rg_sync_ctrl_q <= ZM_RST_SYNC_CTRL;
       rg_seed_x_q <= ZM_RST_SYNC_SEED_X;
       rg_seed_y_q <= ZM_RST_SYNC_SEED_Y;
@@ -599,6 +613,7 @@ module zm_ctl_regs #(
         ZM_REG_ING_AGC: rg_ing_agc_q <= rg_merged;
         ZM_REG_TR_CTRL: rg_tr_ctrl_q <= rg_merged;
         ZM_REG_ADAPT_CTRL: rg_adapt_ctrl_q <= rg_merged;
+        ZM_REG_ADAPT_THR: rg_adapt_thr_q <= rg_merged;
         ZM_REG_SYNC_CTRL: rg_sync_ctrl_q <= rg_merged;
         ZM_REG_SYNC_SEED_X: rg_seed_x_q <= rg_merged;
         ZM_REG_SYNC_SEED_Y: rg_seed_y_q <= rg_merged;
@@ -746,6 +761,7 @@ module zm_ctl_regs #(
   assign cfg_ing_agc = rg_ing_agc_q;
   assign cfg_tr_ctrl = rg_tr_ctrl_q;
   assign cfg_adapt_ctrl = rg_adapt_ctrl_q;
+  assign cfg_adapt_thr = rg_adapt_thr_q;
   assign cfg_sync_ctrl = rg_sync_ctrl_q;
   assign cfg_sync_seed_x = rg_seed_x_q;
   assign cfg_sync_seed_y = rg_seed_y_q;

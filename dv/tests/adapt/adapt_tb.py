@@ -159,13 +159,14 @@ def word(c):
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     bench = Bench(dut)
-    for name in ("rst_n", "mi_valid", "mi_tag", "cp_valid", "seq_clear", "seq_reseed", "sy_swap_req",
+    for name in ("rst_n", "mi_valid", "mi_tag", "cp_pre_valid", "fo_valid", "seq_clear", "seq_reseed", "sy_swap_req",
                  "sy_yshift_req", "sy_yshift", "ad_win_req", "ad_win_we", "ad_win_addr", "ad_win_wdata",
                  "seq_state", "cm_pend_mu", "cm_pend_format", "mi_reg_valid"):
         getattr(dut, name).value = 0
     dut.cm_pend_taps.value = bench.n
     dut.cfg_ctrl.value = 0
     dut.cfg_adapt_ctrl.value = 0x20
+    dut.cfg_adapt_thr.value = 0x019A0400
     cocotb.start_soon(bench.monitor())
     await bench.idle(3)
     await FallingEdge(dut.clk)

@@ -1,0 +1,188 @@
+"""zm_adapt bring-up: CMA acquires a 2x2 channel through an emulated zm_mimo."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from zmdv.sim import params_from_env
+
+ADAPT_EN = 2
+SEQ_CMA = 2
+ONE = 16384
+SYM = 1024
+REG_LEAD = 12
+ADAPT_CTRL_ADDR = {"BLOCK": 8, "FIR_EN": 16, "TRK_EN": 17, "ROT_EN": 18, "CENTER_EN": 19, "CONV": 24}
+
+
+def pack(values, width):
+    """Pack a sequence of signed integers, element 0 in the low bits."""
+    mask = (1 << width) - 1
+    out = 0
+    for index, value in enumerate(values):
+        out |= (int(value) & mask) << (index * width)
+    return out
+
+
+def unpack(bus, count, width):
+    raw = int(bus)
+    mask = (1 << width) - 1
+    half = 1 << (width - 1)
+    values = []
+    for index in range(count):
+        v = (raw >> (index * width)) & mask
+        values.append(v - (1 << width) if v & half else v)
+    return np.array(values, dtype=np.int64)
+
+
+def sat12(v):
+    return np.clip(np.round(v), -2048, 2047)
+
+
+class Channel:
+    """QPSK on both polarizations, T/2 samples, a polarization rotation and mild ISI."""
+
+    def __init__(self, rng, theta, phi):
+        self.rng = rng
+        c, s = np.cos(theta), np.sin(theta)
+        self.jones = np.array([[c, -s * np.exp(1j * phi)], [s * np.exp(-1j * phi), c]])
+        self.last = self.symbols(2)
+
+    def symbols(self, count):
+        bits = self.rng.integers(0, 2, size=(2, count, 2))
+        return ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1])) / np.sqrt(2)
+
+    def beat(self, p):
+        """2P complex T/2 samples per polarization for one beat."""
+        stream = np.concatenate([self.last, self.symbols(p)], axis=1)
+        self.last = stream[:, -2:]
+        samples = np.zeros((2, 2 * p), dtype=complex)
+        for k in range(p):
+            current, previous, following = stream[:, k + 1], stream[:, k], stream[:, k + 2]
+            samples[:, 2 * k] = current + 0.15 * previous
+            samples[:, 2 * k + 1] = 0.5 * (current + following)
+        return 0.8 * SYM * (self.jones @ samples)
+
+
+class MimoModel:
+    """Float stand-in for zm_mimo: rotation, T/2 FIR and tracker, loaded like the unit."""
+
+    def __init__(self, p, ntaps, nadapt):
+        self.p, self.n, self.nadapt = p, ntaps, nadapt
+        self.c = (ntaps - 1) // 2
+        self.taps = np.zeros((4, ntaps), dtype=complex)
+        self.taps[0, self.c] = self.taps[3, self.c] = 1.0
+        self.trk = np.eye(2, dtype=complex)
+        self.rot = np.eye(2, dtype=complex)
+        self.history = np.zeros((2, 4 * p + ntaps), dtype=complex)
+
+    def load(self, dut):
+        if int(dut.ad_taps_load.value):
+            re = unpack(dut.ad_taps_re.value, 4 * self.n, 16)
+            im = unpack(dut.ad_taps_im.value, 4 * self.n, 16)
+            self.taps = ((re + 1j * im) / ONE).reshape(4, self.n)
+        if int(dut.ad_trk_load.value):
+            re = unpack(dut.ad_trk_re.value, 4, 16)
+            im = unpack(dut.ad_trk_im.value, 4, 16)
+            self.trk = ((re + 1j * im) / ONE).reshape(2, 2)
+        if int(dut.ad_rot_load.value):
+            re = unpack(dut.ad_rot_re.value, 4, 16)
+            im = unpack(dut.ad_rot_im.value, 4, 16)
+            self.rot = ((re + 1j * im) / ONE).reshape(2, 2)
+
+    def beat(self, samples):
+        """Output symbols and the regressors of the adaptation lanes."""
+        p, n, c = self.p, self.n, self.c
+        rotated = self.rot @ samples
+        rotated = sat12(rotated.real) + 1j * sat12(rotated.imag)
+        self.history = np.concatenate([self.history[:, 2 * p:], rotated], axis=1)
+        base = self.history.shape[1] - 2 * p - c
+        out = np.zeros((2, p), dtype=complex)
+        regs = np.zeros((2, self.nadapt, n), dtype=complex)
+        for k in range(p):
+            centre = base + 2 * k
+            window = self.history[:, centre - c:centre + c + 1][:, ::-1]
+            fir_x = self.taps[0] @ window[0] + self.taps[1] @ window[1]
+            fir_y = self.taps[2] @ window[0] + self.taps[3] @ window[1]
+            fir = np.array([fir_x, fir_y])
+            fir = sat12(fir.real) + 1j * sat12(fir.imag)
+            y = self.trk @ fir
+            out[:, k] = sat12(y.real) + 1j * sat12(y.imag)
+            if k < self.nadapt:
+                regs[:, k, :] = window
+        return out, regs
+
+
+@cocotb.test()
+async def cma_acquires(dut):
+    params = params_from_env()
+    p, ntaps = params["P"], params["NTAPS"]
+    nadapt = min(p, 16)
+    beats = int(os.environ.get("ZM_BRINGUP_BEATS", "3000"))
+    rng = np.random.default_rng(11)
+    channel = Channel(rng, theta=0.6, phi=0.4)
+    mimo = MimoModel(p, ntaps, nadapt)
+
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    for name in ("rst_n", "mi_valid", "mi_tag", "mi_reg_valid", "fo_valid", "cp_pre_valid", "seq_clear",
+                 "seq_reseed", "sy_swap_req", "sy_yshift_req", "sy_yshift", "ad_win_req", "ad_win_we",
+                 "ad_win_addr", "ad_win_wdata", "cm_pend_format"):
+        getattr(dut, name).value = 0
+    dut.cm_pend_taps.value = ntaps
+    dut.cm_pend_mu.value = 0x8A86
+    dut.cfg_ctrl.value = ADAPT_EN
+    block = 0
+    ctrl = 0x20 | (block << 8) | (1 << 16) | (1 << 17) | (1 << 18) | (16 << 24)
+    dut.cfg_adapt_ctrl.value = ctrl
+    dut.cfg_adapt_thr.value = 0x019A_0800
+    dut.seq_state.value = SEQ_CMA
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    pending = []
+    powers = []
+    converged_at = None
+    dut._log.info("CMA bring-up: P=%d NTAPS=%d, %d beats, rotation 0.6 rad", p, ntaps, beats)
+    for clock in range(beats + REG_LEAD + 40):
+        await FallingEdge(dut.clk)
+        if clock < beats:
+            out, regs = mimo.beat(channel.beat(p))
+            dut.mi_reg_valid.value = 1
+            dut.mi_reg_xi.value = pack(regs[0].real.ravel(), 12)
+            dut.mi_reg_xq.value = pack(regs[0].imag.ravel(), 12)
+            dut.mi_reg_yi.value = pack(regs[1].real.ravel(), 12)
+            dut.mi_reg_yq.value = pack(regs[1].imag.ravel(), 12)
+            pending.append((clock + REG_LEAD, out))
+        else:
+            dut.mi_reg_valid.value = 0
+        if pending and pending[0][0] == clock:
+            _, out = pending.pop(0)
+            dut.mi_valid.value = 1
+            dut.mi_xi.value = pack(out[0].real, 12)
+            dut.mi_xq.value = pack(out[0].imag, 12)
+            dut.mi_yi.value = pack(out[1].real, 12)
+            dut.mi_yq.value = pack(out[1].imag, 12)
+            power = np.abs(out / SYM) ** 2
+            powers.append(float(np.mean((power - 1.0) ** 2)))
+        else:
+            dut.mi_valid.value = 0
+        await RisingEdge(dut.clk)
+        mimo.load(dut)
+        if converged_at is None and int(dut.ad_converged.value):
+            converged_at = clock
+        if clock % 500 == 0 and powers:
+            err = int(dut.ad_err.value)
+            dut._log.info("clock %5d: modulus error %.4f, ADAPT_ERR.POWER %d, COUNT %d", clock,
+                          np.mean(powers[-100:]), err & 0xFFFF, (err >> 16) & 0xFF)
+
+    start = float(np.mean(powers[:50]))
+    end = float(np.mean(powers[-200:]))
+    dut._log.info("modulus error: first 50 beats %.4f, last 200 beats %.4f, converged at clock %s",
+                  start, end, converged_at)
+    assert end < 0.25 * start, f"CMA did not reduce the modulus error: {start:.4f} -> {end:.4f}"
+    assert end < 0.05, f"modulus error after acquisition too high: {end:.4f}"
+    assert converged_at is not None, "ad_converged never rose"
