@@ -85,8 +85,10 @@ First review
      - high
      - A one-tap 2x2 tracker after the FIR, updated every beat, with its
        loop within 10 clocks.
-     - ``test_top_accuracy`` (failing, the tracker update is not built).
-       The P=64 accuracy run is not yet written.
+     - The tracker update is built in zm_adapt, and the assertion
+       ``a_trk_loop`` of ``zm_adapt_sva`` checks its 10-clock loop on every
+       update. ``test_top_accuracy`` (failing). The P=64 accuracy run is
+       not yet written.
    * - R9
      - The DD loop budget at P=8 was filled by the plan's own stages.
      - medium
@@ -144,8 +146,9 @@ Second review
        like the tracker's and readable over APB. Its update belongs to the
        adaptation.
      - ``test_mimo_unit`` (matrix loads and swaps against the
-       reference). Rotation on each side of the DGD at the top level is
-       not yet written, because the update is not built.
+       reference). The rotation update is built in zm_adapt and runs in
+       ``test_adapt_bringup``. Rotation on each side of the DGD at the top
+       level is not yet written.
    * - S3
      - The interpolator offset never returned to zero, so at P=64 drift
        beyond 61 ppm slipped symbols.

@@ -91,7 +91,7 @@ module zm_adapt_back #(
     input signed [SUM_W-1:0] value;
     reg signed [SUM_W-1:0] shifted;
     begin
-      shifted = (value >>> 14) + {{(SUM_W - 1) {1'b0}}, value[13]};
+      shifted = (value >>> 14) + $signed({{(SUM_W - 1) {1'b0}}, value[13]});
       if (shifted > 2047) begin
         round14 = 12'sd2047;
       end else if (shifted < -2048) begin

@@ -253,7 +253,7 @@ module zm_adapt_blind #(
     input signed [PW_W-1:0] value;
     reg signed [PW_W-1:0] shifted;
     begin
-      shifted = (value >>> 7) + {{(PW_W - 1) {1'b0}}, value[6]};
+      shifted = (value >>> 7) + $signed({{(PW_W - 1) {1'b0}}, value[6]});
       if (shifted > 32767) begin
         round7 = 16'sd32767;
       end else if (shifted < -32768) begin
@@ -268,7 +268,7 @@ module zm_adapt_blind #(
     input signed [EP_W-1:0] value;
     reg signed [EP_W-1:0] shifted;
     begin
-      shifted = (value >>> 14) + {{(EP_W - 1) {1'b0}}, value[13]};
+      shifted = (value >>> 14) + $signed({{(EP_W - 1) {1'b0}}, value[13]});
       if (shifted > 2047) begin
         round14 = 12'sd2047;
       end else if (shifted < -2048) begin

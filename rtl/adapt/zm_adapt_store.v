@@ -270,7 +270,7 @@ module zm_adapt_store #(
     reg signed [ACC_W-1:0] leak;
     reg signed [WIDE-1:0] sum;
     begin
-      leak = (st_fir_leak == 4'd0) ? {ACC_W{1'b0}} : ($signed(acc) >>> st_fir_leak);
+      leak = (st_fir_leak == 4'd0) ? $signed({ACC_W{1'b0}}) : ($signed(acc) >>> st_fir_leak);
       sum = $signed({{(WIDE - ACC_W) {acc[ACC_W-1]}}, acc}) -
           $signed({{(WIDE - ACC_W) {leak[ACC_W-1]}}, leak}) +
           $signed({{(WIDE - BLK_W) {delta[BLK_W-1]}}, delta});

@@ -98,7 +98,7 @@ class MimoModel:
         rotated = self.rot @ samples
         rotated = sat12(rotated.real) + 1j * sat12(rotated.imag)
         self.history = np.concatenate([self.history[:, 2 * p:], rotated], axis=1)
-        base = self.history.shape[1] - 2 * p - c
+        base = self.history.shape[1] - 2 * p - 2 * ((c + 1) // 2)
         out = np.zeros((2, p), dtype=complex)
         regs = np.zeros((2, self.nadapt, n), dtype=complex)
         for k in range(p):
@@ -186,3 +186,44 @@ async def cma_acquires(dut):
     assert end < 0.25 * start, f"CMA did not reduce the modulus error: {start:.4f} -> {end:.4f}"
     assert end < 0.05, f"modulus error after acquisition too high: {end:.4f}"
     assert converged_at is not None, "ad_converged never rose"
+
+
+@cocotb.test()
+async def blind_error_power(dut):
+    """Constant symbols give the CMA error power computed by hand."""
+    params = params_from_env()
+    p, ntaps = params["P"], params["NTAPS"]
+    nadapt = min(p, 16)
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    for name in ("rst_n", "mi_valid", "mi_tag", "mi_reg_valid", "fo_valid", "cp_pre_valid", "seq_clear",
+                 "seq_reseed", "sy_swap_req", "sy_yshift_req", "sy_yshift", "ad_win_req", "ad_win_we",
+                 "ad_win_addr", "ad_win_wdata", "cm_pend_format"):
+        getattr(dut, name).value = 0
+    dut.cm_pend_taps.value = ntaps
+    dut.cm_pend_mu.value = 0x8A86
+    dut.cfg_ctrl.value = ADAPT_EN
+    dut.cfg_adapt_ctrl.value = 0x20 | (16 << 24)
+    dut.cfg_adapt_thr.value = 0x019A_0800
+    dut.seq_state.value = SEQ_CMA
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    zeros = pack([0] * (nadapt * ntaps), 12)
+    for level, expected in ((724, None), (512, None), (1024, None)):
+        pw = 2 * level * level
+        dq = max(-32768, min(32767, (1048576 - pw) >> 6))
+        e = (level * dq + 8192) >> 14
+        expected = ((2 * 2 * e * e) * nadapt) >> (1 + nadapt.bit_length() - 1 + 8)
+        for _ in range(40):
+            await FallingEdge(dut.clk)
+            dut.mi_reg_valid.value = 1
+            for name in ("mi_reg_xi", "mi_reg_xq", "mi_reg_yi", "mi_reg_yq"):
+                getattr(dut, name).value = zeros
+            dut.mi_valid.value = 1
+            for name in ("mi_xi", "mi_xq", "mi_yi", "mi_yq"):
+                getattr(dut, name).value = pack([level] * p, 12)
+        await RisingEdge(dut.clk)
+        power = int(dut.ad_err.value) & 0xFFFF
+        dut._log.info("level %d: e %d, POWER %d, expected %d", level, e, power, expected)
+        assert power == expected, f"level {level}: POWER {power}, expected {expected}"
