@@ -9,4 +9,5 @@ zm_adapt_grad.v
 zm_adapt_rot.v
 zm_adapt_cent.v
 zm_adapt_store.v
+zm_adapt_ops.v
 zm_adapt.v

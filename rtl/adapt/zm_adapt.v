@@ -48,9 +48,9 @@ module zm_adapt #(
     input  wire        ad_win_we,
     input  wire [11:0] ad_win_addr,
     input  wire [31:0] ad_win_wdata,
-    output reg         ad_win_ack,
-    output reg  [31:0] ad_win_rdata,
-    output reg         ad_win_err,
+    output wire        ad_win_ack,
+    output wire [31:0] ad_win_rdata,
+    output wire        ad_win_err,
 
     output wire [4*NTAPS*16-1:0] ad_taps_re,
     output wire [4*NTAPS*16-1:0] ad_taps_im,
@@ -83,12 +83,6 @@ module zm_adapt #(
   localparam LANES_W = NADAPT * SW;
   localparam PTR_W = 6;
 
-  // push schedule, matching the stage offsets in zm_mimo
-  localparam ROT_TO_TAPS = 6;
-  localparam TAPS_TO_TRK = 7;
-  localparam TAPS_DELAY = 1 + ROT_TO_TAPS;
-  localparam TRK_DELAY = TAPS_DELAY + TAPS_TO_TRK;
-
   // loop pipeline offsets from the beat on the inputs
   localparam BLIND_ERR_LAT = 5;
   localparam DD_ERR_LAT = 6;
@@ -96,21 +90,8 @@ module zm_adapt #(
   localparam TRK_STEP_LAT = 8;
   localparam ROT_STEP_LAT = 13;
   localparam CENTRE_REG_LAT = 12 + BLIND_ERR_LAT;
-  localparam CENTER_GUARD = 16;
 
-  // window decode
-  localparam INDEX_W = ZM_WIN_AW;
-  localparam TAP_INDEX_W = 5;
-  localparam [INDEX_W-1:0] TRK_INDEX = ZM_TAPWIN_TRK[INDEX_W-1:0];
-  localparam [INDEX_W-1:0] ROT_INDEX = ZM_TAPWIN_ROT[INDEX_W-1:0];
-  localparam [TAP_INDEX_W-1:0] NTAPS_INDEX = NTAPS[TAP_INDEX_W-1:0];
-  localparam [INDEX_W-1:0] PUSH_INDEX = ZM_TAPWIN_PUSH[INDEX_W-1:0];
-
-  // Y and centering shift counts
-  localparam YSTEP_W = 3;
   localparam YSHIFT_W = ZM_AD_STATUS_YSHIFT_W;
-  localparam [YSHIFT_W-1:0] YSHIFT_MAX = {1'b0, {YSHIFT_W - 1{1'b1}}};
-  localparam [YSHIFT_W-1:0] YSHIFT_MIN = {1'b1, {YSHIFT_W - 1{1'b0}}};
 
   // FIR error kinds
   localparam [1:0] MODE_NONE = 2'd0;
@@ -123,22 +104,11 @@ module zm_adapt #(
 
   reg [3:0] ad_state_q;
 
-  reg ad_clear_pend_q;
-  reg ad_reseed_pend_q;
-  reg ad_swap_pend_q;
-  reg ad_yshift_pend_q;
-  reg ad_center_pend_q;
-  reg ad_center_late_q;
-  reg [YSTEP_W-1:0] ad_yshift_step_q;
-  reg [YSHIFT_W-1:0] ad_yshift_count_q;
-  reg [YSHIFT_W-1:0] ad_center_count_q;
-  reg [4:0] ad_center_guard_q;
+  wire ad_center_late_q;
+  wire [2:0] ad_yshift_step_q;
+  wire [YSHIFT_W-1:0] ad_yshift_count_q;
+  wire [YSHIFT_W-1:0] ad_center_count_q;
 
-  reg ad_push_rot_q;
-  reg [TAPS_DELAY-1:0] ad_push_taps_q;
-  reg [TAPS_DELAY-1:0] ad_push_mark_q;
-  reg [TAPS_DELAY-1:0] ad_push_reseed_q;
-  reg [TRK_DELAY-1:0] ad_push_trk_q;
   reg ad_fir_wrote_q;
   reg ad_trk_wrote_q;
   reg ad_rot_wrote_q;
@@ -156,26 +126,14 @@ module zm_adapt #(
   wire ad_exec_swap;
   wire ad_exec_yshift;
   wire ad_exec_center;
-  wire ad_exec_any;
-  wire ad_push_start_rot;
-  wire ad_push_start_taps;
-  wire ad_push_start_trk;
-  wire ad_push_start_mark;
-  wire [YSHIFT_W:0] ad_yshift_sum;
-  wire [YSHIFT_W:0] ad_center_sum;
 
-  wire ad_win_seen;
   wire ad_win_is_tap;
   wire ad_win_is_trk;
   wire ad_win_is_rot;
-  wire ad_win_is_push;
-  wire ad_win_refused;
   wire ad_win_write;
   wire [1:0] ad_win_filter;
-  wire [TAP_INDEX_W-1:0] ad_win_tap;
+  wire [4:0] ad_win_tap;
   wire [1:0] ad_win_element;
-  wire [7:0] ad_win_slot;
-  reg [31:0] ad_win_read;
 
   wire [NTAPS-1:0] ad_pend_mask;
   wire [NTAPS-1:0] ad_active_mask;
@@ -209,153 +167,72 @@ module zm_adapt #(
   wire ad_state_fir_dd = (ad_state_q == ZM_SEQ_DD) || (ad_state_q == ZM_SEQ_LOCKED);
   wire ad_state_fir_blind = ad_state_blind && !ad_state_fir_dd;
 
-  // serialize row operations behind pushes in flight
-  assign ad_in_flight = ad_push_rot_q || (|ad_push_taps_q) || (|ad_push_trk_q);
-  assign ad_any_pend = ad_clear_pend_q || ad_reseed_pend_q || ad_swap_pend_q ||
-      ad_yshift_pend_q || ad_center_pend_q;
-  assign ad_suspended = ad_in_flight || ad_any_pend;
-  assign ad_exec_clear = !ad_in_flight && ad_clear_pend_q;
-  assign ad_exec_reseed = !ad_in_flight && !ad_clear_pend_q && ad_reseed_pend_q;
-  assign ad_exec_swap = !ad_in_flight && !ad_clear_pend_q && !ad_reseed_pend_q && ad_swap_pend_q;
-  assign ad_exec_yshift = !ad_in_flight && !ad_clear_pend_q && !ad_reseed_pend_q &&
-      !ad_swap_pend_q && ad_yshift_pend_q;
-  assign ad_exec_center = !ad_in_flight && !ad_clear_pend_q && !ad_reseed_pend_q &&
-      !ad_swap_pend_q && !ad_yshift_pend_q && ad_center_pend_q;
-  assign ad_exec_any = ad_exec_clear || ad_exec_reseed || ad_exec_swap || ad_exec_yshift ||
-      ad_exec_center;
+  // row operations, window and pushes
+  wire ad_center_allowed = (ad_state_q == ZM_SEQ_CMA) && ad_center_en && ad_adapt_en;
 
-  // centering request from the centroid of the set eight clocks ago
+  zm_adapt_ops #(
+      .P    (P),
+      .NTAPS(NTAPS)
+  ) u_ops (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_adapt_en      (ad_adapt_en),
+      .op_seq_clear     (seq_clear),
+      .op_seq_reseed    (seq_reseed),
+      .op_swap_req      (sy_swap_req),
+      .op_yshift_req    (sy_yshift_req),
+      .op_yshift        (sy_yshift),
+      .op_center_allowed(ad_center_allowed),
+      .op_cent_late     (ad_cent_late),
+      .op_cent_early    (ad_cent_early),
+      .op_fir_wrote     (ad_fir_wrote_q),
+      .op_trk_wrote     (ad_trk_wrote_q),
+      .op_rot_wrote     (ad_rot_wrote_q),
+      .ad_win_req       (ad_win_req),
+      .ad_win_we        (ad_win_we),
+      .ad_win_addr      (ad_win_addr),
+      .ad_win_wdata     (ad_win_wdata),
+      .ad_win_ack       (ad_win_ack),
+      .ad_win_rdata     (ad_win_rdata),
+      .ad_win_err       (ad_win_err),
+      .ad_taps_re       (ad_taps_re),
+      .ad_taps_im       (ad_taps_im),
+      .ad_trk_re        (ad_trk_re),
+      .ad_trk_im        (ad_trk_im),
+      .ad_rot_re        (ad_rot_re),
+      .ad_rot_im        (ad_rot_im),
+      .ad_in_flight     (ad_in_flight),
+      .ad_any_pend      (ad_any_pend),
+      .ad_exec_clear    (ad_exec_clear),
+      .ad_exec_reseed   (ad_exec_reseed),
+      .ad_exec_swap     (ad_exec_swap),
+      .ad_exec_yshift   (ad_exec_yshift),
+      .ad_exec_center   (ad_exec_center),
+      .ad_yshift_step_q (ad_yshift_step_q),
+      .ad_center_late_q (ad_center_late_q),
+      .ad_win_write     (ad_win_write),
+      .ad_win_is_tap    (ad_win_is_tap),
+      .ad_win_is_trk    (ad_win_is_trk),
+      .ad_win_is_rot    (ad_win_is_rot),
+      .ad_win_filter    (ad_win_filter),
+      .ad_win_tap       (ad_win_tap),
+      .ad_win_element   (ad_win_element),
+      .ad_taps_load     (ad_taps_load),
+      .ad_taps_mark     (ad_taps_mark),
+      .ad_rot_load      (ad_rot_load),
+      .ad_trk_load      (ad_trk_load),
+      .ad_reseed_done   (ad_reseed_done),
+      .ad_yshift_count_q(ad_yshift_count_q),
+      .ad_center_count_q(ad_center_count_q)
+  );
+
+  assign ad_suspended = ad_in_flight || ad_any_pend;
+
+  // tap centroid
   wire signed [27:0] ad_moment;
   wire [27:0] ad_energy;
   wire ad_cent_late;
   wire ad_cent_early;
-  wire ad_center_req = (ad_state_q == ZM_SEQ_CMA) && ad_center_en && ad_adapt_en && !ad_win_req &&
-      (ad_center_guard_q == 5'd0) && !ad_any_pend && !ad_in_flight && (ad_cent_late || ad_cent_early);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ad_clear_pend_q <= 1'b0;
-      ad_reseed_pend_q <= 1'b0;
-      ad_swap_pend_q <= 1'b0;
-      ad_yshift_pend_q <= 1'b0;
-      ad_center_pend_q <= 1'b0;
-      ad_center_late_q <= 1'b0;
-      ad_yshift_step_q <= {YSTEP_W{1'b0}};
-      ad_center_guard_q <= 5'd0;
-    end else begin
-      ad_clear_pend_q <= (seq_clear && ad_adapt_en) || (ad_clear_pend_q && !ad_exec_clear);
-      ad_reseed_pend_q <= !seq_clear && (seq_reseed || (ad_reseed_pend_q && !ad_exec_reseed));
-      ad_swap_pend_q <= !seq_clear && (sy_swap_req || (ad_swap_pend_q && !ad_exec_swap));
-      ad_yshift_pend_q <= !seq_clear && (sy_yshift_req || (ad_yshift_pend_q && !ad_exec_yshift));
-      ad_center_pend_q <= !seq_clear && (ad_center_req || (ad_center_pend_q && !ad_exec_center));
-      if (sy_yshift_req) begin
-        ad_yshift_step_q <= sy_yshift;
-      end
-      if (ad_center_req) begin
-        ad_center_late_q <= ad_cent_late;
-      end
-      if (ad_exec_any) begin
-        ad_center_guard_q <= CENTER_GUARD[4:0];
-      end else if (ad_center_guard_q != 5'd0) begin
-        ad_center_guard_q <= ad_center_guard_q - 5'd1;
-      end
-    end
-  end
-
-  // window request, decode and refusal
-  assign ad_win_seen = ad_win_req && !ad_win_ack && !ad_in_flight && !ad_any_pend;
-  assign ad_win_filter = ad_win_addr[6:5];
-  assign ad_win_tap = ad_win_addr[TAP_INDEX_W-1:0];
-  assign ad_win_element = ad_win_addr[1:0];
-  assign ad_win_slot = {6'd0, ad_win_filter} * NTAPS[7:0] + {3'd0, ad_win_tap};
-  assign ad_win_is_tap = (ad_win_addr[INDEX_W-1:7] == 0) && (ad_win_tap < NTAPS_INDEX);
-  assign ad_win_is_trk = (ad_win_addr[INDEX_W-1:2] == TRK_INDEX[INDEX_W-1:2]);
-  assign ad_win_is_rot = (ad_win_addr[INDEX_W-1:2] == ROT_INDEX[INDEX_W-1:2]);
-  assign ad_win_is_push = (ad_win_addr == PUSH_INDEX);
-  assign ad_win_refused = !(ad_win_is_tap || ad_win_is_trk || ad_win_is_rot || ad_win_is_push) ||
-      (ad_win_we && ad_adapt_en);
-  assign ad_win_write = ad_win_seen && ad_win_we && !ad_win_refused;
-
-  // read mux
-  always @(*) begin
-    ad_win_read = 32'd0;
-    if (ad_win_is_tap) begin
-      ad_win_read = {
-        ad_taps_im[ad_win_slot*TAP_W+:TAP_W], ad_taps_re[ad_win_slot*TAP_W+:TAP_W]
-      };
-    end else if (ad_win_is_trk) begin
-      ad_win_read = {ad_trk_im[ad_win_element*TAP_W+:TAP_W], ad_trk_re[ad_win_element*TAP_W+:TAP_W]};
-    end else if (ad_win_is_rot) begin
-      ad_win_read = {ad_rot_im[ad_win_element*TAP_W+:TAP_W], ad_rot_re[ad_win_element*TAP_W+:TAP_W]};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ad_win_ack   <= 1'b0;
-      ad_win_rdata <= 32'd0;
-      ad_win_err   <= 1'b0;
-    end else begin
-      ad_win_ack <= ad_win_seen;
-      if (ad_win_seen) begin
-        ad_win_err   <= ad_win_refused;
-        ad_win_rdata <= (ad_win_refused || ad_win_we || ad_win_is_push) ? 32'd0 : ad_win_read;
-      end
-    end
-  end
-
-  // start pushes from row operations and PUSH writes
-  assign ad_push_start_rot = ad_exec_clear || (ad_win_write && ad_win_is_push && ad_win_wdata[ZM_PUSH_ROT]);
-  assign ad_push_start_taps = ad_exec_any ||
-      (ad_win_write && ad_win_is_push && ad_win_wdata[ZM_PUSH_TAPS]);
-  assign ad_push_start_trk = ad_exec_clear || ad_exec_reseed || ad_exec_swap ||
-      (ad_win_write && ad_win_is_push && ad_win_wdata[ZM_PUSH_TRK]);
-  assign ad_push_start_mark = ad_exec_reseed || ad_exec_swap || ad_exec_yshift;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ad_push_rot_q <= 1'b0;
-      ad_push_taps_q <= {TAPS_DELAY{1'b0}};
-      ad_push_mark_q <= {TAPS_DELAY{1'b0}};
-      ad_push_reseed_q <= {TAPS_DELAY{1'b0}};
-      ad_push_trk_q <= {TRK_DELAY{1'b0}};
-    end else begin
-      ad_push_rot_q <= ad_push_start_rot;
-      ad_push_taps_q <= {ad_push_taps_q[TAPS_DELAY-2:0], ad_push_start_taps};
-      ad_push_mark_q <= {ad_push_mark_q[TAPS_DELAY-2:0], ad_push_start_mark};
-      ad_push_reseed_q <= {ad_push_reseed_q[TAPS_DELAY-2:0], ad_exec_reseed};
-      ad_push_trk_q <= {ad_push_trk_q[TRK_DELAY-2:0], ad_push_start_trk};
-    end
-  end
-
-  assign ad_rot_load = ad_push_rot_q || ad_rot_wrote_q;
-  assign ad_taps_load = ad_push_taps_q[TAPS_DELAY-1] || ad_fir_wrote_q;
-  assign ad_taps_mark = ad_push_mark_q[TAPS_DELAY-1];
-  assign ad_reseed_done = ad_push_reseed_q[TAPS_DELAY-1];
-  assign ad_trk_load = ad_push_trk_q[TRK_DELAY-1] || ad_trk_wrote_q;
-
-  // net Y row and centering shifts, cleared by a restart
-  assign ad_yshift_sum = {ad_yshift_count_q[YSHIFT_W-1], ad_yshift_count_q} +
-      {{(YSHIFT_W + 1 - YSTEP_W) {ad_yshift_step_q[YSTEP_W-1]}}, ad_yshift_step_q};
-  assign ad_center_sum = {ad_center_count_q[YSHIFT_W-1], ad_center_count_q} +
-      (ad_center_late_q ? {{YSHIFT_W{1'b0}}, 1'b1} : {(YSHIFT_W + 1) {1'b1}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ad_yshift_count_q <= {YSHIFT_W{1'b0}};
-      ad_center_count_q <= {YSHIFT_W{1'b0}};
-    end else if (seq_clear) begin
-      ad_yshift_count_q <= {YSHIFT_W{1'b0}};
-      ad_center_count_q <= {YSHIFT_W{1'b0}};
-    end else begin
-      if (ad_exec_yshift) begin
-        ad_yshift_count_q <= clamp_count(ad_yshift_sum);
-      end
-      if (ad_exec_center) begin
-        ad_center_count_q <= clamp_count(ad_center_sum);
-      end
-    end
-  end
 
   // committed fields for the mimo side and the cpr side
   wire [FIELDS_W-1:0] ad_mi_fields;
@@ -901,18 +778,6 @@ module zm_adapt #(
   assign ad_centroid[ZM_AD_CENTROID_ENERGY+:16] = (ad_energy[27:4] > 24'd65535) ? 16'hFFFF :
       ad_energy[19:4];
 
-  function [YSHIFT_W-1:0] clamp_count;
-    input [YSHIFT_W:0] sum;
-    begin
-      if ($signed(sum) > $signed({1'b0, YSHIFT_MAX})) begin
-        clamp_count = YSHIFT_MAX;
-      end else if ($signed(sum) < $signed({1'b1, YSHIFT_MIN})) begin
-        clamp_count = YSHIFT_MIN;
-      end else begin
-        clamp_count = sum[YSHIFT_W-1:0];
-      end
-    end
-  endfunction
 
   function [15:0] sat16;
     input signed [MM_W-1:0] value;

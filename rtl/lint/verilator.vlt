@@ -111,3 +111,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_cent.v" -match "*ct_taps_
 // adapt: the reported energy drops its four low bits, and the odd tap count makes bit 0 redundant
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*ad_energy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*cm_pend_taps*"
+// adapt: the shared include files declare constants that the row operation controller uses only in part
+lint_off -rule UNUSEDPARAM -file "*rtl/adapt/zm_adapt_ops.v"

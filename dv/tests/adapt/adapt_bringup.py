@@ -136,7 +136,7 @@ async def cma_acquires(dut):
     block = 0
     ctrl = 0x20 | (block << 8) | (1 << 16) | (1 << 17) | (1 << 18) | (16 << 24)
     dut.cfg_adapt_ctrl.value = ctrl
-    dut.cfg_adapt_thr.value = 0x019A_0800
+    dut.cfg_adapt_thr.value = 0x019A_0040
     dut.seq_state.value = SEQ_CMA
     for _ in range(3):
         await RisingEdge(dut.clk)
@@ -145,6 +145,7 @@ async def cma_acquires(dut):
 
     pending = []
     powers = []
+    outputs = []
     converged_at = None
     dut._log.info("CMA bring-up: P=%d NTAPS=%d, %d beats, rotation 0.6 rad", p, ntaps, beats)
     for clock in range(beats + REG_LEAD + 40):
@@ -168,6 +169,7 @@ async def cma_acquires(dut):
             dut.mi_yq.value = pack(out[1].imag, 12)
             power = np.abs(out / SYM) ** 2
             powers.append(float(np.mean((power - 1.0) ** 2)))
+            outputs.append(out / SYM)
         else:
             dut.mi_valid.value = 0
         await RisingEdge(dut.clk)
@@ -183,9 +185,13 @@ async def cma_acquires(dut):
     end = float(np.mean(powers[-200:]))
     dut._log.info("modulus error: first 50 beats %.4f, last 200 beats %.4f, converged at clock %s",
                   start, end, converged_at)
+    tail = np.concatenate(outputs[-200:], axis=1)
+    cross = abs(np.vdot(tail[0], tail[1])) / np.sqrt(np.vdot(tail[0], tail[0]).real * np.vdot(tail[1], tail[1]).real)
+    dut._log.info("correlation of the X and Y outputs over the last 200 beats: %.4f", cross)
     assert end < 0.25 * start, f"CMA did not reduce the modulus error: {start:.4f} -> {end:.4f}"
     assert end < 0.05, f"modulus error after acquisition too high: {end:.4f}"
-    assert converged_at is not None, "ad_converged never rose"
+    assert cross < 0.2, f"both outputs carry the same source (correlation {cross:.3f})"
+    assert converged_at is not None and converged_at > 100, f"ad_converged rose at clock {converged_at}"
 
 
 @cocotb.test()
