@@ -233,3 +233,66 @@ async def blind_error_power(dut):
         power = int(dut.ad_err.value) & 0xFFFF
         dut._log.info("level %d: e %d, POWER %d, expected %d", level, e, power, expected)
         assert power == expected, f"level {level}: POWER {power}, expected {expected}"
+
+
+@cocotb.test()
+async def loop_latencies(dut):
+    """One beat on each error path; its load strobes come at the specified clocks."""
+    params = params_from_env()
+    ntaps = params["NTAPS"]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    for name in ("rst_n", "mi_valid", "mi_tag", "mi_reg_valid", "fo_valid", "cp_pre_valid", "cp_pre_tag",
+                 "seq_clear", "seq_reseed", "sy_swap_req", "sy_yshift_req", "sy_yshift", "ad_win_req",
+                 "ad_win_we", "ad_win_addr", "ad_win_wdata", "cm_pend_format"):
+        getattr(dut, name).value = 0
+    dut.cm_pend_taps.value = ntaps
+    dut.cm_pend_mu.value = 0x8A86
+    dut.cfg_ctrl.value = ADAPT_EN
+    dut.cfg_adapt_ctrl.value = 0x20 | (1 << 16) | (1 << 17) | (1 << 18) | (16 << 24)
+    dut.cfg_adapt_thr.value = 0x019A_0400
+    dut.seq_state.value = SEQ_CMA
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+
+    async def strobes(drive, clocks=30):
+        """Drive one beat with drive(1)/drive(0) and record the clock of each load strobe."""
+        seen = {}
+        for clock in range(clocks):
+            await FallingEdge(dut.clk)
+            drive(1 if clock == 0 else 0)
+            await RisingEdge(dut.clk)
+            for name in ("ad_trk_load", "ad_taps_load", "ad_rot_load"):
+                if int(getattr(dut, name).value) and name not in seen:
+                    seen[name] = clock
+        return seen
+
+    def blind(value):
+        dut.mi_valid.value = value
+        for name in ("mi_xi", "mi_xq", "mi_yi", "mi_yq"):
+            getattr(dut, name).value = pack([300] * params["P"], 12)
+
+    seen = await strobes(blind)
+    dut._log.info("blind beat on mi_* in clock 0: loads %s", seen)
+    assert seen.get("ad_trk_load") == 9, f"tracker load at {seen.get('ad_trk_load')}, expected 9"
+    assert seen.get("ad_taps_load") == 14, f"tap load at {seen.get('ad_taps_load')}, expected 14"
+    assert seen.get("ad_rot_load") == 14, f"rotation load at {seen.get('ad_rot_load')}, expected 14"
+
+    dut.seq_state.value = 7
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.fo_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.fo_valid.value = 0
+
+    def decision(value):
+        dut.cp_pre_valid.value = value
+
+    seen = await strobes(decision)
+    dut._log.info("decision beat on cp_pre_* in clock 0: loads %s", seen)
+    assert seen.get("ad_taps_load") == 15, f"tap load at {seen.get('ad_taps_load')}, expected 15"
+    assert "ad_trk_load" not in seen and "ad_rot_load" not in seen, "a decision beat moved a matrix"
