@@ -167,6 +167,12 @@ module zm_adapt #(
   wire ad_state_fir_dd = (ad_state_q == ZM_SEQ_DD) || (ad_state_q == ZM_SEQ_LOCKED);
   wire ad_state_fir_blind = ad_state_blind && !ad_state_fir_dd;
 
+  // tap centroid
+  wire signed [27:0] ad_moment;
+  wire [27:0] ad_energy;
+  wire ad_cent_late;
+  wire ad_cent_early;
+
   // row operations, window and pushes
   wire ad_center_allowed = (ad_state_q == ZM_SEQ_CMA) && ad_center_en && ad_adapt_en;
 
@@ -227,12 +233,6 @@ module zm_adapt #(
   );
 
   assign ad_suspended = ad_in_flight || ad_any_pend;
-
-  // tap centroid
-  wire signed [27:0] ad_moment;
-  wire [27:0] ad_energy;
-  wire ad_cent_late;
-  wire ad_cent_early;
 
   // committed fields for the mimo side and the cpr side
   wire [FIELDS_W-1:0] ad_mi_fields;
