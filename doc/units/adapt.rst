@@ -307,8 +307,8 @@ from the centre tap, and ``ADAPT_CENTROID`` reports D and T.
 While S is CMA, ``ADAPT_CTRL.CENTER_EN`` and ``CTRL.ADAPT_EN`` are high,
 and no window request is pending, the unit requests a centering shift
 when T is above zero and ``D >= 2T`` (k = +1) or ``D <= -2T`` (k = -1),
-using the D and T of the working set eight clocks earlier (the set as
-registered at the end of clock c - 9 for a request in clock c), and only
+using the D and T of the working set as it was in clock c - 8 for a
+request in clock c, and only
 when no row operation is pending or in flight and none has been carried
 out in the last 16 clocks. The request is carried out as the lowest
 priority row operation. A centering
@@ -398,19 +398,27 @@ A loop write in a suspended clock is dropped, and so is its load strobe.
 Loop latencies
 ~~~~~~~~~~~~~~
 
-=================================================== ===================== ======
-Loop                                                From                  Clocks
-=================================================== ===================== ======
-tracker: output beat to the matrix in use           ``mi_*``              10
-DD: output beat to taps in use, P = 8, no gaps      ``mi_*``              46
-rotation: output beat to the matrix in use          ``mi_*``              15
-=================================================== ===================== ======
+A loop's latency runs from the clock of the beat on ``mi_*`` to the first
+clock in which zm_mimo uses the set that includes that beat's error. A
+set loaded in clock t is in use from clock t + 1.
 
-The DD figure is 16 clocks in zm_adapt plus the path from the mimo output
-to ``cp_pre`` (1 in zm_sync, 7 in zm_foe and 22 in zm_cpr at P = 8 with 32
-phases), for a block of one beat. Each further beat in a block adds one
-clock per beat for the first beat of the block. Both bounds are checked
-by assertions in ``zm_adapt_sva``.
+=================================================== ====== ================================================
+Loop                                                Clocks Source
+=================================================== ====== ================================================
+tracker, every P                                    10     load at 9, ``test_adapt_bringup`` (loop_latencies)
+rotation, every P                                   15     load at 14, ``test_adapt_bringup`` (loop_latencies)
+FIR with the blind error, every P                   15     load at 14, ``test_adapt_bringup`` (loop_latencies)
+FIR with the decision error, P = 8, no gaps         46     16 from ``cp_pre`` (load at 15, same test) plus 30
+=================================================== ====== ================================================
+
+The 30 clocks from the mimo output to ``cp_pre`` at P = 8 with 32 phases
+are 1 in zm_sync, 7 in zm_foe and 22 in zm_cpr, taken from their
+specifications. The figures hold for a block of one beat. With a longer
+block, the first beat of a block waits one more clock for each further
+beat. The bound checker ``zm_adapt_sva`` asserts the tracker latency on
+every tracker load (``a_trk_loop``) and the decision-directed latency at
+P = 8 against 64 clocks on every tap load whose beat saw no gap
+(``a_dd_loop``).
 
 Tap window
 ----------
@@ -625,8 +633,8 @@ Bits   Field          Meaning
 
 The centroid is MOMENT / ENERGY taps after the centre tap, where a
 positive value means that the energy lies towards tap NTAPS - 1 (earlier
-samples). Both fields show the working set as registered seven clocks
-before the clock of the read.
+samples). In clock c both fields show the working set as it was in clock
+c - 7.
 
 ``ADAPT_STATUS`` (``0x0164``, read only):
 
