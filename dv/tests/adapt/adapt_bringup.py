@@ -296,3 +296,108 @@ async def loop_latencies(dut):
     dut._log.info("decision beat on cp_pre_* in clock 0: loads %s", seen)
     assert seen.get("ad_taps_load") == 15, f"tap load at {seen.get('ad_taps_load')}, expected 15"
     assert "ad_trk_load" not in seen and "ad_rot_load" not in seen, "a decision beat moved a matrix"
+
+
+@cocotb.test()
+async def dd_follows_change(dut):
+    """After CMA, the decision-directed error, rotated back from the cpr domain, follows a channel change."""
+    params = params_from_env()
+    p, ntaps = params["P"], params["NTAPS"]
+    nadapt = min(p, 16)
+    cma_beats = int(os.environ.get("ZM_BRINGUP_CMA_BEATS", "1500"))
+    dd_beats = int(os.environ.get("ZM_BRINGUP_DD_BEATS", "2000"))
+    fo_lead, cp_lead = 8, 30
+    rng = np.random.default_rng(23)
+    channel = Channel(rng, theta=0.6, phi=0.4)
+    mimo = MimoModel(p, ntaps, nadapt)
+
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    for name in ("rst_n", "mi_valid", "mi_tag", "mi_reg_valid", "fo_valid", "cp_pre_valid", "cp_pre_tag",
+                 "seq_clear", "seq_reseed", "sy_swap_req", "sy_yshift_req", "sy_yshift", "ad_win_req",
+                 "ad_win_we", "ad_win_addr", "ad_win_wdata", "cm_pend_format"):
+        getattr(dut, name).value = 0
+    dut.cm_pend_taps.value = ntaps
+    dut.cm_pend_mu.value = 0x8A86
+    dut.cfg_ctrl.value = ADAPT_EN
+    dut.cfg_adapt_ctrl.value = 0x20 | (1 << 16) | (16 << 24)
+    dut.cfg_adapt_thr.value = 0x0040_0040
+    dut.seq_state.value = SEQ_CMA
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    events = {}
+    history = []
+    carrier = np.zeros(2)
+    dd_powers = []
+    total = cma_beats + dd_beats
+    dut._log.info("DD bring-up: %d CMA beats, then %d DD beats after a 0.1 rad rotation step", cma_beats, dd_beats)
+    for clock in range(total + cp_lead + 40):
+        await FallingEdge(dut.clk)
+        if clock == cma_beats:
+            # estimate the carrier phase of each output as a stand-in for zm_cpr, then switch to DD
+            tail = np.concatenate(history[-200:], axis=1)
+            for pol in range(2):
+                carrier[pol] = (np.angle(np.mean(tail[pol] ** 4)) - np.pi) / 4
+            channel = Channel(rng, theta=0.7, phi=0.4)
+            dut.seq_state.value = 7
+            dut._log.info("switch to DD at clock %d, carrier phases %s", clock, np.round(carrier, 3))
+        for name in ("mi_valid", "mi_reg_valid", "fo_valid", "cp_pre_valid"):
+            getattr(dut, name).value = 0
+        if clock < total:
+            out, regs = mimo.beat(channel.beat(p))
+            dut.mi_reg_valid.value = 1
+            dut.mi_reg_xi.value = pack(regs[0].real.ravel(), 12)
+            dut.mi_reg_xq.value = pack(regs[0].imag.ravel(), 12)
+            dut.mi_reg_yi.value = pack(regs[1].real.ravel(), 12)
+            dut.mi_reg_yq.value = pack(regs[1].imag.ravel(), 12)
+            events.setdefault(clock + REG_LEAD, []).append(("mi", out))
+            nco = (97 * np.arange(nadapt) + 13 * clock) % 1024
+            events.setdefault(clock + REG_LEAD + fo_lead, []).append(("fo", nco))
+            events.setdefault(clock + REG_LEAD + cp_lead, []).append(("cp", (out, nco)))
+        for kind, data in events.pop(clock, []):
+            if kind == "mi":
+                dut.mi_valid.value = 1
+                dut.mi_xi.value = pack(data[0].real, 12)
+                dut.mi_xq.value = pack(data[0].imag, 12)
+                dut.mi_yi.value = pack(data[1].real, 12)
+                dut.mi_yq.value = pack(data[1].imag, 12)
+                history.append(data / SYM)
+            elif kind == "fo":
+                dut.fo_valid.value = 1
+                dut.fo_phase.value = pack(data, 10)
+            else:
+                out, nco = data
+                cpr = np.round(carrier / (2 * np.pi) * 1024).astype(int) % 1024
+                z = np.zeros((2, p), dtype=complex)
+                phases = []
+                for pol in range(2):
+                    lane_phase = np.concatenate([nco, np.zeros(p - nadapt, dtype=int)])
+                    theta = (lane_phase + cpr[pol]) % 1024
+                    z[pol] = out[pol] * np.exp(-2j * np.pi * theta / 1024)
+                    phases.append((np.full(p, cpr[pol]) % 1024))
+                z = sat12(z.real) + 1j * sat12(z.imag)
+                dut.cp_pre_valid.value = 1
+                dut.cp_pre_xi.value = pack(z[0].real, 12)
+                dut.cp_pre_xq.value = pack(z[0].imag, 12)
+                dut.cp_pre_yi.value = pack(z[1].real, 12)
+                dut.cp_pre_yq.value = pack(z[1].imag, 12)
+                dut.cp_pre_phase_x.value = pack(phases[0], 10)
+                dut.cp_pre_phase_y.value = pack(phases[1], 10)
+        await RisingEdge(dut.clk)
+        mimo.load(dut)
+        err = int(dut.ad_err.value)
+        if (err >> 24) & 3 == 3:
+            dd_powers.append(err & 0xFFFF)
+        if clock % 500 == 0 and history:
+            dut._log.info("clock %5d: modulus error %.4f, ADAPT_ERR.POWER %d, MODE %d", clock,
+                          np.mean([np.mean((np.abs(b) ** 2 - 1) ** 2) for b in history[-100:]]),
+                          err & 0xFFFF, (err >> 24) & 3)
+
+    assert len(dd_powers) > dd_beats // 2, "the decision-directed error never reached the FIR update"
+    early = float(np.mean(dd_powers[:100]))
+    late = float(np.mean(dd_powers[-200:]))
+    dut._log.info("decision error POWER: first 100 DD blocks %.1f, last 200 %.1f", early, late)
+    assert late < 0.5 * early, f"DD did not follow the channel change: POWER {early:.1f} -> {late:.1f}"
+    assert late < 80, f"decision error power after tracking too high: {late:.1f}"
