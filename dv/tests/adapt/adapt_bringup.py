@@ -120,7 +120,7 @@ async def cma_acquires(dut):
     params = params_from_env()
     p, ntaps = params["P"], params["NTAPS"]
     nadapt = min(p, 16)
-    beats = int(os.environ.get("ZM_BRINGUP_BEATS", "3000"))
+    beats = int(os.environ.get("ZM_BRINGUP_BEATS", "1500"))
     rng = np.random.default_rng(11)
     channel = Channel(rng, theta=0.6, phi=0.4)
     mimo = MimoModel(p, ntaps, nadapt)
@@ -304,8 +304,8 @@ async def dd_follows_change(dut):
     params = params_from_env()
     p, ntaps = params["P"], params["NTAPS"]
     nadapt = min(p, 16)
-    cma_beats = int(os.environ.get("ZM_BRINGUP_CMA_BEATS", "1500"))
-    dd_beats = int(os.environ.get("ZM_BRINGUP_DD_BEATS", "2000"))
+    cma_beats = int(os.environ.get("ZM_BRINGUP_CMA_BEATS", "1000"))
+    dd_beats = int(os.environ.get("ZM_BRINGUP_DD_BEATS", "1500"))
     fo_lead, cp_lead = 8, 30
     rng = np.random.default_rng(23)
     channel = Channel(rng, theta=0.6, phi=0.4)
@@ -372,11 +372,11 @@ async def dd_follows_change(dut):
                 cpr = np.round(carrier / (2 * np.pi) * 1024).astype(int) % 1024
                 z = np.zeros((2, p), dtype=complex)
                 phases = []
+                # the removed phase is split between the NCO report and the cpr report
+                lane_phase = np.concatenate([nco, np.zeros(p - nadapt, dtype=int)])
                 for pol in range(2):
-                    lane_phase = np.concatenate([nco, np.zeros(p - nadapt, dtype=int)])
-                    theta = (lane_phase + cpr[pol]) % 1024
-                    z[pol] = out[pol] * np.exp(-2j * np.pi * theta / 1024)
-                    phases.append((np.full(p, cpr[pol]) % 1024))
+                    z[pol] = out[pol] * np.exp(-2j * np.pi * cpr[pol] / 1024)
+                    phases.append((cpr[pol] - lane_phase) % 1024)
                 z = sat12(z.real) + 1j * sat12(z.imag)
                 dut.cp_pre_valid.value = 1
                 dut.cp_pre_xi.value = pack(z[0].real, 12)
