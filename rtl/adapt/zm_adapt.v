@@ -19,7 +19,7 @@ module zm_adapt #(
     input wire [((P<16)?P : 16)*NTAPS*12-1:0] mi_reg_yi,
     input wire [((P<16)?P : 16)*NTAPS*12-1:0] mi_reg_yq,
 
-    input wire                         fo_valid,
+    input wire                          fo_valid,
     input wire [((P<16)?P : 16)*10-1:0] fo_phase,
 
     input wire              cp_pre_valid,
@@ -561,11 +561,11 @@ module zm_adapt #(
 
   always @(posedge clk) begin
     ad_src_mode_q[0] <= ad_src_mode;
-    ad_src_mu_q[0] <= ad_src_mu;
-    ad_src_ptr_q[0] <= ad_src_ptr;
+    ad_src_mu_q[0]   <= ad_src_mu;
+    ad_src_ptr_q[0]  <= ad_src_ptr;
     for (stage = 1; stage < BACK_LAT; stage = stage + 1) begin
       ad_src_mode_q[stage] <= ad_src_mode_q[stage-1];
-      ad_src_mu_q[stage] <= ad_src_mu_q[stage-1];
+      ad_src_mu_q[stage]   <= ad_src_mu_q[stage-1];
     end
     for (stage = 1; stage < BACK_LAT - 1; stage = stage + 1) begin
       ad_src_ptr_q[stage] <= ad_src_ptr_q[stage-1];
@@ -774,7 +774,9 @@ module zm_adapt #(
   assign ad_err[ZM_AD_ERR_CSHIFT-1:ZM_AD_ERR_MODE+2] = 2'd0;
   assign ad_err[ZM_AD_ERR_CSHIFT+:YSHIFT_W] = ad_center_count_q;
 
-  assign ad_centroid[ZM_AD_CENTROID_MOMENT+:16] = sat16($signed({{6{ad_moment[27]}}, ad_moment}) >>> 4);
+  assign ad_centroid[ZM_AD_CENTROID_MOMENT+:16] = sat16(
+      $signed({{6{ad_moment[27]}}, ad_moment}) >>> 4
+  );
   assign ad_centroid[ZM_AD_CENTROID_ENERGY+:16] = (ad_energy[27:4] > 24'd65535) ? 16'hFFFF :
       ad_energy[19:4];
 

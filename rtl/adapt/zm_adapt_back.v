@@ -5,8 +5,8 @@ module zm_adapt_back #(
 ) (
     input wire clk,
 
-    input wire [      4*16-1:0] bk_trk_re,
-    input wire [      4*16-1:0] bk_trk_im,
+    input wire [     4*16-1:0] bk_trk_re,
+    input wire [     4*16-1:0] bk_trk_im,
     input wire [NADAPT*12-1:0] bk_ex_re,
     input wire [NADAPT*12-1:0] bk_ex_im,
     input wire [NADAPT*12-1:0] bk_ey_re,

@@ -20,7 +20,7 @@ module zm_adapt_blind #(
     output reg  [NADAPT*12-1:0] bl_ey_re,
     output reg  [NADAPT*12-1:0] bl_ey_im,
 
-    output wire          bl_grad_valid,
+    output wire            bl_grad_valid,
     output wire [4*16-1:0] bl_grad_re,
     output wire [4*16-1:0] bl_grad_im
 );
@@ -102,18 +102,18 @@ module zm_adapt_blind #(
 
       // squares and cross products
       always @(posedge clk) begin
-        xii_s1 <= xi * xi;
-        xqq_s1 <= xq * xq;
-        yii_s1 <= yi * yi;
-        yqq_s1 <= yq * yq;
+        xii_s1  <= xi * xi;
+        xqq_s1  <= xq * xq;
+        yii_s1  <= yi * yi;
+        yqq_s1  <= yq * yq;
         c_ii_s1 <= xi * yi;
         c_qq_s1 <= xq * yq;
         c_qi_s1 <= xq * yi;
         c_iq_s1 <= xi * yq;
-        xi_s1 <= xi;
-        xq_s1 <= xq;
-        yi_s1 <= yi;
-        yq_s1 <= yq;
+        xi_s1   <= xi;
+        xq_s1   <= xq;
+        yi_s1   <= yi;
+        yq_s1   <= yq;
       end
 
       // powers, radius distances and x conj(y)
@@ -161,10 +161,10 @@ module zm_adapt_blind #(
 
       // error and gradient products
       always @(posedge clk) begin
-        exr_s4 <= xi_s3 * dqx_s3;
-        exi_s4 <= xq_s3 * dqx_s3;
-        eyr_s4 <= yi_s3 * dqy_s3;
-        eyi_s4 <= yq_s3 * dqy_s3;
+        exr_s4  <= xi_s3 * dqx_s3;
+        exi_s4  <= xq_s3 * dqx_s3;
+        eyr_s4  <= yi_s3 * dqy_s3;
+        eyi_s4  <= yq_s3 * dqy_s3;
         z_s4[0] <= dqx_s3 * y00_s3;
         z_s4[1] <= dqx_s3 * y01_re_s3;
         z_s4[2] <= dqx_s3 * y01_im_s3;

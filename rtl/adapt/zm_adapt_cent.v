@@ -51,11 +51,11 @@ module zm_adapt_cent #(
 
       // energy of the tap position
       always @(posedge clk) begin
-        half_s2[0] <= (widen(sq_s1[0]) + widen(sq_s1[1])) + (widen(sq_s1[2]) + widen(sq_s1[3]));
-        half_s2[1] <= (widen(sq_s1[4]) + widen(sq_s1[5])) + (widen(sq_s1[6]) + widen(sq_s1[7]));
-        energy_s3 <= half_s2[0] + half_s2[1];
+        half_s2[0]  <= (widen(sq_s1[0]) + widen(sq_s1[1])) + (widen(sq_s1[2]) + widen(sq_s1[3]));
+        half_s2[1]  <= (widen(sq_s1[4]) + widen(sq_s1[5])) + (widen(sq_s1[6]) + widen(sq_s1[7]));
+        energy_s3   <= half_s2[0] + half_s2[1];
         weighted_s4 <= OFFSET * $signed({{(M_W - E_W) {1'b0}}, energy_s3});
-        energy_s4 <= energy_s3;
+        energy_s4   <= energy_s3;
       end
 
       assign ct_weighted[tap*M_W+:M_W] = weighted_s4;

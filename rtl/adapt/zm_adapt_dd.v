@@ -59,7 +59,7 @@ module zm_adapt_dd #(
     if (!rst_n) begin
       dd_wr_ptr_q <= {PTR_W{1'b0}};
       dd_rd_ptr_q <= {PTR_W{1'b0}};
-      dd_valid_q <= {LAT{1'b0}};
+      dd_valid_q  <= {LAT{1'b0}};
     end else begin
       if (dd_fo_valid) begin
         dd_wr_ptr_q <= dd_wr_ptr_q + 1'b1;
@@ -94,8 +94,8 @@ module zm_adapt_dd #(
 
         // error against the target and the total phase
         always @(posedge clk) begin
-          ec_i_d1 <= sat12({target_i[SW-1], target_i} - {zi[SW-1], zi});
-          ec_q_d1 <= sat12({target_q[SW-1], target_q} - {zq[SW-1], zq});
+          ec_i_d1  <= sat12({target_i[SW-1], target_i} - {zi[SW-1], zi});
+          ec_q_d1  <= sat12({target_q[SW-1], target_q} - {zq[SW-1], zq});
           theta_d1 <= dd_nco_d1[lane*PH_W+:PH_W] + cpr_phase;
         end
 

@@ -12,8 +12,8 @@ module zm_adapt_det #(
     input  wire [           7:0] dt_threshold,
     output reg                   dt_singular,
     output reg  [          15:0] dt_mag,
-    output wire [        4*16-1:0] dt_gain_re,
-    output wire [        4*16-1:0] dt_gain_im
+    output wire [      4*16-1:0] dt_gain_re,
+    output wire [      4*16-1:0] dt_gain_im
 );
 
   localparam TAP_W = 16;

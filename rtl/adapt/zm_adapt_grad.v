@@ -24,12 +24,12 @@ module zm_adapt_grad #(
     input wire [15:0] gr_thr,
     input wire [15:0] gr_dd_thr,
 
-    output reg                                                 gr_end,
-    output reg  [                                         1:0] gr_end_mode,
-    output wire [4*NTAPS*(25+((NADAPT>1)?$clog2(NADAPT):0)+4)-1:0] gr_delta_re,
-    output wire [4*NTAPS*(25+((NADAPT>1)?$clog2(NADAPT):0)+4)-1:0] gr_delta_im,
-    output reg  [                                        15:0] gr_power,
-    output reg  [                                         7:0] gr_count
+    output reg                                                       gr_end,
+    output reg  [                                               1:0] gr_end_mode,
+    output wire [4*NTAPS*(25+((NADAPT>1)?$clog2(NADAPT) : 0)+4)-1:0] gr_delta_re,
+    output wire [4*NTAPS*(25+((NADAPT>1)?$clog2(NADAPT) : 0)+4)-1:0] gr_delta_im,
+    output reg  [                                              15:0] gr_power,
+    output reg  [                                               7:0] gr_count
 );
 
   localparam SW = 12;
@@ -91,10 +91,10 @@ module zm_adapt_grad #(
 
   always @(posedge clk) begin
     gr_mode_q[0] <= gr_mode;
-    gr_mu_q[0] <= gr_mu;
+    gr_mu_q[0]   <= gr_mu;
     for (stage = 1; stage < STAGES; stage = stage + 1) begin
       gr_mode_q[stage] <= gr_mode_q[stage-1];
-      gr_mu_q[stage] <= gr_mu_q[stage-1];
+      gr_mu_q[stage]   <= gr_mu_q[stage-1];
     end
   end
 
@@ -230,7 +230,7 @@ module zm_adapt_grad #(
       gr_end <= gr_take && gr_last;
       if (gr_clear) begin
         gr_fill_q <= 5'd0;
-        gr_count <= 8'd0;
+        gr_count  <= 8'd0;
       end else if (gr_take) begin
         gr_blk_mode_q <= gr_mode_q[STAGES-1];
         gr_pw_acc_q <= gr_pw_sum;
@@ -254,8 +254,12 @@ module zm_adapt_grad #(
   always @(posedge clk) begin
     for (coef = 0; coef < COEFS; coef = coef + 1) begin
       if (gr_take) begin
-        gr_acc_re_q[coef] <= (gr_first ? {BLK_W{1'b0}} : gr_acc_re_q[coef]) + widen(gr_lane_re[coef]);
-        gr_acc_im_q[coef] <= (gr_first ? {BLK_W{1'b0}} : gr_acc_im_q[coef]) + widen(gr_lane_im[coef]);
+        gr_acc_re_q[coef] <= (gr_first ? {BLK_W{1'b0}} : gr_acc_re_q[coef]) + widen(
+            gr_lane_re[coef]
+        );
+        gr_acc_im_q[coef] <= (gr_first ? {BLK_W{1'b0}} : gr_acc_im_q[coef]) + widen(
+            gr_lane_im[coef]
+        );
         gr_delta_re_q[coef] <= step(
             (gr_first ? {BLK_W{1'b0}} : gr_acc_re_q[coef]) + widen(gr_lane_re[coef]), gr_shift
         );
@@ -288,7 +292,7 @@ module zm_adapt_grad #(
     reg signed [2*SW-1:0] product;
     begin
       product = value * value;
-      square = product[SQ_W-1:0];
+      square  = product[SQ_W-1:0];
     end
   endfunction
 

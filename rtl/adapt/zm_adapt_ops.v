@@ -180,13 +180,15 @@ module zm_adapt_ops #(
   always @(*) begin
     ad_win_read = 32'd0;
     if (ad_win_is_tap) begin
-      ad_win_read = {
-        ad_taps_im[ad_win_slot*TAP_W+:TAP_W], ad_taps_re[ad_win_slot*TAP_W+:TAP_W]
-      };
+      ad_win_read = {ad_taps_im[ad_win_slot*TAP_W+:TAP_W], ad_taps_re[ad_win_slot*TAP_W+:TAP_W]};
     end else if (ad_win_is_trk) begin
-      ad_win_read = {ad_trk_im[ad_win_element*TAP_W+:TAP_W], ad_trk_re[ad_win_element*TAP_W+:TAP_W]};
+      ad_win_read = {
+        ad_trk_im[ad_win_element*TAP_W+:TAP_W], ad_trk_re[ad_win_element*TAP_W+:TAP_W]
+      };
     end else if (ad_win_is_rot) begin
-      ad_win_read = {ad_rot_im[ad_win_element*TAP_W+:TAP_W], ad_rot_re[ad_win_element*TAP_W+:TAP_W]};
+      ad_win_read = {
+        ad_rot_im[ad_win_element*TAP_W+:TAP_W], ad_rot_re[ad_win_element*TAP_W+:TAP_W]
+      };
     end
   end
 

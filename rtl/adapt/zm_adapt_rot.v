@@ -120,8 +120,12 @@ module zm_adapt_rot #(
           .dl_out({sum_im, sum_re})
       );
 
-      assign rt_s_re[entry*16+:16] = sat16($signed({{(MM_W - LANE_W) {sum_re[LANE_W-1]}}, sum_re}) >>> (6 + LANE_BITS));
-      assign rt_s_im[entry*16+:16] = sat16($signed({{(MM_W - LANE_W) {sum_im[LANE_W-1]}}, sum_im}) >>> (6 + LANE_BITS));
+      assign rt_s_re[entry*16+:16] = sat16(
+          $signed({{(MM_W - LANE_W) {sum_re[LANE_W-1]}}, sum_re}) >>> (6 + LANE_BITS)
+      );
+      assign rt_s_im[entry*16+:16] = sat16(
+          $signed({{(MM_W - LANE_W) {sum_im[LANE_W-1]}}, sum_im}) >>> (6 + LANE_BITS)
+      );
       assign rt_t_re[entry*16+:16] = sat16($signed(rt_qs_re[entry*MM_W+:MM_W]) >>> 14);
       assign rt_t_im[entry*16+:16] = sat16($signed(rt_qs_im[entry*MM_W+:MM_W]) >>> 14);
     end

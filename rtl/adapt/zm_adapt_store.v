@@ -268,7 +268,7 @@ module zm_adapt_store #(
     input [ACC_W-1:0] acc;
     input [BLK_W-1:0] delta;
     reg signed [ACC_W-1:0] leak;
-    reg signed [WIDE-1:0] sum;
+    reg signed [ WIDE-1:0] sum;
     begin
       leak = (st_fir_leak == 4'd0) ? $signed({ACC_W{1'b0}}) : ($signed(acc) >>> st_fir_leak);
       sum = $signed({{(WIDE - ACC_W) {acc[ACC_W-1]}}, acc}) -
@@ -285,10 +285,10 @@ module zm_adapt_store #(
     input [4:0] shift;
     reg signed [STEP_W-1:0] scaled;
     reg signed [STEP_W-1:0] half;
-    reg signed [WIDE-1:0] sum;
+    reg signed [  WIDE-1:0] sum;
     begin
-      half = (shift == 5'd0) ? {STEP_W{1'b0}} :
-          (($signed(step) >>> (shift - 5'd1)) & {{(STEP_W - 1) {1'b0}}, 1'b1});
+      half = (shift == 5'd0) ?
+          {STEP_W{1'b0}} : (($signed(step) >>> (shift - 5'd1)) & {{(STEP_W - 1) {1'b0}}, 1'b1});
       scaled = ($signed(step) >>> shift) + half;
       sum = $signed({{(WIDE - ACC_W) {acc[ACC_W-1]}}, acc}) +
           $signed({{(WIDE - STEP_W) {scaled[STEP_W-1]}}, scaled});

@@ -101,8 +101,9 @@ module zm_adapt_sva #(
   localparam int PHASE_DEPTH = 32;
 
   a_trk_loop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ad_trk_wrote_q |-> $past(mi_valid, TRK_LOAD) && (TRK_LOAD + 1 <= TRK_BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n) ad_trk_wrote_q |-> $past(
+      mi_valid, TRK_LOAD
+  ) && (TRK_LOAD + 1 <= TRK_BOUND));
 
   // DD loop: mimo output beat to the taps in use, checked at P = 8 without gaps
   int unsigned cycle;
@@ -124,16 +125,20 @@ module zm_adapt_sva #(
       cycle <= cycle + 1;
       if (!mi_valid) last_gap <= cycle;
       if (mi_valid) stamp[ad_mi_count_q] <= cycle;
-      hist_fill <= hist_fill + int'(mi_reg_valid) - int'(cp_pre_valid);
+      hist_fill  <= hist_fill + int'(mi_reg_valid) - int'(cp_pre_valid);
       phase_fill <= phase_fill + int'(fo_valid) - int'(cp_pre_valid);
     end
   end
 
   a_dd_loop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (P == 8) && ad_fir_wrote_q && (ad_grad_mode == 2'd3) && $past(cp_pre_valid, DD_LOAD) &&
-      (last_gap < stamp[$past(ad_cp_count_q, DD_LOAD)]) |->
-      (cycle + 1 - stamp[$past(ad_cp_count_q, DD_LOAD)] <= DD_BOUND));
+      (P == 8) && ad_fir_wrote_q && (ad_grad_mode == 2'd3) && $past(
+      cp_pre_valid, DD_LOAD
+  ) && (last_gap < stamp[$past(
+      ad_cp_count_q, DD_LOAD
+  )]) |-> (cycle + 1 - stamp[$past(
+      ad_cp_count_q, DD_LOAD
+  )] <= DD_BOUND));
 
   // beats between the regressor export and the cpr error fit the history, once cpr delivers
   a_hist_fits :
