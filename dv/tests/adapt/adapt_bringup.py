@@ -44,13 +44,17 @@ def sat12(v):
 class Channel:
     """QPSK on both polarizations, T/2 samples, a polarization rotation and mild ISI."""
 
-    def __init__(self, rng, theta, phi):
+    def __init__(self, rng, theta, phi, qam=False):
         self.rng = rng
+        self.qam = qam
         c, s = np.cos(theta), np.sin(theta)
         self.jones = np.array([[c, -s * np.exp(1j * phi)], [s * np.exp(-1j * phi), c]])
         self.last = self.symbols(2)
 
     def symbols(self, count):
+        if self.qam:
+            levels = self.rng.choice([-3, -1, 1, 3], size=(2, count, 2))
+            return (levels[..., 0] + 1j * levels[..., 1]) / np.sqrt(10)
         bits = self.rng.integers(0, 2, size=(2, count, 2))
         return ((1 - 2 * bits[..., 0]) + 1j * (1 - 2 * bits[..., 1])) / np.sqrt(2)
 
@@ -401,3 +405,86 @@ async def dd_follows_change(dut):
     dut._log.info("decision error POWER: first 100 DD blocks %.1f, last 200 %.1f", early, late)
     assert late < 0.5 * early, f"DD did not follow the channel change: POWER {early:.1f} -> {late:.1f}"
     assert late < 80, f"decision error power after tracking too high: {late:.1f}"
+
+
+@cocotb.test()
+async def rde_after_cma(dut):
+    """16QAM: CMA opens the eye, then the radius-directed error drives the rings to zero error."""
+    params = params_from_env()
+    p, ntaps = params["P"], params["NTAPS"]
+    nadapt = min(p, 16)
+    cma_beats = int(os.environ.get("ZM_BRINGUP_CMA_BEATS", "1000"))
+    rde_beats = int(os.environ.get("ZM_BRINGUP_RDE_BEATS", "1500"))
+    rng = np.random.default_rng(31)
+    channel = Channel(rng, theta=0.6, phi=0.4, qam=True)
+    mimo = MimoModel(p, ntaps, nadapt)
+
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    for name in ("rst_n", "mi_valid", "mi_tag", "mi_reg_valid", "fo_valid", "cp_pre_valid", "cp_pre_tag",
+                 "seq_clear", "seq_reseed", "sy_swap_req", "sy_yshift_req", "sy_yshift", "ad_win_req",
+                 "ad_win_we", "ad_win_addr", "ad_win_wdata"):
+        getattr(dut, name).value = 0
+    dut.cm_pend_format.value = 1
+    dut.cm_pend_taps.value = ntaps
+    dut.cm_pend_mu.value = 0x8A86
+    dut.cfg_ctrl.value = ADAPT_EN
+    dut.cfg_adapt_ctrl.value = 0x20 | (1 << 16) | (1 << 17) | (1 << 18) | (16 << 24)
+    dut.cfg_adapt_thr.value = 0x0040_0040
+    dut.seq_state.value = SEQ_CMA
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    pending = []
+    rings = np.array([0.2, 1.0, 1.8])
+    ring_errors = []
+    powers = {1: [], 2: []}
+    total = cma_beats + rde_beats
+    first = True
+    dut._log.info("RDE bring-up: 16QAM, %d CMA beats, then %d RDE beats", cma_beats, rde_beats)
+    for clock in range(total + REG_LEAD + 40):
+        await FallingEdge(dut.clk)
+        if clock == cma_beats:
+            dut.seq_state.value = 6
+        dut.mi_reg_valid.value = 0
+        dut.mi_valid.value = 0
+        dut.mi_tag.value = 0
+        if clock < total:
+            out, regs = mimo.beat(channel.beat(p))
+            dut.mi_reg_valid.value = 1
+            dut.mi_reg_xi.value = pack(regs[0].real.ravel(), 12)
+            dut.mi_reg_xq.value = pack(regs[0].imag.ravel(), 12)
+            dut.mi_reg_yi.value = pack(regs[1].real.ravel(), 12)
+            dut.mi_reg_yq.value = pack(regs[1].imag.ravel(), 12)
+            pending.append((clock + REG_LEAD, out))
+        if pending and pending[0][0] == clock:
+            _, out = pending.pop(0)
+            dut.mi_valid.value = 1
+            # the first beat carries a token, which commits the 16QAM format
+            dut.mi_tag.value = 1 if first else 0
+            first = False
+            dut.mi_xi.value = pack(out[0].real, 12)
+            dut.mi_xq.value = pack(out[0].imag, 12)
+            dut.mi_yi.value = pack(out[1].real, 12)
+            dut.mi_yq.value = pack(out[1].imag, 12)
+            power = np.abs(out / SYM) ** 2
+            ring_errors.append(float(np.mean(np.min(np.abs(power.ravel()[:, None] - rings[None, :]), axis=1))))
+        await RisingEdge(dut.clk)
+        mimo.load(dut)
+        err = int(dut.ad_err.value)
+        mode = (err >> 24) & 3
+        if mode in powers:
+            powers[mode].append(err & 0xFFFF)
+        if clock % 500 == 0 and ring_errors:
+            dut._log.info("clock %5d: ring distance %.4f, ADAPT_ERR.POWER %d, MODE %d", clock,
+                          np.mean(ring_errors[-100:]), err & 0xFFFF, mode)
+
+    cma_power = float(np.mean(powers[1][-100:]))
+    rde_power = float(np.mean(powers[2][-100:]))
+    ring = float(np.mean(ring_errors[-200:]))
+    dut._log.info("POWER at the end of CMA %.1f, at the end of RDE %.1f, ring distance %.4f",
+                  cma_power, rde_power, ring)
+    assert len(powers[2]) > rde_beats // 2, "no RDE block was reported"
+    assert rde_power < 0.2 * cma_power, f"RDE did not lower the error: {cma_power:.1f} -> {rde_power:.1f}"
+    assert ring < 0.05, f"outputs are not on the 16QAM rings: mean distance {ring:.4f}"
