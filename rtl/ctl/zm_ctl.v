@@ -35,6 +35,9 @@ module zm_ctl #(
     cfg_mon_los,
     cfg_mon_watchdog,
     cfg_mon_lol,
+    cfg_mon_meas,
+    cfg_mon_cap_ctrl,
+    cfg_mon_cap_cmd,
     cm_pend_format,
     cm_pend_cd_bank,
     cm_pend_taps,
@@ -107,7 +110,8 @@ module zm_ctl #(
     mo_los,
     mo_watchdog,
     mo_lol,
-    mo_status
+    mo_status,
+    mo_regs
 );
 
   `include "zm_params.vh"
@@ -146,6 +150,9 @@ module zm_ctl #(
   output wire [31:0] cfg_mon_los;
   output wire [31:0] cfg_mon_watchdog;
   output wire [31:0] cfg_mon_lol;
+  output wire [31:0] cfg_mon_meas;
+  output wire [31:0] cfg_mon_cap_ctrl;
+  output wire [ZM_MON_CMD_W-1:0] cfg_mon_cap_cmd;
 
   // pending bank and token
   output wire [ZM_FMT_W-1:0] cm_pend_format;
@@ -229,6 +236,7 @@ module zm_ctl #(
   input wire mo_watchdog;
   input wire mo_lol;
   input wire [31:0] mo_status;
+  input wire [32*ZM_MON_RO_N-1:0] mo_regs;
 
 
   // APB to register file
@@ -390,6 +398,7 @@ module zm_ctl #(
       .mo_watchdog(mo_watchdog),
       .mo_lol(mo_lol),
       .mo_status(mo_status),
+      .mo_regs(mo_regs),
       .cfg_ctrl(cfg_ctrl),
       .cfg_ing_skew(cfg_ing_skew),
       .cfg_ing_dc(cfg_ing_dc),
@@ -407,6 +416,9 @@ module zm_ctl #(
       .cfg_mon_los(cfg_mon_los),
       .cfg_mon_watchdog(cfg_mon_watchdog),
       .cfg_mon_lol(cfg_mon_lol),
+      .cfg_mon_meas(cfg_mon_meas),
+      .cfg_mon_cap_ctrl(cfg_mon_cap_ctrl),
+      .cfg_mon_cap_cmd(cfg_mon_cap_cmd),
       .cm_pend_format(cm_pend_format),
       .cm_pend_cd_bank(cm_pend_cd_bank),
       .cm_pend_taps(cm_pend_taps),
