@@ -89,3 +89,225 @@ def test_singularity_detector():
     records += [idle(cfg_ctrl=2) for _ in range(12)]
     run(owner_free, records)
     assert len(owner_free.expect["singular"]) == 1
+
+
+# update rules against float arithmetic
+
+RNG_SEED = 4401
+
+
+def qpsk(rng, count):
+    return (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count)) / np.sqrt(2)
+
+
+def to_fixed(values, one=1024, width=12):
+    limit = (1 << (width - 1)) - 1
+    re = np.clip(np.rint(np.real(values) * one), -limit - 1, limit).astype(np.int64)
+    im = np.clip(np.rint(np.imag(values) * one), -limit - 1, limit).astype(np.int64)
+    return re, im
+
+
+def test_blind_error_matches_float():
+    rng = np.random.default_rng(RNG_SEED)
+    y = (rng.standard_normal(4000) + 1j * rng.standard_normal(4000)) * 0.8
+    yi, yq = to_fixed(y)
+    yf = (yi + 1j * yq) / 1024
+    cases = [(adapt.MODE_CMA, adapt.QPSK, np.full(yf.size, 1.0)),
+             (adapt.MODE_CMA, adapt.QAM16, np.full(yf.size, 1.32))]
+    rings = np.array([0.2, 1.0, 1.8])
+    cases.append((adapt.MODE_RDE, adapt.QAM16, rings[np.argmin(np.abs(np.abs(yf[:, None]) ** 2 - rings), axis=1)]))
+    for mode, fmt, radius in cases:
+        ei, eq, dq = adapt.blind_error(yi, yq, mode, fmt)
+        expected = yf * (radius - np.abs(yf) ** 2)
+        # away from the 12-bit error and 16-bit dq limits
+        inside = (np.abs(expected.real) < 1.9) & (np.abs(radius - np.abs(yf) ** 2) < 1.99)
+        error = np.abs(ei / 1024 - expected.real)[inside].max()
+        print(f"blind error mode {mode} format {fmt}: largest deviation {error * 1024:.2f} LSB")
+        assert error < 3.0 / 1024
+        assert np.all((ei >= -2048) & (ei <= 2047)) and np.all(dq <= 32767)
+    # a symbol on the unit circle has no CMA error in QPSK
+    ei, eq, _ = adapt.blind_error(np.array([724]), np.array([724]), adapt.MODE_CMA, adapt.QPSK)
+    assert abs(int(ei[0])) <= 1 and abs(int(eq[0])) <= 1
+
+
+def test_modes_follow_the_sequencer():
+    assert adapt.modes(adapt.SEQ_WAIT, adapt.QAM16) == (adapt.MODE_NONE, adapt.MODE_NONE)
+    assert adapt.modes(adapt.SEQ_FRAME, adapt.QAM16) == (adapt.MODE_CMA, adapt.MODE_CMA)
+    assert adapt.modes(adapt.SEQ_CPR, adapt.QAM16) == (adapt.MODE_RDE, adapt.MODE_RDE)
+    assert adapt.modes(adapt.SEQ_RDE, adapt.QPSK) == (adapt.MODE_CMA, adapt.MODE_CMA)
+    assert adapt.modes(adapt.SEQ_LOCKED, adapt.QAM16) == (adapt.MODE_DD, adapt.MODE_RDE)
+
+
+def test_decision_error_rotated_back():
+    rng = np.random.default_rng(RNG_SEED + 1)
+    levels = np.array([-972, -324, 324, 972])
+    for fmt in (adapt.QPSK, adapt.QAM16):
+        count = 2000
+        if fmt == adapt.QAM16:
+            clean = rng.choice(levels, count) + 1j * rng.choice(levels, count)
+        else:
+            clean = rng.choice([-724, 724], count) + 1j * rng.choice([-724, 724], count)
+        known = rng.random(count) < 0.2
+        ref_i, ref_q = rng.integers(0, 2, count), rng.integers(0, 2, count)
+        level = adapt.REF_LEVEL[fmt]
+        clean = np.where(known, level * ((1 - 2 * ref_i) + 1j * (1 - 2 * ref_q)), clean)
+        noisy = clean + 60 * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        zi, zq = np.rint(noisy.real).astype(np.int64), np.rint(noisy.imag).astype(np.int64)
+        theta = rng.integers(0, 1024, count)
+        emi, emq, eci, ecq = adapt.dd_error(zi, zq, fmt, known, ref_i, ref_q, theta)
+        target = clean
+        assert np.array_equal(eci + 1j * ecq, target - (zi + 1j * zq)), "decision or reference target"
+        expected = (target - (zi + 1j * zq)) * np.exp(2j * np.pi * theta / 1024)
+        deviation = np.abs(emi + 1j * emq - expected).max()
+        print(f"decision error format {fmt}: largest rotation deviation {deviation:.2f} LSB")
+        assert deviation < 2.5
+    # decision thresholds of 16QAM
+    assert list(adapt.decide(np.array([648, 647, 0, -1, -648, -649]), adapt.QAM16)) == [972, 324, 324, -324, -324, -972]
+
+
+def test_error_at_fir_is_tracker_hermitian():
+    rng = np.random.default_rng(RNG_SEED + 2)
+    angle = 0.7
+    m = np.array([[np.cos(angle), -np.sin(angle) * np.exp(-0.4j)], [np.sin(angle) * np.exp(0.4j), np.cos(angle)]])
+    m_re, m_im = to_fixed(m.reshape(4), 16384, 16)
+    e = (rng.standard_normal((2, 64)) + 1j * rng.standard_normal((2, 64))) * 300
+    ex, ey = to_fixed(e[0] / 1024), to_fixed(e[1] / 1024)
+    (xr, xi), (yr, yi) = adapt.error_at_fir(ex, ey, m_re, m_im)
+    fixed = (np.array(ex[0]) + 1j * np.array(ex[1]), np.array(ey[0]) + 1j * np.array(ey[1]))
+    expected = ((m_re + 1j * m_im).reshape(2, 2) / 16384).conj().T @ np.stack(fixed)
+    assert np.abs(xr + 1j * xi - expected[0]).max() < 1.0
+    assert np.abs(yr + 1j * yi - expected[1]).max() < 1.0
+
+
+def test_fir_write_is_an_lms_step():
+    rng = np.random.default_rng(RNG_SEED + 3)
+    lanes, lanes_log2, block_log2, mu = 8, 3, 1, 10
+    acc_re = rng.integers(-1 << 20, 1 << 20, (4, NTAPS))
+    acc_im = rng.integers(-1 << 20, 1 << 20, (4, NTAPS))
+    sum_re = np.zeros((4, NTAPS), dtype=np.int64)
+    sum_im = np.zeros((4, NTAPS), dtype=np.int64)
+    mean = np.zeros((4, NTAPS), dtype=complex)
+    for _ in range(1 << block_log2):
+        ex = rng.integers(-400, 400, (2, lanes))
+        ey = rng.integers(-400, 400, (2, lanes))
+        reg_x = rng.integers(-1500, 1500, (2, lanes, NTAPS))
+        reg_y = rng.integers(-1500, 1500, (2, lanes, NTAPS))
+        g_re, g_im = adapt.fir_gradient(ex, ey, reg_x, reg_y)
+        sum_re += g_re
+        sum_im += g_im
+        e = {0: ex, 1: ex, 2: ey, 3: ey}
+        r = {0: reg_x, 1: reg_y, 2: reg_x, 3: reg_y}
+        for f in range(4):
+            ef = e[f][0] + 1j * e[f][1]
+            rf = r[f][0] + 1j * r[f][1]
+            mean[f] += (ef[:, None] * np.conj(rf)).sum(axis=0) / 1024 / 1024
+    mean /= lanes << block_log2
+    active = adapt.active_taps(NTAPS, 11)
+    new_re, new_im = adapt.fir_write(acc_re, acc_im, sum_re, sum_im, mu, lanes_log2, block_log2, 0, active)
+    step = ((new_re - acc_re) + 1j * (new_im - acc_im)) / (1 << 22)
+    assert np.all(new_re[:, ~active] == 0) and np.all(new_im[:, ~active] == 0), "inactive taps cleared"
+    deviation = np.abs(step[:, active] - mean[:, active] * 2.0 ** -mu).max() * (1 << 22)
+    print(f"FIR write: largest deviation from the LMS step {deviation:.2f} accumulator LSB")
+    assert deviation <= 1.0
+    # leakage drains acc / 2^L on a zero gradient
+    zero = np.zeros((4, NTAPS), dtype=np.int64)
+    leak_re, _ = adapt.fir_write(acc_re, acc_im, zero, zero, mu, lanes_log2, block_log2, 6, active)
+    assert np.array_equal(leak_re[:, active], (acc_re - (acc_re >> 6))[:, active])
+    big = np.full((4, NTAPS), 1 << 40, dtype=np.int64)
+    sat_re, _ = adapt.fir_write(acc_re, acc_im, big, big, 0, 0, 2, 0, np.ones(NTAPS, bool))
+    assert np.all(sat_re == (1 << 23) - 1)
+    assert adapt.block_power((1 << 20) * 2 * 8 * 2, 3, 1) == 4096
+
+
+def rotated_channel(rng, count, angle, phi):
+    u = np.array([[np.cos(angle), -np.sin(angle) * np.exp(-1j * phi)],
+                  [np.sin(angle) * np.exp(1j * phi), np.cos(angle)]])
+    return u @ np.stack([qpsk(rng, count), qpsk(rng, count)]), u
+
+
+def test_tracker_loop_undoes_a_rotation():
+    """Closed loop of the bit-exact tracker update on a rotated QPSK signal."""
+    rng = np.random.default_rng(RNG_SEED + 4)
+    lanes, lanes_log2, mu = 8, 3, 2
+    beats = 1500
+    field, u = rotated_channel(rng, lanes * beats, 0.6, 0.5)
+    acc_re = np.array([16384, 0, 0, 16384], dtype=np.int64) << 8
+    acc_im = np.zeros(4, dtype=np.int64)
+    for b in range(beats):
+        m_re, m_im = adapt.acc_value(acc_re), adapt.acc_value(acc_im)
+        m = (m_re + 1j * m_im).reshape(2, 2) / 16384
+        out = m @ field[:, b * lanes:(b + 1) * lanes]
+        x, y = to_fixed(out[0]), to_fixed(out[1])
+        _, _, dq_x = adapt.blind_error(*x, adapt.MODE_CMA, adapt.QPSK)
+        _, _, dq_y = adapt.blind_error(*y, adapt.MODE_CMA, adapt.QPSK)
+        step_re, step_im = adapt.tracker_step(x, y, dq_x, dq_y, m_re, m_im, lanes_log2)
+        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, step_re, step_im, mu)
+    total = m @ u
+    crosstalk = np.abs(total[0, 1]) ** 2 + np.abs(total[1, 0]) ** 2
+    diagonal = np.abs(total[0, 0]) ** 2 + np.abs(total[1, 1]) ** 2
+    print(f"tracker after {beats} beats: crosstalk {10 * np.log10(crosstalk / diagonal):.1f} dB")
+    assert crosstalk < 0.01 * diagonal
+
+
+def test_rotation_loop_undoes_a_rotation():
+    """Closed loop of the bit-exact rotation update through a unit FIR and tracker."""
+    rng = np.random.default_rng(RNG_SEED + 5)
+    lanes, lanes_log2, mu = 8, 3, 2
+    beats = 1500
+    field, u = rotated_channel(rng, lanes * beats, -0.5, 1.1)
+    identity_re = np.array([16384, 0, 0, 16384], dtype=np.int64)
+    zero = np.zeros(4, dtype=np.int64)
+    taps_re = np.zeros((4, NTAPS), dtype=np.int64)
+    taps_re[0, 7] = taps_re[3, 7] = 16384
+    g_re, g_im = adapt.detector_response(taps_re, np.zeros_like(taps_re), NTAPS)
+    assert list(g_re) == [4096, 0, 0, 4096]
+    q_re, q_im = adapt.rotation_q(identity_re, zero, g_re.reshape(4), g_im.reshape(4))
+    assert list(q_re) == [16384, 0, 0, 16384] and not np.any(q_im)
+    acc_re, acc_im = identity_re << 8, zero.copy()
+    for b in range(beats):
+        r_re, r_im = adapt.acc_value(acc_re), adapt.acc_value(acc_im)
+        r = (r_re + 1j * r_im).reshape(2, 2) / 16384
+        ux, uy = to_fixed(field[0, b * lanes:(b + 1) * lanes]), to_fixed(field[1, b * lanes:(b + 1) * lanes])
+        rotated = r @ field[:, b * lanes:(b + 1) * lanes]
+        ex = adapt.blind_error(*to_fixed(rotated[0]), adapt.MODE_CMA, adapt.QPSK)[:2]
+        ey = adapt.blind_error(*to_fixed(rotated[1]), adapt.MODE_CMA, adapt.QPSK)[:2]
+        # the regressors are taken after the rotation stage
+        wx, wy = to_fixed(rotated[0]), to_fixed(rotated[1])
+        step_re, step_im = adapt.rotation_step(ex, ey, wx, wy, q_re, q_im, r_re, r_im, lanes_log2)
+        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, step_re, step_im, mu)
+        del ux, uy
+    total = r @ u
+    crosstalk = np.abs(total[0, 1]) ** 2 + np.abs(total[1, 0]) ** 2
+    diagonal = np.abs(total[0, 0]) ** 2 + np.abs(total[1, 1]) ** 2
+    print(f"rotation after {beats} beats: crosstalk {10 * np.log10(crosstalk / diagonal):.1f} dB")
+    assert crosstalk < 0.01 * diagonal
+
+
+def test_centering_and_centroid():
+    taps_re = np.zeros((4, NTAPS), dtype=np.int64)
+    taps_im = np.zeros((4, NTAPS), dtype=np.int64)
+    taps_re[0, 7 + 2] = taps_re[3, 7 + 2] = 16384
+    moment, energy = adapt.centroid(taps_re, taps_im)
+    assert (moment, energy) == (2 * 2 * 64 * 64, 2 * 64 * 64)
+    assert adapt.centering_request(moment, energy) == 1
+    assert adapt.centering_request(-moment, energy) == -1
+    assert adapt.centering_request(energy, energy) == 0
+    assert adapt.centering_request(0, 0) == 1, "the +1 rule has no T > 0 condition"
+    word = adapt.centroid_register(moment, energy)
+    assert word & 0xFFFF == moment >> 4 and word >> 16 == energy >> 4
+    shifted_re, _ = adapt.shift_rows(taps_re << 8, taps_im << 8, range(4), 1)
+    assert adapt.centroid(adapt.acc_value(shifted_re), taps_im) == (0, energy)
+
+
+def test_reseed_on_accumulators():
+    rng = np.random.default_rng(RNG_SEED + 6)
+    acc_re = rng.integers(-1 << 23, 1 << 23, (4, NTAPS))
+    acc_im = rng.integers(-1 << 23, 1 << 23, (4, NTAPS))
+    acc_im[0, 3] = -(1 << 23)
+    new_re, new_im = adapt.reseed_acc(acc_re, acc_im)
+    assert np.array_equal(new_re[3], acc_re[0, ::-1])
+    assert np.array_equal(new_im[3], np.minimum(-acc_im[0, ::-1], (1 << 23) - 1))
+    assert new_im[3, NTAPS - 1 - 3] == (1 << 23) - 1
+    assert np.array_equal(new_re[2], np.minimum(-acc_re[1, ::-1], (1 << 23) - 1))
+    assert np.array_equal(new_im[2], acc_im[1, ::-1])
+    assert np.array_equal(new_re[:2], acc_re[:2])

@@ -263,3 +263,254 @@ class AdaptModel(UnitModel):
         if stream == "converged":
             return {"converged": rec["ad_converged"]}
         return {}
+
+
+# adaptation arithmetic
+
+ACC_W = 24
+ACC_SHIFT = 8
+MODE_NONE, MODE_CMA, MODE_RDE, MODE_DD = range(4)
+QPSK, QAM16 = 0, 1
+CMA_RADIUS = {QPSK: 1048576, QAM16: 1384120}
+RDE_EDGES = (629146, 1468006)
+RDE_RADII = (209715, 1048576, 1887437)
+REF_LEVEL = {QPSK: 724, QAM16: 972}
+QAM_INNER = 324
+QAM_EDGE = 648
+SEQ_IDLE, SEQ_WAIT, SEQ_CMA, SEQ_FRAME, SEQ_FOE, SEQ_CPR, SEQ_RDE, SEQ_DD, SEQ_LOCKED = range(9)
+
+
+def rnd(value, shift):
+    """rnd_s: floor(v / 2^s) plus bit s - 1 of v, v itself for s = 0."""
+    return fxp.round_shift(value, shift)
+
+
+def conj_im(im):
+    """Imaginary part of a conjugate, negation saturating at 16 bits."""
+    return neg(im)
+
+
+def acc_value(acc):
+    """16-bit coefficient seen by mimo, the window and the detector."""
+    return fxp.i64(acc) >> ACC_SHIFT
+
+
+def modes(state, fmt):
+    """FIR error and blind error of a registered sequencer state."""
+    if state in (SEQ_IDLE, SEQ_WAIT):
+        return MODE_NONE, MODE_NONE
+    blind = MODE_CMA if state in (SEQ_CMA, SEQ_FRAME) or fmt == QPSK else MODE_RDE
+    fir = MODE_DD if state in (SEQ_DD, SEQ_LOCKED) else blind
+    return fir, blind
+
+
+def blind_error(yi, yq, mode, fmt):
+    """CMA or RDE error of mimo output symbols: (ei, eq, dq)."""
+    yi, yq = fxp.i64(yi), fxp.i64(yq)
+    pw = yi * yi + yq * yq
+    if mode == MODE_RDE:
+        radius = np.where(pw < RDE_EDGES[0], RDE_RADII[0], np.where(pw < RDE_EDGES[1], RDE_RADII[1], RDE_RADII[2]))
+    else:
+        radius = CMA_RADIUS[fmt]
+    dq = fxp.sat((radius - pw) >> 6, 16)
+    return fxp.sat(rnd(yi * dq, 14), 12), fxp.sat(rnd(yq * dq, 14), 12), dq
+
+
+def decide(value, fmt):
+    """Per-dimension decision of a symbol component."""
+    value = fxp.i64(value)
+    if fmt == QPSK:
+        return np.where(value >= 0, REF_LEVEL[QPSK], -REF_LEVEL[QPSK])
+    outer = REF_LEVEL[QAM16]
+    return np.where(value >= QAM_EDGE, outer, np.where(value >= 0, QAM_INNER,
+                                                       np.where(value >= -QAM_EDGE, -QAM_INNER, -outer)))
+
+
+def dd_error(zi, zq, fmt, known, ref_i, ref_q, theta):
+    """Decision-directed error rotated back into the mimo output domain: (emi, emq, eci, ecq).
+
+    known marks lanes whose target is the reference symbol, whose sign bits
+    are ref_i and ref_q (1 negative). theta is the total phase in 1/1024 turn.
+    """
+    zi, zq = fxp.i64(zi), fxp.i64(zq)
+    level = REF_LEVEL[fmt]
+    di = np.where(known, np.where(fxp.i64(ref_i) == 1, -level, level), decide(zi, fmt))
+    dq = np.where(known, np.where(fxp.i64(ref_q) == 1, -level, level), decide(zq, fmt))
+    eci, ecq = fxp.sat(di - zi, 12), fxp.sat(dq - zq, 12)
+    cos, sin = fxp.sincos(fxp.uwrap(theta, fxp.PHASE_W))
+    emi, emq = fxp.cmul(eci, ecq, cos, sin, shift=11, out_w=12)
+    return emi, emq, eci, ecq
+
+
+def error_at_fir(ex, ey, m_re, m_im):
+    """Error of both polarizations carried back through the tracker (M^H e).
+
+    ex and ey are (re, im) pairs of lane arrays; m_re and m_im hold m00, m01,
+    m10 and m11.
+    """
+    def term(m, e):
+        re, im = fxp.i64(m_re[m]), conj_im(fxp.i64(m_im[m]))
+        return re * e[0] - im * e[1], re * e[1] + im * e[0]
+
+    x0, x1 = term(0, ex), term(2, ey)
+    y0, y1 = term(1, ex), term(3, ey)
+    return ((fxp.sat(rnd(x0[0] + x1[0], 14), 12), fxp.sat(rnd(x0[1] + x1[1], 14), 12)),
+            (fxp.sat(rnd(y0[0] + y1[0], 14), 12), fxp.sat(rnd(y0[1] + y1[1], 14), 12)))
+
+
+def fir_gradient(ex, ey, reg_x, reg_y):
+    """Beat gradient g[f][n] summed over lanes: (re, im), each 4 x NTAPS.
+
+    ex and ey are (re, im) lane arrays of the error at the FIR output;
+    reg_x and reg_y are (re, im) arrays of lanes x NTAPS.
+    """
+    pairs = ((ex, reg_x), (ex, reg_y), (ey, reg_x), (ey, reg_y))
+    re, im = [], []
+    for error, reg in pairs:
+        er, ei = fxp.i64(error[0])[:, None], fxp.i64(error[1])[:, None]
+        rr, ri = fxp.i64(reg[0]), fxp.i64(reg[1])
+        re.append(np.sum(er * rr + ei * ri, axis=0))
+        im.append(np.sum(ei * rr - er * ri, axis=0))
+    return np.array(re), np.array(im)
+
+
+def active_taps(ntaps, count):
+    centre = (ntaps - 1) // 2
+    return np.abs(np.arange(ntaps) - centre) <= count // 2
+
+
+def fir_write(acc_re, acc_im, sum_re, sum_im, mu, lanes_log2, block_log2, leak, active):
+    """Accumulators after a block end: leakage, rounded block sum, inactive taps cleared."""
+    shift = mu + lanes_log2 + block_log2 - 2
+
+    def one(acc, total):
+        acc = fxp.i64(acc)
+        drain = acc >> leak if leak > 0 else 0
+        return np.where(active[None, :], fxp.sat(acc - drain + rnd(total, shift), ACC_W), 0)
+
+    return one(acc_re, sum_re), one(acc_im, sum_im)
+
+
+def block_power(power_sum, lanes_log2, block_log2):
+    """ADAPT_ERR.POWER of a block: mean error power per symbol, 1.0 = 4096."""
+    return int(min(65535, int(power_sum) >> (1 + lanes_log2 + block_log2 + 8)))
+
+
+def error_power(ex, ey):
+    return int(sum(np.sum(fxp.i64(part) ** 2) for part in (*ex, *ey)))
+
+
+def cmatmul(a_re, a_im, b_re, b_im):
+    """Exact 2x2 complex product of matrices stored as [00, 01, 10, 11]."""
+    a_re, a_im, b_re, b_im = (fxp.i64(v).reshape(2, 2) for v in (a_re, a_im, b_re, b_im))
+    re = a_re @ b_re - a_im @ b_im
+    im = a_re @ b_im + a_im @ b_re
+    return re.reshape(4), im.reshape(4)
+
+
+def tracker_step(x, y, dq_x, dq_y, m_re, m_im, lanes_log2):
+    """Tracker increment X = A * M before the rounding shift (re, im of m00 .. m11)."""
+    xi, xq = fxp.i64(x[0]), fxp.i64(x[1])
+    yi, yq = fxp.i64(y[0]), fxp.i64(y[1])
+    y00 = fxp.sat(rnd(xi * xi + xq * xq, 7), 16)
+    y11 = fxp.sat(rnd(yi * yi + yq * yq, 7), 16)
+    y01_re = fxp.sat(rnd(xi * yi + xq * yq, 7), 16)
+    y01_im = fxp.sat(rnd(xq * yi - xi * yq, 7), 16)
+    y10_re, y10_im = y01_re, conj_im(y01_im)
+    dq_x, dq_y = fxp.i64(dq_x), fxp.i64(dq_y)
+    zero = np.zeros_like(y00)
+    parts = ((dq_x, y00, zero), (dq_x, y01_re, y01_im), (dq_y, y10_re, y10_im), (dq_y, y11, zero))
+    a_re, a_im = [], []
+    for dq, re, im in parts:
+        a_re.append(fxp.sat(np.sum((dq * re) >> 13) >> lanes_log2, 16))
+        a_im.append(fxp.sat(np.sum((dq * im) >> 13) >> lanes_log2, 16))
+    return cmatmul(a_re, a_im, m_re, m_im)
+
+
+def matrix_write(acc_re, acc_im, step_re, step_im, mu_trk):
+    """Tracker or rotation accumulators after adding a rounded increment."""
+    shift = mu_trk + 6
+    return (fxp.sat(fxp.i64(acc_re) + rnd(step_re, shift), ACC_W),
+            fxp.sat(fxp.i64(acc_im) + rnd(step_im, shift), ACC_W))
+
+
+def detector_response(taps_re, taps_im, count):
+    """g_f of the singularity detector (1.0 = 4096) as 2x2 re, im [xx, xy, yx, yy]."""
+    active = active_taps(taps_re.shape[1], count)
+    g_re = clip16(np.where(active, taps_re, 0).sum(axis=1) >> 2)
+    g_im = clip16(np.where(active, taps_im, 0).sum(axis=1) >> 2)
+    return g_re, g_im
+
+
+def rotation_q(m_re, m_im, g_re, g_im):
+    """Q = (M G)^H with M G floored by 2^12 and saturated before the transpose."""
+    p_re, p_im = cmatmul(m_re, m_im, g_re, g_im)
+    p_re, p_im = clip16(p_re >> 12), clip16(p_im >> 12)
+    order = [0, 2, 1, 3]
+    return p_re[order], conj_im(p_im[order])
+
+
+def rotation_step(ex, ey, ux, uy, q_re, q_im, r_re, r_im, lanes_log2):
+    """Rotation increment X = T * Rm before the rounding shift.
+
+    ex, ey are the blind errors before the tracker and ux, uy the centre-tap
+    regressors, each a (re, im) pair of lane arrays.
+    """
+    s_re, s_im = [], []
+    for e in (ex, ey):
+        for u in (ux, uy):
+            er, ei = fxp.i64(e[0]), fxp.i64(e[1])
+            ur, ui = fxp.i64(u[0]), fxp.i64(u[1])
+            s_re.append(fxp.sat(np.sum(er * ur + ei * ui) >> (6 + lanes_log2), 16))
+            s_im.append(fxp.sat(np.sum(ei * ur - er * ui) >> (6 + lanes_log2), 16))
+    t_re, t_im = cmatmul(q_re, q_im, s_re, s_im)
+    t_re, t_im = clip16(t_re >> 14), clip16(t_im >> 14)
+    return cmatmul(t_re, t_im, r_re, r_im)
+
+
+def centroid(taps_re, taps_im):
+    """(D, T) of the tap energy about the centre tap, from 16-bit taps (4 x NTAPS)."""
+    energy = np.sum((fxp.i64(taps_re) >> 8) ** 2 + (fxp.i64(taps_im) >> 8) ** 2, axis=0)
+    offsets = np.arange(energy.size) - (energy.size - 1) // 2
+    return int(np.sum(offsets * energy)), int(np.sum(energy))
+
+
+def centering_request(moment, energy):
+    """Whole-symbol centering shift k asked for by (D, T): +1, -1 or 0."""
+    if moment >= 2 * energy:
+        return 1
+    if moment <= -2 * energy and energy > 0:
+        return -1
+    return 0
+
+
+def centroid_register(moment, energy):
+    return (int(fxp.sat(moment >> 4, 16)) & 0xFFFF) | (min(65535, energy >> 4) << 16)
+
+
+def shift_rows(acc_re, acc_im, rows, symbols):
+    """h'[n] = h[n + 2k] on the given rows, zero filled."""
+    acc_re, acc_im = fxp.i64(acc_re).copy(), fxp.i64(acc_im).copy()
+    n = acc_re.shape[1]
+    k = 2 * symbols
+    for row in rows:
+        for part in (acc_re, acc_im):
+            source = part[row].copy()
+            part[row] = 0
+            if k >= 0:
+                part[row, : n - k] = source[k:]
+            else:
+                part[row, -k:] = source[: n + k]
+    return acc_re, acc_im
+
+
+def reseed_acc(acc_re, acc_im):
+    """Y row from the X row on 24-bit accumulators, negation saturating at 2^23 - 1."""
+    def negate(value):
+        return fxp.sat(-fxp.i64(value), ACC_W)
+
+    acc_re, acc_im = fxp.i64(acc_re).copy(), fxp.i64(acc_im).copy()
+    flip = slice(None, None, -1)
+    acc_re[3], acc_im[3] = acc_re[0, flip], negate(acc_im[0, flip])
+    acc_re[2], acc_im[2] = negate(acc_re[1, flip]), acc_im[1, flip]
+    return acc_re, acc_im
