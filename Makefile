@@ -56,3 +56,8 @@ formal:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_ARGS)
+
+.PHONY: targets
+
+targets:
+	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -n 2 -q -s $(PYTEST_ARGS) dv/tests/test_top_targets.py

@@ -1,17 +1,24 @@
 """zm_top at P=8: the stated accuracy, acquisition and cycle-slip targets."""
 
+import os
+from concurrent.futures import ThreadPoolExecutor
+
 import pytest
 
 from zmdv.sim import BUILDS, run
 
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
-# These targets need blind acquisition and tracking, so they are not run
-# until the adaptation algorithms exist.
+SLIP_SEEDS = [8301, 8302, 8303, 8304]
+
+# Known issue, kept in the suite until the design adapts.
 NO_ADAPTATION = pytest.mark.xfail(
-    reason="zm_adapt has no adaptation algorithm yet, so ad_converged stays low while it owns the taps",
-    run=False,
+    reason="zm_adapt does not adapt yet, so the receiver cannot acquire blind",
     strict=False,
 )
+# The 20 acquisition runs and the 10^6-symbol runs take far longer than the
+# CI budget, so they run from their own make target (make targets).
+LONG = pytest.mark.skipif(os.environ.get("ZM_RUN_TARGETS") != "1",
+                          reason="long target runs come from make targets (ZM_RUN_TARGETS=1)")
 
 
 @NO_ADAPTATION
@@ -19,21 +26,29 @@ def test_top_accuracy():
     run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase="AccuracyTarget")
 
 
+def acquire_seed(seed):
+    try:
+        run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase=f"AcquireSeed{seed}")
+    except AssertionError as error:
+        return seed, str(error)
+    return seed, None
+
+
+@LONG
 @NO_ADAPTATION
 def test_top_acquisition_19_of_20():
-    missed = []
-    for seed in ACQUISITION_SEEDS:
-        try:
-            run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase=f"AcquireSeed{seed}")
-        except AssertionError as error:
-            missed.append(seed)
-            print(f"seed {seed}: no lock within four superframes ({error})")
-            if len(missed) > 1:
-                break
-    print(f"missed {missed} of the {len(ACQUISITION_SEEDS)} seeded channels")
+    workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
+    with ThreadPoolExecutor(workers) as pool:
+        results = list(pool.map(acquire_seed, ACQUISITION_SEEDS))
+    missed = [seed for seed, error in results if error]
+    for seed, error in results:
+        print(f"seed {seed}: {'no lock within four superframes: ' + error if error else 'locked'}")
+    print(f"missed {len(missed)} of the {len(ACQUISITION_SEEDS)} seeded channels: {missed}")
     assert len(missed) <= 1
 
 
+@LONG
 @NO_ADAPTATION
-def test_top_cycle_slips():
-    run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase="CycleSlips")
+@pytest.mark.parametrize("seed", SLIP_SEEDS)
+def test_top_cycle_slips(seed):
+    run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase=f"CycleSlipsSeed{seed}")

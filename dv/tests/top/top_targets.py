@@ -5,13 +5,15 @@ import dataclasses
 import numpy as np
 import pyuvm
 
-from zmdv import channel, framing, regs
+from zmdv import channel, coeffs, float_rx, framing, regs
+from zmdv.synth import SynthModel
 
 from .bench import TopTest
+from .top_blind import adapt_state, blind_acquire
 
 SEED_ACCURACY = 8101
 SEEDS_ACQUISITION = tuple(8200 + k for k in range(20))
-SEED_SLIPS = 8301
+SEEDS_SLIPS = (8301, 8302, 8303, 8304)
 SLIP_SYMBOLS = 1_000_000
 
 ACCURACY = channel.ChannelConfig(
@@ -38,26 +40,30 @@ class AccuracyTarget(TopTest):
 
     async def body(self):
         bench = self.bench
-        await bench.check_id()
-        await bench.park()
-        await bench.load_cd_bank(1)
-        await bench.commit({regs.REG_SH_CD_BANK: 1, regs.REG_SH_FORMAT: self.FORMAT}, ahead=2)
-        await bench.enable(adapt=True)
-        await bench.wait_lock(frames=4)
+        await blind_acquire(bench, frames=4)
         await bench.run_frames(2.2)
+        await adapt_state(bench)
         dut_snr = bench.output_snr()
-
-        # The float model has no polarization tracker, so its bound is taken on the
-        # same channel without SOP rotation, with taps computed from the channel.
-        ref_snr = bench.float_reference(4, dataclasses.replace(bench.cfg, sop_rate=0.0))
+        ref_snr = float_accuracy(bench)
         bench.log(f"output SNR X/Y: DUT {dut_snr}, float model {ref_snr}, channel {bench.cfg.snr_db} dB")
         assert dut_snr is not None, "no whole superframe at the cpr output"
         assert np.all(dut_snr >= ref_snr - 0.4), "more than 0.4 dB below the float model"
         assert np.all(dut_snr >= bench.cfg.snr_db - 1.2), "more than 1.2 dB below the channel SNR"
 
 
+def float_accuracy(bench):
+    """Output SNR of the blind float receiver on the same channel and seed."""
+    cfg = bench.cfg
+    rx_cfg = float_rx.RxConfig(p=bench.p, ntaps=bench.ntaps, nphases=bench.nphases, fmt=bench.fmt,
+                               cd_ps_nm=cfg.cd_ps_nm, cd_band=coeffs.signal_band(cfg))
+    link = channel.Link(cfg, bench.seed, bench.fmt, SynthModel(0))
+    result, blind, _ = float_rx.measure_blind(link, rx_cfg, beats=5 * bench.beats_per_frame)
+    bench.log(f"float model: SNR {result.snr_db} dB, BER {result.ber:.2e}, tracking from symbol {blind.lock_symbol}")
+    return result.snr_db
+
+
 class SeededAcquisition(TopTest):
-    """One of the 20 seeded channels for the acquisition target, locking with adaptation on."""
+    """One of the 20 seeded channels for the acquisition target, locking blind within four superframes."""
 
     FORMAT = framing.QAM16
     CLOCKS = 8 * 2048 * 3
@@ -65,12 +71,8 @@ class SeededAcquisition(TopTest):
 
     async def body(self):
         bench = self.bench
-        await bench.check_id()
-        await bench.park()
-        await bench.load_cd_bank(1)
-        await bench.commit({regs.REG_SH_CD_BANK: 1, regs.REG_SH_FORMAT: self.FORMAT}, ahead=2)
-        await bench.enable(adapt=True)
-        await bench.wait_lock(frames=4)
+        beats = await blind_acquire(bench, frames=4)
+        bench.log(f"seed {self.SEED}: locked after {beats / bench.beats_per_frame:.2f} superframes")
 
 
 def seeded_channel(seed):
@@ -94,30 +96,23 @@ for _seed in SEEDS_ACQUISITION:
     )
 
 
-@pyuvm.test()
 class CycleSlips(TopTest):
-    """No uncorrected cycle slip in 10^6 symbols per polarization at 16 dB."""
+    """No uncorrected cycle slip in 10^6 symbols at 16 dB: no data block with a rotated constellation."""
 
     CHANNEL = dataclasses.replace(ACCURACY, snr_db=16.0)
-    SEED = SEED_SLIPS
     FORMAT = framing.QAM16
     CLOCKS = 2 * (SLIP_SYMBOLS // 8 + 6 * 2048) * 3
     PROBE = False
 
     async def body(self):
         bench = self.bench
-        await bench.check_id()
-        await bench.park()
-        await bench.load_cd_bank(1)
-        await bench.commit({regs.REG_SH_CD_BANK: 1, regs.REG_SH_FORMAT: self.FORMAT}, ahead=2)
-        await bench.enable(adapt=True)
-        await bench.wait_lock(frames=4)
+        await blind_acquire(bench, frames=4)
+        at_lock = (await bench.apb.read_ok(regs.REG_CAUSE)) >> 16
         await bench.run_frames(SLIP_SYMBOLS / framing.SF_LEN + 1.2)
-        cause = await bench.apb.read_ok(regs.REG_CAUSE)
-        restarts = cause >> 16
+        restarts = ((await bench.apb.read_ok(regs.REG_CAUSE)) >> 16) - at_lock
         bench.check_decoder(min_frames=int(SLIP_SYMBOLS / framing.SF_LEN))
         worst = self.worst_block_error()
-        bench.log(f"{restarts} restarts, worst data block symbol error ratio {worst:.3f}")
+        bench.log(f"{restarts} restarts after lock, worst data block symbol error ratio {worst:.3f}")
         assert worst < 0.25, "a block with a rotated constellation left the receiver"
 
     def worst_block_error(self):
@@ -136,3 +131,8 @@ class CycleSlips(TopTest):
             blocks = wrong[:, framing.TRN_LEN:].reshape(2, -1, framing.BLK_LEN)[:, :, 1:]
             worst = max(worst, float(blocks.mean(axis=2).max()))
         return worst
+
+
+for _seed in SEEDS_SLIPS:
+    _name = f"CycleSlipsSeed{_seed}"
+    globals()[_name] = pyuvm.test()(type(_name, (CycleSlips,), {"SEED": _seed}))
