@@ -120,17 +120,31 @@ interpolator slip              one-symbol timing step on a block boundary,      
 LOS (R7)                       all-zero input, ``adc_valid`` held low,           ``LosAllZero``, ``LosValidLow``,             written
                                saturated input, each with cause and recovery     ``SaturatedInput``
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``                           written
-                               0.25 symbol DGD, 1 Mrad/s
-acquisition target             19 of 20 seeded channels lock within four         ``test_top_acquisition_19_of_20``            written
-                               superframes, misses printed
-cycle-slip target              10^6 symbols at 16 dB, no rotated block           ``CycleSlips``                               written
+                               0.25 symbol DGD, 1 Mrad/s, blind, against the
+                               blind float receiver on the same channel
+acquisition target             19 of 20 seeded channels lock blind within four   ``test_top_acquisition_19_of_20``            written,
+                               superframes, misses printed                       (``make targets``)                           own target
+cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no   ``CycleSlipsSeed8301`` to ``8304``           written,
+                               rotated block                                     (``make targets``)                           own target
 reconfiguration target         50 random commits at 22 dB, every field           none                                         not yet
-alignment offsets (R1)         DD convergence at every offset 0 to P-1           none                                         not yet
+blind acquisition              reset to LOCKED with no host taps, QPSK at 20 dB  ``BlindQpsk``, ``Blind16qam``                written
+                               and 16QAM at 22 dB, decision-directed at the end
+alignment offsets (R1)         blind 16QAM lock and decision-directed            ``AlignmentOffset0`` to ``AlignmentOffset7`` written
+                               convergence with the superframe on every lane
+                               offset 0 to P-1
+late Y output (S1)             Y row one symbol late at the start, net Y shift   ``YOutputLate``                              written
+                               of one, lock without a host write
+SOP on both sides (S2)         1 Mrad/s after and before the DGD, output SNR     ``SopAfterDgd``, ``SopBeforeDgd``            written
+                               within 1.2 dB of 18 dB
 IQ imbalance and DC residual   residual after ingress against the specified      none                                         not yet
                                limit
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only
 commit during loss of lock     rebase with a token in flight (R5)                none                                         not yet
-singularity                    re-seed of the Y row and restart from CMA         none                                         not yet
+singularity                    both outputs on one source at the start, SINGULAR ``SingularRecovered``                        written
+                               interrupt, re-seed and lock without a host write
+adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
+                               rotation, centering and re-seed of adapted taps
+                               against the bit-exact model, load clocks
 capture buffer (R11)           raw record equal to the driven samples            none                                         not yet
 CD bank write refusal (R4)     writes to each bank before, during and after a    none at the top level                        unit test
                                commit
@@ -152,24 +166,29 @@ Channel and float receiver checks
 ``dv/tests/test_channel.py`` checks the testbench itself against direct
 NumPy computations and runs without the RTL.
 
-================================== ==============================================================
-Test                               Check
-================================== ==============================================================
-``lfsr_recurrence_and_seed``       LFSR output obeys b(n) = b(n-23) xor b(n-18), seed first
-``lfsr_matches_model_and_header``  same bits as the unit models, seeds equal to the register header
-``gray_maps``                      16QAM and QPSK levels, slicer round trip, unit power
-``maxlog_signs_follow_decisions``  LLR signs equal the hard decisions
-``superframe_layout``              64 training, 255 pilots, outer corners, data power
-``pack_order``                     sample 0 in the low bits
-``awgn_sets_the_snr``              matched-filter SNR within 0.3 dB of the set value
-``frequency_offset_rotates``       measured rotation equals the set offset
-``cd_is_undone_by_the_bank``       residual after the CD set below 2 %, every coefficient legal
-``skew_delays_one_lane``           a 16-sample skew delays exactly that lane
-``clock_offset_and_synth``         synthesizer delay, word scale and sample spacing
-``quantizer_saturates_and_zeroes`` saturated and all-zero ADC modes
-``float_receiver_fixed_taps``      float receiver within 1.2 dB of 18 dB on the accuracy channel
-                                   without SOP rotation, coarse offset within 0.002 Rs
-================================== ==============================================================
+============================================== ==============================================================
+Test                                           Check
+============================================== ==============================================================
+``lfsr_recurrence_and_seed``                   LFSR output obeys b(n) = b(n-23) xor b(n-18), seed first
+``lfsr_matches_model_and_header``              same bits as the unit models, seeds equal to the register header
+``gray_maps``                                  16QAM and QPSK levels, slicer round trip, unit power
+``maxlog_signs_follow_decisions``              LLR signs equal the hard decisions
+``superframe_layout``                          64 training, 255 pilots, outer corners, data power
+``pack_order``                                 sample 0 in the low bits
+``awgn_sets_the_snr``                          matched-filter SNR within 0.3 dB of the set value
+``frequency_offset_rotates``                   measured rotation equals the set offset
+``cd_is_undone_by_the_bank``                   residual after the CD set below 2 %, every coefficient legal
+``skew_delays_one_lane``                       a 16-sample skew delays exactly that lane
+``clock_offset_and_synth``                     synthesizer delay, word scale and sample spacing
+``quantizer_saturates_and_zeroes``             saturated and all-zero ADC modes
+``float_receiver_fixed_taps``                  float receiver within 1.2 dB of 18 dB on the accuracy channel
+                                               without SOP rotation, coarse offset within 0.002 Rs
+``float_receiver_accuracy_channel``            blind float receiver on the full accuracy channel (the
+                                               accuracy bound), tracking within four superframes, within
+                                               1.2 dB of 18 dB
+``float_receiver_blind_qpsk_sop``              blind QPSK at 14 dB with 1 Mrad/s, BER below 1e-3
+``float_receiver_recovers_a_singular_start``   both outputs on X at the start, re-seed of the Y row
+============================================== ==============================================================
 
 Results
 -------
@@ -194,9 +213,12 @@ P=64 smoke test      not run, it needs its own make target (``ZM_RUN_P64=1``)
 Known limits
 ------------
 
-The float receiver has CMA and radius-directed adaptation but no
-decision-directed LMS stage and no polarization tracker. Its accuracy bound
-is therefore taken with taps computed from the channel, on the same
-channel without SOP rotation. The fixed taps assume that the timing loop
+The float receiver adapts blind: CMA, then radius-directed updates in
+16QAM, then decision-directed LMS from the carrier-recovered symbols, with
+a rotation stage ahead of the FIR and a tracker after it, and it re-seeds
+the Y row of a singular response. Its frame search, coarse estimate and
+carrier recovery follow the same algorithms, with one block of delay in
+the decision loop instead of the hardware pipeline. It gives the accuracy
+bound on the full accuracy channel. The fixed taps assume that the timing loop
 settles with the symbol instant on the even sample of each pair, which is
 where a band-edge detector settles for a symmetric pulse.

@@ -15,3 +15,15 @@ def test_adapt_unit(build):
         f"adapt_unit_{build}",
         filelists=("common/common.f", "adapt/adapt.f"),
     )
+
+
+@pytest.mark.parametrize("build", ["main", "small"])
+def test_adapt_update_rules(build):
+    parameters = {key: BUILDS[build][key] for key in ("P", "NTAPS")}
+    run(
+        "zm_adapt",
+        "adapt.adapt_ver_tb",
+        parameters,
+        f"adapt_unit_{build}",
+        filelists=("common/common.f", "adapt/adapt.f"),
+    )

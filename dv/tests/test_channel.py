@@ -1,5 +1,7 @@
 """Transmitter, channel, synthesizer and float receiver against direct NumPy computations."""
 
+import dataclasses
+
 import numpy as np
 import pytest
 
@@ -189,3 +191,48 @@ def test_float_receiver_fixed_taps(fmt):
           f"offset {result.freq:.4f} Rs, slips {result.slips}")
     assert np.all(result.snr_db > cfg.snr_db - 1.2)
     assert abs(result.freq - cfg.freq_offset) < 2e-3
+
+
+ACCURACY_CHANNEL = channel.ChannelConfig(
+    snr_db=18.0, cd_ps_nm=1000.0, freq_offset=0.08, linewidth_ts=2e-5, dgd=0.25, jones_theta=0.6,
+    jones_phi=0.3, sop_rate=channel.ChannelConfig.sop_rate_from_rad_s(1e6),
+)
+
+
+def blind_float(cfg, fmt, seed, frames=6, skip=2, **settings):
+    link = channel.Link(cfg, seed, fmt, SynthModel(0))
+    rx = float_rx.RxConfig(p=8, fmt=fmt, cd_ps_nm=cfg.cd_ps_nm, cd_band=coeffs.signal_band(cfg), **settings)
+    return float_rx.measure_blind(link, rx, beats=frames * 2048, skip_frames=skip)
+
+
+def test_float_receiver_accuracy_channel():
+    """The float accuracy bound: blind 16QAM on the full accuracy channel, SOP rotation included."""
+    result, blind, _ = blind_float(ACCURACY_CHANNEL, framing.QAM16, SEED_CHANNEL)
+    print(f"float receiver, accuracy channel: output SNR {result.snr_db} dB, BER {result.ber:.2e}, "
+          f"tracking from superframe {blind.lock_symbol / framing.SF_LEN:.2f}, offset {result.freq:.4f} Rs, "
+          f"swap {result.swap}, re-seeds {blind.reseeds}, slips {result.slips}")
+    assert abs(result.freq - ACCURACY_CHANNEL.freq_offset) < 2e-3
+    assert blind.lock_symbol < 4 * framing.SF_LEN, "the float receiver tracks within four superframes"
+    assert np.all(result.snr_db > ACCURACY_CHANNEL.snr_db - 1.2), "float bound more than 1.2 dB below the channel"
+
+
+def test_float_receiver_blind_qpsk_sop():
+    cfg = dataclasses.replace(ACCURACY_CHANNEL, snr_db=14.0)
+    result, blind, _ = blind_float(cfg, framing.QPSK, SEED_CHANNEL + 1, frames=5, skip=1)
+    print(f"float receiver, QPSK at 14 dB with SOP rotation: output SNR {result.snr_db} dB, BER {result.ber:.2e}")
+    assert result.ber < 1e-3
+    assert np.all(result.snr_db > cfg.snr_db - 1.2)
+
+
+def test_float_receiver_recovers_a_singular_start():
+    """Both outputs start on the X input: the float receiver re-seeds the Y row and tracks both."""
+    cfg = dataclasses.replace(ACCURACY_CHANNEL, snr_db=16.0, sop_rate=0.0)
+    taps = np.zeros((2, 2, 15), dtype=complex)
+    taps[0, 0, 6] = taps[1, 0, 6] = 1.0
+    link = channel.Link(cfg, SEED_CHANNEL + 2, framing.QPSK, SynthModel(0))
+    rx = float_rx.RxConfig(p=8, fmt=framing.QPSK, cd_ps_nm=cfg.cd_ps_nm, cd_band=coeffs.signal_band(cfg))
+    result, blind, _ = float_rx.measure_blind(link, rx, beats=6 * 2048, skip_frames=1, initial_taps=taps)
+    print(f"float receiver, singular start: re-seeds {blind.reseeds}, Y shift {blind.yshift}, "
+          f"SNR {result.snr_db} dB, BER {result.ber:.2e}")
+    assert blind.reseeds >= 1
+    assert result.ber < 1e-3

@@ -292,11 +292,28 @@ def test_centering_and_centroid():
     assert adapt.centering_request(moment, energy) == 1
     assert adapt.centering_request(-moment, energy) == -1
     assert adapt.centering_request(energy, energy) == 0
-    assert adapt.centering_request(0, 0) == 1, "the +1 rule has no T > 0 condition"
+    assert adapt.centering_request(0, 0) == 0, "no shift without tap energy"
     word = adapt.centroid_register(moment, energy)
     assert word & 0xFFFF == moment >> 4 and word >> 16 == energy >> 4
     shifted_re, _ = adapt.shift_rows(taps_re << 8, taps_im << 8, range(4), 1)
     assert adapt.centroid(adapt.acc_value(shifted_re), taps_im) == (0, energy)
+
+
+def test_rotation_q_is_the_conjugate_transpose():
+    rng = np.random.default_rng(RNG_SEED + 7)
+    m_re, m_im = rng.integers(-16384, 16384, 4), rng.integers(-16384, 16384, 4)
+    g_re, g_im = rng.integers(-4096, 4096, 4), rng.integers(-4096, 4096, 4)
+    q_re, q_im = adapt.rotation_q(m_re, m_im, g_re, g_im)
+    n = ((m_re + 1j * m_im).reshape(2, 2) @ (g_re + 1j * g_im).reshape(2, 2)) / 4096
+    q = (q_re + 1j * q_im).reshape(2, 2)
+    assert np.abs(q - np.clip(n.real, -32768, 32767).T + 1j * np.clip(n.imag, -32768, 32767).T).max() <= 1.5
+
+
+def test_convergence_count():
+    assert adapt.convergence_count(5, 100, 410, adapt.MODE_DD, adapt.MODE_DD) == 6
+    assert adapt.convergence_count(5, 100, 410, adapt.MODE_DD, adapt.MODE_RDE) == 1
+    assert adapt.convergence_count(5, 410, 410, adapt.MODE_DD, adapt.MODE_DD) == 0
+    assert adapt.convergence_count(255, 0, 410, adapt.MODE_DD, adapt.MODE_DD) == 255
 
 
 def test_reseed_on_accumulators():

@@ -26,8 +26,19 @@ class RxConfig:
     tr_enable: bool = True
     taps: np.ndarray = None
     cma_mu: float = 1e-3
+    rde_mu: float = 5e-4
+    dd_mu: float = 0.08
+    dd_mu_acquire: float = 0.2
+    dd_acquire_blocks: int = 64
+    power_weight: float = 1.0 / 256
+    trk_mu: float = 1e-3
+    rot_mu: float = 2e-3
+    leak: float = 1e-6
+    adapt_lanes: tuple = None
     adapt_after: int = 64
-    rde_after: int = None
+    rde_after: int = 1024
+    search_after: int = 1024
+    singular_ratio: float = 0.3
     bps_half_window: int = 8
     foe_kp: float = 0.3
     foe_ki: float = 0.02
@@ -154,48 +165,19 @@ class TimingRecovery:
 
 
 class Mimo:
-    """2x2 T/2 butterfly FIR, fixed or blindly adapted."""
+    """2x2 T/2 butterfly FIR with fixed taps."""
 
     def __init__(self, cfg):
         self.cfg = cfg
         self.ntaps = cfg.ntaps
         self.history = np.zeros((2, cfg.ntaps - 1), dtype=complex)
-        self.adaptive = cfg.taps is None
-        if self.adaptive:
-            self.taps = np.zeros((2, 2, cfg.ntaps), dtype=complex)
-            # start on the tap that meets the symbol instants (even samples)
-            centre = (cfg.ntaps - 1) // 2
-            centre -= centre % 2
-            self.taps[0, 0, centre] = 1.0
-            self.taps[1, 1, centre] = 1.0
-        else:
-            self.taps = np.array(cfg.taps, dtype=complex)
-        self.beats = 0
-        points = framing.constellation(cfg.fmt)
-        self.radius2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
-        self.rings = np.unique(np.round(np.abs(points), 9))
+        self.taps = np.array(cfg.taps, dtype=complex)
 
     def process(self, z):
         buffer = np.concatenate([self.history, z], axis=1)
         self.history = buffer[:, z.shape[1]:]
         regressor = sliding_window_view(buffer, self.ntaps, axis=1)[:, 0: z.shape[1]: 2, ::-1]
-        y = np.einsum("oin,ikn->ok", self.taps, regressor)
-        if self.adaptive and self.beats >= self.cfg.adapt_after:
-            self._adapt(y, regressor)
-        self.beats += 1
-        return y
-
-    def _adapt(self, y, regressor):
-        cfg = self.cfg
-        rde = cfg.rde_after is not None and self.beats >= cfg.rde_after and cfg.fmt == framing.QAM16
-        if rde:
-            magnitude = np.abs(y)
-            ring = self.rings[np.argmin(np.abs(magnitude[..., None] - self.rings), axis=-1)]
-            error = y * (magnitude**2 - ring**2)
-        else:
-            error = y * (np.abs(y) ** 2 - self.radius2)
-        gradient = np.einsum("ok,ikn->oin", error, np.conj(regressor)) / y.shape[1]
-        self.taps -= cfg.cma_mu * gradient
+        return np.einsum("oin,ikn->ok", self.taps, regressor)
 
 
 def receive_samples(link, cfg, beats):
@@ -367,3 +349,329 @@ def _find_sent(link, symbols):
         if score > best:
             best, first = score, frame
     return sent[:, first * sf:], first
+
+
+def unitary(matrix):
+    """Nearest special unitary matrix, so a blind stage keeps neither gain nor common phase."""
+    a = 0.5 * (matrix[0, 0] + np.conj(matrix[1, 1]))
+    b = 0.5 * (matrix[0, 1] - np.conj(matrix[1, 0]))
+    norm = np.sqrt(abs(a) ** 2 + abs(b) ** 2)
+    a, b = a / norm, b / norm
+    return np.array([[a, b], [-np.conj(b), np.conj(a)]])
+
+
+SWAP = np.array([[0.0, 1.0], [1.0, 0.0]])
+
+
+class AdaptiveEqualizer:
+    """Rotation stage, 2x2 T/2 butterfly FIR and one-tap tracker, adapted blind or decision directed.
+
+    The FIR runs CMA, then radius-directed updates (16QAM), then takes the
+    decision-directed errors of the carrier stage. The rotation stage and the
+    tracker follow a phase-insensitive error on every beat throughout.
+    """
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        n = cfg.ntaps
+        self.ntaps = n
+        self.history = np.zeros((2, n - 1), dtype=complex)
+        self.rotation = np.eye(2, dtype=complex)
+        self.tracker = np.eye(2, dtype=complex)
+        self.taps = np.zeros((2, 2, n), dtype=complex)
+        # start on the tap that meets the symbol instants (even samples)
+        self.centre = (n - 1) // 2 - ((n - 1) // 2) % 2
+        self.taps[0, 0, self.centre] = 1.0
+        self.taps[1, 1, self.centre] = 1.0
+        self.lanes = slice(None) if cfg.adapt_lanes is None else np.asarray(cfg.adapt_lanes)
+        self.beats = 0
+        self.decision_directed = False
+        self.records = {}
+        points = framing.constellation(cfg.fmt)
+        self.radius2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
+        self.rings2 = np.unique(np.round(np.abs(points) ** 2, 9))
+        self.reseeds = 0
+        self.yshift = 0
+        self.power = np.ones(2)
+        self.decided_blocks = 0
+
+    def blind_error(self, u):
+        rde = (self.cfg.fmt == framing.QAM16 and self.cfg.rde_after is not None
+               and self.beats >= self.cfg.rde_after)
+        power = np.abs(u) ** 2
+        self.power += self.cfg.power_weight * (power.mean(axis=1) - self.power)
+        if rde:
+            # Decide the ring on the power normalized to its mean, because
+            # decisions on the raw power pull the gain down under noise.
+            normalized = power / self.power[:, None]
+            ring = self.rings2[np.argmin(np.abs(normalized[..., None] - self.rings2), axis=-1)]
+            return u * (power - ring), True
+        return u * (power - self.radius2), False
+
+    def process(self, z, first_symbol):
+        raw = np.concatenate([self.history, z], axis=1)
+        self.history = raw[:, z.shape[1]:]
+        windows = sliding_window_view(raw, self.ntaps, axis=1)[:, 0: z.shape[1]: 2, ::-1]
+        regressor = np.einsum("ij,jkn->ikn", self.rotation, windows)
+        y = np.einsum("oin,ikn->ok", self.taps, regressor)
+        u = self.tracker @ y
+        self.records[first_symbol] = (regressor, self.tracker.copy())
+        self.records.pop(first_symbol - 128 * y.shape[1], None)
+        if self.beats >= self.cfg.adapt_after:
+            self.adapt_blind(u, y, windows, regressor)
+        self.beats += 1
+        return u
+
+    def adapt_blind(self, u, y, windows, regressor):
+        cfg = self.cfg
+        lanes = self.lanes
+        error, rde = self.blind_error(u[:, lanes])
+        count = error.shape[1]
+
+        # update the tracker
+        self.tracker = unitary(self.tracker - cfg.trk_mu * (error @ y[:, lanes].conj().T) / count)
+        back = self.tracker.conj().T @ error
+
+        # update the rotation stage through the FIR
+        through = np.einsum("oin,jkn->oijk", self.taps, windows[:, lanes])
+        gradient = np.einsum("ok,oijk->ij", back, through.conj()) / count
+        self.rotation = unitary(self.rotation - cfg.rot_mu * gradient)
+
+        # update the FIR until decisions take over
+        if not self.decision_directed:
+            mu = cfg.rde_mu if rde else cfg.cma_mu
+            gradient = np.einsum("ok,ikn->oin", back, regressor[:, lanes].conj()) / count
+            self.taps = (1.0 - cfg.leak) * self.taps - mu * gradient
+
+    def adapt_decided(self, first_symbol, error):
+        """FIR update from decision errors (2 x len, back at the tracker output) of the symbols from first_symbol."""
+        width = next(iter(self.records.values()))[0].shape[1]
+        gradient = np.zeros_like(self.taps)
+        count = 0
+        for start in range(first_symbol - first_symbol % width, first_symbol + error.shape[1], width):
+            if start not in self.records:
+                continue
+            regressor, tracker = self.records[start]
+            lanes = np.arange(width) if self.cfg.adapt_lanes is None else np.asarray(self.cfg.adapt_lanes)
+            index = start + lanes - first_symbol
+            keep = (index >= 0) & (index < error.shape[1])
+            back = tracker.conj().T @ error[:, index[keep]]
+            gradient += np.einsum("ok,ikn->oin", back, regressor[:, lanes[keep]].conj())
+            count += int(keep.sum())
+        if count:
+            fast = self.decided_blocks < self.cfg.dd_acquire_blocks
+            mu = self.cfg.dd_mu_acquire if fast else self.cfg.dd_mu
+            self.taps = (1.0 - self.cfg.leak) * self.taps - mu * gradient / count
+            self.decided_blocks += 1
+
+    def singular(self):
+        """Compare the determinant of the summed 2x2 response with its row powers."""
+        response = self.tracker @ self.taps.sum(axis=2)
+        rows = np.linalg.norm(response, axis=1)
+        return abs(np.linalg.det(response)) < self.cfg.singular_ratio * rows[0] * rows[1]
+
+    def reseed(self):
+        """Rebuild the Y row from the X row under the orthogonality constraint."""
+        flip = self.taps[:, :, ::-1]
+        self.taps[1, 1] = np.conj(flip[0, 0])
+        self.taps[1, 0] = -np.conj(flip[0, 1])
+        self.tracker[1, 0] = -np.conj(self.tracker[0, 1])
+        self.tracker[1, 1] = np.conj(self.tracker[0, 0])
+        self.reseeds += 1
+
+    def exchange(self):
+        self.taps = self.taps[::-1].copy()
+        self.tracker = SWAP @ self.tracker @ SWAP
+        self.records = {k: (r, SWAP @ m @ SWAP) for k, (r, m) in self.records.items()}
+
+    def shift_y(self, symbols):
+        """Move the Y output earlier by whole symbols (later for a negative count)."""
+        shifted = np.zeros_like(self.taps[1])
+        k = 2 * symbols
+        if k >= 0:
+            shifted[:, : self.ntaps - k] = self.taps[1, :, k:]
+        else:
+            shifted[:, -k:] = self.taps[1, :, : self.ntaps + k]
+        self.taps[1] = shifted
+        self.yshift += symbols
+
+
+class CarrierStage:
+    """Coarse NCO, pilot fine loop and phase search, one frame-aligned 64-symbol block at a time."""
+
+    def __init__(self, cfg, frame_start, freq):
+        self.cfg = cfg
+        self.frame_start = frame_start
+        self.freq = freq
+        self.phase = 0.0
+        self.step = 0.0
+        self.last_angle = np.zeros(2)
+        self.quadrant = np.zeros(2)
+        self.refs = reference_frame(cfg)
+        self.points = framing.constellation(cfg.fmt)
+        self.angles = np.arange(cfg.nphases) * (np.pi / 2) / cfg.nphases
+        self.next = frame_start
+
+    def ready(self, available):
+        return self.next + framing.BLK_LEN + self.cfg.bps_half_window <= available
+
+    def block(self, stream):
+        """Recover the next block; return its first symbol, the output and the error back at the tracker output."""
+        half = self.cfg.bps_half_window
+        start = self.next
+        index = np.arange(start - half, start + framing.BLK_LEN + half)
+        local = index - start
+        theta = 2 * np.pi * self.freq * (index - self.frame_start) + self.phase + self.step * local
+        v = stream[:, index] * np.exp(-1j * theta)[None, :]
+        position = (start - self.frame_start) % framing.SF_LEN
+        kind = framing.KIND[position: position + framing.BLK_LEN]
+        refs = self.refs[:, position: position + framing.BLK_LEN]
+
+        # close the fine loop on the reference that opens the block
+        centre = v[:, half: half + framing.BLK_LEN]
+        error = np.angle(np.sum(centre[:, 0] * np.conj(refs[:, 0])))
+        self.step += self.cfg.foe_ki * error / framing.BLK_LEN
+        self.phase += self.cfg.foe_kp * error + self.step * framing.BLK_LEN
+
+        # search the phase and unwrap it from the previous block
+        rotated = v[..., None] * np.exp(-1j * self.angles)
+        decided = self.points[np.argmin(np.abs(rotated[..., None] - self.points), axis=-1)]
+        distance = np.abs(rotated - decided) ** 2
+        cumulative = np.cumsum(np.concatenate([np.zeros((2, 1, self.angles.size)), distance], axis=1), axis=1)
+        summed = cumulative[:, 2 * half + 1:] - cumulative[:, : -2 * half - 1]
+        best = self.angles[np.argmin(summed, axis=2)]
+        unwrapped = np.unwrap(np.concatenate([self.last_angle[:, None], best * 4], axis=1), axis=1)
+        unwrapped = unwrapped[:, 1:] / 4
+        self.last_angle = unwrapped[:, -1] * 4
+        out = centre * np.exp(-1j * unwrapped)
+
+        # correct the quadrant on every reference
+        total = theta[None, half: half + framing.BLK_LEN] + unwrapped
+        for pol in range(2):
+            for k in range(framing.BLK_LEN):
+                if kind[k] != 2:
+                    self.quadrant[pol] = np.round(np.angle(out[pol, k] * np.exp(-1j * self.quadrant[pol] * np.pi / 2)
+                                                           * np.conj(refs[pol, k])) / (np.pi / 2)) + self.quadrant[pol]
+                out[pol, k] *= np.exp(-1j * self.quadrant[pol] * np.pi / 2)
+                total[pol, k] += self.quadrant[pol] * np.pi / 2
+
+        # decide data, use the known symbol on references
+        decided = self.points[np.argmin(np.abs(out[..., None] - self.points), axis=-1)]
+        decided[:, kind != 2] = refs[:, kind != 2]
+        back = (out - decided) * np.exp(1j * total)
+        self.next += framing.BLK_LEN
+        return start, out, back
+
+
+@dataclass
+class BlindResult:
+    symbols: np.ndarray
+    offset: int
+    swap: bool
+    freq: float
+    reseeds: int
+    yshift: int
+    slips: list
+    lock_symbol: int
+
+
+def y_offset(symbols, start, seed, reach=2):
+    """Symbols by which the Y output lags the frame found on both outputs, from Y's own training."""
+    ref = differential(framing.reference_symbols(seed, framing.QPSK)[: framing.TRN_LEN])
+    scores = []
+    for lag in range(-reach, reach + 1):
+        first = start + lag
+        if first < 0 or first + framing.TRN_LEN > symbols.shape[1]:
+            scores.append(0.0)
+            continue
+        rx = differential(symbols[1, first: first + framing.TRN_LEN])
+        scores.append(abs(np.vdot(ref, rx)) / (np.linalg.norm(rx) + 1e-12))
+    return int(np.argmax(scores)) - reach
+
+
+def receive_blind(link, cfg, beats, initial_taps=None):
+    """Blind acquisition and decision-directed tracking over beats ADC beats.
+
+    The FIR adapts blind until the frame search, which runs on the tracker
+    output after cfg.search_after beats. A singular response re-seeds the Y
+    row and the search waits another cfg.search_after beats. The carrier
+    stage and the decision-directed FIR update start on the next superframe.
+    """
+    ingress = Ingress(cfg)
+    cdeq = CdEqualizer(cfg)
+    timing = TimingRecovery(cfg, link.adc.synth)
+    equalizer = AdaptiveEqualizer(cfg)
+    if initial_taps is not None:
+        equalizer.taps = np.array(initial_taps, dtype=complex)
+    p = cfg.p
+    stream = np.zeros((2, beats * p), dtype=complex)
+    recovered = np.zeros((2, beats * p), dtype=complex)
+    slips = []
+    search_at = cfg.search_after
+    window = framing.SF_LEN + framing.TRN_LEN + 1
+    carrier = None
+    found = (0, False, 0j)
+    for b in range(beats):
+        z = ingress.process(link.beat(p))
+        z = cdeq.process(z)
+        z, slip = timing.process(z)
+        if slip:
+            slips.append(b)
+        stream[:, b * p: (b + 1) * p] = equalizer.process(z, b * p)
+        done = (b + 1) * p
+
+        # search the frame once the blind stage has settled
+        if carrier is None and b + 1 == search_at + window // p + 1:
+            if equalizer.singular():
+                equalizer.reseed()
+                search_at = b + 1 + cfg.search_after
+                continue
+            first = search_at * p
+            offset, swap, corr = frame_search(stream[:, first: done], cfg, search_len=window)
+            if swap:
+                equalizer.exchange()
+                stream[:, :done] = stream[::-1, :done]
+            frame_start = first + offset
+            lag = y_offset(stream, frame_start, cfg.seed_y)
+            if lag:
+                equalizer.shift_y(lag)
+                search_at = b + 1 + cfg.search_after // 4
+                continue
+            found = (offset, swap, corr)
+            # start on the first superframe whose regressors are still held
+            held = done - 64 * p
+            next_frame = frame_start + framing.SF_LEN * max(0, -(-(held - frame_start) // framing.SF_LEN))
+            carrier = CarrierStage(cfg, next_frame, np.angle(corr) / (2 * np.pi))
+            equalizer.decision_directed = True
+
+        # recover every block whose window has arrived, feed its errors back
+        while carrier is not None and carrier.ready(done):
+            start, out, back = carrier.block(stream)
+            recovered[:, start: start + framing.BLK_LEN] = out
+            equalizer.adapt_decided(start, back)
+    if carrier is None:
+        raise ValueError("no frame found within the record")
+    first = carrier.frame_start
+    last = carrier.next - (carrier.next - first) % framing.SF_LEN
+    return BlindResult(recovered[:, first:last], found[0], found[1], np.angle(found[2]) / (2 * np.pi),
+                       equalizer.reseeds, equalizer.yshift, slips, first), equalizer
+
+
+def measure_blind(link, cfg, beats, skip_frames=1, initial_taps=None):
+    """Blind receiver over beats beats; SNR and BER of the whole superframes after skip_frames of tracking."""
+    result, equalizer = receive_blind(link, cfg, beats, initial_taps)
+    sf = framing.SF_LEN
+    symbols = result.symbols[:, skip_frames * sf:]
+    if symbols.shape[1] < sf:
+        raise ValueError("record too short for the settling superframes and one whole superframe")
+    kind = np.tile(framing.KIND, symbols.shape[1] // sf)
+    sent, _ = _find_sent(link, symbols)
+    sent = sent[:, : symbols.shape[1]]
+    data = kind == 2
+    error = symbols[:, data] - sent[:, data]
+    snr = 10 * np.log10(np.mean(np.abs(sent[:, data]) ** 2, axis=1) / np.mean(np.abs(error) ** 2, axis=1))
+    decided = framing.slice_bits(symbols[:, data].ravel(), cfg.fmt)
+    truth = framing.slice_bits(sent[:, data].ravel(), cfg.fmt)
+    ber = float(np.mean(decided != truth))
+    rx = RxResult(symbols, sent, kind, snr, ber, result.offset, result.swap, result.freq, result.slips)
+    return rx, result, equalizer

@@ -396,6 +396,15 @@ def block_power(power_sum, lanes_log2, block_log2):
     return int(min(65535, int(power_sum) >> (1 + lanes_log2 + block_log2 + 8)))
 
 
+def convergence_count(count, power, threshold, mode, previous_mode):
+    """ADAPT_ERR.COUNT after a block end."""
+    if power >= threshold:
+        return 0
+    if mode != previous_mode:
+        return 1
+    return min(255, count + 1)
+
+
 def error_power(ex, ey):
     return int(sum(np.sum(fxp.i64(part) ** 2) for part in (*ex, *ey)))
 
@@ -416,7 +425,8 @@ def tracker_step(x, y, dq_x, dq_y, m_re, m_im, lanes_log2):
     y11 = fxp.sat(rnd(yi * yi + yq * yq, 7), 16)
     y01_re = fxp.sat(rnd(xi * yi + xq * yq, 7), 16)
     y01_im = fxp.sat(rnd(xq * yi - xi * yq, 7), 16)
-    y10_re, y10_im = y01_re, conj_im(y01_im)
+    y10_re = y01_re
+    y10_im = fxp.sat(rnd(xi * yq - xq * yi, 7), 16)
     dq_x, dq_y = fxp.i64(dq_x), fxp.i64(dq_y)
     zero = np.zeros_like(y00)
     parts = ((dq_x, y00, zero), (dq_x, y01_re, y01_im), (dq_y, y10_re, y10_im), (dq_y, y11, zero))
@@ -443,11 +453,14 @@ def detector_response(taps_re, taps_im, count):
 
 
 def rotation_q(m_re, m_im, g_re, g_im):
-    """Q = (M G)^H with M G floored by 2^12 and saturated before the transpose."""
-    p_re, p_im = cmatmul(m_re, m_im, g_re, g_im)
-    p_re, p_im = clip16(p_re >> 12), clip16(p_im >> 12)
+    """Q, which approximates (M G)^H: Q[i][j] from N[j][i] of the exact N = M G.
+
+    The imaginary part is taken as sat16(-floor(Im N / 2^12)), the
+    conjugate, as the text around the formula states.
+    """
+    n_re, n_im = cmatmul(m_re, m_im, g_re, g_im)
     order = [0, 2, 1, 3]
-    return p_re[order], conj_im(p_im[order])
+    return clip16(n_re[order] >> 12), clip16(-(n_im[order] >> 12))
 
 
 def rotation_step(ex, ey, ux, uy, q_re, q_im, r_re, r_im, lanes_log2):
@@ -477,9 +490,11 @@ def centroid(taps_re, taps_im):
 
 def centering_request(moment, energy):
     """Whole-symbol centering shift k asked for by (D, T): +1, -1 or 0."""
+    if energy <= 0:
+        return 0
     if moment >= 2 * energy:
         return 1
-    if moment <= -2 * energy and energy > 0:
+    if moment <= -2 * energy:
         return -1
     return 0
 
