@@ -210,6 +210,96 @@ async def fir_cma_four_beat_blocks(dut):
     await blind_fir(dut, 2)
 
 
+def single_lane_beat(unit, x=(500, 0), y=(0, 0), reg_lane=0, reg_tap=None, reg=(1000, 0), reg_pol=0, lane=0):
+    """One beat with one nonzero symbol per polarization on one lane and one nonzero regressor."""
+    symbols = [np.zeros(unit.p, dtype=np.int64) for _ in range(4)]
+    symbols[0][lane], symbols[1][lane] = x
+    symbols[2][lane], symbols[3][lane] = y
+    regs4 = [np.zeros((unit.lanes, unit.ntaps), dtype=np.int64) for _ in range(4)]
+    tap = unit.centre if reg_tap is None else reg_tap
+    regs4[2 * reg_pol][reg_lane, tap], regs4[2 * reg_pol + 1][reg_lane, tap] = reg
+    return symbols, regs4
+
+
+async def fir_single_lane(dut, lane, reg_pol=0):
+    unit = Unit(dut)
+    await unit.start(adapt_ctrl=FIR_EN)
+    lane = min(lane, unit.lanes - 1)
+    beats = [single_lane_beat(unit, reg_tap=unit.centre - 2, lane=lane, reg_lane=lane, reg_pol=reg_pol)]
+    unit.beat(40, *beats[0])
+    expected = blind_fir_expectation(unit, beats, 0)
+    await unit.wait_until(80)
+    loads = unit.loads_of("taps")
+    index, acc_re, acc_im, _ = expected[0]
+    changed = np.argwhere(adapt.acc_value(acc_re) != adapt.acc_value(unit.reset_accumulators()[0]))
+    unit.log(f"single lane: model changes taps {changed.tolist()} to "
+             f"{[int(adapt.acc_value(acc_re)[f, n]) for f, n in changed]}; "
+             f"{len(loads)} loads at {[c for c, *_ in loads]}")
+    assert len(loads) == 1, f"{len(loads)} tap loads, expected 1"
+    compare_taps(loads[0], acc_re, acc_im, f"single lane CMA step on lane {lane}")
+
+
+@cocotb.test()
+async def fir_cma_single_lane(dut):
+    """One symbol on lane 0 of X and one X regressor: only hxx at that tap moves, by the rounded LMS step."""
+    await fir_single_lane(dut, 0)
+
+
+@cocotb.test()
+async def fir_cma_last_lane(dut):
+    """The same on the last adaptation lane."""
+    await fir_single_lane(dut, 15)
+
+
+@cocotb.test()
+async def fir_cma_y_regressor(dut):
+    """One symbol on lane 0 of X and one Y regressor: only hxy moves."""
+    await fir_single_lane(dut, 0, reg_pol=1)
+
+
+@cocotb.test()
+async def fir_lane_pairing(dut):
+    """Symbol on the last lane, regressor lane k nonzero on tap k only: the tap that moves names the lane used."""
+    unit = Unit(dut)
+    await unit.start(adapt_ctrl=FIR_EN)
+    lane = unit.lanes - 1
+    symbols, regs4 = single_lane_beat(unit, lane=lane, reg_lane=0, reg=(0, 0))
+    for k in range(min(unit.lanes, unit.ntaps)):
+        regs4[0][k, k] = 1000
+    unit.beat(40, symbols, regs4)
+    expected = blind_fir_expectation(unit, [(symbols, regs4)], 0)
+    await unit.wait_until(80)
+    loads = unit.loads_of("taps")
+    assert len(loads) == 1, f"{len(loads)} tap loads, expected 1"
+    base = adapt.acc_value(unit.reset_accumulators()[0])
+    seen = np.argwhere(loads[0][2].reshape(4, -1) != base).tolist()
+    want = np.argwhere(adapt.acc_value(expected[0][1]) != base).tolist()
+    values = [(f, n, int(loads[0][2].reshape(4, -1)[f, n]), int(loads[0][3].reshape(4, -1)[f, n])) for f, n in seen]
+    unit.log(f"error on lane {lane}: taps moved {values}, model {want} to "
+             f"{[int(adapt.acc_value(expected[0][1])[f, n]) for f, n in want]}")
+    compare_taps(loads[0], expected[0][1], expected[0][2], "lane pairing")
+
+
+@cocotb.test()
+async def tracker_single_lane(dut):
+    """x = 500 and y = 500j on lane 0 only: the tracker steps by A = e y^H of that lane."""
+    unit = Unit(dut)
+    await unit.start(adapt_ctrl=TRK_EN)
+    symbols, regs4 = single_lane_beat(unit, x=(500, 0), y=(0, 500))
+    unit.beat(40, symbols, regs4)
+    await unit.wait_until(80)
+    x, y = lane_pairs(symbols, unit.lanes)
+    _, _, dq_x = adapt.blind_error(*x, adapt.MODE_CMA, 0)
+    _, _, dq_y = adapt.blind_error(*y, adapt.MODE_CMA, 0)
+    step = adapt.tracker_step(x, y, dq_x, dq_y, *IDENTITY, unit.lanes_log2)
+    re, im = adapt.matrix_write(IDENTITY[0] << 8, IDENTITY[1] << 8, *step, MU_TRK)
+    loads = unit.loads_of("trk")
+    unit.log(f"tracker single lane: loads {[(c, list(r), list(i)) for c, _, r, i, _ in loads]}, "
+             f"model {list(adapt.acc_value(re))} {list(adapt.acc_value(im))}")
+    assert len(loads) == 1, f"{len(loads)} tracker loads, expected 1"
+    assert np.array_equal(loads[0][2], adapt.acc_value(re)) and np.array_equal(loads[0][3], adapt.acc_value(im))
+
+
 @cocotb.test()
 async def fir_leakage(dut):
     """Zero error with LEAK = 4: every write drains acc / 16."""
@@ -376,6 +466,10 @@ async def write_window(unit, index, value):
         await FallingEdge(dut.clk)
         if int(dut.ad_win_ack.value):
             assert not int(dut.ad_win_err.value), f"window write to {index} refused"
+            # hold the request through the acknowledge, drop it after
+            await FallingEdge(dut.clk)
+            dut.ad_win_req.value = 0
+            dut.ad_win_we.value = 0
             return
     raise AssertionError(f"window write to {index} not acknowledged")
 

@@ -22,6 +22,7 @@ REG_ADAPT_ERR = regs._DEFAULT["ZM_REG_ADAPT_ERR"]
 CAUSE_SINGULAR = regs._DEFAULT["ZM_CAUSE_SINGULAR"]
 IRQ_SINGULAR = 1 << regs._DEFAULT["ZM_IRQ_SINGULAR"]
 MODE_DECISION = 3
+SEQ_CMA = regs._DEFAULT["ZM_SEQ_CMA"]
 SOP_1MRAD = channel.ChannelConfig.sop_rate_from_rad_s(1e6)
 
 
@@ -84,13 +85,29 @@ class RotationBeforeDgd(channel.OpticalChannel):
         return lanes
 
 
-async def blind_acquire(bench, frames=4):
-    """Load the CD bank, commit it with the format, give the taps to the adaptation and wait for lock."""
+async def blind_acquire(bench, frames=4, staged=False):
+    """Load the CD bank, commit it with the format, give the taps to the adaptation and wait for lock.
+
+    With staged set, the sequencer starts with the host taps and the
+    adaptation takes them once the sequencer has passed WAIT, so that no
+    restart clears a start set written by the test.
+    """
     await bench.check_id()
     await bench.park()
     await bench.load_cd_bank(1)
     await bench.commit({regs.REG_SH_CD_BANK: 1, regs.REG_SH_FORMAT: bench.fmt}, ahead=2)
-    await bench.enable(adapt=True)
+    if not staged:
+        await bench.enable(adapt=True)
+        return await bench.wait_lock(frames)
+    start = bench.adc.beats
+    await bench.enable(adapt=False)
+    while True:
+        _, state = await bench.status()
+        if SEQ_CMA <= state <= regs.SEQ_LOCKED:
+            break
+        assert bench.adc.beats - start < bench.beats_per_frame, f"sequencer still in state {state}"
+    await bench.apb.write_ok(regs.REG_CTRL, regs.CTRL_SEQ_EN | regs.CTRL_ADAPT_EN)
+    bench.log(f"adaptation takes the taps in sequencer state {state}")
     return await bench.wait_lock(frames)
 
 
@@ -123,10 +140,12 @@ class BlindBase(TopTest):
     async def setup(self):
         pass
 
+    STAGED = False
+
     async def body(self):
         bench = self.bench
         await self.setup()
-        await blind_acquire(bench, frames=self.LOCK_FRAMES)
+        await blind_acquire(bench, frames=self.LOCK_FRAMES, staged=self.STAGED)
         await self.after_lock()
         await bench.run_frames(self.RUN_FRAMES + 0.2)
         state = await adapt_state(bench)
@@ -177,6 +196,7 @@ class SingularRecovered(BlindBase):
     SEED = SEED_SINGULAR
     FORMAT = framing.QPSK
     LOCK_FRAMES = 6
+    STAGED = True
     CLOCKS = 12 * 2048 * 3
     MAX_BER = 1e-4
 
@@ -211,6 +231,7 @@ class YOutputLate(BlindBase):
     SEED = SEED_YLATE
     FORMAT = framing.QPSK
     LOCK_FRAMES = 6
+    STAGED = True
     CLOCKS = 12 * 2048 * 3
     MAX_BER = 1e-4
 
