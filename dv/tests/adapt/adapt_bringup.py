@@ -98,7 +98,7 @@ class MimoModel:
         rotated = self.rot @ samples
         rotated = sat12(rotated.real) + 1j * sat12(rotated.imag)
         self.history = np.concatenate([self.history[:, 2 * p:], rotated], axis=1)
-        base = self.history.shape[1] - 2 * p - c
+        base = self.history.shape[1] - 2 * p - 2 * ((c + 1) // 2)
         out = np.zeros((2, p), dtype=complex)
         regs = np.zeros((2, self.nadapt, n), dtype=complex)
         for k in range(p):
@@ -136,7 +136,7 @@ async def cma_acquires(dut):
     block = 0
     ctrl = 0x20 | (block << 8) | (1 << 16) | (1 << 17) | (1 << 18) | (16 << 24)
     dut.cfg_adapt_ctrl.value = ctrl
-    dut.cfg_adapt_thr.value = 0x019A_0800
+    dut.cfg_adapt_thr.value = 0x019A_0040
     dut.seq_state.value = SEQ_CMA
     for _ in range(3):
         await RisingEdge(dut.clk)
@@ -145,6 +145,7 @@ async def cma_acquires(dut):
 
     pending = []
     powers = []
+    outputs = []
     converged_at = None
     dut._log.info("CMA bring-up: P=%d NTAPS=%d, %d beats, rotation 0.6 rad", p, ntaps, beats)
     for clock in range(beats + REG_LEAD + 40):
@@ -168,6 +169,7 @@ async def cma_acquires(dut):
             dut.mi_yq.value = pack(out[1].imag, 12)
             power = np.abs(out / SYM) ** 2
             powers.append(float(np.mean((power - 1.0) ** 2)))
+            outputs.append(out / SYM)
         else:
             dut.mi_valid.value = 0
         await RisingEdge(dut.clk)
@@ -183,6 +185,114 @@ async def cma_acquires(dut):
     end = float(np.mean(powers[-200:]))
     dut._log.info("modulus error: first 50 beats %.4f, last 200 beats %.4f, converged at clock %s",
                   start, end, converged_at)
+    tail = np.concatenate(outputs[-200:], axis=1)
+    cross = abs(np.vdot(tail[0], tail[1])) / np.sqrt(np.vdot(tail[0], tail[0]).real * np.vdot(tail[1], tail[1]).real)
+    dut._log.info("correlation of the X and Y outputs over the last 200 beats: %.4f", cross)
     assert end < 0.25 * start, f"CMA did not reduce the modulus error: {start:.4f} -> {end:.4f}"
     assert end < 0.05, f"modulus error after acquisition too high: {end:.4f}"
-    assert converged_at is not None, "ad_converged never rose"
+    assert cross < 0.2, f"both outputs carry the same source (correlation {cross:.3f})"
+    assert converged_at is not None and converged_at > 100, f"ad_converged rose at clock {converged_at}"
+
+
+@cocotb.test()
+async def blind_error_power(dut):
+    """Constant symbols give the CMA error power computed by hand."""
+    params = params_from_env()
+    p, ntaps = params["P"], params["NTAPS"]
+    nadapt = min(p, 16)
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    for name in ("rst_n", "mi_valid", "mi_tag", "mi_reg_valid", "fo_valid", "cp_pre_valid", "seq_clear",
+                 "seq_reseed", "sy_swap_req", "sy_yshift_req", "sy_yshift", "ad_win_req", "ad_win_we",
+                 "ad_win_addr", "ad_win_wdata", "cm_pend_format"):
+        getattr(dut, name).value = 0
+    dut.cm_pend_taps.value = ntaps
+    dut.cm_pend_mu.value = 0x8A86
+    dut.cfg_ctrl.value = ADAPT_EN
+    dut.cfg_adapt_ctrl.value = 0x20 | (16 << 24)
+    dut.cfg_adapt_thr.value = 0x019A_0800
+    dut.seq_state.value = SEQ_CMA
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    zeros = pack([0] * (nadapt * ntaps), 12)
+    for level, expected in ((724, None), (512, None), (1024, None)):
+        pw = 2 * level * level
+        dq = max(-32768, min(32767, (1048576 - pw) >> 6))
+        e = (level * dq + 8192) >> 14
+        expected = ((2 * 2 * e * e) * nadapt) >> (1 + nadapt.bit_length() - 1 + 8)
+        for _ in range(40):
+            await FallingEdge(dut.clk)
+            dut.mi_reg_valid.value = 1
+            for name in ("mi_reg_xi", "mi_reg_xq", "mi_reg_yi", "mi_reg_yq"):
+                getattr(dut, name).value = zeros
+            dut.mi_valid.value = 1
+            for name in ("mi_xi", "mi_xq", "mi_yi", "mi_yq"):
+                getattr(dut, name).value = pack([level] * p, 12)
+        await RisingEdge(dut.clk)
+        power = int(dut.ad_err.value) & 0xFFFF
+        dut._log.info("level %d: e %d, POWER %d, expected %d", level, e, power, expected)
+        assert power == expected, f"level {level}: POWER {power}, expected {expected}"
+
+
+@cocotb.test()
+async def loop_latencies(dut):
+    """One beat on each error path; its load strobes come at the specified clocks."""
+    params = params_from_env()
+    ntaps = params["NTAPS"]
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    for name in ("rst_n", "mi_valid", "mi_tag", "mi_reg_valid", "fo_valid", "cp_pre_valid", "cp_pre_tag",
+                 "seq_clear", "seq_reseed", "sy_swap_req", "sy_yshift_req", "sy_yshift", "ad_win_req",
+                 "ad_win_we", "ad_win_addr", "ad_win_wdata", "cm_pend_format"):
+        getattr(dut, name).value = 0
+    dut.cm_pend_taps.value = ntaps
+    dut.cm_pend_mu.value = 0x8A86
+    dut.cfg_ctrl.value = ADAPT_EN
+    dut.cfg_adapt_ctrl.value = 0x20 | (1 << 16) | (1 << 17) | (1 << 18) | (16 << 24)
+    dut.cfg_adapt_thr.value = 0x019A_0400
+    dut.seq_state.value = SEQ_CMA
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+
+    async def strobes(drive, clocks=30):
+        """Drive one beat with drive(1)/drive(0) and record the clock of each load strobe."""
+        seen = {}
+        for clock in range(clocks):
+            await FallingEdge(dut.clk)
+            drive(1 if clock == 0 else 0)
+            await RisingEdge(dut.clk)
+            for name in ("ad_trk_load", "ad_taps_load", "ad_rot_load"):
+                if int(getattr(dut, name).value) and name not in seen:
+                    seen[name] = clock
+        return seen
+
+    def blind(value):
+        dut.mi_valid.value = value
+        for name in ("mi_xi", "mi_xq", "mi_yi", "mi_yq"):
+            getattr(dut, name).value = pack([300] * params["P"], 12)
+
+    seen = await strobes(blind)
+    dut._log.info("blind beat on mi_* in clock 0: loads %s", seen)
+    assert seen.get("ad_trk_load") == 9, f"tracker load at {seen.get('ad_trk_load')}, expected 9"
+    assert seen.get("ad_taps_load") == 14, f"tap load at {seen.get('ad_taps_load')}, expected 14"
+    assert seen.get("ad_rot_load") == 14, f"rotation load at {seen.get('ad_rot_load')}, expected 14"
+
+    dut.seq_state.value = 7
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.fo_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.fo_valid.value = 0
+
+    def decision(value):
+        dut.cp_pre_valid.value = value
+
+    seen = await strobes(decision)
+    dut._log.info("decision beat on cp_pre_* in clock 0: loads %s", seen)
+    assert seen.get("ad_taps_load") == 15, f"tap load at {seen.get('ad_taps_load')}, expected 15"
+    assert "ad_trk_load" not in seen and "ad_rot_load" not in seen, "a decision beat moved a matrix"
