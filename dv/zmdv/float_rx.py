@@ -575,18 +575,19 @@ class BlindResult:
     lock_symbol: int
 
 
-def y_offset(symbols, start, seed, reach=2):
-    """Symbols by which the Y output lags the frame found on both outputs, from Y's own training."""
+def training_match(symbols, pol, start, seed, reach=0):
+    """Best normalized match of one output with its own training, and the lag in symbols where it is found."""
     ref = differential(framing.reference_symbols(seed, framing.QPSK)[: framing.TRN_LEN])
-    scores = []
+    best = (0.0, 0)
     for lag in range(-reach, reach + 1):
         first = start + lag
         if first < 0 or first + framing.TRN_LEN > symbols.shape[1]:
-            scores.append(0.0)
             continue
-        rx = differential(symbols[1, first: first + framing.TRN_LEN])
-        scores.append(abs(np.vdot(ref, rx)) / (np.linalg.norm(rx) + 1e-12))
-    return int(np.argmax(scores)) - reach
+        rx = differential(symbols[pol, first: first + framing.TRN_LEN])
+        score = abs(np.vdot(ref, rx)) / (np.linalg.norm(ref) * np.linalg.norm(rx) + 1e-12)
+        if score > best[0]:
+            best = (score, lag)
+    return best
 
 
 def receive_blind(link, cfg, beats, initial_taps=None):
@@ -594,7 +595,8 @@ def receive_blind(link, cfg, beats, initial_taps=None):
 
     The FIR adapts blind until the frame search, which runs on the tracker
     output after cfg.search_after beats. A singular response re-seeds the Y
-    row and the search waits another cfg.search_after beats. The carrier
+    row and the search waits another cfg.search_after beats. A Y output whose
+    own training lies whole symbols away is shifted back. The carrier
     stage and the decision-directed FIR update start on the next superframe.
     """
     ingress = Ingress(cfg)
@@ -632,7 +634,8 @@ def receive_blind(link, cfg, beats, initial_taps=None):
                 equalizer.exchange()
                 stream[:, :done] = stream[::-1, :done]
             frame_start = first + offset
-            lag = y_offset(stream, frame_start, cfg.seed_y)
+
+            _, lag = training_match(stream, 1, frame_start, cfg.seed_y, reach=2)
             if lag:
                 equalizer.shift_y(lag)
                 search_at = b + 1 + cfg.search_after // 4

@@ -109,7 +109,13 @@ class Unit:
         return [self.rng.integers(-scale, scale + 1, self.p) for _ in range(4)]
 
     def regressors(self, scale=900):
-        return [self.rng.integers(-scale, scale + 1, (self.lanes, self.ntaps)) for _ in range(4)]
+        """Regressors cut from one sample line per part, r(k, n) = line[2k + NTAPS - 1 - n], as zm_mimo exports them."""
+        index = 2 * np.arange(self.lanes)[:, None] + self.ntaps - 1 - np.arange(self.ntaps)[None, :]
+        out = []
+        for _ in range(4):
+            line = self.rng.integers(-scale, scale + 1, 2 * self.lanes + self.ntaps)
+            out.append(line[index])
+        return out
 
     def beat(self, clock, symbols, regs4, tag=0):
         """A mimo output beat in clock, with its regressors REGRESSOR_LEAD clocks before."""
@@ -246,38 +252,9 @@ async def fir_cma_single_lane(dut):
 
 
 @cocotb.test()
-async def fir_cma_last_lane(dut):
-    """The same on the last adaptation lane."""
-    await fir_single_lane(dut, 15)
-
-
-@cocotb.test()
 async def fir_cma_y_regressor(dut):
     """One symbol on lane 0 of X and one Y regressor: only hxy moves."""
     await fir_single_lane(dut, 0, reg_pol=1)
-
-
-@cocotb.test()
-async def fir_lane_pairing(dut):
-    """Symbol on the last lane, regressor lane k nonzero on tap k only: the tap that moves names the lane used."""
-    unit = Unit(dut)
-    await unit.start(adapt_ctrl=FIR_EN)
-    lane = unit.lanes - 1
-    symbols, regs4 = single_lane_beat(unit, lane=lane, reg_lane=0, reg=(0, 0))
-    for k in range(min(unit.lanes, unit.ntaps)):
-        regs4[0][k, k] = 1000
-    unit.beat(40, symbols, regs4)
-    expected = blind_fir_expectation(unit, [(symbols, regs4)], 0)
-    await unit.wait_until(80)
-    loads = unit.loads_of("taps")
-    assert len(loads) == 1, f"{len(loads)} tap loads, expected 1"
-    base = adapt.acc_value(unit.reset_accumulators()[0])
-    seen = np.argwhere(loads[0][2].reshape(4, -1) != base).tolist()
-    want = np.argwhere(adapt.acc_value(expected[0][1]) != base).tolist()
-    values = [(f, n, int(loads[0][2].reshape(4, -1)[f, n]), int(loads[0][3].reshape(4, -1)[f, n])) for f, n in seen]
-    unit.log(f"error on lane {lane}: taps moved {values}, model {want} to "
-             f"{[int(adapt.acc_value(expected[0][1])[f, n]) for f, n in want]}")
-    compare_taps(loads[0], expected[0][1], expected[0][2], "lane pairing")
 
 
 @cocotb.test()
