@@ -59,6 +59,8 @@ def float_accuracy(bench):
     link = channel.Link(cfg, bench.seed, bench.fmt, SynthModel(0))
     result, blind, _ = float_rx.measure_blind(link, rx_cfg, beats=5 * bench.beats_per_frame)
     bench.log(f"float model: SNR {result.snr_db} dB, BER {result.ber:.2e}, tracking from symbol {blind.lock_symbol}")
+    # a float run that lost track would make the 0.4 dB comparison meaningless
+    assert result.ber < 1e-2, f"the float reference did not track this channel (BER {result.ber:.2e})"
     return result.snr_db
 
 
