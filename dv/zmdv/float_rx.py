@@ -368,7 +368,7 @@ class AdaptiveEqualizer:
 
     The FIR runs CMA, then radius-directed updates (16QAM), then takes the
     decision-directed errors of the carrier stage. The rotation stage and the
-    tracker follow a phase-insensitive error on every beat throughout.
+    tracker follow the CMA error on every beat throughout.
     """
 
     def __init__(self, cfg):
@@ -428,9 +428,14 @@ class AdaptiveEqualizer:
         error, rde = self.blind_error(u[:, lanes])
         count = error.shape[1]
 
+        # Drive the tracker and rotation from the CMA error in every mode,
+        # because with the RDE error they lost track on most 16QAM channels.
+        power = np.abs(u[:, lanes]) ** 2
+        constant = u[:, lanes] * (power - self.radius2)
+
         # update the tracker
-        self.tracker = unitary(self.tracker - cfg.trk_mu * (error @ y[:, lanes].conj().T) / count)
-        back = self.tracker.conj().T @ error
+        self.tracker = unitary(self.tracker - cfg.trk_mu * (constant @ y[:, lanes].conj().T) / count)
+        back = self.tracker.conj().T @ constant
 
         # update the rotation stage through the FIR
         through = np.einsum("oin,jkn->oijk", self.taps, windows[:, lanes])
@@ -440,6 +445,7 @@ class AdaptiveEqualizer:
         # update the FIR until decisions take over
         if not self.decision_directed:
             mu = cfg.rde_mu if rde else cfg.cma_mu
+            back = self.tracker.conj().T @ error
             gradient = np.einsum("ok,ikn->oin", back, regressor[:, lanes].conj()) / count
             self.taps = (1.0 - cfg.leak) * self.taps - mu * gradient
 
