@@ -57,7 +57,7 @@ def float_accuracy(bench):
     rx_cfg = float_rx.RxConfig(p=bench.p, ntaps=bench.ntaps, nphases=bench.nphases, fmt=bench.fmt,
                                cd_ps_nm=cfg.cd_ps_nm, cd_band=coeffs.signal_band(cfg))
     link = channel.Link(cfg, bench.seed, bench.fmt, SynthModel(0))
-    result, blind, _ = float_rx.measure_blind(link, rx_cfg, beats=5 * bench.beats_per_frame)
+    result, blind, _ = float_rx.measure_blind(link, rx_cfg, beats=6 * bench.beats_per_frame, skip_frames=2)
     bench.log(f"float model: SNR {result.snr_db} dB, BER {result.ber:.2e}, tracking from symbol {blind.lock_symbol}")
     # a float run that lost track would make the 0.4 dB comparison meaningless
     assert result.ber < 1e-2, f"the float reference did not track this channel (BER {result.ber:.2e})"
