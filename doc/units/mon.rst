@@ -143,10 +143,12 @@ measurement keeps an open flag, a superframe count ``n`` and its own copy
 So a window spans exactly ``2^s`` superframes from one ``sof`` beat to
 the next ``sof`` beat that starts a window, and a change of the shift
 applies from the next window. ``seq_clear`` discards the open window of
-both measurements without publishing it. A window is published only if it
-contains exactly the expected number of reference symbols (below). If it
-does not, which happens when zm_sync rebases its counter inside the
-window, the window is dropped and a drop count is incremented instead.
+both measurements without publishing it, and a beat presented in the
+clock of ``seq_clear`` is taken after the clear. A window is published
+only if it contains exactly the expected number of reference symbols
+(below). If it does not, which happens when zm_sync rebases its counter
+inside the window, the window is dropped and a drop count is incremented
+instead.
 Reset clears the windows, the published registers and the counts.
 
 SNR and EVM
@@ -220,10 +222,10 @@ counts the training symbols of one polarization and expects
 the same clock, at most 64 clocks after the closing ``sof`` beat is at the
 unit input. Otherwise ``MON_MEAS_STATUS.BER_DROPS`` is incremented.
 
-The estimate is ``MON_BER_X / MON_BER_BITS``. It is taken on corner
-symbols only, which in 16QAM have two nearest neighbours instead of the
-average of three, so at a given SNR it reads about 0.8 times the BER of
-random data. A window of ``2^15`` superframes holds up to ``2^23`` bits,
+The estimate is ``MON_BER_X / MON_BER_BITS``. In QPSK it estimates the
+BER of the data directly. In 16QAM it is taken on corner symbols only,
+which have two nearest neighbours instead of the average of three, so at
+a given SNR it reads about two thirds of the BER of random data. A window of ``2^15`` superframes holds up to ``2^23`` bits,
 so no count overflows.
 
 Frequency readout
@@ -316,7 +318,9 @@ reset the clock before counts as low. Events count only in ARMED. When
 events of several causes come in one clock, the lowest code is recorded.
 In POST, and in ARMED once a trigger is pending, any further host trigger
 or enabled event is ignored and sets ``MON_CAP_STATUS.MISSED``. In IDLE
-and DONE every trigger is ignored without a flag.
+and DONE every trigger is ignored without a flag, and so is every event in
+the clock of an ARM command (a TRIGGER in the same write is the
+exception given below).
 
 ``MON_CAP_STATUS`` records the state, the source and cause of the record,
 MISSED and K. For a symbol record ``MON_CAP_FRAME`` holds the superframe
@@ -385,6 +389,28 @@ P  R   Row          Macro                 Count
 At P = 64 only half of each macro's rows are used, because the platform
 has no macro shallower than 64 rows. A row is written on every beat, so
 a macro needs no write mask.
+
+``zm_ram`` is the shared one-port RAM wrapper (read before write, no
+reset, read data in the clock after the enable and held until the next
+one). An array of at most 4,096 bits stays in flops. A larger one is tiled
+from one macro shape, chosen in this order:
+
+==================================== =====================
+Shape                                Macro
+==================================== =====================
+depth up to 64                       ``fakeram7_64x256``
+depth up to 128                      ``fakeram7_128x64``
+width up to 39 and depth above 256   ``fakeram7_2048x39``
+width of 256 or more                 ``fakeram7_256x256``
+any other                            ``fakeram7_256x32``
+==================================== =====================
+
+The tiles are placed side by side for the width and stacked for the
+depth, and the wrapper selects the stacked tile by the upper address
+bits. The simulation models of the macros are in ``rtl/common/macros``.
+They are listed with the sources for simulation, lint and elaboration,
+and a synthesis run must leave them out and read the macros from the
+platform's libraries instead.
 
 Reset
 -----

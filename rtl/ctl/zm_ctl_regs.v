@@ -56,6 +56,8 @@ module zm_ctl_regs #(
     synth_freq,
     ad_converged,
     ad_status,
+    ad_err,
+    ad_centroid,
     sy_found,
     sy_status,
     sy_misses,
@@ -69,6 +71,7 @@ module zm_ctl_regs #(
     mo_watchdog,
     mo_lol,
     mo_status,
+    mo_regs,
     cfg_ctrl,
     cfg_ing_skew,
     cfg_ing_dc,
@@ -76,6 +79,7 @@ module zm_ctl_regs #(
     cfg_ing_agc,
     cfg_tr_ctrl,
     cfg_adapt_ctrl,
+    cfg_adapt_thr,
     cfg_sync_ctrl,
     cfg_sync_seed_x,
     cfg_sync_seed_y,
@@ -85,6 +89,9 @@ module zm_ctl_regs #(
     cfg_mon_los,
     cfg_mon_watchdog,
     cfg_mon_lol,
+    cfg_mon_meas,
+    cfg_mon_cap_ctrl,
+    cfg_mon_cap_cmd,
     cm_pend_format,
     cm_pend_cd_bank,
     cm_pend_taps,
@@ -158,6 +165,8 @@ module zm_ctl_regs #(
   input wire [15:0] synth_freq;
   input wire ad_converged;
   input wire [31:0] ad_status;
+  input wire [31:0] ad_err;
+  input wire [31:0] ad_centroid;
   input wire sy_found;
   input wire [31:0] sy_status;
   input wire [31:0] sy_misses;
@@ -171,6 +180,7 @@ module zm_ctl_regs #(
   input wire mo_watchdog;
   input wire mo_lol;
   input wire [31:0] mo_status;
+  input wire [32*ZM_MON_RO_N-1:0] mo_regs;
 
   // configuration, pending bank and interrupt
   output wire [31:0] cfg_ctrl;
@@ -180,6 +190,7 @@ module zm_ctl_regs #(
   output wire [31:0] cfg_ing_agc;
   output wire [31:0] cfg_tr_ctrl;
   output wire [31:0] cfg_adapt_ctrl;
+  output wire [31:0] cfg_adapt_thr;
   output wire [31:0] cfg_sync_ctrl;
   output wire [31:0] cfg_sync_seed_x;
   output wire [31:0] cfg_sync_seed_y;
@@ -189,6 +200,9 @@ module zm_ctl_regs #(
   output wire [31:0] cfg_mon_los;
   output wire [31:0] cfg_mon_watchdog;
   output wire [31:0] cfg_mon_lol;
+  output wire [31:0] cfg_mon_meas;
+  output wire [31:0] cfg_mon_cap_ctrl;
+  output wire [ZM_MON_CMD_W-1:0] cfg_mon_cap_cmd;
   output wire [ZM_FMT_W-1:0] cm_pend_format;
   output wire [ZM_BANK_W-1:0] cm_pend_cd_bank;
   output wire [ZM_TAPS_W-1:0] cm_pend_taps;
@@ -225,6 +239,7 @@ module zm_ctl_regs #(
   reg [31:0] rg_ing_agc_q;
   reg [31:0] rg_tr_ctrl_q;
   reg [31:0] rg_adapt_ctrl_q;
+  reg [31:0] rg_adapt_thr_q;
   reg [31:0] rg_sync_ctrl_q;
   reg [31:0] rg_seed_x_q;
   reg [31:0] rg_seed_y_q;
@@ -234,6 +249,8 @@ module zm_ctl_regs #(
   reg [31:0] rg_mon_los_q;
   reg [31:0] rg_mon_watchdog_q;
   reg [31:0] rg_mon_lol_q;
+  reg [31:0] rg_mon_meas_q;
+  reg [31:0] rg_mon_cap_ctrl_q;
 
   // shadow, pending and active banks
   reg [ZM_FMT_W-1:0] rg_sh_format_q;
@@ -451,6 +468,12 @@ module zm_ctl_regs #(
         rg_writable = 1'b1;
       end
       ZM_REG_ADAPT_STATUS: rg_old = ad_status;
+      ZM_REG_ADAPT_THR: begin
+        rg_old = rg_adapt_thr_q;
+        rg_writable = 1'b1;
+      end
+      ZM_REG_ADAPT_ERR: rg_old = ad_err;
+      ZM_REG_ADAPT_CENTROID: rg_old = ad_centroid;
       ZM_REG_SYNC_CTRL: begin
         rg_old = rg_sync_ctrl_q;
         rg_writable = 1'b1;
@@ -497,6 +520,31 @@ module zm_ctl_regs #(
       end
       ZM_REG_MON_STATUS: rg_old = mo_status;
       ZM_REG_MON_FREQ: rg_old = fo_freq;
+      ZM_REG_MON_MEAS: begin
+        rg_old = rg_mon_meas_q;
+        rg_writable = 1'b1;
+      end
+      ZM_REG_MON_SNR_X: rg_old = mo_regs[ZM_MON_RO_SNR_X*32+:32];
+      ZM_REG_MON_SNR_Y: rg_old = mo_regs[ZM_MON_RO_SNR_Y*32+:32];
+      ZM_REG_MON_EVM: rg_old = mo_regs[ZM_MON_RO_EVM*32+:32];
+      ZM_REG_MON_MSE_X: rg_old = mo_regs[ZM_MON_RO_MSE_X*32+:32];
+      ZM_REG_MON_MSE_Y: rg_old = mo_regs[ZM_MON_RO_MSE_Y*32+:32];
+      ZM_REG_MON_MEAS_STATUS: rg_old = mo_regs[ZM_MON_RO_MEAS_STATUS*32+:32];
+      ZM_REG_MON_BER_X: rg_old = mo_regs[ZM_MON_RO_BER_X*32+:32];
+      ZM_REG_MON_BER_Y: rg_old = mo_regs[ZM_MON_RO_BER_Y*32+:32];
+      ZM_REG_MON_BER_BITS: rg_old = mo_regs[ZM_MON_RO_BER_BITS*32+:32];
+      ZM_REG_MON_FREQ_COARSE: rg_old = mo_regs[ZM_MON_RO_FREQ_COARSE*32+:32];
+      ZM_REG_MON_FREQ_FINE: rg_old = mo_regs[ZM_MON_RO_FREQ_FINE*32+:32];
+      ZM_REG_MON_CAP_CTRL: begin
+        rg_old = rg_mon_cap_ctrl_q;
+        rg_writable = 1'b1;
+      end
+      ZM_REG_MON_CAP_CMD: begin
+        rg_old = 32'd0;
+        rg_writable = 1'b1;
+      end
+      ZM_REG_MON_CAP_STATUS: rg_old = mo_regs[ZM_MON_RO_CAP_STATUS*32+:32];
+      ZM_REG_MON_CAP_FRAME: rg_old = mo_regs[ZM_MON_RO_CAP_FRAME*32+:32];
       ZM_REG_SEQ_TO_WAIT: begin
         rg_old = {16'd0, rg_seq_to_q[0*ZM_SEQ_TO_W+:ZM_SEQ_TO_W]};
         rg_writable = 1'b1;
@@ -539,7 +587,7 @@ module zm_ctl_regs #(
       rg_err = !rg_writable || !rg_range_ok ||
           ((ap_addr == ZM_REG_COMMIT) && cm_busy) ||
           ((ap_addr == ZM_REG_COMMIT_CANCEL) && cm_cancel_block);
-    end else if (ap_addr != ZM_REG_COMMIT_CANCEL) begin
+    end else if ((ap_addr != ZM_REG_COMMIT_CANCEL) && (ap_addr != ZM_REG_MON_CAP_CMD)) begin
       rg_rdata = rg_old;
     end
   end
@@ -550,6 +598,8 @@ module zm_ctl_regs #(
   assign cm_cancel_req = rg_wr && (ap_addr == ZM_REG_COMMIT_CANCEL) &&
       rg_merged[ZM_COMMIT_CANCEL_REQ];
   assign sq_restart = rg_wr && (ap_addr == ZM_REG_CTRL) && rg_merged[ZM_CTRL_RESTART];
+  assign cfg_mon_cap_cmd = (rg_wr && (ap_addr == ZM_REG_MON_CAP_CMD)) ?
+      rg_merged[ZM_MON_CMD_W-1:0] : {ZM_MON_CMD_W{1'b0}};
 
   // write control, interrupt enable and timeouts
   always @(posedge clk or negedge rst_n) begin
@@ -582,6 +632,7 @@ module zm_ctl_regs #(
       rg_ing_agc_q <= ZM_RST_ING_AGC;
       rg_tr_ctrl_q <= ZM_RST_TR_CTRL;
       rg_adapt_ctrl_q <= ZM_RST_ADAPT_CTRL;
+      rg_adapt_thr_q <= ZM_RST_ADAPT_THR;
       rg_sync_ctrl_q <= ZM_RST_SYNC_CTRL;
       rg_seed_x_q <= ZM_RST_SYNC_SEED_X;
       rg_seed_y_q <= ZM_RST_SYNC_SEED_Y;
@@ -591,6 +642,8 @@ module zm_ctl_regs #(
       rg_mon_los_q <= ZM_RST_MON_LOS;
       rg_mon_watchdog_q <= ZM_RST_MON_WATCHDOG;
       rg_mon_lol_q <= ZM_RST_MON_LOL;
+      rg_mon_meas_q <= ZM_RST_MON_MEAS;
+      rg_mon_cap_ctrl_q <= ZM_RST_MON_CAP_CTRL;
     end else if (rg_wr) begin
       case (ap_addr)
         ZM_REG_ING_SKEW: rg_ing_skew_q <= rg_merged;
@@ -599,6 +652,7 @@ module zm_ctl_regs #(
         ZM_REG_ING_AGC: rg_ing_agc_q <= rg_merged;
         ZM_REG_TR_CTRL: rg_tr_ctrl_q <= rg_merged;
         ZM_REG_ADAPT_CTRL: rg_adapt_ctrl_q <= rg_merged;
+        ZM_REG_ADAPT_THR: rg_adapt_thr_q <= rg_merged;
         ZM_REG_SYNC_CTRL: rg_sync_ctrl_q <= rg_merged;
         ZM_REG_SYNC_SEED_X: rg_seed_x_q <= rg_merged;
         ZM_REG_SYNC_SEED_Y: rg_seed_y_q <= rg_merged;
@@ -608,6 +662,8 @@ module zm_ctl_regs #(
         ZM_REG_MON_LOS: rg_mon_los_q <= rg_merged;
         ZM_REG_MON_WATCHDOG: rg_mon_watchdog_q <= rg_merged;
         ZM_REG_MON_LOL: rg_mon_lol_q <= rg_merged;
+        ZM_REG_MON_MEAS: rg_mon_meas_q <= rg_merged;
+        ZM_REG_MON_CAP_CTRL: rg_mon_cap_ctrl_q <= rg_merged;
         default: ;
       endcase
     end
@@ -746,6 +802,7 @@ module zm_ctl_regs #(
   assign cfg_ing_agc = rg_ing_agc_q;
   assign cfg_tr_ctrl = rg_tr_ctrl_q;
   assign cfg_adapt_ctrl = rg_adapt_ctrl_q;
+  assign cfg_adapt_thr = rg_adapt_thr_q;
   assign cfg_sync_ctrl = rg_sync_ctrl_q;
   assign cfg_sync_seed_x = rg_seed_x_q;
   assign cfg_sync_seed_y = rg_seed_y_q;
@@ -755,6 +812,8 @@ module zm_ctl_regs #(
   assign cfg_mon_los = rg_mon_los_q;
   assign cfg_mon_watchdog = rg_mon_watchdog_q;
   assign cfg_mon_lol = rg_mon_lol_q;
+  assign cfg_mon_meas = rg_mon_meas_q;
+  assign cfg_mon_cap_ctrl = rg_mon_cap_ctrl_q;
   assign cm_pend_format = rg_pd_format_q;
   assign cm_pend_cd_bank = rg_pd_cd_bank_q;
   assign cm_pend_taps = rg_pd_taps_q;
