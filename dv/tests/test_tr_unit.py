@@ -45,14 +45,6 @@ def test_tr_forced_slip():
     tr_run(16, "forced_slip", TR_SLIP_PPM=300, TR_BLOCKS=420)
 
 
-MODEL_CASES = [
-    pytest.param(8, -200),
-    pytest.param(64, 150, marks=pytest.mark.xfail(
-        strict=False, reason="the model matched the RTL, but after 220 blocks the word was still 12 ppm off "
-        "after the transient at the handover; lengthened to 300 blocks and not yet rerun")),
-]
-
-
-@pytest.mark.parametrize("p, offset", MODEL_CASES)
+@pytest.mark.parametrize("p, offset", [(8, -200), (64, 150)])
 def test_tr_model_with_aid(p, offset):
     tr_run(p, "pull_in", seed=3000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=BLOCKS[p] + 20, TR_CHECK_MODEL=1)
