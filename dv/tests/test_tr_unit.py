@@ -1,28 +1,50 @@
-"""zm_tr unit tests: delay and reset, pull-in and forced slips."""
+"""zm_tr unit tests: delay and reset, pull-in with the frequency aid, a clock ramp and forced slips."""
 
 import pytest
 
 from zmdv.sim import run
 
 TR = ("common/common.f", "tr/tr.f")
+OFFSETS = [-200, -100, 0, 100, 200]
+
+
+def tr_run(p, testcase, seed=1, **env):
+    # Cases of one build run in parallel, and each seed has its own run folder.
+    run("zm_tr", "tr.tr_unit_tb", {"P": p}, f"tr_unit_p{p}", filelists=TR, testcase=testcase, seed=seed,
+        extra_env={key: str(value) for key, value in env.items()})
 
 
 @pytest.mark.parametrize("p", [4, 8, 16, 64])
 def test_tr_delay_and_reset(p):
-    run("zm_tr", "tr.tr_unit_tb", {"P": p}, f"tr_unit_p{p}", filelists=TR, testcase="delay_and_reset")
+    tr_run(p, "delay_and_reset")
 
 
-@pytest.mark.parametrize("offset", [200, -200])
-def test_tr_pull_in(offset):
-    run("zm_tr", "tr.tr_unit_tb", {"P": 8}, "tr_unit_p8", filelists=TR, testcase="pull_in",
-        extra_env={"TR_OFFSET_PPM": str(offset)})
+# blocks per pull-in case: enough for the 200-block lock bound where a block is cheap to
+# simulate, and 40 blocks past a lock by block 160 where it is not
+BLOCKS = {4: 200, 8: 200, 16: 240, 64: 300}
 
 
-@pytest.mark.parametrize("offset", [20, -20])
-def test_tr_pull_in_p64(offset):
-    run("zm_tr", "tr.tr_unit_tb", {"P": 64}, "tr_unit_p64", filelists=TR, testcase="pull_in",
-        extra_env={"TR_OFFSET_PPM": str(offset)})
+@pytest.mark.parametrize("offset", OFFSETS)
+@pytest.mark.parametrize("p", [4, 8, 16, 64])
+def test_tr_pull_in(p, offset):
+    tr_run(p, "pull_in", seed=1000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=BLOCKS[p])
+
+
+# offsets inside the synthesizer range, so the word is not held at a rail and the
+# recentering term can bring the offset back
+@pytest.mark.parametrize("p, offset", [(16, 150), (64, -150)])
+def test_tr_recentering(p, offset):
+    tr_run(p, "pull_in", seed=2000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=820)
+
+
+def test_tr_ramp():
+    tr_run(16, "ramp", TR_BLOCKS=700)
 
 
 def test_tr_forced_slip():
-    run("zm_tr", "tr.tr_unit_tb", {"P": 8}, "tr_unit_p8", filelists=TR, testcase="forced_slip")
+    tr_run(16, "forced_slip", TR_SLIP_PPM=300, TR_BLOCKS=420)
+
+
+@pytest.mark.parametrize("p, offset", [(8, -200), (64, 150)])
+def test_tr_model_with_aid(p, offset):
+    tr_run(p, "pull_in", seed=3000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=BLOCKS[p] + 20, TR_CHECK_MODEL=1)
