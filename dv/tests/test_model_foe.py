@@ -1,7 +1,6 @@
 """foe model: CORDIC, coarse estimate, NCO derotation and the pilot loop."""
 
 import numpy as np
-import pytest
 
 from model_drive import bus_fields, run
 from zmdv.model import foe, frame, fxp
@@ -78,9 +77,6 @@ def test_coarse_estimate_and_pilot_loop():
     assert model.expect["coarse"][-1]["coarse"] == 1
 
 
-@pytest.mark.xfail(reason="the floor (>>> 6) of the 8-bit differentials biases the training residual by -0.0002 "
-                          "to -0.001 turn per symbol at the QPSK level, and TRN_EN applies it whole every superframe",
-                   strict=False)
 def test_training_correction_is_unbiased():
     p = 8
     rng = np.random.default_rng(6)

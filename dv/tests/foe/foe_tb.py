@@ -9,6 +9,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, ReadOnly
 
+from zmdv import boundary
+
 P = int(os.environ.get("ZM_PARAMS", "P=8").split("=")[1].split(",")[0])
 SEED_X = 0x5D2C47
 SEED_Y = 0x1B6E93
@@ -216,8 +218,16 @@ async def run_channel(dut, offsets, superframes, coarse_error, rng):
 async def edge_and_sign_change(dut):
     """The word follows +0.24 Rs, then -0.24 Rs after a sign change."""
     await reset(dut, 3)
+    probe = boundary.Probe(dut, ["foe"], P).start()
     rng = random.Random(7)
     words = await run_channel(dut, [0.24, 0.24, -0.24, -0.24], 4, 0.004, rng)
+    probe.stop()
+
+    # compare every clock with the bit-exact model, across trainings and pilots
+    mismatch, summary = boundary.check("foe", probe.records, P)
+    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
+    assert mismatch is None, str(mismatch)
+    assert summary["freq"] > 4, "too few frequency updates compared"
     assert abs(words[1][0] - 0.24) < 2e-4, words
     assert words[1][1] == 1
     assert abs(words[3][0] + 0.24) < 2e-4, words

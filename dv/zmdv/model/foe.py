@@ -14,6 +14,7 @@ CORDIC_W = 21
 CORDIC_TABLE = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 RUN_STATES = (4, 5, 6, 7, 8)
 LOOP_DELAY = 31
+TRN_LAG = 32
 OUT_DELAY = 7
 COARSE_DELAY = 9
 RST_GAIN = 0x0C06
@@ -131,33 +132,37 @@ class FoeModel(UnitModel):
 
     def training_update(self, out, tag, number, ctrl, running):
         if tag.sof and tag.trn:
-            self.training = {"next": 1, "prev": None, "sum": np.zeros(2, dtype=np.int64)}
+            self.training = {"next": 1, "q": []}
         elif self.training is not None and tag.trn and tag.beat == self.training["next"]:
             self.training["next"] += 1
         else:
             self.training = None
             return
         quads = np.array([[ref_quadrant(ref, lane) for lane in range(self.p)] for ref in (tag.ref_x, tag.ref_y)])
+        beat_q = []
         for pol in range(2):
             re, im = rotq(out[2 * pol], out[2 * pol + 1], quads[pol])
-            q_re, q_im = re >> 4, im >> 4
-            prev = self.training["prev"]
-            prev_re = np.concatenate([[0 if prev is None else prev[pol][0]], q_re[:-1]])
-            prev_im = np.concatenate([[0 if prev is None else prev[pol][1]], q_im[:-1]])
-            dr = (q_re * prev_re + q_im * prev_im) >> 6
-            di = (q_im * prev_re - q_re * prev_im) >> 6
-            if prev is None:
-                dr[0] = di[0] = 0
-            self.training["sum"] += np.array([dr.sum(), di.sum()])
-            self.training.setdefault("last", {})[pol] = (int(q_re[-1]), int(q_im[-1]))
-        self.training["prev"] = self.training["last"]
-        self.training["last"] = {}
+            beat_q.append((fxp.i64(re) >> 4, fxp.i64(im) >> 4))
+        self.training["q"].append(beat_q)
         if tag.beat != self.block_beats - 1:
             return
-        total = fxp.wrap(self.training["sum"], 18)
+        q_re = np.stack([np.concatenate([b[pol][0] for b in self.training["q"]]) for pol in range(2)])
+        q_im = np.stack([np.concatenate([b[pol][1] for b in self.training["q"]]) for pol in range(2)])
         self.training = None
+        angles = []
+        for lag in (1, TRN_LAG):
+            cur_re, cur_im = q_re[:, lag:], q_im[:, lag:]
+            old_re, old_im = q_re[:, :-lag], q_im[:, :-lag]
+            d_re = (cur_re * old_re + cur_im * old_im) >> 6
+            d_im = (cur_im * old_re - cur_re * old_im) >> 6
+            total = fxp.wrap(np.array([d_re.sum(), d_im.sum()]), 18)
+            angles.append(atan(total[0], total[1]))
+        # the lag-1 angle picks the turn count of the lag-32 angle
+        r1, r32 = angles
+        turns = (TRN_LAG * r1 - r32 + (1 << (ANGLE_W - 1))) >> ANGLE_W
+        dfreq = ((r32 + turns * (1 << ANGLE_W)) * ((1 << (PHASE_W - ANGLE_W)) // TRN_LAG)) % (1 << PHASE_W)
         if running and fxp.field(ctrl, 0, 1):
-            self.add_update(number, 0, atan(total[0], total[1]) * 256)
+            self.add_update(number, 0, int(dfreq))
 
     def leave(self, rec):
         while self.leaving and self.leaving[0][0] + OUT_DELAY <= self.time:
