@@ -86,6 +86,7 @@ class FoeModel(UnitModel):
         self.freq = 0
         self.updates = {}
         self.lock_count = 0
+        self.prev_error = None
         self.coarse_done = 0
         self.training = None
         self.coarse_due.clear()
@@ -125,10 +126,14 @@ class FoeModel(UnitModel):
         kp = fxp.field(gain, 0, 5)
         ki = fxp.field(gain, 8, 5)
         self.add_update(number, (error * 256) >> kp, (error * 256) >> (ki + 6))
-        if abs(error) < fxp.field(ctrl, 8, 8) * 64:
+        # count pilots whose error changed little since the last pilot
+        if self.prev_error is None:
+            self.lock_count = 0
+        elif abs(int(fxp.wrap(error - self.prev_error, ANGLE_W))) < fxp.field(ctrl, 8, 8) * 64:
             self.lock_count = min(self.lock_count + 1, 255)
         else:
             self.lock_count = 0
+        self.prev_error = error
 
     def training_update(self, out, tag, number, ctrl, running):
         if tag.sof and tag.trn:
@@ -183,6 +188,7 @@ class FoeModel(UnitModel):
             self.freq = int(fxp.uwrap(angle * 256, PHASE_W))
             self.updates = {}
             self.lock_count = 0
+            self.prev_error = None
             self.coarse_done = 1
         self.leave(rec)
         if rec["sy_valid"]:
