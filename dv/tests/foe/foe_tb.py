@@ -162,7 +162,7 @@ async def exact_derotation(dut):
     dut._log.info("%d beats derotated exactly", len(sent))
 
 
-async def run_channel(dut, offsets, superframes, coarse_error, rng):
+async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False):
     """Drive framed beats with a given offset per superframe; return the word after each."""
     await FallingEdge(dut.clk)
     start = offsets[0] + coarse_error
@@ -181,6 +181,8 @@ async def run_channel(dut, offsets, superframes, coarse_error, rng):
         turn = offsets[sf]
         for beat in range(BEATS_SF):
             tag = tag_of(beat, sf)
+            if token and sf == 0 and beat == 0:
+                tag |= 1
             xs, ys = [], []
             for lane in range(P):
                 m = beat * P + lane
@@ -232,6 +234,21 @@ async def edge_and_sign_change(dut):
     assert words[1][1] == 1
     assert abs(words[3][0] + 0.24) < 2e-4, words
     assert words[3][1] == 1
+
+
+@cocotb.test()
+async def lock_on_steady_phase(dut):
+    """With the smallest loop gains the carrier phase stays, so the pilot error is large but steady, and the unit locks."""
+    await reset(dut, 3)
+    dut.cm_pend_foe_gain.value = 0x1F1F
+    probe = boundary.Probe(dut, ["foe"], P).start()
+    rng = random.Random(11)
+    words = await run_channel(dut, [0.01, 0.01], 2, 0.0, rng, token=True)
+    probe.stop()
+    mismatch, summary = boundary.check("foe", probe.records, P)
+    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
+    assert mismatch is None, str(mismatch)
+    assert words[1][1] == 1, f"no lock on a steady pilot error: {words}"
 
 
 async def one_beat_passes_through(dut, rng):
