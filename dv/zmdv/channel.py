@@ -14,6 +14,8 @@ LIGHT_SPEED = 299792458.0
 
 TX_TAPS = 257
 INTERP_TAPS = 32
+# samples kept before the oldest requested time
+DROP_MARGIN = 1024
 ADC_BITS = 8
 ADC_MIN = -(1 << (ADC_BITS - 1))
 ADC_MAX = (1 << (ADC_BITS - 1)) - 1
@@ -210,10 +212,13 @@ class AdcSampler:
         synth_ppm = self.synth.ppm() if self.synth is not None else 0.0
         return (1.0 + self.cfg.clock_ppm * 1e-6) / (1.0 + synth_ppm * 1e-6)
 
-    def _ensure(self, last):
+    def _ensure(self, first, last):
         while self.buffer_start + self.buffer.shape[1] <= last + INTERP_TAPS:
             self.buffer = np.concatenate([self.buffer, self.optical.next_block()], axis=1)
-        drop = int(self.time) - INTERP_TAPS - 64 - self.buffer_start
+        # Keep every sample that the first time of this request and a rewind
+        # by the driver's flush can still reach; the end of the request would
+        # drop the start of its own window.
+        drop = int(first) - INTERP_TAPS - DROP_MARGIN - self.buffer_start
         if drop > 65536:
             self.buffer = self.buffer[:, drop:]
             self.buffer_start += drop
@@ -229,7 +234,7 @@ class AdcSampler:
         self.samples_out += count
         if self.mode == "zero":
             return np.zeros((4, count), dtype=np.int8)
-        self._ensure(int(times[-1]) + int(max(self.cfg.skew)) + 2)
+        self._ensure(times[0] - max(abs(s) for s in self.cfg.skew), int(times[-1]) + int(max(self.cfg.skew)) + 2)
         t = times[None, :] - np.asarray(self.cfg.skew, dtype=float)[:, None] - self.buffer_start
         base = np.floor(t).astype(np.int64)
         phase = np.rint((t - base) * INTERP_PHASES).astype(np.int64)
