@@ -110,12 +110,19 @@ class Probe:
         from cocotb.triggers import ReadOnly, RisingEdge
 
         clk = self.dut.clk
+        # Read the simulator's bit strings directly: building a LogicArray for
+        # each of some hundred signals every clock would dominate the run time.
+        always = [(name, self.handles[name]._handle.get_signal_val_binstr) for name in self.always]
+        qualified = [(name, self.handles[name]._handle.get_signal_val_binstr, qualifier)
+                     for name, qualifier in self.qualified]
+        edge = RisingEdge(clk)
+        read_only = ReadOnly()
         while True:
-            await RisingEdge(clk)
-            await ReadOnly()
-            rec = {name: int(self.handles[name].value) for name in self.always}
-            for name, qualifier in self.qualified:
-                rec[name] = int(self.handles[name].value) if rec.get(qualifier, 0) else 0
+            await edge
+            await read_only
+            rec = {name: int(read(), 2) for name, read in always}
+            for name, read, qualifier in qualified:
+                rec[name] = int(read(), 2) if rec.get(qualifier, 0) else 0
             self.records.append(rec)
 
     def start(self):
