@@ -66,7 +66,8 @@ class ResetMidTraffic(TopTest):
 
         # the receiver restarts from the reset values and locks again
         ctrl = await bench.apb.read_ok(regs.REG_CTRL)
-        assert ctrl == regs.CTRL_SEQ_EN | regs.CTRL_ADAPT_EN, f"CTRL reads 0x{ctrl:08x} after reset"
+        reset_ctrl = regs.load()["ZM_RST_CTRL"]
+        assert ctrl == reset_ctrl, f"CTRL reads 0x{ctrl:08x} after reset, its reset value is 0x{reset_ctrl:08x}"
         active = await bench.apb.read_ok(regs.REG_SH_CD_BANK + regs.ACTIVE_OFFSET)
         assert active == 0, f"ACT_CD_BANK reads {active} after reset"
         await bench.acquire(frames=4)
