@@ -72,6 +72,7 @@ class AdaptModel(UnitModel):
         self.detect = deque([(0, 256)] * DETECT_DELAY, maxlen=DETECT_DELAY + 1)
         self.level = 0
         self.converged = None
+        self.converged_q = 0
 
     def reset_taps(self):
         re = np.zeros((4, self.ntaps), dtype=np.int64)
@@ -239,7 +240,9 @@ class AdaptModel(UnitModel):
         if level and not self.level:
             self.emit("singular", {})
         self.level = level
-        converged = int(not owner)
+        # ad_converged is a register that leaves reset low
+        converged = self.converged_q
+        self.converged_q = int(not owner)
         if converged != self.converged:
             self.converged = converged
             self.emit("converged", {"converged": converged})
