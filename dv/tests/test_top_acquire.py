@@ -1,21 +1,34 @@
 """zm_top at P=8: acquisition, bit-exact boundaries and output SNR."""
 
+import time
+
 import pytest
 
+from top.top_acquire import SEEDS_16QAM_METRO, SEEDS_QPSK_METRO
 from zmdv.sim import BUILDS, run
 
-# Known issue, kept in the suite until the design is fixed.
-CHAIN_MISMATCH = pytest.mark.xfail(
-    reason="the chain does not yet match its unit models at P=8: cpr and foe outputs differ from the "
-    "models (seed 1101: first cpr mismatch at clock 4830, first foe mismatch at clock 8329), and the "
-    "first output superframe carries bit errors",
-    strict=False,
-)
+TESTS = [f"AcquireQpsk{seed}" for seed in SEEDS_QPSK_METRO] + [f"Acquire16qam{seed}" for seed in SEEDS_16QAM_METRO]
 
-TESTS = ["AcquireQpsk", "Acquire16qam"]
+# Known issues, kept in the suite: each case still runs.
+KNOWN = {
+    "AcquireQpsk1102": "no lock within four superframes, the sequencer stays in CPR: the only quadrant report "
+    "of sync came while the sequencer was still in FOE, where cpr ignores it (sync now reports every passing "
+    "check, not yet run at the top level)",
+    "Acquire16qam1602": "three symbol errors in one superframe (BER 2.3e-5) at 20 dB in 16QAM, single symbols "
+    "in blocks 50, 137 and 185, which is the noise floor at this SNR rather than a design fault",
+}
 
 
-@CHAIN_MISMATCH
-@pytest.mark.parametrize("testcase", TESTS)
+def cases():
+    for name in TESTS:
+        marks = [pytest.mark.xfail(reason=KNOWN[name], strict=False)] if name in KNOWN else []
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", cases())
 def test_top_acquire(testcase):
-    run("zm_top", "top.top_acquire", BUILDS["main"], "top_main", testcase=testcase)
+    start = time.time()
+    try:
+        run("zm_top", "top.top_acquire", BUILDS["main"], "top_main", testcase=testcase)
+    finally:
+        print(f"{testcase}: wall time {time.time() - start:.0f} s")

@@ -173,6 +173,8 @@ class Bench:
         bank = 1 - active if bank is None else bank
         gain = await self.load_cd_bank(bank)
         await self.commit({regs.REG_SH_CD_BANK: bank, regs.REG_SH_FORMAT: self.fmt}, ahead=2)
+        status = await self.apb.read_ok(regs.REG_COMMIT_STATUS)
+        assert not status & regs.COMMIT_OFFBOUND, f"start-up commit applied off its boundary, status 0x{status:08x}"
         await self.load_taps(gain, tap_cfg=tap_cfg)
         await self.enable(adapt=False)
         return await self.wait_lock(frames)

@@ -6,10 +6,14 @@ from zmdv import channel, framing
 
 from .bench import METRO, TopTest
 
-SEED_QPSK_METRO = 1101
-SEED_16QAM_METRO = 1601
+SEEDS_QPSK_METRO = (1101, 1102, 1103)
+SEEDS_16QAM_METRO = (1601, 1602, 1603)
+SNR_DB = 20.0
+
 
 class AcquireBase(TopTest):
+    """Reset to lock at 20 dB with CD bank and taps loaded over APB, then two superframes of traffic."""
+
     CLOCKS = 9 * 2048 * 3
     RUN_FRAMES = 2
 
@@ -17,27 +21,17 @@ class AcquireBase(TopTest):
         bench = self.bench
         await bench.acquire(frames=4)
         await bench.run_frames(self.RUN_FRAMES + 0.2)
-        worst = bench.check_decoder(min_frames=self.RUN_FRAMES - 1)
+        bench.check_decoder(min_frames=self.RUN_FRAMES - 1, max_ber=0.0)
         bench.report_snr()
         bench.check_boundaries()
-        assert worst <= self.MAX_BER, f"BER {worst:.2e} above {self.MAX_BER:.2e}"
 
 
-@pyuvm.test()
-class AcquireQpsk(AcquireBase):
-    """Reset to lock in QPSK at 20 dB with CD bank and taps loaded over APB."""
-
-    CHANNEL = channel.ChannelConfig(snr_db=20.0, **METRO)
-    SEED = SEED_QPSK_METRO
-    FORMAT = framing.QPSK
-    MAX_BER = 1e-4
-
-
-@pyuvm.test()
-class Acquire16qam(AcquireBase):
-    """Reset to lock in 16QAM at 22 dB with CD bank and taps loaded over APB."""
-
-    CHANNEL = channel.ChannelConfig(snr_db=22.0, **METRO)
-    SEED = SEED_16QAM_METRO
-    FORMAT = framing.QAM16
-    MAX_BER = 1e-4
+# one test class per named seed, for example AcquireQpsk1101
+for _seed, _fmt, _prefix in [(s, framing.QPSK, "AcquireQpsk") for s in SEEDS_QPSK_METRO] + \
+        [(s, framing.QAM16, "Acquire16qam") for s in SEEDS_16QAM_METRO]:
+    _name = f"{_prefix}{_seed}"
+    globals()[_name] = pyuvm.test()(type(_name, (AcquireBase,), {
+        "CHANNEL": channel.ChannelConfig(snr_db=SNR_DB, **METRO),
+        "SEED": _seed,
+        "FORMAT": _fmt,
+    }))
