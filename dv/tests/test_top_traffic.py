@@ -1,18 +1,10 @@
 """zm_top at P=8: gaps, a format change under traffic and reset in mid-traffic."""
 
+import time
+
 import pytest
 
 from zmdv.sim import BUILDS, run
-
-# Known issue, kept in the suite until the design is fixed. These cases
-# start from an acquisition that test_top_acquire shows failing, so they are
-# not run until it passes.
-CHAIN_MISMATCH = pytest.mark.xfail(
-    reason="depends on the acquisition that test_top_acquire shows failing: cpr and foe outputs differ "
-    "from their models and the 16QAM lock drops back to frame search",
-    run=False,
-    strict=False,
-)
 
 CASES = [
     ("top.top_gaps", "GapsInTrainingPilotCommit"),
@@ -21,7 +13,19 @@ CASES = [
 ]
 
 
-@CHAIN_MISMATCH
+# Known issue, kept in the suite: these cases run, but none has yet been
+# seen to pass since the chain was made bit-exact at P=8.
+NOT_YET_PASSED = pytest.mark.xfail(
+    reason="not yet run to completion since the chain fixes; the outcome is unknown",
+    strict=False,
+)
+
+
+@NOT_YET_PASSED
 @pytest.mark.parametrize("module,testcase", CASES, ids=[c[1] for c in CASES])
 def test_top_traffic(module, testcase):
-    run("zm_top", module, BUILDS["main"], "top_main", testcase=testcase)
+    start = time.time()
+    try:
+        run("zm_top", module, BUILDS["main"], "top_main", testcase=testcase)
+    finally:
+        print(f"{testcase}: wall time {time.time() - start:.0f} s")
