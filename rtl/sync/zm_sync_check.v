@@ -244,11 +244,14 @@ module zm_sync_check #(
         ck_quad_done <= 1'b0;
       end else if (ck_decide && ck_found) begin
         if (ck_best_count[0] >= {1'b0, ck_agree} && ck_best_count[1] >= {1'b0, ck_agree}) begin
+          // Report the quadrants of every passing check. zm_cpr takes them
+          // only in its reference states, so a check that passes while the
+          // sequencer is still in FOE must not use up the only report.
           ck_ok <= 1'b1;
+          ck_quad_valid <= 1'b1;
+          ck_quad_x <= ck_best[0];
+          ck_quad_y <= ck_best[1];
           if (ck_quad_pending) begin
-            ck_quad_valid <= 1'b1;
-            ck_quad_x <= ck_best[0];
-            ck_quad_y <= ck_best[1];
             ck_quad_pending <= 1'b0;
             ck_quad_done <= 1'b1;
           end

@@ -347,7 +347,7 @@ async def drive_cp(dut, beats):
 
 @cocotb.test()
 async def training_check(dut):
-    """Quadrants come from the first passing check, misses are counted."""
+    """Quadrants come from every passing check, misses are counted."""
     await reset(dut)
     rng = random.Random(4)
     await acquire(dut, 1, 20)
@@ -360,7 +360,7 @@ async def training_check(dut):
     assert result == {"ok": 0, "miss": 1, "quad": None}
     result = await drive_cp(dut, training_beats(rng, 2, 2, errors=16))
     dut._log.info("third check with 16 errors: %s", result)
-    assert result == {"ok": 1, "miss": 0, "quad": None}
+    assert result == {"ok": 1, "miss": 0, "quad": (2, 2)}
     assert int(dut.sy_misses.value) == 1
     if B > 1:
         broken = training_beats(rng, 0, 0)

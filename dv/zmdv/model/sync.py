@@ -248,7 +248,7 @@ class SyncModel(UnitModel):
         if not self.found:
             return
         self.emit("check", {"ok": int(passed), "miss": int(not passed)})
-        if passed and not self.quad_done:
+        if passed:
             self.quad_done = 1
             self.emit("quad", {"quad_x": int(best[0]), "quad_y": int(best[1])})
         if not passed:
