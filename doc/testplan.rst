@@ -93,11 +93,12 @@ Features and cover points
 ============================== ================================================= ============================================ ==========
 Feature                        Cover points                                      Test                                         Status
 ============================== ================================================= ============================================ ==========
-acquisition, fixed taps        reset to LOCKED in QPSK and in 16QAM, CD bank     ``AcquireQpsk``, ``Acquire16qam``            written
-                               loaded and committed while unlocked
+acquisition, fixed taps        reset to LOCKED in QPSK and in 16QAM, CD bank     ``AcquireQpsk<seed>``,                       written
+                               loaded and committed while unlocked               ``Acquire16qam<seed>``
 bit-exact chain                every unit boundary and the LLR port match the    every test with the probe on                 written
                                models
-output SNR                     DUT against float model and channel SNR, printed  ``AcquireQpsk``, ``Acquire16qam``            written
+output SNR                     DUT against float model and channel SNR, printed  ``AcquireQpsk<seed>``,                       written
+                                                                                 ``Acquire16qam<seed>``
 gaps in ``adc_valid``          random gaps, gaps inside the training, inside a   ``GapsInTrainingPilotCommit``                written
                                pilot block and around a commit token
 format change                  QPSK to 16QAM on the programmed superframe,       ``FormatChangeUnderTraffic``                 written
@@ -177,19 +178,23 @@ Results
 The table gives the state of the top-level tests at P=8. Runs from the CI
 setting start from a random initial state (``+verilator+rand+reset+2``).
 
-==================== ========================================================================
-Test                 Result
-==================== ========================================================================
-``AcquireQpsk``      random initial state: the first tap window write is never acknowledged
-                     (zm_adapt keeps shifting the Y row, its ``sy_yshift`` inputs are not
-                     connected). Zero initial state: LOCKED after 2.79 superframes, BER
-                     5.3e-4 (all errors in block 0 of the first output superframe), output
-                     SNR 18.3/18.2 dB against 19.3/19.2 dB for the float model at 20 dB.
-                     ingress, cdeq, tr, mimo, sync, adapt and mon match their models, cpr,
-                     foe and demap do not.
-other P=8 tests      expected to stop at the same tap window write, marked as known failures
-P=64 smoke test      not run, it needs its own make target (``ZM_RUN_P64=1``)
-==================== ========================================================================
+======================== ====================================================================
+Test                     Result
+======================== ====================================================================
+``AcquireQpsk1101``      LOCKED, zero bit errors, output SNR 18.82/18.67 dB against
+                         19.28/19.24 dB for the float model at 20 dB
+``AcquireQpsk1102``      expected failure: stays in CPR, the quadrant report of sync came
+                         while the sequencer was in FOE (sync fix not yet run at the top)
+``AcquireQpsk1103``      LOCKED, zero bit errors, output SNR 19.67/19.55 dB against
+                         19.41/19.35 dB, ingress to mon all bit-exact except the adapt
+                         reset level, since corrected in the model
+``Acquire16qam1601``     LOCKED, zero bit errors, output SNR 19.24/19.05 dB against
+                         19.12/19.20 dB
+``Acquire16qam1602``     expected failure: three symbol errors (BER 2.3e-5) at 20 dB
+``Acquire16qam1603``     expected failure: stays in FOE, ``fo_lock`` never rises
+traffic and directed     expected failures that run, not yet run to completion
+P=64 smoke test          not run, it needs its own make target (``ZM_RUN_P64=1``)
+======================== ====================================================================
 
 Known limits
 ------------
