@@ -25,6 +25,7 @@ module zm_ctl #(
     cfg_ing_agc,
     cfg_tr_ctrl,
     cfg_adapt_ctrl,
+    cfg_adapt_thr,
     cfg_sync_ctrl,
     cfg_sync_seed_x,
     cfg_sync_seed_y,
@@ -34,6 +35,9 @@ module zm_ctl #(
     cfg_mon_los,
     cfg_mon_watchdog,
     cfg_mon_lol,
+    cfg_mon_meas,
+    cfg_mon_cap_ctrl,
+    cfg_mon_cap_cmd,
     cm_pend_format,
     cm_pend_cd_bank,
     cm_pend_taps,
@@ -87,6 +91,8 @@ module zm_ctl #(
     ad_singular,
     ad_reseed_done,
     ad_status,
+    ad_err,
+    ad_centroid,
     sy_found,
     sy_frame_ok,
     sy_frame_miss,
@@ -104,7 +110,8 @@ module zm_ctl #(
     mo_los,
     mo_watchdog,
     mo_lol,
-    mo_status
+    mo_status,
+    mo_regs
 );
 
   `include "zm_params.vh"
@@ -133,6 +140,7 @@ module zm_ctl #(
   output wire [31:0] cfg_ing_agc;
   output wire [31:0] cfg_tr_ctrl;
   output wire [31:0] cfg_adapt_ctrl;
+  output wire [31:0] cfg_adapt_thr;
   output wire [31:0] cfg_sync_ctrl;
   output wire [31:0] cfg_sync_seed_x;
   output wire [31:0] cfg_sync_seed_y;
@@ -142,6 +150,9 @@ module zm_ctl #(
   output wire [31:0] cfg_mon_los;
   output wire [31:0] cfg_mon_watchdog;
   output wire [31:0] cfg_mon_lol;
+  output wire [31:0] cfg_mon_meas;
+  output wire [31:0] cfg_mon_cap_ctrl;
+  output wire [ZM_MON_CMD_W-1:0] cfg_mon_cap_cmd;
 
   // pending bank and token
   output wire [ZM_FMT_W-1:0] cm_pend_format;
@@ -205,6 +216,8 @@ module zm_ctl #(
   input wire ad_singular;
   input wire ad_reseed_done;
   input wire [31:0] ad_status;
+  input wire [31:0] ad_err;
+  input wire [31:0] ad_centroid;
   input wire sy_found;
   input wire sy_frame_ok;
   input wire sy_frame_miss;
@@ -223,6 +236,7 @@ module zm_ctl #(
   input wire mo_watchdog;
   input wire mo_lol;
   input wire [31:0] mo_status;
+  input wire [32*ZM_MON_RO_N-1:0] mo_regs;
 
 
   // APB to register file
@@ -369,6 +383,8 @@ module zm_ctl #(
       .synth_freq(synth_freq),
       .ad_converged(ad_converged),
       .ad_status(ad_status),
+      .ad_err(ad_err),
+      .ad_centroid(ad_centroid),
       .sy_found(sy_found),
       .sy_status(sy_status),
       .sy_misses(sy_misses),
@@ -382,6 +398,7 @@ module zm_ctl #(
       .mo_watchdog(mo_watchdog),
       .mo_lol(mo_lol),
       .mo_status(mo_status),
+      .mo_regs(mo_regs),
       .cfg_ctrl(cfg_ctrl),
       .cfg_ing_skew(cfg_ing_skew),
       .cfg_ing_dc(cfg_ing_dc),
@@ -389,6 +406,7 @@ module zm_ctl #(
       .cfg_ing_agc(cfg_ing_agc),
       .cfg_tr_ctrl(cfg_tr_ctrl),
       .cfg_adapt_ctrl(cfg_adapt_ctrl),
+      .cfg_adapt_thr(cfg_adapt_thr),
       .cfg_sync_ctrl(cfg_sync_ctrl),
       .cfg_sync_seed_x(cfg_sync_seed_x),
       .cfg_sync_seed_y(cfg_sync_seed_y),
@@ -398,6 +416,9 @@ module zm_ctl #(
       .cfg_mon_los(cfg_mon_los),
       .cfg_mon_watchdog(cfg_mon_watchdog),
       .cfg_mon_lol(cfg_mon_lol),
+      .cfg_mon_meas(cfg_mon_meas),
+      .cfg_mon_cap_ctrl(cfg_mon_cap_ctrl),
+      .cfg_mon_cap_cmd(cfg_mon_cap_cmd),
       .cm_pend_format(cm_pend_format),
       .cm_pend_cd_bank(cm_pend_cd_bank),
       .cm_pend_taps(cm_pend_taps),
