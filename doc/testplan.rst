@@ -202,15 +202,16 @@ setting start from a random initial state (``+verilator+rand+reset+2``).
 ======================== ====================================================================
 Test                     Result
 ======================== ====================================================================
-``AcquireQpsk1101``      LOCKED, zero bit errors, output SNR 18.82/18.67 dB against
-                         19.28/19.24 dB for the float model at 20 dB
+``AcquireQpsk1101``      pass: LOCKED, every unit boundary bit-exact, zero bit errors,
+                         output SNR 18.82/18.67 dB against 19.28/19.24 dB for the float
+                         model at 20 dB
 ``AcquireQpsk1102``      expected failure: stays in CPR, the quadrant report of sync came
                          while the sequencer was in FOE (sync fix not yet run at the top)
-``AcquireQpsk1103``      LOCKED, zero bit errors, output SNR 19.67/19.55 dB against
-                         19.41/19.35 dB, ingress to mon all bit-exact except the adapt
-                         reset level, since corrected in the model
-``Acquire16qam1601``     LOCKED, zero bit errors, output SNR 19.24/19.05 dB against
-                         19.12/19.20 dB
+``AcquireQpsk1103``      pass: LOCKED, every unit boundary bit-exact, zero bit errors,
+                         output SNR 19.67/19.55 dB against 19.41/19.35 dB
+``Acquire16qam1601``     expected failure: LOCKED, zero bit errors, output SNR 19.24/19.05
+                         dB against 19.12/19.20 dB, but one demap LLR differs by one from
+                         the model (output beat 136)
 ``Acquire16qam1602``     expected failure: three symbol errors (BER 2.3e-5) at 20 dB
 ``Acquire16qam1603``     expected failure: stays in FOE, ``fo_lock`` never rises
 traffic and directed     expected failures that run, not yet run to completion

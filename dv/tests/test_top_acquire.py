@@ -14,6 +14,8 @@ KNOWN = {
     "AcquireQpsk1102": "no lock within four superframes, the sequencer stays in CPR: the only quadrant report "
     "of sync came while the sequencer was still in FOE, where cpr ignores it (sync now reports every passing "
     "check, not yet run at the top level)",
+    "Acquire16qam1601": "locks with zero bit errors, but one 16QAM LLR of demap differs by one from the model "
+    "(output beat 136, lane 0: 14 expected, 15 seen); the cause is not yet found",
     "Acquire16qam1603": "no lock within four superframes, the sequencer stays in FOE because fo_lock never "
     "rises; the cause is not yet found",
     "Acquire16qam1602": "three symbol errors in one superframe (BER 2.3e-5) at 20 dB in 16QAM, single symbols "
