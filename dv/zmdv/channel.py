@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 import numpy as np
-from scipy import signal
+from scipy import signal, special, stats
 
 from . import framing
 
@@ -313,3 +313,28 @@ class Link:
         grid = 2 * (frame * framing.SF_LEN + symbol) + self.optical.delay
         first = INTERP_TAPS + max(abs(s) for s in self.cfg.skew) + 4
         return int((grid - first) / (1.0 + self.cfg.clock_ppm * 1e-6)) // (2 * p)
+
+
+def awgn_ber(fmt, snr_db):
+    """Bit error ratio of Gray-mapped QPSK or square 16QAM in white noise.
+
+    snr_db is the symbol energy over the complex noise power, as the output
+    SNR is measured. For 16QAM with levels 1 and 3 per dimension the sign bit
+    fails at distance 1 or 3 and the level bit at 1, 3 or, outside 5, not at
+    all, which gives (3 Q(d) + 2 Q(3d) - Q(5d)) / 4 with d = sqrt(snr / 5).
+    """
+    snr = 10.0 ** (np.asarray(snr_db, dtype=float) / 10.0)
+
+    def q(x):
+        return 0.5 * special.erfc(x / np.sqrt(2.0))
+
+    if fmt == framing.QPSK:
+        return q(np.sqrt(snr))
+    d = np.sqrt(snr / 5.0)
+    return (3 * q(d) + 2 * q(3 * d) - q(5 * d)) / 4
+
+
+def error_bound(fmt, snr_db, nbits, tail=1e-3):
+    """Largest bit error count that white noise at snr_db exceeds with probability at most tail."""
+    mean = float(np.sum(awgn_ber(fmt, snr_db) * nbits))
+    return int(stats.poisson.isf(tail, mean)) if mean > 0 else 0

@@ -188,6 +188,8 @@ class Bench:
             dump = os.environ.get("ZM_PROBE_DUMP")
             if dump:
                 # keep the records, so the models can be replayed without a simulation
+                if os.path.isdir(dump):
+                    dump = os.path.join(dump, f"{self.name}.pkl")
                 with open(dump, "wb") as handle:
                     pickle.dump(self.probe.records, handle)
                 self.log(f"probe records written to {dump}")

@@ -9,6 +9,9 @@ from .bench import METRO, TopTest
 SEEDS_QPSK_METRO = (1101, 1102, 1103)
 SEEDS_16QAM_METRO = (1601, 1602, 1603)
 SNR_DB = 20.0
+# output SNR the design may lose to the float model, from the accuracy target
+FLOAT_LOSS_DB = 0.4
+ERROR_TAIL = 1e-3
 
 
 class AcquireBase(TopTest):
@@ -21,9 +24,29 @@ class AcquireBase(TopTest):
         bench = self.bench
         await bench.acquire(frames=4)
         await bench.run_frames(self.RUN_FRAMES + 0.2)
-        bench.check_decoder(min_frames=self.RUN_FRAMES - 1, max_ber=0.0)
-        bench.report_snr()
+        _, float_snr = bench.report_snr()
+        bench.check_decoder(min_frames=self.RUN_FRAMES - 1, max_ber=self.ber_limit(float_snr))
         bench.check_boundaries()
+
+    def ber_limit(self, float_snr):
+        """Zero in QPSK. In 16QAM, the white-noise error count at the float SNR less the allowed loss.
+
+        16QAM at 20 dB makes a few symbol errors per superframe from the
+        noise alone, so the limit comes from the float receiver on the same
+        channel and seed, not from the design: the theory BER at its output
+        SNR less the 0.4 dB the design may lose to it, and the count that this
+        mean exceeds with probability 1e-3.
+        """
+        if self.FORMAT == framing.QPSK:
+            return 0.0
+        assert float_snr is not None, "no float reference SNR for the 16QAM error limit"
+        bits = len(framing.DATA_POS) * framing.bits_per_symbol(self.FORMAT)
+        snr = [s - FLOAT_LOSS_DB for s in float_snr]
+        limit = channel.error_bound(self.FORMAT, snr, bits, tail=ERROR_TAIL)
+        mean = float(sum(channel.awgn_ber(self.FORMAT, s) * bits for s in snr))
+        self.bench.log(f"16QAM error limit: {limit} bit errors per superframe (white-noise mean {mean:.1f} "
+                       f"at {snr[0]:.2f}/{snr[1]:.2f} dB, tail {ERROR_TAIL:g})")
+        return limit / (2 * bits)
 
 
 # one test class per named seed, for example AcquireQpsk1101
