@@ -62,12 +62,12 @@ alignment, and zm_adapt takes them.
 Registers
 ---------
 
-``SYNC_CTRL`` (reset ``0x3003_0800``):
+``SYNC_CTRL`` (reset ``0x3003_0C00``):
 
 ========== ======= ===== ========================================================================
 Field      Bits    Reset Meaning
 ========== ======= ===== ========================================================================
-THRESH     11:0    2048  correlation threshold as a fraction of 4096
+THRESH     11:0    3072  correlation threshold as a fraction of 4096
 YALIGN     16      1     order a Y row shift when the X and Y outputs are one or two symbols apart
 SWAP       17      1     order a row exchange when the frame is found on the crossed references
 AGREE      30:24   48    training symbols (of 64) that must agree in the best quadrant
@@ -161,7 +161,9 @@ A candidate passes the threshold when
 
 The comparison is strict, so an all-zero input never passes. The ratio
 ``mag(C)/A`` is close to 1 on the training at any frequency offset and
-small elsewhere.
+small elsewhere. On 16QAM data it reaches about 0.46 within one superframe
+at 20 dB, because blocks of inner symbols make A small, so the reset
+threshold of 0.75 keeps a wide margin on both sides.
 
 Search and peak choice
 ----------------------

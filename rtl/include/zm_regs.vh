@@ -213,7 +213,7 @@ localparam ZM_REG_SYNC_SEED_X = 16'h0184;
 localparam ZM_REG_SYNC_SEED_Y = 16'h0188;
 localparam ZM_REG_SYNC_STATUS = 16'h018C;
 localparam ZM_REG_SYNC_MISSES = 16'h0190;
-localparam ZM_RST_SYNC_CTRL = 32'h3003_0800;
+localparam ZM_RST_SYNC_CTRL = 32'h3003_0C00;
 
 localparam ZM_SYNC_CTRL_THRESH = 0;
 localparam ZM_SYNC_CTRL_YALIGN = 16;

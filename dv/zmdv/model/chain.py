@@ -38,7 +38,7 @@ RESET_CONFIG = {
     "cfg_ing_agc": 0x0200_0081,
     "cfg_tr_ctrl": 0x0010_0431,
     "cfg_adapt_ctrl": 0x0000_0020,
-    "cfg_sync_ctrl": 0x3003_0800,
+    "cfg_sync_ctrl": 0x3003_0C00,
     "cfg_sync_seed_x": fxp.SEED_X,
     "cfg_sync_seed_y": fxp.SEED_Y,
     "cfg_foe_ctrl": 0x0020_4001,
