@@ -6,11 +6,15 @@ import pytest
 from model_drive import bus_fields
 from zmdv.model import frame, fxp, sync
 
-CTRL = 0x3003_0800
+CTRL = 0x3003_0C00
 
 
-def superframes(p, count, offset, freq, rng, swap=False, noise=20.0):
-    """Received QPSK symbols of both polarizations, superframe 0 starting at `offset`."""
+def superframes(p, count, offset, freq, rng, swap=False, noise=20.0, qam=False):
+    """Received symbols of both polarizations, superframe 0 starting at `offset`.
+
+    The training and pilots are QPSK. The data are QPSK at level 724, or
+    16QAM at levels 324 and 972 with the references at the corners.
+    """
     total = offset + count * fxp.SF_LEN + 4 * p
     n = np.arange(total) - offset
     pos = n % fxp.SF_LEN
@@ -21,6 +25,10 @@ def superframes(p, count, offset, freq, rng, swap=False, noise=20.0):
         sign = np.where(is_ref[pos][:, None], signs[pos], data_signs)
         sym = (1 - 2 * sign[:, 0]) + 1j * (1 - 2 * sign[:, 1])
         sym[n < 0] = (1 - 2 * data_signs[n < 0, 0]) + 1j * (1 - 2 * data_signs[n < 0, 1])
+        if qam:
+            levels = np.array([-972, -324, 324, 972]) / 724
+            data = levels[rng.integers(0, 4, total)] + 1j * levels[rng.integers(0, 4, total)]
+            sym = np.where(is_ref[pos], sym * 972 / 724, data)
         out.append(sym)
     if swap:
         out.reverse()
@@ -85,6 +93,21 @@ def test_detect_and_rebase(p, offset, freq):
         assert events[clock]["beat"] * p == lane0 % fxp.SF_LEN
     before = events[marked[0] - 1]["beat"]
     assert before == (marked[0] - 1) % (fxp.SF_LEN // p)
+
+
+def test_no_false_detection_on_16qam_data():
+    # 16QAM data after the equalizer reach a ratio of about 0.46 within a
+    # superframe, and passed the old threshold of 0.5 once at the top level
+    # (seed 1602). These synthetic symbols do not reach 0.5, so the case
+    # checks detection at the reset threshold rather than that false alarm.
+    p = 8
+    offset = 3 * fxp.SF_LEN // 4
+    rng = np.random.default_rng(1602)
+    symbols = superframes(p, 2, offset, 0.05, rng, noise=90.0, qam=True)
+    model = drive(p, symbols, (offset + 3 * fxp.TRN_LEN) // p + 20)
+    assert len(model.expect["corr"]) == 1, "exactly one detection"
+    assert not model.expect["swap"], "a detection on the crossed references"
+    assert model.expect["shift"][0]["shift"] == offset % p
 
 
 def test_crossed_references_order_a_swap():
