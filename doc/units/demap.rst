@@ -97,8 +97,11 @@ powers of the P lanes shifted right by ``log2(P)`` for a training beat.
 A block is ``2^K`` reference beats, where ``K`` is
 ``DEMAP_CTRL.SIGMA_SHIFT`` limited to 5 to 10. At the end of a block
 ``S = sum >> K``, the sum and the beat count restart from zero, and the
-reciprocal of ``S`` is started for each polarization. ``R`` takes the
-result when ``zm_recip`` reports done, 30 clocks after the start. A
+reciprocal of ``S`` is started for each polarization. The block ends when
+the error power of its last beat is summed, ``5 + ceil(log2(P) / 2)``
+clocks after that beat entered demap (7 at P = 8), and the reciprocal
+starts on the next clock. ``R`` takes the result when ``zm_recip``
+reports done, 30 clocks after the start. A
 block ends at least 32 clocks after the previous one, so the reciprocal
 is never busy at a start. ``S`` is limited to ``2^24 - 1`` before the
 reciprocal.

@@ -18,6 +18,8 @@ SCALE_16QAM = 4 * QAM_A
 SCALE_QPSK = 4 * frame.QPSK_LEVEL
 S_RESET = 16384
 RECIP_DELAY = 30
+# clocks from a reference beat entering to the error power summed, at P = 1
+TERM_DELAY = 5
 SCALE_DELAY = 3
 SCALE_SLACK = 4
 S_MAX = (1 << 24) - 1
@@ -80,6 +82,9 @@ class DemapModel(UnitModel):
 
     def __init__(self, p, ntaps=15, nphases=32):
         super().__init__(p, ntaps, nphases)
+        # The block ends once the last beat's error power is summed, and the
+        # reciprocal starts on the next clock.
+        self.start_delay = TERM_DELAY + (fxp.lane_w(p) + 1) // 2 + 1
         self.reset()
 
     def reset(self):
@@ -140,7 +145,7 @@ class DemapModel(UnitModel):
             self.set_sigma(pol, min(self.block[pol] >> shift, S_MAX))
             self.block[pol] = 0
         self.count = 0
-        self.recip_due.append((t + RECIP_DELAY, tuple(self.sigma)))
+        self.recip_due.append((t + self.start_delay + RECIP_DELAY, tuple(self.sigma)))
 
     def clock(self, rec):
         t = self.time
