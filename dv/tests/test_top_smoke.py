@@ -1,5 +1,7 @@
 """zm_top smoke test of every build: acquisition with fixed taps and a bit-exact run."""
 
+import time
+
 import pytest
 
 from zmdv.sim import BUILDS, run
@@ -29,7 +31,11 @@ NOT_RUN_P64 = pytest.mark.xfail(
     [pytest.param("small", marks=CHAIN_MISMATCH_SMALL), pytest.param("mid", marks=NO_OUTPUT_MID)],
 )
 def test_top_smoke(build):
-    run("zm_top", "top.top_smoke", BUILDS[build], f"top_{build}", testcase="SmokeAcquire")
+    start = time.time()
+    try:
+        run("zm_top", "top.top_smoke", BUILDS[build], f"top_{build}", testcase="SmokeAcquire")
+    finally:
+        print(f"SmokeAcquire at {build}: wall time {time.time() - start:.0f} s")
 
 
 @pytest.mark.p64
