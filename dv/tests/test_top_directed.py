@@ -23,16 +23,18 @@ TESTS = [
 ]
 
 
-# Known issue, kept in the suite: these cases run, but none has yet been
-# seen to pass since the chain was made bit-exact at P=8.
-NOT_YET_PASSED = pytest.mark.xfail(
-    reason="not yet run to completion since the chain fixes; the outcome is unknown",
-    strict=False,
-)
+# Known issues, kept in the suite: each case still runs.
+NOT_RUN = "not yet run to completion on the current design; the outcome is unknown"
+KNOWN = {name: NOT_RUN for name in TESTS}
 
 
-@NOT_YET_PASSED
-@pytest.mark.parametrize("testcase", TESTS)
+def cases():
+    for name in TESTS:
+        marks = [pytest.mark.xfail(reason=KNOWN[name], strict=False)] if name in KNOWN else []
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", cases())
 def test_top_directed(testcase):
     start = time.time()
     try:

@@ -13,16 +13,18 @@ CASES = [
 ]
 
 
-# Known issue, kept in the suite: these cases run, but none has yet been
-# seen to pass since the chain was made bit-exact at P=8.
-NOT_YET_PASSED = pytest.mark.xfail(
-    reason="not yet run to completion since the chain fixes; the outcome is unknown",
-    strict=False,
-)
+# Known issues, kept in the suite: each case still runs.
+NOT_RUN = "not yet run to completion on the current design; the outcome is unknown"
+KNOWN = {testcase: NOT_RUN for _, testcase in CASES}
 
 
-@NOT_YET_PASSED
-@pytest.mark.parametrize("module,testcase", CASES, ids=[c[1] for c in CASES])
+def cases():
+    for module, testcase in CASES:
+        marks = [pytest.mark.xfail(reason=KNOWN[testcase], strict=False)] if testcase in KNOWN else []
+        yield pytest.param(module, testcase, marks=marks, id=testcase)
+
+
+@pytest.mark.parametrize("module,testcase", cases())
 def test_top_traffic(module, testcase):
     start = time.time()
     try:
