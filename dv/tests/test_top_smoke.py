@@ -7,12 +7,6 @@ import pytest
 from zmdv.sim import BUILDS, run
 
 # Known issues, kept in the suite until the chain matches its unit models.
-CHAIN_MISMATCH_SMALL = pytest.mark.xfail(
-    reason="the chain does not yet match its unit models at P=4: it locks and decodes two superframes "
-    "without bit errors, but two boundaries differ from their models (seed 6404): adapt at clock 1 "
-    "(converged event 0: expected 1, seen 0) and foe at clock 16529 (stream event 16443 lane 1 field xi)",
-    strict=False,
-)
 NO_OUTPUT_MID = pytest.mark.xfail(
     reason="at P=16 the chain locks after 1.78 superframes (seed 6416), but no whole output superframe "
     "reaches the LLR port in the 3.2 superframes after lock; the boundary checks, which now run first, "
@@ -20,15 +14,14 @@ NO_OUTPUT_MID = pytest.mark.xfail(
     strict=False,
 )
 NOT_RUN_P64 = pytest.mark.xfail(
-    reason="the P=64 top level has not yet run to the end; the chain does not match its unit models at "
-    "P=4 (adapt and foe) and P=8 (cpr and foe)",
+    reason="the P=64 top level has not yet run to the end",
     strict=False,
 )
 
 
 @pytest.mark.parametrize(
     "build",
-    [pytest.param("small", marks=CHAIN_MISMATCH_SMALL), pytest.param("mid", marks=NO_OUTPUT_MID)],
+    ["small", pytest.param("mid", marks=NO_OUTPUT_MID)],
 )
 def test_top_smoke(build):
     start = time.time()

@@ -15,7 +15,7 @@ from .bench import CLOCK_NS, METRO, TopTest, build_params
 
 SEED_SMOKE = 6400
 RUN_FRAMES = 2
-MAX_BER = 1e-4
+MAX_BER = 0.0
 
 # CD of each build, within the reach of its overlap-save filter
 CD_PS_NM = {4: 300.0, 8: 500.0, 16: 1000.0, 64: 2000.0}
