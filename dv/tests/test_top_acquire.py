@@ -1,4 +1,11 @@
-"""zm_top at P=8: acquisition, bit-exact boundaries and output SNR."""
+"""zm_top at P=8: acquisition, bit-exact boundaries and output SNR.
+
+Every case must lock within four superframes and match every unit model bit
+for bit. QPSK must decode without a bit error. 16QAM at 20 dB makes a few
+symbol errors from the noise alone, so its limit is the white-noise error
+count at the float receiver's output SNR (same channel and seed) less the
+0.4 dB that the accuracy target allows, exceeded with probability 1e-3.
+"""
 
 import time
 
