@@ -18,15 +18,10 @@ TESTS = [f"AcquireQpsk{seed}" for seed in SEEDS_QPSK_METRO] + [f"Acquire16qam{se
 
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
-    "AcquireQpsk1102": "no lock within four superframes, the sequencer stays in CPR: the only quadrant report "
-    "of sync came while the sequencer was still in FOE, where cpr ignores it (sync now reports every passing "
-    "check, not yet run at the top level)",
-    "Acquire16qam1601": "locks with zero bit errors, but one 16QAM LLR of demap differs by one from the model "
-    "(output beat 136, lane 0: 14 expected, 15 seen); the cause is not yet found",
-    "Acquire16qam1603": "no lock within four superframes, the sequencer stays in FOE because fo_lock never "
-    "rises; the cause is not yet found",
-    "Acquire16qam1602": "three symbol errors in one superframe (BER 2.3e-5) at 20 dB in 16QAM, single symbols "
-    "in blocks 50, 137 and 185, which is the noise floor at this SNR rather than a design fault",
+    "AcquireQpsk1102": "locks after 4.06 superframes as polled, at the four-superframe limit, and decodes "
+    "without bit errors; its boundary checks beyond foe have not yet run to the end",
+    "Acquire16qam1602": "a false frame detection on 16QAM data (crossed pair YX, ratio above 0.5) left the "
+    "sequencer in FOE; the threshold is now 0.75, which has not yet been run at the top level",
 }
 
 
