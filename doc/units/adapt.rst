@@ -227,6 +227,16 @@ same beat. The regressors of every mimo output beat are kept in a
 64-entry history, written on ``mi_reg_valid`` and read for the beat that
 the error belongs to, so the pairing holds at every P and with any gaps.
 
+The unit relies on the regressor lanes overlapping as zm_mimo exports
+them, ``r(k, n) = r(k - 1, n - 2)`` for ``k >= 1`` and ``n >= 2``. The
+history stores each sample once, ``2 (NADAPT - 1) + NTAPS`` samples per
+beat and part, taken from lane 0 for taps 0 to 2C and from tap 0 or 1 of
+the higher lanes, and rebuilds lane k tap n from sample ``2k + 2C - n``.
+The other inputs of ``mi_reg_*`` are not read by the FIR update. Storing
+every lane whole would take NADAPT x NTAPS samples per entry, five times
+the flops at P = 64. A regressor bus that breaks the overlap gives
+gradients that differ from the rule above.
+
 A block is ``2^b`` gradient beats, ``b = min(ADAPT_CTRL.BLOCK, 4)``, and
 it ends with the beat that brings its count to at least 2^b (b is read
 in the clock of that beat). The block sum ``A[f][n]`` starts at zero
@@ -281,13 +291,15 @@ the same beat:
 
    S[i][j] = sat16(floor((sum over k of e_i(k) conj(u_j(k))) / 2^(6 + a)))
    N       = M G                               (exact)
-   Q[i][j] = sat16(floor(Re N[j][i] / 2^12)) - j sat16(-floor(Im N[j][i] / 2^12))
+   Re Q[i][j] = sat16(floor(Re N[j][i] / 2^12))
+   Im Q[i][j] = sat16(-floor(Im N[j][i] / 2^12))
    T       = sat16(floor(Q S / 2^14))
    X       = T * Rm                            (Rm the working rotation matrix)
    r_ij acc = sat24(r_ij acc + rnd_s(X_ij)),   s = MU_TRK + 6
 
 G is the 2x2 response ``g_f`` of the singularity detector (1.0 = 4096),
-and Q approximates ``(M G)^H``, which carries the error back through the
+and Q approximates ``(M G)^H`` (the imaginary part is negated, so Q is
+the conjugate transpose of N), which carries the error back through the
 tracker and the flat part of the FIR. Q is recomputed every clock from the M and G of two clocks before.
 
 Tap centering
@@ -474,8 +486,10 @@ high, no acknowledge is being given and the unit is idle (no row operation
 pending and no push in flight). It samples ``ad_win_we``, the index, the
 write data and ``CTRL.ADAPT_EN`` in that clock, and a write takes effect
 at the end of it. ``ad_win_ack`` is high for one clock, in the next clock.
-A request that is still high in the clock of the acknowledge is not taken
-as a new one. An access waits for every pending row operation and its
+The requester must hold ``ad_win_req`` high, with the same write enable,
+index and data, until and including the clock of the acknowledge, and
+drop it in the clock after. A request that is still high in the clock of
+the acknowledge is not taken as a new one. An access waits for every pending row operation and its
 push, 15 clocks for each, so at most 75 clocks when the five operations
 are pending. Loop writes never delay an access, and no centering shift is
 requested while ``ad_win_req`` is high, so the wait stays bounded while

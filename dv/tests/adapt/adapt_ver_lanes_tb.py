@@ -1,28 +1,26 @@
-"""zm_adapt FIR gradient on regressor lanes that do not overlap like zm_mimo's."""
+"""zm_adapt FIR gradient lane pairing on overlapping regressor lanes."""
 
 import cocotb
 import numpy as np
 
 from zmdv.model import adapt
 
-from .adapt_ver_tb import FIR_EN, Unit, blind_fir_expectation, compare_taps, fir_single_lane, single_lane_beat
+from .adapt_ver_tb import FIR_EN, Unit, blind_fir_expectation, compare_taps
 
 
-@cocotb.test()
-async def fir_cma_last_lane(dut):
-    """One symbol and one X regressor on the last adaptation lane only: hxx moves at the regressor tap."""
-    await fir_single_lane(dut, 15)
+def impulse_regressors(unit, sample, value=1000, part=0):
+    """Regressors cut from sample lines that hold one nonzero sample, r(k, n) = line[2k + NTAPS - 1 - n]."""
+    index = 2 * np.arange(unit.lanes)[:, None] + unit.ntaps - 1 - np.arange(unit.ntaps)[None, :]
+    regs4 = []
+    for number in range(4):
+        line = np.zeros(2 * unit.lanes + unit.ntaps, dtype=np.int64)
+        if number == part:
+            line[sample] = value
+        regs4.append(line[index])
+    return regs4
 
 
-@cocotb.test()
-async def fir_lane_pairing(dut):
-    """Symbol on the last lane, regressor lane k nonzero on tap k only: the tap that moves names the lane used."""
-    unit = Unit(dut)
-    await unit.start(adapt_ctrl=FIR_EN)
-    lane = unit.lanes - 1
-    symbols, regs4 = single_lane_beat(unit, lane=lane, reg_lane=0, reg=(0, 0))
-    for k in range(min(unit.lanes, unit.ntaps)):
-        regs4[0][k, k] = 1000
+async def lane_step(dut, unit, symbols, regs4, what):
     unit.beat(40, symbols, regs4)
     expected = blind_fir_expectation(unit, [(symbols, regs4)], 0)
     await unit.wait_until(80)
@@ -31,7 +29,31 @@ async def fir_lane_pairing(dut):
     base = adapt.acc_value(unit.reset_accumulators()[0])
     seen = np.argwhere(loads[0][2].reshape(4, -1) != base).tolist()
     want = np.argwhere(adapt.acc_value(expected[0][1]) != base).tolist()
-    values = [(f, n, int(loads[0][2].reshape(4, -1)[f, n]), int(loads[0][3].reshape(4, -1)[f, n])) for f, n in seen]
-    unit.log(f"error on lane {lane}: taps moved {values}, model {want} to "
-             f"{[int(adapt.acc_value(expected[0][1])[f, n]) for f, n in want]}")
-    compare_taps(loads[0], expected[0][1], expected[0][2], "lane pairing")
+    unit.log(f"{what}: taps moved {seen}, model {want}")
+    assert want, "the stimulus moves no tap in the model"
+    compare_taps(loads[0], expected[0][1], expected[0][2], what)
+
+
+@cocotb.test()
+async def fir_cma_last_lane(dut):
+    """One symbol on the last lane and one X sample on its tap C - 2: hxx moves only at that tap."""
+    unit = Unit(dut)
+    await unit.start(adapt_ctrl=FIR_EN)
+    lane = unit.lanes - 1
+    symbols = [np.zeros(unit.p, dtype=np.int64) for _ in range(4)]
+    symbols[0][lane] = 500
+    regs4 = impulse_regressors(unit, 2 * lane + unit.ntaps - 1 - (unit.centre - 2))
+    await lane_step(dut, unit, symbols, regs4, "last lane")
+
+
+@cocotb.test()
+async def fir_lane_pairing(dut):
+    """One X sample seen by every lane at tap 2k + const and a different symbol per lane: each tap names its lane."""
+    unit = Unit(dut)
+    await unit.start(adapt_ctrl=FIR_EN)
+    symbols = [np.zeros(unit.p, dtype=np.int64) for _ in range(4)]
+    for k in range(unit.lanes):
+        symbols[0][k] = 120 + 70 * k
+        symbols[1][k] = -40 * k
+    regs4 = impulse_regressors(unit, unit.centre + unit.lanes - 1)
+    await lane_step(dut, unit, symbols, regs4, "lane pairing")
