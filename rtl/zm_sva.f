@@ -10,3 +10,4 @@
 -F cpr/sva.f
 -F demap/sva.f
 -F mon/sva.f
+zm_token_chk.sv

@@ -69,36 +69,37 @@ def run_tests(tests, env, timeout, log):
 
 
 def apply_mutant(row, folder):
-    """Copy rtl/ and change the one line, or report that the line is gone."""
+    """Copy rtl/ and change the one line; else say where its text went."""
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", folder / "rtl")
     path = folder / row["file"]
     if not path.exists():
-        return False
+        return "line gone"
     lines = path.read_text().split("\n")
     number = int(row["line"])
 
-    # follow a line that moved within its file; it is gone only when its
-    # text is no longer there exactly once
+    # a row whose text left its line is not run: the table must be
+    # brought up to date first
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        number = matches[0] + 1
+        matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) == 1:
+            return f"moved to {matches[0]}"
+        return "line gone"
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
-    return True
+    return None
 
 
 def run_row(row, timeout, keep):
     """Result of one mutant: killed, survived, no build, timeout or line gone."""
     folder = WORK / row["id"]
     start = time.monotonic()
-    if not apply_mutant(row, folder):
-        return row, "line gone", 0.0
+    moved = apply_mutant(row, folder)
+    if moved:
+        return row, moved, 0.0
     marker = folder / "build_failed"
     env = dict(os.environ)
     env["ZM_RTL_ROOT"] = str(folder / "rtl")
@@ -186,11 +187,11 @@ def main():
 
     # print the table
     print()
-    print(f"{'id':3s} {'unit':8s} {'class':8s} {'result':10s} {'time':>6s}  location")
+    print(f"{'id':3s} {'unit':8s} {'class':8s} {'result':14s} {'time':>6s}  location")
     for row, result, seconds in results:
         note = " (waived)" if result == "survived" and row["id"] in waived else ""
         print(
-            f"{row['id']:3s} {row['unit']:8s} {row['class']:8s} {result:10s} {seconds:5.0f}s  "
+            f"{row['id']:3s} {row['unit']:8s} {row['class']:8s} {result:14s} {seconds:5.0f}s  "
             f"{row['file']}:{row['line']}{note}"
         )
     counts = {}
@@ -199,18 +200,21 @@ def main():
     survivors = [row["id"] for row, result, _ in results if result == "survived"]
     unwaived = [ident for ident in survivors if ident not in waived]
     timeouts = [row["id"] for row, result, _ in results if result == "timeout"]
+    moved = [row["id"] for row, result, _ in results if result.startswith("moved")]
     for row, result, _ in results:
         if result in ("no build", "line gone"):
             print(f"mutants: row {row['id']} is to be removed from the table ({result})")
     if timeouts:
         print(f"mutants: timed out, no kill: {' '.join(timeouts)}")
+    if moved:
+        print(f"mutants: old text moved off its line, update the table: {' '.join(moved)}")
     if counts.get("line gone"):
         print(f"mutants: {counts['line gone']} line gone")
     print(
         f"mutants: {counts.get('killed', 0)} killed, {len(survivors)} survived, "
         f"{counts.get('no build', 0)} no build"
     )
-    sys.exit(1 if unwaived or timeouts else 0)
+    sys.exit(1 if unwaived or timeouts or moved or counts.get("line gone") else 0)
 
 
 if __name__ == "__main__":

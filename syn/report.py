@@ -1,0 +1,85 @@
+#!/usr/bin/env python3
+"""Cells, area and worst slack per unit from the runs under build/syn."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CLOCK_PS = 2500.0
+
+
+def area(path):
+    """Cells, area and register area of one top, submodules included."""
+    design = json.loads(path.read_text())["design"]
+    cells = int(design["num_cells"]["count"])
+    total = float(design["num_cells"]["area"])
+    registers = float(design.get("sequential_area", {}).get("area", 0.0))
+    return cells, total, registers
+
+
+def endpoints(path):
+    """Slack of every timed endpoint, in ps."""
+    slacks = []
+    for line in path.read_text().split("\n"):
+        match = re.search(r"\s(-?[0-9.]+)\s+\((MET|VIOLATED)\)\s*$", line)
+        if match:
+            slacks.append(float(match.group(1)))
+    if not slacks:
+        raise ValueError(f"no endpoint in {path}")
+    return slacks
+
+
+def failing(path):
+    """Start, end and slack of each reported failing path."""
+    paths, start, end = [], None, None
+    for line in path.read_text().split("\n"):
+        if line.startswith("Startpoint:"):
+            start = line.split()[1]
+        elif line.startswith("Endpoint:"):
+            end = line.split()[1]
+        elif "slack (VIOLATED)" in line:
+            paths.append((start, end, float(line.split()[0])))
+    return paths
+
+
+def main():
+    root = Path(sys.argv[1]) if len(sys.argv) > 1 else Path("build/syn")
+    lines, problems = [], []
+    for build in ("main", "default"):
+        folder = root / build
+        if not folder.is_dir():
+            continue
+        lines.append(f"== {build}")
+        lines.append(f"{'unit':12s} {'cells':>9s} {'area um2':>10s} {'reg um2':>9s} "
+                     f"{'WNS ps':>8s} {'failing':>8s} {'endpoints':>9s}")
+        rows = []
+        for unit in sorted(folder.iterdir()):
+            try:
+                cells, total, registers = area(unit / "area.json")
+                slacks = endpoints(unit / "endpoints.txt")
+            except (OSError, ValueError, KeyError) as error:
+                problems.append(f"{build} {unit.name}: {error}")
+                continue
+            bad = sum(1 for slack in slacks if slack < 0)
+            rows.append((unit.name, cells, total, registers, min(slacks), bad, len(slacks)))
+        for name, cells, total, registers, worst, bad, count in rows:
+            lines.append(f"{name:12s} {cells:9d} {total:10.1f} {registers:9.1f} "
+                         f"{worst:8.0f} {bad:8d} {count:9d}")
+        if rows:
+            lines.append(f"{'total':12s} {sum(r[1] for r in rows):9d} {sum(r[2] for r in rows):10.1f} "
+                         f"{sum(r[3] for r in rows):9.1f}")
+        for name, *_ in rows:
+            for start, end, slack in failing(folder / name / "failing.txt"):
+                lines.append(f"  fail {name} {slack:7.0f} ps  {start} -> {end}")
+        lines.append("")
+    for problem in problems:
+        lines.append(f"synth: missing or unreadable result: {problem}")
+    text = "\n".join(lines) + "\n"
+    (root / "report.txt").write_text(text)
+    print(text, end="")
+    sys.exit(1 if problems else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,76 @@
+#!/bin/sh
+# Synthesize and time the design on ASAP7
+#
+# Usage: syn/synth.sh main            whole main build (P=8) under zm_top
+#        syn/synth.sh default [unit]  default build (P=64) one unit at a time
+set -eu
+
+build=${1:-main}
+shift || true
+root=$(cd "$(dirname "$0")/.." && pwd)
+out_root=$root/build/syn
+platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+lib_dir=$platform/lib/NLDM
+export TMPDIR=/tmp
+
+# Unpack the slow-corner (WC) libraries of the flow
+mkdir -p "$out_root/lib"
+libs=""
+for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120; do
+  target=$out_root/lib/asap7sc7p5t_$name.lib
+  [ -s "$target" ] || gzip -dc "$lib_dir/asap7sc7p5t_$name.lib.gz" > "$target"
+  libs="$libs $target"
+done
+dff_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+export ZM_DFF_LIB=$dff_lib
+export ZM_LIBS="$libs $dff_lib"
+export ZM_MACRO_LIBS="$lib_dir/fakeram7_2048x39.lib $lib_dir/fakeram7_256x32.lib"
+
+# Pick the tops and their parameters
+case $build in
+  main)
+    params="-G P=8 -G NTAPS=15 -G NPHASES=32"
+    tops=${*:-zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_adapt zm_sync zm_foe zm_cpr zm_demap zm_mon}
+    ;;
+  default)
+    params="-G P=64 -G NTAPS=15 -G NPHASES=32"
+    tops=${*:-zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_adapt zm_sync zm_foe zm_cpr zm_demap zm_mon}
+    ;;
+  *)
+    echo "synth: unknown build $build" >&2
+    exit 2
+    ;;
+esac
+
+for top in $tops; do
+  out=$out_root/$build/$top
+  mkdir -p "$out"
+  case $top in
+    zm_top) keep="zm_top/c:u_* %M" ;;
+    *) keep="" ;;
+  esac
+
+  # Keep only the parameters that this top declares
+  top_params=""
+  for param in $params; do
+    [ "$param" = "-G" ] && continue
+    name=${param%%=*}
+    if [ "$top" = zm_top ] || grep -qE "parameter +$name\b" "$root"/rtl/*/"$top".v; then
+      top_params="$top_params -G $param"
+    fi
+  done
+
+  echo "synth: $build $top yosys"
+  start=$(date +%s)
+  (cd "$root" && ZM_TOP=$top ZM_OUT=$out ZM_PARAMS="$top_params" ZM_KEEP="$keep" \
+    yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl") || {
+    echo "synth: $build $top failed, see $out/yosys.log" >&2
+    exit 1
+  }
+  echo "synth: $build $top sta ($(($(date +%s) - start)) s in yosys)"
+  ZM_TOP=$top ZM_OUT=$out sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
+    echo "synth: $build $top timing failed, see $out/sta.log" >&2
+    exit 1
+  }
+done
+python3 "$root/syn/report.py" "$out_root"

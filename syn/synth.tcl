@@ -1,0 +1,78 @@
+# Synthesis of one top on ASAP7
+
+yosys -import
+
+set top $::env(ZM_TOP)
+set out $::env(ZM_OUT)
+set libs $::env(ZM_LIBS)
+set dff_lib $::env(ZM_DFF_LIB)
+set keep $::env(ZM_KEEP)
+set macros $::env(ZM_MACRO_LIBS)
+
+# Read the macros and the design
+foreach lib $macros {
+  read_liberty -lib $lib
+}
+read_slang -D ZM_RAM_MACRO -F rtl/zm.f --top $top {*}$::env(ZM_PARAMS)
+hierarchy -check -top $top
+
+# Coarse synthesis, each distinct module once
+synth -top $top -run :fine -noabc
+
+# Refuse a memory over 4,096 bits that is not a macro
+memory_collect
+set too_big 0
+foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
+  if {$path eq ""} {
+    continue
+  }
+  set slash [string first "/" $path]
+  set module [string range $path 0 [expr {$slash - 1}]]
+  set cell [string range $path [expr {$slash + 1}] end]
+  set bits [expr {[rtlil::get_param -uint $module $cell WIDTH] * [rtlil::get_param -uint $module $cell SIZE]}]
+  puts "synth: memory $path has $bits bits"
+  if {$bits > 4096} {
+    set too_big 1
+  }
+}
+if {$too_big} {
+  error "synth: a memory over 4,096 bits is not mapped to a macro"
+}
+
+# Map to the slow-corner cells
+synth -top $top -run fine: -noabc
+opt -purge
+
+# Name each register cell after its register, for the path reports
+yosys rename -wire t:*DFF*
+dfflibmap -liberty $dff_lib -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
+opt
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+set abc_args [list -constr $out/abc.constr -D 2500]
+foreach lib $libs {
+  lappend abc_args -liberty $lib
+}
+abc {*}$abc_args -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
+setundef -zero
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+opt_clean -purge
+
+# Report cells and area, submodules included
+set stat_args [list -top $top]
+foreach lib [concat $libs $macros] {
+  lappend stat_args -liberty $lib
+}
+tee -q -o $out/area.json stat -hierarchy -json {*}$stat_args
+tee -q -o $out/area.txt stat -hierarchy {*}$stat_args
+
+# Keep only the unit boundaries for timing
+if {$keep ne ""} {
+  setattr -mod -set keep_hierarchy 1 {*}$keep
+}
+flatten
+opt_clean -purge
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
