@@ -56,3 +56,10 @@ formal:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_ARGS)
+
+.PHONY: synth
+
+# Synthesize and time every unit at the slow corner; SYNTH_BUILDS picks the builds
+SYNTH_BUILDS ?= main default
+synth:
+	@set -e; for b in $(SYNTH_BUILDS); do syn/synth.sh $$b; done

@@ -1,9 +1,7 @@
 // Token order checker
 
 module zm_token_chk #(
-    parameter int P       = 8,
-    parameter int NTAPS   = 15,
-    parameter int NPHASES = 32
+    parameter int P = 8
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -33,10 +31,6 @@ module zm_token_chk #(
   localparam int SB_TOK = 0;
   localparam int DEMAP_LAT = 4;
 
-  // mimo look-ahead in beats
-  localparam int CENTRE = (NTAPS - 1) / 2;
-  localparam int MIMO_AHEAD = (4 * P - 4 + CENTRE) / (2 * P);
-
   // gather the unit boundaries: ingress, cdeq, tr, mimo, sync, foe, cpr
   logic [HOPS-1:0] hop_in_valid;
   logic [HOPS-1:0] hop_in_tok;
@@ -50,11 +44,10 @@ module zm_token_chk #(
   assign hop_out_tok   = {cp_tag[TAG_TOK], fo_tag[TAG_TOK], sy_tag[TAG_TOK], mi_tag[TAG_TOK],
                           tr_sb[SB_TOK], cd_sb[SB_TOK], ig_sb[SB_TOK]};
 
-  // Every unit gives one output beat per input beat, in order. Output beat
-  // n of mimo holds lane 0 of input beat n - MIMO_AHEAD, so its first
-  // MIMO_AHEAD beats carry no input beat.
+  // Every unit gives its output beats in input order and one for one, so
+  // output beat n after reset is input beat n. mimo and cpr hold back
+  // their first beats until the look-ahead has arrived.
   for (genvar hop = 0; hop < HOPS; hop++) begin : g_hop
-    localparam int AHEAD = (hop == 3) ? MIMO_AHEAD : 0;
 
     logic [COUNT_W-1:0] in_count_q;
     logic [COUNT_W-1:0] out_count_q;
@@ -79,7 +72,7 @@ module zm_token_chk #(
         in_count_q  <= in_count_q + COUNT_W'(hop_in_valid[hop]);
         out_count_q <= out_count_q + COUNT_W'(hop_out_valid[hop]);
         if (tok_in) begin
-          target_q  <= in_count_q + COUNT_W'(AHEAD);
+          target_q  <= in_count_q;
           pending_q <= 1'b1;
         end else if (tok_out) begin
           pending_q <= 1'b0;
@@ -125,9 +118,7 @@ module zm_token_chk #(
 endmodule
 
 bind zm_top zm_token_chk #(
-    .P      (P),
-    .NTAPS  (NTAPS),
-    .NPHASES(NPHASES)
+    .P(P)
 ) u_token_chk (
     .clk      (clk),
     .rst_n    (rst_sync_n),

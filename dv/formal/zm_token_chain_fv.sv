@@ -21,7 +21,7 @@ module zm_token_chain_fv #(
   localparam FO_LAT = 7;
   localparam DM_LAT = 4;
 
-  // look-ahead of mimo and hold of cpr, in beats
+  // beats held back by mimo (look-ahead) and cpr (window and hold)
   localparam CENTRE = (NTAPS - 1) / 2;
   localparam MI_AHEAD = (4 * P - 4 + CENTRE) / (2 * P);
   localparam CP_LP = ($clog2(P) + 1) / 2;
@@ -116,22 +116,22 @@ module zm_token_chain_fv #(
   );
   assign beat_out[2] = tr_taps[BEAT_W*TR_LAT+:BEAT_W];
 
-  // mimo: output beat N carries the token and epoch of input beat N - D.
-  // One more slot keeps the beat that left last, for the idle clocks.
-  localparam MI_SLOT_W = BEAT_W - 1;
-  reg [MI_SLOT_W*(MI_AHEAD+1)-1:0] mi_ahead_q;
-  wire [MI_SLOT_W-1:0] mi_next;
-  wire [MI_SLOT_W-1:0] mi_last;
+  // mimo: the output beat formed at input beat N holds lane 0 of beat
+  // N - D, and the first D beats after reset give no output. One more slot
+  // keeps the beat that left last, for the idle clocks.
+  reg [BEAT_W*(MI_AHEAD+1)-1:0] mi_hold_q;
+  wire [BEAT_W-1:0] mi_next;
+  wire [BEAT_W-1:0] mi_last;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mi_ahead_q <= {MI_SLOT_W * (MI_AHEAD + 1) {1'b0}};
+      mi_hold_q <= {BEAT_W * (MI_AHEAD + 1) {1'b0}};
     end else if (beat_unit_in[3][0]) begin
-      mi_ahead_q <= {mi_ahead_q[MI_SLOT_W*MI_AHEAD-1:0], beat_unit_in[3][BEAT_W-1:1]};
+      mi_hold_q <= {mi_hold_q[BEAT_W*MI_AHEAD-1:0], beat_unit_in[3]};
     end
   end
-  assign mi_next = mi_ahead_q[MI_SLOT_W*(MI_AHEAD-1)+:MI_SLOT_W];
-  assign mi_last = mi_ahead_q[MI_SLOT_W*MI_AHEAD+:MI_SLOT_W];
-  assign mi_aligned = beat_unit_in[3][0] ? {mi_next, 1'b1} : {mi_last[MI_SLOT_W-1:1], 2'b00};
+  assign mi_next = mi_hold_q[BEAT_W*(MI_AHEAD-1)+:BEAT_W];
+  assign mi_last = mi_hold_q[BEAT_W*MI_AHEAD+:BEAT_W];
+  assign mi_aligned = beat_unit_in[3][0] ? mi_next : {mi_last[BEAT_W-1:2], 2'b00};
 
   zm_token_pipe_fv #(
       .WIDTH(BEAT_W),
@@ -284,12 +284,15 @@ module zm_token_chain_fv #(
   // neighbour relations in the look-ahead and hold slots
   always @(*) begin
     if (rst_n) begin
-      assert ((beat_unit_in[3][BEAT_W-1:2] != mi_ahead_q[MI_SLOT_W-1:1]) == beat_unit_in[3][1]);
+      assert ((beat_unit_in[3][BEAT_W-1:2] != mi_hold_q[BEAT_W-1:2]) == beat_unit_in[3][1]);
       for (index = 0; index < MI_AHEAD; index = index + 1) begin
-        assert ((mi_ahead_q[index*MI_SLOT_W+1+:EPOCH_W] != mi_ahead_q[(index+1)*MI_SLOT_W+1+:EPOCH_W]) ==
-                mi_ahead_q[index*MI_SLOT_W]);
+        assert ((mi_hold_q[index*BEAT_W+2+:EPOCH_W] != mi_hold_q[(index+1)*BEAT_W+2+:EPOCH_W]) ==
+                mi_hold_q[index*BEAT_W+1]);
+        if (mi_hold_q[index*BEAT_W+1]) begin
+          assert (mi_hold_q[index*BEAT_W]);
+        end
       end
-      assert (mi_taps[BEAT_W+2+:EPOCH_W] == mi_last[MI_SLOT_W-1:1]);
+      assert (mi_taps[BEAT_W+2+:EPOCH_W] == mi_last[BEAT_W-1:2]);
       assert ((beat_unit_in[6][BEAT_W-1:2] != cp_hold_q[BEAT_W-1:2]) == beat_unit_in[6][1]);
       for (index = 0; index < CP_HOLD; index = index + 1) begin
         assert ((cp_hold_q[index*BEAT_W+2+:EPOCH_W] != cp_hold_q[(index+1)*BEAT_W+2+:EPOCH_W]) ==
