@@ -5,7 +5,8 @@ Formal proofs
 -------------
 
 SymbiYosys proves the commit path and the sequencer at small sizes on the
-real RTL. Each proof has a wrapper module in ``dv/formal/`` that
+real RTL, and the token order on a model of the chain around the real
+commit stage. Each proof has a wrapper module in ``dv/formal/`` that
 instantiates the unit, drives its inputs freely and holds the properties
 as immediate assertions under ``FORMAL``. You run every proof with
 ``make formal``, which writes one log per proof to ``build/formal/`` and
@@ -23,13 +24,17 @@ Proof                         Unit                 Sizes                      En
 ``zm_ctl_seq`` prove          ``zm_ctl_seq``       P 4, TO_W 2                smtbmc yices   proved
 ``zm_ctl_seq`` prove_vary     ``zm_ctl_seq``       P 4, TO_W 2                smtbmc yices   proved
 ``zm_ctl_seq`` cover          ``zm_ctl_seq``       as above, depth 104        smtbmc yices   all reached
+``zm_token_chain`` small      chain model          P 4, NTAPS 25, NPHASES 16  smtbmc yices   proved
+``zm_token_chain`` main       chain model          P 8, NTAPS 15, NPHASES 32  smtbmc yices   proved
+``zm_token_chain`` mid        chain model          P 16, NTAPS 7, NPHASES 64  smtbmc yices   proved
+``zm_token_chain`` default    chain model          P 64, NTAPS 15, NPHASES 32 smtbmc yices   proved
 ============================= ==================== ========================== ============== =========
 
 Every proof is unbounded. The sequencer proofs are k-inductions of depth 6,
-the others are PDR. The cover tasks are bounded searches that show the
+the token order proofs k-inductions of depth 4, and the others are PDR. The cover tasks are bounded searches that show the
 properties are not vacuous: each cover statement must be reached within
 the stated depth. The whole target runs one proof file at a time and takes
-about 1.5 minutes.
+about 3 minutes.
 
 Every wrapper starts in reset and lets ``rst_n`` fall again at any clock,
 so the properties also hold across a reset in mid-traffic.
@@ -117,8 +122,76 @@ also asserts that its clock count equals the prescaler and unit counter of
 the sequencer, and that the registered timeout and watchdog match its own
 copies. These helper assertions are proved with the others.
 
+Token order
+~~~~~~~~~~~
+
+The token order proof checks that a commit token stays on its beat from
+the ingress input to the demap output, and that every stage of every unit
+switches its committed field on exactly that beat. It runs on a model of
+the chain, built from the real ``zm_commit_stage`` and the unit latencies,
+once for each shipped build. ``cm_tok`` and ``adc_valid`` are free, with
+the token only on a valid beat, so the model sees any pattern of gaps and
+any number of commits.
+
+Each unit is a delay line of beats, cleared in reset, with the latency of
+its specification. mimo and cpr also hold beats back: mimo forms the
+output of beat N when beat N + D has arrived and drops the first D beats
+after reset, and cpr lets a beat leave only after ``HB + H`` later beats.
+
+========= ================= =========== ==================================
+Unit      Latency (clocks)  Held beats  Commit stage (taken at, LAT)
+========= ================= =========== ==================================
+ingress   7                 0           none
+cdeq      8L + 5            0           input, 4L - 1
+tr        12                0           input, 12 + TED_LAT
+mimo      18                D           FIR stage (clock 6), 3
+adapt     (mimo output)     0           mimo output, 0
+sync      1                 0           none
+foe       7                 0           input, 16
+cpr       16 + Lp + La      HB + H      input, 0
+demap     4                 0           input, 0
+mon       (cpr output)      0           cpr output, 0
+========= ================= =========== ==================================
+
+Here L = log2(4P), TED_LAT = 3 + ceil(log2(2 min(P/2, 16)) / 2), D is the
+mimo look-ahead and Lp, La, HB and H are the cpr terms, all as in the
+unit specifications. The commit stage depths are the LAT parameters with
+which the units instantiate ``zm_commit_stage``.
+
+Every beat, and every idle clock, carries the parity of the commits that
+entered before or with it. A commit stage takes its pending word from the
+beat that carries the token, which stands for the pending bank that zm_ctl
+freezes from acceptance until ``dm_tok``. The proof asserts that
+
+* every unit output carries the token on the valid beat on which the
+  parity changes, and on no other clock;
+* every stage of every commit stage shows, in every clock, the parity of
+  the beat at that stage, so each beat from the token on sees the new
+  value and every earlier beat the old one.
+
+Helper assertions relate each delay stage and each held beat to its
+neighbour, which makes the proof inductive. A wrong commit depth or a
+stage taken at the wrong place fails the induction step, and
+``make formal`` then fails.
+
+The same property runs in simulation as the checker ``zm_token_chk``,
+bound to zm_top in ``rtl/zm_sva.f``. It counts the valid beats in and out
+of ingress, cdeq, tr, mimo, sync, foe and cpr, notes which input beat
+carried the token, and asserts that the token leaves on the output beat
+with the same number and on no other. A token that mimo moved after a
+rebase (``moved`` set) may land one beat later. For demap it asserts that
+``dm_tok`` follows a token beat at the input by exactly 4 clocks.
+``test_top_token`` runs three commits with gaps in ``adc_valid`` through
+zm_top at P = 8 under this checker.
+
 Limits
 ~~~~~~
+
+The token order proof is a proof of the model, not of the unit RTL. It
+shows that the latencies and commit depths fit together. That each unit
+has its stated latency and passes the token along is checked by the unit
+checkers and by ``zm_token_chk`` in simulation. Rebases and moved tokens
+are not in the model.
 
 The commit engine is proved at P = 4 and P = 64 with 4-bit superframe
 indices, so positions wrap after 16 superframes. The chain holds at
@@ -252,3 +325,32 @@ Row  Unit    Result of the first run
 13   sync    survived: the clear value of the correlator history
 others       not finished
 ==== ======= ========================================================================
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes and times every unit of the main build
+(P = 8) and of the default build (P = 64) on ASAP7. ``SYNTH_BUILDS``
+selects the builds. For each unit, ``syn/synth.sh`` runs Yosys with
+``read_slang`` on the unit as its own top with the build's parameters,
+maps the registers with ``dfflibmap`` and the logic with ``abc`` to the
+RVT slow-corner (WC: SS, 0.63 V, 100 C) NLDM libraries of the OpenROAD
+flow platform, with a delay target of 2,500 ps. Arrays of the RAM wrapper
+over 4,096 bits become ``fakeram7_2048x39`` macros, and any other memory
+over 4,096 bits stops the run. OpenSTA then times the unit against a
+2,500 ps clock.
+
+The timing is taken before placement: the clock is ideal, there is no
+wire load, the asynchronous reset is not timed (recovery checks off), and
+unit inputs and outputs have zero delay, so a path that crosses a unit
+boundary is only timed inside each unit. Each unit gets
+``build/syn/<build>/<unit>/`` with the area report, the netlist, every
+endpoint's slack and up to 200 failing paths, and
+``build/syn/report.txt`` sums them up per unit: cells, area, register
+area, worst slack, failing endpoints and each failing path with its start
+and end register.
+
+Each unit is one Yosys module after ``read_slang``, so a unit's count
+includes every instance of its submodules. The main build is synthesized
+unit by unit, not under zm_top, because a whole-design run had not left
+coarse synthesis after 48 minutes on the shared machine.

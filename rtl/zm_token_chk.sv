@@ -86,18 +86,25 @@ module zm_token_chk #(
 
     // the token leaves on the beat it entered with
     if (hop == 3) begin : g_moved
-      // A moved token may land one beat late, on the first output beat
-      // whose lane 0 is at or after symbol 0.
-      a_token_kept :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          on_target && !mi_tag[TAG_MOVED] |-> tok_out);
+      // A token that mimo moves lands on the next valid beat instead, with
+      // moved set, when symbol 0 is not yet in lane 0 of its own beat.
+      logic late_q;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          late_q <= 1'b0;
+        end else if (on_target && !tok_out) begin
+          late_q <= 1'b1;
+        end else if (hop_out_valid[hop]) begin
+          late_q <= 1'b0;
+        end
+      end
+
       a_token_late :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pending_q && hop_out_valid[hop] && out_count_q == target_q + COUNT_W'(1) |-> tok_out);
+          late_q && hop_out_valid[hop] |-> tok_out && mi_tag[TAG_MOVED]);
       a_no_stray_token :
       assert property (@(posedge clk) disable iff (!rst_n)
-          tok_out |-> pending_q && (out_count_q == target_q ||
-              (mi_tag[TAG_MOVED] && out_count_q == target_q + COUNT_W'(1))));
+          tok_out |-> pending_q && (on_target || (late_q && mi_tag[TAG_MOVED])));
     end else begin : g_kept
       a_token_kept :
       assert property (@(posedge clk) disable iff (!rst_n) on_target |-> tok_out);

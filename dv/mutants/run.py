@@ -123,6 +123,32 @@ def run_row(row, timeout, keep):
     return row, result, time.monotonic() - start
 
 
+def run_equiv(row, timeout):
+    """Prove a waived row equivalent to the design with its eqy file."""
+    folder = WORK / row["id"]
+    moved = apply_mutant(row, folder)
+    if moved:
+        return row, moved, 0.0
+    config = (HERE / "equiv" / f"{row['id']}.eqy").read_text()
+    config = config.replace("{gold}", str(ROOT / "rtl")).replace("{gate}", str(folder / "rtl"))
+    config = config.replace("{stubs}", str(HERE / "equiv"))
+    eqy_file = folder / f"{row['id']}.eqy"
+    eqy_file.write_text(config)
+    start = time.monotonic()
+    with open(folder / "eqy.log", "w") as out:
+        process = subprocess.Popen(
+            ["eqy", "-f", eqy_file.name], cwd=folder, stdout=out, stderr=subprocess.STDOUT, start_new_session=True
+        )
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return row, "timeout", time.monotonic() - start
+    passed = code == 0 and "DONE (PASS" in (folder / "eqy.log").read_text()
+    return row, "equivalent" if passed else "not proved", time.monotonic() - start
+
+
 def baseline(tests, timeout):
     """Every test that a mutant relies on must pass on the real RTL first."""
     WORK.mkdir(parents=True, exist_ok=True)
@@ -145,6 +171,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per row")
     parser.add_argument("--no-baseline", action="store_true")
     parser.add_argument("--keep", action="store_true", help="keep the mutant copies and builds")
+    parser.add_argument("--equiv", action="store_true", help="prove the waived rows equivalent with eqy instead")
     args = parser.parse_args()
 
     # pick the rows of joined units
@@ -165,6 +192,20 @@ def main():
     print(f"mutants: {len(rows)} rows of units {' '.join(sorted(joined))}", flush=True)
     if not rows:
         sys.exit("mutants: no row to run")
+
+    # a waived row is not run again; its eqy proof runs with --equiv
+    if args.equiv:
+        failed = []
+        for row in [row for row in rows if row["id"] in waived]:
+            print(f"mutants: {row['id']} eqy dv/mutants/equiv/{row['id']}.eqy", flush=True)
+            row, result, seconds = run_equiv(row, args.timeout)
+            print(f"mutants: {row['id']} {row['unit']:8s} {result} {seconds:6.0f} s", flush=True)
+            if result != "equivalent":
+                failed.append(row["id"])
+        sys.exit(f"mutants: not shown equivalent: {' '.join(failed)}" if failed else 0)
+    for row in [row for row in rows if row["id"] in waived]:
+        print(f"mutants: {row['id']} waived: {waived[row['id']]}", flush=True)
+    rows = [row for row in rows if row["id"] not in waived]
 
     # check the tests on the real RTL
     if not args.no_baseline:

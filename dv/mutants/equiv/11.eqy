@@ -1,0 +1,17 @@
+# Row 11: the Gram-Schmidt busy flag, which only the bound checker reads
+
+[gold]
+read_slang -G P=4 -I {gold}/include -I {gold}/ingress -I {gold}/common -F {gold}/ingress/ingress.f -F {gold}/common/common.f --top zm_ingress
+prep -top zm_ingress
+memory_map
+opt_clean
+
+[gate]
+read_slang -G P=4 -I {gate}/include -I {gate}/ingress -I {gate}/common -F {gate}/ingress/ingress.f -F {gate}/common/common.f --top zm_ingress
+prep -top zm_ingress
+memory_map
+opt_clean
+
+[strategy sat]
+use sat
+depth 1
