@@ -276,8 +276,7 @@ units listed in ``dv/mutants/joined.txt``, first runs their tests on the
 unchanged RTL and stops if any of them fails, and then runs the rows in
 parallel (``JOBS``). For each row it copies ``rtl/`` to
 ``build/mutants/<id>/rtl``, checks that the old text is still on its line,
-puts in the new text (following the line if an edit has moved it within
-its file), and runs the row's tests against the copy with
+puts in the new text, and runs the row's tests against the copy with
 ``ZM_RTL_ROOT`` pointing at it. The Verilator models of a row are built in
 ``build/mutants/<id>/sim`` under build names that end in the row id.
 
@@ -289,14 +288,16 @@ killed     a test failed, including an assertion or the cycle        yes
 survived   every test passed                                        no
 no build   the copy did not compile, and the row is to be removed    no
 timeout    the wall-clock limit (``--timeout``, 1,800 s) ran out     no
-line gone  the old text is no longer on its line, and the row is     no
+moved to N the old text is on line N instead, and the table must    no
+           be brought up to date
+line gone  the old text is no longer in its file, and the row is     no
            to be removed
 ========== ======================================================== ========
 
 The run prints one line per row, then a table, and ends with the line
-``mutants: K killed, S survived, B no build``. It fails if a row survives
-or times out, unless the surviving row is listed in
-``dv/mutants/waived.txt`` with its reason. At most two rows can be waived,
+``mutants: K killed, S survived, B no build``. It fails if a row survives,
+times out, has moved or whose line is gone. A row listed in
+``dv/mutants/waived.txt`` with its reason is not run. At most two rows can be waived,
 each because it was shown to be equivalent to the design with eqy or mcy.
 A survivor that is not equivalent needs a new test.
 
@@ -308,23 +309,75 @@ builds running on the same machine.
 Status
 ~~~~~~
 
-The table holds 30 rows drawn across every unit. The rows of ``common``
-and ``ctl`` run in CI. One run of the other rows whose unit tests pass,
-stopped before it finished, gave the results below. Those units join CI
-once each of their rows is killed, shown equivalent or waived.
+The table holds 30 rows drawn across every unit. The units listed in
+``dv/mutants/joined.txt`` run in CI. A unit joins once its own tests pass
+and each of its rows is killed or waived. zm_adapt has no row in the
+table. The rows of demap name ``test_top_acquire``, a top-level test, and
+wait for it.
 
-==== ======= ========================================================================
-Row  Unit    Result of the first run
-==== ======= ========================================================================
-01   cdeq    killed (``test_cdeq[8-identity]``)
-06   cpr     killed
-10   cpr     killed
-12   sync    killed
-16   cdeq    killed
-09   foe     survived: a reset value of the training-enable pipe
-13   sync    survived: the clear value of the correlator history
-others       not finished
-==== ======= ========================================================================
+The rows below were run in two runs. Rows 01, 06, 10, 12, 16, 09 and 13
+come from the first run, which named whole test files. The second run
+named only the P = 8 cases of the ingress, tr and mimo tests, which is
+what the table now holds.
+
+==== ======= ============================================================================
+Row  Unit    Result
+==== ======= ============================================================================
+01   cdeq    killed by ``test_cdeq[8-identity]``
+03   ingress killed by ``test_ingress_residuals``
+06   cpr     killed by ``test_cpr_main``
+08   tr      survived, equivalent (eqy), waived
+09   foe     survived, equivalent, not waived
+10   cpr     killed by ``test_cpr_main``
+11   ingress survived, equivalent, EQY11
+12   sync    killed by ``test_sync_unit``
+13   sync    survived, equivalent, not waived
+16   cdeq    killed by ``test_cdeq``
+17   ingress killed by ``test_ingress_residuals``
+18   tr      killed by ``test_tr_pull_in[200]``
+19   cdeq    killed by ``test_cdeq[8-overlap_save]``
+20   tr      killed by ``test_tr_pull_in[200]``
+21   mimo    killed by ``test_mimo_unit[main]``
+22   mimo    killed by ``test_mimo_unit[main]``
+23   cdeq    killed by ``test_cdeq[8-identity]``
+24   mimo    killed by ``test_mimo_unit[main]``
+25   foe     survived, equivalent, not waived
+26   cpr     ROW26
+27   foe     ROW27
+28   cpr     ROW28
+30   foe     ROW30
+==== ======= ============================================================================
+
+The rows of ``common`` and ``ctl`` (02, 04, 05, 07, 14, 15) run in CI as
+before, and row 29 (demap) has not been run.
+
+Five rows survive because they cannot change what the unit does:
+
+* Row 08 shifts the tr lock threshold right with ``>>`` in place of
+  ``>>>``. The threshold is built with a zero sign bit, so both shifts give
+  the same value. eqy proves the two versions of ``zm_tr_loop``
+  equivalent (``dv/mutants/equiv/08.eqy``).
+* Row 11 weakens the Gram-Schmidt busy flag of ``zm_ingress_pol``. Only
+  the bound checker reads that flag, and a weaker flag cannot make its
+  assertion fail. EQY11TEXT
+* Rows 09 and 25 set the enable and close pipes of the foe training
+  estimator to ones on a clear instead of zeros. Both pipes are cleared
+  together and shift in step, and an estimate is evaluated only where both
+  are set, so the ones of one pipe always meet the zeros of the other.
+* Row 13 clears the last correlator symbol of zm_sync to ones instead of
+  zeros. That symbol only enters the differential of lane 0 of the first
+  beat after a clear, and the correlator discards the first
+  ``HIST_BEATS + 1`` beats after a clear, so that differential is never in
+  a window that is evaluated.
+
+At most two rows can be waived, so rows 09, 13 and 25 remain as
+survivors. They were shown equivalent by reasoning only, not with eqy or
+mcy, and no test can kill them. foe and sync therefore stay out of CI.
+You prove the waived rows again with ``dv/mutants/run.py --equiv``.
+
+run.py never runs a row whose old text has left its line. It reports the
+row as ``moved to N`` (or ``line gone``) and fails, so that the table is
+brought up to date first. No row had moved when these runs were made.
 
 Synthesis and timing
 --------------------
