@@ -329,7 +329,7 @@ Row  Unit    Result
 08   tr      survived, equivalent (eqy), waived
 09   foe     survived, equivalent, not waived
 10   cpr     killed by ``test_cpr_main``
-11   ingress survived, equivalent, EQY11
+11   ingress survived, equivalent, not waived
 12   sync    killed by ``test_sync_unit``
 13   sync    survived, equivalent, not waived
 16   cdeq    killed by ``test_cdeq``
@@ -342,10 +342,10 @@ Row  Unit    Result
 23   cdeq    killed by ``test_cdeq[8-identity]``
 24   mimo    killed by ``test_mimo_unit[main]``
 25   foe     survived, equivalent, not waived
-26   cpr     ROW26
-27   foe     ROW27
-28   cpr     ROW28
-30   foe     ROW30
+26   cpr     killed by ``test_cpr_main``
+27   foe     killed by ``test_foe_atan``, added for this row
+28   cpr     survived, not yet killed
+30   foe     survived, not yet killed
 ==== ======= ============================================================================
 
 The rows of ``common`` and ``ctl`` (02, 04, 05, 07, 14, 15) run in CI as
@@ -359,7 +359,8 @@ Five rows survive because they cannot change what the unit does:
   equivalent (``dv/mutants/equiv/08.eqy``).
 * Row 11 weakens the Gram-Schmidt busy flag of ``zm_ingress_pol``. Only
   the bound checker reads that flag, and a weaker flag cannot make its
-  assertion fail. EQY11TEXT
+  assertion fail. An eqy run on zm_ingress did not finish its
+  partitioning within 40 minutes on the shared machine.
 * Rows 09 and 25 set the enable and close pipes of the foe training
   estimator to ones on a clear instead of zeros. Both pipes are cleared
   together and shift in step, and an estimate is evaluated only where both
@@ -370,9 +371,21 @@ Five rows survive because they cannot change what the unit does:
   ``HIST_BEATS + 1`` beats after a clear, so that differential is never in
   a window that is evaluated.
 
-At most two rows can be waived, so rows 09, 13 and 25 remain as
-survivors. They were shown equivalent by reasoning only, not with eqy or
-mcy, and no test can kill them. foe and sync therefore stay out of CI.
+Only row 08 is waived. Rows 09, 11, 13 and 25 were shown equivalent by
+reasoning only, not with eqy or mcy, and no test can kill them. At most
+two rows can be waived, so at most one of them can join row 08 once eqy
+proves it.
+
+Rows 28 and 30 survive and are not equivalent. Row 28 opens every slot of
+the cpr hold on a restart instead of closing it, and row 30 pairs the
+first training symbol of foe with a symbol of all ones instead of zero.
+Neither ``test_cpr_main`` nor ``test_foe_unit`` checks the result bit for
+bit over a restart or a training estimate, and neither does the unit
+check against the model (``test_model_rtl``), which was also run against
+both rows. Each needs a new test.
+
+ingress, foe, sync and cpr therefore stay out of CI. cdeq, tr, mimo and
+adapt (which has no row) join ``common`` and ``ctl``.
 You prove the waived rows again with ``dv/mutants/run.py --equiv``.
 
 run.py never runs a row whose old text has left its line. It reports the
