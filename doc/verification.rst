@@ -401,9 +401,10 @@ selects the builds. For each unit, ``syn/synth.sh`` runs Yosys with
 ``read_slang`` on the unit as its own top with the build's parameters,
 maps the registers with ``dfflibmap`` and the logic with ``abc`` to the
 RVT slow-corner (WC: SS, 0.63 V, 100 C) NLDM libraries of the OpenROAD
-flow platform, with a delay target of 2,500 ps. Arrays of the RAM wrapper
-over 4,096 bits become ``fakeram7_2048x39`` macros, and any other memory
-over 4,096 bits stops the run. OpenSTA then times the unit against a
+flow platform, with a delay target of 2,500 ps. The RAM wrapper places the platform's
+``fakeram7`` macros for arrays over 4,096 bits. Synthesis reads them as
+black boxes from their liberty files in place of their simulation models,
+and any other memory over 4,096 bits stops the run. OpenSTA then times the unit against a
 2,500 ps clock.
 
 The timing is taken before placement: the clock is ideal, there is no

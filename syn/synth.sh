@@ -24,7 +24,11 @@ done
 dff_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 export ZM_DFF_LIB=$dff_lib
 export ZM_LIBS="$libs $dff_lib"
-export ZM_MACRO_LIBS="$lib_dir/fakeram7_2048x39.lib $lib_dir/fakeram7_256x32.lib"
+macros=""
+for name in 64x256 128x64 256x32 256x256 2048x39; do
+  macros="$macros $lib_dir/fakeram7_$name.lib"
+done
+export ZM_MACRO_LIBS=$macros
 
 # Pick the tops and their parameters
 case $build in

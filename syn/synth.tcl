@@ -9,11 +9,13 @@ set dff_lib $::env(ZM_DFF_LIB)
 set keep $::env(ZM_KEEP)
 set macros $::env(ZM_MACRO_LIBS)
 
-# Read the macros and the design
+# Read the macros as black boxes and the design around them
+set blackboxes {}
 foreach lib $macros {
   read_liberty -lib $lib
+  lappend blackboxes --blackboxed-module [file rootname [file tail $lib]]
 }
-read_slang -D ZM_RAM_MACRO -F rtl/zm.f --top $top {*}$::env(ZM_PARAMS)
+read_slang -F rtl/zm.f --top $top {*}$blackboxes {*}$::env(ZM_PARAMS)
 hierarchy -check -top $top
 
 # Coarse synthesis, each distinct module once

@@ -12,18 +12,40 @@ module zm_ram #(
     output wire [        WIDTH-1:0] ram_rdata
 );
 
-  // Synthesis defines ZM_RAM_MACRO to map arrays over 4,096 bits to macros.
-`ifdef ZM_RAM_MACRO
-  localparam MAX_FLOP_BITS = 4096;
-  localparam USE_MACRO = (WIDTH * DEPTH > MAX_FLOP_BITS);
-`else
-  localparam USE_MACRO = 0;
-`endif
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam BITS = WIDTH * DEPTH;
+
+  // Arrays up to this size stay in flops; the flow refuses larger ones.
+  localparam FLOP_MAX = 4096;
+
+  // macro choice by shape
+  localparam KIND_FLOPS = 0;
+  localparam KIND_64X256 = 1;
+  localparam KIND_128X64 = 2;
+  localparam KIND_256X32 = 3;
+  localparam KIND_256X256 = 4;
+  localparam KIND_2048X39 = 5;
+  localparam KIND = (BITS <= FLOP_MAX) ? KIND_FLOPS :
+      (DEPTH <= 64) ? KIND_64X256 :
+      (DEPTH <= 128) ? KIND_128X64 :
+      ((WIDTH <= 39) && (DEPTH > 256)) ? KIND_2048X39 :
+      (WIDTH >= 256) ? KIND_256X256 : KIND_256X32;
+  localparam TILE_DEPTH = (KIND == KIND_64X256) ? 64 :
+      (KIND == KIND_128X64) ? 128 :
+      (KIND == KIND_2048X39) ? 2048 : 256;
+  localparam TILE_WIDTH = (KIND == KIND_64X256) ? 256 :
+      (KIND == KIND_128X64) ? 64 :
+      (KIND == KIND_256X32) ? 32 :
+      (KIND == KIND_2048X39) ? 39 : 256;
+  localparam TILE_AW = $clog2(TILE_DEPTH);
+  localparam COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam PAD_W = COLS * TILE_WIDTH;
 
   generate
-    if (!USE_MACRO) begin : g_array
-      // Behavioural array. It has no reset, like the macros that replace it
-      // in synthesis.
+    if (KIND == KIND_FLOPS) begin : g_flops
+      // Behavioural array. Like the macros it has no reset.
       reg [WIDTH-1:0] ram_array[0:DEPTH-1];
       reg [WIDTH-1:0] ram_rdata_q;
 
@@ -37,60 +59,55 @@ module zm_ram #(
       end
 
       assign ram_rdata = ram_rdata_q;
-    end
-`ifdef ZM_RAM_MACRO
-    else begin : g_macro
-      // Tile fakeram7_2048x39 macros: rows of 2,048 words, columns of 39 bits.
-      localparam ADDR_W = $clog2(DEPTH);
-      localparam MACRO_DEPTH = 2048;
-      localparam MACRO_AW = 11;
-      localparam MACRO_W = 39;
-      localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-      localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
-      localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-      localparam PAD_W = COLS * MACRO_W;
-
-      wire [MACRO_AW-1:0] ram_macro_addr;
+    end else begin : g_macro
+      wire [PAD_W-1:0] ram_wdata_pad;
+      wire [ROWS*PAD_W-1:0] ram_tile_rdata;
+      wire [TILE_AW-1:0] ram_tile_addr;
       wire [ROW_W-1:0] ram_row;
       reg [ROW_W-1:0] ram_row_q;
-      wire [PAD_W-1:0] ram_macro_wdata;
-      wire [PAD_W-1:0] ram_row_rdata[0:ROWS-1];
-      genvar row;
-      genvar col;
+      wire [PAD_W-1:0] ram_rdata_pad;
 
-      // split the address into macro row and word
-      if (ADDR_W > MACRO_AW) begin : g_rows
-        assign ram_macro_addr = ram_addr[MACRO_AW-1:0];
-        assign ram_row = ram_addr[ADDR_W-1:MACRO_AW];
+      assign ram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, ram_wdata};
+
+      // split the address into tile row and tile address
+      if (ROWS > 1) begin : g_rows
+        assign ram_row = ram_addr[ADDR_W-1:TILE_AW];
+        assign ram_tile_addr = ram_addr[TILE_AW-1:0];
       end else begin : g_one_row
-        assign ram_macro_addr = {{(MACRO_AW - ADDR_W) {1'b0}}, ram_addr};
-        assign ram_row = {ROW_W{1'b0}};
+        assign ram_row = 1'b0;
+        assign ram_tile_addr = {{(TILE_AW - ADDR_W) {1'b0}}, ram_addr};
       end
-      assign ram_macro_wdata = {{(PAD_W - WIDTH) {1'b0}}, ram_wdata};
 
-      // remember the row of the last read
+      // remember which tile row answers the read
       always @(posedge clk) begin
         if (ram_en) begin
           ram_row_q <= ram_row;
         end
       end
 
+      genvar row;
+      genvar col;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        wire ram_select = ram_en && (ram_row == row[ROW_W-1:0]);
         for (col = 0; col < COLS; col = col + 1) begin : g_col
-          fakeram7_2048x39 u_macro (
-              .clk    (clk),
-              .ce_in  (ram_en && (ram_row == row)),
-              .we_in  (ram_we),
-              .addr_in(ram_macro_addr),
-              .wd_in  (ram_macro_wdata[col*MACRO_W+:MACRO_W]),
-              .rd_out (ram_row_rdata[row][col*MACRO_W+:MACRO_W])
+          zm_ram_tile #(
+              .KIND (KIND),
+              .WIDTH(TILE_WIDTH),
+              .AW   (TILE_AW)
+          ) u_tile (
+              .clk(clk),
+              .tile_ce(ram_select),
+              .tile_we(ram_we),
+              .tile_addr(ram_tile_addr),
+              .tile_wdata(ram_wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .tile_rdata(ram_tile_rdata[row*PAD_W+col*TILE_WIDTH+:TILE_WIDTH])
           );
         end
       end
 
-      assign ram_rdata = ram_row_rdata[ram_row_q][WIDTH-1:0];
+      assign ram_rdata_pad = ram_tile_rdata[ram_row_q*PAD_W+:PAD_W];
+      assign ram_rdata = ram_rdata_pad[WIDTH-1:0];
     end
-`endif
   endgenerate
 
 endmodule
