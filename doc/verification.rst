@@ -390,7 +390,9 @@ You prove the waived rows again with ``dv/mutants/run.py --equiv``.
 
 run.py never runs a row whose old text has left its line. It reports the
 row as ``moved to N`` (or ``line gone``) and fails, so that the table is
-brought up to date first. No row had moved when these runs were made.
+brought up to date first. Rows 02 and 07 (ctl) and 12 (sync) have moved
+with edits of their files since the table was drawn, and the table names
+their new lines.
 
 Synthesis and timing
 --------------------
