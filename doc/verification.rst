@@ -182,7 +182,8 @@ with the same number and on no other. A token that mimo moved after a
 rebase (``moved`` set) may land one beat later. For demap it asserts that
 ``dm_tok`` follows a token beat at the input by exactly 4 clocks.
 ``test_top_token`` runs three commits with gaps in ``adc_valid`` through
-zm_top at P = 8 under this checker.
+zm_top at P = 8 under this checker, in Verilator with ``--assert``, and
+passes. Each commit is done, so each token left demap.
 
 Limits
 ~~~~~~
