@@ -57,6 +57,11 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_ARGS)
 
+.PHONY: targets
+
+targets:
+	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -n 2 -q -s $(PYTEST_ARGS) dv/tests/test_top_targets.py
+
 .PHONY: synth
 
 # Synthesize and time every unit at the slow corner; SYNTH_BUILDS picks the builds
