@@ -393,7 +393,8 @@ run.py never runs a row whose old text has left its line. It reports the
 row as ``moved to N`` (or ``line gone``) and fails, so that the table is
 brought up to date first. Rows 02 and 07 (ctl) and 12 (sync) have moved
 with edits of their files since the table was drawn, and the table names
-their new lines.
+their new lines. The text of row 07 occurs on many lines of
+``zm_ctl_regs.v``, so its line was found by its register (SH_FORMAT).
 
 Synthesis and timing
 --------------------
