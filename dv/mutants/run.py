@@ -86,6 +86,8 @@ def apply_mutant(row, folder):
         matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
         if len(matches) == 1:
             return f"moved to {matches[0]}"
+        if matches:
+            return f"moved, {len(matches)} candidates"
         return "line gone"
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
