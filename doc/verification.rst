@@ -390,7 +390,8 @@ adapt (which has no row) join ``common`` and ``ctl``.
 You prove the waived rows again with ``dv/mutants/run.py --equiv``.
 
 run.py never runs a row whose old text has left its line. It reports the
-row as ``moved to N`` (or ``line gone``) and fails, so that the table is
+row as ``moved to N``, as ``moved, K candidates`` when the text is on
+several lines, or as ``line gone``, and fails, so that the table is
 brought up to date first. Rows 02 and 07 (ctl) and 12 (sync) have moved
 with edits of their files since the table was drawn, and the table names
 their new lines. The text of row 07 occurs on many lines of
