@@ -5,7 +5,8 @@ Formal proofs
 -------------
 
 SymbiYosys proves the commit path and the sequencer at small sizes on the
-real RTL. Each proof has a wrapper module in ``dv/formal/`` that
+real RTL, and the token order on a model of the chain around the real
+commit stage. Each proof has a wrapper module in ``dv/formal/`` that
 instantiates the unit, drives its inputs freely and holds the properties
 as immediate assertions under ``FORMAL``. You run every proof with
 ``make formal``, which writes one log per proof to ``build/formal/`` and
@@ -23,13 +24,17 @@ Proof                         Unit                 Sizes                      En
 ``zm_ctl_seq`` prove          ``zm_ctl_seq``       P 4, TO_W 2                smtbmc yices   proved
 ``zm_ctl_seq`` prove_vary     ``zm_ctl_seq``       P 4, TO_W 2                smtbmc yices   proved
 ``zm_ctl_seq`` cover          ``zm_ctl_seq``       as above, depth 104        smtbmc yices   all reached
+``zm_token_chain`` small      chain model          P 4, NTAPS 25, NPHASES 16  smtbmc yices   proved
+``zm_token_chain`` main       chain model          P 8, NTAPS 15, NPHASES 32  smtbmc yices   proved
+``zm_token_chain`` mid        chain model          P 16, NTAPS 7, NPHASES 64  smtbmc yices   proved
+``zm_token_chain`` default    chain model          P 64, NTAPS 15, NPHASES 32 smtbmc yices   proved
 ============================= ==================== ========================== ============== =========
 
 Every proof is unbounded. The sequencer proofs are k-inductions of depth 6,
-the others are PDR. The cover tasks are bounded searches that show the
+the token order proofs k-inductions of depth 4, and the others are PDR. The cover tasks are bounded searches that show the
 properties are not vacuous: each cover statement must be reached within
 the stated depth. The whole target runs one proof file at a time and takes
-about 1.5 minutes.
+about 3 minutes.
 
 Every wrapper starts in reset and lets ``rst_n`` fall again at any clock,
 so the properties also hold across a reset in mid-traffic.
@@ -117,8 +122,77 @@ also asserts that its clock count equals the prescaler and unit counter of
 the sequencer, and that the registered timeout and watchdog match its own
 copies. These helper assertions are proved with the others.
 
+Token order
+~~~~~~~~~~~
+
+The token order proof checks that a commit token stays on its beat from
+the ingress input to the demap output, and that every stage of every unit
+switches its committed field on exactly that beat. It runs on a model of
+the chain, built from the real ``zm_commit_stage`` and the unit latencies,
+once for each shipped build. ``cm_tok`` and ``adc_valid`` are free, with
+the token only on a valid beat, so the model sees any pattern of gaps and
+any number of commits.
+
+Each unit is a delay line of beats, cleared in reset, with the latency of
+its specification. mimo and cpr also hold beats back: mimo forms the
+output of beat N when beat N + D has arrived and drops the first D beats
+after reset, and cpr lets a beat leave only after ``HB + H`` later beats.
+
+========= ================= =========== ==================================
+Unit      Latency (clocks)  Held beats  Commit stage (taken at, LAT)
+========= ================= =========== ==================================
+ingress   7                 0           none
+cdeq      8L + 5            0           input, 4L - 1
+tr        12                0           input, 12 + TED_LAT
+mimo      18                D           FIR stage (clock 6), 3
+adapt     (mimo output)     0           mimo output, 0
+sync      1                 0           none
+foe       7                 0           input, 16
+cpr       16 + Lp + La      HB + H      input, 0
+demap     4                 0           input, 0
+mon       (cpr output)      0           cpr output, 0
+========= ================= =========== ==================================
+
+Here L = log2(4P), TED_LAT = 3 + ceil(log2(2 min(P/2, 16)) / 2), D is the
+mimo look-ahead and Lp, La, HB and H are the cpr terms, all as in the
+unit specifications. The commit stage depths are the LAT parameters with
+which the units instantiate ``zm_commit_stage``.
+
+Every beat, and every idle clock, carries the parity of the commits that
+entered before or with it. A commit stage takes its pending word from the
+beat that carries the token, which stands for the pending bank that zm_ctl
+freezes from acceptance until ``dm_tok``. The proof asserts that
+
+* every unit output carries the token on the valid beat on which the
+  parity changes, and on no other clock;
+* every stage of every commit stage shows, in every clock, the parity of
+  the beat at that stage, so each beat from the token on sees the new
+  value and every earlier beat the old one.
+
+Helper assertions relate each delay stage and each held beat to its
+neighbour, which makes the proof inductive. A wrong commit depth or a
+stage taken at the wrong place fails the induction step, and
+``make formal`` then fails.
+
+The same property runs in simulation as the checker ``zm_token_chk``,
+bound to zm_top in ``rtl/zm_sva.f``. It counts the valid beats in and out
+of ingress, cdeq, tr, mimo, sync, foe and cpr, notes which input beat
+carried the token, and asserts that the token leaves on the output beat
+with the same number and on no other. A token that mimo moved after a
+rebase (``moved`` set) may land one beat later. For demap it asserts that
+``dm_tok`` follows a token beat at the input by exactly 4 clocks.
+``test_top_token`` runs three commits with gaps in ``adc_valid`` through
+zm_top at P = 8 under this checker, in Verilator with ``--assert``, and
+passes. Each commit is done, so each token left demap.
+
 Limits
 ~~~~~~
+
+The token order proof is a proof of the model, not of the unit RTL. It
+shows that the latencies and commit depths fit together. That each unit
+has its stated latency and passes the token along is checked by the unit
+checkers and by ``zm_token_chk`` in simulation. Rebases and moved tokens
+are not in the model.
 
 The commit engine is proved at P = 4 and P = 64 with 4-bit superframe
 indices, so positions wrap after 16 superframes. The chain holds at
@@ -203,8 +277,7 @@ units listed in ``dv/mutants/joined.txt``, first runs their tests on the
 unchanged RTL and stops if any of them fails, and then runs the rows in
 parallel (``JOBS``). For each row it copies ``rtl/`` to
 ``build/mutants/<id>/rtl``, checks that the old text is still on its line,
-puts in the new text (following the line if an edit has moved it within
-its file), and runs the row's tests against the copy with
+puts in the new text, and runs the row's tests against the copy with
 ``ZM_RTL_ROOT`` pointing at it. The Verilator models of a row are built in
 ``build/mutants/<id>/sim`` under build names that end in the row id.
 
@@ -216,14 +289,16 @@ killed     a test failed, including an assertion or the cycle        yes
 survived   every test passed                                        no
 no build   the copy did not compile, and the row is to be removed    no
 timeout    the wall-clock limit (``--timeout``, 1,800 s) ran out     no
-line gone  the old text is no longer on its line, and the row is     no
+moved to N the old text is on line N instead, and the table must    no
+           be brought up to date
+line gone  the old text is no longer in its file, and the row is     no
            to be removed
 ========== ======================================================== ========
 
 The run prints one line per row, then a table, and ends with the line
-``mutants: K killed, S survived, B no build``. It fails if a row survives
-or times out, unless the surviving row is listed in
-``dv/mutants/waived.txt`` with its reason. At most two rows can be waived,
+``mutants: K killed, S survived, B no build``. It fails if a row survives,
+times out, has moved or whose line is gone. A row listed in
+``dv/mutants/waived.txt`` with its reason is not run. At most two rows can be waived,
 each because it was shown to be equivalent to the design with eqy or mcy.
 A survivor that is not equivalent needs a new test.
 
@@ -235,20 +310,119 @@ builds running on the same machine.
 Status
 ~~~~~~
 
-The table holds 30 rows drawn across every unit. The rows of ``common``
-and ``ctl`` run in CI. One run of the other rows whose unit tests pass,
-stopped before it finished, gave the results below. Those units join CI
-once each of their rows is killed, shown equivalent or waived.
+The table holds 30 rows drawn across every unit. The units listed in
+``dv/mutants/joined.txt`` run in CI. A unit joins once its own tests pass
+and each of its rows is killed or waived. zm_adapt has no row in the
+table. The rows of demap name ``test_top_acquire``, a top-level test, and
+wait for it.
 
-==== ======= ========================================================================
-Row  Unit    Result of the first run
-==== ======= ========================================================================
-01   cdeq    killed (``test_cdeq[8-identity]``)
-06   cpr     killed
-10   cpr     killed
-12   sync    killed
-16   cdeq    killed
-09   foe     survived: a reset value of the training-enable pipe
-13   sync    survived: the clear value of the correlator history
-others       not finished
-==== ======= ========================================================================
+The rows below were run in two runs. Rows 01, 06, 10, 12, 16, 09 and 13
+come from the first run, which named whole test files. The second run
+named only the P = 8 cases of the ingress, tr and mimo tests, which is
+what the table now holds.
+
+==== ======= ============================================================================
+Row  Unit    Result
+==== ======= ============================================================================
+01   cdeq    killed by ``test_cdeq[8-identity]``
+03   ingress killed by ``test_ingress_residuals``
+06   cpr     killed by ``test_cpr_main``
+08   tr      survived, equivalent (eqy), waived
+09   foe     survived, equivalent, not waived
+10   cpr     killed by ``test_cpr_main``
+11   ingress survived, equivalent, not waived
+12   sync    killed by ``test_sync_unit``
+13   sync    survived, equivalent, not waived
+16   cdeq    killed by ``test_cdeq``
+17   ingress killed by ``test_ingress_residuals``
+18   tr      killed by ``test_tr_pull_in[200]``
+19   cdeq    killed by ``test_cdeq[8-overlap_save]``
+20   tr      killed by ``test_tr_pull_in[200]``
+21   mimo    killed by ``test_mimo_unit[main]``
+22   mimo    killed by ``test_mimo_unit[main]``
+23   cdeq    killed by ``test_cdeq[8-identity]``
+24   mimo    killed by ``test_mimo_unit[main]``
+25   foe     survived, equivalent, not waived
+26   cpr     killed by ``test_cpr_main``
+27   foe     killed by ``test_foe_atan``, added for this row
+28   cpr     survived, not yet killed
+30   foe     survived, not yet killed
+==== ======= ============================================================================
+
+The rows of ``common`` and ``ctl`` (02, 04, 05, 07, 14, 15) run in CI as
+before, and row 29 (demap) has not been run.
+
+Five rows survive because they cannot change what the unit does:
+
+* Row 08 shifts the tr lock threshold right with ``>>`` in place of
+  ``>>>``. The threshold is built with a zero sign bit, so both shifts give
+  the same value. eqy proves the two versions of ``zm_tr_loop``
+  equivalent (``dv/mutants/equiv/08.eqy``).
+* Row 11 weakens the Gram-Schmidt busy flag of ``zm_ingress_pol``. Only
+  the bound checker reads that flag, and a weaker flag cannot make its
+  assertion fail. An eqy run on zm_ingress did not finish its
+  partitioning within 40 minutes on the shared machine.
+* Rows 09 and 25 set the enable and close pipes of the foe training
+  estimator to ones on a clear instead of zeros. Both pipes are cleared
+  together and shift in step, and an estimate is evaluated only where both
+  are set, so the ones of one pipe always meet the zeros of the other.
+* Row 13 clears the last correlator symbol of zm_sync to ones instead of
+  zeros. That symbol only enters the differential of lane 0 of the first
+  beat after a clear, and the correlator discards the first
+  ``HIST_BEATS + 1`` beats after a clear, so that differential is never in
+  a window that is evaluated.
+
+Only row 08 is waived. Rows 09, 11, 13 and 25 were shown equivalent by
+reasoning only, not with eqy or mcy, and no test can kill them. At most
+two rows can be waived, so at most one of them can join row 08 once eqy
+proves it.
+
+Rows 28 and 30 survive and are not equivalent. Row 28 opens every slot of
+the cpr hold on a restart instead of closing it, and row 30 pairs the
+first training symbol of foe with a symbol of all ones instead of zero.
+Neither ``test_cpr_main`` nor ``test_foe_unit`` checks the result bit for
+bit over a restart or a training estimate, and neither does the unit
+check against the model (``test_model_rtl``), which was also run against
+both rows. Each needs a new test.
+
+ingress, foe, sync and cpr therefore stay out of CI. cdeq, tr, mimo and
+adapt (which has no row) join ``common`` and ``ctl``.
+You prove the waived rows again with ``dv/mutants/run.py --equiv``.
+
+run.py never runs a row whose old text has left its line. It reports the
+row as ``moved to N``, as ``moved, K candidates`` when the text is on
+several lines, or as ``line gone``, and fails, so that the table is
+brought up to date first. Rows 02 and 07 (ctl) and 12 (sync) have moved
+with edits of their files since the table was drawn, and the table names
+their new lines. The text of row 07 occurs on many lines of
+``zm_ctl_regs.v``, so its line was found by its register (SH_FORMAT).
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes and times every unit of the main build
+(P = 8) and of the default build (P = 64) on ASAP7. ``SYNTH_BUILDS``
+selects the builds. For each unit, ``syn/synth.sh`` runs Yosys with
+``read_slang`` on the unit as its own top with the build's parameters,
+maps the registers with ``dfflibmap`` and the logic with ``abc`` to the
+RVT slow-corner (WC: SS, 0.63 V, 100 C) NLDM libraries of the OpenROAD
+flow platform, with a delay target of 2,500 ps. The RAM wrapper places the platform's
+``fakeram7`` macros for arrays over 4,096 bits. Synthesis reads them as
+black boxes from their liberty files in place of their simulation models,
+and any other memory over 4,096 bits stops the run. OpenSTA then times the unit against a
+2,500 ps clock.
+
+The timing is taken before placement: the clock is ideal, there is no
+wire load, the asynchronous reset is not timed (recovery checks off), and
+unit inputs and outputs have zero delay, so a path that crosses a unit
+boundary is only timed inside each unit. Each unit gets
+``build/syn/<build>/<unit>/`` with the area report, the netlist, every
+endpoint's slack and up to 200 failing paths, and
+``build/syn/report.txt`` sums them up per unit: cells, area, register
+area, worst slack, failing endpoints and each failing path with its start
+and end register.
+
+Each unit is one Yosys module after ``read_slang``, so a unit's count
+includes every instance of its submodules. The main build is synthesized
+unit by unit, not under zm_top, because a whole-design run had not left
+coarse synthesis after 48 minutes on the shared machine.
