@@ -52,3 +52,242 @@ def test_pilot_evm_block():
     model = run(mon.MonModel(P), records)
     # errors of about 724 against an EVM limit of 2 x 4 LSB rms
     assert [e["lol"] for e in model.expect["lol"]] == [0, 1]
+
+
+# Pilot SNR, training BER, frequency split and capture. Expected values are
+# formed here from the specification's formulas, not from the model's helpers.
+
+BEATS = 16384 // P
+RNG_SEED = 7
+
+
+def symbol_beat_record(sf, beat, data, **extra):
+    tag = frame.frame_tag(P, sf, beat, frame_seed("x"), frame_seed("y"))
+    for name, value in extra.pop("tag", {}).items():
+        setattr(tag, name, value)
+    return idle(cp_valid=1, cp_tag=tag.encode(P), **bus_fields("cp", data), **extra), tag
+
+
+def frame_seed(pol):
+    from zmdv.model import fxp
+    return fxp.SEED_X if pol == "x" else fxp.SEED_Y
+
+
+def reference_lanes(tag, lanes, level):
+    """Reference components (rows xi, xq, yi, yq) of the first lanes of a tagged beat."""
+    out = np.zeros((4, lanes), dtype=np.int64)
+    for pol, ref in enumerate((tag.ref_x, tag.ref_y)):
+        for lane in range(lanes):
+            for part in range(2):
+                out[2 * pol + part, lane] = -level if (ref >> (2 * lane + part)) & 1 else level
+    return out
+
+
+def superframes(count, rng, noise, level=724, fmt_records=None, start_sf=0, flips=()):
+    """Records of count superframes of cpr output: references plus noise, data random.
+
+    Returns the records and, per superframe, the pilot error powers and the
+    training bit errors, counted here.
+    """
+    records, pilot_power, bit_errors = [], [], []
+    for sf in range(start_sf, start_sf + count):
+        powers = np.zeros((2, 0), dtype=np.int64)
+        errors = [0, 0]
+        for beat in range(BEATS):
+            base = frame.frame_tag(P, sf, beat, frame_seed("x"), frame_seed("y"))
+            data = rng.integers(-900, 900, (4, P))
+            if base.plt or base.trn:
+                data = reference_lanes(base, P, level) + rng.integers(-noise, noise + 1, (4, P))
+                data[:, 1:] = data[:, 1:] if base.trn else rng.integers(-900, 900, (4, P - 1))
+            for lane, part in flips if base.trn and beat == 0 else ():
+                data[part, lane] = -data[part, lane]
+            if base.plt:
+                error = data[:, 0] - reference_lanes(base, 1, level)[:, 0]
+                powers = np.concatenate([powers, [[error[0] ** 2 + error[1] ** 2], [error[2] ** 2 + error[3] ** 2]]], axis=1)
+            if base.trn:
+                ref = reference_lanes(base, P, level)
+                for pol in range(2):
+                    rows = data[2 * pol: 2 * pol + 2]
+                    errors[pol] += int(np.sum((rows < 0) != (ref[2 * pol: 2 * pol + 2] < 0)))
+                    if level == 972:
+                        errors[pol] += int(np.sum((rows > -648) & (rows < 648)))
+            rec, _ = symbol_beat_record(sf, beat, data, seq_state=5)
+            records.append(rec)
+        pilot_power.append(powers)
+        bit_errors.append(errors)
+    return records, pilot_power, bit_errors
+
+
+def reg_events(model, stream):
+    return [{k: v for k, v in e.items() if not k.startswith("_") and k != "clock"} for e in model.expect[stream]]
+
+
+def test_snr_evm_and_ber_windows():
+    rng = np.random.default_rng(RNG_SEED)
+    records, powers, errors = superframes(3, rng, noise=120, flips=((0, 0), (3, 1), (5, 2)))
+    # one more sof beat closes the second window of one superframe
+    closing, _ = symbol_beat_record(3, 0, np.zeros((4, P), dtype=np.int64), seq_state=5)
+    meas = 0x0000_0000
+    records = [dict(r, cfg_mon_meas=meas) for r in records + [closing]]
+    model = run(mon.MonModel(P), records)
+    snr = reg_events(model, "snr")
+    ber = reg_events(model, "ber")
+    print("snr windows:", snr)
+    print("ber windows:", ber)
+    assert len(snr) == 3 and len(ber) == 3, "one window per superframe, shift 0"
+    for index in range(3):
+        for pol, name in enumerate(("x", "y")):
+            total = int(powers[index][pol].sum())
+            mean = total * 257 // (1 << 16)
+            assert snr[index][f"mse_{name}"] == mean
+            assert snr[index][f"snr_{name}"] == min((1 << 28) // mean, (1 << 24) - 1)
+            evm = int(np.floor(np.sqrt(mean * 4096.0)))
+            got_evm = (snr[index]["evm"] >> (16 * pol)) & 0xFFFF
+            assert abs(got_evm - evm) <= 1 and got_evm ** 2 <= mean * 4096 < (got_evm + 1) ** 2
+            # 120 LSB uniform noise per component: about 2 x 120^2 / 3 error power
+            print(f"window {index} pol {name}: M {mean}, SNR {10 * np.log10(snr[index][f'snr_{name}'] / 256):.2f} dB")
+        assert ber[index]["ber_x"] == errors[index][0] and ber[index]["ber_y"] == errors[index][1]
+        assert ber[index]["ber_bits"] == 2 * 64
+        assert snr[index]["blocks"] == index + 1 and ber[index]["windows"] == index + 1
+    assert ber[0]["ber_x"] + ber[0]["ber_y"] >= 3, "the flipped training components count as errors"
+
+
+def test_window_of_four_superframes():
+    rng = np.random.default_rng(RNG_SEED + 1)
+    records, powers, _ = superframes(6, rng, noise=60)
+    closing, _ = symbol_beat_record(6, 0, np.zeros((4, P), dtype=np.int64), seq_state=5)
+    records = [dict(r, cfg_mon_meas=0x0000_0202) for r in records + [closing]]
+    # the window of superframes 0 to 3 closes on the sof beat of 4; the next one is still open at the end
+    model = run(mon.MonModel(P), records)
+    snr = reg_events(model, "snr")
+    assert len(snr) == 1 and snr[0]["blocks"] == 1
+    total = int(sum(powers[k][0].sum() for k in range(4)))
+    assert snr[0]["mse_x"] == total * 257 // (1 << 18)
+
+
+def test_dropped_window():
+    rng = np.random.default_rng(RNG_SEED + 2)
+    records, _, _ = superframes(1, rng, noise=60)
+    records = records[:BEATS // 2] + records[BEATS // 2 + 1:]
+    closing, _ = symbol_beat_record(1, 0, np.zeros((4, P), dtype=np.int64), seq_state=5)
+    records = [dict(r, cfg_mon_meas=0) for r in records + [closing]]
+    model = run(mon.MonModel(P), records)
+    snr = reg_events(model, "snr")
+    ber = reg_events(model, "ber")
+    # the missing beat holds a pilot: the SNR window is dropped, the BER window is whole
+    assert snr == [dict(snr_x=0, snr_y=0, evm=0, mse_x=0, mse_y=0, blocks=0, snr_drops=1)]
+    assert len(ber) == 1 and ber[0]["windows"] == 1
+
+
+def test_16qam_training_bits_and_level_errors():
+    rng = np.random.default_rng(RNG_SEED + 3)
+    records, _, errors = superframes(1, rng, noise=400, level=972)
+    closing, _ = symbol_beat_record(1, 0, np.zeros((4, P), dtype=np.int64), seq_state=5)
+    records = records + [closing]
+    # the format is committed on the first beat
+    records[0] = dict(records[0], cm_pend_format=1, cp_tag=records[0]["cp_tag"] | 1)
+    records = [dict(r, cfg_mon_meas=0) for r in records]
+    model = run(mon.MonModel(P), records)
+    ber = reg_events(model, "ber")
+    print("16QAM training errors", errors[0], "window", ber)
+    assert ber[0]["ber_bits"] == 4 * 64
+    assert (ber[0]["ber_x"], ber[0]["ber_y"]) == tuple(errors[0]) and sum(errors[0]) > 0
+
+
+def test_frequency_split():
+    f0, f1, f2 = 0x000100, 0xFFF000, 0xFFF010
+    records = [idle(fo_freq=f0) for _ in range(3)] + [idle(fo_freq=f0, sy_corr_valid=1)]
+    records += [idle(fo_freq=f0) for _ in range(8)] + [idle(fo_freq=f1) for _ in range(4)]
+    records += [idle(fo_freq=f2) for _ in range(3)] + [idle(fo_freq=f2, seq_clear=1), idle(fo_freq=f2)]
+    model = run(mon.MonModel(P), records)
+    events = [(e["coarse"], e["fine"], e["clock"]) for e in model.expect["freq"]]
+    print("frequency events:", events)
+    # F of clock 12, the ninth after the strobe and the first with the new estimate, becomes the coarse
+    # word, seen in clock 13; seq_clear in clock 19 zeroes it from clock 20
+    assert events == [(0, 0x100, 1), (-0x1000, 0, 13), (-0x1000, 0x10, 17), (0, -0xFF0, 20)]
+
+
+def raw_record(beat):
+    """ADC buses of beat number beat: sample values that name the beat and the lane."""
+    lanes = np.array([[(beat * 7 + 16 * k + s) % 256 - 128 for s in range(2 * P)] for k in range(4)])
+    return {f"adc_{bus}": int(sum((int(v) & 0xFF) << (8 * s) for s, v in enumerate(lanes[k])))
+            for k, bus in enumerate(frame.BUS_NAMES)}, lanes
+
+
+def capture_run(ctrl, plan, beats):
+    """Run a raw capture: plan maps a clock to a command, beats is the number of clocks with a beat."""
+    records, sent = [], []
+    for clock in range(beats):
+        buses, lanes = raw_record(clock)
+        records.append(idle(adc_valid=1, cfg_mon_cap_ctrl=ctrl, cfg_mon_cap_cmd=plan.get(clock, 0), **buses))
+        sent.append(lanes)
+    return records, sent
+
+
+def entries_of(lanes):
+    return [sum((int(lanes[k][s]) & 0xFF) << (8 * k) for k in range(4)) for s in range(2 * P)]
+
+
+def test_capture_raw_host_trigger_with_pre_depth():
+    rows = 4096 // (2 * P)
+    ctrl = 40 << 16
+    records, sent = capture_run(ctrl, {10: 1, 100: 2}, 100 + rows + 10)
+    model = run(mon.MonModel(P), records)
+    states = [(e["state"], e.get("clock"), e.get("_earliest"), e.get("_latest")) for e in model.expect["cap_state"]]
+    print("capture states:", states)
+    # ARM in clock 10 (first access clock): ARMED from 11; TRIGGER in 100: the beat of 101 is the trigger beat
+    assert states[:2] == [(1, 11, None, None), (2, 102, None, None)]
+    assert states[2][0] == 3 and states[2][2] == 101 + rows - 40 and states[2][3] == 101 + rows - 40 + 2
+    assert model.expect["cap_k"][-1]["k"] == 40
+    assert model.expect["cap_cause"][-1]["cause"] == 1
+    words = list(model.record_words())
+    expected = sum((entries_of(sent[b]) for b in range(101 - 40, 101 - 40 + rows)), [])
+    assert words == expected
+
+
+def test_capture_pre_limited_by_beats_and_arm_trigger():
+    rows = 4096 // (2 * P)
+    # 1000 beats of PRE clamp to R - 1, only 5 beats written before the trigger
+    records, sent = capture_run(0x1FF << 16, {10: 1, 15: 2}, 20 + rows)
+    model = run(mon.MonModel(P), records)
+    assert model.expect["cap_k"][-1]["k"] == 5
+    assert list(model.record_words()) == sum((entries_of(sent[b]) for b in range(11, 11 + rows)), [])
+    records, sent = capture_run(0x10 << 16, {10: 3}, 20 + rows)
+    model = run(mon.MonModel(P), records)
+    assert [e["k"] for e in model.expect["cap_k"]] == []
+    assert list(model.record_words()) == sum((entries_of(sent[b]) for b in range(11, 11 + rows)), [])
+
+
+def test_capture_events_missed_and_lowest_cause():
+    rows = 4096 // (2 * P)
+    ctrl = (1 << 4) | (1 << 6) | (1 << 7) | (8 << 16)
+    records, _ = capture_run(ctrl, {10: 1}, 60 + rows)
+    # LOL and a commit rise together in clock 30: LOL (2) is recorded, then a host trigger is missed
+    records[30] = dict(records[30], mo_lol=1, dm_tok=1)
+    records[31] = dict(records[31], mo_lol=1, cfg_mon_cap_cmd=2)
+    model = run(mon.MonModel(P), records)
+    assert [e["cause"] for e in model.expect["cap_cause"]] == [2]
+    assert [(e["missed"], e["clock"]) for e in model.expect["cap_missed"]] == [(1, 32)]
+    assert model.expect["cap_k"][-1]["k"] == 8
+    # a disabled event (slip) does not trigger
+    records, _ = capture_run(ctrl, {10: 1}, 100)
+    records[40] = dict(records[40], cp_uncorrectable=1)
+    model = run(mon.MonModel(P), records)
+    assert [e["state"] for e in model.expect["cap_state"]] == [1]
+
+
+def test_capture_window_reads_and_abort():
+    rows = 4096 // (2 * P)
+    records, sent = capture_run(0, {5: 3}, 10 + rows)
+    reads = [idle(adc_valid=0, mo_win_req=1, mo_win_addr=w) for w in (0, 17)]
+    records += [reads[0]] * 4 + [idle(adc_valid=0)] + [reads[1]] * 4 + [idle(adc_valid=0, mo_win_req=1, mo_win_we=1)] * 4
+    records += [idle(adc_valid=0, cfg_mon_cap_cmd=4 | 1)] + [idle(adc_valid=0, mo_win_req=1)] * 4
+    model = run(mon.MonModel(P), records)
+    start = 10 + rows
+    window = [(e["clock"], e["rdata"], e["err"]) for e in model.expect["window"]]
+    print("window answers:", window)
+    assert window[0] == (start + 3, entries_of(sent[6])[0], 0)
+    assert window[1] == (start + 8, entries_of(sent[7])[1], 0)
+    assert window[2] == (start + 12, 0, 1)
+    assert window[3] == (start + 17, 0, 1), "ABORT wins over ARM, so the record is gone"
+    assert model.expect["cap_state"][-1]["state"] == 0

@@ -1,4 +1,8 @@
-"""zm_mon model: loss of signal, watchdog, loss of lock and the capture window."""
+"""zm_mon model: loss of signal and lock, pilot SNR and EVM, training BER, frequency split and capture."""
+
+import math
+
+import numpy as np
 
 from . import frame, fxp
 from .base import UnitModel
@@ -7,6 +11,134 @@ from .demap import reference_term
 
 LOL_STATES = (7, 8)
 WATCHDOG_MAX = (1 << 24) - 1
+
+# measurement windows
+SNR_MAX = (1 << 24) - 1
+EVM_MAX = (1 << 16) - 1
+LEVEL_LIMIT = 648
+PILOTS_PER_FRAME = fxp.BLOCKS
+PUBLISH_CLOCKS = 64
+FREQ_W = 24
+COARSE_DELAY = 9
+
+# capture
+IDLE, ARMED, POST, DONE = 0, 1, 2, 3
+CMD_ARM, CMD_TRIGGER, CMD_ABORT = 1, 2, 4
+TRIG_HOST, TRIG_LOL, TRIG_SLIP, TRIG_LOS, TRIG_COMMIT = 1, 2, 3, 4, 5
+EN_LOL, EN_SLIP, EN_LOS, EN_COMMIT = 4, 5, 6, 7
+CAP_ENTRIES = 4096
+DONE_CLOCKS = 3
+WINDOW_CLOCKS = 3
+ST_CAPTURE = 24
+ANY_CLOCK = -1
+
+# word index of each register on mo_regs
+RO_NAMES = ("snr_x", "snr_y", "evm", "mse_x", "mse_y", "meas_status", "ber_x", "ber_y", "ber_bits",
+            "freq_coarse", "freq_fine", "cap_status", "cap_frame")
+RO = {name: index for index, name in enumerate(RO_NAMES)}
+
+# inputs that only the measurement and capture functions use
+MEAS_INPUTS = (
+    "adc_xi", "adc_xq", "adc_yi", "adc_yq", "sy_corr_valid", "dm_tok", "fo_freq",
+    "cfg_mon_meas", "cfg_mon_cap_ctrl", "cfg_mon_cap_cmd",
+    "mo_win_we", "mo_win_addr", "mo_win_wdata",
+)
+# outputs read back as inputs of the capture triggers
+TRIGGER_OUTPUTS = ("mo_los", "mo_watchdog", "mo_lol")
+
+# streams of the measurement and capture registers, decoded from mo_regs
+REG_STREAMS = {
+    "snr": ("snr_x", "snr_y", "evm", "mse_x", "mse_y", "blocks", "snr_drops"),
+    "ber": ("ber_x", "ber_y", "ber_bits", "windows", "ber_drops"),
+    "freq": ("coarse", "fine"),
+    "cap_state": ("state",),
+    "cap_source": ("source",),
+    "cap_missed": ("missed",),
+    "cap_cause": ("cause",),
+    "cap_k": ("k",),
+    "cap_frame": ("sf", "beat"),
+}
+
+
+def isqrt(value):
+    return math.isqrt(int(value))
+
+
+def pilot_error(data, ref, pol, level):
+    """Exact error power of lane 0 of one polarization against its corner reference."""
+    ref_i = -level if ref & 1 else level
+    ref_q = -level if (ref >> 1) & 1 else level
+    error_i = int(data[2 * pol, 0]) - ref_i
+    error_q = int(data[2 * pol + 1, 0]) - ref_q
+    return error_i * error_i + error_q * error_q
+
+
+def training_errors(data, ref, pol, p, fmt):
+    """Bit errors of the P training symbols of one polarization, as zm_demap would decide them."""
+    errors = 0
+    for lane in range(p):
+        for part in range(2):
+            y = int(data[2 * pol + part, lane])
+            r = (ref >> (2 * lane + part)) & 1
+            errors += int((y < 0) != bool(r))
+            if fmt == frame.FMT_16QAM:
+                errors += int(-LEVEL_LIMIT < y < LEVEL_LIMIT)
+    return errors
+
+
+def snr_results(total, shift):
+    """M, SNR (16.8) and EVM (0.16) of a window's error sum, as published."""
+    mean = (int(total) * 257) >> (16 + shift)
+    snr = SNR_MAX if mean == 0 else min((1 << 28) // mean, SNR_MAX)
+    evm = min(isqrt(mean << 12), EVM_MAX)
+    return mean, snr, evm
+
+
+def raw_entries(rec, p):
+    """Capture entries of a raw ADC beat: bits 7:0 XI, 15:8 XQ, 23:16 YI, 31:24 YQ."""
+    entries = np.zeros(2 * p, dtype=np.int64)
+    for k, bus in enumerate(frame.BUS_NAMES):
+        lane = fxp.unpack(rec[f"adc_{bus}"], 2 * p, fxp.ADC_W, signed=False)
+        entries |= lane << (8 * k)
+    return entries
+
+
+def symbol_entries(data, p):
+    """Capture entries of a cpr output beat: X lanes then Y lanes, I in 15:0 and Q in 31:16."""
+    entries = np.zeros(2 * p, dtype=np.int64)
+    for pol in range(2):
+        i_part = fxp.uwrap(data[2 * pol], 16)
+        q_part = fxp.uwrap(data[2 * pol + 1], 16)
+        entries[pol * p:(pol + 1) * p] = i_part | (q_part << 16)
+    return entries
+
+
+class Window:
+    """One measurement window of 2^s superframes, opened and closed on sof beats."""
+
+    def __init__(self):
+        self.open = False
+        self.frames = 0
+        self.shift = 0
+        self.sums = None
+
+    def sof(self, shift, empty):
+        """Advance on a sof beat; return the sums and shift of a window that closes here."""
+        closed = None
+        if self.open and self.frames == 1 << self.shift:
+            closed = (self.sums, self.shift)
+            self.open = False
+        elif self.open:
+            self.frames += 1
+        if not self.open:
+            self.open = True
+            self.frames = 1
+            self.shift = shift
+            self.sums = dict(empty)
+        return closed
+
+    def discard(self):
+        self.open = False
 
 
 class MonModel(UnitModel):
@@ -23,10 +155,18 @@ class MonModel(UnitModel):
         "lol": ("~mo_lol", ("mo_lol",)),
         "window": ("mo_win_ack", ("mo_win_rdata", "mo_win_err")),
     }
+    LATENCY = PUBLISH_CLOCKS
 
     def __init__(self, p, ntaps=15, nphases=32):
         super().__init__(p, ntaps, nphases)
+        for stream in REG_STREAMS:
+            self.expect[stream] = []
+        self.rows = CAP_ENTRIES // (2 * p)
         self.reset()
+
+    def signals(self):
+        """The boundary signals, plus the measurement and capture ports."""
+        return list(dict.fromkeys(super().signals() + list(MEAS_INPUTS) + ["mo_regs", "mo_status"]))
 
     def reset(self):
         self.time = 0
@@ -34,12 +174,44 @@ class MonModel(UnitModel):
         self.los_low = 0
         self.los_clip = 0
         self.idle = 0
-        self.ack_clock = None
         self.shown = {}
         self.los_due = None
         self.clear_lol()
         for name in ("los", "watchdog", "lol"):
             self.show(name, 0, 0)
+
+        # measurements
+        self.snr = Window()
+        self.ber = Window()
+        self.counts = {"blocks": 0, "snr_drops": 0, "windows": 0, "ber_drops": 0}
+        self.published = {"snr_x": 0, "snr_y": 0, "evm": 0, "mse_x": 0, "mse_y": 0,
+                          "ber_x": 0, "ber_y": 0, "ber_bits": 0}
+        self.coarse = 0
+        self.coarse_due = []
+        self.reg_shown = {}
+        self.reg_show("snr", self.snr_event(), None)
+        self.reg_show("ber", self.ber_event(), None)
+        self.reg_show("freq", {"coarse": 0, "fine": 0}, None)
+
+        # capture
+        self.state = IDLE
+        self.source = 0
+        self.missed = 0
+        self.cause = 0
+        self.k = 0
+        self.frame = (0, 0)
+        self.enables = 0
+        self.ctrl = 0
+        self.pending = False
+        self.before = []
+        self.record = []
+        self.post_left = 0
+        self.previous = {name: 0 for name in TRIGGER_OUTPUTS}
+        self.window_busy = -1
+        for stream, value in (("cap_state", {"state": IDLE}), ("cap_source", {"source": 0}),
+                              ("cap_missed", {"missed": 0}), ("cap_cause", {"cause": 0}),
+                              ("cap_k", {"k": 0}), ("cap_frame", {"sf": 0, "beat": 0})):
+            self.reg_show(stream, value, None)
 
     def clear_lol(self):
         self.misses = 0
@@ -57,6 +229,29 @@ class MonModel(UnitModel):
                 event["clock"] = t
             self.emit(name, event)
 
+    def reg_show(self, stream, value, clock, latest=None):
+        """Emit a register stream event when its value changes.
+
+        clock is the exact clock at which the new value is seen, or the
+        earliest one when latest is given. ANY_CLOCK emits the value alone,
+        for fields whose clock the specification leaves open, and None only
+        records the value.
+        """
+        if self.reg_shown.get(stream) == value:
+            return
+        self.reg_shown[stream] = dict(value)
+        if clock is None:
+            return
+        event = dict(value)
+        if latest is not None:
+            event["_earliest"] = clock
+            event["_latest"] = latest
+        elif clock != ANY_CLOCK:
+            event["clock"] = clock
+        self.emit(stream, event)
+
+    # loss of lock
+
     def evm(self, beat, tag, fmt, lol):
         if not (tag.trn or tag.plt):
             return
@@ -71,6 +266,182 @@ class MonModel(UnitModel):
         self.cause_evm = int(fxp.field(lol, 8, 8) != 0 and max(means) > limit)
         self.block = [0, 0]
         self.count = 0
+
+    # measurements
+
+    def snr_event(self):
+        values = {name: self.published[name] for name in ("snr_x", "snr_y", "evm", "mse_x", "mse_y")}
+        values.update(blocks=self.counts["blocks"], snr_drops=self.counts["snr_drops"])
+        return values
+
+    def ber_event(self):
+        values = {name: self.published[name] for name in ("ber_x", "ber_y", "ber_bits")}
+        values.update(windows=self.counts["windows"], ber_drops=self.counts["ber_drops"])
+        return values
+
+    def close_snr(self, closed, t):
+        sums, shift = closed
+        if sums["pilots"] == PILOTS_PER_FRAME << shift:
+            results = [snr_results(sums[pol], shift) for pol in ("x", "y")]
+            self.published.update(
+                mse_x=results[0][0], mse_y=results[1][0], snr_x=results[0][1], snr_y=results[1][1],
+                evm=results[0][2] | (results[1][2] << 16))
+            self.counts["blocks"] = (self.counts["blocks"] + 1) & 0xFF
+        else:
+            self.counts["snr_drops"] = (self.counts["snr_drops"] + 1) & 0xFF
+        self.reg_show("snr", self.snr_event(), t + 1, t + PUBLISH_CLOCKS)
+
+    def close_ber(self, closed, t):
+        sums, shift = closed
+        if sums["symbols"] == fxp.TRN_LEN << shift:
+            self.published.update(ber_x=sums["x"], ber_y=sums["y"], ber_bits=sums["bits"])
+            self.counts["windows"] = (self.counts["windows"] + 1) & 0xFF
+        else:
+            self.counts["ber_drops"] = (self.counts["ber_drops"] + 1) & 0xFF
+        self.reg_show("ber", self.ber_event(), t + 1, t + PUBLISH_CLOCKS)
+
+    def measure(self, rec, beat, tag, fmt, t):
+        meas = rec.get("cfg_mon_meas", 0) or 0
+        if tag.sof:
+            closed = self.snr.sof(fxp.field(meas, 0, 4), {"x": 0, "y": 0, "pilots": 0})
+            if closed is not None:
+                self.close_snr(closed, t)
+            closed = self.ber.sof(fxp.field(meas, 8, 4), {"x": 0, "y": 0, "bits": 0, "symbols": 0})
+            if closed is not None:
+                self.close_ber(closed, t)
+        level = frame.corner_level(fmt)
+        if self.snr.open and tag.plt:
+            self.snr.sums["x"] += pilot_error(beat.data, tag.ref_x, 0, level)
+            self.snr.sums["y"] += pilot_error(beat.data, tag.ref_y, 1, level)
+            self.snr.sums["pilots"] += 1
+        if self.ber.open and tag.trn:
+            self.ber.sums["x"] += training_errors(beat.data, tag.ref_x, 0, self.p, fmt)
+            self.ber.sums["y"] += training_errors(beat.data, tag.ref_y, 1, self.p, fmt)
+            self.ber.sums["bits"] += self.p * (4 if fmt == frame.FMT_16QAM else 2)
+            self.ber.sums["symbols"] += self.p
+
+    def frequency(self, rec, t):
+        freq = fxp.field(rec.get("fo_freq", 0) or 0, 0, FREQ_W)
+        if rec.get("sy_corr_valid"):
+            self.coarse_due.append(t + COARSE_DELAY)
+        if t in self.coarse_due:
+            self.coarse = freq
+            self.coarse_due = [c for c in self.coarse_due if c != t]
+        if rec["seq_clear"]:
+            self.coarse = 0
+        fine = (freq - self.coarse) & ((1 << FREQ_W) - 1)
+        self.reg_show("freq", {"coarse": fxp.sfield(self.coarse, 0, FREQ_W), "fine": fxp.sfield(fine, 0, FREQ_W)},
+                      t + 1)
+
+    # capture
+
+    def source_beat(self, rec, beat):
+        """Entries of the beat presented to the capture in this clock, or None."""
+        if self.source == 0:
+            return raw_entries(rec, self.p) if rec["adc_valid"] else None
+        return symbol_entries(beat.data, self.p) if beat is not None else None
+
+    def events(self, rec, tag):
+        """Cause codes of the trigger events in this clock."""
+        causes = []
+        if (rec.get("cfg_mon_cap_cmd", 0) or 0) & CMD_TRIGGER:
+            causes.append(TRIG_HOST)
+        rises = {name: int(rec.get(name, 0)) and not self.previous[name] for name in TRIGGER_OUTPUTS}
+        if self.enables >> EN_LOL & 1 and rises["mo_lol"]:
+            causes.append(TRIG_LOL)
+        slip = (tag is not None and tag.slip) or rec["cp_uncorrectable"]
+        if self.enables >> EN_SLIP & 1 and slip:
+            causes.append(TRIG_SLIP)
+        if self.enables >> EN_LOS & 1 and (rises["mo_los"] or rises["mo_watchdog"]):
+            causes.append(TRIG_LOS)
+        if self.enables >> EN_COMMIT & 1 and rec.get("dm_tok"):
+            causes.append(TRIG_COMMIT)
+        return causes
+
+    def capture(self, rec, beat, tag, t):
+        cmd = rec.get("cfg_mon_cap_cmd", 0) or 0
+        state = self.state
+        pending = self.pending
+
+        # write the beat of this clock
+        entries = self.source_beat(rec, beat) if state in (ARMED, POST) else None
+        if entries is not None and not cmd & (CMD_ARM | CMD_ABORT):
+            if state == ARMED and pending:
+                pre = min(fxp.field(self.ctrl, 16, 9), self.rows - 1)
+                self.k = min(pre, len(self.before))
+                self.record = self.before[len(self.before) - self.k:] + [entries]
+                self.before = []
+                self.pending = False
+                self.post_left = self.rows - self.k - 1
+                if self.source == 1:
+                    self.frame = (tag.sf, tag.beat)
+                self.state = POST
+                self.reg_show("cap_k", {"k": self.k}, ANY_CLOCK)
+                self.reg_show("cap_frame", {"sf": self.frame[0], "beat": self.frame[1]}, ANY_CLOCK)
+                self.reg_show("cap_state", {"state": POST}, t + 1)
+            elif state == ARMED:
+                self.before.append(entries)
+                if len(self.before) > self.rows:
+                    self.before.pop(0)
+            else:
+                self.record.append(entries)
+                self.post_left -= 1
+            if self.state == POST and self.post_left == 0:
+                self.state = DONE
+                self.reg_show("cap_state", {"state": DONE}, t + 1, t + DONE_CLOCKS)
+
+        # commands and trigger events
+        if cmd & CMD_ABORT:
+            self.state = IDLE
+            self.pending = False
+            self.record = []
+            self.before = []
+            self.reg_show("cap_state", {"state": IDLE}, t + 1)
+        elif cmd & CMD_ARM:
+            self.ctrl = rec.get("cfg_mon_cap_ctrl", 0) or 0
+            self.source = self.ctrl & 1
+            self.enables = self.ctrl
+            self.state = ARMED
+            self.pending = bool(cmd & CMD_TRIGGER)
+            self.missed = 0
+            self.cause = TRIG_HOST if self.pending else 0
+            self.k = 0
+            self.frame = (0, 0)
+            self.before = []
+            self.record = []
+            self.reg_show("cap_state", {"state": ARMED}, t + 1)
+            self.reg_show("cap_source", {"source": self.source}, t + 1)
+            self.reg_show("cap_missed", {"missed": 0}, t + 1)
+            self.reg_show("cap_cause", {"cause": self.cause}, t + 1)
+            self.reg_show("cap_k", {"k": 0}, ANY_CLOCK)
+            self.reg_show("cap_frame", {"sf": 0, "beat": 0}, ANY_CLOCK)
+        elif state in (ARMED, POST):
+            causes = self.events(rec, tag)
+            if causes and state == ARMED and not pending:
+                self.pending = True
+                self.cause = min(causes)
+                self.reg_show("cap_cause", {"cause": self.cause}, t + 1)
+            elif causes:
+                self.missed = 1
+                self.reg_show("cap_missed", {"missed": 1}, t + 1)
+        for name in TRIGGER_OUTPUTS:
+            self.previous[name] = int(rec.get(name, 0))
+
+    def window(self, rec, t):
+        if not rec["mo_win_req"] or t <= self.window_busy:
+            return
+        self.window_busy = t + WINDOW_CLOCKS
+        write = rec.get("mo_win_we", 0)
+        index = rec.get("mo_win_addr", 0) or 0
+        if write or self.state != DONE:
+            self.emit("window", {"clock": t + WINDOW_CLOCKS, "rdata": 0, "err": 1})
+            return
+        row, entry = divmod(index, 2 * self.p)
+        self.emit("window", {"clock": t + WINDOW_CLOCKS, "rdata": int(self.record[row][entry]), "err": 0})
+
+    def record_words(self):
+        """The record as the capture window reads it, oldest entry first."""
+        return np.concatenate(self.record) if self.record else np.zeros(0, dtype=np.int64)
 
     def clock(self, rec):
         t = self.time
@@ -105,24 +476,146 @@ class MonModel(UnitModel):
             self.cause_miss = int(miss_max != 0 and self.misses >= miss_max)
             if rec["cp_uncorrectable"]:
                 self.cause_slip = 1
+
+        # measurements on the cpr output, each beat in its own format
+        if rec["seq_clear"]:
+            self.snr.discard()
+            self.ber.discard()
+        beat = tag = None
         if rec["cp_valid"]:
             beat = self.symbol_beat(rec, "cp", "cp_tag")
             tag = frame.Tag.decode(beat.side, self.p)
             fmt = self.commit.beat(tag.token, {"format": rec["cm_pend_format"]})["format"]
             if rec["seq_state"] in LOL_STATES and not rec["seq_clear"]:
                 self.evm(beat, tag, fmt, lol)
+            self.measure(rec, beat, tag, fmt, t)
         self.show("lol", self.cause_miss | self.cause_evm | self.cause_slip, t)
+        self.frequency(rec, t)
 
-        # capture window, always refused
-        if rec["mo_win_req"] and t != self.ack_clock and (self.ack_clock is None or t > self.ack_clock):
-            self.ack_clock = t + 1
-            self.emit("window", {"clock": t + 1, "rdata": 0, "err": 1})
+        # capture window, then the capture itself
+        self.window(rec, t)
+        self.capture(rec, beat, tag, t)
         self.time += 1
 
     def observe(self, stream, rec):
         if stream == "window":
             return {"clock": rec["_clock"], "rdata": rec["mo_win_rdata"], "err": rec["mo_win_err"]}
+        if stream in REG_STREAMS:
+            return dict(decode_regs(rec["mo_regs"])[stream])
         event = {stream: rec[f"mo_{stream}"]}
         if stream == "watchdog":
             event["clock"] = rec["_clock"]
         return event
+
+
+def decode_regs(word):
+    """Register stream values of one mo_regs word."""
+    regs = [fxp.field(word, 32 * k, 32) for k in range(len(RO_NAMES))]
+    value = dict(zip(RO_NAMES, regs))
+    status = value["meas_status"]
+    cap = value["cap_status"]
+    return {
+        "snr": {"snr_x": value["snr_x"], "snr_y": value["snr_y"], "evm": value["evm"], "mse_x": value["mse_x"],
+                "mse_y": value["mse_y"], "blocks": status & 0xFF, "snr_drops": (status >> 8) & 0xFF},
+        "ber": {"ber_x": value["ber_x"], "ber_y": value["ber_y"], "ber_bits": value["ber_bits"],
+                "windows": (status >> 16) & 0xFF, "ber_drops": status >> 24},
+        "freq": {"coarse": fxp.sfield(value["freq_coarse"], 0, 32), "fine": fxp.sfield(value["freq_fine"], 0, 32)},
+        "cap_state": {"state": cap & 3},
+        "cap_source": {"source": (cap >> 2) & 1},
+        "cap_missed": {"missed": (cap >> 3) & 1},
+        "cap_cause": {"cause": (cap >> 4) & 7},
+        "cap_k": {"k": (cap >> 16) & 0x1FF},
+        "cap_frame": {"sf": value["cap_frame"] & 0xFFFF, "beat": (value["cap_frame"] >> 16) & 0xFFF},
+    }
+
+
+def _seen_events(model, rec, previous, seen):
+    """Append the output events that the probed record shows in this clock."""
+    clock = rec["_clock"]
+    for stream in ("los", "watchdog", "lol"):
+        value = rec[f"mo_{stream}"]
+        if previous.get(stream) != value:
+            previous[stream] = value
+            seen[stream].append({stream: value, "clock": clock})
+    if rec["mo_win_ack"]:
+        seen["window"].append({"clock": clock, "rdata": rec["mo_win_rdata"], "err": rec["mo_win_err"]})
+    for stream, value in decode_regs(rec["mo_regs"]).items():
+        if previous.get(stream) != value:
+            previous[stream] = value
+            seen[stream].append(dict(value, clock=clock))
+
+
+def _differs(expected, seen):
+    """First differing field of two events, or None; timing windows included."""
+    for name, want in expected.items():
+        if name == "_earliest" and seen["clock"] < want:
+            return "clock", want, seen["clock"]
+        if name == "_latest" and seen["clock"] > want:
+            return "clock", want, seen["clock"]
+        if not name.startswith("_") and int(seen.get(name, -1)) != int(want):
+            return name, want, seen.get(name)
+    return None
+
+
+def check(records, p, ntaps=15, nphases=32, reset="rst_sync_n"):
+    """Replay probed zm_mon records through the model and compare every output stream.
+
+    Returns (first mismatch or None, events compared per stream, the model
+    of the last reset segment). A record with the reset low ends a segment.
+    Unlike the generic boundary check, every measurement and capture
+    register is compared here, and a missing signal is an error.
+    """
+    from ..boundary import Mismatch
+
+    if not records:
+        raise KeyError("mon: no records")
+    model = MonModel(p, ntaps, nphases)
+    needed = list(model.INPUTS) + list(MEAS_INPUTS) + ["mo_regs", "mo_status", "mo_win_ack"]
+    absent = [name for name in needed if name not in records[0]]
+    if absent:
+        raise KeyError(f"mon: probe lacks {', '.join(absent)}")
+    summary = {stream: 0 for stream in model.expect}
+    segments = []
+    start = None
+    for clock, rec in enumerate(records):
+        low = not rec.get(reset, rec.get("rst_n", 1))
+        if low and start is not None:
+            segments.append((start, clock))
+            start = None
+        elif not low and start is None:
+            start = clock
+    if start is not None:
+        segments.append((start, len(records)))
+    for start, stop in segments:
+        model = MonModel(p, ntaps, nphases)
+        seen = {stream: [] for stream in model.expect}
+        previous = {stream: dict(value) for stream, value in model.reg_shown.items()}
+        for clock in range(start, stop):
+            rec = dict(records[clock])
+            rec["_clock"] = clock - start
+            model.clock(rec)
+            _seen_events(model, rec, previous, seen)
+            capture = (rec["mo_status"] >> ST_CAPTURE) & 1
+            done = int(decode_regs(rec["mo_regs"])["cap_state"]["state"] == DONE)
+            if capture != done:
+                return Mismatch("mon", "mo_status", 0, None, "CAPTURE", done, capture, clock), summary, model
+        end = stop - start
+        for stream, expected in model.expect.items():
+            got = seen[stream]
+            for index in range(min(len(expected), len(got))):
+                result = _differs(expected[index], got[index])
+                if result is not None:
+                    field, want, have = result
+                    return (Mismatch("mon", stream, index, None, field, want, have, start + got[index]["clock"]),
+                            summary, model)
+            if len(got) > len(expected):
+                extra = got[len(expected)]
+                return (Mismatch("mon", stream, len(expected), None, "count", len(expected), len(got),
+                                 start + extra["clock"]), summary, model)
+            for event in expected[len(got):]:
+                due = event.get("clock", event.get("_latest", end))
+                if due < end:
+                    return Mismatch("mon", stream, len(got), None, "count", len(expected), len(got), start + due), \
+                        summary, model
+            summary[stream] += len(got)
+    return None, summary, model
