@@ -131,7 +131,28 @@ IQ imbalance and DC residual   residual after ingress against the specified     
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only
 commit during loss of lock     rebase with a token in flight (R5)                none                                         not yet
 singularity                    re-seed of the Y row and restart from CMA         none                                         not yet
-capture buffer (R11)           raw record equal to the driven samples            none                                         not yet
+raw capture (R11)              record equal to the driven ADC samples beat for   ``CaptureRawHost``                           written
+                               beat across random gaps, PRE of 100, K and the
+                               trigger beat, reads refused before DONE, writes
+                               refused, a second trigger flagged MISSED,
+                               ARM with TRIGGER gives K = 0, CAPTURE interrupt
+symbol capture                 record equal to the cpr output stream, CAP_FRAME  ``CaptureSymbolHost``                        written
+                               equal to the tags of the trigger beat
+capture triggers               LOS from an all-zero input, a commit applied      ``CaptureRawLos``, ``CaptureRawCommit``,     written
+                               unlocked, a forced timing slip, LOL from a wrong  ``CaptureSlip``, ``CaptureLol``
+                               training seed, each with its cause and K
+pilot SNR and EVM              published MSE equal to the pilot errors of the    ``PilotSnrEvm``                              written
+                               cpr output over the same two superframes, SNR
+                               and EVM from M as specified, within 1.0 dB of the
+                               float receiver's pilot SNR and 1.8 dB of the
+                               channel SNR at 16 dB
+training BER estimate          published errors equal to the training errors of  ``TrainingBer``                              written
+                               the cpr output over the same eight superframes,
+                               count within the 99.9 % Poisson interval of the
+                               decoder's data BER, QPSK at 10 dB
+zm_mon against its model       every output, register and window answer of the   ``test_mon_against_model`` (P = 8 and 64),   written
+                               unit under random traffic, captures, commands,    every top-level mon test
+                               rebases, format tokens and a reset
 CD bank write refusal (R4)     writes to each bank before, during and after a    none at the top level                        unit test
                                commit
 out-of-range commit (R12)      SH_TAPS and SH_NPHASE above the build maximum     none at the top level                        ctl test

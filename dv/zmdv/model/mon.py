@@ -155,18 +155,19 @@ class MonModel(UnitModel):
         "lol": ("~mo_lol", ("mo_lol",)),
         "window": ("mo_win_ack", ("mo_win_rdata", "mo_win_err")),
     }
-    LATENCY = PUBLISH_CLOCKS
+    # The register streams are decoded from mo_regs by check() below. Their
+    # strobe names are no zm_top signal, so the generic boundary check skips them.
+    OUTPUTS.update({stream: (f"~mo_regs:{stream}", ()) for stream in REG_STREAMS})
 
     def __init__(self, p, ntaps=15, nphases=32):
         super().__init__(p, ntaps, nphases)
-        for stream in REG_STREAMS:
-            self.expect[stream] = []
         self.rows = CAP_ENTRIES // (2 * p)
         self.reset()
 
     def signals(self):
         """The boundary signals, plus the measurement and capture ports."""
-        return list(dict.fromkeys(super().signals() + list(MEAS_INPUTS) + ["mo_regs", "mo_status"]))
+        names = [name for name in super().signals() if ":" not in name]
+        return list(dict.fromkeys(names + list(MEAS_INPUTS) + ["mo_regs", "mo_status"]))
 
     def reset(self):
         self.time = 0
