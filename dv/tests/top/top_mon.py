@@ -450,7 +450,7 @@ class PilotSnrEvm(Measured):
 
     async def scenario(self):
         bench = self.bench
-        values = await self.lock_and_measure(windows=2, shift=0)
+        values = await self.lock_and_measure(windows=1, shift=0)
         frames = self.stream_frames()
         sums = {}
         for k in range(len(frames) - 1):
@@ -479,7 +479,22 @@ class PilotSnrEvm(Measured):
         assert np.all(np.abs(dut_db - ref_db) <= self.FLOAT_BOUND_DB), "pilot SNR off the float model"
         assert np.all(dut_db >= bench.cfg.snr_db - self.CHANNEL_BOUND_DB), "pilot SNR too far below the channel"
         assert np.all(dut_db <= bench.cfg.snr_db + 0.6), "pilot SNR above the channel SNR"
+
+        # the frequency readout and its coarse and fine parts against the channel offset
+        freq = await bench.apb.read_ok(regs.load()["ZM_REG_MON_FREQ"])
+        coarse = await bench.apb.read_ok(REG["FREQ_COARSE"])
+        fine = await bench.apb.read_ok(REG["FREQ_FINE"])
+        rs = [signed24(word) / (1 << 24) for word in (freq, coarse, fine)]
+        bench.log(f"frequency: F {rs[0]:+.5f} Rs = coarse {rs[1]:+.5f} + fine {rs[2]:+.5f}, "
+                  f"channel {bench.cfg.freq_offset:+.5f} Rs")
+        assert abs(rs[0] - bench.cfg.freq_offset) < 0.002, "frequency readout off the channel offset"
+        assert abs(rs[1] + rs[2] - rs[0]) < 0.001, "coarse and fine parts do not add up to F"
         self.check_probe()
+
+
+def signed24(word):
+    word &= 0xFF_FFFF
+    return word - (1 << 24) if word >> 23 else word
 
 
 def float_pilot_metrics(bench, frames):
