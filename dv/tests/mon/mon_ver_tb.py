@@ -132,11 +132,10 @@ class Traffic:
             self.freq = int(rng.integers(0, 1 << 24))
         rec["fo_freq"] = self.freq
 
-        # cpr output beats; seq_clear only in clocks without one (see the report of this harness)
+        # cpr output beats, and a clear that can meet one
         if rng.random() < self.symbol_rate:
             self.symbol_beat(rec)
-        elif rng.random() < 0.002:
-            rec["seq_clear"] = 1
+        rec["seq_clear"] = int(rng.random() < 0.002)
         self.host(rec)
         self.clock += 1
         return rec
