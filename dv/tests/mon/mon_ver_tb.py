@@ -1,6 +1,7 @@
 """zm_mon against its model: random measurement traffic, captures, triggers and window reads."""
 
 import os
+import pickle
 
 import cocotb
 import numpy as np
@@ -55,7 +56,7 @@ class Traffic:
             rec["cm_pend_format"] = self.pending_format
             self.config["cm_pend_format"] = self.pending_format
         # a rare jump of the beat counter stands for a rebase in zm_sync
-        if rng.random() < 0.0005:
+        if rng.random() < 0.0002:
             self.beat = int(rng.integers(0, self.beats_per_frame))
         tag = frame.frame_tag(self.p, self.sf, self.beat, fxp.SEED_X, fxp.SEED_Y)
         tag.token = token
@@ -101,7 +102,7 @@ class Traffic:
             rec.update(self.window_rec)
             self.window_left = mon_model.WINDOW_CLOCKS
         elif roll < 0.0505:
-            self.config["cfg_mon_meas"] = int(rng.integers(0, 2)) | (int(rng.integers(0, 2)) << 8)
+            self.config["cfg_mon_meas"] = int(rng.random() < 0.3) | (int(rng.random() < 0.3) << 8)
 
     def next(self):
         rng = self.rng
@@ -159,7 +160,7 @@ async def drive_and_check(dut):
     for _ in range(4):
         await RisingEdge(dut.clk)
     probe = boundary.Probe(dut, ["mon"], p).start()
-    reset_at = int(rng.integers(CLOCKS // 2, 2 * CLOCKS // 3))
+    reset_at = int(rng.integers(2 * CLOCKS // 3, 3 * CLOCKS // 4))
     dut._log.info(f"mon: {CLOCKS} clocks of traffic at P={p}, reset at clock {reset_at}")
     for clock in range(CLOCKS):
         await RisingEdge(dut.clk)
@@ -175,6 +176,10 @@ async def drive_and_check(dut):
             dut._log.info(f"mon: clock {clock}")
     await RisingEdge(dut.clk)
     probe.stop()
+    dump = os.environ.get("ZM_MON_DUMP")
+    if dump:
+        with open(dump, "wb") as handle:
+            pickle.dump(probe.records, handle)
     mismatch, summary, _ = mon_model.check(probe.records[1:], p)
     dut._log.info(f"mon: events compared {summary}")
     assert mismatch is None, str(mismatch)

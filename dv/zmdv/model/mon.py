@@ -380,6 +380,10 @@ class MonModel(UnitModel):
                 self.reg_show("cap_k", {"k": self.k}, ANY_CLOCK)
                 self.reg_show("cap_frame", {"sf": self.frame[0], "beat": self.frame[1]}, ANY_CLOCK)
                 self.reg_show("cap_state", {"state": POST}, t + 1)
+                # A trigger beat that completes the record (K = R - 1) can take the
+                # state straight to DONE, which is then seen in the next clock.
+                if self.post_left == 0:
+                    self.expect["cap_state"][-1]["_optional"] = True
             elif state == ARMED:
                 self.before.append(entries)
                 if len(self.before) > self.rows:
@@ -603,12 +607,17 @@ def check(records, p, ntaps=15, nphases=32, reset="rst_sync_n"):
         end = stop - start
         for stream, expected in model.expect.items():
             got = seen[stream]
-            for index in range(min(len(expected), len(got))):
+            index = 0
+            while index < min(len(expected), len(got)):
                 result = _differs(expected[index], got[index])
+                if result is not None and expected[index].get("_optional"):
+                    expected.pop(index)
+                    continue
                 if result is not None:
                     field, want, have = result
                     return (Mismatch("mon", stream, index, None, field, want, have, start + got[index]["clock"]),
                             summary, model)
+                index += 1
             if len(got) > len(expected):
                 extra = got[len(expected)]
                 return (Mismatch("mon", stream, len(expected), None, "count", len(expected), len(got),
