@@ -136,7 +136,7 @@ class Traffic:
         # cpr output beats, and a clear that can meet one
         if rng.random() < self.symbol_rate:
             self.symbol_beat(rec)
-        rec["seq_clear"] = int(rng.random() < 0.002)
+        rec["seq_clear"] = int(rng.random() < 0.25 / self.beats_per_frame)
         self.host(rec)
         self.clock += 1
         return rec
@@ -180,11 +180,14 @@ async def drive_and_check(dut):
     if dump:
         with open(dump, "wb") as handle:
             pickle.dump(probe.records, handle)
-    mismatch, summary, _ = mon_model.check(probe.records[1:], p)
+    mismatch, summary, model = mon_model.check(probe.records[1:], p)
     dut._log.info(f"mon: events compared {summary}")
     assert mismatch is None, str(mismatch)
     for stream in ("snr", "ber", "freq", "cap_state", "window"):
         assert summary[stream] > 0, f"no {stream} event compared"
+    reads = sum(1 for event in model.expect["window"] if not event["err"])
+    dut._log.info(f"mon: {reads} window reads of a record in the last reset segment")
+    assert reads > 0, "no window read of a complete record"
 
 
 @cocotb.test()
