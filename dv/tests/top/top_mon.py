@@ -103,6 +103,7 @@ class MonTest(TopTest):
     async def body(self):
         bench = self.bench
         bench.adc.keep_record = True
+        self.record_start = bench.adc.beats
         self.log = ClockLog(bench)
         bench.adc.monitors.append(self.log)
         self.rows = ENTRIES // (2 * bench.p)
@@ -168,7 +169,7 @@ class MonTest(TopTest):
         """The record equals the driven ADC beats trigger_beat - k onward, sample for sample."""
         bench = self.bench
         sent = bench.adc.record
-        first = trigger_beat - k
+        first = trigger_beat - k - self.record_start
         assert first >= 0 and first + self.rows <= len(sent), f"record beats {first}.. not all driven"
         mismatches = 0
         for row in range(self.rows):
@@ -348,7 +349,9 @@ class CaptureSlip(MonTest):
         slips = [k for k, (_, tag) in enumerate(bench.symbols.beats) if (tag >> 1) & 1]
         bench.log(f"cpr output beats with the slip tag: {slips[:8]}")
         assert status["cause"] == CAUSE_SLIP, status
-        first = next(k for k in slips if self.log.cp_beats[arm_clock] <= k)
+        after = [k for k in slips if self.log.cp_beats[arm_clock] <= k]
+        assert after, "no cpr output beat with the slip tag after ARM"
+        first = after[0]
         self.check_symbols(await self.read_record(), first + 1, status["k"])
         self.check_probe()
 
