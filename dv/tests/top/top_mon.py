@@ -82,7 +82,8 @@ class MonTest(TopTest):
     """Capture helpers on top of the shared bench."""
 
     CHANNEL = channel.ChannelConfig(snr_db=20.0, **QUIET)
-    CLOCKS = 40000
+    # A record read takes about 33,000 clocks (4,096 APB reads).
+    CLOCKS = 60000
     PRE = 0
     GAP_RATE = 0.0
 
@@ -222,6 +223,7 @@ class RawCapture(MonTest):
     SEED = SEED_CAPTURE_HOST
     GAP_RATE = 0.2
     PRE = 100
+    CLOCKS = 100000
 
     async def scenario(self):
         bench = self.bench
