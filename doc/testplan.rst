@@ -33,8 +33,9 @@ Part                            Contents
 Each top-level test is a pyuvm ``uvm_test``. Its environment holds the ADC
 agent, the APB agent and the decoder monitor, and the bench object that
 they share is passed through the configuration database. The ADC driver
-and the decoder model run in one coroutine per clock, which keeps the P=8
-top level above 2,000 beats per second of testbench time. Every test runs
+and the decoder model run in one coroutine per clock. The simulation budget
+is 2,000 beats per second at P=8 for the whole bench, and ``make speed``
+measures it (see Results). Every test runs
 under a clock watchdog and prints its progress (sequencer states, commits,
 superframes received) while it runs.
 
@@ -93,11 +94,12 @@ Features and cover points
 ============================== ================================================= ============================================ ==========
 Feature                        Cover points                                      Test                                         Status
 ============================== ================================================= ============================================ ==========
-acquisition, fixed taps        reset to LOCKED in QPSK and in 16QAM, CD bank     ``AcquireQpsk``, ``Acquire16qam``            written
-                               loaded and committed while unlocked
+acquisition, fixed taps        reset to LOCKED in QPSK and in 16QAM, CD bank     ``AcquireQpsk<seed>``,                       written
+                               loaded and committed while unlocked               ``Acquire16qam<seed>``
 bit-exact chain                every unit boundary and the LLR port match the    every test with the probe on                 written
                                models
-output SNR                     DUT against float model and channel SNR, printed  ``AcquireQpsk``, ``Acquire16qam``            written
+output SNR                     DUT against float model and channel SNR, printed  ``AcquireQpsk<seed>``,                       written
+                                                                                 ``Acquire16qam<seed>``
 gaps in ``adc_valid``          random gaps, gaps inside the training, inside a   ``GapsInTrainingPilotCommit``                written
                                pilot block and around a commit token
 format change                  QPSK to 16QAM on the programmed superframe,       ``FormatChangeUnderTraffic``                 written
@@ -106,7 +108,9 @@ CD bank switch                 switch to a reloaded bank under traffic          
 reset                          asynchronous reset in mid-traffic, a transfer     ``ResetMidTraffic``                          written
                                held across reset, a read in the first clock
                                after reset, reset values, relock
-P=64 build                     acquisition and one bit-exact superframe          ``SmokeAcquire``                             written
+every build                    acquisition with fixed taps and two bit-exact     ``SmokeAcquire``                             written
+                               superframes at P=4, 16 and 64 (P=64 from
+                               ``make test-p64``)
 deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
@@ -120,17 +124,31 @@ interpolator slip              one-symbol timing step on a block boundary,      
 LOS (R7)                       all-zero input, ``adc_valid`` held low,           ``LosAllZero``, ``LosValidLow``,             written
                                saturated input, each with cause and recovery     ``SaturatedInput``
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``                           written
-                               0.25 symbol DGD, 1 Mrad/s
-acquisition target             19 of 20 seeded channels lock within four         ``test_top_acquisition_19_of_20``            written
-                               superframes, misses printed
-cycle-slip target              10^6 symbols at 16 dB, no rotated block           ``CycleSlips``                               written
+                               0.25 symbol DGD, 1 Mrad/s, blind, against the
+                               blind float receiver on the same channel
+acquisition target             19 of 20 seeded channels lock blind within four   ``test_top_acquisition_19_of_20``            written,
+                               superframes, misses printed                       (``make targets``)                           own target
+cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no   ``CycleSlipsSeed8301`` to ``8304``           written,
+                               rotated block                                     (``make targets``)                           own target
 reconfiguration target         50 random commits at 22 dB, every field           none                                         not yet
-alignment offsets (R1)         DD convergence at every offset 0 to P-1           none                                         not yet
+blind acquisition              reset to LOCKED with no host taps, QPSK at 20 dB  ``BlindQpsk``, ``Blind16qam``                written
+                               and 16QAM at 22 dB, decision-directed at the end
+alignment offsets (R1)         blind 16QAM lock and decision-directed            ``AlignmentOffset0`` to ``AlignmentOffset7`` written
+                               convergence with the superframe on every lane
+                               offset 0 to P-1
+late Y output (S1)             Y row one symbol late at the start, net Y shift   ``YOutputLate``                              written
+                               of one, lock without a host write
+SOP on both sides (S2)         1 Mrad/s after and before the DGD, output SNR     ``SopAfterDgd``, ``SopBeforeDgd``            written
+                               within 1.2 dB of 18 dB
 IQ imbalance and DC residual   residual after ingress against the specified      none                                         not yet
                                limit
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only
 commit during loss of lock     rebase with a token in flight (R5)                none                                         not yet
-singularity                    re-seed of the Y row and restart from CMA         none                                         not yet
+singularity                    both outputs on one source at the start, SINGULAR ``SingularRecovered``                        written
+                               interrupt, re-seed and lock without a host write
+adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
+                               rotation, centering and re-seed of adapted taps
+                               against the bit-exact model, load clocks
 raw capture (R11)              record equal to the driven ADC samples beat for   ``CaptureRawHost``                           written
                                beat across random gaps, PRE of 100, K and the
                                trigger beat, reads refused before DONE, writes
@@ -173,51 +191,79 @@ Channel and float receiver checks
 ``dv/tests/test_channel.py`` checks the testbench itself against direct
 NumPy computations and runs without the RTL.
 
-================================== ==============================================================
-Test                               Check
-================================== ==============================================================
-``lfsr_recurrence_and_seed``       LFSR output obeys b(n) = b(n-23) xor b(n-18), seed first
-``lfsr_matches_model_and_header``  same bits as the unit models, seeds equal to the register header
-``gray_maps``                      16QAM and QPSK levels, slicer round trip, unit power
-``maxlog_signs_follow_decisions``  LLR signs equal the hard decisions
-``superframe_layout``              64 training, 255 pilots, outer corners, data power
-``pack_order``                     sample 0 in the low bits
-``awgn_sets_the_snr``              matched-filter SNR within 0.3 dB of the set value
-``frequency_offset_rotates``       measured rotation equals the set offset
-``cd_is_undone_by_the_bank``       residual after the CD set below 2 %, every coefficient legal
-``skew_delays_one_lane``           a 16-sample skew delays exactly that lane
-``clock_offset_and_synth``         synthesizer delay, word scale and sample spacing
-``quantizer_saturates_and_zeroes`` saturated and all-zero ADC modes
-``float_receiver_fixed_taps``      float receiver within 1.2 dB of 18 dB on the accuracy channel
-                                   without SOP rotation, coarse offset within 0.002 Rs
-================================== ==============================================================
+============================================== ==============================================================
+Test                                           Check
+============================================== ==============================================================
+``lfsr_recurrence_and_seed``                   LFSR output obeys b(n) = b(n-23) xor b(n-18), seed first
+``lfsr_matches_model_and_header``              same bits as the unit models, seeds equal to the register header
+``gray_maps``                                  16QAM and QPSK levels, slicer round trip, unit power
+``maxlog_signs_follow_decisions``              LLR signs equal the hard decisions
+``superframe_layout``                          64 training, 255 pilots, outer corners, data power
+``pack_order``                                 sample 0 in the low bits
+``awgn_sets_the_snr``                          matched-filter SNR within 0.3 dB of the set value
+``frequency_offset_rotates``                   measured rotation equals the set offset
+``cd_is_undone_by_the_bank``                   residual after the CD set below 2 %, every coefficient legal
+``skew_delays_one_lane``                       a 16-sample skew delays exactly that lane
+``clock_offset_and_synth``                     synthesizer delay, word scale and sample spacing
+``quantizer_saturates_and_zeroes``             saturated and all-zero ADC modes
+``float_receiver_fixed_taps``                  float receiver within 1.2 dB of 18 dB on the accuracy channel
+                                               without SOP rotation, coarse offset within 0.002 Rs
+``float_receiver_accuracy_channel``            blind float receiver on the channel and seed of the accuracy
+                                               target (the accuracy bound), tracking within four superframes,
+                                               within 1.2 dB of 18 dB
+``float_receiver_accuracy_channel_other_seed`` the same with another seed and starting SOP, expected
+                                               failure (the Y output loses track)
+``float_receiver_blind_qpsk_sop``              blind QPSK at 14 dB with 1 Mrad/s, BER below 1e-3
+``float_receiver_recovers_a_singular_start``   both outputs on X at the start, re-seed of the Y row
+============================================== ==============================================================
 
 Results
 -------
 
-The table gives the state of the top-level tests at P=8. Runs from the CI
-setting start from a random initial state (``+verilator+rand+reset+2``).
+The table gives the state of the top-level tests at P=8 and of the smoke test
+at the other builds. Runs from the CI setting start from a random initial
+state (``+verilator+rand+reset+2``).
 
-==================== ========================================================================
-Test                 Result
-==================== ========================================================================
-``AcquireQpsk``      random initial state: the first tap window write is never acknowledged
-                     (zm_adapt keeps shifting the Y row, its ``sy_yshift`` inputs are not
-                     connected). Zero initial state: LOCKED after 2.79 superframes, BER
-                     5.3e-4 (all errors in block 0 of the first output superframe), output
-                     SNR 18.3/18.2 dB against 19.3/19.2 dB for the float model at 20 dB.
-                     ingress, cdeq, tr, mimo, sync, adapt and mon match their models, cpr,
-                     foe and demap do not.
-other P=8 tests      expected to stop at the same tap window write, marked as known failures
-P=64 smoke test      not run, it needs its own make target (``ZM_RUN_P64=1``)
-==================== ========================================================================
+======================== ====================================================================
+Test                     Result
+======================== ====================================================================
+``AcquireQpsk1101``      pass: LOCKED, every unit boundary bit-exact, zero bit errors,
+                         output SNR 18.82/18.67 dB against 19.28/19.24 dB for the float
+                         model at 20 dB
+``AcquireQpsk1102``      expected failure: stays in CPR, the quadrant report of sync came
+                         while the sequencer was in FOE (sync fix not yet run at the top)
+``AcquireQpsk1103``      pass: LOCKED, every unit boundary bit-exact, zero bit errors,
+                         output SNR 19.67/19.55 dB against 19.41/19.35 dB
+``Acquire16qam1601``     expected failure: LOCKED, zero bit errors, output SNR 19.24/19.05
+                         dB against 19.12/19.20 dB, but one demap LLR differs by one from
+                         the model (output beat 136)
+``Acquire16qam1602``     expected failure: three symbol errors (BER 2.3e-5) at 20 dB
+``Acquire16qam1603``     expected failure: stays in FOE, ``fo_lock`` never rises
+traffic and directed     expected failures that run, not yet run to completion
+``SmokeAcquire``         P=4, CD 300 ps/nm: LOCKED after 1.97 superframes, two output
+                         superframes without bit errors, output SNR 19.5/19.5 dB against
+                         18.7/18.5 dB for the float model at 20 dB, adapt and foe differ
+                         from their models. P=16, CD 1,000 ps/nm: LOCKED after 1.78
+                         superframes, but no whole output superframe in the 3.2
+                         superframes after lock.
+simulation speed         ``make speed`` at P=8, in beats per second of process time: 303
+                         for the whole bench, 627 without the boundary probes, 1,740 for
+                         the simulator alone
+``SmokeP64``             not yet run to the end, from ``make test-p64``
+======================== ====================================================================
 
 Known limits
 ------------
 
-The float receiver has CMA and radius-directed adaptation but no
-decision-directed LMS stage and no polarization tracker. Its accuracy bound
-is therefore taken with taps computed from the channel, on the same
-channel without SOP rotation. The fixed taps assume that the timing loop
+The float receiver adapts blind: CMA, then radius-directed updates in
+16QAM, then decision-directed LMS from the carrier-recovered symbols, with
+a rotation stage ahead of the FIR and a tracker after it, and it re-seeds
+the Y row of a singular response. Its frame search, coarse estimate and
+carrier recovery follow the same algorithms, with one block of delay in
+the decision loop instead of the hardware pipeline. It gives the accuracy
+bound on the full accuracy channel. Its rotation stage and tracker follow
+the CMA error in every state, where zm_adapt uses the radius-directed
+error from FOE on in 16QAM, because the float loops driven by the
+radius-directed error lost track on three of four 16QAM channels tried. The fixed taps assume that the timing loop
 settles with the symbol instant on the even sample of each pair, which is
 where a band-edge detector settles for a symmetric pulse.

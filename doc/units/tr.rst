@@ -7,7 +7,10 @@ its time-domain form measures the timing error on the interpolated
 samples. A PI loop steers the interpolator phase with its proportional
 path and the sampling synthesizer with its integral path, and a slow
 third path from the interpolator offset into the synthesizer word brings
-the offset back to zero. The integer part of the offset is elastic within
+the offset back to zero. When the loop starts, a frequency aid first
+measures the clock offset from the rotation of the band-edge phasor and
+loads the synthesizer word directly, and the PI loop takes over once the
+measured offset is small. The integer part of the offset is elastic within
 +/-W samples (W = 8). Leaving that range wraps the offset by one symbol,
 which drops or repeats one symbol, and the slip is counted and flagged
 on the beat where it happens.
@@ -142,12 +145,19 @@ At the end of block b, using the state before the update:
 #. ``step = clamp(eps >>> kp, -32768, 32768)``.
 #. ``f' = clamp(f - ((eps * 2^18) >>> ki) - ((t * 2^23) >>> (ki + RC)), -2^31, 2^31 - 1)``.
 #. ``t' = t + step``.
+
 #. If ``t' >= (W + 1) * 65536``, t' is reduced by 2 * 65536 and the update
    is a slip. If ``t' < -W * 65536``, t' is increased by 2 * 65536 and the
    update is a slip.
 #. ``rf' = rf + ((rho - rf) >>> 4)``.
 #. ``synth_freq = f' >>> 16`` is loaded and ``synth_valid`` is high for
    one clock.
+
+While the aid entry of the update is active (see Frequency aid below),
+steps 2 and 3 are replaced by ``step = 0`` and ``f' = clamp(f - c, -2^31,
+2^31 - 1)``, where c is the correction carried by the entry (zero on
+most blocks). The offset is therefore held, and the recentering term is
+not applied.
 
 The offset used by the interpolator for every beat of block b + D is the
 t' of the update at the end of block b, where D is given in the table
@@ -165,10 +175,11 @@ two samples, so one symbol is dropped. The number of beats never changes.
 Lock and gear
 ~~~~~~~~~~~~~
 
-With the threshold ``TH = LOCK_THR * 2048``, each update first checks
-whether it is bad, that is ``rf' < TH / 2`` or a slip. A bad update
-clears ``tr_lock`` and the lock count, sets A to ``ACQ`` and clears the
-gear count. Otherwise two steps follow, in this order:
+An update with an active aid entry clears the lock count and changes
+nothing else in this section. With the threshold ``TH = LOCK_THR *
+2048``, every other update first checks whether it is bad, that is
+``rf' < TH / 2`` or a slip. A bad update clears ``tr_lock`` and the lock
+count, sets A to ``ACQ`` and clears the gear count. Otherwise two steps follow, in this order:
 
 #. If ``tr_lock`` was high before the update and A is not zero, the gear
    count increments. When it would reach 16, A decreases by one and the
@@ -180,6 +191,75 @@ gear count. Otherwise two steps follow, in this order:
 A is set to ``ACQ`` when the loop starts. The loop therefore acquires
 with a bandwidth 2^ACQ times the tracking bandwidth at the same damping,
 and narrows in steps of one every 16 updates once it is locked.
+
+Frequency aid
+~~~~~~~~~~~~~
+
+The phasor r + j e turns once for every symbol (two samples) that the
+sampling phase moves, so its angle changes from block to block at a rate
+set by the clock offset alone. A relative clock offset x moves the angle
+by 2^24 x in units of 2^-16 turn per block, at any loop delay, detector
+gain or roll-off. The aid measures this rate with the offset and the
+synthesizer word held, and loads the synthesizer integrator with the
+result. Because nothing moves while it measures, the loop delay only
+adds settling time.
+
+The angle of every block is taken from the scaled sums by a vectoring
+CORDIC of 14 steps. With x = rho >>> 4, y = eps >>> 4 and z = 0, the
+vector is first turned into the right half-plane (if x < 0, then x = -x,
+y = -y and z = 0x8000). Step i = 0 to 13 then computes, with
+``a_i = round(65536 atan(2^-i) / (2 pi))`` (8192, 4836, 2555, 1297, 651,
+326, 163, 81, 41, 20, 10, 5, 3, 1):
+
+   if y >= 0: x' = x + (y >>> i), y' = y - (x >>> i), z' = z + a_i
+
+   else: x' = x - (y >>> i), y' = y + (x >>> i), z' = z - a_i
+
+and the angle is z modulo 2^16.
+
+A measurement covers N = 32 consecutive blocks k = 0 to 31. With u_0 = 0
+and u_k = u_(k-1) + d_k, where d_k is the angle difference of blocks k
+and k - 1 wrapped into [-2^15, 2^15), the aid forms
+
+   S = (u_16 + ... + u_31) - (u_0 + ... + u_15)
+
+   c = 2500 S
+
+S is 256 times the angle slope per block, and c is the matching change
+of f (2^16 per word step of 200 / 32768 ppm). The update that carries the
+entry of the last block of the measurement subtracts c from f. The aid
+then skips the next G = A + D + 3 blocks, which covers the entry delay A,
+the loop delay D and the 4 blocks the synthesizer may take to act, and
+measures again.
+
+The aid hands over after a measurement whose correction is small,
+``|c| < AID_THR * 2^22`` (AID_THR is in units of 64 word steps, 0.39 ppm),
+or after ``AID_ROUNDS`` measurements (at least one). That last correction
+is still applied, G blocks are skipped once more, and the PI loop runs
+from the next update with the gear at ``ACQ``. ``TR_STATUS.AID`` is high
+while the updates are made by the aid and clears at the first PI update.
+The aid runs once each time the loop starts and takes ``AID``,
+``AID_ROUNDS`` and ``AID_THR`` at that moment. With ``AID`` clear, the PI
+loop runs from the first update.
+
+The aid works in the shadow of the block pipeline. The entry of block b
+(active or not, and its correction) is used by the update at the end of
+block b + A, with A = ceil(24 / B) as in the table below, because the
+CORDIC and the measurement take up to 24 clocks after the block sums.
+The first A updates after the loop starts use an active entry without a
+correction when ``AID`` is set.
+
+With two measurements, the first PI update is the update at the end of
+block 2 (32 + G) + A.
+
+=== ===== ===== ===== ===================================
+P   A     D     G     First PI update, two measurements
+=== ===== ===== ===== ===================================
+4   1     2     6     77
+8   1     2     6     77
+16  2     3     8     82
+64  6     7     16    102
+=== ===== ===== ===== ===================================
 
 Recentering
 ~~~~~~~~~~~
@@ -195,10 +275,15 @@ synthesizer word, so the only equilibrium is t = 0 and the synthesizer
 carries the whole frequency offset. With the default RC = 4 the term has
 about a quarter of the weight of the integral term per sample of error,
 below the stability limit of one. The offset then decays with a time
-constant of about 130 blocks (33,000 symbols). The largest offset during
-a pull-in from +/-200 ppm at P = 4, 8 and 16 is under 2 samples, which
-leaves a margin of 6 samples to W. Because the gains and the block are
-defined per 512 samples, these figures do not depend on P.
+constant of about 130 blocks (33,000 symbols). Because the gains and
+the block are defined per 512 samples, these figures do not depend on P.
+With the aid the PI loop starts within a few ppm of the clock offset,
+and the largest offset during a pull-in is under 0.8 samples at every P
+in the unit tests. The recentering still applies after the handover and
+returns the offset to within 0.05 samples by block 820 (``recentering``).
+It cannot act while the word sits at a rail, for example at exactly
++/-200 ppm, and the offset then stays where it was when the word reached
+the rail (0.65 samples at P = 64 and -200 ppm).
 
 The recentering term stays below the stability limit while
 ``2^(RC - 2) * Kd > 1``, where Kd is the detector gain in eps per sample
@@ -224,10 +309,10 @@ Pull-in
 The bounds below hold with the default gains and registers, for a QPSK
 or 16QAM signal at the AGC level with a raised-cosine spectrum of
 roll-off 0.2 or more, an SNR of 15 dB or more and a sampling-clock offset
-of up to +/-200 ppm, at P = 4, 8 and 16. They were found with a
-floating-point model of the loop, which locked within 60 blocks and had
-no slip in every case, and they include a margin for the channel
-impairments of the system tests.
+of up to +/-200 ppm, at P = 4, 8, 16 and 64. Most of the lock time is the
+aid: one or two measurements with their settling time (see the table
+under Frequency aid), then the 16 good updates that the lock count
+needs.
 
 ============================================== ===================
 Quantity                                       Bound
@@ -241,12 +326,27 @@ offset t after 800 blocks                      within +/-1 sample
 At P = 8 a block is 32 beats, so the lock bound is 6,400 beats.
 
 At P = 64 the delay D is 7 blocks (28 beats, 3,584 samples), because the
-22 clocks of loop latency hold 64 symbols each. The timing phase then
-moves too far within the loop delay for the loop to pull in from the
-full range, and a wide acquisition gear makes the loop oscillate. The
-unit therefore limits A to at most 2 at P = 64, whatever ``ACQ`` holds.
-The pull-in range at P = 64 is +/-20 ppm, and the bounds above hold
-within it.
+22 clocks of loop latency hold 64 symbols each. The PI loop alone then
+pulls in from about +/-20 ppm only, and a wide acquisition gear makes it
+oscillate. The aid does not depend on the delay and hands over within
+its threshold (12.5 ppm by default), and the unit limits A to at most 2
+at P = 64, whatever ``ACQ`` holds.
+
+Elastic range
+~~~~~~~~~~~~~
+
+W = 8 at every P. The offset only moves once the aid has handed over,
+so its excursion is set by the residual that the PI loop still pulls in
+(at most the handover threshold plus the spread of one measurement, a
+few ppm) and by later drift, not by the initial clock offset. At P = 64,
+where the loop is slowest, the pull-in from +/-200 ppm peaks at 0.8
+samples in ``test_tr_unit::test_tr_pull_in``. Without the aid, the PI loop in
+its wide gear would hold about 26 samples while it carries 200 ppm at
+P = 64 (kp/ki times the step), far outside any practical range. W = 8 therefore keeps a margin
+of more than 7 samples at P = 64 for frequency steps and drift after
+lock. The range is not reduced below 8 because W + 2 is the fixed delay
+of the interpolator and 2W + 3 samples the size of its history, both
+part of the unit latency that the other units rely on.
 
 Sequencer states and control
 ----------------------------
@@ -258,7 +358,9 @@ f = 0, rf = 0, the lock flag and count clear, A = ACQ, the block counter
 at the start of a block and no update pending. ``synth_freq`` is then
 zero. When the loop stops with a word other than zero, ``synth_valid``
 is high for one clock as the word returns to zero.
-The interpolator keeps running with t = 0, so the unit is then a delay.
+The interpolator keeps running with t = 0, so the unit is then a delay,
+and the aid starts again with its first measurement when the loop
+restarts.
 When the loop starts, the next valid beat is the first beat of block 0.
 
 ``tr_slip_count`` is cleared only by reset.
@@ -281,18 +383,22 @@ Bits   Field  Meaning
 Registers
 ---------
 
-``TR_CTRL`` (``0x0140``, reset ``0x0010_0431``)
+``TR_CTRL`` (``0x0140``, reset ``0x2010_3433``)
 
-====== ============ ====================================================
-Bits   Field        Meaning
-====== ============ ====================================================
-0      ``TR_EN``    loop enabled
-6:4    ``ACQ``      acquisition gear, gain shift while not locked (at most 2 is used at P = 64)
-11:8   ``RC``       recentering shift above KI
-23:16  ``LOCK_THR`` lock threshold on rf, in units of 2048
-====== ============ ====================================================
+====== ============== ====================================================
+Bits   Field          Meaning
+====== ============== ====================================================
+0      ``TR_EN``      loop enabled
+1      ``AID``        frequency aid at loop start (reset 1)
+6:4    ``ACQ``        acquisition gear, gain shift while not locked (at most 2 is used at P = 64)
+11:8   ``RC``         recentering shift above KI
+15:12  ``AID_ROUNDS`` most aid measurements before the handover (reset 3, 0 acts as 1)
+23:16  ``LOCK_THR``   lock threshold on rf, in units of 2048
+31:24  ``AID_THR``    handover threshold of the aid correction, in units of 64 word steps (reset 32, 12.5 ppm)
+====== ============== ====================================================
 
-A field change applies at the next loop update.
+A change of ``ACQ``, ``RC`` or ``LOCK_THR`` applies at the next loop
+update. The aid fields are taken when the loop starts.
 
 ``TR_STATUS`` (``0x0144``, read only)
 
@@ -303,8 +409,14 @@ Bits   Field       Meaning
 12:8   ``INT``     integer part of the offset in use, signed
 16     ``LOCK``    ``tr_lock``
 17     ``RUN``     the loop runs
+18     ``SLIP``    a slip has occurred since the loop started
+19     ``AID``     the last loop update was made by the aid
 22:20  ``GEAR``    gear count A
+27:24  ``ROUNDS``  aid measurements made since the loop started
 ====== =========== =====================================================
+
+``SLIP`` is set by the update that wraps the offset, D blocks before the
+slip beat leaves the unit, and is cleared when the loop stops.
 
 Reset
 -----
@@ -327,13 +439,29 @@ stream, that the token and lane pass unchanged and the slip bit comes
 only from a slip, that the slip count steps by one per slip, that the
 offset stays inside the elastic range, that every ring slot is written
 before the block that reads it, and that ``synth_freq`` changes only
-with ``synth_valid``. The unit tests (``dv/tests/test_tr_unit.py``)
-drive a NumPy channel whose sampling clock answers ``synth_freq``.
+with ``synth_valid``. For the aid it asserts that an aid update holds the
+offset, that the loop is never locked while the aid runs, that the
+handover is final until the loop restarts, that the number of
+measurements stays within ``AID_ROUNDS``, and that every aid entry is
+written before the update that reads it.
+
+The unit tests (``dv/tests/test_tr_unit.py``) drive a NumPy channel of
+QPSK on both polarizations at 20 dB whose sampling clock answers
+``synth_freq`` on the next beat. Each test prints its lock block, the
+aid handover block and the largest offset.
 
 ============================ ===========================================================
 Test                         Check
 ============================ ===========================================================
 ``delay_and_reset``          with the loop stopped every output equals the input delayed by W + 2 samples, with bubbles, a reset in mid-traffic and a beat in the first clock after reset, at P = 4, 8, 16 and 64
-``pull_in``                  +200 and -200 ppm at P = 8 and +/-20 ppm at P = 64: the pull-in bounds above
-``forced_slip``              600 ppm, beyond the synthesizer range: slips occur, each on the first beat of a block, and the count equals the flagged beats
+``pull_in``                  -200, -100, 0, +100 and +200 ppm at P = 4, 8, 16 and 64, for 200 blocks at P = 4 and 8 (lock by block 160) and for 240 and 300 blocks at P = 16 and 64 (lock by block 200): no slip, and the word within 5 ppm of the offset to the end
+``recentering``              +150 ppm at P = 16 and -150 ppm at P = 64 for 820 blocks: all pull-in bounds, including the offset after 800 blocks
+``ramp``                     P = 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
+``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: slips occur, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, and the model matches the RTL
+``model_with_aid``           -200 ppm at P = 8 for 220 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
 ============================ ===========================================================
+
+The model tests (``dv/tests/test_model_tr.py``) check the Farrow
+interpolator against Lagrange interpolation, the CORDIC angle against
+``arctan2`` (within 8 units of 2^-16 turn), and that the aid alone loads
+a word within 6 ppm of a clock offset of +120 or -170 ppm at P = 16.

@@ -72,6 +72,9 @@ lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_ted.v" -match "*'comp_?'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_step_u2'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_f_clamped'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_gain'*"
+// tr: the aid angle reads bits 29:4 of the block sums, which their range bounds
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_angle.v" -match "*'an_level'*"
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_angle.v" -match "*'an_err'*"
 // ingress: block sums and means are kept wide, and only the bits that their range allows are read
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_mean*'*"
@@ -104,3 +107,12 @@ lint_off -rule UNUSEDPARAM -file "*mimo/zm_mimo*"
 lint_off -rule UNUSEDPARAM -file "*adapt/zm_adapt*"
 // refpow: the shared include files declare constants that it uses only in part
 lint_off -rule UNUSEDPARAM -file "*common/zm_refpow*"
+// adapt: lanes two samples apart share regressor samples, so the history keeps one copy of each
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_hist.v" -match "*hs_??'*"
+// adapt: only the top eight bits of each tap enter the centroid energy
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_cent.v" -match "*ct_taps_??'*"
+// adapt: the reported energy drops its four low bits, and the odd tap count makes bit 0 redundant
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*ad_energy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*cm_pend_taps*"
+// adapt: the shared include files declare constants that the row operation controller uses only in part
+lint_off -rule UNUSEDPARAM -file "*rtl/adapt/zm_adapt_ops.v"
