@@ -4,23 +4,25 @@ import pytest
 
 from zmdv.sim import BUILDS, run
 
-# Known issue, kept in the suite until the design is fixed. These cases
-# start from an acquisition that test_top_acquire shows failing.
-NEEDS_LOCK = pytest.mark.xfail(
-    reason="needs the top-level lock that test_top_acquire shows failing (cpr and foe differ from their models)",
+# Known issue, kept in the suite until it is shown to pass. These cases
+# need a lock that they then break or hold for many superframes, and they
+# have not yet run to the end against the RTL.
+NOT_YET_PASSED = pytest.mark.xfail(
+    reason="not yet run to completion against the zm_mon RTL at the top level (the run budget went to the "
+    "capture tests); each needs the top-level lock",
     strict=False,
 )
 
-UNLOCKED = ["CaptureRawHost", "CaptureRawLos", "CaptureRawCommit", "CaptureSymbolHost"]
-LOCKED = ["CaptureSlip", "CaptureLol", "PilotSnrEvm", "TrainingBer"]
+PASSING = ["CaptureRawHost", "CaptureRawLos", "CaptureRawCommit", "CaptureSymbolHost", "PilotSnrEvm"]
+PENDING = ["CaptureSlip", "CaptureLol", "TrainingBer"]
 
 
-@pytest.mark.parametrize("testcase", UNLOCKED)
-def test_top_mon_capture(testcase):
+@pytest.mark.parametrize("testcase", PASSING)
+def test_top_mon(testcase):
     run("zm_top", "top.top_mon", BUILDS["main"], "top_main", testcase=testcase)
 
 
-@NEEDS_LOCK
-@pytest.mark.parametrize("testcase", LOCKED)
+@NOT_YET_PASSED
+@pytest.mark.parametrize("testcase", PENDING)
 def test_top_mon_locked(testcase):
     run("zm_top", "top.top_mon", BUILDS["main"], "top_main", testcase=testcase)
