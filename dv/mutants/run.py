@@ -69,36 +69,39 @@ def run_tests(tests, env, timeout, log):
 
 
 def apply_mutant(row, folder):
-    """Copy rtl/ and change the one line, or report that the line is gone."""
+    """Copy rtl/ and change the one line; else say where its text went."""
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", folder / "rtl")
     path = folder / row["file"]
     if not path.exists():
-        return False
+        return "line gone"
     lines = path.read_text().split("\n")
     number = int(row["line"])
 
-    # follow a line that moved within its file; it is gone only when its
-    # text is no longer there exactly once
+    # a row whose text left its line is not run: the table must be
+    # brought up to date first
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        number = matches[0] + 1
+        matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) == 1:
+            return f"moved to {matches[0]}"
+        if matches:
+            return f"moved, {len(matches)} candidates"
+        return "line gone"
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
-    return True
+    return None
 
 
 def run_row(row, timeout, keep):
     """Result of one mutant: killed, survived, no build, timeout or line gone."""
     folder = WORK / row["id"]
     start = time.monotonic()
-    if not apply_mutant(row, folder):
-        return row, "line gone", 0.0
+    moved = apply_mutant(row, folder)
+    if moved:
+        return row, moved, 0.0
     marker = folder / "build_failed"
     env = dict(os.environ)
     env["ZM_RTL_ROOT"] = str(folder / "rtl")
@@ -120,6 +123,32 @@ def run_row(row, timeout, keep):
         shutil.rmtree(folder / "rtl", ignore_errors=True)
         shutil.rmtree(folder / "sim", ignore_errors=True)
     return row, result, time.monotonic() - start
+
+
+def run_equiv(row, timeout):
+    """Prove a waived row equivalent to the design with its eqy file."""
+    folder = WORK / row["id"]
+    moved = apply_mutant(row, folder)
+    if moved:
+        return row, moved, 0.0
+    config = (HERE / "equiv" / f"{row['id']}.eqy").read_text()
+    config = config.replace("{gold}", str(ROOT / "rtl")).replace("{gate}", str(folder / "rtl"))
+    config = config.replace("{stubs}", str(HERE / "equiv"))
+    eqy_file = folder / f"{row['id']}.eqy"
+    eqy_file.write_text(config)
+    start = time.monotonic()
+    with open(folder / "eqy.log", "w") as out:
+        process = subprocess.Popen(
+            ["eqy", "-f", eqy_file.name], cwd=folder, stdout=out, stderr=subprocess.STDOUT, start_new_session=True
+        )
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return row, "timeout", time.monotonic() - start
+    passed = code == 0 and "DONE (PASS" in (folder / "eqy.log").read_text()
+    return row, "equivalent" if passed else "not proved", time.monotonic() - start
 
 
 def baseline(tests, timeout):
@@ -144,6 +173,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per row")
     parser.add_argument("--no-baseline", action="store_true")
     parser.add_argument("--keep", action="store_true", help="keep the mutant copies and builds")
+    parser.add_argument("--equiv", action="store_true", help="prove the waived rows equivalent with eqy instead")
     args = parser.parse_args()
 
     # pick the rows of joined units
@@ -164,6 +194,20 @@ def main():
     print(f"mutants: {len(rows)} rows of units {' '.join(sorted(joined))}", flush=True)
     if not rows:
         sys.exit("mutants: no row to run")
+
+    # a waived row is not run again; its eqy proof runs with --equiv
+    if args.equiv:
+        failed = []
+        for row in [row for row in rows if row["id"] in waived]:
+            print(f"mutants: {row['id']} eqy dv/mutants/equiv/{row['id']}.eqy", flush=True)
+            row, result, seconds = run_equiv(row, args.timeout)
+            print(f"mutants: {row['id']} {row['unit']:8s} {result} {seconds:6.0f} s", flush=True)
+            if result != "equivalent":
+                failed.append(row["id"])
+        sys.exit(f"mutants: not shown equivalent: {' '.join(failed)}" if failed else 0)
+    for row in [row for row in rows if row["id"] in waived]:
+        print(f"mutants: {row['id']} waived: {waived[row['id']]}", flush=True)
+    rows = [row for row in rows if row["id"] not in waived]
 
     # check the tests on the real RTL
     if not args.no_baseline:
@@ -186,11 +230,11 @@ def main():
 
     # print the table
     print()
-    print(f"{'id':3s} {'unit':8s} {'class':8s} {'result':10s} {'time':>6s}  location")
+    print(f"{'id':3s} {'unit':8s} {'class':8s} {'result':14s} {'time':>6s}  location")
     for row, result, seconds in results:
         note = " (waived)" if result == "survived" and row["id"] in waived else ""
         print(
-            f"{row['id']:3s} {row['unit']:8s} {row['class']:8s} {result:10s} {seconds:5.0f}s  "
+            f"{row['id']:3s} {row['unit']:8s} {row['class']:8s} {result:14s} {seconds:5.0f}s  "
             f"{row['file']}:{row['line']}{note}"
         )
     counts = {}
@@ -199,18 +243,21 @@ def main():
     survivors = [row["id"] for row, result, _ in results if result == "survived"]
     unwaived = [ident for ident in survivors if ident not in waived]
     timeouts = [row["id"] for row, result, _ in results if result == "timeout"]
+    moved = [row["id"] for row, result, _ in results if result.startswith("moved")]
     for row, result, _ in results:
         if result in ("no build", "line gone"):
             print(f"mutants: row {row['id']} is to be removed from the table ({result})")
     if timeouts:
         print(f"mutants: timed out, no kill: {' '.join(timeouts)}")
+    if moved:
+        print(f"mutants: old text moved off its line, update the table: {' '.join(moved)}")
     if counts.get("line gone"):
         print(f"mutants: {counts['line gone']} line gone")
     print(
         f"mutants: {counts.get('killed', 0)} killed, {len(survivors)} survived, "
         f"{counts.get('no build', 0)} no build"
     )
-    sys.exit(1 if unwaived or timeouts else 0)
+    sys.exit(1 if unwaived or timeouts or moved or counts.get("line gone") else 0)
 
 
 if __name__ == "__main__":
