@@ -4,11 +4,13 @@ import pytest
 
 from zmdv.sim import BUILDS, run
 
-# Known issue: both SOP cases stay in the sequencer's FOE state because
-# fo_lock never rises, while ADAPT converges (STATUS 0x1184).
+# Known issue: at 1 Mrad/s SOP rotation the sequencer stays in FOE. The same
+# channel without rotation, or with a tenth of the rate, locks and passes,
+# while 22 dB SNR or a 0.05 Rs offset still fails, so the rotation breaks the
+# pilot lock rule of zm_foe behind the tracking loops of zm_adapt.
 SOP_NO_FO_LOCK = pytest.mark.xfail(
-    reason="16QAM at 18 dB with 1 Mrad/s SOP rotation and 0.08 Rs offset: the sequencer stays in FOE "
-    "(fo_lock never rises, CONVERGED and FOUND set), so there is no lock within 4 superframes",
+    reason="with 1 Mrad/s SOP rotation the sequencer stays in FOE: fo_lock never rises while CONVERGED and "
+    "FOUND are set (STATUS 0x1184), so there is no lock within 4 superframes",
     strict=False,
 )
 

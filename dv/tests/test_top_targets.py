@@ -10,9 +10,12 @@ from zmdv.sim import BUILDS, run
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 
-# Known issue, kept in the suite until the design adapts.
+# Known issue: the accuracy channel has 1 Mrad/s SOP rotation, under which the
+# sequencer stays in FOE (see test_top_blind SOP cases). The long acquisition
+# and slip runs have not been run with the adaptation.
 NO_ADAPTATION = pytest.mark.xfail(
-    reason="zm_adapt does not adapt yet, so the receiver cannot acquire blind",
+    reason="with 1 Mrad/s SOP rotation the sequencer stays in FOE (fo_lock never rises), so the blind "
+    "acquisition does not lock",
     strict=False,
 )
 # The 20 acquisition runs and the 10^6-symbol runs take far longer than the
