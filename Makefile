@@ -74,3 +74,10 @@ mutants:
 
 targets:
 	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -n 2 -q -s $(PYTEST_ARGS) dv/tests/test_top_targets.py
+
+.PHONY: synth
+
+# Synthesize and time every unit at the slow corner; SYNTH_BUILDS picks the builds
+SYNTH_BUILDS ?= main default
+synth:
+	@set -e; for b in $(SYNTH_BUILDS); do syn/synth.sh $$b; done

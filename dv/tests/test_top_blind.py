@@ -4,17 +4,21 @@ import pytest
 
 from zmdv.sim import BUILDS, run
 
-# Known issue, kept in the suite until the design adapts.
-NO_ADAPTATION = pytest.mark.xfail(
-    reason="zm_adapt does not adapt yet and the fixed-tap top-level acquisition does not pass",
+# Known issue: at 1 Mrad/s SOP rotation the sequencer stays in FOE. The same
+# channel without rotation, or with a tenth of the rate, locks and passes,
+# while 22 dB SNR or a 0.05 Rs offset still fails, so the rotation breaks the
+# pilot lock rule of zm_foe behind the tracking loops of zm_adapt.
+SOP_NO_FO_LOCK = pytest.mark.xfail(
+    reason="with 1 Mrad/s SOP rotation the sequencer stays in FOE: fo_lock never rises while CONVERGED and "
+    "FOUND are set (STATUS 0x1184), so there is no lock within 4 superframes",
     strict=False,
 )
 
 TESTS = ["BlindQpsk", "Blind16qam", "SingularRecovered", "YOutputLate", "SopAfterDgd", "SopBeforeDgd"]
 OFFSETS = [f"AlignmentOffset{k}" for k in range(8)]
+MARKS = {"SopAfterDgd": SOP_NO_FO_LOCK, "SopBeforeDgd": SOP_NO_FO_LOCK}
 
 
-@NO_ADAPTATION
-@pytest.mark.parametrize("testcase", TESTS + OFFSETS)
+@pytest.mark.parametrize("testcase", [pytest.param(name, marks=MARKS.get(name, ())) for name in TESTS + OFFSETS])
 def test_top_blind(testcase):
     run("zm_top", "top.top_blind", BUILDS["main"], "top_main", testcase=testcase)
