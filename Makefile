@@ -8,7 +8,7 @@ MUTANT_ARGS ?=
 BUILD_DIR := build
 TOP := zm_top
 
-.PHONY: all lint test test-p64 speed elab clean
+.PHONY: all lint test test-p64 test-p64-top speed elab clean
 
 all: lint test elab
 
@@ -36,11 +36,15 @@ elab:
 	@echo "elab: passed"
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) -q -m "not p64 and not speed" $(PYTEST_ARGS) dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) -q -m "not p64 and not p64top" -k "not SpeedNoProbe and not SpeedSimulator" $(PYTEST_ARGS) dv/tests
 
-# the tests on the P=64 builds of zm_cdeq and zm_top, the longest to compile
+# the tests on the P=64 build of zm_cdeq, the longest unit to compile
 test-p64:
 	$(PYTHON) -m pytest -n 2 -q -m p64 $(PYTEST_ARGS) dv/tests
+
+# the P=64 top-level smoke test, whose build does not fit the CI time
+test-p64-top:
+	$(PYTHON) -m pytest -q -m p64top $(PYTEST_ARGS) dv/tests
 
 # simulated beats per second of the P=8 top level
 speed:

@@ -32,8 +32,10 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
   set module [string range $path 0 [expr {$slash - 1}]]
   set cell [string range $path [expr {$slash + 1}] end]
   set bits [expr {[rtlil::get_param -uint $module $cell WIDTH] * [rtlil::get_param -uint $module $cell SIZE]}]
-  puts "synth: memory $path has $bits bits"
-  if {$bits > 4096} {
+  set writes [rtlil::get_param -uint $module $cell WR_PORTS]
+  puts "synth: memory $path has $bits bits and $writes write ports"
+  # A read-only table (a case statement turned ROM) becomes logic, not a RAM.
+  if {$writes > 0 && $bits > 4096} {
     set too_big 1
   }
 }
