@@ -1,0 +1,571 @@
+"""Directed hitless reconfiguration cases."""
+
+import numpy as np
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+from zmdv import channel, framing, regs
+
+from .bench import METRO, TopTest
+
+SEED_QPSK_METRO = 1101
+SEED_16QAM_METRO = 1601
+SNR_DB = 20.0
+
+_NAMES = regs.load()
+REG_COMMIT_CANCEL = regs.REG_COMMIT_CANCEL
+COMMIT_CANCELLED = 1 << _NAMES["ZM_COMMIT_CANCELLED"]
+COMMIT_INFLIGHT = 1 << _NAMES["ZM_COMMIT_INFLIGHT"]
+REG_ACT_FORMAT = _NAMES["ZM_REG_ACT_FORMAT"]
+REG_ACT_NPHASE = _NAMES["ZM_REG_ACT_NPHASE"]
+REG_ACT_CD_BANK = _NAMES["ZM_REG_ACT_CD_BANK"]
+TAG_TRN = _NAMES["ZM_TAG_TRN"]
+TAG_MOVED = _NAMES["ZM_TAG_MOVED"]
+LEAD_MASK = 0x1FF
+FLAGS_MASK = 0xFF
+FRAME_BEAT = 16
+FRAME_BEAT_MASK = 0xFFF
+FRAME_REBASES = 28
+
+SAMPLE_UNITS = ("ig", "cd", "tr")
+SYMBOL_UNITS = ("mi", "sy", "fo", "cp")
+
+
+def flags(status):
+    names = ["ARMED", "INFLIGHT", "DONE", "DEFERRED", "REFUSED", "UNLOCKED", "OFFBOUND", "CANCELLED"]
+    text = "|".join(n for k, n in enumerate(names) if status >> k & 1) or "none"
+    return f"0x{status:08x} ({text}, SF {status >> 16})"
+
+
+def tag_field(tag, lsb, width):
+    return (tag >> lsb) & ((1 << width) - 1)
+
+
+class TokenMonitor:
+    """Token bits on every unit boundary and the LLR framing, per clock.
+
+    It is sampled by the ADC driver after the decoder model, so its clock
+    numbers are those of the decoder model.
+    """
+
+    def __init__(self, dut, decoder):
+        self.decoder = decoder
+        self.missing = []
+        self.readers = {}
+        for unit in SAMPLE_UNITS:
+            self._add(dut, unit, f"{unit}_valid", f"{unit}_sb")
+        for unit in SYMBOL_UNITS:
+            self._add(dut, unit, f"{unit}_valid", f"{unit}_tag")
+        self.adc_valid = dut.adc_valid
+        self.cm_tok = self._handle(dut, "cm_tok")
+        self.dm_tok = self._handle(dut, "dm_tok")
+        self.bank_lock = self._handle(dut, "cm_bank_lock")
+        self.llr = (dut.llr_valid, dut.llr_sof, dut.llr_format)
+        self.beats = {unit: 0 for unit in self.readers}
+        self.tokens = {unit: [] for unit in self.readers}
+        self.injected = []
+        self.left_demap = []
+        self.llr_beats = []
+        self.lock_clocks = 0
+
+    def _handle(self, dut, name):
+        handle = getattr(dut, name, None)
+        if handle is None:
+            self.missing.append(name)
+        return handle
+
+    def _add(self, dut, unit, valid, bus):
+        valid_handle = self._handle(dut, valid)
+        bus_handle = self._handle(dut, bus)
+        if valid_handle is not None and bus_handle is not None:
+            self.readers[unit] = (valid_handle, bus_handle._handle.get_signal_val_binstr)
+
+    def sample(self):
+        clock = self.decoder.clock
+        for unit, (valid, read) in self.readers.items():
+            if not int(valid.value):
+                continue
+            bits = read()
+            if bits[-1] == "1":
+                self.tokens[unit].append((clock, self.beats[unit], int(bits, 2)))
+            self.beats[unit] += 1
+        if self.cm_tok is not None and int(self.cm_tok.value) and int(self.adc_valid.value):
+            self.injected.append(clock)
+        if self.dm_tok is not None and int(self.dm_tok.value):
+            self.left_demap.append(clock)
+        if self.bank_lock is not None and int(self.bank_lock.value):
+            self.lock_clocks += 1
+        valid, sof, fmt = self.llr
+        if int(valid.value):
+            self.llr_beats.append((clock, int(sof.value), int(fmt.value)))
+
+    def mark(self):
+        """Counts of every record, to look at what a later step adds."""
+        return ({unit: len(tokens) for unit, tokens in self.tokens.items()},
+                len(self.injected), len(self.left_demap), len(self.llr_beats))
+
+
+class ReconfigTest(TopTest):
+    """Fixed-tap lock at 20 dB on the METRO channel, then directed commits."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=SNR_DB, **METRO)
+    SEED = SEED_QPSK_METRO
+    FORMAT = framing.QPSK
+    CLOCKS = 12 * 2048 * 3
+    PROBE = False
+
+    async def lock(self):
+        bench = self.bench
+        self.tokens = TokenMonitor(bench.dut, bench.decoder)
+        if self.tokens.missing:
+            bench.log(f"token monitor: signals not in zm_top: {', '.join(self.tokens.missing)}")
+        bench.adc.monitors.append(self.tokens)
+        await bench.acquire(frames=4)
+        await bench.run_frames(0.3)
+        self.lead = (await bench.apb.read_ok(regs.REG_COMMIT_LEAD)) & LEAD_MASK
+        bench.log(f"COMMIT_LEAD {self.lead} beats")
+        assert 0 < self.lead < bench.beats_per_frame, f"COMMIT_LEAD {self.lead} out of range"
+
+    async def frame(self):
+        value = await self.bench.apb.read_ok(regs.REG_FRAME)
+        return value & 0xFFFF, (value >> FRAME_BEAT) & FRAME_BEAT_MASK, value >> FRAME_REBASES
+
+    async def commit_status(self):
+        return await self.bench.apb.read_ok(regs.REG_COMMIT_STATUS)
+
+    async def wait_done(self, frames):
+        """Poll COMMIT_STATUS until DONE; fail after frames superframes."""
+        bench = self.bench
+        for _ in range(frames * 8):
+            status = await self.commit_status()
+            if status & regs.COMMIT_DONE:
+                bench.log(f"commit done, status {flags(status)}")
+                return status
+            await ClockCycles(bench.dut.clk, bench.beats_per_frame // 8)
+        raise AssertionError(f"commit not done within {frames} superframes, status {flags(status)}")
+
+    async def write_commit(self, target):
+        result = await self.bench.apb.write(regs.REG_COMMIT, target)
+        self.bench.log(f"COMMIT {target} written, pslverr {int(result.slverr)}")
+        return result
+
+    async def wait_beat(self, remaining):
+        """Wait until the last beat that left sync is remaining beats before the next superframe."""
+        bench = self.bench
+        while True:
+            sf, beat, _ = await self.frame()
+            left = bench.beats_per_frame - beat
+            if left <= remaining:
+                if left > remaining - 16:
+                    return sf, left
+                # passed the window while polling: take the next superframe
+            await ClockCycles(bench.dut.clk, 2)
+
+    def check_tokens(self, mark, target, moved=False):
+        """One token at every unit since mark, on beat 0 of target from the sync output on."""
+        bench = self.bench
+        monitor = self.tokens
+        counts, injected, left, _ = mark
+        new = {unit: monitor.tokens[unit][counts[unit]:] for unit in monitor.tokens}
+        assert len(monitor.injected) - injected == 1, f"{len(monitor.injected) - injected} tokens injected, expected 1"
+        assert len(monitor.left_demap) - left == 1, f"dm_tok pulsed {len(monitor.left_demap) - left} times, expected 1"
+        for unit, tokens in new.items():
+            assert len(tokens) == 1, f"{unit}: {len(tokens)} token beats, expected 1"
+        for unit in ("sy", "fo", "cp"):
+            if unit not in new:
+                continue
+            clock, ordinal, tag = new[unit][0]
+            sf = tag_field(tag, regs.TAG_SF, regs.SF_W)
+            beat = tag_field(tag, regs.TAG_BEAT, regs.BEAT_W)
+            bench.log(f"{unit}: token at clock {clock} on superframe {sf} beat {beat}, moved {tag >> TAG_MOVED & 1}")
+            if moved:
+                continue
+            assert (sf, beat) == (target, 0), f"{unit}: token on superframe {sf} beat {beat}, expected {target} beat 0"
+            assert tag >> regs.TAG_SOF & 1 and tag >> TAG_TRN & 1, f"{unit}: token beat is not the training start"
+            assert not tag >> TAG_MOVED & 1, f"{unit}: token flagged as moved without a rebase"
+        # mimo leaves the frame fields to sync, which passes beats one for one
+        if "mi" in new and "sy" in new:
+            assert new["mi"][0][1] == new["sy"][0][1], \
+                f"token on mimo beat {new['mi'][0][1]} but on sync beat {new['sy'][0][1]}"
+        return new
+
+    def check_llr_switch(self, mark, fmt):
+        """The LLR beat that carries the token starts a superframe in format fmt, the beat before is in the other."""
+        monitor = self.tokens
+        left_clock = monitor.left_demap[mark[2]]
+        beats = monitor.llr_beats[mark[3]:]
+        index = next((k for k, (clock, _, _) in enumerate(beats) if clock == left_clock), None)
+        assert index is not None, f"no LLR beat in the clock of dm_tok ({left_clock})"
+        clock, sof, fmt_seen = beats[index]
+        self.bench.log(f"LLR beat at dm_tok clock {clock}: sof {sof}, format {fmt_seen}")
+        assert sof, "the token beat leaves demap without llr_sof"
+        assert fmt_seen == fmt, f"llr_format {fmt_seen} on the token beat, expected {fmt}"
+        return beats, index
+
+    async def nphase_commit(self, nphase, target):
+        bench = self.bench
+        await bench.apb.write_ok(regs.REG_SH_NPHASE, nphase)
+        return await self.write_commit(target)
+
+
+@pyuvm.test()
+class CommitOnTraining(ReconfigTest):
+    """A commit written just ahead of its lead time switches on symbol 0 of the next superframe."""
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        await bench.apb.write_ok(regs.REG_SH_NPHASE, 16)
+        sf, left = await self.wait_beat(self.lead + 64)
+        target = (sf + 1) & 0xFFFF
+        mark = self.tokens.mark()
+        result = await self.write_commit(target)
+        assert not result.slverr, "commit refused"
+        bench.log(f"written with {left} beats left in superframe {sf}, lead {self.lead}")
+        status = await self.wait_done(3)
+        assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
+        assert not status & (regs.COMMIT_DEFERRED | regs.COMMIT_OFFBOUND | regs.COMMIT_UNLOCKED), \
+            f"status {flags(status)}"
+        self.check_tokens(mark, target)
+        self.check_llr_switch(mark, framing.QPSK)
+        active = await bench.apb.read_ok(REG_ACT_NPHASE)
+        assert active == 16, f"ACT_NPHASE {active}, expected 16"
+        await bench.run_frames(1.2)
+        bench.check_decoder(min_frames=2, max_ber=0.0)
+
+
+@pyuvm.test()
+class CommitUnlocked(ReconfigTest):
+    """A commit during loss of signal is applied on the flywheel count and flagged UNLOCKED."""
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        bench.adc.flush()
+        bench.link.adc.mode = "zero"
+        await ClockCycles(bench.dut.clk, 3000)
+        value, state = await bench.status()
+        bench.log(f"input all zero: status 0x{value:08x}")
+        assert not value & regs.STATUS_LOCKED, "still locked without signal"
+        sf, _, _ = await self.frame()
+        target = (sf + 2) & 0xFFFF
+        mark = self.tokens.mark()
+        result = await self.nphase_commit(16, target)
+        assert not result.slverr, "commit refused"
+        status = await self.wait_done(4)
+        assert status & regs.COMMIT_UNLOCKED, f"commit while unlocked not flagged UNLOCKED: {flags(status)}"
+        assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
+        assert not status & regs.COMMIT_OFFBOUND, f"status {flags(status)}"
+        self.check_tokens(mark, target)
+        active = await bench.apb.read_ok(REG_ACT_NPHASE)
+        assert active == 16, f"ACT_NPHASE {active}, expected 16"
+        bench.adc.flush()
+        bench.link.adc.mode = "signal"
+
+
+@pyuvm.test()
+class CommitAcrossRebase(ReconfigTest):
+    """A timing step makes sync search and rebase while a commit is armed; the commit is checked again."""
+
+    JUMP_SAMPLES = 26
+    CLOCKS = 16 * 2048 * 3
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        sf, _, rebases = await self.frame()
+        target = (sf + 6) & 0xFFFF
+        mark = self.tokens.mark()
+        result = await self.nphase_commit(16, target)
+        assert not result.slverr, "commit refused"
+        bench.adc.flush()
+        bench.link.adc.jump(self.JUMP_SAMPLES)
+        bench.log(f"sampling time stepped by {self.JUMP_SAMPLES} T/2 with the commit armed for {target}")
+        status = await self.wait_done(9)
+        _, _, rebases_after = await self.frame()
+        bench.log(f"rebases {rebases} before, {rebases_after} after")
+        assert rebases_after != rebases, "no rebase while the commit was armed, the case did not happen"
+        tokens = self.check_tokens(mark, target, moved=True)
+        final = status >> 16
+        clock, _, tag = tokens["sy"][0]
+        where = (tag_field(tag, regs.TAG_SF, regs.SF_W), tag_field(tag, regs.TAG_BEAT, regs.BEAT_W))
+        if status & regs.COMMIT_DEFERRED:
+            assert (final - target) & 0xFFFF < 0x8000 and final != target, f"deferred backwards: {flags(status)}"
+        else:
+            assert final == target, f"target changed without DEFERRED: {flags(status)}"
+        moved = bool(tag >> TAG_MOVED & 1)
+        if status & regs.COMMIT_OFFBOUND:
+            assert moved, "OFFBOUND without the moved bit on the token"
+            assert where != (final, 0), "OFFBOUND set but the token left sync on beat 0 of the target"
+        else:
+            assert not moved, f"token moved but OFFBOUND clear: {flags(status)}"
+            assert where == (final, 0), f"token left sync on {where}, expected ({final}, 0)"
+        active = await bench.apb.read_ok(REG_ACT_NPHASE)
+        assert active == 16, f"ACT_NPHASE {active}, expected 16"
+
+
+@pyuvm.test()
+class CommitTooClose(ReconfigTest):
+    """A commit written inside the lead time of its boundary is deferred to the next superframe."""
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        await bench.apb.write_ok(regs.REG_SH_NPHASE, 16)
+        margin = min(64, self.lead // 2)
+        sf, left = await self.wait_beat(self.lead - margin)
+        target = (sf + 1) & 0xFFFF
+        mark = self.tokens.mark()
+        result = await self.write_commit(target)
+        assert not result.slverr, "commit refused"
+        bench.log(f"written with {left} beats left in superframe {sf}, lead {self.lead}")
+        status = await self.wait_done(4)
+        expected = (target + 1) & 0xFFFF
+        assert status & regs.COMMIT_DEFERRED, f"commit inside the lead time not deferred: {flags(status)}"
+        assert status >> 16 == expected, f"applied on superframe {status >> 16}, expected {expected}"
+        assert not status & (regs.COMMIT_OFFBOUND | regs.COMMIT_UNLOCKED), f"status {flags(status)}"
+        self.check_tokens(mark, expected)
+        active = await bench.apb.read_ok(REG_ACT_NPHASE)
+        assert active == 16, f"ACT_NPHASE {active}, expected 16"
+        await bench.run_frames(1.2)
+        bench.check_decoder(min_frames=2, max_ber=0.0)
+
+
+@pyuvm.test()
+class SecondCommitRefused(ReconfigTest):
+    """A second commit while one is armed is refused; a shadow write leaves the pending bank alone."""
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        sf, _, _ = await self.frame()
+        target = (sf + 3) & 0xFFFF
+        mark = self.tokens.mark()
+        result = await self.nphase_commit(16, target)
+        assert not result.slverr, "first commit refused"
+        await bench.apb.write_ok(regs.REG_SH_NPHASE, 32)
+        second = await self.write_commit((sf + 2) & 0xFFFF)
+        assert second.slverr, "second commit while armed accepted"
+        status = await self.commit_status()
+        bench.log(f"after the second commit: {flags(status)}")
+        assert status & regs.COMMIT_REFUSED, f"REFUSED not set: {flags(status)}"
+        assert status & regs.COMMIT_ARMED, f"first commit no longer armed: {flags(status)}"
+        assert status >> 16 == target, f"target changed to {status >> 16}"
+        readback = (await bench.apb.read_ok(regs.REG_COMMIT)) & 0xFFFF
+        assert readback == target, f"COMMIT reads {readback}, expected {target}"
+        status = await self.wait_done(5)
+        assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
+        assert not status & (regs.COMMIT_DEFERRED | regs.COMMIT_OFFBOUND | regs.COMMIT_UNLOCKED), \
+            f"status {flags(status)}"
+        self.check_tokens(mark, target)
+        active = await bench.apb.read_ok(REG_ACT_NPHASE)
+        assert active == 16, f"ACT_NPHASE {active}, expected the first commit's 16"
+        await bench.run_frames(1.2)
+        bench.check_decoder(min_frames=2, max_ber=0.0)
+
+
+@pyuvm.test()
+class CancelBeforeToken(ReconfigTest):
+    """A commit cancelled while armed injects no token and changes no field."""
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        sf, _, _ = await self.frame()
+        target = (sf + 2) & 0xFFFF
+        mark = self.tokens.mark()
+        result = await self.nphase_commit(16, target)
+        assert not result.slverr, "commit refused"
+        await ClockCycles(bench.dut.clk, 64)
+        cancel = await bench.apb.write(REG_COMMIT_CANCEL, 1)
+        assert not cancel.slverr, "cancel of an armed commit refused"
+        status = await self.commit_status()
+        bench.log(f"after cancel: {flags(status)}")
+        assert status & COMMIT_CANCELLED, f"CANCELLED not set: {flags(status)}"
+        assert not status & (regs.COMMIT_ARMED | COMMIT_INFLIGHT), f"still armed or in flight: {flags(status)}"
+        await bench.run_frames(2.5)
+        status = await self.commit_status()
+        assert not status & regs.COMMIT_DONE, f"cancelled commit done: {flags(status)}"
+        counts, injected, left, _ = mark
+        assert len(self.tokens.injected) == injected, "token injected after cancel"
+        assert len(self.tokens.left_demap) == left, "dm_tok after cancel"
+        for unit, tokens in self.tokens.tokens.items():
+            assert len(tokens) == counts[unit], f"{unit}: token beat after cancel"
+        active = await bench.apb.read_ok(REG_ACT_NPHASE)
+        assert active == 32, f"ACT_NPHASE {active} after cancel, expected 32"
+        bench.check_decoder(min_frames=2, max_ber=0.0)
+
+
+@pyuvm.test()
+class CdBankRefusal(ReconfigTest):
+    """Writes to the active bank, and to either bank while a commit is armed or in flight, are refused."""
+
+    CLOCKS = 14 * 2048 * 3
+
+    async def bank_write(self, bank, index, value):
+        return await self.bench.apb.write(regs.WIN_CD_BASE + 4 * (bank * regs.CD_BANK_WORDS + index), value)
+
+    async def bank_read(self, bank, index):
+        return await self.bench.apb.read_ok(regs.WIN_CD_BASE + 4 * (bank * regs.CD_BANK_WORDS + index))
+
+    async def expect_refused(self, bank, index, when):
+        before = await self.bank_read(bank, index)
+        result = await self.bank_write(bank, index, before ^ 0x0001_0001)
+        after = await self.bank_read(bank, index)
+        self.bench.log(f"{when}: bank {bank} word {index} write pslverr {int(result.slverr)}, "
+                       f"0x{before:08x} before, 0x{after:08x} after")
+        assert result.slverr, f"{when}: write to bank {bank} accepted"
+        assert after == before, f"{when}: bank {bank} word {index} changed by a refused write"
+
+    async def expect_accepted(self, bank, index, when):
+        before = await self.bank_read(bank, index)
+        result = await self.bank_write(bank, index, before ^ 0x0001_0001)
+        after = await self.bank_read(bank, index)
+        restore = await self.bank_write(bank, index, before)
+        self.bench.log(f"{when}: bank {bank} word {index} write pslverr {int(result.slverr)}, read back 0x{after:08x}")
+        assert not result.slverr and not restore.slverr, f"{when}: write to the inactive bank {bank} refused"
+        assert after == before ^ 0x0001_0001, f"{when}: bank {bank} word {index} reads 0x{after:08x}"
+        assert await self.bank_read(bank, index) == before, f"{when}: bank {bank} word {index} not restored"
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        active = (await bench.apb.read_ok(REG_ACT_CD_BANK)) & 1
+        inactive = 1 - active
+        bench.log(f"active CD bank {active}")
+        await self.expect_refused(active, 5, "no commit")
+        await self.expect_accepted(inactive, 5, "no commit")
+
+        # armed
+        sf, _, _ = await self.frame()
+        target = (sf + 3) & 0xFFFF
+        mark = self.tokens.mark()
+        result = await self.write_commit(target)
+        assert not result.slverr, "commit refused"
+        for bank in (active, inactive):
+            await self.expect_refused(bank, 7, "armed")
+        status = await self.commit_status()
+        assert status & regs.COMMIT_ARMED, f"commit no longer armed during the writes: {flags(status)}"
+
+        # in flight
+        for _ in range(4 * bench.beats_per_frame):
+            status = await self.commit_status()
+            if status & (COMMIT_INFLIGHT | regs.COMMIT_DONE):
+                break
+        assert status & COMMIT_INFLIGHT, f"in-flight state not seen: {flags(status)}"
+        for bank in (active, inactive):
+            await self.expect_refused(bank, 9, "in flight")
+        status = await self.commit_status()
+        bench.log(f"after the in-flight writes: {flags(status)}")
+        status = await self.wait_done(3)
+        assert not status & (regs.COMMIT_DEFERRED | regs.COMMIT_OFFBOUND | regs.COMMIT_UNLOCKED), \
+            f"status {flags(status)}"
+        self.check_tokens(mark, target)
+
+        # after done
+        assert (await bench.apb.read_ok(REG_ACT_CD_BANK)) & 1 == active, "active bank changed"
+        await self.expect_refused(active, 11, "after done")
+        await self.expect_accepted(inactive, 11, "after done")
+        await bench.run_frames(1.0)
+        bench.check_decoder(min_frames=2, max_ber=0.0)
+
+
+@pyuvm.test()
+class PhaseCountUnderTraffic(ReconfigTest):
+    """Test-phase count 32 to 16 and back under 16QAM with no symbol error around either switch."""
+
+    SEED = SEED_16QAM_METRO
+    FORMAT = framing.QAM16
+    CLOCKS = 14 * 2048 * 3
+    WINDOW = 256
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        switches = []
+        for nphase in (16, 32):
+            sf, _, _ = await self.frame()
+            target = (sf + 2) & 0xFFFF
+            mark = self.tokens.mark()
+            result = await self.nphase_commit(nphase, target)
+            assert not result.slverr, "commit refused"
+            status = await self.wait_done(4)
+            assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
+            assert not status & (regs.COMMIT_DEFERRED | regs.COMMIT_OFFBOUND | regs.COMMIT_UNLOCKED), \
+                f"status {flags(status)}"
+            self.check_tokens(mark, target)
+            self.check_llr_switch(mark, framing.QAM16)
+            active = await bench.apb.read_ok(REG_ACT_NPHASE)
+            assert active == nphase, f"ACT_NPHASE {active}, expected {nphase}"
+            switches.append(self.tokens.left_demap[mark[2]])
+        await bench.run_frames(1.2)
+        self.check_straddle(switches)
+        bench.check_decoder(min_frames=3)
+
+    def check_straddle(self, switches):
+        """Zero symbol errors in the WINDOW data symbols each side of every switch."""
+        bench = self.bench
+        decoder = bench.decoder
+        for clock in switches:
+            after = next((k for k, f in enumerate(decoder.frames) if f["start_clock"] == clock), None)
+            assert after is not None and after > 0, f"no output superframe starts at the switch clock {clock}"
+            errors = 0
+            for index, positions in ((after - 1, framing.DATA_POS[-self.WINDOW:]),
+                                     (after, framing.DATA_POS[:self.WINDOW])):
+                sent, _ = decoder.compare(bench.link.optical.frames, index)
+                assert sent is not None, f"output superframe {index} matches no sent superframe"
+                llrs = decoder.frame_llrs(index)
+                hard = (llrs[:, positions, :4] < 0).astype(np.uint8)
+                wrong = np.any(hard != bench.link.optical.frames[sent].bits[:, positions, :4], axis=2)
+                errors += int(wrong.sum())
+            bench.log(f"switch at clock {clock}: {errors} symbol errors in {self.WINDOW} data symbols each side")
+            assert errors == 0, f"{errors} symbol errors across the switch at clock {clock}"
+
+
+@pyuvm.test()
+class FormatChangeOnTarget(ReconfigTest):
+    """QPSK to 16QAM under traffic; llr_format switches on the sof beat of the programmed superframe."""
+
+    PROBE = True
+    CLOCKS = 14 * 2048 * 3
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        await bench.run_frames(1.0)
+        offset = bench.counter_offset()
+        bench.log(f"receiver superframe index = sent index + {offset}")
+        sent_target = len(bench.link.optical.frames) + 1
+        target = (sent_target + offset) & 0xFFFF
+        bench.link.tx.set_format_from(sent_target, framing.QAM16)
+        sf, _, _ = await self.frame()
+        ahead = (target - sf) & 0xFFFF
+        assert 0 < ahead < 8, f"target superframe {target} is {ahead} ahead of {sf}"
+        mark = self.tokens.mark()
+        await bench.apb.write_ok(regs.REG_SH_FORMAT, framing.QAM16)
+        result = await self.write_commit(target)
+        assert not result.slverr, "commit refused"
+        status = await self.wait_done(ahead + 3)
+        assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
+        assert not status & (regs.COMMIT_DEFERRED | regs.COMMIT_OFFBOUND | regs.COMMIT_UNLOCKED), \
+            f"status {flags(status)}"
+        self.check_tokens(mark, target)
+        beats, index = self.check_llr_switch(mark, framing.QAM16)
+        formats = [fmt for _, _, fmt in beats]
+        assert index > 0 and all(fmt == framing.QPSK for fmt in formats[:index]), "16QAM LLR beat before the token"
+        assert all(fmt == framing.QAM16 for fmt in formats[index:]), "QPSK LLR beat after the token"
+        active = await bench.apb.read_ok(REG_ACT_FORMAT)
+        assert active == framing.QAM16, f"ACT_FORMAT {active}, expected 16QAM"
+        await bench.run_frames(2.2)
+
+        # the first 16QAM output superframe is the programmed one
+        first = next((k for k, f in enumerate(bench.decoder.frames) if f["format"] == framing.QAM16), None)
+        assert first is not None, "no 16QAM superframe on the output"
+        sent, ber = bench.decoder.compare(bench.link.optical.frames, first)
+        bench.log(f"first 16QAM output superframe {first} is sent superframe {sent} (programmed {sent_target}), "
+                  f"BER {ber:.2e}")
+        assert sent == sent_target, f"format changed on sent superframe {sent}, programmed {sent_target}"
+        bench.check_decoder(min_frames=3, max_ber=0.0)
+        value, _ = await bench.status()
+        assert value & regs.STATUS_LOCKED, "lock lost across the format change"
+        bench.check_boundaries()
