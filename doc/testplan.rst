@@ -105,6 +105,21 @@ gaps in ``adc_valid``          random gaps, gaps inside the training, inside a  
 format change                  QPSK to 16QAM on the programmed superframe,       ``FormatChangeUnderTraffic``                 written
                                no bit error
 CD bank switch                 switch to a reloaded bank under traffic           ``GapsInTrainingPilotCommit``                written
+commit on the training         commit written just ahead of its lead time,       ``CommitOnTraining``                         written
+                               token on beat 0 of the next superframe at every
+                               symbol-domain unit, ``llr_sof`` on the token beat
+commit too close (deferral)    commit written inside ``COMMIT_LEAD``, DEFERRED,  ``CommitTooClose``                           written
+                               token on beat 0 of the superframe after
+second commit while armed      PSLVERR, REFUSED, the first commit and its        ``SecondCommitRefused``                      written
+                               pending bank unchanged
+cancel before the token        CANCELLED, no token at any unit, no field change  ``CancelBeforeToken``                        written
+commit across a rebase (R5)    timing step with a commit armed, sync rebases,    ``CommitAcrossRebase``                       written
+                               the commit checked again, OFFBOUND exactly when
+                               the token is moved
+test-phase count change (R3)   32 to 16 and back under 16QAM, no symbol error    ``PhaseCountUnderTraffic``                   written
+                               in 256 data symbols each side of either switch
+format change on the token     QPSK to 16QAM, ``llr_format`` switches on the     ``FormatChangeOnTarget``                     written
+                               token beat of the programmed superframe
 reset                          asynchronous reset in mid-traffic, a transfer     ``ResetMidTraffic``                          written
                                held across reset, a read in the first clock
                                after reset, reset values, relock
@@ -143,15 +158,17 @@ SOP on both sides (S2)         1 Mrad/s after and before the DGD, output SNR    
 IQ imbalance and DC residual   residual after ingress against the specified      none                                         not yet
                                limit
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only
-commit during loss of lock     rebase with a token in flight (R5)                none                                         not yet
+commit during loss of lock     commit during LOS applied on the flywheel count,  ``CommitUnlocked``                           written
+                               UNLOCKED
+rebase with a token in flight  token moved to the next aligned beat, OFFBOUND    none at the top level                        not yet
 singularity                    both outputs on one source at the start, SINGULAR ``SingularRecovered``                        written
                                interrupt, re-seed and lock without a host write
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps
                                against the bit-exact model, load clocks
 capture buffer (R11)           raw record equal to the driven samples            none at the top level                        unit test
-CD bank write refusal (R4)     writes to each bank before, during and after a    none at the top level                        unit test
-                               commit
+CD bank write refusal (R4)     writes to each bank before, during and after a    ``CdBankRefusal``                            written
+                               commit, read back unchanged
 out-of-range commit (R12)      SH_TAPS and SH_NPHASE above the build maximum     none at the top level                        ctl test
 ============================== ================================================= ============================================ ==========
 
