@@ -10,6 +10,7 @@ TESTS = [
     "CommitOnTraining",
     "CommitUnlocked",
     "CommitAcrossRebase",
+    "TokenInFlightAcrossRebase",
     "CommitTooClose",
     "SecondCommitRefused",
     "CancelBeforeToken",

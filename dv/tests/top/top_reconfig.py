@@ -60,12 +60,14 @@ class TokenMonitor:
         self.cm_tok = self._handle(dut, "cm_tok")
         self.dm_tok = self._handle(dut, "dm_tok")
         self.bank_lock = self._handle(dut, "cm_bank_lock")
+        self.sy_rebase = self._handle(dut, "sy_rebase")
         self.llr = (dut.llr_valid, dut.llr_sof, dut.llr_format)
         self.beats = {unit: 0 for unit in self.readers}
         self.tokens = {unit: [] for unit in self.readers}
         self.injected = []
         self.left_demap = []
         self.llr_beats = []
+        self.rebases = []
         self.lock_clocks = 0
 
     def _handle(self, dut, name):
@@ -93,6 +95,8 @@ class TokenMonitor:
             self.injected.append(clock)
         if self.dm_tok is not None and int(self.dm_tok.value):
             self.left_demap.append(clock)
+        if self.sy_rebase is not None and int(self.sy_rebase.value):
+            self.rebases.append(clock)
         if self.bank_lock is not None and int(self.bank_lock.value):
             self.lock_clocks += 1
         valid, sof, fmt = self.llr
@@ -302,6 +306,58 @@ class CommitAcrossRebase(ReconfigTest):
             assert where == (final, 0), f"token left sync on {where}, expected ({final}, 0)"
         active = await bench.apb.read_ok(REG_ACT_NPHASE)
         assert active == 16, f"ACT_NPHASE {active}, expected 16"
+
+
+@pyuvm.test()
+class TokenInFlightAcrossRebase(ReconfigTest):
+    """A timing step sized so that sync rebases while the token is between the ADC and the mimo output.
+
+    The step moves the training J beats earlier by the old count, and the
+    rebase comes some beats after that training, so with J about half the
+    lead time the rebase beat falls inside the token's flight. Each try
+    arms a commit on the first boundary after the search starts and repeats
+    while no rebase has come.
+    """
+
+    CLOCKS = 16 * 2048 * 3
+    TRIES = 4
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        early = self.lead // 2 + 16
+        jump = early * 2 * bench.p + 6
+        bench.adc.flush()
+        bench.link.adc.jump(jump)
+        bench.log(f"sampling time stepped by {jump} T/2: training {early} beats early, lanes moved by 3")
+        for _ in range(8 * 16):
+            value, _ = await bench.status()
+            if not value & regs.STATUS_FOUND:
+                break
+            await ClockCycles(bench.dut.clk, bench.beats_per_frame // 16)
+        assert not value & regs.STATUS_FOUND, "sync still found eight superframes after the step"
+        bench.log(f"frame search started, status 0x{value:08x}")
+        for attempt in range(self.TRIES):
+            sf, beat, _ = await self.frame()
+            target = (sf + 1) & 0xFFFF if beat < bench.beats_per_frame - self.lead - 64 else (sf + 2) & 0xFFFF
+            mark = self.tokens.mark()
+            rebases = len(self.tokens.rebases)
+            result = await self.nphase_commit(16 if attempt % 2 == 0 else 32, target)
+            assert not result.slverr, "commit refused"
+            status = await self.wait_done(4)
+            inject = self.tokens.injected[mark[1]] if len(self.tokens.injected) > mark[1] else None
+            done = self.tokens.left_demap[mark[2]]
+            during = [c for c in self.tokens.rebases[rebases:] if inject is not None and inject <= c <= done]
+            bench.log(f"try {attempt}: token injected at clock {inject}, left demap at {done}, "
+                      f"rebases at {self.tokens.rebases[rebases:]}")
+            if during or len(self.tokens.rebases) > rebases:
+                break
+        assert during, "no rebase while the token was in flight, the case did not happen"
+        tokens = self.check_tokens(mark, target, moved=True)
+        assert status & regs.COMMIT_OFFBOUND, f"token in flight across a rebase not flagged OFFBOUND: {flags(status)}"
+        for unit in ("mi", "sy", "fo", "cp"):
+            if unit in tokens:
+                assert tokens[unit][0][2] >> TAG_MOVED & 1, f"{unit}: moved bit clear on the token"
 
 
 @pyuvm.test()
