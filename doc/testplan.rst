@@ -160,7 +160,8 @@ IQ imbalance and DC residual   residual after ingress against the specified     
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only
 commit during loss of lock     commit during LOS applied on the flywheel count,  ``CommitUnlocked``                           written
                                UNLOCKED
-rebase with a token in flight  token moved to the next aligned beat, OFFBOUND    none at the top level                        not yet
+rebase with a token in flight  timing step sized so that sync rebases while the  ``TokenInFlightAcrossRebase``                written
+(R5)                           token is in flight, OFFBOUND and the moved bit
 singularity                    both outputs on one source at the start, SINGULAR ``SingularRecovered``                        written
                                interrupt, re-seed and lock without a host write
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
