@@ -234,7 +234,7 @@ class CommitOnTraining(ReconfigTest):
         self.check_llr_switch(mark, framing.QPSK)
         active = await bench.apb.read_ok(REG_ACT_NPHASE)
         assert active == 16, f"ACT_NPHASE {active}, expected 16"
-        await bench.run_frames(1.2)
+        await bench.run_frames(2.2)
         bench.check_decoder(min_frames=2, max_ber=0.0)
 
 
@@ -383,7 +383,7 @@ class CommitTooClose(ReconfigTest):
         self.check_tokens(mark, expected)
         active = await bench.apb.read_ok(REG_ACT_NPHASE)
         assert active == 16, f"ACT_NPHASE {active}, expected 16"
-        await bench.run_frames(1.2)
+        await bench.run_frames(2.2)
         bench.check_decoder(min_frames=2, max_ber=0.0)
 
 
@@ -416,7 +416,7 @@ class SecondCommitRefused(ReconfigTest):
         self.check_tokens(mark, target)
         active = await bench.apb.read_ok(REG_ACT_NPHASE)
         assert active == 16, f"ACT_NPHASE {active}, expected the first commit's 16"
-        await bench.run_frames(1.2)
+        await bench.run_frames(2.2)
         bench.check_decoder(min_frames=2, max_ber=0.0)
 
 
@@ -522,7 +522,7 @@ class CdBankRefusal(ReconfigTest):
         assert (await bench.apb.read_ok(REG_ACT_CD_BANK)) & 1 == active, "active bank changed"
         await self.expect_refused(active, 11, "after done")
         await self.expect_accepted(inactive, 11, "after done")
-        await bench.run_frames(1.0)
+        await bench.run_frames(2.2)
         bench.check_decoder(min_frames=2, max_ber=0.0)
 
 
