@@ -4,7 +4,7 @@ import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from zmdv import channel, framing, regs
+from zmdv import boundary, channel, framing, regs
 
 from .bench import METRO, TopTest
 
@@ -26,6 +26,8 @@ FLAGS_MASK = 0xFF
 FRAME_BEAT = 16
 FRAME_BEAT_MASK = 0xFFF
 FRAME_REBASES = 28
+WINDOW = 256
+MAX_BER_16QAM = 1e-4
 
 SAMPLE_UNITS = ("ig", "cd", "tr")
 SYMBOL_UNITS = ("mi", "sy", "fo", "cp")
@@ -205,6 +207,28 @@ class ReconfigTest(TopTest):
         assert sof, "the token beat leaves demap without llr_sof"
         assert fmt_seen == fmt, f"llr_format {fmt_seen} on the token beat, expected {fmt}"
         return beats, index
+
+    def check_straddle(self, switches):
+        """Zero symbol errors in the WINDOW data symbols each side of every switch."""
+        bench = self.bench
+        decoder = bench.decoder
+        for clock in switches:
+            after = next((k for k, f in enumerate(decoder.frames) if f["start_clock"] == clock), None)
+            assert after is not None and after > 0, f"no output superframe starts at the switch clock {clock}"
+            errors = 0
+            for index, positions in ((after - 1, framing.DATA_POS[-WINDOW:]),
+                                     (after, framing.DATA_POS[:WINDOW])):
+                sent, _ = decoder.compare(bench.link.optical.frames, index)
+                assert sent is not None, f"output superframe {index} matches no sent superframe"
+                llrs = decoder.frame_llrs(index)
+                nbits = framing.bits_per_symbol(decoder.frames[index]["format"])
+                hard = (llrs[:, positions, :nbits] < 0).astype(np.uint8)
+                wrong = np.any(hard != bench.link.optical.frames[sent].bits[:, positions, :nbits], axis=2)
+                for pol, symbol in zip(*np.nonzero(wrong)):
+                    bench.log(f"  symbol error: output superframe {index}, pol {'XY'[pol]}, symbol {positions[symbol]}")
+                errors += int(wrong.sum())
+            bench.log(f"switch at clock {clock}: {errors} symbol errors in {WINDOW} data symbols each side")
+            assert errors == 0, f"{errors} symbol errors across the switch at clock {clock}"
 
     async def nphase_commit(self, nphase, target):
         bench = self.bench
@@ -533,7 +557,7 @@ class PhaseCountUnderTraffic(ReconfigTest):
     SEED = SEED_16QAM_METRO
     FORMAT = framing.QAM16
     CLOCKS = 14 * 2048 * 3
-    WINDOW = 256
+    PROBE = True
 
     async def body(self):
         bench = self.bench
@@ -555,28 +579,16 @@ class PhaseCountUnderTraffic(ReconfigTest):
             assert active == nphase, f"ACT_NPHASE {active}, expected {nphase}"
             switches.append(self.tokens.left_demap[mark[2]])
         await bench.run_frames(1.2)
+        self.check_cpr_model()
         self.check_straddle(switches)
         bench.check_decoder(min_frames=3)
 
-    def check_straddle(self, switches):
-        """Zero symbol errors in the WINDOW data symbols each side of every switch."""
+    def check_cpr_model(self):
+        """cpr against its bit-exact model across both switches."""
         bench = self.bench
-        decoder = bench.decoder
-        for clock in switches:
-            after = next((k for k, f in enumerate(decoder.frames) if f["start_clock"] == clock), None)
-            assert after is not None and after > 0, f"no output superframe starts at the switch clock {clock}"
-            errors = 0
-            for index, positions in ((after - 1, framing.DATA_POS[-self.WINDOW:]),
-                                     (after, framing.DATA_POS[:self.WINDOW])):
-                sent, _ = decoder.compare(bench.link.optical.frames, index)
-                assert sent is not None, f"output superframe {index} matches no sent superframe"
-                llrs = decoder.frame_llrs(index)
-                hard = (llrs[:, positions, :4] < 0).astype(np.uint8)
-                wrong = np.any(hard != bench.link.optical.frames[sent].bits[:, positions, :4], axis=2)
-                errors += int(wrong.sum())
-            bench.log(f"switch at clock {clock}: {errors} symbol errors in {self.WINDOW} data symbols each side")
-            assert errors == 0, f"{errors} symbol errors across the switch at clock {clock}"
-
+        mismatch, summary = boundary.check("cpr", bench.probe.records, bench.p, bench.ntaps, bench.nphases)
+        bench.log(f"boundary cpr: {mismatch or 'matches the model'} ({summary})")
+        assert mismatch is None, f"cpr departs from its model: {mismatch}"
 
 @pyuvm.test()
 class FormatChangeOnTarget(ReconfigTest):
@@ -613,6 +625,9 @@ class FormatChangeOnTarget(ReconfigTest):
         active = await bench.apb.read_ok(REG_ACT_FORMAT)
         assert active == framing.QAM16, f"ACT_FORMAT {active}, expected 16QAM"
         await bench.run_frames(2.2)
+        value, _ = await bench.status()
+        assert value & regs.STATUS_LOCKED, "lock lost across the format change"
+        bench.check_boundaries()
 
         # the first 16QAM output superframe is the programmed one
         first = next((k for k, f in enumerate(bench.decoder.frames) if f["format"] == framing.QAM16), None)
@@ -621,7 +636,11 @@ class FormatChangeOnTarget(ReconfigTest):
         bench.log(f"first 16QAM output superframe {first} is sent superframe {sent} (programmed {sent_target}), "
                   f"BER {ber:.2e}")
         assert sent == sent_target, f"format changed on sent superframe {sent}, programmed {sent_target}"
-        bench.check_decoder(min_frames=3, max_ber=0.0)
-        value, _ = await bench.status()
-        assert value & regs.STATUS_LOCKED, "lock lost across the format change"
-        bench.check_boundaries()
+        self.check_straddle([self.tokens.left_demap[mark[2]]])
+
+        # 16QAM at 20 dB has a noise floor of a few symbol errors a superframe, QPSK none
+        bench.check_decoder(min_frames=3, max_ber=MAX_BER_16QAM)
+        for index, frame in enumerate(bench.decoder.frames[:first]):
+            if frame["beats"] == bench.beats_per_frame:
+                _, ber = bench.decoder.compare(bench.link.optical.frames, index)
+                assert ber == 0.0, f"QPSK output superframe {index} before the change has BER {ber:.2e}"
