@@ -26,7 +26,9 @@ FLAGS_MASK = 0xFF
 FRAME_BEAT = 16
 FRAME_BEAT_MASK = 0xFFF
 FRAME_REBASES = 28
-WINDOW = 256
+# Every cpr window that holds a switch lies inside this many symbols of it,
+# twice the largest half-length of CPR_CTRL.HALF, rounded up.
+WINDOW = 32
 MAX_BER_16QAM = 1e-4
 
 SAMPLE_UNITS = ("ig", "cd", "tr")
@@ -552,7 +554,7 @@ class CdBankRefusal(ReconfigTest):
 
 @pyuvm.test()
 class PhaseCountUnderTraffic(ReconfigTest):
-    """Test-phase count 32 to 16 and back under 16QAM with no symbol error around either switch."""
+    """Test-phase count 32 to 16 and back under 16QAM, bit-exact in cpr and with no symbol error around either switch."""
 
     SEED = SEED_16QAM_METRO
     FORMAT = framing.QAM16
@@ -581,7 +583,7 @@ class PhaseCountUnderTraffic(ReconfigTest):
         await bench.run_frames(1.2)
         self.check_cpr_model()
         self.check_straddle(switches)
-        bench.check_decoder(min_frames=3)
+        bench.check_decoder(min_frames=3, max_ber=MAX_BER_16QAM)
 
     def check_cpr_model(self):
         """cpr against its bit-exact model across both switches."""
