@@ -116,10 +116,12 @@ cancel before the token        CANCELLED, no token at any unit, no field change 
 commit across a rebase (R5)    timing step with a commit armed, sync rebases,    ``CommitAcrossRebase``                       written
                                the commit checked again, OFFBOUND exactly when
                                the token is moved
-test-phase count change (R3)   32 to 16 and back under 16QAM, no symbol error    ``PhaseCountUnderTraffic``                   written
-                               in 256 data symbols each side of either switch
+test-phase count change (R3)   32 to 16 and back under 16QAM, cpr bit-exact      ``PhaseCountUnderTraffic``                   written
+                               across both switches, no symbol error in the 32
+                               data symbols each side of either switch
 format change on the token     QPSK to 16QAM, ``llr_format`` switches on the     ``FormatChangeOnTarget``                     written
-                               token beat of the programmed superframe
+                               token beat of the programmed superframe, no
+                               symbol error in the 32 data symbols each side
 reset                          asynchronous reset in mid-traffic, a transfer     ``ResetMidTraffic``                          written
                                held across reset, a read in the first clock
                                after reset, reset values, relock
