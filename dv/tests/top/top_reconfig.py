@@ -629,7 +629,6 @@ class FormatChangeOnTarget(ReconfigTest):
         await bench.run_frames(2.2)
         value, _ = await bench.status()
         assert value & regs.STATUS_LOCKED, "lock lost across the format change"
-        bench.check_boundaries()
 
         # the first 16QAM output superframe is the programmed one
         first = next((k for k, f in enumerate(bench.decoder.frames) if f["format"] == framing.QAM16), None)
@@ -646,3 +645,4 @@ class FormatChangeOnTarget(ReconfigTest):
             if frame["beats"] == bench.beats_per_frame:
                 _, ber = bench.decoder.compare(bench.link.optical.frames, index)
                 assert ber == 0.0, f"QPSK output superframe {index} before the change has BER {ber:.2e}"
+        bench.check_boundaries()
