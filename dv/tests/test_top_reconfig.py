@@ -24,9 +24,10 @@ KNOWN = {}
 
 
 def cases():
-    for name in TESTS:
-        marks = [pytest.mark.xfail(reason=KNOWN[name], strict=False)] if name in KNOWN else []
-        yield pytest.param(name, marks=marks, id=name)
+    return [
+        pytest.param(name, marks=[pytest.mark.xfail(reason=KNOWN[name], strict=False)] if name in KNOWN else [], id=name)
+        for name in TESTS
+    ]
 
 
 @pytest.mark.parametrize("testcase", cases())
