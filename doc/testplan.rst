@@ -105,6 +105,23 @@ gaps in ``adc_valid``          random gaps, gaps inside the training, inside a  
 format change                  QPSK to 16QAM on the programmed superframe,       ``FormatChangeUnderTraffic``                 written
                                no bit error
 CD bank switch                 switch to a reloaded bank under traffic           ``GapsInTrainingPilotCommit``                written
+commit on the training         commit written just ahead of its lead time,       ``CommitOnTraining``                         written
+                               token on beat 0 of the next superframe at every
+                               symbol-domain unit, ``llr_sof`` on the token beat
+commit too close (deferral)    commit written inside ``COMMIT_LEAD``, DEFERRED,  ``CommitTooClose``                           written
+                               token on beat 0 of the superframe after
+second commit while armed      PSLVERR, REFUSED, the first commit and its        ``SecondCommitRefused``                      written
+                               pending bank unchanged
+cancel before the token        CANCELLED, no token at any unit, no field change  ``CancelBeforeToken``                        written
+commit across a rebase (R5)    timing step with a commit armed, sync rebases,    ``CommitAcrossRebase``                       written
+                               the commit checked again, OFFBOUND exactly when
+                               the token is moved
+test-phase count change (R3)   32 to 16 and back under 16QAM, cpr bit-exact      ``PhaseCountUnderTraffic``                   written
+                               across both switches, no symbol error in the 32
+                               data symbols each side of either switch
+format change on the token     QPSK to 16QAM, ``llr_format`` switches on the     ``FormatChangeOnTarget``                     written
+                               token beat of the programmed superframe, no
+                               symbol error in the 32 data symbols each side
 reset                          asynchronous reset in mid-traffic, a transfer     ``ResetMidTraffic``                          written
                                held across reset, a read in the first clock
                                after reset, reset values, relock
@@ -143,7 +160,10 @@ SOP on both sides (S2)         1 Mrad/s after and before the DGD, output SNR    
 IQ imbalance and DC residual   residual after ingress against the specified      none                                         not yet
                                limit
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only
-commit during loss of lock     rebase with a token in flight (R5)                none                                         not yet
+commit during loss of lock     commit during LOS applied on the flywheel count,  ``CommitUnlocked``                           written
+                               UNLOCKED
+rebase with a token in flight  timing step sized so that sync rebases while the  ``TokenInFlightAcrossRebase``                written
+(R5)                           token is in flight, OFFBOUND and the moved bit
 singularity                    both outputs on one source at the start, SINGULAR ``SingularRecovered``                        written
                                interrupt, re-seed and lock without a host write
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
@@ -171,8 +191,8 @@ training BER estimate          published errors equal to the training errors of 
 zm_mon against its model       every output, register and window answer of the   ``test_mon_against_model`` (P = 8 and 64),   written
                                unit under random traffic, captures, commands,    every top-level mon test
                                rebases, format tokens and a reset
-CD bank write refusal (R4)     writes to each bank before, during and after a    none at the top level                        unit test
-                               commit
+CD bank write refusal (R4)     writes to each bank before, during and after a    ``CdBankRefusal``                            written
+                               commit, read back unchanged
 out-of-range commit (R12)      SH_TAPS and SH_NPHASE above the build maximum     none at the top level                        ctl test
 ============================== ================================================= ============================================ ==========
 
