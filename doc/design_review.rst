@@ -28,8 +28,10 @@ First review
        aligned, and the adaptation lanes are the first lanes, lane 0
        included.
      - ``test_mimo_unit`` (``alignment_offsets``: every shift 0 to P-1 at
-       P=8 against the reference). Top-level DD convergence at every
-       offset is not yet written, because the DD update is not built.
+       P=8 against the reference) and ``test_top_blind[AlignmentOffset0]``
+       to ``[AlignmentOffset7]`` (blind 16QAM lock and decision-directed
+       convergence with the superframe on every lane offset at P=8). The
+       pilot-lane check at P=64 is not yet written.
    * - R2
      - A swap found after the training that the coarse FOE used gave a
        random frequency estimate and a lost superframe.
@@ -47,31 +49,39 @@ First review
        divisors with a stride, and a straddling window takes its argmin
        over the centre symbol's subset.
      - ``test_cpr_main[commit_count_and_format]`` (32, 16, 32, 16, 32
-       phases and both formats, no symbol error). The 50-commit
-       reconfiguration target is not yet written.
+       phases and both formats, no symbol error) and
+       ``test_top_reconfig[PhaseCountUnderTraffic]`` (32 to 16 and back
+       under 16QAM traffic, cpr bit-exact across both switches, no symbol
+       error near either switch). The 50-commit reconfiguration target is
+       not yet written.
    * - R4
      - The CD bank selected by an armed commit could still be written, so
        cdeq switched to a half-stale bank.
      - high
      - Writes to both banks are refused from commit acceptance until the
        commit is done.
-     - ``test_ctl_commit`` (``bank_lock``) and ``test_cdeq``
-       (``window``).
+     - ``test_ctl_commit`` (``bank_lock``), ``test_cdeq`` (``window``)
+       and ``test_top_reconfig[CdBankRefusal]`` (each bank written before,
+       while armed, in flight and after done, refused words read back
+       unchanged).
    * - R5
      - A rebase with a token in flight either lost the commit or broke its
        switch point.
      - high
      - An armed commit is checked again on a rebase. A token in flight is
        moved to the next aligned beat and flagged off-boundary.
-     - ``test_ctl_commit`` (``rebase``) and the ``zm_ctl_commit`` proof of
-       ``make formal``.
+     - ``test_ctl_commit`` (``rebase``), the ``zm_ctl_commit`` proof of
+       ``make formal``, ``test_top_reconfig[CommitAcrossRebase]`` (armed
+       commit checked again) and ``test_top_reconfig[TokenInFlightAcrossRebase]``
+       (token in flight moved, OFFBOUND).
    * - R6
      - A slip at symbol 16,330 was found only at symbol 64 of the next
        superframe, after 54 rotated symbols had left.
      - medium
      - Every training symbol is also a quadrant reference in cpr.
      - ``test_cpr_main[slips_corrected]`` and
-       ``test_top_directed[QuarterTurnSlips]`` (failing).
+       ``test_top_directed[QuarterTurnSlips]`` (expected failure, not yet
+       run to completion).
    * - R7
      - With ``adc_valid`` held low nothing exited.
      - medium
@@ -79,7 +89,7 @@ First review
        state has a timeout in clocks, and an armed commit can be cancelled.
      - ``test_ctl_seq`` (``timeouts``, ``watchdog_and_los``), the
        ``zm_ctl_seq`` proof, and ``test_top_directed[LosValidLow]``
-       (failing).
+       (expected failure, not yet run to completion).
    * - R8
      - A 64-clock DD loop at P=64 lags a 1 Mrad/s rotation by 0.20 rad.
      - high
@@ -87,30 +97,35 @@ First review
        loop within 10 clocks.
      - The tracker update is built in zm_adapt, and the assertion
        ``a_trk_loop`` of ``zm_adapt_sva`` checks its 10-clock loop on every
-       update. ``test_top_accuracy`` (failing). The P=64 accuracy run is
-       not yet written.
+       update. ``test_top_accuracy`` (expected failure: with 1 Mrad/s SOP
+       rotation the fine frequency loop never locks). The P=64 accuracy run
+       is not yet written.
    * - R9
      - The DD loop budget at P=8 was filled by the plan's own stages.
      - medium
      - The correlator works on a side copy, and the tag stage adds one
        clock to the main path.
-     - Latencies are stated in each unit document. The measured loop
-       latency in a top-level test is not yet written.
+     - Latencies are stated in each unit document. The DD loop is 46 clocks
+       at P=8 (16 measured in ``test_adapt_bringup`` plus 30 stated for
+       sync, foe and cpr), and ``a_dd_loop`` of ``zm_adapt_sva`` checks the
+       64-clock bound in every top-level run that reaches DD.
    * - R10
      - P=4 with 7 taps cannot equalize 1,000 ps/nm.
      - medium
      - The builds pair P=4 with 25 taps and P=16 with 7 taps, and the cdeq
        document states the reach per P.
      - ``test_cdeq`` at P = 4, 8, 16 and 64, ``test_cpr_range`` on the
-       small and mid builds. Top-level runs at each build's stated CD are
-       not yet written.
+       small and mid builds, and ``test_top_smoke[small]`` (P=4 at 300
+       ps/nm). ``test_top_smoke[mid]`` (P=16 at 1,000 ps/nm) is an expected
+       failure.
    * - R11
      - Capture kept one beat in 16, too short for a training sequence.
      - medium
      - The capture buffer is banked 2P entries wide.
      - ``test_mon_unit`` at P = 8 (a raw record with random gaps and a
        symbol record, each compared entry by entry with the driven beats).
-       The top-level capture test is not yet written.
+       ``test_top_mon[CaptureRawHost]`` compares a raw record with the
+       driven ADC samples across random gaps at the top level.
    * - R12
      - A commit of 25 taps or 64 phases cannot apply on the default build.
      - medium
@@ -138,8 +153,9 @@ Second review
      - sync measures the X and Y offsets separately and orders a Y row
        shift by whole symbols (``sy_yshift``), which adapt applies as a
        marked tap set before the alignment.
-     - ``test_sync_unit`` (``y_one_symbol_late``) and ``test_adapt_unit``
-       (``row_operations``).
+     - ``test_sync_unit`` (``y_one_symbol_late``), ``test_adapt_unit``
+       (``row_operations``) and ``test_top_blind[YOutputLate]`` (recovered
+       without a host write, net Y shift of one).
    * - S2
      - With the rotation on the receiver side of the DGD, a flat tracker
        after the FIR left crosstalk that cost about 5 dB at P=64.
@@ -149,8 +165,9 @@ Second review
        adaptation.
      - ``test_mimo_unit`` (matrix loads and swaps against the
        reference). The rotation update is built in zm_adapt and runs in
-       ``test_adapt_bringup``. Rotation on each side of the DGD at the top
-       level is not yet written.
+       ``test_adapt_bringup``. ``test_top_blind[SopAfterDgd]`` and
+       ``[SopBeforeDgd]`` are expected failures (the fine frequency loop
+       never locks under 1 Mrad/s rotation).
    * - S3
      - The interpolator offset never returned to zero, so at P=64 drift
        beyond 61 ppm slipped symbols.

@@ -240,37 +240,39 @@ Test                                           Check
 Results
 -------
 
-The table gives the state of the top-level tests at P=8 and of the smoke test
-at the other builds. Runs from the CI setting start from a random initial
-state (``+verilator+rand+reset+2``).
+The table gives the state of the top-level tests at P=8 and of the smoke
+tests at the other builds, as seen in the last full run of ``make test``.
+Runs start from a random initial state (``+verilator+rand+reset+2``). The
+SNR figures are X/Y, against the float receiver on the same channel and
+seed, at a channel SNR of 20 dB.
 
-======================== ====================================================================
-Test                     Result
-======================== ====================================================================
-``AcquireQpsk1101``      pass: LOCKED, every unit boundary bit-exact, zero bit errors,
-                         output SNR 18.82/18.67 dB against 19.28/19.24 dB for the float
-                         model at 20 dB
-``AcquireQpsk1102``      expected failure: stays in CPR, the quadrant report of sync came
-                         while the sequencer was in FOE (sync fix not yet run at the top)
-``AcquireQpsk1103``      pass: LOCKED, every unit boundary bit-exact, zero bit errors,
-                         output SNR 19.67/19.55 dB against 19.41/19.35 dB
-``Acquire16qam1601``     expected failure: LOCKED, zero bit errors, output SNR 19.24/19.05
-                         dB against 19.12/19.20 dB, but one demap LLR differs by one from
-                         the model (output beat 136)
-``Acquire16qam1602``     expected failure: three symbol errors (BER 2.3e-5) at 20 dB
-``Acquire16qam1603``     expected failure: stays in FOE, ``fo_lock`` never rises
-traffic and directed     expected failures that run, not yet run to completion
-``SmokeAcquire``         P=4, CD 300 ps/nm: LOCKED after 1.97 superframes, two output
-                         superframes without bit errors, output SNR 19.5/19.5 dB against
-                         18.7/18.5 dB for the float model at 20 dB, adapt and foe differ
-                         from their models. P=16, CD 1,000 ps/nm: LOCKED after 1.78
-                         superframes, but no whole output superframe in the 3.2
-                         superframes after lock.
-simulation speed         ``make speed`` at P=8, in beats per second of process time: 303
-                         for the whole bench, 627 without the boundary probes, 1,740 for
-                         the simulator alone
-``SmokeP64``             not yet run to the end, from ``make test-p64``
-======================== ====================================================================
+============================== ==============================================================
+Test                           Result
+============================== ==============================================================
+``AcquireQpsk1101``            pass, every boundary bit-exact, zero bit errors, 17.67/17.69 dB
+                               against 19.28/19.24 dB
+``AcquireQpsk1102``            pass (still marked as an expected failure, because it locks
+                               at about four superframes), 19.21/19.10 dB against
+                               19.34/19.30 dB
+``AcquireQpsk1103``            pass, 18.41/18.17 dB against 19.41/19.35 dB
+``Acquire16qam1601``, ``1603`` pass, bit errors within the white-noise bound, 18.42/18.57 dB
+                               and 18.54/18.48 dB against 19.12/19.20 dB and 19.18/19.04 dB
+``Acquire16qam1602``           expected failure, a false frame detection in 16QAM data
+blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
+                               (the fine frequency loop never locks under 1 Mrad/s)
+reconfiguration tests          every case passes
+traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
+monitor tests                  the capture, trigger and pilot SNR cases pass; ``CaptureSlip``
+                               and ``TrainingBer`` are expected failures
+directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others are expected
+                               failures, each with its cause
+``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
+``SmokeAcquire`` at P=16       expected failure, no whole output superframe after lock
+``SmokeAcquire`` at P=64       not run, from ``make test-p64-top`` outside CI
+simulation speed               ``make speed``: 303 beats per process second for the whole
+                               bench, 627 without the boundary probes, 1,740 for the
+                               simulator alone
+============================== ==============================================================
 
 Known limits
 ------------

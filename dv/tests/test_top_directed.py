@@ -24,8 +24,20 @@ TESTS = [
 
 
 # Known issues, kept in the suite: each case still runs.
-NOT_RUN = "not yet run to completion on the current design; the outcome is unknown"
-KNOWN = {name: NOT_RUN for name in TESTS}
+NO_WHOLE_FRAME = "locks, but no whole output superframe reaches the decoder after lock"
+KNOWN = {
+    "DeskewIOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xq)",
+    "DeskewQOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xi)",
+    "FrequencyEdgeUp": NO_WHOLE_FRAME,
+    "FrequencyEdgeDown": NO_WHOLE_FRAME,
+    "FrequencySignChange": NO_WHOLE_FRAME,
+    "SwappedPolarization": "no lock within four superframes (sequencer in FRAME)",
+    "QuarterTurnSlips": "one whole output superframe of the four the check needs",
+    "InterpolatorSlipOnBlockBoundary": "no relock within five superframes after the slip (sequencer in DD)",
+    "LosAllZero": NO_WHOLE_FRAME,
+    "LosValidLow": NO_WHOLE_FRAME,
+    "SaturatedInput": NO_WHOLE_FRAME,
+}
 
 
 def cases():

@@ -4,17 +4,16 @@ import pytest
 
 from zmdv.sim import BUILDS, run
 
-# Known issue, kept in the suite until it is shown to pass. These cases
-# need a lock that they then break or hold for many superframes, and they
-# have not yet run to the end against the RTL.
-NOT_YET_PASSED = pytest.mark.xfail(
-    reason="not yet run to completion against the zm_mon RTL at the top level (the run budget went to the "
-    "capture tests); each needs the top-level lock",
-    strict=False,
-)
+# Known issues, kept in the suite: each case still runs.
+KNOWN = {
+    "CaptureSlip": "no cpr output beat carries the slip tag after ARM, so the slip trigger is never seen",
+    "TrainingBer": "the chain does not lock within four superframes at 10 dB, so no BER window is published",
+}
 
-PASSING = ["CaptureRawHost", "CaptureRawLos", "CaptureRawCommit", "CaptureSymbolHost", "PilotSnrEvm"]
-PENDING = ["CaptureSlip", "CaptureLol", "TrainingBer"]
+PASSING = ["CaptureRawHost", "CaptureRawLos", "CaptureRawCommit", "CaptureSymbolHost", "PilotSnrEvm", "CaptureLol"]
+PENDING = [
+    pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False), id=name) for name, reason in KNOWN.items()
+]
 
 
 @pytest.mark.parametrize("testcase", PASSING)
@@ -22,7 +21,6 @@ def test_top_mon(testcase):
     run("zm_top", "top.top_mon", BUILDS["main"], "top_main", testcase=testcase)
 
 
-@NOT_YET_PASSED
 @pytest.mark.parametrize("testcase", PENDING)
 def test_top_mon_locked(testcase):
     run("zm_top", "top.top_mon", BUILDS["main"], "top_main", testcase=testcase)

@@ -20,11 +20,7 @@ TESTS = [
 ]
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {
-    "FormatChangeOnTarget": "the format switches on the programmed beat and every reconfiguration check passes, "
-    "but demap departs from its model 412 beats after a QPSK to 16QAM token (lane 1 LLR 17 seen, 12 expected), "
-    "where the first noise-variance block that holds the switch ends; the other nine units match",
-}
+KNOWN = {}
 
 
 def cases():

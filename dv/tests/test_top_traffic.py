@@ -14,8 +14,7 @@ CASES = [
 
 
 # Known issues, kept in the suite: each case still runs.
-NOT_RUN = "not yet run to completion on the current design; the outcome is unknown"
-KNOWN = {testcase: NOT_RUN for _, testcase in CASES}
+KNOWN = {}
 
 
 def cases():

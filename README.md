@@ -26,31 +26,47 @@ ADC  ---->| ingress |-->| cdeq |-->| tr |-->| mimo |-->| sync |-->| foe |-->| cp
 - Overlap-save chromatic-dispersion compensation with a 4P-point FFT and
   IFFT per polarization and two coefficient banks loaded over APB
   (zm_cdeq).
-- Timing recovery with a cubic Farrow interpolator, a Godard detector and a
-  PI loop that steers the sampling synthesizer (zm_tr).
+- Timing recovery with a cubic Farrow interpolator, a Godard detector, a PI
+  loop that steers the sampling synthesizer, a frequency-acquisition aid
+  from the band-edge phasor's angle and a recentering term (zm_tr).
 - 2x2 T/2-spaced butterfly FIR with a rotation stage ahead of it and a
-  polarization tracker after it, frame alignment at its input (zm_mimo),
-  with the tap memory, row exchange and re-seed in zm_adapt.
+  polarization tracker after it, frame alignment at its input (zm_mimo).
+- Blind and decision-directed adaptation in zm_adapt: CMA, radius-directed
+  updates, pilot-aided DD-LMS, tracker and rotation-stage updates,
+  leakage, tap centering, convergence detection, singularity detection
+  with Y-row re-seed, row exchange and Y-row shift.
 - Training correlation with polarization-swap detection, superframe
   counting and frame tags (zm_sync), frequency-offset estimation and NCO
   (zm_foe), blind phase search with quadrant references (zm_cpr), max-log
-  demapping (zm_demap), LOS and LOL detection (zm_mon).
+  demapping with pilot noise variance (zm_demap).
+- Monitoring (zm_mon): LOS, watchdog and LOL, pilot SNR, EVM and MSE per
+  polarization, a training-symbol BER estimate, the coarse and fine
+  frequency readout, and a 4,096-entry capture buffer of raw ADC samples
+  or cpr output symbols, written one whole beat per clock.
 - Hitless reconfiguration: shadow, pending and active banks, one commit on a
   programmed superframe with a token that travels with the data (zm_ctl).
 - Acquisition sequencer with per-state timeouts and automatic recovery.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, and
-Python 3.11 with the packages pinned in `requirements.txt` (cocotb 2.1,
-pyuvm, NumPy, SciPy, pytest).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys, eqy, OpenSTA and the ASAP7 platform of the OpenROAD flow
+scripts (`$FLOW_HOME`), and Python 3.11 with the packages pinned in
+`requirements.txt` (cocotb 2.1, pyuvm, NumPy, SciPy, pytest).
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four builds |
-| `make test` | every unit and top-level test (`python3 -m pytest -n <cores> dv/tests`) |
+| `make test` | every unit and top-level test that fits CI (`python3 -m pytest -n <cores> dv/tests`) |
+| `make test-p64` | the P=64 cdeq cases, on their own build |
+| `make test-p64-top` | the P=64 top-level smoke test (outside CI) |
+| `make targets` | the acquisition (20 seeds) and cycle-slip targets (outside CI) |
+| `make speed` | simulated beats per second of the P=8 top level |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `.ci/run` | installs the Python packages, then runs lint, elab and test |
+| `make formal` | SymbiYosys proofs |
+| `make mutants` | the mutant table's rows of the units listed in `dv/mutants/joined.txt` |
+| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, unit by unit |
+| `.ci/run` | installs the Python packages, then runs lint, elab, test, test-p64, formal and mutants |
 
 The test command is `make test`. Builds and test runs go to `build/`.
 
@@ -68,89 +84,144 @@ The test command is `make test`. Builds and test runs go to `build/`.
 - `doc/units/`: one specification per unit.
 - `doc/design_review.rst`: plan review findings and the tests that cover them.
 - `doc/testplan.rst`: features, cover points and tests.
+- `doc/verification.rst`: proofs, mutants and their results.
 
 ## Measured results
 
-Every figure below was measured by `make test` or `make formal` on the
-main build unless it says otherwise.
+Every figure below was measured on the main build (P=8) unless it says
+otherwise, by the test or make target named beside it.
 
-| Result | Figure | Test |
+| Result | Figure | Test or target |
 |---|---|---|
 | cdeq against a float overlap-save, input at -18 dBFS | 52.1, 49.5 and 46.1 dB SNR at P = 4, 8 and 16 | `test_cdeq[*-overlap_save]` |
 | cpr with 26 forced phase steps, including symbol 16,330 and the next training | 0 uncorrected symbols | `test_cpr_main[slips_corrected]` |
 | cpr through test-phase counts 32, 16, 32, 16, 32 and both formats | 0 symbol errors | `test_cpr_main[commit_count_and_format]` |
-| timing loop pull-in from +/-200 ppm at P = 8 | locked by block 17, no slip | `test_tr_unit::test_tr_pull_in` |
-| commit stage, commit engine with rebases, sequencer progress bound | proved (unbounded) | `make formal` |
+| timing pull-in from -200 / +200 ppm with the frequency aid | lock by block 101 / 103 at P=4, 100 / 101 at P=8, 98 / 98 at P=16, 135 / 129 at P=64, no slip | `test_tr_unit::test_tr_pull_in` |
+| timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block (P=16) | no slip, largest offset after lock 1.69 samples | `test_tr_unit::test_tr_ramp` |
+| fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102, 1103 | locked, every unit boundary bit-exact, 0 bit errors, output SNR 17.67 / 17.69, 19.21 / 19.10 and 18.41 / 18.17 dB against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the float receiver | `test_top_acquire` |
+| fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1603 | locked, every unit boundary bit-exact, bit errors within the white-noise bound, output SNR 18.42 / 18.57 and 18.54 / 18.48 dB against 19.12 / 19.20 and 19.18 / 19.04 dB | `test_top_acquire` |
+| token on the same beat at every unit, three commits with gaps | passes with the bound checker `zm_token_chk` | `test_top_token` |
+| blind acquisition from reset, QPSK at 20 dB | locked after 2.03 superframes, output SNR 19.39 / 19.29 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
+| blind acquisition, 16QAM at 22 dB | output SNR 21.09 / 21.02 dB, 0 bit errors | `test_top_blind[Blind16qam]` |
+| both outputs on one source at the start | SINGULAR, re-seed and lock after 3.17 superframes without a host write | `test_top_blind[SingularRecovered]` |
+| float receiver on the accuracy channel, blind (seed 8101) | 17.04 / 17.05 dB output SNR, BER 8.1e-4 | `test_channel::test_float_receiver_accuracy_channel` |
+| directed reconfiguration cases (training, unlocked, rebase, in-flight rebase, too close, second commit, cancel, CD bank refusal, phase count under 16QAM, format change on its programmed beat) | all 10 pass | `test_top_reconfig` |
+| gaps in `adc_valid` in the training, a pilot block and across a commit; a format change under traffic; reset in mid-traffic with an APB access in the first clock after it | pass | `test_top_traffic` |
+| timing pull-in through the synthesizer at +200 and -200 ppm at the top level | locked, bit-exact | `test_top_directed[PullInUp]`, `[PullInDown]` |
+| pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.19 / 15.79 dB and 15.5 / 16.2 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
+| raw and symbol capture, host, LOS, LOL and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps | `test_top_mon` |
+| synthesis at the slow corner, 2.5 ns, before placement | zm_ctl 6,786 cells, +1,238 ps; zm_demap 109,675 cells, +746 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth` |
+| commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
+| simulation speed of the whole P=8 bench | 303 beats per process second (1,740 for the simulator alone) | `make speed` |
 
 ## Known issues
 
 Each line is a missed target, a failing test kept in the suite (marked as
-an expected failure), or a feature not yet built, with its reason.
+an expected failure, which still runs), a test left out of CI, or a
+feature not yet built, with its reason.
 
-- The adaptation algorithms of zm_adapt (CMA, RDE, DD-LMS, tracker and
-  rotation-stage updates, leakage, tap centering) are not built. zm_adapt
-  owns the tap memory, the row exchange, the Y row shift and the re-seed,
-  but the block acquires only with taps loaded by the host
-  (`CTRL.ADAPT_EN` low, the reset value). `ad_converged` stays low while
-  `ADAPT_EN` is high.
-- The zm_mon capture buffer, the pilot SNR and EVM registers and the
-  pre-FEC BER estimate are not built. Every capture-window access is
-  refused with PSLVERR and the CAPTURE interrupt never fires.
-- The top-level acquisition tests at P = 8 (`test_top_acquire`) fail and
-  are kept as expected failures. The chain locks in QPSK from reset at
-  20 dB, but the cpr and foe outputs differ from their bit-exact models
-  (seed 1101: first cpr mismatch at clock 4830, first foe mismatch at clock
-  8329), the first output superframe carries bit errors, and in 16QAM the
-  lock drops back to frame search. The gap, commit, reset and directed
-  top-level tests (`test_top_traffic`, `test_top_directed`) start from that
-  acquisition and are not run until it passes.
-- The accuracy, acquisition (19 of 20 seeds) and cycle-slip targets are not
-  measured: `test_top_targets` needs blind acquisition and is not run until
-  the adaptation exists. The 50-commit reconfiguration test, top-level frame
-  alignment at every offset (R1), the commit during loss of lock with a
-  rebase at the top level (R5), the singularity case and the capture test
-  (R11) are not yet written.
-- At P = 64 the timing loop pulls in from +/-20 ppm only, not +/-200 ppm,
-  because its 22-clock latency is seven detector blocks there. A
-  frequency-detector assist is not built.
-- The P = 64 builds of zm_cdeq and zm_top do not compile in Verilator
-  within the CI budget (the unit alone generates 774 MB of C++), so the
-  P = 64 cdeq cases are expected failures that are not run, and the P = 64
-  smoke test runs only with `ZM_RUN_P64=1 make test`. P = 64 is checked by
-  lint only.
-- After reset, zm_mimo sends out one beat for every input beat from the
-  first, so its first look-ahead beats (two at P = 8) are made from the
-  empty history. Every commit token then leaves sync that many beats after
-  its target, and a commit applied while unlocked is flagged off its
-  boundary. A fix that holds those beats back broke the mimo unit checks and
-  its latency assertion and was taken out again.
-- `test_model_rtl` finds that zm_sync leaves `ref_x` and `ref_y` zero on
-  the first beat after a reset, where the model gives the seed's references.
-- `.ci/run` takes about 32 minutes on an 8-core machine, against an aim of
-  ten. Lint of the P = 64 build and the Verilator builds of the unit and
-  top-level tests take most of it.
+- The accuracy target is not met yet: with 1 Mrad/s SOP rotation the fine
+  frequency loop of zm_foe never locks and the sequencer stays in FOE
+  (`test_top_accuracy`, `test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]`).
+  The same channel without rotation, or at a tenth of the rate, locks.
+  Whether the adapt tracking loops or the foe lock rule is at fault is not
+  yet known.
+- The acquisition target (19 of 20 seeds) and the cycle-slip target
+  (10^6 symbols per seed at 16 dB) have not been run with the adaptation.
+  They run from `make targets`, outside CI, because 20 acquisitions and
+  four 10^6-symbol runs do not fit the CI time; in `make test` they show
+  as skipped.
+- The 50-commit random reconfiguration test is not written.
+- `test_top_acquire[AcquireQpsk1102]` passes but locks at about four
+  superframes, at the limit, so it stays marked as an expected failure.
+  `[Acquire16qam1602]` (a false 16QAM frame detection, against which the
+  sync threshold was raised to 0.75) is an expected failure.
+- In 16QAM at 20 dB the acquisition tests bound the bit errors by the
+  white-noise count at the float receiver's SNR rather than requiring
+  zero, because a few symbol errors per superframe are expected from noise
+  alone there. QPSK cases require zero bit errors.
+- With fixed taps, QPSK seeds 1101 and 1103 come out 1.0 to 1.6 dB below
+  the float model at 20 dB, and 16QAM seeds 1601 and 1603 about 0.6 dB.
+- Most of `test_top_directed` fails and runs as expected failures. In the
+  last full run, PullInUp and PullInDown passed; DeskewIOnLanes failed its ingress
+  boundary check (clock 9, lane 0, xq); FrequencyEdgeUp,
+  FrequencyEdgeDown, FrequencySignChange, LosAllZero, LosValidLow and
+  SaturatedInput locked but delivered no whole output superframe in the
+  following 1.2 to 2.2 superframes; SwappedPolarization and
+  InterpolatorSlipOnBlockBoundary did not lock again; QuarterTurnSlips
+  delivered one whole superframe of four. The recovery cases of the
+  requirements (slip, frame loss, pilot-EVM LOL, LOS, watchdog) are in
+  this set, so recovery is not yet shown at the top level, except after a
+  singularity, which passes in `test_top_blind`.
+- `test_top_mon_locked[CaptureSlip]` (no cpr beat with the slip tag after
+  ARM) and `[TrainingBer]` (no lock within four superframes at 10 dB) are
+  expected failures, so the training BER estimate has not been compared
+  with a counted BER at the top level.
+- `test_top_smoke[mid]` (P=16 at 1,000 ps/nm) is an expected failure: no
+  whole output superframe arrived within 3.2 superframes after lock.
+- The P=64 top level has not been built or run in simulation:
+  `test_top_smoke_p64` runs from `make test-p64-top`, outside CI, because
+  its Verilator build takes longer than the CI time allows.
+- The whole bench runs at 303 beats per process second at P=8, against a
+  budget of 2,000 (`test_top_speed[SpeedFull]`, expected failure). Reading
+  the boundary probes every clock takes about half of it.
+- Only one float-receiver seed tracks the accuracy channel: with seed
+  7001 the float receiver loses its Y output (expected failure). The float
+  receiver drives its tracker and rotation stage from the CMA error,
+  where zm_adapt uses the RDE error in 16QAM, and its decision loop has
+  one 64-symbol block of delay against 46 clocks in hardware.
+- `test_model_rtl[adapt-main]` and `[adapt-small]`, which passed before
+  the adaptation was built, now fail and are expected failures: their
+  random stimulus drives the foe and cpr beats of zm_adapt independently,
+  so a cpr beat arrives with no foe beat ahead of it and the bound checker
+  `a_phase_fits` fires. The harness must be made to keep the chain's beat
+  order; the update rules are checked against the model in
+  `test_adapt_update_rules`.
+- zm_adapt relies on the overlap of zm_mimo's regressor lanes (lane k at
+  sample n equals lane k-1 at sample n-2); a regressor bus without it
+  gives wrong FIR gradients. The specification says so.
+- zm_adapt has not been synthesized. By reading, the tap write, the
+  tracker and rotation writes and the block sum each do more than one
+  multiply or two adds in one stage, and the tracker loop is exactly at
+  its 10-clock budget. The 64-beat regressor history is flops (138 kbit at
+  P=64), because it needs a write and a read every clock and the RAM
+  wrapper has one port.
+- `make synth` has results for zm_ctl, zm_demap and zm_mon on the main
+  build and zm_ctl at P=64 only; the other runs did not finish on a shared
+  machine. The whole main build does not finish coarse synthesis within
+  48 minutes, so synthesis runs unit by unit. `make pnr` and the
+  gate-level check from X are not built. Paths at risk, by reading: the
+  cpr slicer stage, the mimo sum tree, the adapt stages above, and the
+  zm_mon 56-bit add and the 128:1 capture read mux at P=64.
+- The zm_sync correlator is direct form, about 40,000 adders of up to 17
+  bits at P=64, and the Y row shift corrects offsets of one or two symbols
+  only. zm_demap is 110,000 cells at P=8, large for its job.
+- Mutants: the units common, ctl, cdeq, tr, mimo and adapt run in CI.
+  ingress, foe, sync and cpr stay out because rows 11 (ingress), 09, 25
+  and 30 (foe), 13 (sync) and 28 (cpr) survive; 09, 11, 13 and 25 look
+  equivalent by reasoning but are not proved, 28 and 30 need new tests.
+  Row 29 (demap) has not been run, and zm_mon has no rows.
+- The token-order proof covers a model of the chain (the real
+  `zm_commit_stage` with each unit's stated latency), not the unit RTL;
+  the bound checker `zm_token_chk` checks the same property on the real
+  chain in every top-level simulation.
+- Linting the P=64 build takes about 400 s of CPU and 3.5 GB.
+- At P=64 the capture macros are used at half depth, because the platform
+  has no shallower macro. The SNR, EVM and BER windows are powers of two
+  superframes. The 16QAM training BER estimate reads about two thirds of
+  the data BER, because training symbols sit on the outer corners.
+- The timing aid slows timing lock at P=4 to 16 (about 100 blocks from
+  +/-200 ppm, against 17 without it); clear `TR_CTRL.AID` where the PI
+  loop alone pulls in. After the handover the integral path can swing the
+  word by up to 80 ppm at P=64, at exactly +/-200 ppm the word sits at its
+  rail and cannot recentre, and far beyond the range (600 ppm) the loop
+  can lose the timing phase without a slip flag.
+- The tr unit tests are long (about 30 cases, several builds); they run in
+  CI and take a large share of its time.
 - The I/Q residual bounds of zm_ingress were widened from 0.2 dB and 0.02
   to 0.4 dB and 0.04 after the first runs showed that one 8,192-sample
   estimate varies by about 0.1 dB. The tighter figures were the unit's own
   targets, not the requirements'.
-- Coverage is not measured yet. It joins CI once the top-level tests pass.
-- Only the mutants of the shared modules and zm_ctl run in CI. The units
-  cdeq, cpr, ingress, tr, sync, foe, mimo and adapt have passing unit tests,
-  so their rows are due in CI now, but their first run was not finished in
-  time, and rows 09 (foe) and 13 (sync) survived it. The status is in
-  `doc/verification.rst`.
-- `make synth`, `make pnr` and the gate-level check from X are not built,
-  so no timing figure exists. Paths at risk: the cpr slicer stage (subtract,
-  negate and compare), the 30 to 34-bit adder stages of the mimo sum tree
-  and the adapt determinant, and a 36-gate decode path in zm_ctl.
-- The zm_sync correlator is direct form, about 40,000 adders of up to 17
-  bits at P = 64, and the Y row shift corrects offsets of one or two
-  symbols only.
-- While a push is in flight, a tap-window access waits (75 clocks at most).
-  This will starve the window once the tracker update pushes every beat.
-- The singularity threshold of zm_adapt is absolute, not normalized by the
-  row power.
-- The float reference receiver has no DD-LMS stage and no tracker, so its
-  accuracy bound is taken on the same channel without SOP rotation.
+- Coverage is not measured yet.
 - `sw/zm_regs.h` is kept in step with `rtl/include/zm_regs.vh` by hand;
   `test_regs_header` checks that they agree.
