@@ -205,6 +205,10 @@ feature not yet built, with its reason.
   `zm_commit_stage` with each unit's stated latency), not the unit RTL;
   the bound checker `zm_token_chk` checks the same property on the real
   chain in every top-level simulation.
+- `.ci/run` took 57 minutes on an idle 8-core machine (lint 8, test 40
+  with the P=64 cdeq cases beside it, formal 3, mutants 5), against an aim
+  of ten minutes. The top-level tests and the timing unit tests take most
+  of it.
 - Linting the P=64 build takes about 400 s of CPU and 3.5 GB.
 - At P=64 the capture macros are used at half depth, because the platform
   has no shallower macro. The SNR, EVM and BER windows are powers of two
