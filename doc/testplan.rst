@@ -24,6 +24,7 @@ Part                            Contents
 ``zmdv/apb.py``                 APB4 requester
 ``zmdv/env.py``                 ADC driver with gaps, decoder model, symbol monitor, pyuvm agents
 ``zmdv/boundary.py``            unit-boundary probe and comparison against ``zmdv/model``
+``zmdv/recorder.py``            recorder of the ``zm_top`` nets, bound into each top-level build
 ``zmdv/model/``                 bit-exact transaction model of every unit
 ``tests/top/``                  cocotb test modules of ``zm_top``
 ``tests/test_top_*.py``         pytest entries, one build per parameter set
@@ -33,9 +34,18 @@ Part                            Contents
 Each top-level test is a pyuvm ``uvm_test``. Its environment holds the ADC
 agent, the APB agent and the decoder monitor, and the bench object that
 they share is passed through the configuration database. The ADC driver
-and the decoder model run in one coroutine per clock. The simulation budget
-is 2,000 beats per second at P=8 for the whole bench, and ``make speed``
-measures it (see Results). Every test runs
+writes the lanes in one coroutine per clock. Every other per-clock read
+goes through a recorder module that is bound into ``zm_top`` in each
+top-level build: it samples the probed nets, the LLR port, the cpr output
+and the synthesizer word on every rising edge and writes them to two files
+in the run folder. The bench reads the files in batches, when the decoder
+model, the symbol monitor, the synthesizer model or the probe records are
+looked at, so the records are the same as a VPI read in the read-only phase
+of every clock (``test_top_recorder`` compares the two in one run). A
+monitor that a test adds to the ADC driver is still called in the
+read-only phase of every clock. The simulation budget is 2,000 beats per
+second at P=8 for the whole bench, and ``make speed`` measures it (see
+Results). Every test runs
 under a clock watchdog and prints its progress (sequencer states, commits,
 superframes received) while it runs.
 

@@ -1,14 +1,8 @@
 """Phase recovery unit testbench."""
 
-import os
-
 import pytest
 
 from zmdv.sim import BUILDS, run
-
-# The phase search unrolls into very large C++ functions, and -Os on them
-# takes most of the build time.
-os.environ.setdefault("MAKEFLAGS", "OPT_FAST=-O1")
 
 FILES = ("common/common.f", "cpr/cpr.f")
 TESTS = [

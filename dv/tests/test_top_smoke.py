@@ -31,6 +31,11 @@ def test_top_smoke(build):
         print(f"SmokeAcquire at {build}: wall time {time.time() - start:.0f} s")
 
 
+def test_top_recorder():
+    """The boundary recorder gives the bench exactly what VPI reads on every clock."""
+    run("zm_top", "top.top_smoke", BUILDS["main"], "top_main", testcase="RecorderAgreesWithVpi")
+
+
 @pytest.mark.p64top
 @NOT_RUN_P64
 def test_top_smoke_p64():

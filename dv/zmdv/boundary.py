@@ -9,6 +9,7 @@ the lane and the field where the design first departs from the model.
 
 from dataclasses import dataclass
 
+from . import recorder
 from .model import adapt, cdeq, cpr, demap, foe, ingress, mimo, mon, sync, tr
 from .model.base import compare_event
 from .model.frame import Tag
@@ -87,9 +88,14 @@ def unit_signals(units, p=8, ntaps=15, nphases=32):
 
 
 class Probe:
-    """Record zm_top signals once per clock, in the read-only phase after the rising edge."""
+    """Record zm_top signals once per clock, in the read-only phase after the rising edge.
 
-    def __init__(self, dut, units, p=8, ntaps=15, nphases=32):
+    Where the build has the boundary recorder and it holds every net asked
+    for, the records are read from its file when `records` is read, and
+    no Python code runs on the clocks in between.
+    """
+
+    def __init__(self, dut, units, p=8, ntaps=15, nphases=32, vpi=False):
         self.dut = dut
         self.handles = {}
         self.missing = []
@@ -103,8 +109,23 @@ class Probe:
                 self.handles[name] = handle
         self.always = [n for n in self.handles if n not in QUALIFIER]
         self.qualified = [(n, QUALIFIER[n]) for n in self.handles if n in QUALIFIER]
-        self.records = []
+        self._records = []
         self._task = None
+        self._file = None
+        layout = recorder.layout_of_run() if not vpi and recorder.present(dut) is not None else None
+        if layout is not None and set(self.handles) <= set(layout["control"]).union(
+                *[payload for _, payload in layout["groups"]]):
+            self._file = _RecordReader(dut, layout, self.always, self.qualified)
+
+    @property
+    def records(self):
+        if self._file is not None:
+            self._file.read(self._records)
+        return self._records
+
+    @records.setter
+    def records(self, value):
+        self._records = value
 
     async def _run(self):
         from cocotb.triggers import ReadOnly, RisingEdge
@@ -123,18 +144,105 @@ class Probe:
             rec = {name: int(read(), 2) for name, read in always}
             for name, read, qualifier in qualified:
                 rec[name] = int(read(), 2) if rec.get(qualifier, 0) else 0
-            self.records.append(rec)
+            self._records.append(rec)
 
     def start(self):
         import cocotb
 
+        if self._file is not None:
+            self._file.start()
+            return self
         self._task = cocotb.start_soon(self._run())
         return self
 
     def stop(self):
+        if self._file is not None:
+            self._file.read(self._records)
+            self._file.stop()
+            self._file = None
         if self._task is not None:
             self._task.cancel()
             self._task = None
+
+
+class _RecordReader:
+    """Builds the per-clock records of one probe from the recorder's probe file."""
+
+    def __init__(self, dut, layout, always, qualified):
+        self.dut = dut
+        self.tail = recorder.Tail(recorder.PROBE_FILE)
+        control = layout["control"]
+        self.control = recorder.Fields(control, recorder.widths(dut, control))
+        self.always = list(always)
+        self.groups = {}
+        wanted = dict(qualified)
+        for index, (valid, payload) in enumerate(layout["groups"], 1):
+            names = [n for n in payload if n in wanted]
+            if names and valid in self.always:
+                fields = recorder.Fields(payload, recorder.widths(dut, payload))
+                self.groups[index] = (valid, names, fields)
+        # a payload whose qualifier is not probed reads as zero
+        self.zeros = {n: 0 for n in wanted}
+        self.first = None
+        self.next = None
+        self.base = None
+        self.open = None
+        self.lines = {}
+
+    def start(self):
+        recorder_instance = getattr(self.dut, recorder.INSTANCE)
+        self.first = recorder.next_cycle(self.dut)
+        self.next = self.first
+        self.tail.open()
+        recorder_instance.probe_on.value = 1
+
+    def stop(self):
+        getattr(self.dut, recorder.INSTANCE).probe_on.value = 0
+        self.tail.close()
+
+    def _emit(self, records, cycle, lines):
+        control = lines.get(0)
+        if control is not None:
+            values = self.control.split(int(control, 16))
+            self.base = {name: values[name] for name in self.always}
+        if cycle < self.first:
+            return
+        rec = dict(self.base)
+        rec.update(self.zeros)
+        for index, (valid, names, fields) in self.groups.items():
+            value = lines.get(index)
+            if value is not None:
+                values = fields.split(int(value, 16))
+                for name in names:
+                    rec[name] = values[name]
+        records.append(rec)
+
+    def read(self, records):
+        """Append the records of every clock that the file holds now."""
+        if self.first is None:
+            return
+        now = recorder.cycle(self.dut)
+        for line in self.tail.lines():
+            cycle, group, value = line.split(b" ")
+            cycle = int(cycle)
+            if self.open is not None and cycle != self.open:
+                self._emit(records, self.open, self.lines)
+                self.lines = {}
+                self.next = self.open + 1
+            while self.next < cycle:
+                self._emit(records, self.next, {})
+                self.next += 1
+            self.open = cycle
+            self.lines[int(group)] = value
+        # every clock before now is complete in the file
+        if self.open is not None and self.open < now:
+            self._emit(records, self.open, self.lines)
+            self.lines = {}
+            self.next = self.open + 1
+            self.open = None
+        while self.next < now:
+            self._emit(records, self.next, {})
+            self.next += 1
 
 
 def _observe_edges(model, rec, previous, seen):

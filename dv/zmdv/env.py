@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from pyuvm import uvm_agent, uvm_env, uvm_monitor
 
-from . import channel, framing, regs
+from . import channel, framing, recorder, regs
 
 LLR_W = 6
 
@@ -30,11 +30,66 @@ class GapPlan:
         return extra
 
 
+class BenchStream:
+    """The recorder's bench file: LLR beats, cpr output beats and synthesizer words.
+
+    Clocks count rising edges from the start of the ADC driver, as the
+    driver's own clock count does. Each consumer takes its lines in order.
+    """
+
+    LLR, SYMBOLS, SYNTH = 0, 1, 2
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.tail = recorder.Tail(recorder.BENCH_FILE)
+        self.origin = None
+        layout = recorder.layout_of_run()
+        names = [payload for _, payload in layout["bench"]]
+        self.fields = [recorder.Fields(n, recorder.widths(dut, n)) for n in names]
+        self.pending = ([], [], [])
+
+    def begin(self):
+        """Count clocks from the next rising edge on, which is clock 1."""
+        self.origin = recorder.next_cycle(self.dut) - 1
+        self.tail.open()
+
+    def complete(self):
+        """Last clock whose lines are all in the file."""
+        return recorder.cycle(self.dut) - 1 - self.origin
+
+    def poll(self):
+        """Move the new lines of the file to the consumers' lists."""
+        if self.origin is None:
+            return
+        origin = self.origin
+        for line in self.tail.lines():
+            cycle, group, value = line.split(b" ")
+            clock = int(cycle) - origin
+            if clock > 0:
+                self.pending[int(group)].append((clock, value))
+
+    def take(self, group, last):
+        """Lines of one group up to clock last, as (clock, fields)."""
+        self.poll()
+        pending = self.pending[group]
+        count = 0
+        while count < len(pending) and pending[count][0] <= last:
+            count += 1
+        taken = pending[:count]
+        del pending[:count]
+        fields = self.fields[group]
+        return [(clock, fields.split(int(value, 16))) for clock, value in taken]
+
+
 class AdcDriver:
     """Drives adc_* from a Link once per clock and answers synth_freq through the synthesizer model.
 
-    The decoder model and any other monitors sample in the same coroutine,
-    which keeps the testbench near the simulator's speed.
+    With the boundary recorder in the build, the driver only writes the lanes
+    on each clock; the synthesizer words, the LLR beats and the cpr output
+    come from the recorder's file in batches. A monitor added to monitors
+    is still sampled in the read-only phase of every clock, and the decoder
+    and symbol monitor are then sampled there too, as they are without the
+    recorder.
     """
 
     def __init__(self, dut, link, p, gaps=None, decoder=None, chunk=None):
@@ -42,7 +97,8 @@ class AdcDriver:
         self.link = link
         self.p = p
         self.gaps = gaps or GapPlan()
-        self.decoder = decoder
+        self._decoder = decoder
+        self.symbols = None
         self.synth = link.adc.synth
         # Beats are generated a few at a time for speed. A synthesizer change
         # therefore reaches the samples up to chunk beats after its delay.
@@ -58,6 +114,10 @@ class AdcDriver:
         self.hold_low = False
         self.monitors = []
         self._task = None
+        self.stream = BenchStream(dut) if recorder.present(dut) is not None else None
+        self.synth_clock = 0
+        if self.synth is not None and self.stream is not None:
+            self.synth.source = self.synth_catch_up
         self._zero()
 
     def _zero(self):
@@ -66,7 +126,24 @@ class AdcDriver:
         for lane in channel.LANES:
             getattr(dut, f"adc_{lane}").value = 0
 
+    @property
+    def decoder(self):
+        return self._decoder
+
+    @decoder.setter
+    def decoder(self, decoder):
+        # a detached decoder keeps what it took up to the last clock
+        if self._decoder is not None and decoder is not self._decoder:
+            self._decoder.detach(self.stream.complete() if self.stream is not None else self.clocks)
+        self._decoder = decoder
+
     def start(self):
+        if self.stream is not None:
+            self.stream.begin()
+            if self._decoder is not None:
+                self._decoder.attach(self.stream, self)
+            if self.symbols is not None:
+                self.symbols.attach(self.stream, self)
         self._task = cocotb.start_soon(self._run())
 
     def stop(self):
@@ -80,27 +157,64 @@ class AdcDriver:
             self.link.adc.time -= len(self.queue) * 2 * self.p * self.link.adc.step()
             self.queue = []
 
+    def synth_catch_up(self):
+        """Clock the synthesizer model through every recorded clock."""
+        stream = self.stream
+        if stream is None or stream.origin is None:
+            return
+        last = stream.complete()
+        if last <= self.synth_clock:
+            return
+        words = dict(stream.take(BenchStream.SYNTH, last))
+        clock_synth = self.synth.clock
+        for clock in range(self.synth_clock + 1, last + 1):
+            fields = words.get(clock)
+            if fields is None:
+                clock_synth(0, 0)
+            else:
+                clock_synth(1, fields["synth_freq"])
+        self.synth_clock = last
+
     def _next_beat(self):
         if not self.queue:
             block = self.link.beats(self.p, self.chunk)
-            self.queue = [[channel.pack_lane(lane) for lane in beat] + [beat] for beat in block]
+            # binary strings of each lane, most significant sample first
+            bits = np.unpackbits(block[:, :, ::-1].view(np.uint8), axis=2) + ord("0")
+            self.queue = [[bits[k, lane].tobytes().decode() for lane in range(4)] + [block[k]]
+                          for k in range(len(block))]
         return self.queue.pop(0)
+
+    def _sample_now(self):
+        """Read-only phase of a clock with monitors: sample as without the recorder."""
+        dut = self.dut
+        if self.stream is not None:
+            self.synth_catch_up()
+        if int(dut.synth_valid.value):
+            self.synth.clock(1, int(dut.synth_freq.value))
+        else:
+            self.synth.clock(0, 0)
+        self.synth_clock = self.clocks
+        if self._decoder is not None:
+            self._decoder.sample()
+        if self.symbols is not None:
+            self.symbols.sample()
+        for monitor in self.monitors:
+            monitor.sample()
 
     async def _run(self):
         dut = self.dut
-        handles = [getattr(dut, f"adc_{lane}") for lane in channel.LANES]
+        lanes = [getattr(dut, f"adc_{lane}") for lane in channel.LANES]
         valid = dut.adc_valid
-        rst_n = dut.rst_n
-        synth_valid = dut.synth_valid
-        synth_freq = dut.synth_freq
+        rst_n = dut.rst_n._handle
         edge = RisingEdge(dut.clk)
         read_only = ReadOnly()
+        recorded = self.stream is not None
         while True:
             await edge
             self.clocks += 1
 
             # drive the next beat or a gap
-            drive = self.enabled and not self.hold_low and int(rst_n.value)
+            drive = self.enabled and not self.hold_low and rst_n.get_signal_val_long()
             if drive and self.pending_gap == 0:
                 self.pending_gap = -1 - self.gaps.gap_before(self.beats)
             if drive and self.pending_gap < -1:
@@ -109,7 +223,7 @@ class AdcDriver:
             if drive:
                 self.pending_gap = 0
                 words = self._next_beat()
-                for handle, word in zip(handles, words):
+                for handle, word in zip(lanes, words):
                     handle.value = word
                 valid.value = 1
                 self.beats += 1
@@ -118,14 +232,21 @@ class AdcDriver:
             else:
                 valid.value = 0
 
-            # sample the synthesizer word and the LLR port
+            # sample the synthesizer word, the LLR port and the monitors
+            if recorded and not self.monitors:
+                continue
             await read_only
-            if int(synth_valid.value):
-                self.synth.clock(1, int(synth_freq.value))
+            if recorded:
+                self._sample_now()
+                continue
+            if int(dut.synth_valid.value):
+                self.synth.clock(1, int(dut.synth_freq.value))
             else:
                 self.synth.clock(0, 0)
-            if self.decoder is not None:
-                self.decoder.sample()
+            if self._decoder is not None:
+                self._decoder.sample()
+            if self.symbols is not None:
+                self.symbols.sample()
             for monitor in self.monitors:
                 monitor.sample()
 
@@ -135,7 +256,8 @@ class DecoderModel:
 
     The marker and format are checked on every beat. The LLR fields are kept
     as raw words and checked a superframe at a time, which keeps the per-clock
-    cost low.
+    cost low. With the recorder, beats are taken from its file whenever the
+    decoder's state is read.
     """
 
     def __init__(self, dut, p, link=None):
@@ -143,48 +265,112 @@ class DecoderModel:
         self.p = p
         self.link = link
         self.beats_per_frame = framing.SF_LEN // p
-        self.frames = []
-        self.current = None
-        self.errors = []
-        self.clock = 0
-        self.valid_high = 0
-        self.first_valid_clock = None
+        self._frames = []
+        self._current = None
+        self._errors = []
+        self._clock = 0
+        self._valid_high = 0
+        self._first_valid_clock = None
         self.handles = (dut.llr_valid, dut.llr_sof, dut.llr_format, dut.llr_data)
         self.llr_count = 2 * p * 4
+        self.stream = None
+        self.driver = None
+        self.last = None
+        self.taken = 0
+
+    def attach(self, stream, driver):
+        """Take beats from the recorder's stream; clocks come from the driver."""
+        self.stream = stream
+        self.driver = driver
+
+    def detach(self, last):
+        """Take no beat after clock last."""
+        self._sync()
+        self.last = last
+
+    def _sync(self):
+        if self.stream is None:
+            return
+        limit = self.stream.complete() if self.last is None else self.last
+        for clock, fields in self.stream.take(BenchStream.LLR, limit):
+            if clock > self.taken:
+                self._take(clock, fields["llr_sof"], fields["llr_format"], fields["llr_data"])
+        self.taken = max(self.taken, limit)
+        self._clock = max(self._clock, self.taken)
+
+    @property
+    def frames(self):
+        self._sync()
+        return self._frames
+
+    @property
+    def current(self):
+        self._sync()
+        return self._current
+
+    @property
+    def errors(self):
+        self._sync()
+        return self._errors
+
+    @property
+    def valid_high(self):
+        self._sync()
+        return self._valid_high
+
+    @property
+    def first_valid_clock(self):
+        self._sync()
+        return self._first_valid_clock
+
+    @property
+    def clock(self):
+        if self.driver is not None and self.last is None:
+            return self.driver.clocks
+        return self._clock
 
     def sample(self):
+        """Sample the LLR port through VPI in the read-only phase of a clock."""
+        self._sync()
         valid, sof, fmt, data = self.handles
-        self.clock += 1
-        if not int(valid.value):
-            return
-        if self.first_valid_clock is None:
-            self.first_valid_clock = self.clock
-        self.valid_high += 1
-        sof = int(sof.value)
-        fmt = int(fmt.value)
+        self._clock += 1
+        if self.stream is not None:
+            # the recorder's line of this clock arrives later and is dropped
+            self._clock = self.taken = self.driver.clocks
+        if int(valid.value):
+            self._take(self._clock, int(sof.value), int(fmt.value), int(data.value))
+
+    def _take(self, clock, sof, fmt, data):
+        self._clock = clock
+        if self._first_valid_clock is None:
+            self._first_valid_clock = clock
+        self._valid_high += 1
 
         # check the superframe marker and the format
+        current = self._current
         if sof:
-            if self.current is not None and self.current["beats"] != self.beats_per_frame:
-                self.fail(f"llr_sof after {self.current['beats']} beats, expected {self.beats_per_frame}")
-            self.current = {"format": fmt, "beats": 0, "words": [], "start_clock": self.clock}
-            self.frames.append(self.current)
-        elif self.current is not None:
-            if self.current["beats"] == self.beats_per_frame:
+            if current is not None and current["beats"] != self.beats_per_frame:
+                self.fail(f"llr_sof after {current['beats']} beats, expected {self.beats_per_frame}")
+            current = {"format": fmt, "beats": 0, "words": [], "start_clock": clock}
+            self._current = current
+            self._frames.append(current)
+        elif current is not None:
+            if current["beats"] == self.beats_per_frame:
                 self.fail(f"no llr_sof after {self.beats_per_frame} beats")
-            if fmt != self.current["format"]:
-                self.fail(f"llr_format changed inside a superframe at beat {self.current['beats']}")
-        if self.current is None:
+            if fmt != current["format"]:
+                self.fail(f"llr_format changed inside a superframe at beat {current['beats']}")
+        if current is None:
             return
-        self.current["beats"] += 1
-        self.current["words"].append(int(data.value))
+        current["beats"] += 1
+        current["words"].append(data)
 
     def reset(self):
         """Forget the superframe in progress, as the decoder does on a link reset."""
-        self.current = None
+        self._sync()
+        self._current = None
 
     def fail(self, message):
-        self.errors.append((self.clock, message))
+        self._errors.append((self._clock, message))
 
     def frame_llrs(self, index):
         """LLRs of a received superframe, shape (2, symbols, 4), after the field checks."""
@@ -233,18 +419,48 @@ class SymbolMonitor:
         self.valid = getattr(dut, f"{prefix}_valid")
         self.buses = [getattr(dut, f"{prefix}_{b}") for b in ("xi", "xq", "yi", "yq")]
         self.tag = getattr(dut, f"{prefix}_tag")
-        self.beats = []
+        self._beats = []
+        self.stream = None
+        self.driver = None
+        self.prefix = prefix
+        self.taken = 0
+
+    def attach(self, stream, driver):
+        """Take beats from the recorder's stream (cpr output only)."""
+        if self.prefix == "cp":
+            self.stream = stream
+            self.driver = driver
+
+    def _sync(self, limit=None):
+        if self.stream is None:
+            return
+        limit = self.stream.complete() if limit is None else limit
+        names = [f"cp_{b}" for b in ("xi", "xq", "yi", "yq")]
+        for clock, fields in self.stream.take(BenchStream.SYMBOLS, limit):
+            if clock > self.taken:
+                self._beats.append(([fields[n] for n in names], fields["cp_tag"]))
+        self.taken = max(self.taken, limit)
+
+    @property
+    def beats(self):
+        self._sync()
+        return self._beats
 
     def sample(self):
+        self._sync()
         if int(self.valid.value):
-            self.beats.append(([int(b.value) for b in self.buses], int(self.tag.value)))
+            self._beats.append(([int(b.value) for b in self.buses], int(self.tag.value)))
+        if self.stream is not None:
+            # the recorder's line of this clock arrives later and is dropped
+            self.taken = self.driver.clocks
 
     def symbols(self):
         """Complex symbols (2 x beats*P) at unit amplitude and the beat index of each beat."""
-        lanes = [channel.unpack_many([beat[0][k] for beat in self.beats], self.p, 12).reshape(-1)
+        beats = self.beats
+        lanes = [channel.unpack_many([beat[0][k] for beat in beats], self.p, 12).reshape(-1)
                  for k in range(4)]
         out = np.stack([lanes[0] + 1j * lanes[1], lanes[2] + 1j * lanes[3]])
-        index = np.array([(tag >> regs.TAG_BEAT) & ((1 << regs.BEAT_W) - 1) for _, tag in self.beats])
+        index = np.array([(tag >> regs.TAG_BEAT) & ((1 << regs.BEAT_W) - 1) for _, tag in beats])
         return out / regs.SYM_ONE, index
 
 

@@ -6,7 +6,7 @@ import os
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -43,10 +43,55 @@ VERILATOR_ARGS = [
     "--no-public-flat-rw",
 ]
 
+# C++ optimization of the generated model's per-clock code, which Verilator's
+# make file compiles with -Os. Unit builds use -O1, because the phase search
+# and the transforms unroll into very large functions on which -Os takes
+# most of the build time. The P=4 to 16 top levels use -O2, because dozens
+# of long runs share each of them, and the P=64 top level uses -O1, because
+# compile time and memory outweigh its few thousand simulated clocks.
+CXX_OPT = {"OPT_FAST": "-O1", "OPT_GLOBAL": "-O1"}
+CXX_OPT_TOP = {"OPT_FAST": "-O2", "OPT_GLOBAL": "-O2"}
+
+
+def cxx_options(toplevel, parameters):
+    """Make variables that set the C++ optimization of one build."""
+    if toplevel == "zm_top" and parameters.get("P", 0) < 64:
+        return dict(CXX_OPT_TOP)
+    return dict(CXX_OPT)
+
+
+class _Verilator(Verilator):
+    """The cocotb Verilator runner, with make variables for the C++ compile."""
+
+    make_vars = {}
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[-1] += [f"{name}={value}" for name, value in self.make_vars.items()]
+        return commands
+
+
 # Module depth whose nets the benches read. The zm_top and zm_cdeq benches
 # read the top nets only.
 PUBLIC_DEPTH = {"zm_top": 1, "zm_cdeq": 1}
 PUBLIC_DEPTH_UNIT = 2
+
+
+def recorder_files(toplevel, parameters):
+    """Boundary recorder source and layout of a zm_top build, or None.
+
+    ZM_NO_RECORDER=1 builds zm_top without it, and the bench then reads the
+    nets through VPI on every clock.
+    """
+    if toplevel != "zm_top" or os.environ.get("ZM_NO_RECORDER") == "1":
+        return None
+    from . import boundary, recorder
+
+    p, ntaps, nphases = (parameters.get(k, d) for k, d in (("P", 64), ("NTAPS", 15), ("NPHASES", 32)))
+    names = boundary.unit_signals(list(boundary.MODELS), p, ntaps, nphases)
+    names += [n for _, payload in recorder.BENCH_GROUPS for n in payload]
+    tag = "_".join(f"{k}{v}" for k, v in sorted(parameters.items()))
+    return recorder.write(BUILD / "recorder", tag, RTL / "zm_top.v", names, boundary.QUALIFIER)
 
 
 def _file_list(path):
@@ -128,23 +173,31 @@ def build(
     """
     sources, includes = design_files(filelists, sva)
     sources += [Path(s) for s in extra_sources]
+    record = recorder_files(toplevel, parameters)
+    if record is not None:
+        extra_sources = list(extra_sources) + [record[0]]
+        sources.append(record[0])
     includes += sorted({s.parent for s in sources})
     args = VERILATOR_ARGS + [
         "--public-depth",
         str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT)),
     ]
     args += list(extra_args)
-    build_dir = BUILD / (build_name(toplevel, parameters, filelists, extra_sources, args, sva) + BUILD_TAG)
+    make_vars = cxx_options(toplevel, parameters)
+    build_dir = BUILD / (build_name(toplevel, parameters, filelists, extra_sources, args + sorted(make_vars.items()), sva)
+                         + BUILD_TAG)
     build_dir.mkdir(parents=True, exist_ok=True)
     include_files = [f for d in includes for f in sorted(Path(d).glob("*.vh"))]
-    stamp = _stamp(sources + include_files + [toplevel, sorted(parameters.items()), args])
+    stamp = _stamp(sources + include_files + [toplevel, sorted(parameters.items()), args]
+                   + ([sorted(make_vars.items())] if make_vars else []))
     with open(build_dir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp_file = build_dir / ".stamp"
         if stamp_file.exists() and stamp_file.read_text() == stamp:
             return build_dir
         print(f"building {toplevel} {parameters} for {name} in {build_dir}", flush=True)
-        runner = get_runner("verilator")
+        runner = _Verilator()
+        runner.make_vars = make_vars
         try:
             runner.build(
                 hdl_toplevel=toplevel,
@@ -190,6 +243,9 @@ def run(
         ),
         "ZM_PARAMS": ",".join(f"{k}={v}" for k, v in parameters.items()),
     }
+    record = recorder_files(toplevel, parameters)
+    if record is not None:
+        env["ZM_RECORDER"] = str(record[1])
     env.update(extra_env or {})
     results = runner.test(
         test_module=test_module,

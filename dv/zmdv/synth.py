@@ -28,6 +28,8 @@ class SynthModel:
         self.pipe = deque([None] * delay)
         self.updates = 0
         self.history = []
+        # called before the offset is read, to catch up with recorded clocks
+        self.source = None
 
     def clock(self, valid, word):
         self.pipe.append(word_to_ppm(word) if valid else None)
@@ -37,8 +39,12 @@ class SynthModel:
             self.updates += 1
 
     def ppm(self):
+        if self.source is not None:
+            self.source()
         return self.current
 
     def force(self, ppm):
         """Override the offset in force, for pull-in tests."""
+        if self.source is not None:
+            self.source()
         self.current = ppm

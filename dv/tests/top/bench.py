@@ -1,15 +1,16 @@
 """Top-level bench shared by the zm_top tests."""
 
 import dataclasses
+import gc
 import os
 import pickle
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, with_timeout
+from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
 from pyuvm import ConfigDB, uvm_test
 
-from zmdv import boundary, channel, coeffs, env, float_rx, framing, regs
+from zmdv import boundary, channel, coeffs, env, float_rx, framing, recorder, regs
 from zmdv.apb import ApbDriver
 from zmdv.sim import params_from_env
 from zmdv.synth import SynthModel
@@ -75,10 +76,30 @@ class Bench:
             if self.probe.missing:
                 self.log(f"probe: signals not in zm_top: {', '.join(self.probe.missing)}")
         if self.symbols is not None:
-            self.adc.monitors.append(self.symbols)
+            self.adc.symbols = self.symbols
         else:
             self.log("cp_valid not visible: output SNR cannot be measured")
+        # Keep the objects of the set-up (modules, models, channel tables)
+        # out of every later garbage collection, which would otherwise walk
+        # them again and again during a long run.
+        gc.collect()
+        gc.freeze()
         self.adc.start()
+
+    async def clocks(self, count):
+        """Return on the count-th rising edge from now, as ClockCycles does.
+
+        The wait runs on a timer to the middle of the clock before that edge,
+        so no Python code runs on the clocks in between.
+        """
+        clk = self.dut.clk
+        if count <= 2:
+            await ClockCycles(clk, count)
+            return
+        period = int(CLOCK_NS * 1000)
+        await RisingEdge(clk)
+        await Timer(period * (count - 2) + period // 2, unit="ps")
+        await RisingEdge(clk)
 
     # host sequences
 
@@ -122,7 +143,7 @@ class Bench:
             if status & regs.COMMIT_DONE:
                 self.log(f"commit done, status 0x{status:08x}")
                 return status >> 16
-            await ClockCycles(self.dut.clk, self.beats_per_frame // 4)
+            await self.clocks(self.beats_per_frame // 4)
         raise AssertionError(f"commit for superframe {target} not done within {limit_frames} superframes")
 
     async def enable(self, adapt=False):
@@ -140,7 +161,7 @@ class Bench:
         limit = start + frames * self.beats_per_frame
         last_state = None
         while self.adc.beats < limit:
-            await ClockCycles(self.dut.clk, 256)
+            await self.clocks(256)
             value, state = await self.status()
             if state != last_state:
                 self.log(f"beat {self.adc.beats - start}: sequencer state {state}, status 0x{value:08x}")
@@ -154,7 +175,7 @@ class Bench:
     async def run_frames(self, frames):
         target = self.adc.beats + int(frames * self.beats_per_frame)
         while self.adc.beats < target:
-            await ClockCycles(self.dut.clk, 512)
+            await self.clocks(512)
             self.log(f"beat {self.adc.beats}, {len(self.decoder.frames)} output superframes")
 
     async def park(self):
@@ -185,6 +206,13 @@ class Bench:
         self.adc.stop()
         if self.probe is not None:
             self.probe.stop()
+        if self.adc.stream is not None and os.environ.get("ZM_KEEP_RECORDS") != "1":
+            # The readers keep their files open, so removing them only saves
+            # the disk space of a long run once the simulator exits.
+            for name in (recorder.PROBE_FILE, recorder.BENCH_FILE):
+                if os.path.exists(name):
+                    os.remove(name)
+        if self.probe is not None:
             dump = os.environ.get("ZM_PROBE_DUMP")
             if dump:
                 # keep the records, so the models can be replayed without a simulation

@@ -6,12 +6,13 @@ import time
 
 import cocotb
 import pyuvm
-from cocotb.triggers import Timer
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from zmdv import channel, env, framing
+from zmdv import boundary, channel, env, framing
 from zmdv.apb import ApbDriver
+from zmdv.synth import SynthModel
 
-from .bench import CLOCK_NS, METRO, TopTest, build_params
+from .bench import CLOCK_NS, METRO, TopTest, build_params, timed
 
 SEED_SMOKE = 6400
 RUN_FRAMES = 2
@@ -108,3 +109,103 @@ async def SpeedSimulator(dut):
     start = (time.perf_counter(), time.process_time())
     await Timer(clocks * CLOCK_NS, unit="ns")
     report_speed("SpeedSimulator", clocks, start, f"P={params['P']}, simulator alone")
+
+
+@pyuvm.test()
+class RecorderAgreesWithVpi(TopTest):
+    """The recorder's records, LLR beats, cpr beats and synthesizer words equal what VPI reads on every clock."""
+
+    P = build_params()["P"]
+    CHANNEL = dataclasses.replace(channel.ChannelConfig(snr_db=20.0, **METRO), cd_ps_nm=CD_PS_NM[P])
+    SEED = SEED_SMOKE + P
+    FORMAT = framing.QPSK
+    CLOCKS = 10 * framing.SF_LEN // P
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            self.bench.adc.keep_record = True
+            await self.bench.start()
+            # start the reference on the clock the bench starts on
+            self.reference = VpiReference(self.bench)
+            await timed(self.bench.dut, self.body(), self.CLOCKS)
+        finally:
+            self.bench.stop()
+            self.drop_objection()
+
+    async def body(self):
+        bench = self.bench
+        dut = bench.dut
+        assert bench.adc.stream is not None, "the build has no boundary recorder"
+        assert bench.probe is not None and bench.probe._file is not None, "the probe does not read the recorder"
+        reference = self.reference
+        try:
+            await bench.acquire(frames=4)
+        except AssertionError as error:
+            bench.log(f"acquisition failed ({error}), the records are compared all the same")
+        await bench.run_frames(0.5)
+        await RisingEdge(dut.clk)
+        reference.compare()
+
+
+class VpiReference:
+    """Samples through VPI in the read-only phase of every clock, as the bench did before the recorder."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        dut = bench.dut
+        self.probe = boundary.Probe(dut, bench.probe_units, bench.p, bench.ntaps, bench.nphases, vpi=True).start()
+        self.decoder = env.DecoderModel(dut, bench.p, bench.link)
+        self.symbols = env.SymbolMonitor(dut, bench.p)
+        self.synth = SynthModel(bench.synth.delay)
+        self.adc = []
+        self.lanes = [getattr(dut, f"adc_{lane}") for lane in channel.LANES]
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.bench.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.synth.clock(int(dut.synth_valid.value), int(dut.synth_freq.value))
+            self.decoder.sample()
+            self.symbols.sample()
+            if int(dut.adc_valid.value):
+                self.adc.append([int(lane.value) for lane in self.lanes])
+
+    def compare(self):
+        bench = self.bench
+        records = bench.probe.records
+        reference = self.probe.records
+        reader = bench.probe._file
+        bench.log(f"recorder: {len(records)} records, VPI: {len(reference)} records, first cycle {reader.first}, "
+                  f"groups {sorted(reader.groups)}, always {len(reader.always)}")
+        assert len(records) == len(reference), f"{len(records)} records from the recorder, {len(reference)} through VPI"
+        differ = {}
+        for clock, (seen, want) in enumerate(zip(records, reference)):
+            for name in want:
+                if seen.get(name) != want[name]:
+                    differ.setdefault(name, []).append(clock)
+        for name, clocks in differ.items():
+            first = clocks[0]
+            bench.log(f"{name}: {len(clocks)} records differ, first {first}: recorder "
+                      f"0x{records[first].get(name, 0):x}, VPI 0x{reference[first][name]:x}")
+        assert not differ, f"records differ in {', '.join(differ)}"
+
+        # decoder, symbols and synthesizer
+        ours = bench.decoder
+        assert ours.valid_high == self.decoder.valid_high, f"LLR beats {ours.valid_high} against {self.decoder.valid_high}"
+        assert [(f["format"], f["beats"], f["start_clock"], f["words"]) for f in ours.frames] == \
+            [(f["format"], f["beats"], f["start_clock"], f["words"]) for f in self.decoder.frames], "LLR superframes differ"
+        assert ours.errors == self.decoder.errors, "decoder errors differ"
+        assert bench.symbols.beats == self.symbols.beats, "cpr output beats differ"
+        bench.synth.ppm()
+        assert (bench.synth.current, bench.synth.updates, list(bench.synth.pipe)) == \
+            (self.synth.current, self.synth.updates, list(self.synth.pipe)), "synthesizer model states differ"
+
+        # driven ADC beats
+        sent = [[channel.pack_lane(lane) for lane in beat] for beat in bench.adc.record]
+        common = min(len(sent), len(self.adc))
+        assert sent[:common] == self.adc[:common] and abs(len(self.adc) - len(sent)) <= 1, "driven ADC beats differ"
+        bench.log(f"recorder agrees with VPI: {len(records)} records, {ours.valid_high} LLR beats, "
+                  f"{len(self.symbols.beats)} cpr beats, {self.synth.updates} synthesizer words, {len(sent)} ADC beats")
