@@ -266,7 +266,10 @@ stuck_at              ``1'b0`` and ``1'b1`` exchanged
 Bit selects, part-select widths, replication counts and the assignment
 operator are never changed. The script refuses to write over an existing
 table. With ``--append`` it adds new rows after the existing ones and never
-draws a line that is already in the table. You can try it on a scratch
+draws a line that is already in the table. A unit built after the first
+draw gets its rows from an appended draw restricted to it, for example
+``draw.py --append --units mon --control 2 --data 2``. A row is never
+replaced by another, and rows are never written by hand. You can try it on a scratch
 table with ``--out build/mutants/scratch.tsv``.
 
 Running faults
@@ -310,11 +313,12 @@ builds running on the same machine.
 Status
 ~~~~~~
 
-The table holds 30 rows drawn across every unit. The units listed in
-``dv/mutants/joined.txt`` run in CI. A unit joins once its own tests pass
-and each of its rows is killed or waived. zm_adapt has no row in the
-table. The rows of demap name ``test_top_acquire``, a top-level test, and
-wait for it.
+The first draw placed 30 rows across the units that existed then (rows 01
+to 30). zm_mon and zm_adapt were built later, and each got four rows from
+an appended draw restricted to it (rows 31 to 34 and 35 to 38). The units
+listed in ``dv/mutants/joined.txt`` run in CI. A unit joins once its own
+tests pass and each of its rows is killed or waived. The rows of demap name
+``test_top_acquire``, a top-level test, and wait for it.
 
 The rows below were run in two runs. Rows 01, 06, 10, 12, 16, 09 and 13
 come from the first run, which named whole test files. The second run

@@ -40,6 +40,7 @@ TESTS = {
     "foe": "dv/tests/test_foe_unit.py",
     "mimo": "dv/tests/test_mimo_unit.py",
     "adapt": "dv/tests/test_adapt_unit.py",
+    "mon": "dv/tests/test_mon_unit.py::test_mon_unit",
 }
 TOP_TEST = "dv/tests/test_top_acquire.py"
 
@@ -293,10 +294,10 @@ def mutate(text, key):
     return choices[digest % len(choices)]
 
 
-def collect(taken):
+def collect(taken, units):
     """Every mutable line of the units, split by class."""
     pools = {"control": [], "data": []}
-    for unit in UNITS:
+    for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
             relative = path.relative_to(ROOT).as_posix()
             for number, raw in candidate_lines(path):
@@ -346,6 +347,13 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--append", action="store_true", help="add rows to an existing table")
+    parser.add_argument(
+        "--units",
+        nargs="+",
+        choices=UNITS,
+        default=UNITS,
+        help="draw only from these units (for a unit built after the first draw)",
+    )
     args = parser.parse_args()
 
     # refuse to redraw a committed table
@@ -358,7 +366,7 @@ def main():
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
 
     # collect and draw
-    pools = collect(taken)
+    pools = collect(taken, args.units)
     print(
         f"draw: {len(pools['control'])} control and {len(pools['data'])} data lines",
         flush=True,
