@@ -53,7 +53,12 @@ speed:
 clean:
 	rm -rf $(BUILD_DIR)
 
-.PHONY: formal mutants
+.PHONY: formal mutants coverage
+
+# line, branch and cover-property coverage of the runs of ZM_COVERAGE=1 make test
+COVERAGE_ARGS ?=
+coverage:
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_ARGS)
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal

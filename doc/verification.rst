@@ -430,3 +430,34 @@ Each unit is one Yosys module after ``read_slang``, so a unit's count
 includes every instance of its submodules. The main build is synthesized
 unit by unit, not under zm_top, because a whole-design run had not left
 coarse synthesis after 48 minutes on the shared machine.
+
+Coverage
+--------
+
+Every simulation of ``make test`` and ``make test-p64`` records Verilator
+line and branch coverage of the RTL and the hit counts of the ``cover
+property`` statements of the bound checkers when you set ``ZM_COVERAGE=1``.
+CI sets it, so the coverage builds are the test builds and no test runs
+twice. ``make coverage`` then merges every ``coverage.dat`` under
+``build/sim`` with ``verilator_coverage``, counts the lines and branches of
+the ``.v`` files under ``rtl/`` per unit, and lists each line, branch and
+cover property that no run reached in ``build/coverage/missed.txt``. A
+point counts as hit when any build at any P reached it.
+
+The target is 90 % of the lines and of the branches, and every cover
+property hit. ``make coverage`` fails below it. CI runs it with
+``--known-below`` while the shortfall is a listed known issue, so the
+figure is printed on every run and a fix shows. The step fails in every
+case when no coverage data is found or a line of the merged data cannot be
+parsed.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one path (with an
+optional line span) and its reason per row. A row without a reason stops
+the report.
+
+=========================== =====================================================
+Excluded                    Reason
+=========================== =====================================================
+``rtl/common/macros``       simulation models of the platform's RAM macros,
+                            replaced by the macros themselves in a layout
+=========================== =====================================================

@@ -43,6 +43,11 @@ VERILATOR_ARGS = [
     "--no-public-flat-rw",
 ]
 
+# Line and branch coverage of every build, and the cover properties of the
+# bound checkers, when ZM_COVERAGE=1 (make test in CI).
+COVERAGE = os.environ.get("ZM_COVERAGE", "") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
 # Module depth whose nets the benches read. The zm_top and zm_cdeq benches
 # read the top nets only.
 PUBLIC_DEPTH = {"zm_top": 1, "zm_cdeq": 1}
@@ -134,6 +139,8 @@ def build(
         str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT)),
     ]
     args += list(extra_args)
+    if COVERAGE:
+        args += COVERAGE_ARGS
     build_dir = BUILD / (build_name(toplevel, parameters, filelists, extra_sources, args, sva) + BUILD_TAG)
     build_dir.mkdir(parents=True, exist_ok=True)
     include_files = [f for d in includes for f in sorted(Path(d).glob("*.vh"))]
@@ -199,7 +206,11 @@ def run(
         seed=seed,
         build_dir=build_dir,
         test_dir=test_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=[
+            "+verilator+rand+reset+2",
+            f"+verilator+seed+{seed}",
+            f"+verilator+coverage+file+{test_dir / 'coverage.dat'}",
+        ],
         extra_env=env,
         log_file=test_dir / "sim.log",
     )
