@@ -43,6 +43,11 @@ VERILATOR_ARGS = [
     "--no-public-flat-rw",
 ]
 
+# Line and branch coverage of every build, and the cover properties of the
+# bound checkers, when ZM_COVERAGE=1 (make test in CI).
+COVERAGE = os.environ.get("ZM_COVERAGE", "") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
 # C++ optimization of the generated model's per-clock code, which Verilator's
 # make file compiles with -Os. Unit builds use -O1, because the phase search
 # and the transforms unroll into very large functions on which -Os takes
@@ -183,6 +188,8 @@ def build(
         str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT)),
     ]
     args += list(extra_args)
+    if COVERAGE:
+        args += COVERAGE_ARGS
     make_vars = cxx_options(toplevel, parameters)
     build_dir = BUILD / (build_name(toplevel, parameters, filelists, extra_sources, args + sorted(make_vars.items()), sva)
                          + BUILD_TAG)
@@ -255,7 +262,11 @@ def run(
         seed=seed,
         build_dir=build_dir,
         test_dir=test_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=[
+            "+verilator+rand+reset+2",
+            f"+verilator+seed+{seed}",
+            f"+verilator+coverage+file+{test_dir / 'coverage.dat'}",
+        ],
         extra_env=env,
         log_file=test_dir / "sim.log",
     )
