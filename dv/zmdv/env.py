@@ -2,7 +2,7 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge, Timer
 from pyuvm import uvm_agent, uvm_env, uvm_monitor
 
 from . import channel, framing, recorder, regs
@@ -203,12 +203,17 @@ class AdcDriver:
 
     async def _run(self):
         dut = self.dut
-        lanes = [getattr(dut, f"adc_{lane}") for lane in channel.LANES]
-        valid = dut.adc_valid
+        # The lanes are written through the simulator handles in the
+        # read-write phase after the edge, which is where cocotb applies a
+        # .value write, without its per-write checks.
+        lanes = [getattr(dut, f"adc_{lane}")._handle for lane in channel.LANES]
+        valid = dut.adc_valid._handle
         rst_n = dut.rst_n._handle
         edge = RisingEdge(dut.clk)
+        read_write = ReadWrite()
         read_only = ReadOnly()
         recorded = self.stream is not None
+        deposit = 0
         while True:
             await edge
             self.clocks += 1
@@ -223,14 +228,16 @@ class AdcDriver:
             if drive:
                 self.pending_gap = 0
                 words = self._next_beat()
-                for handle, word in zip(lanes, words):
-                    handle.value = word
-                valid.value = 1
                 self.beats += 1
                 if self.keep_record:
                     self.record.append(words[4])
+                await read_write
+                for handle, word in zip(lanes, words):
+                    handle.set_signal_val_binstr(deposit, word)
+                valid.set_signal_val_int(deposit, 1)
             else:
-                valid.value = 0
+                await read_write
+                valid.set_signal_val_int(deposit, 0)
 
             # sample the synthesizer word, the LLR port and the monitors
             if recorded and not self.monitors:

@@ -250,6 +250,10 @@ def run(
         ),
         "ZM_PARAMS": ",".join(f"{k}={v}" for k, v in parameters.items()),
     }
+    # One BLAS thread: the bench's small matrix products gain nothing from
+    # more, and idle BLAS threads spin on the CPU of a shared machine.
+    for name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS"):
+        env[name] = os.environ.get(name, "1")
     record = recorder_files(toplevel, parameters)
     if record is not None:
         env["ZM_RECORDER"] = str(record[1])
