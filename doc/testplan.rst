@@ -37,16 +37,18 @@ they share is passed through the configuration database. The ADC driver
 writes the lanes in one coroutine per clock. Every other per-clock read
 goes through a recorder module that is bound into ``zm_top`` in each
 top-level build: it samples the probed nets, the LLR port, the cpr output
-and the synthesizer word on every rising edge and writes them to two files
-in the run folder. The bench reads the files in batches, when the decoder
-model, the symbol monitor, the synthesizer model or the probe records are
-looked at, so the records are the same as a VPI read in the read-only phase
-of every clock (``test_top_recorder`` compares the two in one run). A
-monitor that a test adds to the ADC driver is still called in the
-read-only phase of every clock. The simulation budget is 2,000 beats per
-second at P=8 for the whole bench, and ``make speed`` measures it (see
-Results). Every test runs
-under a clock watchdog and prints its progress (sequencer states, commits,
+and the synthesizer word on every falling edge and writes them to two files
+in the run folder. The bench drives its inputs after rising edges, so the
+records are the same as a VPI read in the read-only phase of every clock
+(``test_top_recorder`` compares the two in one run). The exception is an
+input changed in the first half of a clock, such as an asynchronous reset,
+which shows in that clock's record instead of the next. The bench reads the files in
+batches, when the decoder model, the symbol monitor, the synthesizer model
+or the probe records are looked at. A monitor that a test adds to the ADC
+driver is still called in the read-only phase of every clock. The
+simulation budget is 2,000 beats per second at P=8 for the whole bench, and
+``make speed`` measures it (see Results). Every test runs under a clock
+watchdog and prints its progress (sequencer states, commits,
 superframes received) while it runs.
 
 Channel
@@ -279,9 +281,10 @@ directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others 
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
 ``SmokeAcquire`` at P=16       expected failure, no whole output superframe after lock
 ``SmokeAcquire`` at P=64       not run, from ``make test-p64-top`` outside CI
-simulation speed               ``make speed``: 303 beats per process second for the whole
-                               bench, 627 without the boundary probes, 1,740 for the
-                               simulator alone
+simulation speed               ``make speed`` on a shared machine: about 1,000 beats per
+                               process second for the whole bench, 1,180 without the
+                               boundary probes, 2,180 for the simulator alone (the bench
+                               without the recorder: 363, 576 and 991 under the same load)
 ============================== ==============================================================
 
 Known limits

@@ -18,6 +18,9 @@ SEED_SMOKE = 6400
 RUN_FRAMES = 2
 MAX_BER = 0.0
 
+# clocks of the CD bank, tap and commit writes before the chain can lock
+SETUP_CLOCKS = 8192
+
 # CD of each build, within the reach of its overlap-save filter
 CD_PS_NM = {4: 300.0, 8: 500.0, 16: 1000.0, 64: 2000.0}
 
@@ -30,8 +33,9 @@ class SmokeAcquire(TopTest):
     CHANNEL = dataclasses.replace(channel.ChannelConfig(snr_db=20.0, **METRO), cd_ps_nm=CD_PS_NM[P])
     SEED = SEED_SMOKE + P
     FORMAT = framing.QPSK
-    # four superframes to lock, the run and a margin
-    CLOCKS = 10 * framing.SF_LEN // P
+    # four superframes to lock, the run and a margin, and the clocks of the
+    # APB set-up, which outlast a superframe at P=64 (4P CD coefficients)
+    CLOCKS = 10 * framing.SF_LEN // P + SETUP_CLOCKS
 
     async def body(self):
         bench = self.bench
