@@ -280,7 +280,9 @@ directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others 
                                failures, each with its cause
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
 ``SmokeAcquire`` at P=16       expected failure, no whole output superframe after lock
-``SmokeAcquire`` at P=64       not run, from ``make test-p64-top`` outside CI
+``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
+                               build takes 51 minutes and 4.4 GB, and the sequencer reaches
+                               FOE but does not lock within four superframes
 simulation speed               ``make speed`` on a shared machine: about 1,000 beats per
                                process second for the whole bench, 1,180 without the
                                boundary probes, 2,180 for the simulator alone (the bench
