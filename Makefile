@@ -36,7 +36,7 @@ elab:
 	@echo "elab: passed"
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) -q -m "not p64 and not p64top" -k "not SpeedNoProbe and not SpeedSimulator" $(PYTEST_ARGS) dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -q -m "not p64 and not p64top" -k "not SpeedNoProbe and not SpeedSimulator" $(PYTEST_ARGS) dv/tests
 
 # the tests on the P=64 build of zm_cdeq, the longest unit to compile
 test-p64:
