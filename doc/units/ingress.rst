@@ -75,8 +75,10 @@ skew ``s_L`` of that lane (0 to 16) the deskewed sample is
 where samples before the first beat after reset are zero. The unit keeps
 the last 16 samples of every lane in a history register that moves only
 on valid beats, so the delay reaches across beat boundaries at every P,
-including P = 4 where a beat holds 8 samples. A new skew value applies
-from the next beat, and the history is not cleared when it changes.
+including P = 4 where a beat holds 8 samples. Each beat is deskewed
+with the ``ING_SKEW`` value present in the clock in which it enters the
+unit, so a new value applies from the first beat that enters after the
+register has changed. The history is not cleared when it changes.
 
 DC removal
 ~~~~~~~~~~
@@ -366,6 +368,7 @@ RTL with NumPy computations.
 Test                         Check
 ============================ ===========================================================
 ``deskew_and_reset``         identity coefficients and skews 0, 16, 5 and 11: every output equals 16 times the delayed input, with bubbles, a reset in mid-traffic and a beat in the first clock after reset, at P = 4, 8, 16 and 64
+``skew_change``              skews rewritten on random clocks, often in the clock of a beat, with bubbles: every beat is deskewed with the skews of its own input clock, at P = 4, 8, 16 and 64
 ``residual_bounds``          DC, I/Q imbalance and level after 8 periods against the accuracy table (P = 8)
 ``agc_saturated``            level after 6 periods of saturated input, gain held through silence, level 8 periods after the signal returns (P = 8)
 ============================ ===========================================================

@@ -1,4 +1,4 @@
-"""zm_ingress unit tests: deskew and reset, residuals and AGC settling."""
+"""zm_ingress unit tests: deskew and reset, skew changes, residuals and AGC settling."""
 
 import pytest
 
@@ -11,6 +11,12 @@ INGRESS = ("common/common.f", "ingress/ingress.f")
 def test_ingress_deskew_and_reset(p):
     run("zm_ingress", "ingress.ingress_unit_tb", {"P": p}, f"ingress_unit_p{p}", filelists=INGRESS,
         testcase="deskew_and_reset")
+
+
+@pytest.mark.parametrize("p", [4, 8, 16, 64])
+def test_ingress_skew_change(p):
+    run("zm_ingress", "ingress.ingress_unit_tb", {"P": p}, f"ingress_unit_p{p}", filelists=INGRESS,
+        testcase="skew_change")
 
 
 def test_ingress_residuals():

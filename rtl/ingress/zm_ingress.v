@@ -140,6 +140,27 @@ module zm_ingress #(
     end
   end
 
+  // Take the skews with the beat, so that a register write in the clock
+  // after a beat does not reach back to that beat.
+  reg [ZM_SKEW_W-1:0] ig_skew_xi_s1;
+  reg [ZM_SKEW_W-1:0] ig_skew_xq_s1;
+  reg [ZM_SKEW_W-1:0] ig_skew_yi_s1;
+  reg [ZM_SKEW_W-1:0] ig_skew_yq_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ig_skew_xi_s1 <= {ZM_SKEW_W{1'b0}};
+      ig_skew_xq_s1 <= {ZM_SKEW_W{1'b0}};
+      ig_skew_yi_s1 <= {ZM_SKEW_W{1'b0}};
+      ig_skew_yq_s1 <= {ZM_SKEW_W{1'b0}};
+    end else if (adc_valid) begin
+      ig_skew_xi_s1 <= ig_skew_xi;
+      ig_skew_xq_s1 <= ig_skew_xq;
+      ig_skew_yi_s1 <= ig_skew_yi;
+      ig_skew_yq_s1 <= ig_skew_yq;
+    end
+  end
+
   // deskew and DC removal per ADC lane
   wire [ZM_ADC_BUS-1:0] ig_dxi_s2;
   wire [ZM_ADC_BUS-1:0] ig_dxq_s2;
@@ -155,7 +176,7 @@ module zm_ingress #(
   ) u_lane_xi (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ln_skew    (ig_skew_xi),
+      .ln_skew    (ig_skew_xi_s1),
       .ln_dc_shift(ig_dc_shift),
       .ln_dc_en   (ig_dc_en),
       .ln_valid_s1(ig_valid_st[1]),
@@ -174,7 +195,7 @@ module zm_ingress #(
   ) u_lane_xq (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ln_skew    (ig_skew_xq),
+      .ln_skew    (ig_skew_xq_s1),
       .ln_dc_shift(ig_dc_shift),
       .ln_dc_en   (ig_dc_en),
       .ln_valid_s1(ig_valid_st[1]),
@@ -193,7 +214,7 @@ module zm_ingress #(
   ) u_lane_yi (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ln_skew    (ig_skew_yi),
+      .ln_skew    (ig_skew_yi_s1),
       .ln_dc_shift(ig_dc_shift),
       .ln_dc_en   (ig_dc_en),
       .ln_valid_s1(ig_valid_st[1]),
@@ -212,7 +233,7 @@ module zm_ingress #(
   ) u_lane_yq (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ln_skew    (ig_skew_yq),
+      .ln_skew    (ig_skew_yq_s1),
       .ln_dc_shift(ig_dc_shift),
       .ln_dc_en   (ig_dc_en),
       .ln_valid_s1(ig_valid_st[1]),

@@ -93,6 +93,38 @@ async def deskew_and_reset(dut):
         assert [sb for _, sb in seen[part]] == [sb for _, sb in segments[part]][: len(seen[part])]
 
 
+@cocotb.test()
+async def skew_change(dut):
+    """Skew writes while beats flow: each beat uses the skew present in the clock it enters the unit."""
+    p = params_from_env()["P"]
+    rng = np.random.default_rng(3)
+    await start(dut, CFG_OFF)
+    history = np.zeros((4, 16), dtype=np.int64)
+    expected, seen = [], []
+    skews = [0, 0, 0, 0]
+    for clock in range(240):
+        # change the skews on random clocks, often in the clock of a beat
+        if clock == 0 or rng.random() < 0.2:
+            skews = [int(s) for s in rng.integers(0, 17, 4)]
+        dut.cfg_ing_skew.value = skews[0] | skews[1] << 8 | skews[2] << 16 | skews[3] << 24
+        valid = clock < 220 and rng.random() >= 0.25
+        dut.adc_valid.value = int(valid)
+        if valid:
+            raw = rng.integers(-128, 128, (4, 2 * p))
+            drive(dut, raw)
+            joined = np.concatenate([history, raw], axis=1)
+            history = joined[:, -16:]
+            expected.append(np.stack([16 * joined[row, 16 - skews[row]: 16 - skews[row] + 2 * p] for row in range(4)]))
+        await ReadOnly()
+        if dut.ig_valid.value:
+            seen.append(read_beat(dut, p))
+        await RisingEdge(dut.clk)
+    dut._log.info(f"{len(expected)} beats in, {len(seen)} out")
+    assert len(seen) == len(expected)
+    for index, (got, want) in enumerate(zip(seen, expected)):
+        assert np.array_equal(got, want), f"beat {index} differs from the input deskewed with its own skews"
+
+
 def impaired(rng, p, sigma, dc=(0, 0, 0, 0), gain_q=(1.0, 1.0), phase_deg=0.0):
     phase = np.deg2rad(phase_deg)
     i = rng.normal(0, sigma, (2, 2 * p))
