@@ -136,12 +136,15 @@ Pilot update
 
 On an output beat with ``plt`` set, lane 0 of each polarization is turned
 by its reference (``rotq`` below, with the quadrant taken from ``ref_x``
-and ``ref_y`` bits 1:0) and the two are added:
+and ``ref_y`` bits 1:0), Y is turned further by the alignment count kA,
+and the two are added:
 
 ::
 
-   z = rotq(xlane0, aX) + rotq(ylane0, aY)   (13 bits)
-   e = atan(z)
+   zx = rotq(xlane0, aX)
+   zy = rotq(ylane0, (aY + kA) mod 4)
+   z  = zx + zy   (13 bits)
+   e  = atan(z)
 
 ``rotq(y, a)`` multiplies by ``(-j)^a``: a = 1 maps (I, Q) to (Q, -I), a = 2
 to (-I, -Q) and a = 3 to (-Q, I), and a negated -2048 becomes 2047. The
@@ -157,6 +160,29 @@ The proportional path corrects the phase by ``2^-KP`` of the error at
 each pilot, and the integral path moves the phase advance of a 64-symbol
 block by ``2^-KI`` of the error. The reset gains give a damping of 0.5 at
 about 1/64 rad per pilot.
+
+Polarization alignment
+~~~~~~~~~~~~~~~~~~~~~~
+
+The two equalizer outputs share the carrier but can have any constant
+phase between them. A row exchange on a swapped channel, for example,
+leaves Y half a turn from X, and the plain sum of two opposite pilots is
+noise. The count kA (0 to 3) therefore keeps Y within a quarter turn of
+X. Every pilot update also forms
+
+::
+
+   w = zx * conj(zy)   (exact)
+
+and when ``Re(w) < 0`` it sets kA to ``(k - q) mod 4``, where k is the
+count that pilot used and q is the nearest quarter turn of w: q = 2 when
+``|Re(w)| >= |Im(w)|``, otherwise q = 1 for ``Im(w) >= 0`` and q = 3 for
+``Im(w) < 0``. A pilot that leaves the unit in clock t sets the count
+used by pilots that leave in clock t + 4 or later. Because the count
+changes only when the outputs are more than a quarter turn apart, noise
+near the decision does not toggle it. A coarse load and ``seq_clear`` set
+kA to 0 and drop the changes in flight. The change of kA turns z by up
+to 45 degrees, which the loop takes as one phase step.
 
 Training update
 ~~~~~~~~~~~~~~~
@@ -249,7 +275,7 @@ from an input beat to its update is under 31 clocks, which it is.
 Reset
 -----
 
-Reset and ``seq_clear`` zero ``base``, F, the updates in flight and the
-lock count, and clear ``fo_coarse_done`` and ``fo_lock``. Reset also
+Reset and ``seq_clear`` zero ``base``, F, the updates in flight, the
+lock count and kA, and clear ``fo_coarse_done`` and ``fo_lock``. Reset also
 returns the gains to their reset values. The data path is not cleared, so
 beats already inside leave normally.

@@ -130,6 +130,26 @@ module zm_foe #(
   reg fo_pilot_small;
   reg [ZM_FOE_LOCK_W-1:0] fo_lock_count;
 
+  // Y pilot alignment
+  localparam ALIGN_PROD_W = 2 * ZM_SW;
+  localparam ALIGN_W = ALIGN_PROD_W + 1;
+  reg [1:0] fo_align_turns;
+  wire [1:0] fo_pilot_turns_y;
+  reg [2:0] fo_align_pipe;
+  reg [1:0] fo_align_turns_e1;
+  reg [1:0] fo_align_turns_e2;
+  reg signed [ALIGN_PROD_W-1:0] fo_align_ii_e1;
+  reg signed [ALIGN_PROD_W-1:0] fo_align_qq_e1;
+  reg signed [ALIGN_PROD_W-1:0] fo_align_qi_e1;
+  reg signed [ALIGN_PROD_W-1:0] fo_align_iq_e1;
+  reg signed [ALIGN_W-1:0] fo_align_re_e2;
+  reg signed [ALIGN_W-1:0] fo_align_im_e2;
+  wire [ALIGN_W-1:0] fo_align_re_abs;
+  wire [ALIGN_W-1:0] fo_align_im_abs;
+  reg fo_align_apart_e3;
+  reg [1:0] fo_align_turns_e3;
+  reg [1:0] fo_align_quarter_e3;
+
   // training residual
   wire fo_trn_done;
   wire [ZM_FOE_PH_W-1:0] fo_trn_step;
@@ -415,7 +435,7 @@ module zm_foe #(
       .dl_in (fo_index_adapt_f2),
       .dl_out(fo_phase)
   );
-  assign fo_tag   = fo_tag_pipe[OUT_LAT-1];
+  assign fo_tag = fo_tag_pipe[OUT_LAT-1];
 
   // turn the pilots by their references and add them
   zm_foe_quarter u_pilot_x (
@@ -426,10 +446,12 @@ module zm_foe #(
       .qt_out_q(fo_pilot_q[0])
   );
 
+  assign fo_pilot_turns_y = quadrant(fo_tag[ZM_TAG_REFY+:2]) + fo_align_turns;
+
   zm_foe_quarter u_pilot_y (
       .qt_in_i (fo_yi[ZM_SW-1:0]),
       .qt_in_q (fo_yq[ZM_SW-1:0]),
-      .qt_turns(quadrant(fo_tag[ZM_TAG_REFY+:2])),
+      .qt_turns(fo_pilot_turns_y),
       .qt_out_i(fo_pilot_i[1]),
       .qt_out_q(fo_pilot_q[1])
   );
@@ -439,6 +461,54 @@ module zm_foe #(
         {{(ZM_FOE_AT_IN_W - ZM_SW) {fo_pilot_i[1][ZM_SW-1]}}, fo_pilot_i[1]};
     fo_pz_im_e1 <= {{(ZM_FOE_AT_IN_W - ZM_SW) {fo_pilot_q[0][ZM_SW-1]}}, fo_pilot_q[0]} +
         {{(ZM_FOE_AT_IN_W - ZM_SW) {fo_pilot_q[1][ZM_SW-1]}}, fo_pilot_q[1]};
+  end
+
+  // The outputs can arrive with any relative carrier phase, half a turn
+  // after a row exchange for example, and opposite pilots would cancel in
+  // the sum. Turn Y by quarters towards X whenever the two pilots are more
+  // than a quarter turn apart, from the product x * conj(y).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fo_align_pipe <= 3'd0;
+    end else if (seq_clear || fo_coarse_load) begin
+      fo_align_pipe <= 3'd0;
+    end else begin
+      fo_align_pipe <= {fo_align_pipe[1:0], fo_valid && fo_tag[ZM_TAG_PLT] && fo_run};
+    end
+  end
+
+  always @(posedge clk) begin
+    fo_align_turns_e1 <= fo_align_turns;
+    fo_align_ii_e1 <= $signed(fo_pilot_i[0]) * $signed(fo_pilot_i[1]);
+    fo_align_qq_e1 <= $signed(fo_pilot_q[0]) * $signed(fo_pilot_q[1]);
+    fo_align_qi_e1 <= $signed(fo_pilot_q[0]) * $signed(fo_pilot_i[1]);
+    fo_align_iq_e1 <= $signed(fo_pilot_i[0]) * $signed(fo_pilot_q[1]);
+    fo_align_turns_e2 <= fo_align_turns_e1;
+    fo_align_re_e2 <= {fo_align_ii_e1[ALIGN_PROD_W-1], fo_align_ii_e1} +
+        {fo_align_qq_e1[ALIGN_PROD_W-1], fo_align_qq_e1};
+    fo_align_im_e2 <= {fo_align_qi_e1[ALIGN_PROD_W-1], fo_align_qi_e1} -
+        {fo_align_iq_e1[ALIGN_PROD_W-1], fo_align_iq_e1};
+  end
+
+  // nearest quarter turn of a product with a negative real part
+  assign fo_align_re_abs = fo_align_re_e2[ALIGN_W-1] ? -fo_align_re_e2 : fo_align_re_e2;
+  assign fo_align_im_abs = fo_align_im_e2[ALIGN_W-1] ? -fo_align_im_e2 : fo_align_im_e2;
+
+  always @(posedge clk) begin
+    fo_align_apart_e3 <= fo_align_re_e2[ALIGN_W-1];
+    fo_align_turns_e3 <= fo_align_turns_e2;
+    fo_align_quarter_e3 <= (fo_align_re_abs >= fo_align_im_abs) ? 2'd2 :
+        (fo_align_im_e2[ALIGN_W-1] ? 2'd3 : 2'd1);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fo_align_turns <= 2'd0;
+    end else if (seq_clear || fo_coarse_load) begin
+      fo_align_turns <= 2'd0;
+    end else if (fo_align_pipe[2] && fo_align_apart_e3) begin
+      fo_align_turns <= fo_align_turns_e3 - fo_align_quarter_e3;
+    end
   end
 
   zm_foe_atan u_pilot_atan (

@@ -162,8 +162,8 @@ async def exact_derotation(dut):
     dut._log.info("%d beats derotated exactly", len(sent))
 
 
-async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False):
-    """Drive framed beats with a given offset per superframe; return the word after each."""
+async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False, y_turn=0.0):
+    """Drive framed beats with a given offset per superframe, Y turned by y_turn; return the word after each."""
     await FallingEdge(dut.clk)
     start = offsets[0] + coarse_error
     dut.sy_corr_re.value = int(4000 * math.cos(2 * math.pi * start)) & 0xFFFFFFFF
@@ -201,7 +201,7 @@ async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False)
                 nx = complex(rng.gauss(0, noise), rng.gauss(0, noise))
                 ny = complex(rng.gauss(0, noise), rng.gauss(0, noise))
                 xs.append(sx * rot + nx)
-                ys.append(sy * rot + ny)
+                ys.append(sy * rot * cmath.exp(2j * math.pi * y_turn) + ny)
             dut.sy_valid.value = 1
             dut.sy_xi.value = pack([int(round(v.real)) for v in xs])
             dut.sy_xq.value = pack([int(round(v.imag)) for v in xs])
@@ -250,6 +250,29 @@ async def lock_on_steady_phase(dut):
     assert mismatch is None, str(mismatch)
     assert words[1][1] == 1, f"no lock on a steady pilot error: {words}"
 
+
+async def lock_with_turned_y(dut, y_turn, seed):
+    await reset(dut, 3)
+    probe = boundary.Probe(dut, ["foe"], P).start()
+    rng = random.Random(seed)
+    words = await run_channel(dut, [0.05, 0.05], 2, 0.0005, rng, y_turn=y_turn)
+    probe.stop()
+    mismatch, summary = boundary.check("foe", probe.records, P)
+    dut._log.info("Y at %.2f turn: foe against its model: %s, %s", y_turn, mismatch or "match", summary)
+    assert mismatch is None, str(mismatch)
+    assert words[1][1] == 1, f"no lock with Y at {y_turn} turn from X: {words}"
+
+
+@cocotb.test()
+async def lock_with_opposite_polarizations(dut):
+    """Y half a turn from X, as after a row exchange: the Y pilot is turned towards X and the loop locks."""
+    await lock_with_turned_y(dut, 0.5, 13)
+
+
+@cocotb.test()
+async def lock_with_y_near_a_quarter(dut):
+    """Y 0.3 turn from X: the Y pilot is turned by the nearest quarter and the loop locks."""
+    await lock_with_turned_y(dut, 0.3, 17)
 
 async def one_beat_passes_through(dut, rng):
     """Drive one beat now and check it leaves with zero phase."""

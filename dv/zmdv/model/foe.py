@@ -17,6 +17,7 @@ LOOP_DELAY = 31
 TRN_LAG = 32
 OUT_DELAY = 7
 COARSE_DELAY = 9
+ALIGN_DELAY = 4
 RST_GAIN = 0x0C06
 
 
@@ -87,6 +88,8 @@ class FoeModel(UnitModel):
         self.updates = {}
         self.lock_count = 0
         self.prev_error = None
+        self.align = 0
+        self.align_due = deque()
         self.coarse_done = 0
         self.training = None
         self.coarse_due.clear()
@@ -117,12 +120,15 @@ class FoeModel(UnitModel):
         self.updates[due] = (old_jump + jump, old_dfreq + dfreq)
 
     def pilot_update(self, out, tag, number, gain, ctrl):
-        zr, zi = 0, 0
-        for pol, ref in ((0, tag.ref_x), (1, tag.ref_y)):
-            re, im = rotq(out[2 * pol, 0], out[2 * pol + 1, 0], ref_quadrant(ref, 0))
-            zr += int(re)
-            zi += int(im)
-        error = atan(zr, zi)
+        xr, xi = (int(v) for v in rotq(out[0, 0], out[1, 0], ref_quadrant(tag.ref_x, 0)))
+        yr, yi = (int(v) for v in rotq(out[2, 0], out[3, 0], ref_quadrant(tag.ref_y, 0) + self.align))
+        error = atan(xr + yr, xi + yi)
+        # turn Y by quarters towards X once they are more than a quarter turn apart
+        wr = xr * yr + xi * yi
+        wi = xi * yr - xr * yi
+        if wr < 0:
+            quarter = 2 if abs(wr) >= abs(wi) else (1 if wi >= 0 else 3)
+            self.align_due.append((self.time + ALIGN_DELAY, (self.align - quarter) % 4))
         kp = fxp.field(gain, 0, 5)
         ki = fxp.field(gain, 8, 5)
         self.add_update(number, (error * 256) >> kp, (error * 256) >> (ki + 6))
@@ -189,7 +195,11 @@ class FoeModel(UnitModel):
             self.updates = {}
             self.lock_count = 0
             self.prev_error = None
+            self.align = 0
+            self.align_due.clear()
             self.coarse_done = 1
+        while self.align_due and self.align_due[0][0] <= t:
+            self.align = self.align_due.popleft()[1]
         self.leave(rec)
         if rec["sy_valid"]:
             beat = self.symbol_beat(rec, "sy", "sy_tag")
