@@ -266,7 +266,10 @@ stuck_at              ``1'b0`` and ``1'b1`` exchanged
 Bit selects, part-select widths, replication counts and the assignment
 operator are never changed. The script refuses to write over an existing
 table. With ``--append`` it adds new rows after the existing ones and never
-draws a line that is already in the table. You can try it on a scratch
+draws a line that is already in the table. A unit built after the first
+draw gets its rows from an appended draw restricted to it, for example
+``draw.py --append --units mon --control 2 --data 2``. A row is never
+replaced by another, and rows are never written by hand. You can try it on a scratch
 table with ``--out build/mutants/scratch.tsv``.
 
 Running faults
@@ -310,11 +313,12 @@ builds running on the same machine.
 Status
 ~~~~~~
 
-The table holds 30 rows drawn across every unit. The units listed in
-``dv/mutants/joined.txt`` run in CI. A unit joins once its own tests pass
-and each of its rows is killed or waived. zm_adapt has no row in the
-table. The rows of demap name ``test_top_acquire``, a top-level test, and
-wait for it.
+The first draw placed 30 rows across the units that existed then (rows 01
+to 30). zm_mon and zm_adapt were built later, and each got four rows from
+an appended draw restricted to it (rows 31 to 34 and 35 to 38). The units
+listed in ``dv/mutants/joined.txt`` run in CI. A unit joins once its own
+tests pass and each of its rows is killed or waived. The rows of demap name
+``test_top_acquire``, a top-level test, and wait for it.
 
 The rows below were run in two runs. Rows 01, 06, 10, 12, 16, 09 and 13
 come from the first run, which named whole test files. The second run
@@ -426,3 +430,34 @@ Each unit is one Yosys module after ``read_slang``, so a unit's count
 includes every instance of its submodules. The main build is synthesized
 unit by unit, not under zm_top, because a whole-design run had not left
 coarse synthesis after 48 minutes on the shared machine.
+
+Coverage
+--------
+
+Every simulation of ``make test`` and ``make test-p64`` records Verilator
+line and branch coverage of the RTL and the hit counts of the ``cover
+property`` statements of the bound checkers when you set ``ZM_COVERAGE=1``.
+CI sets it, so the coverage builds are the test builds and no test runs
+twice. ``make coverage`` then merges every ``coverage.dat`` under
+``build/sim`` with ``verilator_coverage``, counts the lines and branches of
+the ``.v`` files under ``rtl/`` per unit, and lists each line, branch and
+cover property that no run reached in ``build/coverage/missed.txt``. A
+point counts as hit when any build at any P reached it.
+
+The target is 90 % of the lines and of the branches, and every cover
+property hit. ``make coverage`` fails below it. CI runs it with
+``--known-below`` while the shortfall is a listed known issue, so the
+figure is printed on every run and a fix shows. The step fails in every
+case when no coverage data is found or a line of the merged data cannot be
+parsed.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one path (with an
+optional line span) and its reason per row. A row without a reason stops
+the report.
+
+=========================== =====================================================
+Excluded                    Reason
+=========================== =====================================================
+``rtl/common/macros``       simulation models of the platform's RAM macros,
+                            replaced by the macros themselves in a layout
+=========================== =====================================================
