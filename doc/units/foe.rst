@@ -109,7 +109,7 @@ of each port, signed) is given to the arctangent. Its angle ``a`` is
 from clock t + 9 on, replacing the old word, and ``fo_coarse_done`` rises
 in the same clock. A beat that enters in clock t + 9 or later uses the new
 F. Loading the coarse estimate also clears the loop updates in flight,
-the training in progress and the lock count. ``base`` is kept, and a beat
+the training in progress, the lock count and the lock flag. ``base`` is kept, and a beat
 that enters in clock t + 8 advances it with the old F.
 
 At the range edge the lag-1 differential angle is +/-pi/2 and the
@@ -226,11 +226,16 @@ Lock
 Each pilot update compares its error with that of the previous pilot
 update. A change ``|e_n - e_(n-1)|`` (modulo 2^16) below ``LOCK_ERR * 64``
 increments a lock count (saturating at 255), and any other pilot update
-clears it. The first pilot update after a coarse load or a clear has no
-previous error and clears the count. ``fo_lock`` is high while the loop
-runs and the count is at least LOCK_PILOTS. The rule measures the
-frequency error (a change of 1/16 turn per 64-symbol block is 1e-3 Rs)
-and ignores the carrier phase, which zm_cpr removes.
+lowers it by 8 (not below 0). The first pilot update after a coarse load
+or a clear has no previous error, and the count is then zero. A lock flag
+is set in the clock after the count is at least LOCK_PILOTS and cleared
+in the clock after the count is zero, and ``fo_lock`` is high while the
+loop runs and the flag is set. The rule measures the frequency error (a
+change of 1/16 turn per 64-symbol block is 1e-3 Rs) and ignores the
+carrier phase, which zm_cpr removes. Because one noisy pilot only lowers
+the count, ``fo_lock`` does not drop on single outliers at low SNR, and a
+loop that has really lost the frequency empties the count within a few
+dozen pilots.
 
 Arctangent
 ----------
@@ -276,6 +281,6 @@ Reset
 -----
 
 Reset and ``seq_clear`` zero ``base``, F, the updates in flight, the
-lock count and kA, and clear ``fo_coarse_done`` and ``fo_lock``. Reset also
+lock count, the lock flag and kA, and clear ``fo_coarse_done`` and ``fo_lock``. Reset also
 returns the gains to their reset values. The data path is not cleared, so
 beats already inside leave normally.

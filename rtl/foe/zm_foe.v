@@ -129,6 +129,7 @@ module zm_foe #(
   reg [ZM_FOE_PH_W-1:0] fo_pilot_step;
   reg fo_pilot_small;
   reg [ZM_FOE_LOCK_W-1:0] fo_lock_count;
+  reg fo_locked;
 
   // Y pilot alignment
   localparam ALIGN_PROD_W = 2 * ZM_SW;
@@ -569,7 +570,9 @@ module zm_foe #(
     end
   end
 
-  // count settled pilots
+  // Count settled pilots. A pilot outside the threshold takes away
+  // ZM_FOE_LOCK_DROP counts rather than all of them, and the lock holds
+  // until the count is empty, so single noisy pilots do not toggle it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fo_lock_count <= {ZM_FOE_LOCK_W{1'b0}};
@@ -577,14 +580,27 @@ module zm_foe #(
       fo_lock_count <= {ZM_FOE_LOCK_W{1'b0}};
     end else if (fo_pilot_done) begin
       if (!fo_pilot_small) begin
-        fo_lock_count <= {ZM_FOE_LOCK_W{1'b0}};
+        fo_lock_count <= (fo_lock_count > ZM_FOE_LOCK_DROP) ?
+            fo_lock_count - ZM_FOE_LOCK_DROP : {ZM_FOE_LOCK_W{1'b0}};
       end else if (fo_lock_count != {ZM_FOE_LOCK_W{1'b1}}) begin
         fo_lock_count <= fo_lock_count + 1'b1;
       end
     end
   end
 
-  assign fo_lock = fo_run && (fo_lock_count >= fo_lock_pilots);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fo_locked <= 1'b0;
+    end else if (seq_clear || fo_coarse_load) begin
+      fo_locked <= 1'b0;
+    end else if (fo_lock_count >= fo_lock_pilots) begin
+      fo_locked <= 1'b1;
+    end else if (fo_lock_count == {ZM_FOE_LOCK_W{1'b0}}) begin
+      fo_locked <= 1'b0;
+    end
+  end
+
+  assign fo_lock = fo_run && fo_locked;
 
   // estimate the residual from each training
   zm_foe_trn #(

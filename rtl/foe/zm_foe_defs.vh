@@ -28,3 +28,4 @@ localparam ZM_FOE_SLOT_W = 5;
 
 // lock count
 localparam ZM_FOE_LOCK_W = 8;
+localparam [ZM_FOE_LOCK_W-1:0] ZM_FOE_LOCK_DROP = 8;

@@ -162,7 +162,8 @@ async def exact_derotation(dut):
     dut._log.info("%d beats derotated exactly", len(sent))
 
 
-async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False, y_turn=0.0):
+async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False, y_turn=0.0, noise=40,
+                      lock_trace=None):
     """Drive framed beats with a given offset per superframe, Y turned by y_turn; return the word after each."""
     await FallingEdge(dut.clk)
     start = offsets[0] + coarse_error
@@ -176,7 +177,6 @@ async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False,
     dut.seq_state.value = 4
     words = []
     phase = 0.3
-    noise = 40
     for sf in range(superframes):
         turn = offsets[sf]
         for beat in range(BEATS_SF):
@@ -209,6 +209,8 @@ async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False,
             dut.sy_yq.value = pack([int(round(v.imag)) for v in ys])
             dut.sy_tag.value = tag
             await FallingEdge(dut.clk)
+            if lock_trace is not None:
+                lock_trace.append(int(dut.fo_lock.value))
             if beat == BEATS_SF // 2:
                 words.append((dut.fo_freq.value.to_signed() / 2**24, int(dut.fo_lock.value)))
         dut._log.info("superframe %d offset %+.4f: word %+.5f lock %d", sf, turn, *words[-1])
@@ -273,6 +275,25 @@ async def lock_with_opposite_polarizations(dut):
 async def lock_with_y_near_a_quarter(dut):
     """Y 0.3 turn from X: the Y pilot is turned by the nearest quarter and the loop locks."""
     await lock_with_turned_y(dut, 0.3, 17)
+
+@cocotb.test()
+async def lock_holds_through_noisy_pilots(dut):
+    """At 13 dB a few pilot errors per superframe pass the threshold; once set, the lock stays."""
+    await reset(dut, 3)
+    probe = boundary.Probe(dut, ["foe"], P).start()
+    rng = random.Random(19)
+    trace = []
+    words = await run_channel(dut, [0.05, 0.05, 0.05], 3, 0.0005, rng, noise=160, lock_trace=trace)
+    probe.stop()
+    mismatch, summary = boundary.check("foe", probe.records, P)
+    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
+    assert mismatch is None, str(mismatch)
+    first = trace.index(1) if 1 in trace else None
+    assert first is not None and first < BEATS_SF, f"no lock in the first superframe: {words}"
+    drops = sum(1 for a, b in zip(trace[first:], trace[first + 1:]) if a and not b)
+    dut._log.info("locked at beat %d, %d drops in the %d beats after it", first, drops, len(trace) - first)
+    assert drops == 0, f"fo_lock dropped {drops} times after locking"
+
 
 async def one_beat_passes_through(dut, rng):
     """Drive one beat now and check it leaves with zero phase."""

@@ -19,6 +19,7 @@ OUT_DELAY = 7
 COARSE_DELAY = 9
 ALIGN_DELAY = 4
 RST_GAIN = 0x0C06
+LOCK_DROP = 8
 
 
 def atan(x, y):
@@ -87,6 +88,7 @@ class FoeModel(UnitModel):
         self.freq = 0
         self.updates = {}
         self.lock_count = 0
+        self.locked = 0
         self.prev_error = None
         self.align = 0
         self.align_due = deque()
@@ -138,7 +140,7 @@ class FoeModel(UnitModel):
         elif abs(int(fxp.wrap(error - self.prev_error, ANGLE_W))) < fxp.field(ctrl, 8, 8) * 64:
             self.lock_count = min(self.lock_count + 1, 255)
         else:
-            self.lock_count = 0
+            self.lock_count = max(self.lock_count - LOCK_DROP, 0)
         self.prev_error = error
 
     def training_update(self, out, tag, number, ctrl, running):
@@ -194,6 +196,7 @@ class FoeModel(UnitModel):
             self.freq = int(fxp.uwrap(angle * 256, PHASE_W))
             self.updates = {}
             self.lock_count = 0
+            self.locked = 0
             self.prev_error = None
             self.align = 0
             self.align_due.clear()
@@ -219,8 +222,13 @@ class FoeModel(UnitModel):
             self.coarse_due.append((t + COARSE_DELAY, atan(corr_re, corr_im)))
         self.show("freq", int(fxp.wrap(self.freq, PHASE_W)) & 0xFFFFFFFF)
         self.show("coarse", self.coarse_done)
+        # the lock holds from LOCK_PILOTS counts until the count is empty
+        if self.lock_count >= fxp.field(rec["cfg_foe_ctrl"], 16, 8):
+            self.locked = 1
+        elif self.lock_count == 0:
+            self.locked = 0
         running = self.running(rec)
-        self.show("lock", int(bool(running and self.lock_count >= fxp.field(rec["cfg_foe_ctrl"], 16, 8))))
+        self.show("lock", int(bool(running and self.locked)))
         self.time += 1
 
     def observe(self, stream, rec):
