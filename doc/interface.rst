@@ -464,13 +464,17 @@ slip bit on a valid ``sy_tag`` beat                 LOCKED              FRAME   
 ``mo_lol`` with ``MON_STATUS.LOL_MISS``             LOCKED              FRAME      4 FRAME      FRAME_LOSS
 ``mo_lol`` with ``MON_STATUS.LOL_SLIP``             LOCKED              FRAME      3 SLIP       SLIP
 ``mo_lol`` otherwise (pilot EVM)                    LOCKED              FRAME      5 EVM        LOL
+``mo_lol`` with ``MON_STATUS.LOL_SLIP``             DD                  FRAME      3 SLIP       SLIP
 timeout of the current state                        WAIT to DD          WAIT       7 TIMEOUT    TIMEOUT
 =================================================== =================== ========== ============ ==============
 
 A restart at WAIT, including a re-entry of WAIT, pulses ``seq_clear`` in
 the first clock of WAIT, and the units return their loops to reset while
 keeping their configuration and active committed fields. A restart at
-FRAME keeps the taps. A singularity pulses ``seq_reseed`` in the first
+FRAME keeps the taps. zm_mon holds the uncorrectable-slip cause until the
+state changes, and DD is left for LOCKED only without ``mo_lol``, so that
+cause also restarts DD at FRAME. The other loss-of-lock causes only keep
+DD from locking. A singularity pulses ``seq_reseed`` in the first
 clock of CMA, and CMA is not left before ``ad_reseed_done``. A status
 change reaches ``seq_state`` two clocks after it appears at the input.
 

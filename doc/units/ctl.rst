@@ -148,8 +148,8 @@ Module         Tests                                                            
                cancel, CD bank lock, rebase while armed, in flight and in the token
                clock, unlocked
 ``ctl_seq``    acquisition path in QPSK and 16QAM, every timeout with ``adc_valid`` low,    main, default
-               watchdog and LOS in every state, every recovery from LOCKED, host control,
-               reset while locked
+               watchdog and LOS in every state, every recovery from LOCKED, loss of lock
+               in DD, host control, reset while locked
 ============== ============================================================================ ===================
 
 ``dv/tests/test_regs_header.py`` checks that ``sw/zm_regs.h`` defines
@@ -164,13 +164,14 @@ Tests passed, with every checker of ``rtl/ctl/sva.f`` compiled in:
 ======= =========== ============== ===========
 Build   ``ctl_apb`` ``ctl_commit`` ``ctl_seq``
 ======= =========== ============== ===========
-main    7 of 7      8 of 8         6 of 6
+main    7 of 7      8 of 8         7 of 7
 small   7 of 7      8 of 8 (1)     not run
-mid     7 of 7      8 of 8         6 of 6 (1)
-default 7 of 7      8 of 8         6 of 6
+mid     7 of 7      8 of 8         6 of 6 (1) (2)
+default 7 of 7      8 of 8         6 of 6 (2)
 ======= =========== ============== ===========
 
 (1) run once, left out of CI for time.
+(2) run before the loss-of-lock case in DD was added.
 
 The unit is clean under Verilator ``-Wall`` and slang at all four builds
 and elaborates in Yosys without latches. Formal proofs of the commit

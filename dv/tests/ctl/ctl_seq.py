@@ -299,6 +299,42 @@ async def locked_recovery(dut):
 
 
 @cocotb.test()
+async def dd_loss_of_lock(dut):
+    """In DD, a pilot-EVM loss of lock holds the state, and an uncorrectable slip restarts at FRAME."""
+    env = Env(dut, seed=37, chain_kwargs={"valid_prob": 0.8})
+    await env.start()
+    mon = Monitor(env)
+    await env.apb.write(REG["IRQ_ENABLE"], cm.IRQ_MASK)
+    status_base = env.status["mo_status"]
+    await go_to(env, cm.DD)
+
+    # an EVM cause only keeps DD from locking
+    env.set(mo_status=status_base | 1 << cm.MON_ST_LOL_EVM, mo_lol=1, ad_converged=1)
+    await env.clocks(300)
+    assert env.state() == cm.DD, f"EVM loss of lock left DD for {cm.STATE_NAMES[env.state()]}"
+    assert (await cause(env))[2] == 0, "EVM loss of lock in DD recorded a restart"
+    log(dut, "EVM loss of lock holds DD")
+
+    # the held slip cause restarts at FRAME
+    await env.apb.write(REG["IRQ_STATUS"], cm.IRQ_MASK)
+    mark = mon.mark()
+    env.set(mo_status=status_base | 1 << cm.MON_ST_LOL_SLIP, mo_lol=1)
+    await env.wait_state(cm.FRAME, 40)
+
+    # zm_mon drops the cause on the state change
+    env.set(mo_lol=0, mo_status=status_base)
+    got, where, restarts = await cause(env)
+    assert (got, where, restarts) == (cm.CAUSE_SLIP, cm.DD, 1), f"cause {got} in {where}, {restarts} restarts"
+    irq = await env.apb.read(REG["IRQ_STATUS"])
+    assert irq == 1 << cm.IRQ_SLIP, f"IRQ_STATUS {irq:#x}"
+    assert not mon.clears_since(mark), "restart at FRAME pulsed seq_clear"
+    log(dut, "uncorrectable slip in DD restarts at FRAME")
+
+    await env.wait_state(cm.LOCKED, 2000)
+    log(dut, f"DD slip recovery: {names(mon.states_since(mark))}")
+
+
+@cocotb.test()
 async def host_control(dut):
     """SEQ_EN low parks the sequencer in IDLE and RESTART restarts from WAIT."""
     env = Env(dut, seed=35)
