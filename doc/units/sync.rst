@@ -159,7 +159,11 @@ A candidate passes the threshold when
 
    mag(C_SR(n0)) * 4096 > THRESH * A_S(n0)
 
-The comparison is strict, so an all-zero input never passes. The ratio
+The comparison is strict, so an all-zero input never passes. A candidate
+must also have ``A_S(n0) >= 256``. A signal of a few LSB (the DC that the
+chain leaves on an all-zero ADC input) gives differentials of 0 and -1
+from the floor of the shift, and a window with only a few of them reaches
+a ratio of 1 on any reference. On the training ``A`` is several thousand. The ratio
 ``mag(C)/A`` is close to 1 on the training at any frequency offset and
 small elsewhere. On 16QAM data it reaches about 0.46 within one superframe
 at 20 dB, because blocks of inner symbols make A small, so the reset

@@ -110,6 +110,18 @@ def test_no_false_detection_on_16qam_data():
     assert model.expect["shift"][0]["shift"] == offset % p
 
 
+def test_no_detection_near_zero():
+    # A few LSB of DC that steps every 40 symbols, as the chain leaves on an
+    # all-zero ADC input. The floor of the differential turns each step into
+    # a unit term, and a candidate with only such terms reaches a ratio of 1.
+    p = 8
+    rng = np.random.default_rng(5)
+    count = 300 * p + 64
+    symbols = np.repeat(rng.integers(-6, 3, (4, count // 40 + 1)), 40, axis=1)[:, :count]
+    model = drive(p, symbols, 280)
+    assert not model.expect["corr"] and not model.expect["shift"], "detection on a near-zero input"
+
+
 def test_crossed_references_order_a_swap():
     p = 8
     rng = np.random.default_rng(9)

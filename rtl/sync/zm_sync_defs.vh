@@ -10,6 +10,7 @@ localparam ZM_SYNC_DMAG_W = 10;
 localparam ZM_SYNC_C_W = 17;
 localparam ZM_SYNC_MAG_W = 16;
 localparam ZM_SYNC_TERMS = 63;
+localparam ZM_SYNC_A_MIN = 256;
 
 // output and reference pairs
 localparam ZM_SYNC_PAIRS = 4;

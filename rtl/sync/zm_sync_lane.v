@@ -68,12 +68,16 @@ module zm_sync_lane (
   reg [ZM_SYNC_C_W-1:0] ln_c_im_s5[0:ZM_SYNC_PAIRS-1];
   reg [LIMIT_W-1:0] ln_limit_x_s5;
   reg [LIMIT_W-1:0] ln_limit_y_s5;
+  reg ln_loud_x_s5;
+  reg ln_loud_y_s5;
 
   reg [ZM_SYNC_MAG_W-1:0] ln_mag_s6[0:ZM_SYNC_PAIRS-1];
   reg [ZM_SYNC_C_W-1:0] ln_c_re_s6[0:ZM_SYNC_PAIRS-1];
   reg [ZM_SYNC_C_W-1:0] ln_c_im_s6[0:ZM_SYNC_PAIRS-1];
   reg [LIMIT_W-1:0] ln_limit_x_s6;
   reg [LIMIT_W-1:0] ln_limit_y_s6;
+  reg ln_loud_x_s6;
+  reg ln_loud_y_s6;
 
   reg [ZM_SYNC_D_W-1:0] ln_term_re;
   reg [ZM_SYNC_D_W-1:0] ln_term_im;
@@ -205,6 +209,8 @@ module zm_sync_lane (
       end
       ln_limit_x_s5 <= ln_thresh_s4 * ln_ax_s4[A_W-1:0];
       ln_limit_y_s5 <= ln_thresh_s4 * ln_ay_s4[A_W-1:0];
+      ln_loud_x_s5  <= ln_ax_s4[A_W-1:0] >= ZM_SYNC_A_MIN;
+      ln_loud_y_s5  <= ln_ay_s4[A_W-1:0] >= ZM_SYNC_A_MIN;
     end
   end
 
@@ -222,6 +228,8 @@ module zm_sync_lane (
       end
       ln_limit_x_s6 <= ln_limit_x_s5;
       ln_limit_y_s6 <= ln_limit_y_s5;
+      ln_loud_x_s6  <= ln_loud_x_s5;
+      ln_loud_y_s6  <= ln_loud_y_s5;
     end
   end
 
@@ -230,9 +238,9 @@ module zm_sync_lane (
     if (ln_enable) begin
       for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
         if (pair == ZM_SYNC_XX || pair == ZM_SYNC_XY) begin
-          ln_pass[pair] <= {ln_mag_s6[pair], {ZM_SYNC_TH_W{1'b0}}} > ln_limit_x_s6;
+          ln_pass[pair] <= ln_loud_x_s6 && ({ln_mag_s6[pair], {ZM_SYNC_TH_W{1'b0}}} > ln_limit_x_s6);
         end else begin
-          ln_pass[pair] <= {ln_mag_s6[pair], {ZM_SYNC_TH_W{1'b0}}} > ln_limit_y_s6;
+          ln_pass[pair] <= ln_loud_y_s6 && ({ln_mag_s6[pair], {ZM_SYNC_TH_W{1'b0}}} > ln_limit_y_s6);
         end
         ln_mag[pair*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W] <= ln_mag_s6[pair];
         ln_c_re[pair*ZM_SYNC_C_W+:ZM_SYNC_C_W] <= ln_c_re_s6[pair];

@@ -303,6 +303,22 @@ async def no_training_no_detection(dut):
     assert (int(dut.sy_status.value) >> 8) & 0xF == 1
 
 
+@cocotb.test()
+async def near_zero_no_detection(dut):
+    """A few LSB of DC that steps every 40 symbols never passes, though its unit differentials agree."""
+    await reset(dut)
+    rng = random.Random(5)
+    stream = Stream(rng, 0, None, None)
+    for out in (stream.x, stream.y):
+        for _ in range(300 * P // 40 + 1):
+            level = complex(rng.randint(-6, 2), rng.randint(-6, 2))
+            out.extend([level] * 40)
+    mimo = Mimo(dut, stream)
+    await mimo.run(280)
+    assert mimo.events == [], mimo.events[:3]
+    assert (int(dut.sy_status.value) >> 8) & 0xF == 1
+
+
 def training_beats(rng, quad_x, quad_y, errors=0, sf=0):
     """cp beats of one training with a quadrant rotation and symbol errors."""
     beats = []

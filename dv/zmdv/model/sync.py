@@ -13,6 +13,8 @@ IDLE, SEARCH, HOLD, SETTLE, ALIGN, SWAP, FOUND = range(7)
 PAIRS = ("XX", "YY", "XY", "YX")
 ALIGN_LIMIT = 256
 SETTLE_BEATS = 64
+# smallest A_S(n0) that can pass the threshold
+A_MIN = 256
 
 
 def quadrant(sign_i, sign_q):
@@ -117,7 +119,7 @@ class SyncModel(UnitModel):
             c_im = ri.sum(axis=1)
             amp = mag(re, im).sum(axis=1)
             c_mag = mag(c_re, c_im)
-            passed = c_mag * 4096 > thresh * amp
+            passed = (c_mag * 4096 > thresh * amp) & (amp >= A_MIN)
             results[name] = (c_re, c_im, c_mag, passed)
         return results
 
