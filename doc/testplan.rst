@@ -283,10 +283,10 @@ directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others 
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
                                build takes 51 minutes and 4.4 GB, and the sequencer reaches
                                FOE but does not lock within four superframes
-simulation speed               ``make speed`` on a shared machine: about 1,000 beats per
-                               process second for the whole bench, 1,180 without the
-                               boundary probes, 2,180 for the simulator alone (the bench
-                               without the recorder: 363, 576 and 991 under the same load)
+simulation speed               ``make speed``: 914 beats per process second for the whole
+                               bench, 1,086 without the boundary probes, 1,966 for the
+                               simulator alone (the bench before the recorder, run minutes
+                               apart on the same machine: 369, 660 and 1,798)
 ============================== ==============================================================
 
 Known limits

@@ -51,9 +51,8 @@ SPEED_TARGET = 2000
 
 
 SPEED_MISS = pytest.mark.xfail(
-    reason="the whole bench runs at about 1,000 beats per process second at P=8 on a shared machine, below "
-    "the budget; the simulator with its recorder takes about 70 % of the process time and the channel "
-    "model about 15 %",
+    reason="the whole bench runs at about 900 beats per process second at P=8, below the budget; the "
+    "simulator with its recorder takes about 70 % of the process time and the channel model about 15 %",
     strict=False,
 )
 
