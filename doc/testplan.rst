@@ -139,7 +139,10 @@ quarter-turn slips (R6)        slip at symbol 16,330 and at block boundaries 0, 
 interpolator slip              one-symbol timing step on a block boundary,       ``InterpolatorSlipOnBlockBoundary``          written
                                counted, tagged at mimo, cause SLIP, relock
 LOS (R7)                       all-zero input, ``adc_valid`` held low,           ``LosAllZero``, ``LosValidLow``,             written
-                               saturated input, each with cause and recovery     ``SaturatedInput``
+                               saturated input, each with the cause, the LOS     ``SaturatedInput``
+                               interrupt, WAIT while the loss lasts, relock
+                               within four superframes and the first whole
+                               superframe after it on symbol 0
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``                           written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the
                                blind float receiver on the same channel

@@ -24,19 +24,28 @@ TESTS = [
 
 
 # Known issues, kept in the suite: each case still runs.
-NO_WHOLE_FRAME = "locks, but no whole output superframe reaches the decoder after lock"
+FREQUENCY_EDGE = (
+    "at 0.24 Rs the timing loop swings the synthesizer to +178 ppm during acquisition on a 0 ppm channel "
+    "and is still pulling back at lock; the pilot EVM of the first DD block is 23 %, above the 18.75 % "
+    "loss-of-lock limit, so the sequencer restarts at FRAME (cause EVM) 200 clocks after lock; every "
+    "unit matches its model"
+)
 KNOWN = {
     "DeskewIOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xq)",
     "DeskewQOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xi)",
-    "FrequencyEdgeUp": NO_WHOLE_FRAME,
-    "FrequencyEdgeDown": NO_WHOLE_FRAME,
-    "FrequencySignChange": NO_WHOLE_FRAME,
+    "FrequencyEdgeUp": FREQUENCY_EDGE,
+    "FrequencyEdgeDown": FREQUENCY_EDGE,
+    "FrequencySignChange": FREQUENCY_EDGE,
     "SwappedPolarization": "no lock within four superframes (sequencer in FRAME)",
-    "QuarterTurnSlips": "one whole output superframe of the four the check needs",
-    "InterpolatorSlipOnBlockBoundary": "no relock within five superframes after the slip (sequencer in DD)",
-    "LosAllZero": NO_WHOLE_FRAME,
-    "LosValidLow": NO_WHOLE_FRAME,
-    "SaturatedInput": NO_WHOLE_FRAME,
+    "QuarterTurnSlips": (
+        "the Y pilot of block 0 lies in the transition of the step on it and is not used, the step on "
+        "block 1 adds a second quarter turn, and cpr flags the half turn at the next pilot as "
+        "uncorrectable, which restarts the sequencer at FRAME (cause SLIP)"
+    ),
+    "InterpolatorSlipOnBlockBoundary": (
+        "an uncorrectable slip in DD holds mo_lol in zm_mon, and DD exits only without mo_lol, so the "
+        "sequencer stays in DD until its timeout"
+    ),
 }
 
 

@@ -25,6 +25,16 @@ SEED_SATURATE = 5703
 QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
 CLIPPED_SKEW = 16
 
+# LLRs leave from the entry to LOCKED, which can fall anywhere in a
+# superframe, so the first whole output superframe can end up to two
+# superframes and the chain latency after lock.
+WHOLE_FRAME_RUN = 2.2
+
+# acquisition target of the requirements, in superframes
+LOCK_BOUND = 4
+
+REGS = regs.load()
+
 
 def skew_word(xi, xq, yi, yq):
     return xi | (xq << 8) | (yi << 16) | (yq << 24)
@@ -34,7 +44,7 @@ class Directed(TopTest):
     CLOCKS = 12 * 2048 * 3
     FORMAT = framing.QPSK
 
-    async def lock_and_check(self, frames=4, run=2.2, max_ber=1e-4):
+    async def lock_and_check(self, frames=LOCK_BOUND, run=WHOLE_FRAME_RUN, max_ber=1e-4):
         bench = self.bench
         await bench.acquire(frames=frames)
         await bench.run_frames(run)
@@ -138,7 +148,7 @@ class FrequencySignChange(Directed):
 
     async def body(self):
         bench = self.bench
-        await self.lock_and_check(run=1.2)
+        await self.lock_and_check()
         bench.cfg.freq_offset = -0.24
         bench.log(f"offset changed to -0.24 Rs from sent superframe {len(bench.link.optical.frames)}")
         await bench.run_frames(1)
@@ -181,9 +191,12 @@ class QuarterTurnSlips(Directed):
 
     async def body(self):
         bench = self.bench
-        await bench.acquire(frames=4)
-        while len(bench.link.optical.frames) < 10:
+        await bench.acquire(frames=LOCK_BOUND)
+
+        # run until sent superframe 9 has passed the chain, so that 6 to 9 can leave whole
+        while len(bench.link.optical.frames) < 11:
             await bench.run_frames(0.5)
+        await bench.run_frames(0.1)
         bench.check_decoder(min_frames=4, max_ber=0.0)
         received = {bench.decoder.compare(bench.link.optical.frames, k)[0]
                     for k, f in enumerate(bench.decoder.frames) if f["beats"] == bench.beats_per_frame}
@@ -233,29 +246,71 @@ class InterpolatorSlipOnBlockBoundary(Directed):
 
 
 class LossOfSignal(Directed):
-    """Locked traffic, then an impairment for HOLD beats, then recovery without a host write."""
+    """Locked traffic, then an impairment for HOLD clocks, then recovery without a host write.
+
+    The loss must leave the sequencer in WAIT with its cause and raise the
+    LOS interrupt. A faster loss-of-lock cause can restart it at FRAME first,
+    because LOS is decided once per ingress statistics period. Once the input returns, the sequencer must lock again
+    within the acquisition bound, and the first output superframe after the
+    relock must be whole and start on symbol 0 of a sent superframe.
+    """
 
     HOLD = 3000
-    CAUSE = regs.load()["ZM_CAUSE_LOS"]
+    CAUSE = REGS["ZM_CAUSE_LOS"]
+    STATUS_BIT = REGS["ZM_STATUS_LOS"]
 
     def impair(self, on):
         raise NotImplementedError
 
     async def body(self):
         bench = self.bench
-        await self.lock_and_check(run=1.2)
+        dut = bench.dut
+        los_irq = 1 << REGS["ZM_IRQ_LOS"]
+        await bench.apb.write_ok(regs.REG_IRQ_ENABLE, los_irq)
+        await self.lock_and_check()
+        await bench.apb.write_ok(regs.REG_IRQ_STATUS, (1 << REGS["ZM_IRQ_W"]) - 1)
+        before = await bench.apb.read_ok(regs.REG_CAUSE)
+        assert not int(dut.irq.value), "irq high before the loss"
+
+        # impair the input and check the restart
         self.impair(True)
-        await ClockCycles(bench.dut.clk, self.HOLD)
+        bench.log(f"input impaired for {self.HOLD} clocks")
+        await ClockCycles(dut.clk, self.HOLD)
         value, state = await bench.status()
         cause = await bench.apb.read_ok(regs.REG_CAUSE)
-        bench.log(f"impaired: status 0x{value:08x}, cause 0x{cause:08x}")
+        pending = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        bench.log(f"impaired: status 0x{value:08x}, cause 0x{cause:08x}, IRQ_STATUS 0x{pending:08x}, irq {int(dut.irq.value)}")
+        code = cause & regs.CAUSE_CODE_MASK
+        left = (cause >> REGS["ZM_CAUSE_STATE"]) & ((1 << regs.SEQ_W) - 1)
+        count = cause >> REGS["ZM_CAUSE_COUNT"]
         assert not value & regs.STATUS_LOCKED, "still locked without signal"
-        assert cause & regs.CAUSE_CODE_MASK == self.CAUSE, f"cause {cause & regs.CAUSE_CODE_MASK}, expected {self.CAUSE}"
+        assert state == REGS["ZM_SEQ_WAIT"], f"sequencer in state {state}, expected WAIT"
+        assert value & (1 << self.STATUS_BIT), f"STATUS bit {self.STATUS_BIT} not set during the loss"
+        assert code == self.CAUSE, f"cause {code}, expected {self.CAUSE}"
+        assert REGS["ZM_SEQ_CMA"] <= left <= regs.SEQ_LOCKED, f"CAUSE.STATE {left} is not CMA to LOCKED"
+        assert count > before >> REGS["ZM_CAUSE_COUNT"], "restart count did not move"
+        assert pending & los_irq, "LOS interrupt status not set"
+        assert int(dut.irq.value), "irq low with the LOS interrupt enabled and set"
+
+        # restore the input and relock without a host write
         self.impair(False)
         bench.decoder.reset()
-        await bench.wait_lock(frames=5)
-        await bench.run_frames(2.2)
+        first = len(bench.decoder.frames)
+        beats = await bench.wait_lock(frames=LOCK_BOUND)
+        bench.log(f"relocked {beats / bench.beats_per_frame:.2f} superframes after the input returned")
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"cause after the relock 0x{cause:08x}, {(cause >> REGS['ZM_CAUSE_COUNT']) - count} further restarts")
+        await bench.run_frames(WHOLE_FRAME_RUN)
         bench.check_decoder(min_frames=1, max_ber=1e-4)
+
+        # the first output superframe after the relock starts on symbol 0
+        after = bench.decoder.frames[first:]
+        assert after, "no llr_sof after the relock"
+        assert after[0]["beats"] == bench.beats_per_frame, (
+            f"first superframe after the relock has {after[0]['beats']} beats, expected {bench.beats_per_frame}")
+        sent, ber = bench.decoder.compare(bench.link.optical.frames, first)
+        bench.log(f"first output superframe after the relock is sent superframe {sent}, BER {ber:.2e}")
+        assert sent is not None and ber <= 1e-4, "the first superframe after the relock does not start on symbol 0"
 
 
 @pyuvm.test()
@@ -272,8 +327,9 @@ class LosAllZero(LossOfSignal):
 class LosValidLow(LossOfSignal):
     CHANNEL = channel.ChannelConfig(snr_db=20.0, **QUIET)
     SEED = SEED_LOS_VALID
-    HOLD = 3 * regs.load()["ZM_RST_MON_WATCHDOG"]
-    CAUSE = regs.load()["ZM_CAUSE_WATCHDOG"]
+    HOLD = 3 * REGS["ZM_RST_MON_WATCHDOG"]
+    CAUSE = REGS["ZM_CAUSE_WATCHDOG"]
+    STATUS_BIT = REGS["ZM_STATUS_WATCHDOG"]
 
     def impair(self, on):
         self.bench.adc.hold_low = on
