@@ -17,7 +17,9 @@ LOOP_DELAY = 31
 TRN_LAG = 32
 OUT_DELAY = 7
 COARSE_DELAY = 9
+ALIGN_DELAY = 4
 RST_GAIN = 0x0C06
+LOCK_DROP = 8
 
 
 def atan(x, y):
@@ -86,7 +88,10 @@ class FoeModel(UnitModel):
         self.freq = 0
         self.updates = {}
         self.lock_count = 0
+        self.locked = 0
         self.prev_error = None
+        self.align = 0
+        self.align_due = deque()
         self.coarse_done = 0
         self.training = None
         self.coarse_due.clear()
@@ -117,12 +122,15 @@ class FoeModel(UnitModel):
         self.updates[due] = (old_jump + jump, old_dfreq + dfreq)
 
     def pilot_update(self, out, tag, number, gain, ctrl):
-        zr, zi = 0, 0
-        for pol, ref in ((0, tag.ref_x), (1, tag.ref_y)):
-            re, im = rotq(out[2 * pol, 0], out[2 * pol + 1, 0], ref_quadrant(ref, 0))
-            zr += int(re)
-            zi += int(im)
-        error = atan(zr, zi)
+        xr, xi = (int(v) for v in rotq(out[0, 0], out[1, 0], ref_quadrant(tag.ref_x, 0)))
+        yr, yi = (int(v) for v in rotq(out[2, 0], out[3, 0], ref_quadrant(tag.ref_y, 0) + self.align))
+        error = atan(xr + yr, xi + yi)
+        # turn Y by quarters towards X once they are more than a quarter turn apart
+        wr = xr * yr + xi * yi
+        wi = xi * yr - xr * yi
+        if wr < 0:
+            quarter = 2 if abs(wr) >= abs(wi) else (1 if wi >= 0 else 3)
+            self.align_due.append((self.time + ALIGN_DELAY, (self.align - quarter) % 4))
         kp = fxp.field(gain, 0, 5)
         ki = fxp.field(gain, 8, 5)
         self.add_update(number, (error * 256) >> kp, (error * 256) >> (ki + 6))
@@ -132,7 +140,7 @@ class FoeModel(UnitModel):
         elif abs(int(fxp.wrap(error - self.prev_error, ANGLE_W))) < fxp.field(ctrl, 8, 8) * 64:
             self.lock_count = min(self.lock_count + 1, 255)
         else:
-            self.lock_count = 0
+            self.lock_count = max(self.lock_count - LOCK_DROP, 0)
         self.prev_error = error
 
     def training_update(self, out, tag, number, ctrl, running):
@@ -188,8 +196,13 @@ class FoeModel(UnitModel):
             self.freq = int(fxp.uwrap(angle * 256, PHASE_W))
             self.updates = {}
             self.lock_count = 0
+            self.locked = 0
             self.prev_error = None
+            self.align = 0
+            self.align_due.clear()
             self.coarse_done = 1
+        while self.align_due and self.align_due[0][0] <= t:
+            self.align = self.align_due.popleft()[1]
         self.leave(rec)
         if rec["sy_valid"]:
             beat = self.symbol_beat(rec, "sy", "sy_tag")
@@ -209,8 +222,13 @@ class FoeModel(UnitModel):
             self.coarse_due.append((t + COARSE_DELAY, atan(corr_re, corr_im)))
         self.show("freq", int(fxp.wrap(self.freq, PHASE_W)) & 0xFFFFFFFF)
         self.show("coarse", self.coarse_done)
+        # the lock holds from LOCK_PILOTS counts until the count is empty
+        if self.lock_count >= fxp.field(rec["cfg_foe_ctrl"], 16, 8):
+            self.locked = 1
+        elif self.lock_count == 0:
+            self.locked = 0
         running = self.running(rec)
-        self.show("lock", int(bool(running and self.lock_count >= fxp.field(rec["cfg_foe_ctrl"], 16, 8))))
+        self.show("lock", int(bool(running and self.locked)))
         self.time += 1
 
     def observe(self, stream, rec):
