@@ -270,7 +270,7 @@ monitor tests                  the capture, trigger and pilot SNR cases pass; ``
 directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others are expected
                                failures, each with its cause
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
-``SmokeAcquire`` at P=16       expected failure, no whole output superframe after lock
+``SmokeAcquire`` at P=16       expected failure, no lock within four superframes (FOE slow)
 ``SmokeAcquire`` at P=64       not run, from ``make test-p64-top`` outside CI
 simulation speed               ``make speed``: 303 beats per process second for the whole
                                bench, 627 without the boundary probes, 1,740 for the

@@ -8,9 +8,9 @@ from zmdv.sim import BUILDS, run
 
 # Known issues, kept in the suite until the chain matches its unit models.
 NO_OUTPUT_MID = pytest.mark.xfail(
-    reason="at P=16 the chain locks after 1.78 superframes (seed 6416), but no whole output superframe "
-    "reaches the LLR port in the 3.2 superframes after lock; the boundary checks, which now run first, "
-    "have not been run on this build",
+    reason="at P=16 (seed 6416) the last run did not lock within four superframes: fo_lock came 2.2 "
+    "superframes after FOE was entered and the sequencer was in CPR at the limit, so the run and the "
+    "boundary checks after lock have not been reached on this build",
     strict=False,
 )
 NOT_RUN_P64 = pytest.mark.xfail(
