@@ -267,8 +267,10 @@ reconfiguration tests          every case passes
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
 monitor tests                  the capture, trigger and pilot SNR cases pass; ``CaptureSlip``
                                and ``TrainingBer`` are expected failures
-directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others are expected
-                               failures, each with its cause
+directed tests                 ``PullInUp``, ``PullInDown``, ``LosAllZero``, ``LosValidLow`` and
+                               ``SaturatedInput`` pass (relock 3.30, 2.79 and 3.30 superframes
+                               after the input returns); the others are expected failures, each
+                               with its cause
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
 ``SmokeAcquire`` at P=16       expected failure, no lock within four superframes (FOE slow)
 ``SmokeAcquire`` at P=64       not run, from ``make test-p64-top`` outside CI

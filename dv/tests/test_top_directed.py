@@ -25,10 +25,11 @@ TESTS = [
 
 # Known issues, kept in the suite: each case still runs.
 FREQUENCY_EDGE = (
-    "at 0.24 Rs the timing loop swings the synthesizer to +178 ppm during acquisition on a 0 ppm channel "
-    "and is still pulling back at lock; the pilot EVM of the first DD block is 23 %, above the 18.75 % "
-    "loss-of-lock limit, so the sequencer restarts at FRAME (cause EVM) 200 clocks after lock; every "
-    "unit matches its model"
+    "at 0.24 Rs the pilot EVM after lock is above the 18.75 % loss-of-lock limit and the sequencer "
+    "restarts at FRAME (cause EVM) before a whole output superframe: at +0.24 Rs the timing loop swings "
+    "the synthesizer to +178 ppm on a 0 ppm channel and is still pulling back at lock (EVM 23 %, restart "
+    "200 to 500 clocks after lock), at -0.24 Rs the restart comes 1.7 superframes after lock; all ten unit "
+    "boundaries matched their models in the +0.24 Rs run"
 )
 KNOWN = {
     "DeskewIOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xq)",
@@ -40,11 +41,13 @@ KNOWN = {
     "QuarterTurnSlips": (
         "the Y pilot of block 0 lies in the transition of the step on it and is not used, the step on "
         "block 1 adds a second quarter turn, and cpr flags the half turn at the next pilot as "
-        "uncorrectable, which restarts the sequencer at FRAME (cause SLIP)"
+        "uncorrectable; the sequencer restarts at FRAME (cause SLIP) and the cut superframe is a "
+        "framing error at the decoder"
     ),
     "InterpolatorSlipOnBlockBoundary": (
-        "an uncorrectable slip in DD holds mo_lol in zm_mon, and DD exits only without mo_lol, so the "
-        "sequencer stays in DD until its timeout"
+        "at 300 ppm cpr flags an uncorrectable slip (restart at FRAME, cause SLIP) before the "
+        "interpolator slips, and sync then drops the frame found while the timing loop sits at its "
+        "rail, so CAUSE reads FRAME from FOE when the slip counter moves"
     ),
 }
 
