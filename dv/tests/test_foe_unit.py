@@ -1,13 +1,26 @@
 """zm_foe unit checks."""
 
+import pytest
+
 from zmdv.sim import BUILDS, run
 
+TESTS = [
+    "exact_derotation",
+    "edge_and_sign_change",
+    "lock_on_steady_phase",
+    "first_training_symbol_unpaired",
+    "reset_mid_loop",
+    "clear_mid_loop",
+]
 
-def test_foe_unit():
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_foe_unit(testcase):
     run(
         "zm_foe",
         "foe.foe_tb",
         {"P": BUILDS["main"]["P"]},
         "foe_unit_main",
         filelists=("common/common.f", "foe/foe.f"),
+        testcase=testcase,
     )

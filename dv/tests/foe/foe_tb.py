@@ -162,8 +162,11 @@ async def exact_derotation(dut):
     dut._log.info("%d beats derotated exactly", len(sent))
 
 
-async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False):
-    """Drive framed beats with a given offset per superframe; return the word after each."""
+async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False, silent=False):
+    """Drive framed beats with a given offset per superframe; return the word after each.
+
+    With silent set, every training symbol but the first is zero and noiseless.
+    """
     await FallingEdge(dut.clk)
     start = offsets[0] + coarse_error
     dut.sy_corr_re.value = int(4000 * math.cos(2 * math.pi * start)) & 0xFFFFFFFF
@@ -200,6 +203,10 @@ async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False)
                 phase = (phase + turn) % 1.0
                 nx = complex(rng.gauss(0, noise), rng.gauss(0, noise))
                 ny = complex(rng.gauss(0, noise), rng.gauss(0, noise))
+                if silent and beat < B:
+                    nx = ny = 0
+                    if m > 0:
+                        sx = sy = 0
                 xs.append(sx * rot + nx)
                 ys.append(sy * rot + ny)
             dut.sy_valid.value = 1
@@ -249,6 +256,22 @@ async def lock_on_steady_phase(dut):
     dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
     assert mismatch is None, str(mismatch)
     assert words[1][1] == 1, f"no lock on a steady pilot error: {words}"
+
+
+@cocotb.test()
+async def first_training_symbol_unpaired(dut):
+    """The lag-1 sum starts at training symbol 1: trainings silent after their first symbol, against the model."""
+    await reset(dut, 3)
+    probe = boundary.Probe(dut, ["foe"], P).start()
+    rng = random.Random(13)
+    await run_channel(dut, [0.002] * 3, 3, 0.0, rng, silent=True)
+    probe.stop()
+
+    # both sums are zero here, so a first symbol paired with anything shows in the word
+    mismatch, summary = boundary.check("foe", probe.records, P)
+    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
+    assert mismatch is None, str(mismatch)
+    assert summary["freq"] > 3, "too few frequency updates compared"
 
 
 async def one_beat_passes_through(dut, rng):
