@@ -108,7 +108,12 @@ EVM block are cleared.
 * Uncorrectable slips: a ``cp_uncorrectable`` pulse sets the cause, which
   stays set until it is cleared by a state change or ``seq_clear``.
 
-``mo_lol`` is the registered OR of the three causes. This fast EVM check
+``mo_lol`` is the registered OR of the three causes.
+
+The reset ``EVM_MAX`` of 18.75 % stands for a pilot SNR of about 14.5 dB.
+Below that the EVM cause stays set, and the sequencer never leaves DD for
+LOCKED, so you must raise ``EVM_MAX`` to run a link at a lower SNR (for
+example ``0x80``, 50 %, for a QPSK link at 10 dB). This fast EVM check
 is separate from the SNR and EVM measurement below, which the host reads.
 
 The format used for the reference levels of the LOL check, the SNR and
@@ -223,7 +228,11 @@ the same clock, at most 64 clocks after the closing ``sof`` beat is at the
 unit input. Otherwise ``MON_MEAS_STATUS.BER_DROPS`` is incremented.
 
 The estimate is ``MON_BER_X / MON_BER_BITS``. In QPSK it estimates the
-BER of the data directly. In 16QAM it is taken on corner symbols only,
+BER of the data directly: the training symbols see the same noise as the
+data, so ``MON_BER_X + MON_BER_Y`` is a Poisson count whose mean is the
+data BER times ``2 * MON_BER_BITS``. The testbench holds the count of a
+window to the two-sided 99.9 % Poisson interval around the data BER that
+the decoder model counts over the locked superframes. In 16QAM it is taken on corner symbols only,
 which have two nearest neighbours instead of the average of three, so at
 a given SNR it reads about two thirds of the BER of random data. A window of ``2^15`` superframes holds up to ``2^23`` bits,
 so no count overflows.

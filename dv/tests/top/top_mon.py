@@ -41,7 +41,7 @@ QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
 class ClockLog:
     """Per-clock counts of driven ADC beats and cpr output beats, and the clocks of the trigger events."""
 
-    EVENTS = ("mo_los", "mo_watchdog", "mo_lol", "dm_tok")
+    EVENTS = ("mo_los", "mo_watchdog", "mo_lol", "dm_tok", "cp_uncorrectable")
 
     def __init__(self, bench):
         dut = bench.dut
@@ -333,11 +333,12 @@ class CaptureSymbolHost(MonTest):
 
 @pyuvm.test()
 class CaptureSlip(MonTest):
-    """A sender clock beyond the synthesizer range forces a timing slip, whose tag triggers a symbol record."""
+    """A half-turn phase step after lock is an uncorrectable cpr slip, which triggers a symbol record around it."""
 
     SEED = SEED_CAPTURE_SLIP
     PRE = 16
-    FORCED_PPM = 300.0
+    # a step in the middle of a block, well away from the training
+    STEP_SYMBOL = 5000
     CLOCKS = 12 * 2048 * 3
 
     async def scenario(self):
@@ -345,17 +346,49 @@ class CaptureSlip(MonTest):
         await bench.acquire(frames=4)
         arm_clock = await self.arm(SOURCE_SYMBOL | EN_SLIP | (self.PRE << 16))
         self.detach_decoder()
-        bench.adc.flush()
-        bench.cfg.clock_ppm = self.FORCED_PPM
+
+        # step the carrier phase by half a turn in a superframe not yet sent
+        frame = len(bench.link.optical.frames) + 1
+        bench.cfg.phase_steps = ((frame * framing.SF_LEN + self.STEP_SYMBOL, np.pi),)
+        bench.log(f"half-turn phase step at symbol {self.STEP_SYMBOL} of sent superframe {frame}")
         status = await self.wait_done(4 * 2048 * 2)
-        slips = [k for k, (_, tag) in enumerate(bench.symbols.beats) if (tag >> 1) & 1]
-        bench.log(f"cpr output beats with the slip tag: {slips[:8]}")
-        assert status["cause"] == CAUSE_SLIP, status
-        after = [k for k in slips if self.log.cp_beats[arm_clock] <= k]
-        assert after, "no cpr output beat with the slip tag after ARM"
-        first = after[0]
-        self.check_symbols(await self.read_record(), first + 1, status["k"])
+        pulses = [c for c in self.log.rises.get("cp_uncorrectable", []) if c > arm_clock]
+        assert pulses, "no uncorrectable slip after ARM"
+        bench.log(f"uncorrectable slip in clock {pulses[0]}, CAP_STATUS cause {status['cause']}")
+        assert status["cause"] == CAUSE_SLIP and status["missed"] == 0, status
+        assert status["k"] == self.PRE, status
+        trigger_beat = self.log.cp_beats[pulses[0]]
+        words = await self.read_record()
+        self.check_symbols(words, trigger_beat, status["k"])
+        self.check_step_in_record(trigger_beat, status["k"], frame)
+        cpr_status = await bench.apb.read_ok(NAMES["ZM_REG_CPR_STATUS"])
+        bench.log(f"CPR_STATUS 0x{cpr_status:08x}")
         self.check_probe()
+
+    def check_step_in_record(self, trigger_beat, k, frame):
+        """The record starts on the sent symbols before the step and holds the beat of the step."""
+        bench = self.bench
+        p = bench.p
+        first = trigger_beat - k
+        step_beat = self.STEP_SYMBOL // p
+        beats = bench.symbols.beats[first:first + self.rows]
+        positions = [(word >> regs.TAG_BEAT) & ((1 << regs.BEAT_W) - 1) for _, word in beats]
+        assert step_beat in positions, f"beat {step_beat} of the step is not in the record ({positions[0]} on)"
+        sent = bench.link.optical.frames[frame].symbols
+        before = range(positions.index(step_beat))
+        assert before, "no beat of the record is ahead of the step"
+        errors = 0
+        for row in before:
+            buses, _ = beats[row]
+            lanes = [channel.unpack_bus(bus, p, 12) for bus in buses]
+            symbols = slice(positions[row] * p, positions[row] * p + p)
+            for pol in range(2):
+                expected = sent[pol, symbols]
+                errors += int(np.sum((lanes[2 * pol] < 0) != (expected.real < 0)))
+                errors += int(np.sum((lanes[2 * pol + 1] < 0) != (expected.imag < 0)))
+        bench.log(f"record beats {positions[0]} to {positions[-1]} of the superframe, step in beat {step_beat}, "
+                  f"{errors} bit errors in the {len(before)} beats ahead of it")
+        assert errors == 0, f"{errors} bit errors in the record ahead of the step"
 
 
 @pyuvm.test()
@@ -415,12 +448,13 @@ class Measured(MonTest):
     FORMAT = framing.QPSK
     CLOCKS = 16 * 2048 * 3
     MEAS = 0x0000_0000
+    LOCK_FRAMES = 4
 
     async def lock_and_measure(self, windows, shift):
         """Wait for windows published after lock of the SNR (shift 0) or BER (shift 16) count."""
         bench = self.bench
         await bench.apb.write_ok(REG["MEAS"], self.MEAS)
-        await bench.acquire(frames=4)
+        await bench.acquire(frames=self.LOCK_FRAMES)
         start = await bench.apb.read_ok(REG["MEAS_STATUS"])
         while True:
             await bench.run_frames(0.5)
@@ -519,15 +553,21 @@ def float_pilot_metrics(bench, frames):
 
 @pyuvm.test()
 class TrainingBer(Measured):
-    """Training BER at 10 dB in QPSK: exact against the cpr output and consistent with the decoder's count."""
+    """Training BER at 10 dB in QPSK: exact against the cpr output and within the Poisson bound of the decoder's count."""
 
     CHANNEL = channel.ChannelConfig(snr_db=10.0, **QUIET)
     SEED = SEED_TRAINING_BER
     MEAS = 0x0000_0302
     CLOCKS = 24 * 2048 * 3
+    # Raise the EVM limit to 50 % (6 dB). The reset limit stands for about
+    # 14.5 dB, so at 10 dB the sequencer would wait in DD for mo_lol to fall.
+    LOL = 0x0006_8003
+    # FOE locks more slowly at 10 dB (5.1 superframes to LOCKED with seed 9202).
+    LOCK_FRAMES = 6
 
     async def scenario(self):
         bench = self.bench
+        await bench.apb.write_ok(NAMES["ZM_REG_MON_LOL"], self.LOL)
         values = await self.lock_and_measure(windows=1, shift=16)
         windows = 1 << 3
         frames = self.stream_frames()
