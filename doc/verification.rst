@@ -317,46 +317,59 @@ The first draw placed 30 rows across the units that existed then (rows 01
 to 30). zm_mon and zm_adapt were built later, and each got four rows from
 an appended draw restricted to it (rows 31 to 34 and 35 to 38). The units
 listed in ``dv/mutants/joined.txt`` run in CI. A unit joins once its own
-tests pass and each of its rows is killed or waived. The rows of demap name
-``test_top_acquire``, a top-level test, and wait for it.
+tests pass and each of its rows is killed or waived.
 
-The rows below were run in two runs. Rows 01, 06, 10, 12, 16, 09 and 13
-come from the first run, which named whole test files. The second run
-named only the P = 8 cases of the ingress, tr and mimo tests, which is
-what the table now holds.
+The table below gives the last result of each row and the test that
+killed it. The time is the wall-clock time of the row in its last run,
+build included, with other builds running on the same machine.
 
-==== ======= ============================================================================
-Row  Unit    Result
-==== ======= ============================================================================
-01   cdeq    killed by ``test_cdeq[8-identity]``
-03   ingress killed by ``test_ingress_residuals``
-06   cpr     killed by ``test_cpr_main``
-08   tr      survived, equivalent (eqy), waived
-09   foe     survived, equivalent, not waived
-10   cpr     killed by ``test_cpr_main``
-11   ingress survived, equivalent, not waived
-12   sync    killed by ``test_sync_unit``
-13   sync    survived, equivalent, not waived
-16   cdeq    killed by ``test_cdeq``
-17   ingress killed by ``test_ingress_residuals``
-18   tr      killed by ``test_tr_pull_in[200]``
-19   cdeq    killed by ``test_cdeq[8-overlap_save]``
-20   tr      killed by ``test_tr_pull_in[200]``
-21   mimo    killed by ``test_mimo_unit[main]``
-22   mimo    killed by ``test_mimo_unit[main]``
-23   cdeq    killed by ``test_cdeq[8-identity]``
-24   mimo    killed by ``test_mimo_unit[main]``
-25   foe     survived, equivalent, not waived
-26   cpr     killed by ``test_cpr_main``
-27   foe     killed by ``test_foe_atan``, added for this row
-28   cpr     survived, not yet killed
-30   foe     survived, not yet killed
-==== ======= ============================================================================
+==== ======= =========================== ===================================================== ======
+Row  Unit    Result                      Killed by                                             Time
+==== ======= =========================== ===================================================== ======
+01   cdeq    killed                      ``test_cdeq[8-identity]``
+03   ingress killed                      ``test_ingress_residuals``                            143 s
+06   cpr     killed                      ``test_cpr_main``
+08   tr      equivalent (eqy), waived
+09   foe     survived, equivalent
+10   cpr     killed                      ``test_cpr_main``
+11   ingress equivalent (eqy), waived
+12   sync    killed                      ``test_sync_unit``
+13   sync    survived, equivalent
+16   cdeq    killed                      ``test_cdeq``
+17   ingress killed                      ``test_ingress_residuals``                            141 s
+18   tr      killed                      ``test_tr_pull_in[8-200]``
+19   cdeq    killed                      ``test_cdeq[8-overlap_save]``
+20   tr      killed                      ``test_tr_pull_in[8-200]``
+21   mimo    killed                      ``test_mimo_unit[main]``
+22   mimo    killed                      ``test_mimo_unit[main]``
+23   cdeq    killed                      ``test_cdeq[8-identity]``
+24   mimo    killed                      ``test_mimo_unit[main]``
+25   foe     survived, equivalent
+26   cpr     killed                      ``test_cpr_main``
+27   foe     killed                      ``test_foe_atan``
+28   cpr     survived, undefined outputs
+29   demap   killed                      ``test_unit_against_model[demap-main]``               74 s
+30   foe     killed                      ``test_foe_unit[first_training_symbol_unpaired]``     83 s
+31   mon     killed                      ``test_mon_unit[main]`` (``a_pending_armed``)         90 s
+32   mon     killed                      ``test_mon_unit[main]``                               100 s
+33   mon     killed                      ``test_mon_unit[main]``                               102 s
+34   mon     killed                      ``test_mon_unit[main]``                               101 s
+==== ======= =========================== ===================================================== ======
 
-The rows of ``common`` and ``ctl`` (02, 04, 05, 07, 14, 15) run in CI as
-before, and row 29 (demap) has not been run.
+The rows of ``common`` and ``ctl`` (02, 04, 05, 07, 14, 15) run in CI,
+and so do the rows of adapt (35 to 38).
 
-Five rows survive because they cannot change what the unit does:
+Row 29 names the unit check of zm_demap against its model in place of
+``test_top_acquire``, because the unit check kills it in about a minute
+without a top-level build. Row 30 is killed by a foe case written for
+it: trainings that are silent after their first symbol, where both
+training sums are zero, so a first symbol paired with anything but zero
+moves the frequency word, and the unit is compared with its model every
+clock. The foe cases run one by one, so a row names only the case that
+kills it.
+
+Six rows survive or are waived because they cannot change what the unit
+does at its ports:
 
 * Row 08 shifts the tr lock threshold right with ``>>`` in place of
   ``>>>``. The threshold is built with a zero sign bit, so both shifts give
@@ -364,8 +377,10 @@ Five rows survive because they cannot change what the unit does:
   equivalent (``dv/mutants/equiv/08.eqy``).
 * Row 11 weakens the Gram-Schmidt busy flag of ``zm_ingress_pol``. Only
   the bound checker reads that flag, and a weaker flag cannot make its
-  assertion fail. An eqy run on zm_ingress did not finish its
-  partitioning within 40 minutes on the shared machine.
+  assertion fail. eqy flattens zm_ingress at P = 4, where the flag is
+  dead logic in both versions, and proves them equivalent in 3,627
+  partitions in about 10 minutes with four jobs
+  (``dv/mutants/equiv/11.eqy``).
 * Rows 09 and 25 set the enable and close pipes of the foe training
   estimator to ones on a clear instead of zeros. Both pipes are cleared
   together and shift in step, and an estimate is evaluated only where both
@@ -375,23 +390,19 @@ Five rows survive because they cannot change what the unit does:
   beat after a clear, and the correlator discards the first
   ``HIST_BEATS + 1`` beats after a clear, so that differential is never in
   a window that is evaluated.
+* Row 28 opens every slot of the cpr hold on a restart without a beat
+  instead of closing it. Only the beats in the hold at the restart are
+  affected, and the cpr specification leaves the outputs of the beats
+  inside the unit at a clear undefined, so no check of the specified
+  behaviour can fail.
 
-Only row 08 is waived. Rows 09, 11, 13 and 25 were shown equivalent by
-reasoning only, not with eqy or mcy, and no test can kill them. At most
-two rows can be waived, so at most one of them can join row 08 once eqy
-proves it.
-
-Rows 28 and 30 survive and are not equivalent. Row 28 opens every slot of
-the cpr hold on a restart instead of closing it, and row 30 pairs the
-first training symbol of foe with a symbol of all ones instead of zero.
-Neither ``test_cpr_main`` nor ``test_foe_unit`` checks the result bit for
-bit over a restart or a training estimate, and neither does the unit
-check against the model (``test_model_rtl``), which was also run against
-both rows. Each needs a new test.
-
-ingress, foe, sync and cpr therefore stay out of CI. cdeq, tr, mimo and
-adapt (which has no row) join ``common`` and ``ctl``.
-You prove the waived rows again with ``dv/mutants/run.py --equiv``.
+Rows 08 and 11 are waived, which is the limit of two. Rows 09, 13 and 25
+were shown equivalent by reasoning only, and row 28 changes only
+undefined outputs. No test can kill them, and no waiver is left, so foe,
+sync and cpr stay out of CI. ingress, demap and mon join cdeq, tr, mimo,
+adapt, ``common`` and ``ctl``.
+You prove the waived rows again with ``dv/mutants/run.py --equiv``, which
+runs eqy with ``--jobs`` make jobs.
 
 run.py never runs a row whose old text has left its line. It reports the
 row as ``moved to N``, as ``moved, K candidates`` when the text is on

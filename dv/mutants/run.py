@@ -125,7 +125,7 @@ def run_row(row, timeout, keep):
     return row, result, time.monotonic() - start
 
 
-def run_equiv(row, timeout):
+def run_equiv(row, timeout, jobs):
     """Prove a waived row equivalent to the design with its eqy file."""
     folder = WORK / row["id"]
     moved = apply_mutant(row, folder)
@@ -139,7 +139,11 @@ def run_equiv(row, timeout):
     start = time.monotonic()
     with open(folder / "eqy.log", "w") as out:
         process = subprocess.Popen(
-            ["eqy", "-f", eqy_file.name], cwd=folder, stdout=out, stderr=subprocess.STDOUT, start_new_session=True
+            ["eqy", "-j", str(jobs), "-f", eqy_file.name],
+            cwd=folder,
+            stdout=out,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
         )
         try:
             code = process.wait(timeout=timeout)
@@ -200,7 +204,7 @@ def main():
         failed = []
         for row in [row for row in rows if row["id"] in waived]:
             print(f"mutants: {row['id']} eqy dv/mutants/equiv/{row['id']}.eqy", flush=True)
-            row, result, seconds = run_equiv(row, args.timeout)
+            row, result, seconds = run_equiv(row, args.timeout, args.jobs)
             print(f"mutants: {row['id']} {row['unit']:8s} {result} {seconds:6.0f} s", flush=True)
             if result != "equivalent":
                 failed.append(row["id"])
