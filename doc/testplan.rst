@@ -189,9 +189,9 @@ pilot SNR and EVM              published MSE equal to the pilot errors of the   
 training BER estimate          published errors equal to the training errors of  ``TrainingBer``                              written
                                the cpr output over the same eight superframes,
                                count within the 99.9 % Poisson interval of the
-                               decoder's data BER, QPSK at 10 dB with
-                               ``MON_LOL.EVM_MAX`` at 50 %, lock within six
-                               superframes
+                               decoder's data BER, QPSK acquired at 10 dB
+                               with ``MON_LOL.EVM_MAX`` at 50 % within six
+                               superframes and measured at 8 dB
 zm_mon against its model       every output, register and window answer of the   ``test_mon_against_model`` (P = 8 and 64),   written
                                unit under random traffic, captures, commands,    every top-level mon test
                                rebases, format tokens and a reset
@@ -267,8 +267,8 @@ blind tests                    every case passes except ``SopAfterDgd`` and ``So
 reconfiguration tests          every case passes
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
 monitor tests                  every case passes; ``TrainingBer`` locks after 5.1 superframes
-                               at 10 dB and counts 0 training errors in 2,048 bits against a
-                               data BER of 1.1e-3 (interval 0 to 9)
+                               at 10 dB and, at 8 dB, counts 20 training errors in 2,048 bits
+                               against a data BER of 9.3e-3 (interval 6 to 35)
 directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others are expected
                                failures, each with its cause
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors

@@ -455,6 +455,7 @@ class Measured(MonTest):
         bench = self.bench
         await bench.apb.write_ok(REG["MEAS"], self.MEAS)
         await bench.acquire(frames=self.LOCK_FRAMES)
+        self.after_lock()
         start = await bench.apb.read_ok(REG["MEAS_STATUS"])
         while True:
             await bench.run_frames(0.5)
@@ -469,6 +470,9 @@ class Measured(MonTest):
         drops = [((values["MEAS_STATUS"] >> k) - (start >> k)) & 0xFF for k in (8, 24)]
         assert max(drops) <= 1, f"windows dropped after lock: SNR {drops[0]}, BER {drops[1]}"
         return values
+
+    def after_lock(self):
+        pass
 
     def stream_frames(self):
         symbols, beat_index = self.bench.symbols.symbols()
@@ -553,7 +557,7 @@ def float_pilot_metrics(bench, frames):
 
 @pyuvm.test()
 class TrainingBer(Measured):
-    """Training BER at 10 dB in QPSK: exact against the cpr output and within the Poisson bound of the decoder's count."""
+    """Training BER at 8 dB in QPSK: exact against the cpr output and within the Poisson bound of the decoder's count."""
 
     CHANNEL = channel.ChannelConfig(snr_db=10.0, **QUIET)
     SEED = SEED_TRAINING_BER
@@ -564,6 +568,17 @@ class TrainingBer(Measured):
     LOL = 0x0006_8003
     # FOE locks more slowly at 10 dB (5.1 superframes to LOCKED with seed 9202).
     LOCK_FRAMES = 6
+    # acquire at 10 dB, then measure at 8 dB, where the count is about 12
+    MEASURE_SNR_DB = 8.0
+
+    def after_lock(self):
+        """Lower the channel SNR from the next ADC beat on."""
+        bench = self.bench
+        bench.adc.flush()
+        adc = bench.link.adc
+        adc.noise_std = np.sqrt(10.0 ** (-self.MEASURE_SNR_DB / 10.0))
+        self.change_frame = int((adc.time - bench.link.optical.delay) / 2) // framing.SF_LEN
+        bench.log(f"channel SNR {self.MEASURE_SNR_DB} dB from sent superframe {self.change_frame}")
 
     async def scenario(self):
         bench = self.bench
@@ -587,13 +602,17 @@ class TrainingBer(Measured):
         counted = []
         for index, frame in enumerate(bench.decoder.frames):
             if frame["beats"] == bench.beats_per_frame:
-                counted.append(bench.decoder.compare(bench.link.optical.frames, index)[1])
+                sent, frame_ber = bench.decoder.compare(bench.link.optical.frames, index)
+                if sent > self.change_frame:
+                    counted.append(frame_ber)
+        assert counted, "no whole superframe left after the SNR change"
         data_ber = float(np.mean(counted))
         estimate = (values["BER_X"] + values["BER_Y"]) / (2 * values["BER_BITS"])
         expected = data_ber * 2 * values["BER_BITS"]
         low, high = poisson_interval(expected)
         bench.log(f"training BER estimate {estimate:.2e} ({values['BER_X'] + values['BER_Y']} errors in "
-                  f"{2 * values['BER_BITS']} bits), data BER counted by the decoder {data_ber:.2e} "
+                  f"{2 * values['BER_BITS']} bits), data BER counted by the decoder over {len(counted)} "
+                  f"superframes {data_ber:.2e}, white noise {float(channel.awgn_ber(framing.QPSK, self.MEASURE_SNR_DB)):.2e} "
                   f"(worst superframe {ber:.2e}); 99.9 % interval of the count {low} to {high}")
         assert low <= values["BER_X"] + values["BER_Y"] <= high, "training BER estimate off the counted BER"
         self.check_probe()
