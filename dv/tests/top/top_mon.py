@@ -568,7 +568,7 @@ class TrainingBer(Measured):
     LOL = 0x0006_8003
     # FOE locks more slowly at 10 dB (5.1 superframes to LOCKED with seed 9202).
     LOCK_FRAMES = 6
-    # acquire at 10 dB, then measure at 8 dB, where the count is about 12
+    # acquire at 10 dB, then measure at 8 dB, where a window counts about 20 errors
     MEASURE_SNR_DB = 8.0
 
     def after_lock(self):
