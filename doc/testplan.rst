@@ -190,7 +190,7 @@ training BER estimate          published errors equal to the training errors of 
                                the cpr output over the same eight superframes,
                                count within the 99.9 % Poisson interval of the
                                decoder's data BER, QPSK acquired at 10 dB
-                               with ``MON_LOL.EVM_MAX`` at 50 % within six
+                               with ``MON_LOL.EVM_MAX`` at 50 % within four
                                superframes and measured at 8 dB
 zm_mon against its model       every output, register and window answer of the   ``test_mon_against_model`` (P = 8 and 64),   written
                                unit under random traffic, captures, commands,    every top-level mon test
@@ -266,9 +266,9 @@ blind tests                    every case passes except ``SopAfterDgd`` and ``So
                                (the fine frequency loop never locks under 1 Mrad/s)
 reconfiguration tests          every case passes
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
-monitor tests                  every case passes; ``TrainingBer`` locks after 5.1 superframes
-                               at 10 dB and, at 8 dB, counts 20 training errors in 2,048 bits
-                               against a data BER of 9.3e-3 (interval 6 to 35)
+monitor tests                  every case passes; ``TrainingBer`` locks after 3.8 superframes
+                               at 10 dB and, at 8 dB, counts 21 training errors in 2,048 bits
+                               against a data BER of 9.1e-3 (interval 6 to 34)
 directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others are expected
                                failures, each with its cause
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors

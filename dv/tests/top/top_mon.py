@@ -448,13 +448,12 @@ class Measured(MonTest):
     FORMAT = framing.QPSK
     CLOCKS = 16 * 2048 * 3
     MEAS = 0x0000_0000
-    LOCK_FRAMES = 4
 
     async def lock_and_measure(self, windows, shift):
         """Wait for windows published after lock of the SNR (shift 0) or BER (shift 16) count."""
         bench = self.bench
         await bench.apb.write_ok(REG["MEAS"], self.MEAS)
-        await bench.acquire(frames=self.LOCK_FRAMES)
+        await bench.acquire(frames=4)
         self.after_lock()
         start = await bench.apb.read_ok(REG["MEAS_STATUS"])
         while True:
@@ -566,8 +565,6 @@ class TrainingBer(Measured):
     # Raise the EVM limit to 50 % (6 dB). The reset limit stands for about
     # 14.5 dB, so at 10 dB the sequencer would wait in DD for mo_lol to fall.
     LOL = 0x0006_8003
-    # FOE locks more slowly at 10 dB (5.1 superframes to LOCKED with seed 9202).
-    LOCK_FRAMES = 6
     # acquire at 10 dB, then measure at 8 dB, where a window counts about 20 errors
     MEASURE_SNR_DB = 8.0
 
