@@ -232,10 +232,11 @@ BER of the data directly: the training symbols see the same noise as the
 data, so ``MON_BER_X + MON_BER_Y`` is a Poisson count whose mean is the
 data BER times ``2 * MON_BER_BITS``. The testbench holds the count of a
 window to the two-sided 99.9 % Poisson interval around the data BER that
-the decoder model counts over the locked superframes. In 16QAM it is taken on corner symbols only,
-which have two nearest neighbours instead of the average of three, so at
-a given SNR it reads about two thirds of the BER of random data. A window of ``2^15`` superframes holds up to ``2^23`` bits,
-so no count overflows.
+the decoder model counts over the superframes at the same SNR. In 16QAM
+the estimate is taken on corner symbols only, which have two nearest
+neighbours instead of the average of three, so at a given SNR it reads
+about two thirds of the BER of random data. A window of ``2^15``
+superframes holds up to ``2^23`` bits, so no count overflows.
 
 Frequency readout
 -----------------
