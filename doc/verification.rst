@@ -354,10 +354,15 @@ Row  Unit    Result                      Killed by                              
 32   mon     killed                      ``test_mon_unit[main]``                               100 s
 33   mon     killed                      ``test_mon_unit[main]``                               102 s
 34   mon     killed                      ``test_mon_unit[main]``                               101 s
+35   adapt   killed                      ``test_adapt_unit.py``                                564 s
+36   adapt   killed                      ``test_adapt_unit.py``                                565 s
+37   adapt   killed                      ``test_adapt_unit.py``                                310 s
+38   adapt   killed                      ``test_adapt_unit.py``                                609 s
 ==== ======= =========================== ===================================================== ======
 
-The rows of ``common`` and ``ctl`` (02, 04, 05, 07, 14, 15) run in CI,
-and so do the rows of adapt (35 to 38).
+The rows of ``common`` and ``ctl`` (02, 04, 05, 07, 14, 15) run in CI
+too. The adapt rows name the whole adapt unit test file, whose three cases
+take most of their time.
 
 Row 29 names the unit check of zm_demap against its model in place of
 ``test_top_acquire``, because the unit check kills it in about a minute
