@@ -24,19 +24,31 @@ TESTS = [
 
 
 # Known issues, kept in the suite: each case still runs.
-NO_WHOLE_FRAME = "locks, but no whole output superframe reaches the decoder after lock"
+FREQUENCY_EDGE = (
+    "at 0.24 Rs the pilot EVM after lock is above the 18.75 % loss-of-lock limit and the sequencer "
+    "restarts at FRAME (cause EVM) before a whole output superframe: at +0.24 Rs the timing loop swings "
+    "the synthesizer to +178 ppm on a 0 ppm channel and is still pulling back at lock (EVM 23 %, restart "
+    "200 to 500 clocks after lock), at -0.24 Rs the restart comes 1.7 superframes after lock; all ten unit "
+    "boundaries matched their models in the +0.24 Rs run"
+)
 KNOWN = {
     "DeskewIOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xq)",
     "DeskewQOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xi)",
-    "FrequencyEdgeUp": NO_WHOLE_FRAME,
-    "FrequencyEdgeDown": NO_WHOLE_FRAME,
-    "FrequencySignChange": NO_WHOLE_FRAME,
+    "FrequencyEdgeUp": FREQUENCY_EDGE,
+    "FrequencyEdgeDown": FREQUENCY_EDGE,
+    "FrequencySignChange": FREQUENCY_EDGE,
     "SwappedPolarization": "no lock within four superframes (sequencer in FRAME)",
-    "QuarterTurnSlips": "one whole output superframe of the four the check needs",
-    "InterpolatorSlipOnBlockBoundary": "no relock within five superframes after the slip (sequencer in DD)",
-    "LosAllZero": NO_WHOLE_FRAME,
-    "LosValidLow": NO_WHOLE_FRAME,
-    "SaturatedInput": NO_WHOLE_FRAME,
+    "QuarterTurnSlips": (
+        "the Y pilot of block 0 lies in the transition of the step on it and is not used, the step on "
+        "block 1 adds a second quarter turn, and cpr flags the half turn at the next pilot as "
+        "uncorrectable; the sequencer restarts at FRAME (cause SLIP) and the cut superframe is a "
+        "framing error at the decoder"
+    ),
+    "InterpolatorSlipOnBlockBoundary": (
+        "at 300 ppm cpr flags an uncorrectable slip (restart at FRAME, cause SLIP) before the "
+        "interpolator slips, and sync then drops the frame found while the timing loop sits at its "
+        "rail, so CAUSE reads FRAME from FOE when the slip counter moves"
+    ),
 }
 
 
