@@ -19,6 +19,8 @@ from zmdv.model import chain, frame, fxp
 from zmdv.sim import params_from_env
 
 CLOCKS = int(os.environ.get("ZM_MODEL_CLOCKS", "600"))
+# clocks from a regressor export to its beat at the mimo output, the foe output and the cpr output before the hold
+ADAPT_LEAD = {"mi": 12, "fo": 20, "cp_pre": 42}
 
 
 class Stimulus:
@@ -31,6 +33,33 @@ class Stimulus:
         self.config = dict(chain.RESET_CONFIG)
         self.config.update({"cm_pend_taps": ntaps, "cm_pend_nphase": nphases})
         self.config["seq_state"] = {"cpr": 8, "demap": 8, "foe": 5, "sync": 8, "mon": 8}.get(unit, 2)
+        self.later = {}
+
+    def flush(self):
+        """Drop the beats in flight, as a reset of the whole chain does."""
+        self.later = {}
+
+    def adapt_beat(self, clock, valid, token):
+        """Schedule one beat through the chain: regressors now, then mimo, foe and cpr in that order."""
+        nadapt = min(self.p, 16)
+        rng = self.rng
+        rec = {"mi_reg_valid": valid}
+        if valid:
+            regressors = self.lanes(nadapt * self.ntaps)
+            rec.update({f"mi_reg_{b}": v for b, v in zip(frame.BUS_NAMES, regressors)})
+            tag = self.symbol_tag(token)
+            mimo = {"mi_valid": 1, "mi_tag": tag}
+            mimo.update({f"mi_{b}": v for b, v in zip(frame.BUS_NAMES, self.lanes(self.p))})
+            foe = {"fo_valid": 1, "fo_phase": fxp.pack(rng.integers(0, 1024, nadapt), 10)}
+            cpr = {"cp_pre_valid": 1, "cp_pre_tag": tag,
+                   "cp_pre_phase_x": fxp.pack(rng.integers(0, 1024, self.p), 10),
+                   "cp_pre_phase_y": fxp.pack(rng.integers(0, 1024, self.p), 10)}
+            cpr.update({f"cp_pre_{b}": v for b, v in zip(frame.BUS_NAMES, self.lanes(self.p))})
+            for stage, fields in (("mi", mimo), ("fo", foe), ("cp_pre", cpr)):
+                self.later.setdefault(clock + ADAPT_LEAD[stage], {}).update(fields)
+        rec.update({"mi_valid": 0, "mi_tag": 0, "fo_valid": 0, "cp_pre_valid": 0, "cp_pre_tag": 0})
+        rec.update(self.later.pop(clock, {}))
+        return rec
 
     def lanes(self, count, width=fxp.SW, scale=700):
         high = min(scale, (1 << (width - 1)) - 1)
@@ -76,10 +105,13 @@ class Stimulus:
                                 "ad_trk_im": fxp.pack(rng.integers(-3000, 3000, 4), 16)})
         else:
             prefix = {"sync": "mi", "foe": "sy", "cpr": "fo", "demap": "cp", "mon": "cp", "adapt": "mi"}[unit]
-            buses = self.lanes(self.p)
-            rec[f"{prefix}_valid"] = valid
-            rec[f"{prefix}_tag"] = self.symbol_tag(token) if valid else 0
-            rec.update({f"{prefix}_{b}": v for b, v in zip(frame.BUS_NAMES, buses)})
+            if unit == "adapt":
+                rec.update(self.adapt_beat(clock, valid, token))
+            else:
+                buses = self.lanes(self.p)
+                rec[f"{prefix}_valid"] = valid
+                rec[f"{prefix}_tag"] = self.symbol_tag(token) if valid else 0
+                rec.update({f"{prefix}_{b}": v for b, v in zip(frame.BUS_NAMES, buses)})
             if unit == "cpr":
                 rec.update({"sy_quad_valid": int(rng.random() < 0.01), "sy_quad_x": lane & 3, "sy_quad_y": 3 - (lane & 3)})
             if unit == "foe":
@@ -131,6 +163,7 @@ async def drive_and_check(dut, unit):
         rec = stimulus.clock(clock)
         # Upstream units share the reset, so only the ADC side can be valid while it is low.
         if clock < 2 or in_reset:
+            stimulus.flush()
             for name in rec:
                 if name.endswith("_valid") and name != "adc_valid":
                     rec[name] = 0

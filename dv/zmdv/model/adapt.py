@@ -42,6 +42,9 @@ class AdaptModel(UnitModel):
         "mi_valid", "mi_tag", "cm_pend_taps", "cfg_ctrl", "cfg_adapt_ctrl",
         "seq_clear", "seq_reseed", "sy_swap_req", "sy_yshift_req", "sy_yshift_dir",
         "ad_win_req", "ad_win_we", "ad_win_addr", "ad_win_wdata",
+        "mi_reg_valid", "mi_reg_xi", "mi_reg_xq", "mi_reg_yi", "mi_reg_yq", "fo_valid", "fo_phase",
+        "cp_pre_valid", "cp_pre_xi", "cp_pre_xq", "cp_pre_yi", "cp_pre_yq", "cp_pre_phase_x", "cp_pre_phase_y",
+        "cp_pre_tag",
     )
     OUTPUTS = {
         "taps": ("ad_taps_load", ("ad_taps_re", "ad_taps_im", "ad_taps_mark", "ad_reseed_done")),
