@@ -129,23 +129,32 @@ Modes
 ~~~~~
 
 The unit registers ``seq_state`` once, and S below is that registered
-state. The blind error kind (CMA or RDE) and whether the beat drives the
-tracker and rotation loops are decided with the S of the clock in which
-the beat is on ``mi_*``. The FIR error source is decided with the S of
+state. The blind error kind of the FIR (CMA or RDE) and whether the beat
+drives the tracker and rotation loops are decided with the S of the clock
+in which the beat is on ``mi_*``. The FIR error source is decided with the S of
 the clock in which the error enters the back-rotation (t + 5 for a blind
 error, t + 6 for a decision error, see Timing), so in a clock where S
 names the decision error only decision errors enter. With the format F
 of the beat (16QAM or QPSK, see Step sizes and format):
 
 ========================= ============== ===================== =======================
-S                         FIR error      Blind error           Tracker and rotation
+S                         FIR error      Blind error of FIR    Tracker and rotation
 ========================= ============== ===================== =======================
 IDLE, WAIT                none           --                    no update
-CMA, FRAME                blind          CMA                   updated
-FOE, CPR, RDE             blind          RDE if F is 16QAM,    updated
+CMA, FRAME                blind          CMA                   CMA error
+FOE, CPR, RDE             blind          RDE if F is 16QAM,    CMA error
                                          otherwise CMA
-DD, LOCKED                decision       as in FOE             updated
+DD, LOCKED                decision       --                    CMA error
 ========================= ============== ===================== =======================
+
+The tracker and rotation loops take the CMA error in every mode, with the
+radius of the beat's format. The RDE error decides each symbol's ring
+from the output that it corrects, so under a rotating polarization the
+crosstalk moves symbols across the ring boundaries and the decided rings
+follow the rotated state instead of pulling it back. On the accuracy
+channel of the test plan (16QAM, 18 dB, 1 Mrad/s SOP rotation) the float
+receiver loses the polarization with the RDE error in these two loops
+and tracks it with the CMA error.
 
 Nothing is updated while ``CTRL.ADAPT_EN`` is low or while the unit is
 suspended (see Suspension). ``ADAPT_CTRL.FIR_EN``, ``TRK_EN`` and
@@ -264,8 +273,9 @@ Tracker update
 
 On every valid mimo output beat in a tracker mode (S is CMA to LOCKED in
 the clock of the beat), per lane k, with the
-output symbols x and y and the blind error's dq values of both
-polarizations:
+output symbols x and y and the CMA dq values of both polarizations
+(the dq of the Blind error section with the CMA radius R, whatever the
+mode):
 
 ::
 
@@ -283,8 +293,8 @@ M of the product is the working matrix of the clock in the timing table.
 Rotation update
 ~~~~~~~~~~~~~~~
 
-On the same beats, with the blind errors e (before the tracker) and the
-centre-tap regressors ``u(k) = mi_reg(k, C)`` of both polarizations of
+On the same beats, with the CMA errors e (before the tracker, formed as in
+Blind error with the CMA radius) and the centre-tap regressors ``u(k) = mi_reg(k, C)`` of both polarizations of
 the same beat:
 
 ::

@@ -286,6 +286,10 @@ module zm_adapt #(
   wire [LANES_W-1:0] ad_bl_ex_im;
   wire [LANES_W-1:0] ad_bl_ey_re;
   wire [LANES_W-1:0] ad_bl_ey_im;
+  wire [LANES_W-1:0] ad_bl_cx_re;
+  wire [LANES_W-1:0] ad_bl_cx_im;
+  wire [LANES_W-1:0] ad_bl_cy_re;
+  wire [LANES_W-1:0] ad_bl_cy_im;
   wire ad_bl_grad_valid;
   wire [4*16-1:0] ad_bl_grad_re;
   wire [4*16-1:0] ad_bl_grad_im;
@@ -307,6 +311,10 @@ module zm_adapt #(
       .bl_ex_im     (ad_bl_ex_im),
       .bl_ey_re     (ad_bl_ey_re),
       .bl_ey_im     (ad_bl_ey_im),
+      .bl_cx_re     (ad_bl_cx_re),
+      .bl_cx_im     (ad_bl_cx_im),
+      .bl_cy_re     (ad_bl_cy_re),
+      .bl_cy_im     (ad_bl_cy_im),
       .bl_grad_valid(ad_bl_grad_valid),
       .bl_grad_re   (ad_bl_grad_re),
       .bl_grad_im   (ad_bl_grad_im)
@@ -450,10 +458,10 @@ module zm_adapt #(
       .clk          (clk),
       .rst_n        (rst_n),
       .rt_valid     (ad_bl_err_valid && ad_bl_side_err[0]),
-      .rt_ex_re     (ad_bl_ex_re),
-      .rt_ex_im     (ad_bl_ex_im),
-      .rt_ey_re     (ad_bl_ey_re),
-      .rt_ey_im     (ad_bl_ey_im),
+      .rt_ex_re     (ad_bl_cx_re),
+      .rt_ex_im     (ad_bl_cx_im),
+      .rt_ey_re     (ad_bl_cy_re),
+      .rt_ey_im     (ad_bl_cy_im),
       .rt_ux_re     (ad_centre_reg[0*LANES_W+:LANES_W]),
       .rt_ux_im     (ad_centre_reg[1*LANES_W+:LANES_W]),
       .rt_uy_re     (ad_centre_reg[2*LANES_W+:LANES_W]),

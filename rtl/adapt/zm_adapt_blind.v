@@ -19,6 +19,10 @@ module zm_adapt_blind #(
     output reg  [NADAPT*12-1:0] bl_ex_im,
     output reg  [NADAPT*12-1:0] bl_ey_re,
     output reg  [NADAPT*12-1:0] bl_ey_im,
+    output reg  [NADAPT*12-1:0] bl_cx_re,
+    output reg  [NADAPT*12-1:0] bl_cx_im,
+    output reg  [NADAPT*12-1:0] bl_cy_re,
+    output reg  [NADAPT*12-1:0] bl_cy_im,
 
     output wire            bl_grad_valid,
     output wire [4*16-1:0] bl_grad_re,
@@ -92,8 +96,10 @@ module zm_adapt_blind #(
       reg x_low_s2, x_high_s2, y_low_s2, y_high_s2;
       reg signed [PW_W-1:0] y01_re_s2, y01_im_s2;
       reg signed [Q_W-1:0] dqx_s3, dqy_s3;
+      reg signed [Q_W-1:0] dcx_s3, dcy_s3;
       reg signed [Q_W-1:0] y00_s3, y11_s3, y01_re_s3, y01_im_s3, y10_im_s3;
       reg signed [EP_W-1:0] exr_s4, exi_s4, eyr_s4, eyi_s4;
+      reg signed [EP_W-1:0] cxr_s4, cxi_s4, cyr_s4, cyi_s4;
       reg signed [Z_W-1:0] z_s4[0:GRADS-1];
 
       wire signed [D_W-1:0] dx_s2;
@@ -148,6 +154,8 @@ module zm_adapt_blind #(
       always @(posedge clk) begin
         dqx_s3 <= sat_d(dx_s2 >>> 6);
         dqy_s3 <= sat_d(dy_s2 >>> 6);
+        dcx_s3 <= sat_d(dx_cma_s2 >>> 6);
+        dcy_s3 <= sat_d(dy_cma_s2 >>> 6);
         y00_s3 <= round7(pw_x_s2);
         y11_s3 <= round7(pw_y_s2);
         y01_re_s3 <= round7(y01_re_s2);
@@ -159,26 +167,34 @@ module zm_adapt_blind #(
         yq_s3 <= yq_s2;
       end
 
-      // error and gradient products
+      // error and gradient products, the tracker on the CMA distance
       always @(posedge clk) begin
         exr_s4  <= xi_s3 * dqx_s3;
         exi_s4  <= xq_s3 * dqx_s3;
         eyr_s4  <= yi_s3 * dqy_s3;
         eyi_s4  <= yq_s3 * dqy_s3;
-        z_s4[0] <= dqx_s3 * y00_s3;
-        z_s4[1] <= dqx_s3 * y01_re_s3;
-        z_s4[2] <= dqx_s3 * y01_im_s3;
-        z_s4[3] <= dqy_s3 * y01_re_s3;
-        z_s4[4] <= dqy_s3 * y10_im_s3;
-        z_s4[5] <= dqy_s3 * y11_s3;
+        cxr_s4  <= xi_s3 * dcx_s3;
+        cxi_s4  <= xq_s3 * dcx_s3;
+        cyr_s4  <= yi_s3 * dcy_s3;
+        cyi_s4  <= yq_s3 * dcy_s3;
+        z_s4[0] <= dcx_s3 * y00_s3;
+        z_s4[1] <= dcx_s3 * y01_re_s3;
+        z_s4[2] <= dcx_s3 * y01_im_s3;
+        z_s4[3] <= dcy_s3 * y01_re_s3;
+        z_s4[4] <= dcy_s3 * y10_im_s3;
+        z_s4[5] <= dcy_s3 * y11_s3;
       end
 
-      // round the error to the symbol scale
+      // round the errors to the symbol scale
       always @(posedge clk) begin
         bl_ex_re[lane*SW+:SW] <= round14(exr_s4);
         bl_ex_im[lane*SW+:SW] <= round14(exi_s4);
         bl_ey_re[lane*SW+:SW] <= round14(eyr_s4);
         bl_ey_im[lane*SW+:SW] <= round14(eyi_s4);
+        bl_cx_re[lane*SW+:SW] <= round14(cxr_s4);
+        bl_cx_im[lane*SW+:SW] <= round14(cxi_s4);
+        bl_cy_re[lane*SW+:SW] <= round14(cyr_s4);
+        bl_cy_im[lane*SW+:SW] <= round14(cyi_s4);
       end
 
       for (grad = 0; grad < GRADS; grad = grad + 1) begin : g_grad

@@ -375,6 +375,42 @@ async def rotation_update(dut):
     unit.log(f"rotation after {count} beats: {loads[-1][2]} {loads[-1][3]}")
 
 
+@cocotb.test()
+async def loops_take_cma_in_rde_mode(dut):
+    """16QAM in the RDE state: one beat steps the tracker and the rotation by the CMA error, not the RDE error."""
+    unit = Unit(dut)
+    await unit.start(adapt_ctrl=TRK_EN | ROT_EN, state=adapt.SEQ_RDE)
+    dut.cm_pend_format.value = unit.static["cm_pend_format"] = adapt.QAM16
+    symbols, regs4 = unit.symbols(1000), unit.regressors()
+
+    # the token on the beat commits 16QAM for its blind error
+    unit.beat(40, symbols, regs4, tag=1)
+    await unit.wait_until(80)
+    x, y = lane_pairs(symbols, unit.lanes)
+    ux = (regs4[0][:, unit.centre], regs4[1][:, unit.centre])
+    uy = (regs4[2][:, unit.centre], regs4[3][:, unit.centre])
+    taps_re, taps_im = unit.reset_accumulators()
+    g_re, g_im = adapt.detector_response(adapt.acc_value(taps_re), adapt.acc_value(taps_im), unit.ntaps)
+    q_re, q_im = adapt.rotation_q(*IDENTITY, g_re, g_im)
+
+    def expected(mode):
+        ex, ey = adapt.blind_error(*x, mode, adapt.QAM16), adapt.blind_error(*y, mode, adapt.QAM16)
+        trk = adapt.matrix_write(IDENTITY[0] << 8, IDENTITY[1] << 8,
+                                 *adapt.tracker_step(x, y, ex[2], ey[2], *IDENTITY, unit.lanes_log2), MU_TRK)
+        rot = adapt.matrix_write(IDENTITY[0] << 8, IDENTITY[1] << 8,
+                                 *adapt.rotation_step(ex[:2], ey[:2], ux, uy, q_re, q_im, *IDENTITY,
+                                                      unit.lanes_log2), MU_TRK)
+        return [(adapt.acc_value(re), adapt.acc_value(im)) for re, im in (trk, rot)]
+
+    cma, rde = expected(adapt.LOOP_MODE), expected(adapt.MODE_RDE)
+    assert any(not np.array_equal(c[0], r[0]) for c, r in zip(cma, rde)), "stimulus does not tell CMA from RDE"
+    for name, (re, im) in zip(("trk", "rot"), cma):
+        loads = unit.loads_of(name)
+        unit.log(f"{name}: loads {[(c, list(r), list(i)) for c, _, r, i, _ in loads]}, CMA model {list(re)} {list(im)}")
+        assert len(loads) == 1, f"{len(loads)} {name} loads, expected 1"
+        assert np.array_equal(loads[0][2], re) and np.array_equal(loads[0][3], im), f"{name} step is not the CMA step"
+
+
 def ref_tag(unit, signs_x, signs_y):
     """Training-beat tag whose lanes all carry the given reference sign pairs."""
     tag = 1 << TAG_TRN

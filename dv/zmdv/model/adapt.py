@@ -301,8 +301,12 @@ def acc_value(acc):
     return fxp.i64(acc) >> ACC_SHIFT
 
 
+# the tracker and rotation loops take the CMA error in every mode
+LOOP_MODE = MODE_CMA
+
+
 def modes(state, fmt):
-    """FIR error and blind error of a registered sequencer state."""
+    """FIR error and the FIR's blind error of a registered sequencer state."""
     if state in (SEQ_IDLE, SEQ_WAIT):
         return MODE_NONE, MODE_NONE
     blind = MODE_CMA if state in (SEQ_CMA, SEQ_FRAME) or fmt == QPSK else MODE_RDE
