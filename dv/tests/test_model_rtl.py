@@ -32,13 +32,7 @@ def has_rtl(unit):
     return any(Path(ROOT / "rtl" / unit).glob("zm_*.v"))
 
 
-ADAPT_ORDER = (
-    "the random stimulus of this harness drives the foe and cpr beats of zm_adapt independently, so a "
-    "cpr beat arrives with no foe beat ahead of it and the bound checker's a_phase_fits fires in the "
-    "second clock; the chain never does this, and test_adapt_update_rules checks the update rules "
-    "against the model"
-)
-KNOWN = {("adapt", "main"): ADAPT_ORDER, ("adapt", "small"): ADAPT_ORDER}
+KNOWN = {}
 
 
 def cases():
