@@ -168,7 +168,8 @@ singularity                    both outputs on one source at the start, SINGULAR
                                interrupt, re-seed and lock without a host write
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps
-                               against the bit-exact model, load clocks
+                               against the bit-exact model, load clocks, CMA
+                               error in the tracker and rotation under RDE
 raw capture (R11)              record equal to the driven ADC samples beat for   ``CaptureRawHost``                           written
                                beat across random gaps, PRE of 100, K and the
                                trigger beat, reads refused before DONE, writes
@@ -284,8 +285,8 @@ the Y row of a singular response. Its frame search, coarse estimate and
 carrier recovery follow the same algorithms, with one block of delay in
 the decision loop instead of the hardware pipeline. It gives the accuracy
 bound on the full accuracy channel. Its rotation stage and tracker follow
-the CMA error in every state, where zm_adapt uses the radius-directed
-error from FOE on in 16QAM, because the float loops driven by the
-radius-directed error lost track on three of four 16QAM channels tried. The fixed taps assume that the timing loop
+the CMA error in every state, as those of zm_adapt do, because the float
+loops driven by the radius-directed error lost track on three of four
+16QAM channels tried. The fixed taps assume that the timing loop
 settles with the symbol instant on the even sample of each pair, which is
 where a band-edge detector settles for a symmetric pulse.
