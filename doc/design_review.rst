@@ -97,9 +97,10 @@ First review
        loop within 10 clocks.
      - The tracker update is built in zm_adapt, and the assertion
        ``a_trk_loop`` of ``zm_adapt_sva`` checks its 10-clock loop on every
-       update. ``test_top_accuracy`` (expected failure: with 1 Mrad/s SOP
-       rotation the fine frequency loop never locks). The P=64 accuracy run
-       is not yet written.
+       update. The tracker follows the CMA error in every mode.
+       ``test_top_accuracy`` (expected failure: locks after 4.06
+       superframes, then loses lock on a slip). The P=64 accuracy run is
+       not yet written.
    * - R9
      - The DD loop budget at P=8 was filled by the plan's own stages.
      - medium
@@ -166,8 +167,8 @@ Second review
      - ``test_mimo_unit`` (matrix loads and swaps against the
        reference). The rotation update is built in zm_adapt and runs in
        ``test_adapt_bringup``. ``test_top_blind[SopAfterDgd]`` and
-       ``[SopBeforeDgd]`` are expected failures (the fine frequency loop
-       never locks under 1 Mrad/s rotation).
+       ``[SopBeforeDgd]`` lock after 3.05 superframes but are expected
+       failures, because no whole output superframe follows.
    * - S3
      - The interpolator offset never returned to zero, so at P=64 drift
        beyond 61 ppm slipped symbols.

@@ -4,19 +4,19 @@ import pytest
 
 from zmdv.sim import BUILDS, run
 
-# Known issue: at 1 Mrad/s SOP rotation the sequencer stays in FOE. The same
-# channel without rotation, or with a tenth of the rate, locks and passes,
-# while 22 dB SNR or a 0.05 Rs offset still fails, so the rotation breaks the
-# pilot lock rule of zm_foe behind the tracking loops of zm_adapt.
-SOP_NO_FO_LOCK = pytest.mark.xfail(
-    reason="with 1 Mrad/s SOP rotation the sequencer stays in FOE: fo_lock never rises while CONVERGED and "
-    "FOUND are set (STATUS 0x1184), so there is no lock within 4 superframes",
+# Known issue: at 1 Mrad/s SOP rotation the receiver locks (after 3.05
+# superframes on either side of the DGD), but no whole output superframe
+# arrives in the next three. With the rotation after the DGD the sequencer
+# leaves LOCKED within a superframe on a pilot-EVM loss of lock.
+SOP_NO_OUTPUT = pytest.mark.xfail(
+    reason="with 1 Mrad/s SOP rotation the receiver locks after 3.05 superframes, but no whole output "
+    "superframe follows (after the DGD, a pilot-EVM loss of lock within a superframe)",
     strict=False,
 )
 
 TESTS = ["BlindQpsk", "Blind16qam", "SingularRecovered", "YOutputLate", "SopAfterDgd", "SopBeforeDgd"]
 OFFSETS = [f"AlignmentOffset{k}" for k in range(8)]
-MARKS = {"SopAfterDgd": SOP_NO_FO_LOCK, "SopBeforeDgd": SOP_NO_FO_LOCK}
+MARKS = {"SopAfterDgd": SOP_NO_OUTPUT, "SopBeforeDgd": SOP_NO_OUTPUT}
 
 
 @pytest.mark.parametrize("testcase", [pytest.param(name, marks=MARKS.get(name, ())) for name in TESTS + OFFSETS])

@@ -10,12 +10,12 @@ from zmdv.sim import BUILDS, run
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 
-# Known issue: the accuracy channel has 1 Mrad/s SOP rotation, under which the
-# sequencer stays in FOE (see test_top_blind SOP cases). The long acquisition
-# and slip runs have not been run with the adaptation.
+# Known issue: on the accuracy channel the receiver locks after about four
+# superframes and loses lock again (slip cause) within a superframe. The long
+# acquisition and slip runs have not been run with the adaptation.
 NO_ADAPTATION = pytest.mark.xfail(
-    reason="with 1 Mrad/s SOP rotation the sequencer stays in FOE (fo_lock never rises), so the blind "
-    "acquisition does not lock",
+    reason="the accuracy channel locks after 4.06 superframes, then loses lock on a slip, and the output SNR "
+    "is far below the float model; the acquisition and slip runs have not been run with the adaptation",
     strict=False,
 )
 # The 20 acquisition runs and the 10^6-symbol runs take far longer than the
