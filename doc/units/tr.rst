@@ -240,7 +240,8 @@ from the next update with the gear at ``ACQ``. ``TR_STATUS.AID`` is high
 while the updates are made by the aid and clears at the first PI update.
 The aid runs once each time the loop starts and takes ``AID``,
 ``AID_ROUNDS`` and ``AID_THR`` at that moment. With ``AID`` clear, the PI
-loop runs from the first update.
+loop runs from the first update, the aid makes no measurement and
+``TR_STATUS.ROUNDS`` stays at zero.
 
 The aid works in the shadow of the block pipeline. The entry of block b
 (active or not, and its correction) is used by the update at the end of
@@ -459,6 +460,7 @@ Test                         Check
 ``ramp``                     P = 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
 ``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: slips occur, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, and the model matches the RTL
 ``model_with_aid``           -200 ppm at P = 8 for 220 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
+``pull_in_without_aid``      +40 ppm at P = 8 with ``AID`` clear for 200 blocks, with the pull-in checks: the first update is a PI update, ``TR_STATUS.ROUNDS`` and ``TR_STATUS.AID`` stay at zero, and every output beat, word, lock and slip count equals the model
 ============================ ===========================================================
 
 The model tests (``dv/tests/test_model_tr.py``) check the Farrow

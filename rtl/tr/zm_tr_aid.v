@@ -123,7 +123,11 @@ module zm_tr_aid #(
         case (ai_mode_q)
           MODE_MEASURE: begin
             ai_previous_q <= ai_angle;
-            if (ai_close) begin
+
+            // Leave a cleared aid done from the first block, so it neither measures nor counts rounds.
+            if (!ai_enable) begin
+              ai_mode_q <= MODE_DONE;
+            end else if (ai_close) begin
               ai_mode_q  <= MODE_SKIP;
               ai_count_q <= SKIP_LEN;
               ai_rounds  <= ai_rounds_next;
