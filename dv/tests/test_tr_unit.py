@@ -1,4 +1,4 @@
-"""zm_tr unit tests: delay and reset, pull-in with the frequency aid, a clock ramp and forced slips."""
+"""zm_tr unit tests: delay and reset, pull-in with and without the frequency aid, a clock ramp and forced slips."""
 
 import pytest
 
@@ -48,3 +48,13 @@ def test_tr_forced_slip():
 @pytest.mark.parametrize("p, offset", [(8, -200), (64, 150)])
 def test_tr_model_with_aid(p, offset):
     tr_run(p, "pull_in", seed=3000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=BLOCKS[p] + 20, TR_CHECK_MODEL=1)
+
+
+# TR_CTRL at its reset value with AID cleared, so the PI loop pulls in alone from the first update
+TR_CTRL_NO_AID = 0x2010_3431
+
+
+@pytest.mark.parametrize("p, offset", [(8, 40)])
+def test_tr_pull_in_without_aid(p, offset):
+    tr_run(p, "pull_in", seed=4000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=BLOCKS[p], TR_CTRL=hex(TR_CTRL_NO_AID),
+           TR_CHECK_MODEL=1)

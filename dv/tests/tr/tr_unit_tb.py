@@ -70,14 +70,14 @@ class Channel:
         return np.clip(np.round(out), -2048, 2047).astype(np.int64)
 
 
-async def start(dut, seq_state):
+async def start(dut, seq_state, ctrl=TR_CTRL):
     cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
     dut.rst_n.value = 0
     dut.cd_valid.value = 0
     dut.cd_sb.value = 0
     dut.seq_clear.value = 0
     dut.seq_state.value = seq_state
-    dut.cfg_tr_ctrl.value = TR_CTRL
+    dut.cfg_tr_ctrl.value = ctrl
     dut.cm_pend_tr_gain.value = TR_GAIN
     for bus in BUSES:
         getattr(dut, f"cd_{bus}").value = 0
@@ -149,12 +149,12 @@ def status_offset(status):
     return whole + (status & 255) / 256
 
 
-async def closed_loop(dut, channel, blocks, ramp=None, check_model=False):
+async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=TR_CTRL):
     """Run the loop against the channel; return per-block words, lock block, slips and the offset trace."""
     p = params_from_env()["P"]
     block = 256 // p
     probe = boundary.Probe(dut, ["tr"], p).start() if check_model else None
-    await start(dut, SEQ_CMA)
+    await start(dut, SEQ_CMA, ctrl)
     lock_block = None
     handover = None
     words = []
@@ -214,7 +214,9 @@ async def pull_in(dut):
     offset_ppm = float(os.environ.get("TR_OFFSET_PPM", "200"))
     blocks = int(os.environ.get("TR_BLOCKS", "300"))
     check_model = os.environ.get("TR_CHECK_MODEL", "0") == "1"
-    result = await closed_loop(dut, Channel(p, offset_ppm, seed=11 + p), blocks, check_model=check_model)
+    ctrl = int(os.environ.get("TR_CTRL", str(TR_CTRL)), 0)
+    aid = (ctrl >> 1) & 1
+    result = await closed_loop(dut, Channel(p, offset_ppm, seed=11 + p), blocks, check_model=check_model, ctrl=ctrl)
     ppm = result["words"]
     block = result["block"]
     after = result["offsets"][-block:]
@@ -232,6 +234,15 @@ async def pull_in(dut):
     assert settle is not None and settle <= 400
     if blocks >= 800:
         assert abs(after[-1]) <= 1.0, f"offset {after[-1]:+.2f} samples after {blocks} blocks"
+
+    # check that a disabled aid makes no update and counts no measurement
+    if not aid:
+        rounds = max((status >> 24) & 15 for status in result["statuses"])
+        aid_shown = sum((status >> 19) & 1 for status in result["statuses"])
+        dut._log.info(f"aid cleared: most TR_STATUS.ROUNDS {rounds}, beats with TR_STATUS.AID {aid_shown}")
+        assert result["handover"] == 1, f"first PI update at block {result['handover']}, not the first update"
+        assert rounds == 0, f"TR_STATUS.ROUNDS reached {rounds} with the aid cleared"
+        assert aid_shown == 0, "TR_STATUS.AID set with the aid cleared"
 
 
 @cocotb.test()
