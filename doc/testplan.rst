@@ -147,7 +147,20 @@ acquisition target             19 of 20 seeded channels lock blind within four  
                                superframes, misses printed                       (``make targets``)                           own target
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no   ``CycleSlipsSeed8301`` to ``8304``           written,
                                rotated block                                     (``make targets``)                           own target
-reconfiguration target         50 random commits at 22 dB, every field           none                                         not yet
+reconfiguration target         50 random commits at 22 dB after blind            ``RandomCommits``                            written
+                               acquisition, one a superframe, every field and
+                               format in both directions, token on beat 0 at
+                               every unit, every unit bit-exact, ``ACT_*``,
+                               no loss of lock, no symbol error
+frame loss recovery            training misses on four superframes, cause        ``FrameLossRecovered``                       written
+                               FRAME, ``FRAME_LOSS`` interrupt and ``irq``,
+                               restart at FRAME, relock within four
+                               superframes, LLR stream back on the superframe
+                               grid
+pilot EVM recovery             pilot amplitude errors for one superframe, cause  ``PilotEvmRecovered``                        written
+                               EVM, ``LOL`` interrupt and ``irq``, restart at
+                               FRAME, relock within four superframes, LLR
+                               stream back on the superframe grid
 blind acquisition              reset to LOCKED with no host taps, QPSK at 20 dB  ``BlindQpsk``, ``Blind16qam``                written
                                and 16QAM at 22 dB, decision-directed at the end
 alignment offsets (R1)         blind 16QAM lock and decision-directed            ``AlignmentOffset0`` to ``AlignmentOffset7`` written

@@ -17,6 +17,7 @@ TESTS = [
     "CdBankRefusal",
     "PhaseCountUnderTraffic",
     "FormatChangeOnTarget",
+    "RandomCommits",
 ]
 
 # Known issues, kept in the suite: each case still runs.

@@ -1,10 +1,12 @@
 """Directed hitless reconfiguration cases."""
 
+import dataclasses
+
 import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from zmdv import boundary, channel, framing, regs
+from zmdv import boundary, channel, coeffs, framing, regs
 
 from .bench import METRO, TopTest
 
@@ -646,3 +648,233 @@ class FormatChangeOnTarget(ReconfigTest):
                 _, ber = bench.decoder.compare(bench.link.optical.frames, index)
                 assert ber == 0.0, f"QPSK output superframe {index} before the change has BER {ber:.2e}"
         bench.check_boundaries()
+
+
+SEED_RANDOM = 4101
+RANDOM_SNR_DB = 22.0
+RANDOM_COMMITS = 50
+# A second CD set a few ps/nm off the channel, so that a bank switch changes
+# the cdeq output and its model sees the switch beat.
+BANK_ZERO_OFFSET_PS_NM = 6.0
+SEQ_LOCKED = regs.SEQ_LOCKED
+REG_SH = {name: _NAMES[f"ZM_REG_SH_{name.upper()}"] for name in
+          ("format", "cd_bank", "taps", "mu", "tr_gain", "foe_gain", "nphase")}
+REG_ACT = {name: _NAMES[f"ZM_REG_ACT_{name.upper()}"] for name in REG_SH}
+RESET_VALUES = {
+    "format": framing.QPSK, "cd_bank": 1, "taps": 15,
+    "mu": _NAMES["ZM_RST_MU"], "tr_gain": _NAMES["ZM_RST_TR_GAIN"], "foe_gain": _NAMES["ZM_RST_FOE_GAIN"],
+    "nphase": 32,
+}
+# Shift ranges drawn for the loops: the reset shift of each plus or minus two,
+# where every loop stays stable at 22 dB.
+MU_RANGES = ((4, 8), (6, 10), (8, 12), (6, 10))
+TR_GAIN_RANGES = ((6, 10), (12, 16))
+FOE_GAIN_RANGES = ((4, 8), (10, 14))
+FIELD_ODDS = {"format": 0.3, "cd_bank": 0.4, "taps": 0.5, "mu": 0.5, "tr_gain": 0.5, "foe_gain": 0.5, "nphase": 0.4}
+
+
+class StateWatch:
+    """Sequencer state changes, per clock."""
+
+    def __init__(self, dut, decoder):
+        self.decoder = decoder
+        self.state = dut.seq_state
+        self.changes = []
+        self.last = None
+
+    def sample(self):
+        state = int(self.state.value)
+        if state != self.last:
+            self.changes.append((self.decoder.clock, state))
+            self.last = state
+
+
+def draw_fields(rng, current, ntaps, nphases):
+    """A random non-empty set of committed fields, each with a new value."""
+    while True:
+        chosen = [name for name, odds in FIELD_ODDS.items() if rng.random() < odds]
+        if chosen:
+            break
+    fields = {}
+    for name in chosen:
+        old = current[name]
+        if name in ("format", "cd_bank"):
+            fields[name] = 1 - old
+        elif name == "taps":
+            fields[name] = int(rng.choice([t for t in range(7, ntaps + 1, 2) if t != old]))
+        elif name == "nphase":
+            fields[name] = int(rng.choice([n for n in (16, 32, 64) if n <= nphases and n != old]))
+        else:
+            ranges = {"mu": MU_RANGES, "tr_gain": TR_GAIN_RANGES, "foe_gain": FOE_GAIN_RANGES}[name]
+            while True:
+                shifts = [int(rng.integers(low, high + 1)) for low, high in ranges]
+                if name == "mu":
+                    value = sum(s << (4 * k) for k, s in enumerate(shifts))
+                else:
+                    value = shifts[0] | shifts[1] << 8
+                if value != old:
+                    break
+            fields[name] = value
+    return fields
+
+
+@pyuvm.test()
+class RandomCommits(ReconfigTest):
+    """Fifty random commits under blind-adapted traffic at 22 dB, one per superframe.
+
+    Every commit targets the first superframe that the channel has not sent
+    yet, so a format change is scheduled at the transmitter on the same
+    superframe. The field values are drawn from the legal range of each field,
+    the loop shifts from the reset shift plus or minus two.
+    """
+
+    CHANNEL = channel.ChannelConfig(snr_db=RANDOM_SNR_DB, **METRO)
+    SEED = SEED_RANDOM
+    FORMAT = framing.QPSK
+    PROBE = True
+    COMMITS = RANDOM_COMMITS
+    CLOCKS = (RANDOM_COMMITS * 2 + 20) * 2048
+
+    async def blind_lock(self):
+        from .top_blind import blind_acquire
+
+        bench = self.bench
+        self.tokens = TokenMonitor(bench.dut, bench.decoder)
+        if self.tokens.missing:
+            bench.log(f"token monitor: signals not in zm_top: {', '.join(self.tokens.missing)}")
+        self.watch = StateWatch(bench.dut, bench.decoder)
+        bench.adc.monitors += [self.tokens, self.watch]
+        await blind_acquire(bench, frames=4)
+        await bench.run_frames(1.2)
+
+        # give bank 0 a set a few ps/nm off the channel
+        cfg = dataclasses.replace(bench.cfg, cd_ps_nm=bench.cfg.cd_ps_nm + BANK_ZERO_OFFSET_PS_NM)
+        words, _ = coeffs.cd_bank(cfg, bench.p)
+        base = regs.WIN_CD_BASE
+        for index, word in enumerate(words):
+            await bench.apb.write_ok(base + 4 * index, word)
+        bench.log(f"CD bank 0: {len(words)} coefficients for {cfg.cd_ps_nm} ps/nm written")
+        self.lead = (await bench.apb.read_ok(regs.REG_COMMIT_LEAD)) & LEAD_MASK
+        self.offset = bench.counter_offset()
+        self.cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"COMMIT_LEAD {self.lead} beats, receiver superframe = sent superframe + {self.offset}, "
+                  f"CAUSE 0x{self.cause:08x}")
+
+    async def body(self):
+        bench = self.bench
+        await self.blind_lock()
+        locked_from = self.watch.changes[-1][0]
+        assert self.watch.last == SEQ_LOCKED, "not LOCKED after acquisition"
+        rng = np.random.default_rng(self.SEED + 100)
+        current = dict(RESET_VALUES)
+        for name in current:
+            current[name] = await bench.apb.read_ok(REG_ACT[name])
+        bench.log("active fields: " + ", ".join(f"{k} 0x{v:x}" for k, v in current.items()))
+        counts = {name: 0 for name in REG_SH}
+        directions = {(framing.QPSK, framing.QAM16): 0, (framing.QAM16, framing.QPSK): 0}
+        failures = []
+        switches = []
+        for number in range(self.COMMITS):
+            fields = draw_fields(rng, current, bench.ntaps, bench.nphases)
+            for name, value in fields.items():
+                await bench.apb.write_ok(REG_SH[name], value)
+
+            # target the first superframe the channel has not generated yet,
+            # or the one after when its first beat is about to be sampled
+            sent_target = len(bench.link.optical.frames)
+            link = bench.link
+            start = 2 * sent_target * framing.SF_LEN + link.optical.delay
+            if (start - link.adc.time) / (2 * bench.p) < 64:
+                sent_target += 1
+            target = (sent_target + self.offset) & 0xFFFF
+            if "format" in fields:
+                bench.link.tx.set_format_from(sent_target, fields["format"])
+            sf, beat, _ = await self.frame()
+            mark = self.tokens.mark()
+            result = await self.write_commit(target)
+            text = ", ".join(f"{k} 0x{v:x}" for k, v in fields.items())
+            bench.log(f"commit {number + 1}/{self.COMMITS} for superframe {target} (sync at {sf} beat {beat}): {text}")
+            if result.slverr:
+                failures.append(f"commit {number + 1}: refused")
+                break
+            status = await self.wait_done(((target - sf) & 0xFFFF) + 2)
+            try:
+                assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
+                assert not status & (regs.COMMIT_DEFERRED | regs.COMMIT_OFFBOUND | regs.COMMIT_UNLOCKED), \
+                    f"status {flags(status)}"
+                self.check_tokens(mark, target)
+                fmt = fields.get("format", current["format"])
+                self.check_llr_switch(mark, fmt)
+                switches.append(self.tokens.left_demap[mark[2]])
+                for name in REG_SH:
+                    want = fields.get(name, current[name])
+                    active = await bench.apb.read_ok(REG_ACT[name])
+                    assert active == want, f"ACT_{name.upper()} 0x{active:x}, expected 0x{want:x}"
+            except AssertionError as error:
+                failures.append(f"commit {number + 1} (superframe {target}, {text}): {error}")
+                bench.log(f"commit {number + 1} FAILED: {error}")
+            if "format" in fields:
+                directions[(current["format"], fields["format"])] += 1
+            for name in fields:
+                counts[name] += 1
+            current.update(fields)
+            if self.watch.last != SEQ_LOCKED:
+                failures.append(f"lock lost after commit {number + 1}, state {self.watch.last}")
+                break
+        await bench.run_frames(1.3)
+
+        # coverage of the fields
+        bench.log("commits per field: " + ", ".join(f"{k} {v}" for k, v in counts.items())
+                  + f"; format QPSK to 16QAM {directions[(0, 1)]}, 16QAM to QPSK {directions[(1, 0)]}")
+        uncovered = [name for name, count in counts.items() if not count]
+        uncovered += [f"format {a} to {b}" for (a, b), count in directions.items() if not count]
+        if uncovered:
+            failures.append(f"fields never committed: {', '.join(uncovered)}")
+
+        # no loss of lock
+        lost = [(clock, state) for clock, state in self.watch.changes if clock > locked_from]
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"state changes after lock: {lost}, CAUSE 0x{cause:08x}")
+        if lost or cause != self.cause:
+            failures.append(f"lock lost: state changes {lost[:4]}, CAUSE 0x{self.cause:08x} -> 0x{cause:08x}")
+
+        # every unit against its model across every switch
+        try:
+            bench.check_boundaries()
+        except AssertionError as error:
+            failures.append(f"boundary check: {error}")
+
+        # symbol errors, around every switch and over the whole run
+        try:
+            self.check_straddle(switches)
+        except AssertionError as error:
+            failures.append(f"around a switch: {error}")
+        errors = self.count_symbol_errors()
+        if errors:
+            failures.append(f"{sum(errors.values())} symbol errors in {len(errors)} output superframes: "
+                            + ", ".join(f"{k}: {v}" for k, v in list(errors.items())[:8]))
+        for line in failures:
+            bench.log(f"FAILURE {line}")
+        assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+    def count_symbol_errors(self):
+        """Symbol errors of every whole output superframe, by output index with its format."""
+        bench = self.bench
+        decoder = bench.decoder
+        decoder.check_all()
+        assert not decoder.errors, f"decoder model: {decoder.errors[:3]}"
+        errors = {}
+        whole = 0
+        for index, frame in enumerate(decoder.frames):
+            if frame["beats"] != bench.beats_per_frame:
+                continue
+            whole += 1
+            sent, _ = decoder.compare(bench.link.optical.frames, index)
+            assert sent is not None, f"output superframe {index} matches no sent superframe"
+            nbits = framing.bits_per_symbol(frame["format"])
+            hard = (decoder.frame_llrs(index)[:, framing.DATA_POS, :nbits] < 0).astype(np.uint8)
+            wrong = int(np.any(hard != bench.link.optical.frames[sent].bits[:, framing.DATA_POS, :nbits], axis=2).sum())
+            if wrong:
+                errors[f"{index} ({'16QAM' if frame['format'] else 'QPSK'})"] = wrong
+        bench.log(f"{whole} whole output superframes, symbol errors {errors or 'none'}")
+        return errors
