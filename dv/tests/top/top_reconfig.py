@@ -660,13 +660,7 @@ SEQ_LOCKED = regs.SEQ_LOCKED
 REG_SH = {name: _NAMES[f"ZM_REG_SH_{name.upper()}"] for name in
           ("format", "cd_bank", "taps", "mu", "tr_gain", "foe_gain", "nphase")}
 REG_ACT = {name: _NAMES[f"ZM_REG_ACT_{name.upper()}"] for name in REG_SH}
-RESET_VALUES = {
-    "format": framing.QPSK, "cd_bank": 1, "taps": 15,
-    "mu": _NAMES["ZM_RST_MU"], "tr_gain": _NAMES["ZM_RST_TR_GAIN"], "foe_gain": _NAMES["ZM_RST_FOE_GAIN"],
-    "nphase": 32,
-}
-# Shift ranges drawn for the loops: the reset shift of each plus or minus two,
-# where every loop stays stable at 22 dB.
+# Shift ranges drawn for the loops, the reset shift of each plus or minus two.
 MU_RANGES = ((4, 8), (6, 10), (8, 12), (6, 10))
 TR_GAIN_RANGES = ((6, 10), (12, 16))
 FOE_GAIN_RANGES = ((4, 8), (10, 14))
@@ -747,7 +741,7 @@ class RandomCommits(ReconfigTest):
         await blind_acquire(bench, frames=4)
         await bench.run_frames(1.2)
 
-        # give bank 0 a set a few ps/nm off the channel
+        # load bank 0 with a set a few ps/nm off the channel
         cfg = dataclasses.replace(bench.cfg, cd_ps_nm=bench.cfg.cd_ps_nm + BANK_ZERO_OFFSET_PS_NM)
         words, _ = coeffs.cd_bank(cfg, bench.p)
         base = regs.WIN_CD_BASE
@@ -766,9 +760,7 @@ class RandomCommits(ReconfigTest):
         locked_from = self.watch.changes[-1][0]
         assert self.watch.last == SEQ_LOCKED, "not LOCKED after acquisition"
         rng = np.random.default_rng(self.SEED + 100)
-        current = dict(RESET_VALUES)
-        for name in current:
-            current[name] = await bench.apb.read_ok(REG_ACT[name])
+        current = {name: await bench.apb.read_ok(REG_ACT[name]) for name in REG_SH}
         bench.log("active fields: " + ", ".join(f"{k} 0x{v:x}" for k, v in current.items()))
         counts = {name: 0 for name in REG_SH}
         directions = {(framing.QPSK, framing.QAM16): 0, (framing.QAM16, framing.QPSK): 0}
@@ -823,7 +815,7 @@ class RandomCommits(ReconfigTest):
                 break
         await bench.run_frames(1.3)
 
-        # coverage of the fields
+        # count the commits of each field
         bench.log("commits per field: " + ", ".join(f"{k} {v}" for k, v in counts.items())
                   + f"; format QPSK to 16QAM {directions[(0, 1)]}, 16QAM to QPSK {directions[(1, 0)]}")
         uncovered = [name for name, count in counts.items() if not count]
@@ -831,20 +823,20 @@ class RandomCommits(ReconfigTest):
         if uncovered:
             failures.append(f"fields never committed: {', '.join(uncovered)}")
 
-        # no loss of lock
+        # check for a loss of lock
         lost = [(clock, state) for clock, state in self.watch.changes if clock > locked_from]
         cause = await bench.apb.read_ok(regs.REG_CAUSE)
         bench.log(f"state changes after lock: {lost}, CAUSE 0x{cause:08x}")
         if lost or cause != self.cause:
             failures.append(f"lock lost: state changes {lost[:4]}, CAUSE 0x{self.cause:08x} -> 0x{cause:08x}")
 
-        # every unit against its model across every switch
+        # compare every unit with its model across every switch
         try:
             bench.check_boundaries()
         except AssertionError as error:
             failures.append(f"boundary check: {error}")
 
-        # symbol errors, around every switch and over the whole run
+        # count symbol errors around every switch and over the run
         try:
             self.check_straddle(switches)
         except AssertionError as error:

@@ -35,7 +35,7 @@ IRQ_RESTARTS = sum(1 << _NAMES[f"ZM_IRQ_{name}"]
 CAUSE_STATE_SHIFT = _NAMES["ZM_CAUSE_STATE"]
 CAUSE_COUNT_SHIFT = _NAMES["ZM_CAUSE_COUNT"]
 STATE_NAMES = {_NAMES[f"ZM_SEQ_{n}"]: n for n in ("IDLE", "WAIT", "CMA", "FRAME", "FOE", "CPR", "RDE", "DD", "LOCKED")}
-# the acquisition bound of the requirements, in superframes
+# acquisition bound in superframes
 ACQUIRE_FRAMES = 4
 # clocks allowed between the state change and the rise of irq
 IRQ_DELAY = 4
@@ -168,7 +168,7 @@ class RecoveryTest(TopTest):
             f"irq rises at {rises[:1]}, expected within {IRQ_DELAY} clocks of the restart at {restart}"
         bench.log(f"irq rose {rises[0] - restart} clocks after the state change")
 
-        # relock within the acquisition bound
+        # wait for the relock within the acquisition bound
         bound = restart + ACQUIRE_FRAMES * bench.beats_per_frame
         while bench.decoder.clock < bound and monitor.last_state != SEQ_LOCKED:
             await ClockCycles(bench.dut.clk, 256)
@@ -185,7 +185,7 @@ class RecoveryTest(TopTest):
         final = await bench.apb.read_ok(regs.REG_CAUSE)
         assert final == cause, f"CAUSE changed to 0x{final:08x} during the relock"
 
-        # the LLR stream resumes on the superframe grid
+        # check the LLR stream on the superframe grid
         await bench.run_frames(3.3)
         self.check_resume(relock)
         bench.check_decoder(min_frames=3, max_ber=0.0)
