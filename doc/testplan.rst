@@ -152,11 +152,12 @@ reconfiguration target         50 random commits at 22 dB after blind           
                                format in both directions, token on beat 0 at
                                every unit, every unit bit-exact, ``ACT_*``,
                                no loss of lock, no symbol error
-frame loss recovery            training misses on four superframes, cause        ``FrameLossRecovered``                       written
-                               FRAME, ``FRAME_LOSS`` interrupt and ``irq``,
-                               restart at FRAME, relock within four
-                               superframes, LLR stream back on the superframe
-                               grid
+frame loss recovery            training misses on four superframes, with the     ``FrameLossRecovered``                       written
+                               cpr reference lanes kept and the EVM cause and
+                               the foe training update off, cause FRAME,
+                               ``FRAME_LOSS`` interrupt and ``irq``, restart at
+                               FRAME, relock within four superframes, LLR
+                               stream back on the superframe grid
 pilot EVM recovery             pilot amplitude errors for one superframe, cause  ``PilotEvmRecovered``                        written
                                EVM, ``LOL`` interrupt and ``irq``, restart at
                                FRAME, relock within four superframes, LLR
@@ -279,6 +280,13 @@ monitor tests                  the capture, trigger and pilot SNR cases pass; ``
                                and ``TrainingBer`` are expected failures
 directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others are expected
                                failures, each with its cause
+``FrameLossRecovered``         pass, cause FRAME with ``FRAME_LOSS`` and ``irq`` two clocks
+                               after the restart at FRAME, relock 3.12 superframes after the
+                               restart (the search waits out the fourth corrupted training),
+                               LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
+``PilotEvmRecovered``          pass, cause EVM with ``LOL`` and ``irq`` two clocks after the
+                               restart at FRAME, relock 1.91 superframes after the restart,
+                               LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
 ``SmokeAcquire`` at P=16       expected failure, no whole output superframe after lock
 ``SmokeAcquire`` at P=64       not run, from ``make test-p64-top`` outside CI
