@@ -83,6 +83,7 @@ mutants:
 
 targets:
 	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -n 2 -q -s $(PYTEST_ARGS) dv/tests/test_top_targets.py
+	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -q -s $(PYTEST_ARGS) dv/tests/test_top_reconfig.py -k RandomCommits
 
 .PHONY: synth
 

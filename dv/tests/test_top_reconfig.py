@@ -1,5 +1,6 @@
 """zm_top at P=8: directed hitless reconfiguration cases."""
 
+import os
 import time
 
 import pytest
@@ -23,15 +24,22 @@ TESTS = [
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {}
 
+# The fifty random commits and the boundary replay of some 116,000 clocks take
+# far longer than the CI budget, so they run from make targets.
+LONG = {"RandomCommits"}
+LONG_MARK = pytest.mark.skipif(os.environ.get("ZM_RUN_TARGETS") != "1",
+                               reason="long target runs come from make targets (ZM_RUN_TARGETS=1)")
+
 
 def cases():
-    return [
-        pytest.param(name, marks=[pytest.mark.xfail(reason=KNOWN[name], strict=False)] if name in KNOWN else [], id=name)
-        for name in TESTS
-    ]
+    for name in TESTS:
+        marks = [pytest.mark.xfail(reason=KNOWN[name], strict=False)] if name in KNOWN else []
+        if name in LONG:
+            marks.append(LONG_MARK)
+        yield pytest.param(name, marks=marks, id=name)
 
 
-@pytest.mark.parametrize("testcase", cases())
+@pytest.mark.parametrize("testcase", list(cases()))
 def test_top_reconfig(testcase):
     start = time.time()
     try:
