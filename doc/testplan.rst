@@ -147,8 +147,8 @@ acquisition target             19 of 20 seeded channels lock blind within four  
                                superframes, misses printed                       (``make targets``)                           own target
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no   ``CycleSlipsSeed8301`` to ``8304``           written,
                                rotated block                                     (``make targets``)                           own target
-reconfiguration target         50 random commits at 22 dB after blind            ``RandomCommits``                            written
-                               acquisition, one a superframe, every field and
+reconfiguration target         50 random commits at 22 dB after blind            ``RandomCommits``                            written,
+                               acquisition, one a superframe, every field and    (``make targets``)                           own target
                                format in both directions, token on beat 0 at
                                every unit, every unit bit-exact, ``ACT_*``,
                                no loss of lock, no symbol error
