@@ -280,6 +280,18 @@ monitor tests                  the capture, trigger and pilot SNR cases pass; ``
                                and ``TrainingBer`` are expected failures
 directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others are expected
                                failures, each with its cause
+``RandomCommits``              expected failure (``make targets``, 116,000 clocks, about 13
+                               minutes of simulation and 40 of boundary replay). All 50
+                               commits were done on their target with every token on beat 0,
+                               every ``ACT_*`` value and ``llr_format`` switch right, no state
+                               change and zero symbol errors within 32 data symbols of each
+                               switch. Commits per field: format 19 (10 to 16QAM, 9 to QPSK),
+                               CD bank 25, taps 18, step sizes 27, TR gains 29, FOE gains 25,
+                               test phases 19. Nine units match their models. It fails on 2
+                               symbol errors in 51 output superframes, one each in the first
+                               16QAM superframe after two of the QPSK-to-16QAM switches, and on
+                               the zm_adapt model, which has no tap update rules and departs
+                               at the first adapted tap load
 ``FrameLossRecovered``         pass, cause FRAME with ``FRAME_LOSS`` and ``irq`` two clocks
                                after the restart at FRAME, relock 3.12 superframes after the
                                restart (the search waits out the fourth corrupted training),

@@ -22,7 +22,12 @@ TESTS = [
 ]
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {}
+KNOWN = {
+    "RandomCommits": "every token, ACT_* value and LLR format switch is right, lock holds and nine units match "
+    "their models, but 2 symbol errors fall in 51 output superframes (one each in the first 16QAM superframe "
+    "after two of the ten QPSK-to-16QAM switches, none within 32 data symbols of a switch), and the zm_adapt "
+    "boundary model has no tap update rules, so it departs from the design at the first adapted tap load",
+}
 
 # The fifty random commits and the boundary replay of some 116,000 clocks take
 # far longer than the CI budget, so they run from make targets.

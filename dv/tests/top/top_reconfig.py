@@ -868,5 +868,7 @@ class RandomCommits(ReconfigTest):
             wrong = int(np.any(hard != bench.link.optical.frames[sent].bits[:, framing.DATA_POS, :nbits], axis=2).sum())
             if wrong:
                 errors[f"{index} ({'16QAM' if frame['format'] else 'QPSK'})"] = wrong
+                bench.log(f"output superframe {index} (sent {sent}) has {wrong} symbol errors")
+                bench.log_error_blocks(index, sent)
         bench.log(f"{whole} whole output superframes, symbol errors {errors or 'none'}")
         return errors
