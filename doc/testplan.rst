@@ -288,9 +288,11 @@ directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others 
                                switch. Commits per field: format 19 (10 to 16QAM, 9 to QPSK),
                                CD bank 25, taps 18, step sizes 27, TR gains 29, FOE gains 25,
                                test phases 19. Nine units match their models. It fails on 2
-                               symbol errors in 51 output superframes, one each in the first
-                               16QAM superframe after two of the QPSK-to-16QAM switches, and on
-                               the zm_adapt model, which has no tap update rules and departs
+                               symbol errors in the 19 16QAM output superframes, one in block
+                               246 and one in block 2, none within 32 data symbols of a switch.
+                               At the 20.7 dB output SNR measured in 16QAM, white noise alone
+                               gives about one such error in that many symbols. It also fails
+                               on the zm_adapt model, which has no tap update rules and departs
                                at the first adapted tap load
 ``FrameLossRecovered``         pass, cause FRAME with ``FRAME_LOSS`` and ``irq`` two clocks
                                after the restart at FRAME, relock 3.12 superframes after the

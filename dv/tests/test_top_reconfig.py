@@ -24,9 +24,10 @@ TESTS = [
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
     "RandomCommits": "every token, ACT_* value and LLR format switch is right, lock holds and nine units match "
-    "their models, but 2 symbol errors fall in 51 output superframes (one each in the first 16QAM superframe "
-    "after two of the ten QPSK-to-16QAM switches, none within 32 data symbols of a switch), and the zm_adapt "
-    "boundary model has no tap update rules, so it departs from the design at the first adapted tap load",
+    "their models, but 2 symbol errors fall in the 19 16QAM output superframes (sent 16, X, block 246 and sent "
+    "39, Y, block 2, none within 32 data symbols of a switch), about what white noise gives at the 20.7 dB "
+    "output SNR measured in 16QAM, and the zm_adapt boundary model has no tap update rules, so it departs from "
+    "the design at the first adapted tap load (clock 4442)",
 }
 
 # The fifty random commits and the boundary replay of some 116,000 clocks take
