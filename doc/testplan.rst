@@ -149,7 +149,9 @@ cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no  
                                rotated block                                     (``make targets``)                           own target
 reconfiguration target         50 random commits at 22 dB after blind            ``RandomCommits``                            written,
                                acquisition, one a superframe, every field and    (``make targets``)                           own target
-                               format in both directions, token on beat 0 at
+                               format in both directions (loop shifts within
+                               two of their reset values, CD bank 0 set 6
+                               ps/nm off the channel), token on beat 0 at
                                every unit, every unit bit-exact, ``ACT_*``,
                                no loss of lock, no symbol error
 frame loss recovery            training misses on four superframes, with the     ``FrameLossRecovered``                       written
