@@ -297,11 +297,11 @@ directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others 
                                on the zm_adapt model, which has no tap update rules and departs
                                at the first adapted tap load
 ``FrameLossRecovered``         pass, cause FRAME with ``FRAME_LOSS`` and ``irq`` two clocks
-                               after the restart at FRAME, relock 3.12 superframes after the
+                               after the restart at FRAME, relock 3.01 superframes after the
                                restart (the search waits out the fourth corrupted training),
                                LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
 ``PilotEvmRecovered``          pass, cause EVM with ``LOL`` and ``irq`` two clocks after the
-                               restart at FRAME, relock 1.91 superframes after the restart,
+                               restart at FRAME, relock 1.81 superframes after the restart,
                                LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
 ``SmokeAcquire`` at P=16       expected failure, no whole output superframe after lock
