@@ -282,8 +282,8 @@ monitor tests                  the capture, trigger and pilot SNR cases pass; ``
                                and ``TrainingBer`` are expected failures
 directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others are expected
                                failures, each with its cause
-``RandomCommits``              expected failure (``make targets``, 116,000 clocks, about 13
-                               minutes of simulation and 40 of boundary replay). All 50
+``RandomCommits``              expected failure (``make targets``, 116,000 clocks, 38 to 55
+                               minutes, most of it the boundary replay, 2.6 GB). All 50
                                commits were done on their target with every token on beat 0,
                                every ``ACT_*`` value and ``llr_format`` switch right, no state
                                change and zero symbol errors within 32 data symbols of each
