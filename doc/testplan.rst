@@ -162,7 +162,23 @@ acquisition target             19 of 20 seeded channels lock blind within four  
                                superframes, misses printed                       (``make targets``)                           own target
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no   ``CycleSlipsSeed8301`` to ``8304``           written,
                                rotated block                                     (``make targets``)                           own target
-reconfiguration target         50 random commits at 22 dB, every field           none                                         not yet
+reconfiguration target         50 random commits at 22 dB after blind            ``RandomCommits``                            written,
+                               acquisition, one a superframe, every field and    (``make targets``)                           own target
+                               format in both directions (loop shifts within
+                               two of their reset values, CD bank 0 set 6
+                               ps/nm off the channel), token on beat 0 at
+                               every unit, every unit bit-exact, ``ACT_*``,
+                               no loss of lock, no symbol error
+frame loss recovery            training misses on four superframes, with the     ``FrameLossRecovered``                       written
+                               cpr reference lanes kept and the EVM cause and
+                               the foe training update off, cause FRAME,
+                               ``FRAME_LOSS`` interrupt and ``irq``, restart at
+                               FRAME, relock within four superframes, LLR
+                               stream back on the superframe grid
+pilot EVM recovery             pilot amplitude errors for one superframe, cause  ``PilotEvmRecovered``                        written
+                               EVM, ``LOL`` interrupt and ``irq``, restart at
+                               FRAME, relock within four superframes, LLR
+                               stream back on the superframe grid
 blind acquisition              reset to LOCKED with no host taps, QPSK at 20 dB  ``BlindQpsk``, ``Blind16qam``                written
                                and 16QAM at 22 dB, decision-directed at the end
 alignment offsets (R1)         blind 16QAM lock and decision-directed            ``AlignmentOffset0`` to ``AlignmentOffset7`` written
@@ -280,7 +296,7 @@ Test                           Result
 ``Acquire16qam1602``           expected failure, a false frame detection in 16QAM data
 blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
                                (the fine frequency loop never locks under 1 Mrad/s)
-reconfiguration tests          every case passes
+reconfiguration tests          every directed case passes (``RandomCommits`` below)
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
 monitor tests                  every case passes; ``TrainingBer`` locks after 3.8 superframes
                                at 10 dB and, at 8 dB, counts 21 training errors in 2,048 bits
@@ -289,6 +305,27 @@ directed tests                 ``PullInUp``, ``PullInDown``, ``LosAllZero``, ``L
                                ``SaturatedInput`` pass (relock 3.30, 2.79 and 3.30 superframes
                                after the input returns); the others are expected failures, each
                                with its cause
+``RandomCommits``              expected failure (``make targets``, 116,000 clocks, 38 to 55
+                               minutes, most of it the boundary replay, 2.6 GB). All 50
+                               commits were done on their target with every token on beat 0,
+                               every ``ACT_*`` value and ``llr_format`` switch right, no state
+                               change and zero symbol errors within 32 data symbols of each
+                               switch. Commits per field: format 19 (10 to 16QAM, 9 to QPSK),
+                               CD bank 25, taps 18, step sizes 27, TR gains 29, FOE gains 25,
+                               test phases 19. Nine units match their models. It fails on 2
+                               symbol errors in the 19 16QAM output superframes, one in block
+                               246 and one in block 2, none within 32 data symbols of a switch.
+                               At the 20.7 dB output SNR measured in 16QAM, white noise alone
+                               gives about one such error in that many symbols. It also fails
+                               on the zm_adapt model, which has no tap update rules and departs
+                               at the first adapted tap load
+``FrameLossRecovered``         pass, cause FRAME with ``FRAME_LOSS`` and ``irq`` two clocks
+                               after the restart at FRAME, relock 3.01 superframes after the
+                               restart (the search waits out the fourth corrupted training),
+                               LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
+``PilotEvmRecovered``          pass, cause EVM with ``LOL`` and ``irq`` two clocks after the
+                               restart at FRAME, relock 1.81 superframes after the restart,
+                               LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
 ``SmokeAcquire`` at P=16       expected failure, no lock within four superframes (FOE slow)
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
