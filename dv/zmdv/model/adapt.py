@@ -1,7 +1,9 @@
 """zm_adapt model: working coefficient set, tap window, row operations, pushes.
 
-The adaptation algorithms are not part of the unit specification yet, so the
-working set changes only through the window and the row operations.
+The chain model changes the working set only through the window and the row
+operations. The update rules below are checked against the RTL at the unit
+level (test_adapt_update_rules), and the chain model does not apply them, so a
+top-level run with the adaptation on cannot compare zm_adapt's tap loads.
 """
 
 from collections import deque
