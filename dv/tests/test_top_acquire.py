@@ -18,10 +18,9 @@ TESTS = [f"AcquireQpsk{seed}" for seed in SEEDS_QPSK_METRO] + [f"Acquire16qam{se
 
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
-    "AcquireQpsk1102": "locks after 4.06 superframes as polled, at the four-superframe limit, and decodes "
-    "without bit errors; its boundary checks beyond foe have not yet run to the end",
-    "Acquire16qam1602": "a false frame detection on 16QAM data (crossed pair YX, ratio above 0.5) left the "
-    "sequencer in FOE; the threshold is now 0.75, which has not yet been run at the top level",
+    "Acquire16qam1602": "locks after 2.79 superframes on the right frame, but the output SNR is 17.87/17.98 dB "
+    "against 19.08/19.14 dB for the float receiver, so BER 1.95e-4 exceeds the white-noise limit of 1.09e-4; "
+    "the errors are single symbols spread over the superframe, not a frame or quadrant fault",
 }
 
 

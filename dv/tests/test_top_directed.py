@@ -31,7 +31,6 @@ KNOWN = {
     "FrequencyEdgeUp": NO_WHOLE_FRAME,
     "FrequencyEdgeDown": NO_WHOLE_FRAME,
     "FrequencySignChange": NO_WHOLE_FRAME,
-    "SwappedPolarization": "no lock within four superframes (sequencer in FRAME)",
     "QuarterTurnSlips": "one whole output superframe of the four the check needs",
     "InterpolatorSlipOnBlockBoundary": "no relock within five superframes after the slip (sequencer in DD)",
     "LosAllZero": NO_WHOLE_FRAME,
