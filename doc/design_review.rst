@@ -38,9 +38,13 @@ First review
      - high
      - The coarse statistic is the correlation sum with the matching
        reference. The row exchange lands on a marked beat, and the fine
-       loop starts after the mark.
-     - ``test_sync_unit`` (``swapped_outputs``) and
-       ``test_top_directed[SwappedPolarization]`` (failing).
+       loop starts after the mark. The fine loop turns the Y pilot by
+       quarters towards X, because the exchange can leave the outputs
+       half a turn apart.
+     - ``test_sync_unit`` (``swapped_outputs``), ``test_foe_unit``
+       (``lock_with_opposite_polarizations``) and
+       ``test_top_directed[SwappedPolarization]`` (lock after 2.79
+       superframes, every boundary bit-exact).
    * - R3
      - A change of test-phase count mixed two phase grids in one window,
        and the estimate fell 13 to 35 degrees off.

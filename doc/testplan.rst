@@ -129,6 +129,10 @@ every build                    acquisition with fixed taps and two bit-exact    
                                superframes at P=4, 16 and 64 (P=64 from
                                ``make test-p64``)
 deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
+skew change under traffic      every beat deskewed with the skews of its own     ``test_ingress_skew_change`` (unit)          written
+                               input clock, writes in the clock of a beat
+false frame detection          a found frame whose first training check fails    ``test_sync_unit``                           written
+                               is dropped and the search goes back to IDLE       (``unconfirmed_frame_dropped``)
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
                                superframes                                       ``FrequencySignChange``
@@ -251,21 +255,22 @@ Test                           Result
 ============================== ==============================================================
 ``AcquireQpsk1101``            pass, every boundary bit-exact, zero bit errors, 17.67/17.69 dB
                                against 19.28/19.24 dB
-``AcquireQpsk1102``            pass (still marked as an expected failure, because it locks
-                               at about four superframes), 19.21/19.10 dB against
-                               19.34/19.30 dB
+``AcquireQpsk1102``            pass, lock after 2.79 superframes, every boundary bit-exact,
+                               zero bit errors, 18.78/18.77 dB against 19.34/19.30 dB
 ``AcquireQpsk1103``            pass, 18.41/18.17 dB against 19.41/19.35 dB
 ``Acquire16qam1601``, ``1603`` pass, bit errors within the white-noise bound, 18.42/18.57 dB
                                and 18.54/18.48 dB against 19.12/19.20 dB and 19.18/19.04 dB
-``Acquire16qam1602``           expected failure, a false frame detection in 16QAM data
+``Acquire16qam1602``           expected failure: lock after 2.79 superframes on the right
+                               frame, but 17.87/17.98 dB against 19.08/19.14 dB, so the bit
+                               errors exceed the white-noise bound
 blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
                                (the fine frequency loop never locks under 1 Mrad/s)
 reconfiguration tests          every case passes
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
 monitor tests                  the capture, trigger and pilot SNR cases pass; ``CaptureSlip``
                                and ``TrainingBer`` are expected failures
-directed tests                 ``PullInUp`` and ``PullInDown`` pass; the others are expected
-                               failures, each with its cause
+directed tests                 ``PullInUp``, ``PullInDown`` and ``SwappedPolarization`` pass;
+                               the others are expected failures, each with its cause
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
 ``SmokeAcquire`` at P=16       expected failure, no whole output superframe after lock
 ``SmokeAcquire`` at P=64       not run, from ``make test-p64-top`` outside CI
