@@ -26,7 +26,6 @@ TESTS = [
 # Known issues, kept in the suite: each case still runs.
 NO_WHOLE_FRAME = "locks, but no whole output superframe reaches the decoder after lock"
 KNOWN = {
-    "DeskewQOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xi)",
     "FrequencyEdgeUp": NO_WHOLE_FRAME,
     "FrequencyEdgeDown": NO_WHOLE_FRAME,
     "FrequencySignChange": NO_WHOLE_FRAME,
