@@ -269,8 +269,9 @@ reconfiguration tests          every case passes
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
 monitor tests                  the capture, trigger and pilot SNR cases pass; ``CaptureSlip``
                                and ``TrainingBer`` are expected failures
-directed tests                 ``PullInUp``, ``PullInDown`` and ``SwappedPolarization`` pass;
-                               the others are expected failures, each with its cause
+directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInUp``,
+                               ``PullInDown`` and ``SwappedPolarization`` pass; the others are
+                               expected failures, each with its cause
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
 ``SmokeAcquire`` at P=16       expected failure, no whole output superframe after lock
 ``SmokeAcquire`` at P=64       not run, from ``make test-p64-top`` outside CI
