@@ -16,7 +16,12 @@ SOP_NO_FO_LOCK = pytest.mark.xfail(
 
 TESTS = ["BlindQpsk", "Blind16qam", "SingularRecovered", "YOutputLate", "SopAfterDgd", "SopBeforeDgd"]
 OFFSETS = [f"AlignmentOffset{k}" for k in range(8)]
-MARKS = {"SopAfterDgd": SOP_NO_FO_LOCK, "SopBeforeDgd": SOP_NO_FO_LOCK}
+SOP_LOST_IN_DD = pytest.mark.xfail(
+    reason="with 1 Mrad/s SOP rotation after the DGD the sequencer passes FOE and CPR but stays in DD: mo_lol "
+    "rises and fo_lock, cp_lock and CONVERGED fall (STATUS 0x01C7), so there is no lock within 4 superframes",
+    strict=False,
+)
+MARKS = {"SopAfterDgd": SOP_LOST_IN_DD, "SopBeforeDgd": SOP_NO_FO_LOCK}
 
 
 @pytest.mark.parametrize("testcase", [pytest.param(name, marks=MARKS.get(name, ())) for name in TESTS + OFFSETS])
