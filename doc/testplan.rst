@@ -261,8 +261,8 @@ Test                           Result
 ``Acquire16qam1601``, ``1603`` pass, bit errors within the white-noise bound, 18.42/18.57 dB
                                and 18.54/18.48 dB against 19.12/19.20 dB and 19.18/19.04 dB
 ``Acquire16qam1602``           expected failure: lock after 2.79 superframes on the right
-                               frame, but 17.87/17.98 dB against 19.08/19.14 dB, so the bit
-                               errors exceed the white-noise bound
+                               frame and every boundary bit-exact, but 17.87/17.98 dB against
+                               19.08/19.14 dB, so the bit errors exceed the white-noise bound
 blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
                                (the fine frequency loop never locks under 1 Mrad/s)
 reconfiguration tests          every case passes

@@ -20,7 +20,8 @@ TESTS = [f"AcquireQpsk{seed}" for seed in SEEDS_QPSK_METRO] + [f"Acquire16qam{se
 KNOWN = {
     "Acquire16qam1602": "locks after 2.79 superframes on the right frame, but the output SNR is 17.87/17.98 dB "
     "against 19.08/19.14 dB for the float receiver, so BER 1.95e-4 exceeds the white-noise limit of 1.09e-4; "
-    "the errors are single symbols spread over the superframe, not a frame or quadrant fault",
+    "the errors are single symbols spread over the superframe, and every unit boundary matches its model, so "
+    "the loss is in the algorithms, not a frame, quadrant or RTL fault",
 }
 
 
