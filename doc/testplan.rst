@@ -24,6 +24,7 @@ Part                            Contents
 ``zmdv/apb.py``                 APB4 requester
 ``zmdv/env.py``                 ADC driver with gaps, decoder model, symbol monitor, pyuvm agents
 ``zmdv/boundary.py``            unit-boundary probe and comparison against ``zmdv/model``
+``zmdv/recorder.py``            recorder of the ``zm_top`` nets, bound into each top-level build
 ``zmdv/model/``                 bit-exact transaction model of every unit
 ``tests/top/``                  cocotb test modules of ``zm_top``
 ``tests/test_top_*.py``         pytest entries, one build per parameter set
@@ -33,10 +34,21 @@ Part                            Contents
 Each top-level test is a pyuvm ``uvm_test``. Its environment holds the ADC
 agent, the APB agent and the decoder monitor, and the bench object that
 they share is passed through the configuration database. The ADC driver
-and the decoder model run in one coroutine per clock. The simulation budget
-is 2,000 beats per second at P=8 for the whole bench, and ``make speed``
-measures it (see Results). Every test runs
-under a clock watchdog and prints its progress (sequencer states, commits,
+writes the lanes in one coroutine per clock. Every other per-clock read
+goes through a recorder module that is bound into ``zm_top`` in each
+top-level build: it samples the probed nets, the LLR port, the cpr output
+and the synthesizer word on every falling edge and writes them to two files
+in the run folder. The bench drives its inputs after rising edges, so the
+records are the same as a VPI read in the read-only phase of every clock
+(``test_top_recorder`` compares the two in one run). The exception is an
+input changed in the first half of a clock, such as an asynchronous reset,
+which shows in that clock's record instead of the next. The bench reads the files in
+batches, when the decoder model, the symbol monitor, the synthesizer model
+or the probe records are looked at. A monitor that a test adds to the ADC
+driver is still called in the read-only phase of every clock. The
+simulation budget is 2,000 beats per second at P=8 for the whole bench, and
+``make speed`` measures it (see Results). Every test runs under a clock
+watchdog and prints its progress (sequencer states, commits,
 superframes received) while it runs.
 
 Channel
@@ -143,7 +155,10 @@ quarter-turn slips (R6)        slip at symbol 16,330 and at block boundaries 0, 
 interpolator slip              one-symbol timing step on a block boundary,       ``InterpolatorSlipOnBlockBoundary``          written
                                counted, tagged at mimo, cause SLIP, relock
 LOS (R7)                       all-zero input, ``adc_valid`` held low,           ``LosAllZero``, ``LosValidLow``,             written
-                               saturated input, each with cause and recovery     ``SaturatedInput``
+                               saturated input, each with the cause, the LOS     ``SaturatedInput``
+                               interrupt, WAIT while the loss lasts, relock
+                               within four superframes and the first whole
+                               superframe after it on symbol 0
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``                           written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the
                                blind float receiver on the same channel
@@ -172,7 +187,8 @@ singularity                    both outputs on one source at the start, SINGULAR
                                interrupt, re-seed and lock without a host write
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps
-                               against the bit-exact model, load clocks
+                               against the bit-exact model, load clocks, CMA
+                               error in the tracker and rotation under RDE
 raw capture (R11)              record equal to the driven ADC samples beat for   ``CaptureRawHost``                           written
                                beat across random gaps, PRE of 100, K and the
                                trigger beat, reads refused before DONE, writes
@@ -181,8 +197,10 @@ raw capture (R11)              record equal to the driven ADC samples beat for  
 symbol capture                 record equal to the cpr output stream, CAP_FRAME  ``CaptureSymbolHost``                        written
                                equal to the tags of the trigger beat
 capture triggers               LOS from an all-zero input, a commit applied      ``CaptureRawLos``, ``CaptureRawCommit``,     written
-                               unlocked, a forced timing slip, LOL from a wrong  ``CaptureSlip``, ``CaptureLol``
-                               training seed, each with its cause and K
+                               unlocked, an uncorrectable cpr slip from a        ``CaptureSlip``, ``CaptureLol``
+                               half-turn phase step (the record holds the step),
+                               LOL from a wrong training seed, each with its
+                               cause and K
 pilot SNR and EVM              published MSE equal to the pilot errors of the    ``PilotSnrEvm``                              written
                                cpr output over the same two superframes, SNR
                                and EVM from M as specified, within 1.0 dB of the
@@ -191,7 +209,9 @@ pilot SNR and EVM              published MSE equal to the pilot errors of the   
 training BER estimate          published errors equal to the training errors of  ``TrainingBer``                              written
                                the cpr output over the same eight superframes,
                                count within the 99.9 % Poisson interval of the
-                               decoder's data BER, QPSK at 10 dB
+                               decoder's data BER, QPSK acquired at 10 dB
+                               with ``MON_LOL.EVM_MAX`` at 50 % within four
+                               superframes and measured at 8 dB
 zm_mon against its model       every output, register and window answer of the   ``test_mon_against_model`` (P = 8 and 64),   written
                                unit under random traffic, captures, commands,    every top-level mon test
                                rebases, format tokens and a reset
@@ -267,17 +287,23 @@ blind tests                    every case passes except ``SopAfterDgd`` and ``So
                                (the fine frequency loop never locks under 1 Mrad/s)
 reconfiguration tests          every case passes
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
-monitor tests                  the capture, trigger and pilot SNR cases pass; ``CaptureSlip``
-                               and ``TrainingBer`` are expected failures
+monitor tests                  every case passes; ``TrainingBer`` locks after 3.8 superframes
+                               at 10 dB and, at 8 dB, counts 21 training errors in 2,048 bits
+                               against a data BER of 9.1e-3 (interval 6 to 34)
 directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInUp``,
-                               ``PullInDown`` and ``SwappedPolarization`` pass; the others are
-                               expected failures, each with its cause
+                               ``PullInDown``, ``SwappedPolarization``, ``LosAllZero``,
+                               ``LosValidLow`` and ``SaturatedInput`` pass (the LOS cases relock
+                               3.30, 2.79 and 3.30 superframes after the input returns); the
+                               others are expected failures, each with its cause
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
-``SmokeAcquire`` at P=16       expected failure, no whole output superframe after lock
-``SmokeAcquire`` at P=64       not run, from ``make test-p64-top`` outside CI
-simulation speed               ``make speed``: 303 beats per process second for the whole
-                               bench, 627 without the boundary probes, 1,740 for the
-                               simulator alone
+``SmokeAcquire`` at P=16       expected failure, no lock within four superframes (FOE slow)
+``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
+                               build takes 51 minutes and 4.4 GB, and the sequencer reaches
+                               FOE but does not lock within four superframes
+simulation speed               ``make speed``: 914 beats per process second for the whole
+                               bench, 1,086 without the boundary probes, 1,966 for the
+                               simulator alone (the bench before the recorder, run minutes
+                               apart on the same machine: 369, 660 and 1,798)
 ============================== ==============================================================
 
 Known limits
@@ -290,8 +316,8 @@ the Y row of a singular response. Its frame search, coarse estimate and
 carrier recovery follow the same algorithms, with one block of delay in
 the decision loop instead of the hardware pipeline. It gives the accuracy
 bound on the full accuracy channel. Its rotation stage and tracker follow
-the CMA error in every state, where zm_adapt uses the radius-directed
-error from FOE on in 16QAM, because the float loops driven by the
-radius-directed error lost track on three of four 16QAM channels tried. The fixed taps assume that the timing loop
+the CMA error in every state, as those of zm_adapt do, because the float
+loops driven by the radius-directed error lost track on three of four
+16QAM channels tried. The fixed taps assume that the timing loop
 settles with the symbol instant on the even sample of each pair, which is
 where a band-edge detector settles for a symmetric pulse.

@@ -8,13 +8,14 @@ from zmdv.sim import BUILDS, run
 
 # Known issues, kept in the suite until the chain matches its unit models.
 NO_OUTPUT_MID = pytest.mark.xfail(
-    reason="at P=16 the chain locks after 1.78 superframes (seed 6416), but no whole output superframe "
-    "reaches the LLR port in the 3.2 superframes after lock; the boundary checks, which now run first, "
-    "have not been run on this build",
+    reason="at P=16 (seed 6416) the last run did not lock within four superframes: fo_lock came 2.2 "
+    "superframes after FOE was entered and the sequencer was in CPR at the limit, so the run and the "
+    "boundary checks after lock have not been reached on this build",
     strict=False,
 )
 NOT_RUN_P64 = pytest.mark.xfail(
-    reason="the P=64 top level has not yet run to the end",
+    reason="at P=64 (2,000 ps/nm, seed 6464) the sequencer reaches FOE after 780 beats but does not lock "
+    "within four superframes (STATUS 0x1184), so the boundary checks have not run on this build",
     strict=False,
 )
 
@@ -31,6 +32,11 @@ def test_top_smoke(build):
         print(f"SmokeAcquire at {build}: wall time {time.time() - start:.0f} s")
 
 
+def test_top_recorder():
+    """The boundary recorder gives the bench exactly what VPI reads on every clock."""
+    run("zm_top", "top.top_smoke", BUILDS["main"], "top_main", testcase="RecorderAgreesWithVpi")
+
+
 @pytest.mark.p64top
 @NOT_RUN_P64
 def test_top_smoke_p64():
@@ -45,8 +51,8 @@ SPEED_TARGET = 2000
 
 
 SPEED_MISS = pytest.mark.xfail(
-    reason="the whole bench runs at about 300 beats per process second at P=8, below the budget; "
-    "reading the boundary probes every clock takes about half of it",
+    reason="the whole bench runs at about 900 beats per process second at P=8, below the budget; the "
+    "simulator with its recorder takes about 70 % of the process time and the channel model about 15 %",
     strict=False,
 )
 
