@@ -141,6 +141,10 @@ every build                    acquisition with fixed taps and two bit-exact    
                                superframes at P=4, 16 and 64 (P=64 from
                                ``make test-p64``)
 deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
+skew change under traffic      every beat deskewed with the skews of its own     ``test_ingress_skew_change`` (unit)          written
+                               input clock, writes in the clock of a beat
+false frame detection          a found frame whose first training check fails    ``test_sync_unit``                           written
+                               is dropped and the search goes back to IDLE       (``unconfirmed_frame_dropped``)
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
                                superframes                                       ``FrequencySignChange``
@@ -287,24 +291,27 @@ Test                           Result
 ============================== ==============================================================
 ``AcquireQpsk1101``            pass, every boundary bit-exact, zero bit errors, 17.67/17.69 dB
                                against 19.28/19.24 dB
-``AcquireQpsk1102``            pass (still marked as an expected failure, because it locks
-                               at about four superframes), 19.21/19.10 dB against
-                               19.34/19.30 dB
+``AcquireQpsk1102``            pass, lock after 2.79 superframes, every boundary bit-exact,
+                               zero bit errors, 18.78/18.77 dB against 19.34/19.30 dB
 ``AcquireQpsk1103``            pass, 18.41/18.17 dB against 19.41/19.35 dB
 ``Acquire16qam1601``, ``1603`` pass, bit errors within the white-noise bound, 18.42/18.57 dB
                                and 18.54/18.48 dB against 19.12/19.20 dB and 19.18/19.04 dB
-``Acquire16qam1602``           expected failure, a false frame detection in 16QAM data
+``Acquire16qam1602``           expected failure: lock after 2.79 superframes on the right
+                               frame and every boundary bit-exact, but 17.87/17.98 dB against
+                               19.08/19.14 dB, so the bit errors exceed the white-noise bound
 blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
-                               (the fine frequency loop never locks under 1 Mrad/s)
+                               (lock after 3.05 superframes, then a pilot-EVM loss of lock in DD
+                               before a whole output superframe)
 reconfiguration tests          every directed case passes (``RandomCommits`` below)
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
 monitor tests                  every case passes; ``TrainingBer`` locks after 3.8 superframes
                                at 10 dB and, at 8 dB, counts 21 training errors in 2,048 bits
                                against a data BER of 9.1e-3 (interval 6 to 34)
-directed tests                 ``PullInUp``, ``PullInDown``, ``LosAllZero``, ``LosValidLow`` and
-                               ``SaturatedInput`` pass (relock 3.30, 2.79 and 3.30 superframes
-                               after the input returns); the others are expected failures, each
-                               with its cause
+directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInUp``,
+                               ``PullInDown``, ``SwappedPolarization``, ``LosAllZero``,
+                               ``LosValidLow`` and ``SaturatedInput`` pass (the LOS cases relock
+                               3.30, 2.79 and 3.30 superframes after the input returns); the
+                               others are expected failures, each with its cause
 ``RandomCommits``              expected failure (``make targets``, 116,000 clocks, 38 to 55
                                minutes, most of it the boundary replay, 2.6 GB). All 50
                                commits were done on their target with every token on beat 0,

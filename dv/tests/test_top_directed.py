@@ -32,12 +32,9 @@ FREQUENCY_EDGE = (
     "boundaries matched their models in the +0.24 Rs run"
 )
 KNOWN = {
-    "DeskewIOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xq)",
-    "DeskewQOnLanes": "ingress differs from its model on the first beat (clock 9, lane 0, xi)",
     "FrequencyEdgeUp": FREQUENCY_EDGE,
     "FrequencyEdgeDown": FREQUENCY_EDGE,
     "FrequencySignChange": FREQUENCY_EDGE,
-    "SwappedPolarization": "no lock within four superframes (sequencer in FRAME)",
     "QuarterTurnSlips": (
         "the Y pilot of block 0 lies in the transition of the step on it and is not used, the step on "
         "block 1 adds a second quarter turn, and cpr flags the half turn at the next pilot as "
