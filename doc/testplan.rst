@@ -296,9 +296,8 @@ Test                           Result
 ``AcquireQpsk1103``            pass, 18.41/18.17 dB against 19.41/19.35 dB
 ``Acquire16qam1601``, ``1603`` pass, bit errors within the white-noise bound, 18.42/18.57 dB
                                and 18.54/18.48 dB against 19.12/19.20 dB and 19.18/19.04 dB
-``Acquire16qam1602``           expected failure: lock after 2.79 superframes on the right
-                               frame and every boundary bit-exact, but 17.87/17.98 dB against
-                               19.08/19.14 dB, so the bit errors exceed the white-noise bound
+``Acquire16qam1602``           expected failure, a false frame detection in 16QAM data (a data
+                               window scores 0.52 on the crossed pair YX)
 blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
                                (lock after 3.05 superframes, then a pilot-EVM loss of lock in DD
                                before a whole output superframe)

@@ -89,7 +89,6 @@ QUAD_OK    3       the quadrants have been reported since the last rebase
 QUAD_X     5:4     last ``sy_quad_x``
 QUAD_Y     7:6     last ``sy_quad_y``
 STATE      11:8    search state (table below)
-CONFIRMED  12      the frame has passed its first training check (see Confirmation)
 SHIFT      21:16   last ``sy_shift``
 YSHIFT     26:24   last ``sy_yshift``
 ========== ======= ========================================================================
@@ -326,23 +325,6 @@ report, and the next training gives it again. k is the number of quarter turns b
 at the cpr output lies counterclockwise of its reference. Checks while
 ``sy_found`` is low give no pulse.
 
-Confirmation
-~~~~~~~~~~~~
-
-A detection can be false, for example a window of 16QAM data whose ratio
-passes the threshold, and the frame it finds holds no training. The
-first check that closes while ``sy_found`` is high therefore confirms the
-frame. If it passes, CONFIRMED is set and later misses are only counted
-(zm_mon turns ``MISS_MAX`` consecutive misses into loss of lock). If it
-fails, ``sy_found`` falls in the next clock and the search returns to
-IDLE. The sequencer sees the frame loss and restarts at FRAME with cause
-FRAME, which starts a new search. CONFIRMED is cleared whenever
-``sy_found`` is, and at every new detection.
-
-A false frame cannot reach LOCKED before its first check, because zm_cpr
-raises ``cp_lock`` only after a quadrant report, and quadrants come only
-from passing checks.
-
 Latency
 -------
 
@@ -360,6 +342,6 @@ Reset
 -----
 
 Reset and ``seq_clear`` return the search to IDLE and clear ``sy_found``,
-CONFIRMED, the quadrant report and the correlator history. Reset also clears the
+the quadrant report and the correlator history. Reset also clears the
 counter (the next valid beat is ``sf = 0``, ``beat = 0``) and
 ``SYNC_MISSES``. ``seq_clear`` keeps the counter running.

@@ -134,7 +134,6 @@ module zm_sync #(
   // search
   reg [ZM_SYNC_STATE_W-1:0] sy_state;
   reg sy_found_q;
-  reg sy_confirmed_q;
   reg [ZM_SEQ_W-1:0] sy_seq_prev;
   wire sy_frame_entry;
   reg [ZM_SYNC_WAIT_W-1:0] sy_wait;
@@ -354,14 +353,11 @@ module zm_sync #(
   end
 
   // Search, alignment and swap control. The row exchange is ordered only
-  // after the rebase, so the two marks can never be confused. A frame whose
-  // first training check fails was a false detection and is dropped, which
-  // makes the sequencer search again.
+  // after the rebase, so the two marks can never be confused.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sy_state <= ZM_SYNC_IDLE;
       sy_found_q <= 1'b0;
-      sy_confirmed_q <= 1'b0;
       sy_wait <= {ZM_SYNC_WAIT_W{1'b0}};
       sy_kept <= {ZM_SYNC_PAIRS{1'b0}};
       for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
@@ -392,21 +388,13 @@ module zm_sync #(
       if (seq_clear) begin
         sy_state <= ZM_SYNC_IDLE;
         sy_found_q <= 1'b0;
-        sy_confirmed_q <= 1'b0;
         sy_shift_pending <= 1'b0;
       end else if (sy_frame_entry) begin
         sy_state <= ZM_SYNC_SEARCH;
         sy_found_q <= 1'b0;
-        sy_confirmed_q <= 1'b0;
         sy_shift_pending <= 1'b0;
         sy_kept <= {ZM_SYNC_PAIRS{1'b0}};
-      end else if (sy_frame_miss && sy_found_q && !sy_confirmed_q) begin
-        sy_state   <= ZM_SYNC_IDLE;
-        sy_found_q <= 1'b0;
       end else begin
-        if (sy_frame_ok && sy_found_q) begin
-          sy_confirmed_q <= 1'b1;
-        end
         case (sy_state)
           ZM_SYNC_IDLE: begin
             if (seq_state == ZM_SEQ_FRAME && !sy_found_q) begin
@@ -443,7 +431,6 @@ module zm_sync #(
           end
           ZM_SYNC_ORDER: begin
             sy_kept <= {ZM_SYNC_PAIRS{1'b0}};
-            sy_confirmed_q <= 1'b0;
             if (sy_order_yshift) begin
               sy_yshift <= sy_yshift_full[ZM_SYNC_YSHIFT_W-1:0];
               sy_yshift_req <= 1'b1;
@@ -559,8 +546,7 @@ module zm_sync #(
     sy_yshift,
     {(8 - ZM_LANE_W) {1'b0}},
     sy_shift,
-    3'd0,
-    sy_confirmed_q,
+    4'd0,
     sy_state,
     sy_quad_y,
     sy_quad_x,

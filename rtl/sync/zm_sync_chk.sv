@@ -20,7 +20,6 @@ module zm_sync_chk #(
     input logic sy_frame_ok,
     input logic sy_frame_miss,
     input logic sy_quad_valid,
-    input logic sy_confirmed,
     input logic [3:0] sy_state
 );
 
@@ -105,15 +104,6 @@ module zm_sync_chk #(
   a_quad_with_ok :
   assert property (@(posedge clk) disable iff (!rst_n) sy_quad_valid |-> sy_frame_ok);
 
-  // a new frame starts unconfirmed, and a failed first check drops it
-  a_found_unconfirmed :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(sy_found) |-> !sy_confirmed);
-  a_confirmed_found :
-  assert property (@(posedge clk) disable iff (!rst_n) sy_confirmed |-> sy_found);
-  a_false_frame_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sy_frame_miss && sy_found && !sy_confirmed |=> !sy_found);
-
 endmodule
 
 bind zm_sync zm_sync_chk #(
@@ -136,6 +126,5 @@ bind zm_sync zm_sync_chk #(
     .sy_frame_ok(sy_frame_ok),
     .sy_frame_miss(sy_frame_miss),
     .sy_quad_valid(sy_quad_valid),
-    .sy_confirmed(sy_confirmed_q),
     .sy_state(sy_state)
 );

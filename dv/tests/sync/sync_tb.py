@@ -1,4 +1,4 @@
-"""Unit checks of zm_sync: search, alignment, swap, Y shift, tags, training check, confirmation, reset."""
+"""Unit checks of zm_sync: search, alignment, swap, Y shift, tags, training check, reset."""
 
 import cmath
 import os
@@ -371,11 +371,9 @@ async def training_check(dut):
     result = await drive_cp(dut, training_beats(rng, 3, 1, errors=10))
     dut._log.info("first check: %s", result)
     assert result == {"ok": 1, "miss": 0, "quad": (3, 1)}
-    assert (int(dut.sy_status.value) >> 12) & 1 == 1, "frame not confirmed by a passing check"
     result = await drive_cp(dut, training_beats(rng, 0, 0, errors=17))
     dut._log.info("second check with 17 errors: %s", result)
     assert result == {"ok": 0, "miss": 1, "quad": None}
-    assert int(dut.sy_found.value) == 1, "a confirmed frame was dropped on one miss"
     result = await drive_cp(dut, training_beats(rng, 2, 2, errors=16))
     dut._log.info("third check with 16 errors: %s", result)
     assert result == {"ok": 1, "miss": 0, "quad": (2, 2)}
@@ -385,24 +383,6 @@ async def training_check(dut):
         del broken[1]
         result = await drive_cp(dut, broken)
         assert result == {"ok": 0, "miss": 0, "quad": None}, result
-
-
-@cocotb.test()
-async def unconfirmed_frame_dropped(dut):
-    """A frame whose first training check fails is dropped, as after a false detection."""
-    await reset(dut)
-    rng = random.Random(6)
-    await acquire(dut, 2, 20)
-    assert int(dut.sy_found.value) == 1
-    assert (int(dut.sy_status.value) >> 12) & 1 == 0, "confirmed before any check"
-    dut.seq_state.value = 4
-    result = await drive_cp(dut, training_beats(rng, 0, 0, errors=30))
-    dut._log.info("first check with 30 errors: %s", result)
-    assert result == {"ok": 0, "miss": 1, "quad": None}
-    assert int(dut.sy_found.value) == 0, "an unconfirmed frame survived a failed check"
-    assert (int(dut.sy_status.value) >> 8) & 0xF == 0, "search not back in IDLE"
-    assert int(dut.sy_misses.value) == 1
-    dut._log.info("unconfirmed frame dropped, search idle until the sequencer enters FRAME again")
 
 
 @cocotb.test()

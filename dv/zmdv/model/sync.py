@@ -86,7 +86,6 @@ class SyncModel(UnitModel):
     def clear(self):
         self.state = IDLE
         self.found = 0
-        self.confirmed = 0
         self.quad_done = 0
         self.last_sym = np.zeros((2, 2), dtype=np.int64)
         self.diff = np.zeros((2, 2, fxp.TRN_LEN - 1), dtype=np.int64)
@@ -157,7 +156,6 @@ class SyncModel(UnitModel):
                 self.state = SETTLE
                 self.settle = 0
                 return
-        self.confirmed = 0
         c_re, c_im, _, n0 = self.peaks[winner]
         index, shift, lane = self.beat_of(n0)
         self.shift = (shift + lane) % self.p
@@ -254,14 +252,9 @@ class SyncModel(UnitModel):
         self.emit("check", {"ok": int(passed), "miss": int(not passed)})
         if passed:
             self.quad_done = 1
-            self.confirmed = 1
             self.emit("quad", {"quad_x": int(best[0]), "quad_y": int(best[1])})
         if not passed:
             self.misses = min(self.misses + 1, (1 << 32) - 1)
-            # the first check after a detection confirms the frame or drops it
-            if not self.confirmed:
-                self.found = 0
-                self.state = IDLE
 
     def clock(self, rec):
         ctrl = rec["cfg_sync_ctrl"]
@@ -273,7 +266,6 @@ class SyncModel(UnitModel):
             if seq == SEQ_FRAME and self.prev_seq != SEQ_FRAME:
                 self.state = SEARCH
                 self.found = 0
-                self.confirmed = 0
             elif seq != SEQ_FRAME and self.state not in (FOUND, IDLE):
                 self.state = IDLE
             self.prev_seq = seq
