@@ -143,8 +143,8 @@ every build                    acquisition with fixed taps and two bit-exact    
 deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
 skew change under traffic      every beat deskewed with the skews of its own     ``test_ingress_skew_change`` (unit)          written
                                input clock, writes in the clock of a beat
-false frame detection          a found frame whose first training check fails    ``test_sync_unit``                           written
-                               is dropped and the search goes back to IDLE       (``unconfirmed_frame_dropped``)
+false frame detection          a 16QAM data window above the threshold does      ``Acquire16qam1602``                         fails
+                               not lock a frame without training
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
                                superframes                                       ``FrequencySignChange``
