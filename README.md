@@ -60,13 +60,14 @@ scripts (`$FLOW_HOME`), and Python 3.11 with the packages pinned in
 | `make test` | every unit and top-level test that fits CI (`python3 -m pytest -n <cores> dv/tests`) |
 | `make test-p64` | the P=64 cdeq cases, on their own build |
 | `make test-p64-top` | the P=64 top-level smoke test (outside CI) |
-| `make targets` | the acquisition (20 seeds) and cycle-slip targets (outside CI) |
+| `make targets` | the acquisition (20 seeds), cycle-slip and 50-commit reconfiguration targets (outside CI) |
 | `make speed` | simulated beats per second of the P=8 top level |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant table's rows of the units listed in `dv/mutants/joined.txt` |
+| `make coverage` | line, branch and cover-property coverage of the runs of `ZM_COVERAGE=1 make test` |
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, unit by unit |
-| `.ci/run` | installs the Python packages, then runs lint, elab, test, test-p64, formal and mutants |
+| `.ci/run` | installs the Python packages, then runs lint, elab, test and test-p64 with coverage on, coverage, formal and mutants |
 
 The test command is `make test`. Builds and test runs go to `build/`.
 
@@ -98,7 +99,7 @@ otherwise, by the test or make target named beside it.
 | cpr through test-phase counts 32, 16, 32, 16, 32 and both formats | 0 symbol errors | `test_cpr_main[commit_count_and_format]` |
 | timing pull-in from -200 / +200 ppm with the frequency aid | lock by block 101 / 103 at P=4, 100 / 101 at P=8, 98 / 98 at P=16, 135 / 129 at P=64, no slip | `test_tr_unit::test_tr_pull_in` |
 | timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block (P=16) | no slip, largest offset after lock 1.69 samples | `test_tr_unit::test_tr_ramp` |
-| fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102, 1103 | locked, every unit boundary bit-exact, 0 bit errors, output SNR 17.67 / 17.69, 19.21 / 19.10 and 18.41 / 18.17 dB against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the float receiver | `test_top_acquire` |
+| fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102, 1103 | locked (1102 after 2.79 superframes), every unit boundary bit-exact, 0 bit errors, output SNR 17.67 / 17.69, 18.78 / 18.77 and 18.41 / 18.17 dB against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the float receiver | `test_top_acquire` |
 | fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1603 | locked, every unit boundary bit-exact, bit errors within the white-noise bound, output SNR 18.42 / 18.57 and 18.54 / 18.48 dB against 19.12 / 19.20 and 19.18 / 19.04 dB | `test_top_acquire` |
 | token on the same beat at every unit, three commits with gaps | passes with the bound checker `zm_token_chk` | `test_top_token` |
 | blind acquisition from reset, QPSK at 20 dB | locked after 2.03 superframes, output SNR 19.39 / 19.29 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
@@ -108,11 +109,20 @@ otherwise, by the test or make target named beside it.
 | directed reconfiguration cases (training, unlocked, rebase, in-flight rebase, too close, second commit, cancel, CD bank refusal, phase count under 16QAM, format change on its programmed beat) | all 10 pass | `test_top_reconfig` |
 | gaps in `adc_valid` in the training, a pilot block and across a commit; a format change under traffic; reset in mid-traffic with an APB access in the first clock after it | pass | `test_top_traffic` |
 | timing pull-in through the synthesizer at +200 and -200 ppm at the top level | locked, bit-exact | `test_top_directed[PullInUp]`, `[PullInDown]` |
+| timing pull-in at +40 ppm with the frequency aid cleared (PI loop alone) | lock at block 17, no slip, model bit-exact, aid round count 0 | `test_tr_unit::test_tr_pull_in_without_aid[8-40]` |
+| swapped polarizations with taps for the unswapped channel | lock after 2.79 superframes, every boundary bit-exact, 0 bit errors | `test_top_directed[SwappedPolarization]` |
+| 16-sample deskew on the I or the Q lanes | lock after 2.79 superframes, every boundary bit-exact, 0 bit errors | `test_top_directed[DeskewIOnLanes]`, `[DeskewQOnLanes]` |
+| loss of signal from an all-zero input, a saturated input and `adc_valid` held low for 3 x 4,096 clocks | cause LOS, LOS and WATCHDOG with their interrupts, relock 3.30, 3.30 and 2.79 superframes after the input returns, first output superframe whole with 0 bit errors | `test_top_directed[LosAllZero]`, `[SaturatedInput]`, `[LosValidLow]` |
+| frame loss (corrupted trainings) and pilot-EVM loss of lock | causes FRAME and EVM with their interrupts, relock 3.01 and 1.81 superframes after the restart, `llr_sof` on symbol 0, 0 bit errors | `test_top_recovery` |
 | pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.19 / 15.79 dB and 15.5 / 16.2 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
-| raw and symbol capture, host, LOS, LOL and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps | `test_top_mon` |
+| raw and symbol capture, host, LOS, LOL, slip and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps; a half-turn phase step triggers a symbol record with cause SLIP that holds the step | `test_top_mon` |
+| training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 21 errors in 2,048 training bits (1.03e-2) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
+| 50 random commits at 22 dB after blind acquisition (format 19, CD bank 25, taps 18, step sizes 27, TR gains 29, FOE gains 25, test phases 19) | every commit on its programmed symbol with the token on beat 0 at every unit, no loss of lock, 2 symbol errors in the 16QAM traffic away from every switch (expected failure, see known issues) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | synthesis at the slow corner, 2.5 ns, before placement | zm_ctl 6,786 cells, +1,238 ps; zm_demap 109,675 cells, +746 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth` |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
-| simulation speed of the whole P=8 bench | 303 beats per process second (1,740 for the simulator alone) | `make speed` |
+| simulation speed of the whole P=8 bench | 914 beats per process second (1,086 without the boundary probes, 1,966 for the simulator alone) | `make speed` |
+| boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
+| P=64 top-level Verilator build | 51 minutes wall on a loaded 8-core machine, 3,094 s CPU, peak 4.4 GB | `make test-p64-top` |
 
 ## Known issues
 
@@ -120,63 +130,86 @@ Each line is a missed target, a failing test kept in the suite (marked as
 an expected failure, which still runs), a test left out of CI, or a
 feature not yet built, with its reason.
 
-- The accuracy target is not met yet: with 1 Mrad/s SOP rotation the fine
-  frequency loop of zm_foe never locks and the sequencer stays in FOE
-  (`test_top_accuracy`, `test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]`).
-  The same channel without rotation, or at a tenth of the rate, locks.
-  Whether the adapt tracking loops or the foe lock rule is at fault is not
-  yet known.
+- The accuracy target is not met. The accuracy channel locks after 4.06
+  superframes, then restarts on a slip, and the output SNR is 2.96 /
+  -1.14 dB against the float model's 17.04 / 17.05 dB
+  (`test_top_accuracy`). With 1 Mrad/s SOP rotation after or before the
+  DGD the receiver locks after 3.05 superframes, but a pilot-EVM loss of
+  lock follows in DD before a whole output superframe
+  (`test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]`). The pilot EVM after
+  lock is about 20 %, against the 18.75 % loss-of-lock limit. Why the
+  output degrades after lock under rotation is not yet known.
 - The acquisition target (19 of 20 seeds) and the cycle-slip target
-  (10^6 symbols per seed at 16 dB) have not been run with the adaptation.
-  They run from `make targets`, outside CI, because 20 acquisitions and
-  four 10^6-symbol runs do not fit the CI time; in `make test` they show
-  as skipped.
-- The 50-commit random reconfiguration test is not written.
-- `test_top_acquire[AcquireQpsk1102]` passes but locks at about four
-  superframes, at the limit, so it stays marked as an expected failure.
-  `[Acquire16qam1602]` (a false 16QAM frame detection, against which the
-  sync threshold was raised to 0.75) is an expected failure.
+  (10^6 symbols per seed at 16 dB) have not been run with the adaptation,
+  because the accuracy case fails. They run from `make targets`, outside
+  CI, because 20 acquisitions and four 10^6-symbol runs do not fit the CI
+  time. In `make test` they show as skipped.
+- The reconfiguration target fails (`test_top_reconfig[RandomCommits]`,
+  `make targets`, outside CI because it runs 38 to 55 minutes). Every
+  commit, token, `ACT_*` value and format switch is right and lock holds,
+  but 2 symbol errors fall in the 16QAM traffic away from every switch,
+  about what white noise gives at the 20.7 dB output SNR measured, so the
+  zero-error target at 22 dB is marginal. The CMA and RDE step shifts have
+  no effect in LOCKED, so for them only the token and `ACT_MU` are
+  checked.
+- The chain model of zm_adapt does not apply the update rules (they are
+  checked at the unit level in `test_adapt_update_rules`), so no
+  top-level test compares zm_adapt's tap loads with a model while it
+  adapts.
+- `test_top_acquire[Acquire16qam1602]` is an expected failure: a window
+  of 16QAM data passes the frame detection threshold on the crossed pair
+  YX (0.52 against 1.00 on the training), and the frame it finds holds no
+  training. A rule that drops a frame whose first training check fails
+  removed the false lock, but it stopped the model chain test from
+  locking and was taken out again.
 - In 16QAM at 20 dB the acquisition tests bound the bit errors by the
   white-noise count at the float receiver's SNR rather than requiring
   zero, because a few symbol errors per superframe are expected from noise
   alone there. QPSK cases require zero bit errors.
 - With fixed taps, QPSK seeds 1101 and 1103 come out 1.0 to 1.6 dB below
   the float model at 20 dB, and 16QAM seeds 1601 and 1603 about 0.6 dB.
-- Most of `test_top_directed` fails and runs as expected failures. In the
-  last full run, PullInUp and PullInDown passed; DeskewIOnLanes failed its ingress
-  boundary check (clock 9, lane 0, xq); FrequencyEdgeUp,
-  FrequencyEdgeDown, FrequencySignChange, LosAllZero, LosValidLow and
-  SaturatedInput locked but delivered no whole output superframe in the
-  following 1.2 to 2.2 superframes; SwappedPolarization and
-  InterpolatorSlipOnBlockBoundary did not lock again; QuarterTurnSlips
-  delivered one whole superframe of four. The recovery cases of the
-  requirements (slip, frame loss, pilot-EVM LOL, LOS, watchdog) are in
-  this set, so recovery is not yet shown at the top level, except after a
-  singularity, which passes in `test_top_blind`.
-- `test_top_mon_locked[CaptureSlip]` (no cpr beat with the slip tag after
-  ARM) and `[TrainingBer]` (no lock within four superframes at 10 dB) are
-  expected failures, so the training BER estimate has not been compared
-  with a counted BER at the top level.
-- `test_top_smoke[mid]` (P=16 at 1,000 ps/nm) is an expected failure: no
-  whole output superframe arrived within 3.2 superframes after lock.
-- The P=64 top level has not been built or run in simulation:
-  `test_top_smoke_p64` runs from `make test-p64-top`, outside CI, because
-  its Verilator build takes longer than the CI time allows.
-- The whole bench runs at 303 beats per process second at P=8, against a
-  budget of 2,000 (`test_top_speed[SpeedFull]`, expected failure). Reading
-  the boundary probes every clock takes about half of it.
+- Directed expected failures (`test_top_directed`):
+  FrequencyEdgeUp, FrequencyEdgeDown and FrequencySignChange lose lock at
+  +/-0.24 Rs, because the timing loop swings the synthesizer to +178 ppm
+  on a 0 ppm channel during acquisition and the pilot EVM after lock (23 %)
+  is above the loss-of-lock limit. QuarterTurnSlips fails because the Y
+  pilot of block 0 lies in the transition of the step placed on it, so the
+  step at block 1 adds a second quarter turn and cpr flags a half turn
+  (restart SLIP). InterpolatorSlipOnBlockBoundary fails because at 300 ppm
+  cpr flags an uncorrectable slip before the interpolator slips, and CAUSE
+  then reads FRAME, not SLIP.
+- On an all-zero or saturated input the first restart is SLIP, not LOS,
+  because cpr flags an uncorrectable slip about 110 clocks in, while LOS
+  is decided once per ingress statistics period (1,024 beats at P=8). The
+  LOS cases accept this order. A corrupted training likewise ends lock
+  with cause SLIP on the first corrupted superframe under the default
+  settings, so `test_top_recovery[FrameLossRecovered]` turns off the EVM
+  cause and the foe training update to reach the FRAME cause.
+- With the reset `MON_LOL.EVM_MAX` (18.75 %) the sequencer cannot reach
+  LOCKED below about 14.5 dB pilot SNR. The host must raise it for
+  low-SNR links, as `test_top_mon[TrainingBer]` does.
+- At P=8 the CMA state takes about 1,780 beats because the timing aid
+  measures 32 blocks before the PI loop starts, and the frame search can
+  then wait a whole superframe for the next training.
+- `test_top_smoke[mid]` (P=16, seed 6416) is an expected failure: no lock
+  within four superframes, with the fine frequency loop slow to lock.
+- `test_top_smoke_p64` builds (51 minutes) and runs but does not lock
+  within four superframes (STATUS 0x1184, the sequencer stays in FOE), so
+  the boundary checks have not run at P=64. That run predates the foe
+  polarization alignment and used a build without the recorder. It runs
+  from `make test-p64-top`, outside CI, because of its build time.
+- The whole bench runs at 914 beats per process second at P=8, against a
+  budget of 2,000 (`test_top_speed[SpeedFull]`, expected failure). The
+  simulator with its recorder takes about 70 % of it and the channel
+  model about 15 %. A top-level test spends most of its time replaying the
+  unit models against the records afterwards (cpr and sync the largest).
+- The recorder samples on the falling edge, so an input changed in the
+  first half of a clock (the asynchronous reset in
+  `test_top_traffic[ResetMidTraffic]`) shows in that clock's record.
 - Only one float-receiver seed tracks the accuracy channel: with seed
-  7001 the float receiver loses its Y output (expected failure). The float
-  receiver drives its tracker and rotation stage from the CMA error,
-  where zm_adapt uses the RDE error in 16QAM, and its decision loop has
-  one 64-symbol block of delay against 46 clocks in hardware.
-- `test_model_rtl[adapt-main]` and `[adapt-small]`, which passed before
-  the adaptation was built, now fail and are expected failures: their
-  random stimulus drives the foe and cpr beats of zm_adapt independently,
-  so a cpr beat arrives with no foe beat ahead of it and the bound checker
-  `a_phase_fits` fires. The harness must be made to keep the chain's beat
-  order; the update rules are checked against the model in
-  `test_adapt_update_rules`.
+  7001 the float receiver loses its Y output (expected failure). Its
+  decision loop has one 64-symbol block of delay against 46 clocks in
+  hardware.
 - zm_adapt relies on the overlap of zm_mimo's regressor lanes (lane k at
   sample n equals lane k-1 at sample n-2); a regressor bus without it
   gives wrong FIR gradients. The specification says so.
@@ -188,27 +221,32 @@ feature not yet built, with its reason.
   wrapper has one port.
 - `make synth` has results for zm_ctl, zm_demap and zm_mon on the main
   build and zm_ctl at P=64 only; the other runs did not finish on a shared
-  machine. The whole main build does not finish coarse synthesis within
-  48 minutes, so synthesis runs unit by unit. `make pnr` and the
-  gate-level check from X are not built. Paths at risk, by reading: the
-  cpr slicer stage, the mimo sum tree, the adapt stages above, and the
-  zm_mon 56-bit add and the 128:1 capture read mux at P=64.
+  machine (zm_cpr at P=8 ran out of memory at about 17 GB). The whole main
+  build does not finish coarse synthesis within 48 minutes, so synthesis
+  runs unit by unit. `make pnr` and the gate-level check from X are not
+  built. Paths at risk, by reading: the cpr slicer stage, the mimo sum
+  tree, the adapt stages above, the foe polarization-alignment compare,
+  and the zm_mon 56-bit add and the 128:1 capture read mux at P=64.
 - The zm_sync correlator is direct form, about 40,000 adders of up to 17
   bits at P=64, and the Y row shift corrects offsets of one or two symbols
   only. zm_demap is 110,000 cells at P=8, large for its job.
-- Mutants: the units common, ctl, cdeq, tr, mimo and adapt run in CI.
-  ingress, foe, sync and cpr stay out because rows 11 (ingress), 09, 25
-  and 30 (foe), 13 (sync) and 28 (cpr) survive; 09, 11, 13 and 25 look
-  equivalent by reasoning but are not proved, 28 and 30 need new tests.
-  Row 29 (demap) has not been run, and zm_mon has no rows.
+- Mutants: common, ctl, cdeq, tr, mimo, adapt, ingress, demap and mon run
+  in CI. foe, sync and cpr stay out: rows 09 and 25 (foe) and 13 (sync)
+  survive and are equivalent by reasoning but not proved, and row 28
+  (cpr) changes only outputs that the cpr specification leaves undefined
+  at a clear. Both waivers are used (rows 08 and 11, each proved
+  equivalent with eqy).
+- Coverage is measured in CI (`make coverage` after `ZM_COVERAGE=1 make
+  test`) and reported per unit; it is below the 90 % target of lines and
+  branches, and some cover properties are not hit, so CI runs it with
+  `--known-below`. The figures of the last run are in the CI log.
 - The token-order proof covers a model of the chain (the real
   `zm_commit_stage` with each unit's stated latency), not the unit RTL;
   the bound checker `zm_token_chk` checks the same property on the real
   chain in every top-level simulation.
-- `.ci/run` took 57 minutes on an idle 8-core machine (lint 8, test 40
-  with the P=64 cdeq cases beside it, formal 3, mutants 5), against an aim
-  of ten minutes. The top-level tests and the timing unit tests take most
-  of it.
+- `.ci/run` took 57 minutes on an idle 8-core machine before coverage and
+  the new mutant rows were added (lint 8, test 40 with the P=64 cdeq cases
+  beside it, formal 3, mutants 5), against an aim of half an hour.
 - Linting the P=64 build takes about 400 s of CPU and 3.5 GB.
 - At P=64 the capture macros are used at half depth, because the platform
   has no shallower macro. The SNR, EVM and BER windows are powers of two
@@ -220,12 +258,9 @@ feature not yet built, with its reason.
   word by up to 80 ppm at P=64, at exactly +/-200 ppm the word sits at its
   rail and cannot recentre, and far beyond the range (600 ppm) the loop
   can lose the timing phase without a slip flag.
-- The tr unit tests are long (about 30 cases, several builds); they run in
-  CI and take a large share of its time.
 - The I/Q residual bounds of zm_ingress were widened from 0.2 dB and 0.02
   to 0.4 dB and 0.04 after the first runs showed that one 8,192-sample
   estimate varies by about 0.1 dB. The tighter figures were the unit's own
   targets, not the requirements'.
-- Coverage is not measured yet.
 - `sw/zm_regs.h` is kept in step with `rtl/include/zm_regs.vh` by hand;
   `test_regs_header` checks that they agree.
