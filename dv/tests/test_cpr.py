@@ -31,5 +31,8 @@ def test_cpr_main(testcase):
     "testcase", ["steady_tracking", "latency_back_to_back", "slips_corrected", "bitexact_model"]
 )
 def test_cpr_range(build, testcase):
+    # Leave the P=16 model without coverage counters, whose phase search then
+    # takes the C++ compiler about 40 minutes longer. The same lines are
+    # counted in the P=4 and P=8 models.
     run("zm_cpr", "cpr.cpr_tb", parameters(build), f"cpr_{build}", filelists=FILES,
-        testcase=testcase)
+        testcase=testcase, coverage=build != "mid")

@@ -170,6 +170,7 @@ def build(
     extra_sources=(),
     extra_args=(),
     sva=True,
+    coverage=True,
 ):
     """Build a Verilator model once for a set of sources and parameters.
 
@@ -188,7 +189,7 @@ def build(
         str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT)),
     ]
     args += list(extra_args)
-    if COVERAGE:
+    if COVERAGE and coverage:
         args += COVERAGE_ARGS
     make_vars = cxx_options(toplevel, parameters)
     build_dir = BUILD / (build_name(toplevel, parameters, filelists, extra_sources, args + sorted(make_vars.items()), sva)
@@ -237,9 +238,10 @@ def run(
     extra_args=(),
     extra_env=None,
     sva=True,
+    coverage=True,
 ):
     """Run one cocotb test module and fail unless every test in it passed."""
-    build_dir = build(toplevel, parameters, name, filelists, extra_sources, extra_args, sva)
+    build_dir = build(toplevel, parameters, name, filelists, extra_sources, extra_args, sva, coverage)
     runner = get_runner("verilator")
     tag = testcase if isinstance(testcase, str) else "all"
     test_dir = build_dir / f"run_{name}_{test_module}_{tag}_{seed}"
