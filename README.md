@@ -241,9 +241,12 @@ feature not yet built, with its reason.
   `zm_commit_stage` with each unit's stated latency), not the unit RTL;
   the bound checker `zm_token_chk` checks the same property on the real
   chain in every top-level simulation.
-- `.ci/run` took 57 minutes on an idle 8-core machine before coverage and
-  the new mutant rows were added (lint 8, test 40 with the P=64 cdeq cases
-  beside it, formal 3, mutants 5), against an aim of half an hour.
+- `.ci/run` took 101 minutes on a clean clone with an empty HOME (lint and
+  elab 12, test 74, coverage 1, formal 3, mutants 12), against an aim of
+  half an hour. About 40 minutes of the test step were the C++ compile of
+  the P=16 cpr model with coverage counters, which is now built without
+  them; the next run has not been timed. The top-level tests, each
+  several minutes of model replay, take most of the rest.
 - Linting the P=64 build takes about 400 s of CPU and 3.5 GB.
 - At P=64 the capture macros are used at half depth, because the platform
   has no shallower macro. The SNR, EVM and BER windows are powers of two
