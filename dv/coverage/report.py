@@ -122,31 +122,25 @@ def main():
     points = parse_cover_points(files)
     rows = read_exclusions(EXCLUSIONS)
 
-    # count the product RTL only
+    # count the product RTL only, lines in slots 0 and 1, branches in 2 and 3
     totals = defaultdict(lambda: [0, 0, 0, 0])
     missed = []
-    for (name, number), count in sorted(lines.items()):
+    counted = [((name, number), 0, "line", count) for (name, number), count in sorted(lines.items())]
+    counted += [
+        ((name, number), 2, f"branch {block}/{branch}", count)
+        for (name, number, block, branch), count in sorted(branches.items())
+    ]
+    for (name, number), slot, label, count in counted:
         path = relative(name)
         if path is None or not path.startswith("rtl/") or not path.endswith(".v"):
             continue
         if excluded(rows, path, number):
             continue
         entry = totals[unit_of(path)]
-        entry[0] += 1
-        entry[1] += count > 0
+        entry[slot] += 1
+        entry[slot + 1] += count > 0
         if count == 0:
-            missed.append(f"{path}:{number} line")
-    for (name, number, block, branch), count in sorted(branches.items()):
-        path = relative(name)
-        if path is None or not path.startswith("rtl/") or not path.endswith(".v"):
-            continue
-        if excluded(rows, path, number):
-            continue
-        entry = totals[unit_of(path)]
-        entry[2] += 1
-        entry[3] += count > 0
-        if count == 0:
-            missed.append(f"{path}:{number} branch {block}/{branch}")
+            missed.append(f"{path}:{number} {label}")
     if not totals:
         print("coverage: no RTL line in the merged data")
         return 1
