@@ -196,8 +196,7 @@ def build(
                          + BUILD_TAG)
     build_dir.mkdir(parents=True, exist_ok=True)
     include_files = [f for d in includes for f in sorted(Path(d).glob("*.vh"))]
-    stamp = _stamp(sources + include_files + [toplevel, sorted(parameters.items()), args]
-                   + ([sorted(make_vars.items())] if make_vars else []))
+    stamp = _stamp(sources + include_files + [toplevel, sorted(parameters.items()), args, sorted(make_vars.items())])
     with open(build_dir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp_file = build_dir / ".stamp"
