@@ -150,10 +150,15 @@ coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between          
                                superframes                                       ``FrequencySignChange``
 polarization swap (R2)         swapped channel, row exchange, lock within four   ``SwappedPolarization``                      written
                                superframes
-quarter-turn slips (R6)        slip at symbol 16,330 and at block boundaries 0,  ``QuarterTurnSlips``                         written
-                               1, 100 and 254, no bit error
-interpolator slip              one-symbol timing step on a block boundary,       ``InterpolatorSlipOnBlockBoundary``          written
-                               counted, tagged at mimo, cause SLIP, relock
+quarter-turn slips (R6)        slip at symbol 16,330 and on the pilots of        ``QuarterTurnSlips``                         written
+                               blocks 0, 2, 100 and 254, each corrected and
+                               counted on both polarizations, no bit error
+interpolator slip              sender clock 30 ppm beyond the synthesizer        ``InterpolatorSlipOnBlockBoundary``          written
+                               range, the offset walks to the edge of its
+                               elastic range with the phase held and slips on
+                               a timing block boundary, counted, flagged at tr,
+                               tagged at mimo, cause SLIP from LOCKED, no cpr
+                               uncorrectable slip, relock
 LOS (R7)                       all-zero input, ``adc_valid`` held low,           ``LosAllZero``, ``LosValidLow``,             written
                                saturated input, each with the cause, the LOS     ``SaturatedInput``
                                interrupt, WAIT while the loss lasts, relock

@@ -9,8 +9,11 @@ path and the sampling synthesizer with its integral path, and a slow
 third path from the interpolator offset into the synthesizer word brings
 the offset back to zero. When the loop starts, a frequency aid first
 measures the clock offset from the rotation of the band-edge phasor and
-loads the synthesizer word directly, and the PI loop takes over once the
-measured offset is small. The integer part of the offset is elastic within
+loads the synthesizer word directly. It then presets the offset from the
+phasor angle, and the PI loop takes over close to lock in both frequency
+and phase. Beyond the synthesizer range the integrator keeps counting, and
+the part that the word cannot carry moves the offset at a steady rate, so
+the loop holds the phase past the range and the offset slips cleanly. The integer part of the offset is elastic within
 +/-W samples (W = 8). Leaving that range wraps the offset by one symbol,
 which drops or repeats one symbol, and the slip is counted and flagged
 on the beat where it happens.
@@ -135,15 +138,21 @@ P   B    NT   C      Delay D (blocks)
 Loop update
 -----------
 
-The loop state is the offset t (signed, 16 fraction bits), the frequency
-accumulator f (signed 32 bits, the synthesizer word with 16 fraction
-bits), the filtered band-edge level rf, the lock flag and a gear count A.
-At the end of block b, using the state before the update:
+The loop state is the offset t (signed, 16 fraction bits), the
+integrator g (signed 34 bits), the frequency accumulator f (signed 32
+bits, the synthesizer word with 16 fraction bits), the offset rate v, the
+filtered band-edge level rf, the lock flag and a gear count A. f is always
+g clamped to the word range, and ``v = (g - f) >>> 18`` is the part of the
+integrator beyond a rail, in offset units per block. At the end of block b,
+using the state before the update:
 
 #. ``kp = max(KP - A, 0)`` and ``ki = max(KI - 2A, 0)``, with KP and KI
    the committed shifts in effect for the last beat of the block.
-#. ``step = clamp(eps >>> kp, -32768, 32768)``.
-#. ``f' = clamp(f - ((eps * 2^18) >>> ki) - ((t * 2^23) >>> (ki + RC)), -2^31, 2^31 - 1)``.
+#. ``step = clamp(eps >>> kp, -32768, 32768) - v``.
+#. ``s = g - ((eps * 2^18) >>> ki) - c``, where the recentering term
+   ``c = (t * 2^23) >>> (ki + RC)`` while g = f and c = 0 while g lies
+   beyond a rail.
+#. ``g' = clamp(s, -2^32, 2^32 - 1)`` and ``f' = clamp(s, -2^31, 2^31 - 1)``.
 #. ``t' = t + step``.
 
 #. If ``t' >= (W + 1) * 65536``, t' is reduced by 2 * 65536 and the update
@@ -154,10 +163,10 @@ At the end of block b, using the state before the update:
    one clock.
 
 While the aid entry of the update is active (see Frequency aid below),
-steps 2 and 3 are replaced by ``step = 0`` and ``f' = clamp(f - c, -2^31,
-2^31 - 1)``, where c is the correction carried by the entry (zero on
-most blocks). The offset is therefore held, and the recentering term is
-not applied.
+steps 2 and 3 are replaced by ``step = p - v`` and ``s = g + a``, where a
+is the correction and p the phase preset carried by the entry (both zero
+on most blocks). The offset therefore moves only by the rate and the one
+preset, and the recentering term is not applied.
 
 The offset used by the interpolator for every beat of block b + D is the
 t' of the update at the end of block b, where D is given in the table
@@ -243,6 +252,23 @@ The aid runs once each time the loop starts and takes ``AID``,
 loop runs from the first update, the aid makes no measurement and
 ``TR_STATUS.ROUNDS`` stays at zero.
 
+Phase preset
+~~~~~~~~~~~~
+
+After the last measurement the aid also presets the offset, so that the
+PI loop does not have to pull in a phase error of up to half a symbol.
+Near half a symbol the detector error is close to zero on both sides, and
+the loop lingers there and then pulls in with a large swing of the word
+(to +178 ppm at the top level with a fixed equalizer). The entry of the
+skip block whose count is D, with a being that block's angle read as a
+signed number in [-2^15, 2^15), carries the preset ``p = 2a``, the offset
+in units of 2^-16 sample that turns the phasor to zero. That block is
+the first whose samples were taken after the last correction acted, and
+its entry is applied D blocks before the first PI update, so the first PI
+update already sees the preset offset. Every other entry carries
+``p = 0``. The preset is at most one sample, and the recentering term
+later moves it into the synthesizer word.
+
 The aid works in the shadow of the block pipeline. The entry of block b
 (active or not, and its correction) is used by the update at the end of
 block b + A, with A = ceil(24 / B) as in the table below, because the
@@ -271,7 +297,7 @@ same error, so with a plain PI loop the offset settles at
 gains that ratio is 77 blocks, so a frequency step of 200 ppm (0.102
 samples per block) would leave an offset of 7.9 samples, at the edge of
 W = 8 at every P, and with the acquisition gears it would be several
-times larger. The third term in step 3 feeds the offset itself into the
+times larger. The term c in step 3 feeds the offset itself into the
 synthesizer word, so the only equilibrium is t = 0 and the synthesizer
 carries the whole frequency offset. With the default RC = 4 the term has
 about a quarter of the weight of the integral term per sample of error,
@@ -282,9 +308,9 @@ With the aid the PI loop starts within a few ppm of the clock offset,
 and the largest offset during a pull-in is under 0.8 samples at every P
 in the unit tests. The recentering still applies after the handover and
 returns the offset to within 0.05 samples by block 820 (``recentering``).
-It cannot act while the word sits at a rail, for example at exactly
-+/-200 ppm, and the offset then stays where it was when the word reached
-the rail (0.65 samples at P = 64 and -200 ppm).
+It is not applied while the integrator lies beyond a rail, because the
+word cannot take the offset over there and the term would only drive the
+integrator further out.
 
 The recentering term stays below the stability limit while
 ``2^(RC - 2) * Kd > 1``, where Kd is the detector gain in eps per sample
@@ -301,8 +327,13 @@ Synthesizer
 w / 32768 x 200 ppm (full scale +/-200 ppm). It is loaded once per block
 while the loop runs, so the update rate is one word per 512 samples. The
 loop assumes that a new word acts on the ADC samples within 4 blocks.
-The word saturates at the ends of the range, and the offset path then
-holds the rest.
+The word saturates at the ends of the range, and the integrator g runs on
+to twice the range (+/-400 ppm). Its part beyond the rail moves the offset
+by v per block, so the loop keeps its integral action and holds the phase
+without a static error while the offset walks to the edge of its elastic
+range and slips. One word step beyond the rail moves the offset by 2^-2
+units per block, 1.22 times the drift that the same step of the
+synthesizer would remove, which the integrator absorbs.
 
 Pull-in
 ~~~~~~~
@@ -336,10 +367,12 @@ at P = 64, whatever ``ACQ`` holds.
 Elastic range
 ~~~~~~~~~~~~~
 
-W = 8 at every P. The offset only moves once the aid has handed over,
-so its excursion is set by the residual that the PI loop still pulls in
-(at most the handover threshold plus the spread of one measurement, a
-few ppm) and by later drift, not by the initial clock offset. At P = 64,
+W = 8 at every P. Inside the synthesizer range the offset moves only
+by the preset (at most one sample) until the aid has handed over, so its
+excursion is set by the preset, by the residual that the PI loop still
+pulls in (at most the handover threshold plus the spread of one
+measurement, a few ppm) and by later drift, not by the initial clock
+offset. At P = 64,
 where the loop is slowest, the pull-in from +/-200 ppm peaks at 0.8
 samples in ``test_tr_unit::test_tr_pull_in``. Without the aid, the PI loop in
 its wide gear would hold about 26 samples while it carries 200 ppm at
@@ -441,7 +474,8 @@ only from a slip, that the slip count steps by one per slip, that the
 offset stays inside the elastic range, that every ring slot is written
 before the block that reads it, and that ``synth_freq`` changes only
 with ``synth_valid``. For the aid it asserts that an aid update holds the
-offset, that the loop is never locked while the aid runs, that the
+offset while the rate is zero, apart from the preset, that the preset is
+made at most once per run, that the loop is never locked while the aid runs, that the
 handover is final until the loop restarts, that the number of
 measurements stays within ``AID_ROUNDS``, and that every aid entry is
 written before the update that reads it.
@@ -457,13 +491,15 @@ Test                         Check
 ``delay_and_reset``          with the loop stopped every output equals the input delayed by W + 2 samples, with bubbles, a reset in mid-traffic and a beat in the first clock after reset, at P = 4, 8, 16 and 64
 ``pull_in``                  -200, -100, 0, +100 and +200 ppm at P = 4, 8, 16 and 64, for 200 blocks at P = 4 and 8 (lock by block 160) and for 240 and 300 blocks at P = 16 and 64 (lock by block 200): no slip, and the word within 5 ppm of the offset to the end
 ``recentering``              +150 ppm at P = 16 and -150 ppm at P = 64 for 820 blocks: all pull-in bounds, including the offset after 800 blocks
-``ramp``                     P = 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
-``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: slips occur, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, and the model matches the RTL
+``ramp``                     P = 8 and 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
+``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: at least four slips, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, the median interval between slips is within 10 % of one symbol of drift at the residual 100 ppm (39 blocks), so the phase is held, and the model matches the RTL
 ``model_with_aid``           -200 ppm at P = 8 for 220 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
 ``pull_in_without_aid``      +40 ppm at P = 8 with ``AID`` clear for 200 blocks, with the pull-in checks: the first update is a PI update, ``TR_STATUS.ROUNDS`` and ``TR_STATUS.AID`` stay at zero, and every output beat, word, lock and slip count equals the model
 ============================ ===========================================================
 
 The model tests (``dv/tests/test_model_tr.py``) check the Farrow
 interpolator against Lagrange interpolation, the CORDIC angle against
-``arctan2`` (within 8 units of 2^-16 turn), and that the aid alone loads
-a word within 6 ppm of a clock offset of +120 or -170 ppm at P = 16.
+``arctan2`` (within 8 units of 2^-16 turn), that the aid alone loads
+a word within 6 ppm of a clock offset of +120 or -170 ppm at P = 16, and
+that with a start phase of 0.9 to 1 sample (close to half a symbol) the
+phasor at the first PI update lies within 45 degrees of lock at P = 8.

@@ -114,3 +114,41 @@ def test_aid_measures_the_clock_offset(offset_ppm):
     assert all(w == 0 for w in words[:tr.AID_LEN + tr.AID_AHEAD[p] - 1])
     assert abs(loaded + offset_ppm) < 6
     assert model.t == 0
+
+
+# Start phases near half a symbol, where the detector error is small on both sides. The preset is
+# taken from one block's angle, so the check allows 45 degrees, well inside the range where the
+# detector error grows with the phase error.
+@pytest.mark.parametrize("start", [0.9, -0.9, 1.0])
+def test_aid_presets_the_phase(start):
+    from tr.tr_unit_tb import Channel
+
+    p = 8
+    channel = Channel(p, 0.0, seed=9)
+    channel.time += start
+    model = tr.TrModel(p)
+    first = []
+    original = model.update
+
+    # record the phasor of the first update after the handover
+    def update(ctrl, gain):
+        handed = not model.aid_active and model.block_index > tr.AID_LEN
+        if handed and not first:
+            first.append(tr.phasor_angle(model.sum_r >> model.scale, model.sum_e >> model.scale))
+        original(ctrl, gain)
+
+    model.update = update
+    blocks = 2 * tr.AID_LEN + 30
+    for _ in range(blocks * 256 // p):
+        rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": 0x2010_3433,
+               "seq_state": 2, "seq_clear": 0}
+        rec.update(bus_fields("cd", channel.beat()))
+        before = len(model.expect["synth"])
+        model.clock(rec)
+        if len(model.expect["synth"]) > before:
+            channel.word = fxp.sfield(model.expect["synth"][-1]["freq"], 0, 16)
+    assert first, "the aid did not hand over"
+    angle = (first[0] + 32768) % 65536 - 32768
+    print(f"start {start:+.1f} samples: phasor at the first PI update {angle * 360 / 65536:+.1f} degrees, "
+          f"offset {model.t / 65536:+.2f} samples")
+    assert abs(angle) < 65536 // 8, "the first PI update is more than 45 degrees from lock"

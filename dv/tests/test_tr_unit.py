@@ -37,8 +37,9 @@ def test_tr_recentering(p, offset):
     tr_run(p, "pull_in", seed=2000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=820)
 
 
-def test_tr_ramp():
-    tr_run(16, "ramp", TR_BLOCKS=700)
+@pytest.mark.parametrize("p", [8, 16])
+def test_tr_ramp(p):
+    tr_run(p, "ramp", TR_BLOCKS=700)
 
 
 def test_tr_forced_slip():

@@ -66,6 +66,8 @@ lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress.v" -match "*'seq_clear'*"
 // tr: the Horner products drop their low eight bits, and the offset bits below the fraction are not interpolated
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_farrow.v" -match "*'m?_s?'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr.v" -match "*'tr_entry_t'*"
+// tr: the preset flag of the update stage is read only by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_preset_u2'*"
 // tr: the detector uses the first lanes of each beat only
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_ted.v" -match "*'comp_?'*"
 // tr: the loop terms are clamped in a wide word and then fit the state width

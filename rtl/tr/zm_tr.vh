@@ -15,6 +15,8 @@ localparam ZM_TR_GROUPS = (2 * P + ZM_TR_GROUP - 1) / ZM_TR_GROUP;
 localparam ZM_TR_T_W = 22;
 localparam ZM_TR_FRAC = 16;
 localparam ZM_TR_F_W = 32;
+localparam ZM_TR_G_W = 34;
+localparam ZM_TR_RATE_SHIFT = 18;
 localparam ZM_TR_STEP_MAX = 32768;
 localparam ZM_TR_ONE_SIXTH = 10923;
 
@@ -45,7 +47,7 @@ localparam ZM_TR_AID_COUNT_W = 6;
 localparam ZM_TR_AID_SCALE = 2500;
 localparam ZM_TR_AID_THR_SHIFT = 22;
 localparam ZM_TR_AID_DELTA_W = 40;
-localparam ZM_TR_AID_ENTRY_W = ZM_TR_AID_DELTA_W + 2;
+localparam ZM_TR_AID_ENTRY_W = ZM_TR_AID_DELTA_W + 3;
 
 // lock and gear
 localparam ZM_TR_ACQ_MAX = (ZM_TR_DELAY > 3) ? 2 : 7;

@@ -34,6 +34,8 @@ module zm_tr_aid #(
   localparam [COUNT_W-1:0] LEN_LAST = LEN_LAST_INT[COUNT_W-1:0];
   localparam [COUNT_W-1:0] HALF = HALF_INT[COUNT_W-1:0];
   localparam [COUNT_W-1:0] SKIP_LEN = SKIP_INT[COUNT_W-1:0];
+  localparam integer PRESET_INT = ZM_TR_DELAY;
+  localparam [COUNT_W-1:0] PRESET_AT = PRESET_INT[COUNT_W-1:0];
   localparam signed [PROD_W-1:0] SCALE = ZM_TR_AID_SCALE;
 
   localparam [1:0] MODE_MEASURE = 2'd0;
@@ -71,6 +73,8 @@ module zm_tr_aid #(
   reg ai_active_a1;
   reg ai_load_a1;
   reg ai_full_a1;
+  reg ai_preset_a1;
+  reg [15:0] ai_angle_a1;
   reg [SLOT_W-1:0] ai_slot_a1;
   reg signed [15:0] ai_diff_a1;
 
@@ -96,6 +100,8 @@ module zm_tr_aid #(
       ai_active_a1 <= 1'b0;
       ai_load_a1 <= 1'b0;
       ai_full_a1 <= 1'b0;
+      ai_preset_a1 <= 1'b0;
+      ai_angle_a1 <= 16'd0;
       ai_slot_a1 <= {SLOT_W{1'b0}};
       ai_diff_a1 <= 16'sd0;
     end else if (!ai_run) begin
@@ -115,6 +121,8 @@ module zm_tr_aid #(
         ai_active_a1 <= ai_enable && ai_mode_q != MODE_DONE;
         ai_load_a1 <= ai_enable && ai_close;
         ai_full_a1 <= ai_rounds_next >= ai_rounds_max;
+        ai_preset_a1 <= ai_enable && ai_mode_q == MODE_SKIP && ai_last_q && ai_count_q == PRESET_AT;
+        ai_angle_a1 <= ai_angle;
         ai_slot_a1 <= ai_slot_q;
         ai_diff_a1 <= ai_angle - ai_previous_q;
         ai_slot_q <= (ai_slot_q == SLOT_LAST) ? {SLOT_W{1'b0}} : ai_slot_q + 1'b1;
@@ -158,6 +166,8 @@ module zm_tr_aid #(
   reg ai_active_a2;
   reg ai_load_a2;
   reg ai_full_a2;
+  reg ai_preset_a2;
+  reg [15:0] ai_angle_a2;
   reg [SLOT_W-1:0] ai_slot_a2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -170,6 +180,8 @@ module zm_tr_aid #(
       ai_active_a2 <= 1'b0;
       ai_load_a2 <= 1'b0;
       ai_full_a2 <= 1'b0;
+      ai_preset_a2 <= 1'b0;
+      ai_angle_a2 <= 16'd0;
       ai_slot_a2 <= {SLOT_W{1'b0}};
     end else if (!ai_run) begin
       ai_unwrap_q   <= {UNWRAP_W{1'b0}};
@@ -184,6 +196,8 @@ module zm_tr_aid #(
         ai_active_a2 <= ai_active_a1;
         ai_load_a2 <= ai_load_a1;
         ai_full_a2 <= ai_full_a1;
+        ai_preset_a2 <= ai_preset_a1;
+        ai_angle_a2 <= ai_angle_a1;
         ai_slot_a2 <= ai_slot_a1;
         if (ai_measure_a1) begin
           ai_unwrap_q <= ai_first_a1 ? {UNWRAP_W{1'b0}} : ai_unwrap_q + {{(UNWRAP_W - 16) {ai_diff_a1[15]}}, ai_diff_a1};
@@ -198,6 +212,8 @@ module zm_tr_aid #(
   reg ai_active_a3;
   reg ai_load_a3;
   reg ai_full_a3;
+  reg ai_preset_a3;
+  reg [15:0] ai_angle_a3;
   reg [SLOT_W-1:0] ai_slot_a3;
   wire signed [ACC_W-1:0] ai_unwrap_wide;
 
@@ -210,6 +226,8 @@ module zm_tr_aid #(
       ai_active_a3 <= 1'b0;
       ai_load_a3 <= 1'b0;
       ai_full_a3 <= 1'b0;
+      ai_preset_a3 <= 1'b0;
+      ai_angle_a3 <= 16'd0;
       ai_slot_a3 <= {SLOT_W{1'b0}};
     end else if (!ai_run) begin
       ai_acc_q <= {ACC_W{1'b0}};
@@ -220,6 +238,8 @@ module zm_tr_aid #(
         ai_active_a3 <= ai_active_a2;
         ai_load_a3   <= ai_load_a2;
         ai_full_a3   <= ai_full_a2;
+        ai_preset_a3 <= ai_preset_a2;
+        ai_angle_a3  <= ai_angle_a2;
         ai_slot_a3   <= ai_slot_a2;
         if (ai_measure_a2) begin
           ai_acc_q <= (ai_first_a2 ? {ACC_W{1'b0}} : ai_acc_q) + (ai_upper_a2 ? ai_unwrap_wide : -ai_unwrap_wide);
@@ -234,10 +254,13 @@ module zm_tr_aid #(
   reg ai_active_a4;
   reg ai_load_a4;
   reg ai_full_a4;
+  reg ai_preset_a4;
   reg [SLOT_W-1:0] ai_slot_a4;
   wire signed [PROD_W-1:0] ai_acc_wide;
+  wire signed [PROD_W-1:0] ai_phase_wide;
 
-  assign ai_acc_wide = {{(PROD_W - ACC_W) {ai_acc_q[ACC_W-1]}}, ai_acc_q};
+  assign ai_acc_wide   = {{(PROD_W - ACC_W) {ai_acc_q[ACC_W-1]}}, ai_acc_q};
+  assign ai_phase_wide = {{(PROD_W - 17) {ai_angle_a3[15]}}, ai_angle_a3, 1'b0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,6 +269,7 @@ module zm_tr_aid #(
       ai_active_a4 <= 1'b0;
       ai_load_a4   <= 1'b0;
       ai_full_a4   <= 1'b0;
+      ai_preset_a4 <= 1'b0;
       ai_slot_a4   <= {SLOT_W{1'b0}};
     end else if (!ai_run) begin
       ai_prod_a4  <= {PROD_W{1'b0}};
@@ -253,11 +277,13 @@ module zm_tr_aid #(
     end else begin
       ai_valid_a4 <= ai_valid_a3;
       if (ai_valid_a3) begin
-        ai_prod_a4   <= ai_load_a3 ? ai_acc_wide * SCALE : {PROD_W{1'b0}};
+        // The preset carries twice the phasor angle, the offset in samples that turns it to zero.
+        ai_prod_a4   <= ai_load_a3 ? ai_acc_wide * SCALE : ai_preset_a3 ? ai_phase_wide : {PROD_W{1'b0}};
         ai_active_a4 <= ai_active_a3;
-        ai_load_a4   <= ai_load_a3;
-        ai_full_a4   <= ai_full_a3;
-        ai_slot_a4   <= ai_slot_a3;
+        ai_load_a4 <= ai_load_a3;
+        ai_full_a4 <= ai_full_a3;
+        ai_preset_a4 <= ai_preset_a3;
+        ai_slot_a4 <= ai_slot_a3;
       end
     end
   end
@@ -285,7 +311,7 @@ module zm_tr_aid #(
         ai_ring_q[slot] <= {ENTRY_W{1'b0}};
       end
     end else if (ai_valid_a4) begin
-      ai_ring_q[ai_slot_a4] <= {ai_active_a4, ai_load_a4, ai_prod_a4};
+      ai_ring_q[ai_slot_a4] <= {ai_active_a4, ai_load_a4, ai_preset_a4, ai_prod_a4};
       if (ai_load_a4) begin
         ai_last_q <= ai_full_a4 || ai_small;
       end

@@ -29,6 +29,8 @@ module zm_tr_chk #(
     input logic                         tr_lock,
     input logic                         lp_aid,
     input logic                         lp_aid_u2,
+    input logic                         lp_preset_u2,
+    input logic signed [          33:0] lp_rate_q,
     input logic                         lp_done_u1,
     input logic        [AID_SLOT_W-1:0] lp_aid_slot_q,
     input logic        [           4:0] lp_aid_primed_q,
@@ -119,12 +121,22 @@ module zm_tr_chk #(
       synth_freq
   ) |-> synth_valid);
 
-  // the aid holds the offset and never runs in lock
+  // the aid holds the offset, apart from the rate and one preset, and never runs in lock
   a_aid_holds_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_run && lp_done_u2 && lp_aid_u2 |=> lp_t_q == $past(
+      tr_run && lp_done_u2 && lp_aid_u2 && !lp_preset_u2 && lp_rate_q == 34'sd0 |=> lp_t_q == $past(
       lp_t_q
   ));
+
+  logic preset_seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) preset_seen_q <= 1'b0;
+    else if (!tr_run) preset_seen_q <= 1'b0;
+    else if (lp_done_u2 && lp_preset_u2) preset_seen_q <= 1'b1;
+  end
+
+  a_aid_preset_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_run && preset_seen_q && lp_done_u2 |-> !lp_preset_u2);
 
   a_aid_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) lp_aid |-> !tr_lock);
@@ -194,6 +206,8 @@ bind zm_tr zm_tr_chk #(
     .tr_lock        (tr_lock),
     .lp_aid         (u_loop.lp_aid),
     .lp_aid_u2      (u_loop.lp_aid_u2),
+    .lp_preset_u2   (u_loop.lp_preset_u2),
+    .lp_rate_q      (u_loop.lp_rate_q),
     .lp_done_u1     (u_loop.lp_done_u1),
     .lp_aid_slot_q  (u_loop.lp_aid_slot_q),
     .lp_aid_primed_q(u_loop.lp_aid_primed_q),

@@ -44,6 +44,8 @@ module zm_tr_loop #(
   localparam signed [ZM_TR_T_W-1:0] T_WRAP = 2 * 65536;
   localparam signed [WIDE_W-1:0] F_MAX = 72'sh7FFF_FFFF;
   localparam signed [WIDE_W-1:0] F_MIN = -72'sh8000_0000;
+  localparam signed [WIDE_W-1:0] G_MAX = 72'sh0_FFFF_FFFF;
+  localparam signed [WIDE_W-1:0] G_MIN = -72'sh1_0000_0000;
   localparam signed [WIDE_W-1:0] STEP_MAX = ZM_TR_STEP_MAX;
   localparam AID_SLOT_W = ZM_TR_AID_SLOT_W;
   localparam AID_ENTRY_W = ZM_TR_AID_ENTRY_W;
@@ -76,12 +78,15 @@ module zm_tr_loop #(
   reg signed [WIDE_W-1:0] lp_rec_u2;
   reg signed [ZM_TR_SUM_W-1:0] lp_rf_step_u2;
   reg lp_aid_u2;
+  reg lp_preset_u2;
   reg lp_done_u2;
   reg [RING_W-1:0] lp_slot_u2;
 
   // loop state
   reg signed [ZM_TR_T_W-1:0] lp_t_q;
   reg signed [ZM_TR_F_W-1:0] lp_f_q;
+  reg signed [ZM_TR_G_W-1:0] lp_g_q;
+  reg signed [ZM_TR_G_W-1:0] lp_rate_q;
   reg signed [ZM_TR_SUM_W-1:0] lp_rf_q;
   reg [COUNT_W-1:0] lp_lock_count_q;
   reg [COUNT_W-1:0] lp_gear_count_q;
@@ -97,6 +102,11 @@ module zm_tr_loop #(
   wire signed [WIDE_W-1:0] lp_step_raw;
   wire signed [WIDE_W-1:0] lp_f_sum;
   wire signed [WIDE_W-1:0] lp_f_clamped;
+  wire signed [ZM_TR_G_W-1:0] lp_g_clamped;
+  wire signed [WIDE_W-1:0] lp_step_clamped;
+  wire signed [WIDE_W-1:0] lp_rate_wide;
+  reg lp_beyond_q;
+  wire signed [ZM_TR_G_W-1:0] lp_excess;
   wire signed [ZM_TR_T_W-1:0] lp_t_sum;
   wire lp_wrap_high;
   wire lp_wrap_low;
@@ -112,6 +122,8 @@ module zm_tr_loop #(
   wire [ZM_TR_AID_SLOTS*AID_ENTRY_W-1:0] lp_aid_ring;
   wire [AID_ENTRY_W-1:0] lp_aid_entry;
   wire lp_aid_entry_active;
+  wire lp_aid_entry_load;
+  wire lp_aid_entry_preset;
   wire signed [AID_DELTA_W-1:0] lp_aid_entry_delta;
   wire signed [WIDE_W-1:0] lp_aid_delta_wide;
   reg [AID_SLOT_W-1:0] lp_aid_slot_q;
@@ -139,6 +151,8 @@ module zm_tr_loop #(
   // because the ring slots they would read are not written yet.
   assign lp_aid_entry = lp_aid_ring[lp_aid_slot_q*AID_ENTRY_W+:AID_ENTRY_W];
   assign lp_aid_entry_active = (lp_aid_primed_q == AID_AHEAD) ? lp_aid_entry[AID_ENTRY_W-1] : lp_aid_enable;
+  assign lp_aid_entry_load = (lp_aid_primed_q == AID_AHEAD) && lp_aid_entry[AID_ENTRY_W-2];
+  assign lp_aid_entry_preset = (lp_aid_primed_q == AID_AHEAD) && lp_aid_entry[AID_ENTRY_W-3];
   assign lp_aid_entry_delta = (lp_aid_primed_q == AID_AHEAD) ? lp_aid_entry[AID_DELTA_W-1:0] : {AID_DELTA_W{1'b0}};
   assign lp_aid_delta_wide = {
     {(WIDE_W - AID_DELTA_W) {lp_aid_entry_delta[AID_DELTA_W-1]}}, lp_aid_entry_delta
@@ -213,8 +227,11 @@ module zm_tr_loop #(
 
   // form the proportional, integral and recentering terms
   assign lp_eps_wide = {{(WIDE_W - ZM_TR_SUM_W) {lp_eps_u1[ZM_TR_SUM_W-1]}}, lp_eps_u1};
-  assign lp_t_wide   = {{(WIDE_W - ZM_TR_T_W) {lp_t_q[ZM_TR_T_W-1]}}, lp_t_q};
+  assign lp_t_wide = {{(WIDE_W - ZM_TR_T_W) {lp_t_q[ZM_TR_T_W-1]}}, lp_t_q};
   assign lp_step_raw = lp_eps_wide >>> lp_kp_u1;
+  assign lp_step_clamped = (lp_step_raw > STEP_MAX) ? STEP_MAX : (lp_step_raw < -STEP_MAX) ? -STEP_MAX : lp_step_raw;
+  assign lp_rate_wide = {{(WIDE_W - ZM_TR_G_W) {lp_rate_q[ZM_TR_G_W-1]}}, lp_rate_q};
+  assign lp_excess = lp_g_q - {{(ZM_TR_G_W - ZM_TR_F_W) {lp_f_q[ZM_TR_F_W-1]}}, lp_f_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,21 +240,31 @@ module zm_tr_loop #(
       lp_rec_u2 <= {WIDE_W{1'b0}};
       lp_rf_step_u2 <= {ZM_TR_SUM_W{1'b0}};
       lp_aid_u2 <= 1'b0;
+      lp_preset_u2 <= 1'b0;
       lp_done_u2 <= 1'b0;
       lp_slot_u2 <= {RING_W{1'b0}};
     end else begin
-      lp_done_u2 <= lp_run && lp_done_u1;
-      lp_aid_u2  <= lp_aid_entry_active;
+      lp_done_u2   <= lp_run && lp_done_u1;
+      lp_aid_u2    <= lp_aid_entry_active;
+      lp_preset_u2 <= lp_aid_entry_active && lp_aid_entry_preset;
 
-      // While the aid runs the offset is held and the word moves only by its corrections.
+      // While the aid runs the offset moves only by the rate and its one phase preset, and the word only by
+      // its corrections.
       if (lp_aid_entry_active) begin
-        lp_step_u2 <= {WIDE_W{1'b0}};
-        lp_int_u2  <= lp_aid_delta_wide;
+        lp_step_u2 <= (lp_aid_entry_preset ? lp_aid_delta_wide : {WIDE_W{1'b0}}) - lp_rate_wide;
+        lp_int_u2  <= lp_aid_entry_load ? lp_aid_delta_wide : {WIDE_W{1'b0}};
         lp_rec_u2  <= {WIDE_W{1'b0}};
       end else begin
-        lp_step_u2 <= (lp_step_raw > STEP_MAX) ? STEP_MAX : (lp_step_raw < -STEP_MAX) ? -STEP_MAX : lp_step_raw;
-        lp_int_u2 <= (lp_eps_wide <<< 18) >>> lp_ki_u1;
-        lp_rec_u2 <= (lp_t_wide <<< 23) >>> (lp_ki_u1 + {2'b00, lp_recenter});
+        lp_step_u2 <= lp_step_clamped - lp_rate_wide;
+        lp_int_u2  <= (lp_eps_wide <<< 18) >>> lp_ki_u1;
+
+        // Recentre only while the integrator lies inside the word range. Beyond a rail the word cannot take
+        // the offset over, and the term would only drive the integrator further out.
+        if (lp_beyond_q) begin
+          lp_rec_u2 <= {WIDE_W{1'b0}};
+        end else begin
+          lp_rec_u2 <= (lp_t_wide <<< 23) >>> (lp_ki_u1 + {2'b00, lp_recenter});
+        end
       end
       lp_rf_step_u2 <= (lp_rho_u1 - lp_rf_q) >>> 4;
       lp_slot_u2 <= lp_slot_u1;
@@ -251,9 +278,22 @@ module zm_tr_loop #(
   assign lp_t_next = lp_wrap_high ? lp_t_sum - T_WRAP : lp_wrap_low ? lp_t_sum + T_WRAP : lp_t_sum;
   assign lp_slip = lp_wrap_high || lp_wrap_low;
 
-  // next frequency word
-  assign lp_f_sum = {{(WIDE_W - ZM_TR_F_W) {lp_f_q[ZM_TR_F_W-1]}}, lp_f_q} - lp_int_u2 - lp_rec_u2;
+  // next integrator and frequency word
+  assign lp_f_sum = {{(WIDE_W - ZM_TR_G_W) {lp_g_q[ZM_TR_G_W-1]}}, lp_g_q} - lp_int_u2 - lp_rec_u2;
   assign lp_f_clamped = (lp_f_sum > F_MAX) ? F_MAX : (lp_f_sum < F_MIN) ? F_MIN : lp_f_sum;
+  assign lp_g_clamped = (lp_f_sum > G_MAX) ? G_MAX[ZM_TR_G_W-1:0] : (lp_f_sum < G_MIN) ? G_MIN[ZM_TR_G_W-1:0] : lp_f_sum[ZM_TR_G_W-1:0];
+
+  // Move the offset at the rate that the word cannot take beyond its rail, so the loop keeps its
+  // integral action past the synthesizer range.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_rate_q   <= {ZM_TR_G_W{1'b0}};
+      lp_beyond_q <= 1'b0;
+    end else begin
+      lp_rate_q   <= lp_excess >>> ZM_TR_RATE_SHIFT;
+      lp_beyond_q <= lp_excess != {ZM_TR_G_W{1'b0}};
+    end
+  end
 
   // lock on the band-edge level
   assign lp_rf_next = lp_rf_q + lp_rf_step_u2;
@@ -265,6 +305,7 @@ module zm_tr_loop #(
     if (!rst_n) begin
       lp_t_q <= {ZM_TR_T_W{1'b0}};
       lp_f_q <= {ZM_TR_F_W{1'b0}};
+      lp_g_q <= {ZM_TR_G_W{1'b0}};
       lp_rf_q <= {ZM_TR_SUM_W{1'b0}};
       lp_lock <= 1'b0;
       lp_lock_count_q <= {COUNT_W{1'b0}};
@@ -281,6 +322,7 @@ module zm_tr_loop #(
     end else if (!lp_run) begin
       lp_t_q <= {ZM_TR_T_W{1'b0}};
       lp_f_q <= {ZM_TR_F_W{1'b0}};
+      lp_g_q <= {ZM_TR_G_W{1'b0}};
       lp_rf_q <= {ZM_TR_SUM_W{1'b0}};
       lp_lock <= 1'b0;
       lp_lock_count_q <= {COUNT_W{1'b0}};
@@ -306,6 +348,7 @@ module zm_tr_loop #(
       if (lp_done_u2) begin
         lp_t_q <= lp_t_next;
         lp_f_q <= lp_f_clamped[ZM_TR_F_W-1:0];
+        lp_g_q <= lp_g_clamped;
         lp_rf_q <= lp_rf_next;
         lp_word <= lp_f_clamped[ZM_TR_F_W-1:ZM_TR_FRAC];
         lp_ring_q[lp_slot_u2] <= {lp_slip, lp_t_next};

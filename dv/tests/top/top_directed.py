@@ -25,6 +25,10 @@ SEED_SATURATE = 5703
 QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
 CLIPPED_SKEW = 16
 
+# sender clock beyond the +200 ppm synthesizer range for the interpolator slip, and back inside it
+FORCED_PPM = 230.0
+RETURN_PPM = 190.0
+
 # LLRs leave from the entry to LOCKED, which can fall anywhere in a
 # superframe, so the first whole output superframe can end up to two
 # superframes and the chain latency after lock.
@@ -174,9 +178,15 @@ class SwappedPolarization(Directed):
         bench.check_boundaries()
 
 
+# Steps on the pilot of blocks 0, 2, 100 and 254 of one superframe. A pilot
+# inside a step is not used as a reference, so each step is corrected at the
+# next pilot, and two steps always have a clean pilot between them.
+QUARTER_BLOCKS = (0, 2, 100, 254)
+
+
 @pyuvm.test()
 class QuarterTurnSlips(Directed):
-    """Quarter-turn phase steps at symbol 16,330 and at block boundaries; no uncorrected symbol leaves."""
+    """Quarter-turn phase steps at symbol 16,330 and on block boundaries; cpr corrects and counts each one."""
 
     SEED = SEED_QUARTER
     CLOCKS = 14 * 2048 * 3
@@ -184,7 +194,7 @@ class QuarterTurnSlips(Directed):
         snr_db=20.0,
         phase_steps=tuple(
             [(6 * framing.SF_LEN + 16330, np.pi / 2)]
-            + [(7 * framing.SF_LEN + framing.TRN_LEN + framing.BLK_LEN * b, -np.pi / 2) for b in (0, 1, 100, 254)]
+            + [(7 * framing.SF_LEN + framing.TRN_LEN + framing.BLK_LEN * b, -np.pi / 2) for b in QUARTER_BLOCKS]
         ),
         **QUIET,
     )
@@ -192,6 +202,8 @@ class QuarterTurnSlips(Directed):
     async def body(self):
         bench = self.bench
         await bench.acquire(frames=LOCK_BOUND)
+        before = await bench.apb.read_ok(REGS["ZM_REG_CPR_STATUS"])
+        restarts = (await bench.apb.read_ok(regs.REG_CAUSE)) >> REGS["ZM_CAUSE_COUNT"]
 
         # run until sent superframe 9 has passed the chain, so that 6 to 9 can leave whole
         while len(bench.link.optical.frames) < 11:
@@ -205,44 +217,75 @@ class QuarterTurnSlips(Directed):
         value, _ = await bench.status()
         assert value & regs.STATUS_LOCKED, "lock lost at a quarter-turn slip"
 
+        # check that every step was counted once as a corrected slip, on one polarization or both
+        after = await bench.apb.read_ok(REGS["ZM_REG_CPR_STATUS"])
+        slips = ((after >> REGS["ZM_CPR_ST_SLIPS"]) - (before >> REGS["ZM_CPR_ST_SLIPS"])) & 0xFF
+        uncorrectable = ((after >> REGS["ZM_CPR_ST_UNCORR"]) - (before >> REGS["ZM_CPR_ST_UNCORR"])) & 0xFF
+        restarted = ((await bench.apb.read_ok(regs.REG_CAUSE)) >> REGS["ZM_CAUSE_COUNT"]) - restarts
+        steps = len(self.CHANNEL.phase_steps)
+        bench.log(f"CPR_STATUS 0x{before:08x} -> 0x{after:08x}: {slips} corrected slips, {uncorrectable} "
+                  f"uncorrectable, {restarted} restarts, for {steps} steps")
+        assert uncorrectable == 0 and restarted == 0, "a quarter-turn step was not corrected"
+        assert steps <= slips <= 2 * steps, f"{slips} corrected slips counted for {steps} steps on two polarizations"
+        bench.check_boundaries()
+
 
 @pyuvm.test()
 class InterpolatorSlipOnBlockBoundary(Directed):
-    """A sender clock beyond the synthesizer range forces interpolator slips; each is counted, tagged and reported."""
+    """A sender clock 30 ppm beyond the synthesizer range walks the interpolator offset to the edge of its
+    elastic range while the timing loop holds the phase. The slip that follows lands on the first beat of a
+    timing block, is counted, flagged and tagged, restarts the sequencer at FRAME with cause SLIP before
+    cpr sees a reference, and the receiver locks again without a host write.
+    """
 
-    CHANNEL = channel.ChannelConfig(snr_db=20.0, **QUIET)
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=FORCED_PPM, **QUIET)
     SEED = SEED_TR_SLIP
     CLOCKS = 16 * 2048 * 3
-    FORCED_PPM = 300.0
 
     async def body(self):
         bench = self.bench
-        await bench.acquire(frames=4)
-        await bench.run_frames(1)
+        await bench.acquire(frames=LOCK_BOUND)
         slips_before = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
-        bench.adc.flush()
-        bench.cfg.clock_ppm = self.FORCED_PPM
-        bench.log(f"sender clock moved to {self.FORCED_PPM} ppm, beyond the synthesizer range")
+        cpr_before = await bench.apb.read_ok(REGS["ZM_REG_CPR_STATUS"])
+        restarts = (await bench.apb.read_ok(regs.REG_CAUSE)) >> REGS["ZM_CAUSE_COUNT"]
+        assert slips_before == 0, f"{slips_before} slips before lock"
+
+        # wait for the offset to reach the edge of the elastic range
         slips = slips_before
-        for _ in range(16):
+        for _ in range(48):
             await bench.run_frames(0.25)
             slips = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
             if slips != slips_before:
                 break
         cause = await bench.apb.read_ok(regs.REG_CAUSE)
-        bench.log(f"slip counter {slips_before} -> {slips}, cause 0x{cause:08x}")
-        assert slips != slips_before, "no slip counted"
-        assert cause & regs.CAUSE_CODE_MASK == regs.load()["ZM_CAUSE_SLIP"], "restart cause is not SLIP"
-        tagged = [rec["mi_tag"] for rec in bench.probe.records if rec.get("mi_valid") and (rec.get("mi_tag", 0) >> 1) & 1]
-        assert tagged, "no beat tagged with the slip at the mimo output"
-        beat_field = (tagged[0] >> regs.TAG_BEAT) & ((1 << regs.BEAT_W) - 1)
-        bench.log(f"first slip tagged at mimo, beat field {beat_field}")
+        cpr_after = await bench.apb.read_ok(REGS["ZM_REG_CPR_STATUS"])
+        bench.log(f"slip counter {slips_before} -> {slips}, cause 0x{cause:08x}, "
+                  f"CPR_STATUS 0x{cpr_before:08x} -> 0x{cpr_after:08x}")
+        assert slips == slips_before + 1, f"slip counter {slips_before} -> {slips}, expected one slip"
+        assert cause >> REGS["ZM_CAUSE_COUNT"] == restarts + 1, "not exactly one restart at the slip"
+        assert cause & regs.CAUSE_CODE_MASK == REGS["ZM_CAUSE_SLIP"], "restart cause is not SLIP"
+        left = (cause >> REGS["ZM_CAUSE_STATE"]) & ((1 << regs.SEQ_W) - 1)
+        assert left == regs.SEQ_LOCKED, f"the slip restarted from state {left}, not LOCKED"
+        uncorrectable = ((cpr_after >> REGS["ZM_CPR_ST_UNCORR"]) - (cpr_before >> REGS["ZM_CPR_ST_UNCORR"])) & 0xFF
+        assert uncorrectable == 0, "cpr flagged an uncorrectable slip before the restart"
 
-        # return the clock to nominal and relock without a host write
+        # check the flag at the tr output and the tag at the mimo output
+        flagged = [rec["tr_sb"] for rec in bench.probe.records if rec.get("tr_valid") and (rec.get("tr_sb", 0) >> 1) & 1]
+        tagged = [rec["mi_tag"] for rec in bench.probe.records if rec.get("mi_valid") and (rec.get("mi_tag", 0) >> 1) & 1]
+        assert len(flagged) == 1, f"{len(flagged)} beats flagged with a slip at the tr output"
+        assert len(tagged) == 1, f"{len(tagged)} beats tagged with a slip at the mimo output"
+        beat_field = (tagged[0] >> regs.TAG_BEAT) & ((1 << regs.BEAT_W) - 1)
+        bench.log(f"slip tagged at the mimo output on superframe beat {beat_field}")
+
+        # bring the clock back inside the range and relock without a host write
         bench.adc.flush()
-        bench.cfg.clock_ppm = 0.0
+        bench.cfg.clock_ppm = RETURN_PPM
+        bench.log(f"sender clock moved to {RETURN_PPM} ppm")
         bench.decoder.reset()
-        await bench.wait_lock(frames=5)
+        await bench.wait_lock(frames=LOCK_BOUND)
+        await bench.run_frames(WHOLE_FRAME_RUN)
+        bench.check_decoder(min_frames=1, max_ber=1e-4)
+        bench.check_boundaries()
 
 
 class LossOfSignal(Directed):

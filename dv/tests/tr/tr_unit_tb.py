@@ -292,3 +292,12 @@ async def forced_slip(dut):
     delay = 1 + (22 + block - 1) // block
     assert not any(slip_bits[:first_slip - (delay + 1) * block]), "TR_STATUS SLIP before the first slip"
     assert slip_bits[-1] == 1, "TR_STATUS SLIP clear after slips"
+
+    # check that the loop holds the phase beyond the range: the offset walks at the residual rate
+    # and slips once per symbol of drift
+    period = 2.0 / ((offset_ppm - 200.0) * 1e-6 * 512)
+    gaps = np.diff(flagged) / block
+    dut._log.info(f"blocks between slips {gaps.tolist()}, expected {period:.1f} at {offset_ppm - 200:.0f} ppm "
+                  f"beyond the range")
+    assert len(gaps) >= 3, "fewer than four slips"
+    assert abs(np.median(gaps) - period) < 0.1 * period, "slip period does not match the residual drift"

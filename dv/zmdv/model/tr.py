@@ -27,6 +27,11 @@ AID_LEN = 32
 AID_SCALE = 2500
 AID_THR_SHIFT = 22
 
+# integrator range beyond the word, and the offset rate of its excess
+F_MAX = (1 << 31) - 1
+G_MAX = (1 << 32) - 1
+RATE_SHIFT = 18
+
 
 def farrow(a, b, c, d, mu):
     """Cubic Lagrange interpolation at fraction mu / 256 between b and c."""
@@ -66,6 +71,7 @@ class FrequencyAid:
         self.rounds_max = fxp.field(ctrl, 12, 4)
         self.threshold = fxp.field(ctrl, 24, 8) << AID_THR_SHIFT
         self.skip_len = AID_AHEAD[p] + DELAY[p] + AID_SYNTH_BLOCKS - 1
+        self.preset_at = DELAY[p]
         self.mode = "measure" if self.enabled else "done"
         self.count = 0
         self.rounds = 0
@@ -75,15 +81,17 @@ class FrequencyAid:
         self.acc = 0
 
     def block(self, level, err):
-        """Entry (active, load, delta) of one block's statistics."""
+        """Entry (active, load, phase, value) of one block's statistics."""
         if self.mode == "done":
-            return (False, False, 0)
+            return (False, False, False, 0)
+        angle = phasor_angle(level, err)
         if self.mode == "skip":
+            # preset the offset from the phasor angle once the last correction has acted
+            preset = self.last and self.count == self.preset_at
             self.count -= 1
             if self.count == 0:
                 self.mode = "done" if self.last else "measure"
-            return (True, False, 0)
-        angle = phasor_angle(level, err)
+            return (True, False, preset, 2 * (angle - ((angle >> 15) << 16)) if preset else 0)
         k = self.count
         if k == 0:
             self.unwrapped = 0
@@ -95,13 +103,13 @@ class FrequencyAid:
         self.acc += self.unwrapped if k >= AID_LEN // 2 else -self.unwrapped
         self.count += 1
         if self.count < AID_LEN:
-            return (True, False, 0)
+            return (True, False, False, 0)
         delta = -self.acc * AID_SCALE
         self.rounds += 1
         self.last = self.rounds >= self.rounds_max or abs(delta) < self.threshold
         self.mode = "skip"
         self.count = self.skip_len
-        return (True, True, delta)
+        return (True, True, False, delta)
 
 
 class TrModel(UnitModel):
@@ -143,6 +151,8 @@ class TrModel(UnitModel):
             self.emit("synth", {"freq": 0})
         self.t = 0
         self.f = 0
+        self.g = 0
+        self.rate = 0
         self.rf = 0
         self.lock = 0
         self.lock_count = 0
@@ -205,16 +215,19 @@ class TrModel(UnitModel):
         # aid entry of an earlier block, or the start entry
         self.aid_entries.append(self.aid.block(rho, eps))
         if self.block_index >= self.aid_ahead:
-            active, load, delta = self.aid_entries.popleft()
+            active, load, phase, value = self.aid_entries.popleft()
         else:
-            active, load, delta = (self.aid.enabled, False, 0)
+            active, load, phase, value = (self.aid.enabled, False, False, 0)
         self.aid_active = active
         if active:
-            step = 0
-            f = clamp(self.f + (delta if load else 0), -(1 << 31), (1 << 31) - 1)
+            step = (value if phase else 0) - self.rate
+            total = self.g + (value if load else 0)
         else:
-            step = clamp(eps >> kp, -32768, 32768)
-            f = clamp(self.f - ((eps << 18) >> ki) - ((self.t << 23) >> (ki + rc)), -(1 << 31), (1 << 31) - 1)
+            step = clamp(eps >> kp, -32768, 32768) - self.rate
+            recenter = (self.t << 23) >> (ki + rc) if self.g == self.f else 0
+            total = self.g - ((eps << 18) >> ki) - recenter
+        g = clamp(total, -G_MAX - 1, G_MAX)
+        f = clamp(total, -F_MAX - 1, F_MAX)
         t = self.t + step
         slip = False
         if t >= (W + 1) * 65536:
@@ -224,7 +237,8 @@ class TrModel(UnitModel):
             t += 2 * 65536
             slip = True
         self.rf = self.rf + ((rho - self.rf) >> 4)
-        self.f, self.t = f, t
+        self.f, self.g, self.t = f, g, t
+        self.rate = (g - f) >> RATE_SHIFT
         self.emit("synth", {"freq": (f >> 16) & 0xFFFF})
         self.offsets.append((t, slip))
 
