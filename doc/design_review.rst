@@ -84,8 +84,10 @@ First review
      - medium
      - Every training symbol is also a quadrant reference in cpr.
      - ``test_cpr_main[slips_corrected]`` and
-       ``test_top_directed[QuarterTurnSlips]`` (expected failure, not yet
-       run to completion).
+       ``test_top_directed[QuarterTurnSlips]`` (expected failure: the
+       step placed on the Y pilot of block 0 is not seen there, so the
+       step on block 1 adds a second quarter turn and cpr flags a half
+       turn).
    * - R7
      - With ``adc_valid`` held low nothing exited.
      - medium
@@ -93,7 +95,8 @@ First review
        state has a timeout in clocks, and an armed commit can be cancelled.
      - ``test_ctl_seq`` (``timeouts``, ``watchdog_and_los``), the
        ``zm_ctl_seq`` proof, and ``test_top_directed[LosValidLow]``
-       (expected failure, not yet run to completion).
+       (``adc_valid`` held low past the watchdog: cause LOS, interrupt,
+       restart and relock).
    * - R8
      - A 64-clock DD loop at P=64 lags a 1 Mrad/s rotation by 0.20 rad.
      - high
