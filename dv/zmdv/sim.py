@@ -4,6 +4,7 @@ import fcntl
 import hashlib
 import os
 from pathlib import Path
+from xml.etree import ElementTree
 
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import Verilator, get_runner
@@ -259,25 +260,39 @@ def run(
     if record is not None:
         env["ZM_RECORDER"] = str(record[1])
     env.update(extra_env or {})
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        hdl_toplevel_lang="verilog",
-        testcase=testcase,
-        seed=seed,
-        build_dir=build_dir,
-        test_dir=test_dir,
-        plusargs=[
-            "+verilator+rand+reset+2",
-            f"+verilator+seed+{seed}",
-            f"+verilator+coverage+file+{test_dir / 'coverage.dat'}",
-        ],
-        extra_env=env,
-        log_file=test_dir / "sim.log",
-    )
+    try:
+        results = runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            testcase=testcase,
+            seed=seed,
+            build_dir=build_dir,
+            test_dir=test_dir,
+            plusargs=[
+                "+verilator+rand+reset+2",
+                f"+verilator+seed+{seed}",
+                f"+verilator+coverage+file+{test_dir / 'coverage.dat'}",
+            ],
+            extra_env=env,
+            log_file=test_dir / "sim.log",
+        )
+    except SystemExit as exit_error:
+        # The runner exits on a failed test; name its failure so a caller
+        # that counts failures (the acquisition target) can go on.
+        raise AssertionError(f"{test_module}: {failure_messages(test_dir)}, see {test_dir}/sim.log") from exit_error
     count, failed = get_results(results)
     assert count > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {count} failed, see {test_dir}/sim.log"
+
+
+def failure_messages(test_dir):
+    """The failure messages of the result files in test_dir, joined."""
+    messages = []
+    for path in sorted(Path(test_dir).glob("*.result.xml")):
+        for failure in ElementTree.parse(path).iter("failure"):
+            messages.append(failure.get("message", "failed"))
+    return "; ".join(messages) or "failed without a result"
 
 
 def params_from_env():
