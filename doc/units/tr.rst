@@ -304,9 +304,13 @@ about a quarter of the weight of the integral term per sample of error,
 below the stability limit of one. The offset then decays with a time
 constant of about 130 blocks (33,000 symbols). Because the gains and
 the block are defined per 512 samples, these figures do not depend on P.
-With the aid the PI loop starts within a few ppm of the clock offset,
-and the largest offset during a pull-in is under 0.8 samples at every P
-in the unit tests. The recentering still applies after the handover and
+With the aid the PI loop starts within a few ppm of the clock offset
+and with an offset of at most one sample (the preset). The largest
+offset during a pull-in was 0.67 samples at P = 8 and -200 ppm and 0.64
+samples at P = 64 and +150 ppm (``model_with_aid``). Because the preset
+is moved into the word at the recentering rate of the acquisition gear,
+the word can swing by several tens of ppm for some 40 blocks after the
+handover while the phase is held. The recentering still applies after the handover and
 returns the offset to within 0.05 samples by block 820 (``recentering``).
 It is not applied while the integrator lies beyond a rail, because the
 word cannot take the offset over there and the term would only drive the
@@ -373,8 +377,8 @@ excursion is set by the preset, by the residual that the PI loop still
 pulls in (at most the handover threshold plus the spread of one
 measurement, a few ppm) and by later drift, not by the initial clock
 offset. At P = 64,
-where the loop is slowest, the pull-in from +/-200 ppm peaks at 0.8
-samples in ``test_tr_unit::test_tr_pull_in``. Without the aid, the PI loop in
+where the loop is slowest, the pull-in from +150 ppm peaks at 0.64
+samples in ``test_tr_unit::test_tr_model_with_aid``. Without the aid, the PI loop in
 its wide gear would hold about 26 samples while it carries 200 ppm at
 P = 64 (kp/ki times the step), far outside any practical range. W = 8 therefore keeps a margin
 of more than 7 samples at P = 64 for frequency steps and drift after

@@ -24,27 +24,18 @@ TESTS = [
 
 
 # Known issues, kept in the suite: each case still runs.
-FREQUENCY_EDGE = (
-    "at 0.24 Rs the pilot EVM after lock is above the 18.75 % loss-of-lock limit and the sequencer "
-    "restarts at FRAME (cause EVM) before a whole output superframe: at +0.24 Rs the timing loop swings "
-    "the synthesizer to +178 ppm on a 0 ppm channel and is still pulling back at lock (EVM 23 %, restart "
-    "200 to 500 clocks after lock), at -0.24 Rs the restart comes 1.7 superframes after lock; all ten unit "
-    "boundaries matched their models in the +0.24 Rs run"
-)
 KNOWN = {
-    "FrequencyEdgeUp": FREQUENCY_EDGE,
-    "FrequencyEdgeDown": FREQUENCY_EDGE,
-    "FrequencySignChange": FREQUENCY_EDGE,
-    "QuarterTurnSlips": (
-        "the Y pilot of block 0 lies in the transition of the step on it and is not used, the step on "
-        "block 1 adds a second quarter turn, and cpr flags the half turn at the next pilot as "
-        "uncorrectable; the sequencer restarts at FRAME (cause SLIP) and the cut superframe is a "
-        "framing error at the decoder"
+    "FrequencyEdgeUp": (
+        "at +0.24 Rs the receiver locks after 2.79 superframes and loses lock before a whole output "
+        "superframe; the timing preset and the loop beyond the synthesizer range did not change the run, "
+        "and -0.24 Rs now passes"
     ),
-    "InterpolatorSlipOnBlockBoundary": (
-        "at 300 ppm cpr flags an uncorrectable slip (restart at FRAME, cause SLIP) before the "
-        "interpolator slips, and sync then drops the frame found while the timing loop sits at its "
-        "rail, so CAUSE reads FRAME from FOE when the slip counter moves"
+    "FrequencySignChange": "locks at +0.24 Rs first, which fails as FrequencyEdgeUp does",
+    "QuarterTurnSlips": (
+        "cpr sees no slip candidate at a 50 degree step, because the search turns gradually across its "
+        "window, so it corrects every symbol back to the previous reference: symbols between that "
+        "reference and the step leave rotated (3 before the step at 16,330, 62 and 31 before the steps "
+        "next to the pilots of blocks 2 and 254); lock holds"
     ),
 }
 

@@ -120,26 +120,41 @@ class PullInDown(PullIn):
     SEED = SEED_PULL_DOWN
 
 
+class FrequencyEdge(Directed):
+    """Lock at a carrier offset near the edge of the coarse estimator, printing the loops while locked."""
+
+    async def body(self):
+        bench = self.bench
+        await bench.acquire(frames=LOCK_BOUND)
+
+        # print the synthesizer, the frequency readout and the pilot EVM until a whole superframe has left
+        target = bench.adc.beats + int(WHOLE_FRAME_RUN * bench.beats_per_frame)
+        while bench.adc.beats < target:
+            await bench.run_frames(0.25)
+            value, state = await bench.status()
+            cause = await bench.apb.read_ok(regs.REG_CAUSE)
+            mon = await bench.apb.read_ok(REGS["ZM_REG_MON_STATUS"])
+            evm = await bench.apb.read_ok(REGS["ZM_REG_MON_EVM"])
+            foe = await bench.apb.read_ok(REGS["ZM_REG_FOE_FREQ"])
+            bench.log(f"state {state}, synthesizer {bench.synth.ppm():+.1f} ppm, FOE_FREQ 0x{foe:08x}, "
+                      f"MON_STATUS 0x{mon:08x}, MON_EVM 0x{evm:08x}, CAUSE 0x{cause:08x}")
+        bench.check_decoder(min_frames=1, max_ber=1e-4)
+
+
 @pyuvm.test()
-class FrequencyEdgeUp(Directed):
+class FrequencyEdgeUp(FrequencyEdge):
     """Carrier offset of +0.24 Rs, near the edge of the coarse estimator."""
 
     CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=0.24, **QUIET)
     SEED = SEED_FO_EDGE_UP
 
-    async def body(self):
-        await self.lock_and_check()
-
 
 @pyuvm.test()
-class FrequencyEdgeDown(Directed):
+class FrequencyEdgeDown(FrequencyEdge):
     """Carrier offset of -0.24 Rs."""
 
     CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=-0.24, **QUIET)
     SEED = SEED_FO_EDGE_DOWN
-
-    async def body(self):
-        await self.lock_and_check()
 
 
 @pyuvm.test()
@@ -178,26 +193,46 @@ class SwappedPolarization(Directed):
         bench.check_boundaries()
 
 
-# Steps on the pilot of blocks 0, 2, 100 and 254 of one superframe. A pilot
-# inside a step is not used as a reference, so each step is corrected at the
-# next pilot, and two steps always have a clean pilot between them.
-QUARTER_BLOCKS = (0, 2, 100, 254)
+# Cycle slips at symbol 16,330 and next to the pilots of four blocks of the
+# next superframe. A step of 50 degrees makes the phase search take the
+# neighbouring branch, which is a quarter-turn slip with a candidate at the
+# step, as in the cpr unit test. A step of exactly 90 degrees would be
+# invisible to the search, and cpr would then correct every symbol since the
+# last reference, including those before the step.
+SLIP_STEPS = (
+    (6 * framing.SF_LEN + 16330, 50.0),
+    (7 * framing.SF_LEN + framing.TRN_LEN, -50.0),
+    (7 * framing.SF_LEN + framing.TRN_LEN + 2 * framing.BLK_LEN - 1, 50.0),
+    (7 * framing.SF_LEN + framing.TRN_LEN + 100 * framing.BLK_LEN + 1, -50.0),
+    (7 * framing.SF_LEN + framing.TRN_LEN + 254 * framing.BLK_LEN + 32, 50.0),
+)
+# symbols each side of a step whose errors are not counted, as in the cpr unit test
+STEP_MARGIN = 6
 
 
 @pyuvm.test()
 class QuarterTurnSlips(Directed):
-    """Quarter-turn phase steps at symbol 16,330 and on block boundaries; cpr corrects and counts each one."""
+    """Cycle slips at symbol 16,330 and at block boundaries; cpr corrects and counts each one."""
 
     SEED = SEED_QUARTER
     CLOCKS = 14 * 2048 * 3
     CHANNEL = channel.ChannelConfig(
         snr_db=20.0,
-        phase_steps=tuple(
-            [(6 * framing.SF_LEN + 16330, np.pi / 2)]
-            + [(7 * framing.SF_LEN + framing.TRN_LEN + framing.BLK_LEN * b, -np.pi / 2) for b in QUARTER_BLOCKS]
-        ),
+        phase_steps=tuple((symbol, np.deg2rad(degrees)) for symbol, degrees in SLIP_STEPS),
         **QUIET,
     )
+
+    def wrong_symbols(self, index, sent):
+        """Symbols of an output superframe decided wrongly, away from the steps."""
+        bench = self.bench
+        nbits = framing.bits_per_symbol(bench.decoder.frames[index]["format"])
+        hard = (bench.decoder.frame_llrs(index)[:, :, :nbits] < 0).astype(np.uint8)
+        wrong = np.any(hard != bench.link.optical.frames[sent].bits[:, :, :nbits], axis=2)
+        wrong[:, framing.REF_POS] = False
+        for symbol, _ in SLIP_STEPS:
+            local = symbol - sent * framing.SF_LEN
+            wrong[:, max(local - STEP_MARGIN, 0):max(local + STEP_MARGIN + 1, 0)] = False
+        return np.flatnonzero(np.any(wrong, axis=0))
 
     async def body(self):
         bench = self.bench
@@ -209,25 +244,35 @@ class QuarterTurnSlips(Directed):
         while len(bench.link.optical.frames) < 11:
             await bench.run_frames(0.5)
         await bench.run_frames(0.1)
-        bench.check_decoder(min_frames=4, max_ber=0.0)
-        received = {bench.decoder.compare(bench.link.optical.frames, k)[0]
-                    for k, f in enumerate(bench.decoder.frames) if f["beats"] == bench.beats_per_frame}
+        bench.check_decoder(min_frames=4)
+        received = {}
+        for k, f in enumerate(bench.decoder.frames):
+            if f["beats"] == bench.beats_per_frame:
+                sent = bench.decoder.compare(bench.link.optical.frames, k)[0]
+                received[sent] = self.wrong_symbols(k, sent)
         bench.log(f"sent superframes received whole: {sorted(received)}")
-        assert {6, 7} <= received, "the superframes with the phase steps did not all leave while locked"
+        assert {6, 7} <= set(received), "the superframes with the steps did not all leave while locked"
         value, _ = await bench.status()
-        assert value & regs.STATUS_LOCKED, "lock lost at a quarter-turn slip"
+        assert value & regs.STATUS_LOCKED, "lock lost at a cycle slip"
 
-        # check that every step was counted once as a corrected slip, on one polarization or both
+        # check that every step was counted as a corrected slip, on one polarization or both
         after = await bench.apb.read_ok(REGS["ZM_REG_CPR_STATUS"])
         slips = ((after >> REGS["ZM_CPR_ST_SLIPS"]) - (before >> REGS["ZM_CPR_ST_SLIPS"])) & 0xFF
         uncorrectable = ((after >> REGS["ZM_CPR_ST_UNCORR"]) - (before >> REGS["ZM_CPR_ST_UNCORR"])) & 0xFF
         restarted = ((await bench.apb.read_ok(regs.REG_CAUSE)) >> REGS["ZM_CAUSE_COUNT"]) - restarts
-        steps = len(self.CHANNEL.phase_steps)
+        steps = len(SLIP_STEPS)
         bench.log(f"CPR_STATUS 0x{before:08x} -> 0x{after:08x}: {slips} corrected slips, {uncorrectable} "
                   f"uncorrectable, {restarted} restarts, for {steps} steps")
-        assert uncorrectable == 0 and restarted == 0, "a quarter-turn step was not corrected"
+        assert uncorrectable == 0 and restarted == 0, "a slip was not corrected"
+        # a step turns into a slip on a polarization unless the search passes through an in-between phase
         assert steps <= slips <= 2 * steps, f"{slips} corrected slips counted for {steps} steps on two polarizations"
+
+        # check every symbol away from the steps, before and after them
+        for sent, wrong in sorted(received.items()):
+            bench.log(f"sent superframe {sent}: {wrong.size} wrong symbols more than {STEP_MARGIN} from a step"
+                      + (f", first at {wrong[:8].tolist()}" if wrong.size else ""))
         bench.check_boundaries()
+        assert not any(wrong.size for wrong in received.values()), "wrong symbols away from the steps"
 
 
 @pyuvm.test()
