@@ -26,9 +26,9 @@ TESTS = [
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
     "FrequencyEdgeUp": (
-        "at +0.24 Rs the receiver locks after 2.79 superframes and loses lock before a whole output "
-        "superframe; the timing preset and the loop beyond the synthesizer range did not change the run, "
-        "and -0.24 Rs now passes"
+        "at +0.24 Rs the receiver locks after 2.79 superframes and restarts at FRAME with cause EVM about "
+        "1.25 superframes later, before a whole output superframe; the synthesizer stays within 10 ppm of "
+        "the 0 ppm channel (it swung to +178 ppm before the timing preset), so the loss is not in timing"
     ),
     "FrequencySignChange": "locks at +0.24 Rs first, which fails as FrequencyEdgeUp does",
     "QuarterTurnSlips": (
