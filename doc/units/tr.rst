@@ -149,9 +149,9 @@ using the state before the update:
 #. ``kp = max(KP - A, 0)`` and ``ki = max(KI - 2A, 0)``, with KP and KI
    the committed shifts in effect for the last beat of the block.
 #. ``step = clamp(eps >>> kp, -32768, 32768) - v``.
-#. ``s = g - ((eps * 2^18) >>> ki) - c``, where the recentering term
-   ``c = (t * 2^23) >>> (ki + RC)`` while g = f and c = 0 while g lies
-   beyond a rail.
+#. ``s = g - ((eps * 2^18) >>> ki) - rec``, where the recentering term
+   ``rec = (t * 2^23) >>> (ki + RC)`` while g = f and rec = 0 while g
+   lies beyond a rail.
 #. ``g' = clamp(s, -2^32, 2^32 - 1)`` and ``f' = clamp(s, -2^31, 2^31 - 1)``.
 #. ``t' = t + step``.
 
@@ -163,7 +163,7 @@ using the state before the update:
    one clock.
 
 While the aid entry of the update is active (see Frequency aid below),
-steps 2 and 3 are replaced by ``step = p - v`` and ``s = g + a``, where a
+steps 2 and 3 are replaced by ``step = p - v`` and ``s = g - c``, where c
 is the correction and p the phase preset carried by the entry (both zero
 on most blocks). The offset therefore moves only by the rate and the one
 preset, and the recentering term is not applied.
@@ -236,7 +236,7 @@ and k - 1 wrapped into [-2^15, 2^15), the aid forms
 
 S is 256 times the angle slope per block, and c is the matching change
 of f (2^16 per word step of 200 / 32768 ppm). The update that carries the
-entry of the last block of the measurement subtracts c from f. The aid
+entry of the last block of the measurement subtracts c from g. The aid
 then skips the next G = A + D + 3 blocks, which covers the entry delay A,
 the loop delay D and the 4 blocks the synthesizer may take to act, and
 measures again.
@@ -297,7 +297,7 @@ same error, so with a plain PI loop the offset settles at
 gains that ratio is 77 blocks, so a frequency step of 200 ppm (0.102
 samples per block) would leave an offset of 7.9 samples, at the edge of
 W = 8 at every P, and with the acquisition gears it would be several
-times larger. The term c in step 3 feeds the offset itself into the
+times larger. The term rec in step 3 feeds the offset itself into the
 synthesizer word, so the only equilibrium is t = 0 and the synthesizer
 carries the whole frequency offset. With the default RC = 4 the term has
 about a quarter of the weight of the integral term per sample of error,
