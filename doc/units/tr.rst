@@ -306,8 +306,8 @@ constant of about 130 blocks (33,000 symbols). Because the gains and
 the block are defined per 512 samples, these figures do not depend on P.
 With the aid the PI loop starts within a few ppm of the clock offset
 and with an offset of at most one sample (the preset). The largest
-offset during a pull-in was 0.67 samples at P = 8 and -200 ppm and 0.64
-samples at P = 64 and +150 ppm (``model_with_aid``). Because the preset
+offset was 0.81 samples over all the ``pull_in``, ``recentering`` and
+``model_with_aid`` cases. Because the preset
 is moved into the word at the recentering rate of the acquisition gear,
 the word can swing by several tens of ppm for some 40 blocks after the
 handover while the phase is held. The recentering still applies after the handover and
