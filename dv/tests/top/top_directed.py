@@ -319,8 +319,7 @@ class InterpolatorSlipOnBlockBoundary(Directed):
         tagged = [rec["mi_tag"] for rec in bench.probe.records if rec.get("mi_valid") and (rec.get("mi_tag", 0) >> 1) & 1]
         assert len(flagged) == 1, f"{len(flagged)} beats flagged with a slip at the tr output"
         assert len(tagged) == 1, f"{len(tagged)} beats tagged with a slip at the mimo output"
-        beat_field = (tagged[0] >> regs.TAG_BEAT) & ((1 << regs.BEAT_W) - 1)
-        bench.log(f"slip tagged at the mimo output on superframe beat {beat_field}")
+        bench.log("one beat flagged with the slip at the tr output and one tagged at the mimo output")
 
         # bring the clock back inside the range and relock without a host write
         bench.adc.flush()
