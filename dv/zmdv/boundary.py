@@ -170,9 +170,11 @@ class _RecordReader:
 
     def __init__(self, dut, layout, always, qualified):
         self.dut = dut
-        self.tail = recorder.Tail(recorder.PROBE_FILE)
         control = layout["control"]
         self.control = recorder.Fields(control, recorder.widths(dut, control))
+        sizes = [sum(recorder.widths(dut, control))]
+        sizes += [sum(recorder.widths(dut, payload)) for _, payload in layout["groups"]]
+        self.reader = recorder.Reader(recorder.PROBE_FILE, sizes)
         self.always = list(always)
         self.groups = {}
         wanted = dict(qualified)
@@ -186,63 +188,58 @@ class _RecordReader:
         self.first = None
         self.next = None
         self.base = None
-        self.open = None
-        self.lines = {}
 
     def start(self):
         recorder_instance = getattr(self.dut, recorder.INSTANCE)
         self.first = recorder.next_cycle(self.dut)
         self.next = self.first
-        self.tail.open()
+        self.reader.open()
         recorder_instance.probe_on.value = 1
 
     def stop(self):
         getattr(self.dut, recorder.INSTANCE).probe_on.value = 0
-        self.tail.close()
-
-    def _emit(self, records, cycle, lines):
-        control = lines.get(0)
-        if control is not None:
-            values = self.control.split(int(control, 16))
-            self.base = {name: values[name] for name in self.always}
-        if cycle < self.first:
-            return
-        rec = dict(self.base)
-        rec.update(self.zeros)
-        for index, (valid, names, fields) in self.groups.items():
-            value = lines.get(index)
-            if value is not None:
-                values = fields.split(int(value, 16))
-                for name in names:
-                    rec[name] = values[name]
-        records.append(rec)
+        self.reader.close()
 
     def read(self, records):
         """Append the records of every clock that the file holds now."""
         if self.first is None:
             return
         now = recorder.cycle(self.dut)
-        for line in self.tail.lines():
-            cycle, group, value = line.split(b" ")
-            cycle = int(cycle)
-            if self.open is not None and cycle != self.open:
-                self._emit(records, self.open, self.lines)
-                self.lines = {}
-                self.next = self.open + 1
-            while self.next < cycle:
-                self._emit(records, self.next, {})
-                self.next += 1
-            self.open = cycle
-            self.lines[int(group)] = value
-        # every clock before now is complete in the file
-        if self.open is not None and self.open < now:
-            self._emit(records, self.open, self.lines)
-            self.lines = {}
-            self.next = self.open + 1
-            self.open = None
-        while self.next < now:
-            self._emit(records, self.next, {})
-            self.next += 1
+        cycles, groups = self.reader.batches()
+
+        # cut every net of a group out of all its new rows at once
+        control_at = {}
+        if 0 in groups:
+            numbers, rows = groups[0]
+            columns = self.control.columns(rows, self.always)
+            values = list(zip(*(columns[name] for name in self.always)))
+            control_at = {cycles[number]: row for number, row in zip(numbers, values)}
+        payload_at = []
+        for index, (valid, names, fields) in self.groups.items():
+            if index not in groups:
+                continue
+            numbers, rows = groups[index]
+            columns = fields.columns(rows, names)
+            values = list(zip(*(columns[name] for name in names)))
+            payload_at.append((names, {cycles[number]: row for number, row in zip(numbers, values)}))
+
+        # build one record per clock, holding the unqualified nets until they change
+        always = self.always
+        zeros = self.zeros
+        for cycle in range(self.next, now):
+            row = control_at.get(cycle)
+            if row is not None:
+                self.base = dict(zip(always, row))
+            if cycle < self.first:
+                continue
+            rec = dict(self.base)
+            rec.update(zeros)
+            for names, rows in payload_at:
+                row = rows.get(cycle)
+                if row is not None:
+                    rec.update(zip(names, row))
+            records.append(rec)
+        self.next = max(self.next, now)
 
 
 def _observe_edges(model, rec, previous, seen):

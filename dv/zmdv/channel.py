@@ -173,6 +173,9 @@ class OpticalChannel:
 
 
 INTERP_PHASES = 1024
+# samples per lane computed ahead of a request, and normal draws made at once
+AHEAD_SAMPLES = 1024
+NOISE_DRAWS = 1 << 16
 
 
 def _interp_table():
@@ -190,7 +193,14 @@ INTERP_OFFSETS = np.arange(INTERP_TAPS) - (INTERP_TAPS // 2 - 1)
 
 
 class AdcSampler:
-    """Samples the four lanes with skew and clock offset, adds noise and quantizes."""
+    """Samples the four lanes with skew and clock offset, adds noise and quantizes.
+
+    A request is served from samples computed ahead in one NumPy pass, at
+    the step in force when the pass was made. The pass is made again from
+    the request's own time whenever anything that sets the samples has
+    changed since, so the codes are exactly those of a computation made at
+    the request.
+    """
 
     def __init__(self, cfg, optical, rng, synth=None):
         self.cfg = cfg
@@ -206,6 +216,11 @@ class AdcSampler:
             self.noise_std = np.sqrt(1.0 / 10.0 ** (cfg.snr_db / 10.0))
         self.mode = "signal"
         self.samples_out = 0
+        # normal draws of the noise, and how many of them requests have used
+        self.noise = np.zeros(0)
+        self.noise_start = 0
+        self.noise_used = 0
+        self.ahead = None
 
     def step(self):
         """Sample spacing in grid samples for the current synthesizer setting."""
@@ -223,29 +238,90 @@ class AdcSampler:
             self.buffer = self.buffer[:, drop:]
             self.buffer_start += drop
 
+    def _normals(self, first, count):
+        """Normal draws first to first + count of the noise stream, drawing more as needed."""
+        end = first + count - self.noise_start
+        if end > self.noise.size:
+            keep = self.noise[self.noise_used - self.noise_start:]
+            fresh = self.rng.standard_normal(max(NOISE_DRAWS, end - self.noise.size))
+            self.noise = np.concatenate([keep, fresh])
+            self.noise_start = self.noise_used
+        offset = first - self.noise_start
+        return self.noise[offset: offset + count]
+
     def jump(self, samples):
         """Step the sampling time by samples T/2 periods, as a clock glitch would."""
         self.time += samples
 
-    def sample(self, count):
-        """Next count samples of every lane as int8 (4 x count)."""
-        times = self.time + self.step() * np.arange(count)
-        self.time = times[-1] + self.step()
-        self.samples_out += count
-        if self.mode == "zero":
-            return np.zeros((4, count), dtype=np.int8)
-        self._ensure(times[0] - max(abs(s) for s in self.cfg.skew), int(times[-1]) + int(max(self.cfg.skew)) + 2)
-        t = times[None, :] - np.asarray(self.cfg.skew, dtype=float)[:, None] - self.buffer_start
+    def _key(self, count, step):
+        cfg = self.cfg
+        return (count, step, self.mode, self.noise_std, self.scale, tuple(cfg.skew), tuple(cfg.dc))
+
+    def _compute_ahead(self, count, step):
+        """Codes of the next requests of count samples at step, as many as the optical buffer holds."""
+        skew = self.cfg.skew
+        span = step * np.arange(count)
+        # Chain the start times as successive requests would, so every time
+        # is the same floating-point value.
+        starts = [self.time]
+        ends = []
+        while True:
+            end = starts[-1] + span[-1]
+            ends.append(end)
+            last = int(end) + int(max(skew)) + 2
+            if len(starts) == 1:
+                self._ensure(starts[0] - max(abs(s) for s in skew), last)
+            elif self.buffer_start + self.buffer.shape[1] <= last + INTERP_TAPS:
+                ends.pop()
+                starts.pop()
+                break
+            if len(starts) * count >= AHEAD_SAMPLES:
+                break
+            starts.append(end + step)
+        chunks = len(starts)
+        times = (np.asarray(starts)[:, None] + span[None, :]).reshape(-1)
+        t = times[None, :] - np.asarray(skew, dtype=float)[:, None] - self.buffer_start
         base = np.floor(t).astype(np.int64)
         phase = np.rint((t - base) * INTERP_PHASES).astype(np.int64)
-        index = base[:, :, None] + INTERP_OFFSETS[None, None, :]
-        lanes = np.arange(4)[:, None, None]
-        out = np.einsum("lnk,lnk->ln", self.buffer[lanes, index], INTERP_TABLE[phase])
-        out += self.noise_std * self.rng.standard_normal(out.shape)
+        # gather whole windows of taps, which is several times faster than indexing each tap
+        windows = np.lib.stride_tricks.sliding_window_view(self.buffer, INTERP_TAPS, axis=1)
+        lanes = np.arange(4)[:, None]
+        out = np.einsum("lnk,lnk->ln", windows[lanes, base + INTERP_OFFSETS[0]], INTERP_TABLE[phase])
+
+        # add the noise of each request in the order it is drawn
+        noise = self._normals(self.noise_used, chunks * 4 * count).reshape(chunks, 4, count)
+        out += self.noise_std * noise.transpose(1, 0, 2).reshape(4, -1)
         codes = np.rint(out * self.scale + np.asarray(self.cfg.dc)[:, None])
         if self.mode == "saturate":
             codes = np.where(out >= 0, ADC_MAX, ADC_MIN)
-        return np.clip(codes, ADC_MIN, ADC_MAX).astype(np.int8)
+        codes = np.clip(codes, ADC_MIN, ADC_MAX).astype(np.int8)
+        self.ahead = {
+            "key": self._key(count, step),
+            "starts": starts,
+            "next_times": [end + step for end in ends],
+            "noise": [self.noise_used + k * 4 * count for k in range(chunks)],
+            "codes": codes,
+            "taken": 0,
+        }
+
+    def sample(self, count):
+        """Next count samples of every lane as int8 (4 x count)."""
+        step = self.step()
+        self.samples_out += count
+        if self.mode == "zero":
+            self.time = self.time + step * (count - 1) + step
+            return np.zeros((4, count), dtype=np.int8)
+        ahead = self.ahead
+        taken = ahead["taken"] if ahead is not None else 0
+        if (ahead is None or taken >= len(ahead["starts"]) or ahead["key"] != self._key(count, step)
+                or ahead["starts"][taken] != self.time or ahead["noise"][taken] != self.noise_used):
+            self._compute_ahead(count, step)
+            ahead = self.ahead
+            taken = 0
+        ahead["taken"] = taken + 1
+        self.time = ahead["next_times"][taken]
+        self.noise_used += 4 * count
+        return ahead["codes"][:, taken * count: (taken + 1) * count]
 
 
 def pack_lane(samples):

@@ -41,35 +41,36 @@ class BenchStream:
 
     def __init__(self, dut):
         self.dut = dut
-        self.tail = recorder.Tail(recorder.BENCH_FILE)
         self.origin = None
         layout = recorder.layout_of_run()
         names = [payload for _, payload in layout["bench"]]
         self.fields = [recorder.Fields(n, recorder.widths(dut, n)) for n in names]
+        self.reader = recorder.Reader(recorder.BENCH_FILE, [sum(recorder.widths(dut, n)) for n in names])
         self.pending = ([], [], [])
 
     def begin(self):
         """Count clocks from the next rising edge on, which is clock 1."""
         self.origin = recorder.next_cycle(self.dut) - 1
-        self.tail.open()
+        self.reader.open()
 
     def complete(self):
-        """Last clock whose lines are all in the file."""
+        """Last clock whose records are all in the file."""
         return recorder.cycle(self.dut) - 1 - self.origin
 
     def poll(self):
-        """Move the new lines of the file to the consumers' lists."""
+        """Move the new records of the file to the consumers' lists."""
         if self.origin is None:
             return
         origin = self.origin
-        for line in self.tail.lines():
-            cycle, group, value = line.split(b" ")
-            clock = int(cycle) - origin
+        pending = self.pending
+        for cycle, values in self.reader.records():
+            clock = cycle - origin
             if clock > 0:
-                self.pending[int(group)].append((clock, value))
+                for group, value in values.items():
+                    pending[group].append((clock, value))
 
     def take(self, group, last):
-        """Lines of one group up to clock last, as (clock, fields)."""
+        """Records of one group up to clock last, as (clock, fields)."""
         self.poll()
         pending = self.pending[group]
         count = 0
@@ -77,8 +78,8 @@ class BenchStream:
             count += 1
         taken = pending[:count]
         del pending[:count]
-        fields = self.fields[group]
-        return [(clock, fields.split(int(value, 16))) for clock, value in taken]
+        split = self.fields[group].split
+        return [(clock, split(value)) for clock, value in taken]
 
 
 class AdcDriver:
@@ -180,9 +181,11 @@ class AdcDriver:
             block = self.link.beats(self.p, self.chunk)
             # binary strings of each lane, most significant sample first
             bits = np.unpackbits(block[:, :, ::-1].view(np.uint8), axis=2) + ord("0")
-            self.queue = [[bits[k, lane].tobytes().decode() for lane in range(4)] + [block[k]]
-                          for k in range(len(block))]
-        return self.queue.pop(0)
+            text = bits.tobytes().decode()
+            width = bits.shape[2]
+            self.queue = [[text[(4 * k + lane) * width: (4 * k + lane + 1) * width] for lane in range(4)] + [block[k]]
+                          for k in range(len(block) - 1, -1, -1)]
+        return self.queue.pop()
 
     def _sample_now(self):
         """Read-only phase of a clock with monitors: sample as without the recorder."""

@@ -2,16 +2,19 @@
 
 The recorder is a SystemVerilog module, written for each build from the
 signal lists of the unit models, that samples the zm_top nets on every
-falling clock edge and writes them to two text files in the run folder. The
-bench reads the files back in batches instead of reading the nets through
-VPI on every clock.
+falling clock edge and writes them to two binary files in the run folder.
+The bench reads the files back in batches instead of reading the nets
+through VPI on every clock.
 
-Each line is ``<cycle> <group> <hex>``, where cycle counts the falling
-edges before it. A falling edge sees what a VPI read in the read-only phase
-after the rising edge before it sees, because the bench writes its inputs
-on rising edges only. Group 0 of the probe file holds every unqualified net
-and is written when it changes; every other group holds the payloads of one
-qualifier and is written in the clocks where the qualifier is high.
+A record is the falling-edge count before it (64 bits), a mask of the
+groups that follow (32 bits) and the value of each of those groups in
+mask order, each one little-endian and padded to whole 32-bit words, as
+``$fwrite`` writes ``%u``. A falling edge sees what a VPI read in the
+read-only phase after the rising edge before it sees, because the bench
+writes its inputs on rising edges only. Group 0 of the probe file holds
+every unqualified net and is written when it changes; every other group
+holds the payloads of one qualifier and is written in the clocks where the
+qualifier is high.
 """
 
 import json
@@ -19,10 +22,14 @@ import os
 import re
 from pathlib import Path
 
+import numpy as np
+
 INSTANCE = "u_zm_probe_rec"
 MODULE = "zm_probe_rec"
 PROBE_FILE = "probe.rec"
 BENCH_FILE = "bench.rec"
+# bits of the group mask of a record
+MASK_W = 32
 
 # streams that the bench itself reads: qualifier and payload
 BENCH_GROUPS = (
@@ -74,6 +81,7 @@ def source(layout):
     groups = [("control", None, layout["control"])]
     groups += [(f"probe_{k}", valid, payload) for k, (valid, payload) in enumerate(layout["groups"], 1)]
     bench = [(f"bench_{k}", valid, payload) for k, (valid, payload) in enumerate(layout["bench"])]
+    assert len(groups) <= MASK_W and len(bench) <= MASK_W, "more recorder groups than mask bits"
     params, ports, binds, conns = [], ["    input logic clk"], [], [".clk(clk)"]
     for name, valid, payload in groups + bench:
         width = f"W_{name.upper()}"
@@ -84,6 +92,9 @@ def source(layout):
             conns.append(f".{name}_valid({valid})")
         ports.append(f"    input logic [{width}-1:0] {name}")
         conns.append(f".{name}({_concat(payload)})")
+    probe_mask = _concat([f"{name}_valid" for name, _, _ in reversed(groups[1:])]
+                         + ["probe_first || control != control_last"])
+    bench_mask = _concat([f"{name}_valid" for name, _, _ in reversed(bench)])
     lines = [
         "// Boundary recorder of zm_top",
         "",
@@ -100,11 +111,13 @@ def source(layout):
         "  logic probe_on  /* verilator public_flat_rw */;",
         "  logic probe_first;",
         "  logic [W_CONTROL-1:0] control_last;",
+        f"  logic [{MASK_W - 1}:0] probe_mask;",
+        f"  logic [{MASK_W - 1}:0] bench_mask;",
         "",
         "  // open the files in the run folder",
         "  initial begin",
-        f"    probe_fd = $fopen(\"{PROBE_FILE}\", \"w\");",
-        f"    bench_fd = $fopen(\"{BENCH_FILE}\", \"w\");",
+        f"    probe_fd = $fopen(\"{PROBE_FILE}\", \"wb\");",
+        f"    bench_fd = $fopen(\"{BENCH_FILE}\", \"wb\");",
         "    cycle = 0;",
         "    rises = 0;",
         "    probe_on = 1'b0;",
@@ -117,17 +130,21 @@ def source(layout):
         "    rises <= rises + 1;",
         "  end",
         "",
+        "  // select the groups of this clock",
+        "  always_comb begin",
+        f"    probe_mask = {MASK_W}'({probe_mask});",
+        f"    bench_mask = {MASK_W}'({bench_mask});",
+        "  end",
+        "",
         "  // write the probed nets",
         "  always @(negedge clk) begin",
-        "    if (probe_on) begin",
-        "      if (probe_first || control != control_last) begin",
-        "        $fwrite(probe_fd, \"%0d 0 %h\\n\", cycle, control);",
-        "      end",
+        "    if (probe_on && probe_mask != 0) begin",
+        "      $fwrite(probe_fd, \"%u%u\", cycle, probe_mask);",
     ]
-    for index, (name, _, _) in enumerate(groups[1:], 1):
+    for index, (name, _, _) in enumerate(groups):
         lines += [
-            f"      if ({name}_valid) begin",
-            f"        $fwrite(probe_fd, \"%0d {index} %h\\n\", cycle, {name});",
+            f"      if (probe_mask[{index}]) begin",
+            f"        $fwrite(probe_fd, \"%u\", {name});",
             "      end",
         ]
     lines += [
@@ -137,15 +154,18 @@ def source(layout):
         "    control_last <= control;",
         "",
         "    // write the streams of the bench",
+        "    if (bench_mask != 0) begin",
+        "      $fwrite(bench_fd, \"%u%u\", cycle, bench_mask);",
     ]
     for index, (name, _, _) in enumerate(bench):
         lines += [
-            f"    if ({name}_valid) begin",
-            f"      $fwrite(bench_fd, \"%0d {index} %h\\n\", cycle, {name});",
-            "    end",
+            f"      if (bench_mask[{index}]) begin",
+            f"        $fwrite(bench_fd, \"%u\", {name});",
+            "      end",
         ]
     lines += [
-        "    $fflush(bench_fd);",
+        "      $fflush(bench_fd);",
+        "    end",
         "    cycle <= cycle + 1;",
         "  end",
         "",
@@ -210,28 +230,90 @@ def next_cycle(dut):
     return falls if low else falls + 1
 
 
-class Tail:
-    """Reads the complete lines that a recorder file gained since the last read."""
+class Reader:
+    """Reads the whole records that a recorder file gained since the last read.
 
-    def __init__(self, path):
+    sizes gives the bit width of each group of the file, in mask order.
+    """
+
+    def __init__(self, path, sizes):
         self.path = Path(path)
         self.handle = None
         self.partial = b""
+        self.nbytes = [4 * ((width + 31) // 32) for width in sizes]
+        self.layouts = {}
 
     def open(self):
         if self.handle is None and self.path.exists():
             self.handle = open(self.path, "rb")
 
-    def lines(self):
+    def _layout(self, mask):
+        """Groups of a mask with the byte offset and size of each, and the record length."""
+        layout = self.layouts.get(mask)
+        if layout is None:
+            entries, offset = [], 12
+            for group, nbytes in enumerate(self.nbytes):
+                if mask >> group & 1:
+                    entries.append((group, offset, offset + nbytes))
+                    offset += nbytes
+            layout = self.layouts[mask] = (entries, offset)
+        return layout
+
+    def batches(self):
+        """New records as a list of cycles and, per group, the record numbers and payload bytes.
+
+        The payloads of a group come as a uint8 array with one row per
+        record that holds the group.
+        """
+        self.open()
+        if self.handle is None:
+            return [], {}
+        data = self.partial + self.handle.read()
+        view = memoryview(data)
+        size = len(data)
+        cycles = []
+        numbers = {}
+        slices = {}
+        position = 0
+        from_bytes = int.from_bytes
+        while position + 12 <= size:
+            entries, length = self._layout(from_bytes(view[position + 8: position + 12], "little"))
+            if position + length > size:
+                break
+            number = len(cycles)
+            cycles.append(from_bytes(view[position: position + 8], "little"))
+            for group, first, last in entries:
+                numbers.setdefault(group, []).append(number)
+                slices.setdefault(group, []).append(view[position + first: position + last])
+            position += length
+        self.partial = data[position:]
+        groups = {}
+        for group, parts in slices.items():
+            rows = np.frombuffer(b"".join(parts), dtype=np.uint8).reshape(len(parts), self.nbytes[group])
+            groups[group] = (numbers[group], rows)
+        return cycles, groups
+
+    def records(self):
+        """New records as (cycle, {group: value}), values as unsigned integers."""
         self.open()
         if self.handle is None:
             return []
         data = self.partial + self.handle.read()
-        if not data:
-            return []
-        end = data.rfind(b"\n") + 1
-        self.partial = data[end:]
-        return data[:end].split(b"\n")[:-1]
+        view = memoryview(data)
+        size = len(data)
+        records = []
+        position = 0
+        from_bytes = int.from_bytes
+        while position + 12 <= size:
+            cycle = from_bytes(view[position: position + 8], "little")
+            entries, length = self._layout(from_bytes(view[position + 8: position + 12], "little"))
+            if position + length > size:
+                break
+            records.append((cycle, {group: from_bytes(view[position + first: position + last], "little")
+                                    for group, first, last in entries}))
+            position += length
+        self.partial = data[position:]
+        return records
 
     def close(self):
         if self.handle is not None:
@@ -252,6 +334,33 @@ class Fields:
 
     def split(self, value):
         return {name: (value >> shift) & mask for name, shift, mask in self.slices}
+
+    def columns(self, rows, names=None):
+        """Values of the given nets (all by default) in every row of little-endian payload bytes.
+
+        Returns a dict of lists of Python integers, one entry per row.
+        Nets up to 56 bits wide are cut out with NumPy, wider ones one row
+        at a time.
+        """
+        wanted = set(self.names if names is None else names)
+        count = rows.shape[0]
+        padded = np.zeros((count, rows.shape[1] + 8), dtype=np.uint8)
+        padded[:, :rows.shape[1]] = rows
+        out = {}
+        lines = None
+        for name, shift, mask in self.slices:
+            if name not in wanted:
+                continue
+            first, offset = divmod(shift, 8)
+            if mask.bit_length() <= 56:
+                words = np.ascontiguousarray(padded[:, first: first + 8]).view("<u8").reshape(count)
+                out[name] = ((words >> np.uint64(offset)) & np.uint64(mask)).tolist()
+            else:
+                if lines is None:
+                    lines = [bytes(row) for row in rows]
+                last = (shift + mask.bit_length() + 7) // 8
+                out[name] = [(int.from_bytes(line[first:last], "little") >> offset) & mask for line in lines]
+        return out
 
 
 def widths(dut, names):
