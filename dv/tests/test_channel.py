@@ -175,6 +175,38 @@ def test_quantizer_saturates_and_zeroes():
     assert not np.any(link.beat(8))
 
 
+def test_samples_do_not_depend_on_look_ahead():
+    """Samples served from a pass computed ahead equal those of a pass made at each request."""
+    cfg = channel.ChannelConfig(snr_db=20.0, clock_ppm=50.0, cd_ps_nm=500.0, freq_offset=0.05, linewidth_ts=2e-5,
+                                skew=(0.0, 3.5, 0.0, -1.25), dc=(2.0, -1.0, 1.0, -2.0))
+    links = [channel.Link(cfg, SEED_CHANNEL, synth=SynthModel(delay=64)) for _ in range(2)]
+    rng = np.random.default_rng(SEED_CHANNEL)
+    out = ([], [])
+    recomputed = 0
+    for clock in range(3000):
+        valid, word = rng.random() < 0.02, int(rng.integers(-3000, 3000))
+        for link, samples in zip(links, out):
+            link.adc.synth.clock(valid, word)
+            if clock % 8 == 0:
+                if link is links[1]:
+                    link.adc.ahead = None
+                    recomputed += 1
+                samples.append(link.beats(8, 8))
+            if clock == 1000:
+                link.adc.mode = "zero"
+            elif clock == 1100:
+                link.adc.mode = "saturate"
+            elif clock == 1150:
+                link.adc.mode = "signal"
+            elif clock == 1500:
+                link.adc.jump(7)
+            elif clock == 2000:
+                link.adc.time -= 3 * 16 * link.adc.step()
+    print(f"{len(out[0])} requests, {recomputed} computed one at a time")
+    assert links[0].adc.time == links[1].adc.time
+    assert np.array_equal(np.concatenate(out[0]), np.concatenate(out[1]))
+
+
 @pytest.mark.parametrize("fmt", [framing.QPSK, framing.QAM16])
 def test_float_receiver_fixed_taps(fmt):
     cfg = channel.ChannelConfig(
