@@ -255,6 +255,12 @@ def run(
     # more, and idle BLAS threads spin on the CPU of a shared machine.
     for name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS"):
         env[name] = os.environ.get(name, "1")
+    # Rewrite the assertions of the testbench only. cocotb rewrites every
+    # module imported after its hook by default, SciPy and NumPy included,
+    # and without a bytecode cache (PYTHONDONTWRITEBYTECODE) it does so again
+    # in every run, which takes longer than many short tests.
+    env["COCOTB_REWRITE_ASSERTION_FILES"] = os.environ.get(
+        "COCOTB_REWRITE_ASSERTION_FILES", f"{ROOT / 'dv'}{os.sep}*.py")
     record = recorder_files(toplevel, parameters)
     if record is not None:
         env["ZM_RECORDER"] = str(record[1])

@@ -48,12 +48,13 @@ def sat(value, width):
     """Saturate to the signed range of width bits."""
     low = -(1 << (width - 1))
     high = (1 << (width - 1)) - 1
-    return np.clip(i64(value), low, high)
+    # minimum and maximum take a fraction of the time of np.clip on small arrays
+    return np.minimum(np.maximum(i64(value), low), high)
 
 
 def usat(value, width):
     """Saturate to the unsigned range of width bits."""
-    return np.clip(i64(value), 0, (1 << width) - 1)
+    return np.minimum(np.maximum(i64(value), 0), (1 << width) - 1)
 
 
 def wrap(value, width):
@@ -134,6 +135,14 @@ def lane_w(p):
 
 def unpack(bus, count, width, signed=True):
     """Split a packed bus (Python int, lane 0 in the low bits) into lanes."""
+    # shift a narrow bus apart in Python, which is faster than the bit matrix below
+    if count <= UNPACK_SHIFT_MAX:
+        bus = int(bus)
+        mask = (1 << width) - 1
+        value = np.array([(bus >> (k * width)) & mask for k in range(count)], dtype=np.int64)
+        if signed:
+            value = value - ((value >> (width - 1)) << width)
+        return value
     nbytes = (count * width + 7) // 8
     raw = np.frombuffer(int(bus).to_bytes(nbytes, "little"), dtype=np.uint8)
     bits = np.unpackbits(raw, bitorder="little")[: count * width].reshape(count, width)
@@ -142,6 +151,10 @@ def unpack(bus, count, width, signed=True):
     if signed:
         value = value - ((value >> (width - 1)) << width)
     return value
+
+
+# lane count up to which unpack shifts the bus apart in Python
+UNPACK_SHIFT_MAX = 48
 
 
 def pack(values, width):
