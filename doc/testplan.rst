@@ -37,8 +37,8 @@ they share is passed through the configuration database. The ADC driver
 writes the lanes in one coroutine per clock. Every other per-clock read
 goes through a recorder module that is bound into ``zm_top`` in each
 top-level build: it samples the probed nets, the LLR port, the cpr output
-and the synthesizer word on every falling edge and writes them to two files
-in the run folder. The bench drives its inputs after rising edges, so the
+and the synthesizer word on every falling edge and writes them to two binary
+files in the run folder. The bench drives its inputs after rising edges, so the
 records are the same as a VPI read in the read-only phase of every clock
 (``test_top_recorder`` compares the two in one run). The exception is an
 input changed in the first half of a clock, such as an asynchronous reset,
@@ -79,7 +79,11 @@ The synthesizer model applies a ``synth_freq`` word two timing-loop
 blocks (2 x 256/P clocks) after its ``synth_valid`` strobe, with full scale
 at +/-200 ppm, inside the four blocks that zm_tr allows. The ADC driver
 generates beats eight at a time, so a new setting can reach the samples
-up to eight beats later than that.
+up to eight beats later than that. The sampler computes the samples of
+several such requests in one NumPy pass and serves a request from that
+pass only while its step, ADC mode, start time and noise draws still
+hold, so the samples are exactly those of a pass made at the request
+(``test_channel::test_samples_do_not_depend_on_look_ahead``).
 
 Expected values
 ~~~~~~~~~~~~~~~
@@ -337,10 +341,14 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
                                build takes 51 minutes and 4.4 GB, and the sequencer reaches
                                FOE but does not lock within four superframes
-simulation speed               ``make speed``: 914 beats per process second for the whole
-                               bench, 1,086 without the boundary probes, 1,966 for the
-                               simulator alone (the bench before the recorder, run minutes
-                               apart on the same machine: 369, 660 and 1,798)
+simulation speed               expected failure, ``make speed`` on a machine with a load
+                               average near 40 on 8 cores: 633 beats per process second
+                               for the whole bench, 625 without the boundary probes and 948
+                               for the simulator alone. The bench with text records, run at
+                               the same time on the same build, gave 525 for the whole bench.
+                               The Verilator model takes about 80 % of the process time of
+                               the run, so the budget is not met while the machine is this
+                               loaded, and process time grows with the load
 ============================== ==============================================================
 
 Known limits

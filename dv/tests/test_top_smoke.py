@@ -51,8 +51,9 @@ SPEED_TARGET = 2000
 
 
 SPEED_MISS = pytest.mark.xfail(
-    reason="the whole bench runs at about 900 beats per process second at P=8, below the budget; the "
-    "simulator with its recorder takes about 70 % of the process time and the channel model about 15 %",
+    reason="the whole bench ran at 633 beats per process second at P=8 on a machine loaded about five "
+    "times over, below the budget; the Verilator model takes about 80 % of the process time of the run "
+    "and the simulator alone reached 948",
     strict=False,
 )
 
