@@ -341,14 +341,13 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
                                build takes 51 minutes and 4.4 GB, and the sequencer reaches
                                FOE but does not lock within four superframes
-simulation speed               expected failure, ``make speed`` on a machine with a load
-                               average near 40 on 8 cores: 633 beats per process second
-                               for the whole bench, 625 without the boundary probes and 948
-                               for the simulator alone. The bench with text records, run at
-                               the same time on the same build, gave 525 for the whole bench.
-                               The Verilator model takes about 80 % of the process time of
-                               the run, so the budget is not met while the machine is this
-                               loaded, and process time grows with the load
+simulation speed               expected failure, ``make speed`` on a quiet machine: 1,052
+                               beats per process second for the whole bench, 1,134 without
+                               the boundary probes and 2,109 for the simulator alone. The
+                               bench with text records gave 817 for the whole bench in a
+                               run at the same time on the same build. With a load average
+                               near 40 on 8 cores the figures fall to 633, 625 and 948
+                               (525 for the bench with text records)
 ============================== ==============================================================
 
 Known limits

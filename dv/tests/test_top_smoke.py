@@ -51,9 +51,9 @@ SPEED_TARGET = 2000
 
 
 SPEED_MISS = pytest.mark.xfail(
-    reason="the whole bench ran at 633 beats per process second at P=8 on a machine loaded about five "
-    "times over, below the budget; the Verilator model takes about 80 % of the process time of the run "
-    "and the simulator alone reached 948",
+    reason="the whole bench runs at about 1,050 beats per process second at P=8 on a quiet machine, "
+    "below the budget, against 2,100 for the simulator alone; the ADC driver, the channel and the "
+    "bench streams take the rest",
     strict=False,
 )
 
