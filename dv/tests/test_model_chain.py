@@ -32,7 +32,8 @@ def transmit(p, symbols_count, offset, freq, rng):
 def test_acquire_from_mimo_to_demap():
     p = 8
     rng = np.random.default_rng(11)
-    offset, freq = 37, 0.004
+    # the first training arrives after the frame search has filled its history
+    offset, freq = 237, 0.004
     total = offset + 2 * fxp.SF_LEN + 64 * 4
     samples, bits = transmit(p, total, offset, freq, rng)
     link = chain.Chain(p, first="mimo", config={"seq_state": 2})

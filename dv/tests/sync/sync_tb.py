@@ -1,4 +1,4 @@
-"""Unit checks of zm_sync: search, alignment, swap, Y shift, tags, training check, reset."""
+"""Unit checks of zm_sync: search, alignment, swap, Y shift, tags, training check, reset, model replay."""
 
 import cmath
 import os
@@ -7,6 +7,8 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, ReadOnly
+
+from zmdv import boundary
 
 P = int(os.environ.get("ZM_PARAMS", "P=8").split("=")[1].split(",")[0])
 SEED_X = 0x5D2C47
@@ -441,3 +443,56 @@ async def clear_keeps_counter(dut):
     if index == BEATS_SF:
         index, sf = 0, sf + 1
     check_tags(dut, mimo.tags, 0, index, sf)
+
+
+def insert_training(stream, pos, rng, freq=0.0, noise=30.0):
+    """Overwrite 64 symbols of both outputs from pos with their own trainings."""
+    for out, ref in ((stream.x, "x"), (stream.y, "y")):
+        for k in range(64):
+            n = pos + k
+            rot = cmath.exp(2j * cmath.pi * freq * n)
+            out[n] = ref_symbol(ref, k) * rot + complex(rng.gauss(0, noise), rng.gauss(0, noise))
+
+
+async def replay_search(dut, stream, beats, frame_at, seed, valid_rate=1.0):
+    """Run a search from beat frame_at and compare every output event with the model."""
+    probe = boundary.Probe(dut, ["sync"], P).start()
+    rng = random.Random(seed)
+    mimo = Mimo(dut, stream)
+    gaps = rng if valid_rate < 1.0 else None
+    await mimo.run(frame_at, valid_rate=valid_rate, rng=gaps)
+    dut.seq_state.value = 3
+    await mimo.run(beats - frame_at, valid_rate=valid_rate, rng=gaps)
+    await RisingEdge(dut.clk)
+    probe.stop()
+    mismatch, summary = boundary.check("sync", probe.records[1:], P)
+    dut._log.info("events compared with the model: %s", summary)
+    assert mismatch is None, str(mismatch)
+    assert summary["corr"] > 0, "no detection was compared"
+    return mimo
+
+
+@cocotb.test()
+async def search_warmup_against_model(dut):
+    """A training inside the warm-up of a search is skipped, and the next one is found, as in the model."""
+    await reset(dut, seq_state=2)
+    rng = random.Random(31)
+    early = P + 3
+    late = 90 * P + 3
+    stream = Stream(rng, 200 * P, early, early, freq=0.03, noise=30)
+    insert_training(stream, late, rng, freq=0.03)
+    mimo = await replay_search(dut, stream, 140, 2, 31)
+    shift = mimo.first("sy_shift_req")
+    assert shift is not None and shift[2] == late % P, f"aligned on {shift}, not on the training at {late}"
+    dut._log.info("training at symbol %d skipped in the warm-up, training at %d found", early, late)
+
+
+@cocotb.test()
+async def search_gaps_against_model(dut):
+    """Detection, alignment and rebase with gaps and a Y row shift equal the model."""
+    await reset(dut, seq_state=2)
+    rng = random.Random(32)
+    first = 40 * P + 6
+    stream = Stream(rng, 320 * P, first, first + 1, freq=-0.11, noise=30)
+    insert_training(stream, 200 * P + 1, rng, freq=-0.11)
+    await replay_search(dut, stream, 300, 1, 32, valid_rate=0.8)

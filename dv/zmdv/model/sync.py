@@ -9,10 +9,14 @@ from .base import UnitModel
 
 SEQ_FRAME = 3
 
-IDLE, SEARCH, HOLD, SETTLE, ALIGN, SWAP, FOUND = range(7)
+IDLE, SEARCH, HOLD, SETTLE, ALIGN, SWAP, FOUND, DECIDE = range(8)
 PAIRS = ("XX", "YY", "XY", "YX")
 ALIGN_LIMIT = 256
 SETTLE_BEATS = 64
+# clocks from the mi beat that ends the hold window to its threshold test
+# (the last clock of HOLD) and to the first clock of SETTLE or ALIGN
+TEST_CLOCKS = 14
+ORDER_CLOCKS = 17
 # smallest A_S(n0) that can pass the threshold
 A_MIN = 256
 
@@ -70,6 +74,8 @@ class SyncModel(UnitModel):
         self.beats_sf = fxp.SF_LEN // p
         self.block_beats = max(1, fxp.BLK_LEN // p)
         self.hold_beats = -(-68 // p)
+        # beats that only fill the correlator history after it starts
+        self.warm_beats = -(-(fxp.TRN_LEN - 2) // p) + 1
         lanes = np.arange(p)[:, None]
         steps = np.arange(1, fxp.TRN_LEN)[None, :]
         # history index of d[n0 + k] for the P candidates of a beat
@@ -90,9 +96,19 @@ class SyncModel(UnitModel):
         self.last_sym = np.zeros((2, 2), dtype=np.int64)
         self.diff = np.zeros((2, 2, fxp.TRN_LEN - 1), dtype=np.int64)
         self.position = 0
+        self.corr_start = None
+        self.order_time = 0
         self.beat_log = deque(maxlen=fxp.TRN_LEN // self.p + self.hold_beats + 4)
         self.check = None
         self.prev_seq = None
+
+    def start_search(self, first_clock):
+        """SEARCH from the beat of first_clock on, with an empty correlator."""
+        self.state = SEARCH
+        self.corr_start = first_clock
+        self.warm = 0
+        self.last_sym = np.zeros((2, 2), dtype=np.int64)
+        self.diff = np.zeros((2, 2, fxp.TRN_LEN - 1), dtype=np.int64)
 
     # differentials of one beat, both outputs
     def differentials(self, data):
@@ -143,6 +159,10 @@ class SyncModel(UnitModel):
         return (index - back) % self.beats_sf, shift, position - (start - back * self.p)
 
     def end_hold(self, ctrl):
+        """Choose the winner of the hold window; the order follows after the threshold test."""
+        self.state = DECIDE
+        self.test_time = self.time + TEST_CLOCKS
+        self.order_time = self.time + ORDER_CLOCKS
         order = {name: k for k, name in enumerate(PAIRS)}
         winner = max(self.peaks, key=lambda name: (self.peaks[name][2], -order[name]))
         partner = {"XX": "YY", "YY": "XX", "XY": "YX", "YX": "XY"}[winner]
@@ -152,25 +172,49 @@ class SyncModel(UnitModel):
             if yshift >= fxp.SF_LEN // 2:
                 yshift -= fxp.SF_LEN
             if 1 <= abs(yshift) <= 2:
-                self.emit("yshift", {"yshift": yshift & 7})
-                self.state = SETTLE
-                self.settle = 0
+                self.decision = {"yshift": yshift & 7}
                 return
         c_re, c_im, _, n0 = self.peaks[winner]
         index, shift, lane = self.beat_of(n0)
-        self.shift = (shift + lane) % self.p
-        self.base = index + int(shift + lane >= self.p)
-        self.crossed = winner in ("XY", "YX")
-        self.emit("corr", {"corr_re": c_re & 0xFFFFFFFF, "corr_im": c_im & 0xFFFFFFFF})
-        self.emit("shift", {"shift": self.shift})
+        self.decision = {
+            "corr_re": c_re & 0xFFFFFFFF,
+            "corr_im": c_im & 0xFFFFFFFF,
+            "shift": (shift + lane) % self.p,
+            "base": index + int(shift + lane >= self.p),
+            "crossed": winner in ("XY", "YX"),
+        }
+
+    def give_order(self):
+        """ORDER clock: a Y row shift, or the alignment with its shift request one clock later."""
+        decision = self.decision
+        if "yshift" in decision:
+            self.emit("yshift", {"yshift": decision["yshift"]})
+            self.state = SETTLE
+            self.settle = 0
+            return
+        self.shift = decision["shift"]
+        self.base = decision["base"]
+        self.crossed = decision["crossed"]
+        self.emit("corr", {"corr_re": decision["corr_re"], "corr_im": decision["corr_im"]})
         self.state = ALIGN
         self.wait = 0
 
     def search_beat(self, beat, ctrl, seeds, tag):
         """Correlator and search control for one mimo output beat."""
+        if self.state == SETTLE:
+            if self.time >= self.order_time:
+                self.settle += 1
+                if self.settle >= SETTLE_BEATS:
+                    self.start_search(self.time + 1)
+            return
+        if self.state not in (SEARCH, HOLD) or self.time < self.corr_start:
+            return
         d = self.differentials(beat.data)
         first = self.position - (fxp.TRN_LEN - 1)
         results = self.correlate(d, ctrl, seeds)
+        self.warm += 1
+        if self.warm <= self.warm_beats:
+            return
         any_pass = any(results[name][3].any() for name in PAIRS)
         if self.state == SEARCH and any_pass:
             self.state = HOLD
@@ -182,10 +226,6 @@ class SyncModel(UnitModel):
             self.hold_left -= 1
             if self.hold_left == 0:
                 self.end_hold(ctrl)
-        elif self.state == SETTLE:
-            self.settle += 1
-            if self.settle >= SETTLE_BEATS:
-                self.state = SEARCH
 
     def count(self, tag, mi_shift, ctrl):
         """Flywheel counter, with the rebase of the alignment."""
@@ -201,7 +241,9 @@ class SyncModel(UnitModel):
             else:
                 self.wait += 1
                 if self.wait >= ALIGN_LIMIT:
-                    self.state = SEARCH
+                    self.start_search(self.time + 1)
+        elif self.state == ALIGN and self.time <= self.order_time:
+            pass
         elif self.state == ALIGN:
             if tag.mark and mi_shift == self.shift:
                 index = (index - self.base) % self.beats_sf
@@ -209,7 +251,7 @@ class SyncModel(UnitModel):
             else:
                 self.wait += 1
                 if self.wait >= ALIGN_LIMIT:
-                    self.state = SEARCH
+                    self.start_search(self.time + 1)
         if self.beat_index is not None and index == 0:
             self.sf = (self.sf + 1) & ((1 << fxp.SF_W) - 1)
         self.beat_index = index
@@ -264,11 +306,16 @@ class SyncModel(UnitModel):
             self.clear()
         else:
             if seq == SEQ_FRAME and self.prev_seq != SEQ_FRAME:
-                self.state = SEARCH
+                self.start_search(self.time + 1)
                 self.found = 0
-            elif seq != SEQ_FRAME and self.state not in (FOUND, IDLE):
+            elif seq != SEQ_FRAME and (self.state in (SEARCH, HOLD, SETTLE) or
+                                       (self.state == DECIDE and self.time <= self.test_time)):
                 self.state = IDLE
             self.prev_seq = seq
+            if self.state == DECIDE and self.time == self.order_time - 1:
+                self.give_order()
+            elif self.state == ALIGN and self.time == self.order_time:
+                self.emit("shift", {"shift": self.shift})
 
         if rec["mi_valid"]:
             beat = self.symbol_beat(rec, "mi", "mi_tag")
