@@ -39,6 +39,11 @@ module zm_sync_corr #(
   localparam OUT_LAT = FRONT_LAT + LANE_LAT + PEAK_LAT;
   localparam WARM_W = 5;
   localparam [WARM_W-1:0] WARM_BEATS = HIST_BEATS[WARM_W-1:0];
+  localparam A_W = ZM_SYNC_C_W - 1;
+  localparam LEVELS = $clog2(P);
+  localparam PREFIX_STAGES = 3;
+  localparam RUN_STAGES = PREFIX_STAGES + 1;
+  localparam OLDEST = HIST_BEATS * P - ZM_SYNC_TERMS;
 
   input wire clk;
   input wire rst_n;
@@ -92,11 +97,18 @@ module zm_sync_corr #(
   // history of earlier beats, oldest first
   reg [HIST_BEATS*P*ZM_SYNC_D_W-1:0] cr_hist_re[0:1];
   reg [HIST_BEATS*P*ZM_SYNC_D_W-1:0] cr_hist_im[0:1];
-  reg [HIST_BEATS*P*ZM_SYNC_DMAG_W-1:0] cr_hist_mag[0:1];
   wire [WIN*ZM_SYNC_D_W-1:0] cr_win_re[0:1];
   wire [WIN*ZM_SYNC_D_W-1:0] cr_win_im[0:1];
-  wire [WIN*ZM_SYNC_DMAG_W-1:0] cr_win_mag[0:1];
   reg [WARM_W-1:0] cr_warm;
+
+  // running sums of the magnitudes, modulo 2^A_W
+  wire [P*A_W-1:0] cr_pre[0:1][0:PREFIX_STAGES];
+  reg [A_W-1:0] cr_base[0:1];
+  reg [P*A_W-1:0] cr_run_c8[0:1];
+  reg [HIST_BEATS*P*A_W-1:0] cr_hist_run[0:1];
+  wire [WIN*A_W-1:0] cr_win_run[0:1];
+  reg [RUN_STAGES-1:0] cr_run_valid;
+  reg [P*A_W-1:0] cr_a_c9[0:1];
 
   // reference steps
   wire [ZM_SYNC_TRN_BITS-1:0] cr_ref[0:1];
@@ -287,9 +299,6 @@ module zm_sync_corr #(
               cr_hist_im[gh] <= {
                 cr_d_im_c4[gh], cr_hist_im[gh][HIST_BEATS*P*ZM_SYNC_D_W-1:P*ZM_SYNC_D_W]
               };
-              cr_hist_mag[gh] <= {
-                cr_dmag_c4[gh], cr_hist_mag[gh][HIST_BEATS*P*ZM_SYNC_DMAG_W-1:P*ZM_SYNC_DMAG_W]
-              };
             end
           end
         end
@@ -299,7 +308,6 @@ module zm_sync_corr #(
             if (cr_valid_c4) begin
               cr_hist_re[gh]  <= cr_d_re_c4[gh];
               cr_hist_im[gh]  <= cr_d_im_c4[gh];
-              cr_hist_mag[gh] <= cr_dmag_c4[gh];
             end
           end
         end
@@ -323,9 +331,124 @@ module zm_sync_corr #(
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_win
       assign cr_win_re[gp]  = {cr_d_re_c4[gp], cr_hist_re[gp]};
       assign cr_win_im[gp]  = {cr_d_im_c4[gp], cr_hist_im[gp]};
-      assign cr_win_mag[gp] = {cr_dmag_c4[gp], cr_hist_mag[gp]};
     end
   endgenerate
+
+  // Form the window energies from running sums of the magnitudes. A
+  // candidate's energy is the difference of two running sums 63 symbols
+  // apart, and the sums wrap modulo 2^A_W, which holds any energy exactly.
+  genvar gs;
+  genvar gv;
+  genvar gl;
+  generate
+    for (gv = 0; gv < 2; gv = gv + 1) begin : g_prefix_pol
+      for (gl = 0; gl < P; gl = gl + 1) begin : g_prefix_in
+        assign cr_pre[gv][0][gl*A_W+:A_W] = {
+          {(A_W - ZM_SYNC_DMAG_W) {1'b0}}, cr_dmag_c4[gv][gl*ZM_SYNC_DMAG_W+:ZM_SYNC_DMAG_W]
+        };
+      end
+
+      // add two prefix levels per stage
+      for (gs = 1; gs <= PREFIX_STAGES; gs = gs + 1) begin : g_prefix_stage
+        localparam LOW = 2 * (gs - 1);
+        localparam LOW_SPAN = (LOW < LEVELS) ? (1 << LOW) : P;
+        localparam HIGH_SPAN = (LOW + 1 < LEVELS) ? (1 << (LOW + 1)) : P;
+        wire [P*A_W-1:0] pr_in;
+        reg [A_W-1:0] pr_mid[0:P-1];
+        reg [P*A_W-1:0] pr_q;
+        integer pr_lane;
+        assign pr_in = cr_pre[gv][gs-1];
+        always @(*) begin
+          for (pr_lane = 0; pr_lane < P; pr_lane = pr_lane + 1) begin
+            if (pr_lane >= LOW_SPAN) begin
+              pr_mid[pr_lane] = pr_in[pr_lane*A_W+:A_W] + pr_in[(pr_lane-LOW_SPAN)*A_W+:A_W];
+            end else begin
+              pr_mid[pr_lane] = pr_in[pr_lane*A_W+:A_W];
+            end
+          end
+        end
+        always @(posedge clk) begin
+          if (cr_enable) begin
+            for (pr_lane = 0; pr_lane < P; pr_lane = pr_lane + 1) begin
+              if (pr_lane >= HIGH_SPAN) begin
+                pr_q[pr_lane*A_W+:A_W] <= pr_mid[pr_lane] + pr_mid[pr_lane-HIGH_SPAN];
+              end else begin
+                pr_q[pr_lane*A_W+:A_W] <= pr_mid[pr_lane];
+              end
+            end
+          end
+        end
+        assign cr_pre[gv][gs] = pr_q;
+      end
+    end
+  endgenerate
+
+  // carry the valid beats beside the prefix
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_run_valid <= {RUN_STAGES{1'b0}};
+    end else if (cr_flush) begin
+      cr_run_valid <= {RUN_STAGES{1'b0}};
+    end else begin
+      cr_run_valid <= {cr_run_valid[RUN_STAGES-2:0], cr_valid_c4};
+    end
+  end
+
+  // add the running sum of the earlier beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_base[0] <= {A_W{1'b0}};
+      cr_base[1] <= {A_W{1'b0}};
+    end else if (cr_flush) begin
+      cr_base[0] <= {A_W{1'b0}};
+      cr_base[1] <= {A_W{1'b0}};
+    end else if (cr_run_valid[PREFIX_STAGES-1]) begin
+      cr_base[0] <= cr_base[0] + cr_pre[0][PREFIX_STAGES][(P-1)*A_W+:A_W];
+      cr_base[1] <= cr_base[1] + cr_pre[1][PREFIX_STAGES][(P-1)*A_W+:A_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
+        for (lane = 0; lane < P; lane = lane + 1) begin
+          cr_run_c8[pol][lane*A_W+:A_W] <= cr_base[pol] + cr_pre[pol][PREFIX_STAGES][lane*A_W+:A_W];
+        end
+      end
+    end
+  end
+
+  // keep the running sums of the earlier beats
+  generate
+    for (gh = 0; gh < 2; gh = gh + 1) begin : g_run_hist
+      if (HIST_BEATS > 1) begin : g_long
+        always @(posedge clk) begin
+          if (cr_enable && cr_run_valid[RUN_STAGES-1]) begin
+            cr_hist_run[gh] <= {cr_run_c8[gh], cr_hist_run[gh][HIST_BEATS*P*A_W-1:P*A_W]};
+          end
+        end
+      end else begin : g_short
+        always @(posedge clk) begin
+          if (cr_enable && cr_run_valid[RUN_STAGES-1]) begin
+            cr_hist_run[gh] <= cr_run_c8[gh];
+          end
+        end
+      end
+      assign cr_win_run[gh] = {cr_run_c8[gh], cr_hist_run[gh]};
+    end
+  endgenerate
+
+  // subtract the running sum before each window
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
+        for (lane = 0; lane < P; lane = lane + 1) begin
+          cr_a_c9[pol][lane*A_W+:A_W] <= cr_win_run[pol][(HIST_BEATS*P+lane)*A_W+:A_W] -
+              cr_win_run[pol][(OLDEST+lane)*A_W+:A_W];
+        end
+      end
+    end
+  end
 
   // derive the reference steps from the training bits
   assign cr_ref[0] = cr_ref_x;
@@ -369,7 +492,6 @@ module zm_sync_corr #(
   assign cr_out_beat  = cr_beat_pipe[OUT_LAT-2];
 
   // evaluate every candidate lane
-  genvar gl;
   generate
     for (gl = 0; gl < P; gl = gl + 1) begin : g_lane
       localparam FIRST = HIST_BEATS * P + gl - (ZM_SYNC_TERMS - 1);
@@ -380,8 +502,8 @@ module zm_sync_corr #(
           .ln_dx_im(cr_win_im[0][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
           .ln_dy_re(cr_win_re[1][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
           .ln_dy_im(cr_win_im[1][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
-          .ln_magx(cr_win_mag[0][FIRST*ZM_SYNC_DMAG_W+:ZM_SYNC_TERMS*ZM_SYNC_DMAG_W]),
-          .ln_magy(cr_win_mag[1][FIRST*ZM_SYNC_DMAG_W+:ZM_SYNC_TERMS*ZM_SYNC_DMAG_W]),
+          .ln_ax(cr_a_c9[0][gl*A_W+:A_W]),
+          .ln_ay(cr_a_c9[1][gl*A_W+:A_W]),
           .ln_ux(cr_step[0]),
           .ln_uy(cr_step[1]),
           .ln_thresh(cr_thresh),

@@ -7,8 +7,8 @@ module zm_sync_lane (
     ln_dx_im,
     ln_dy_re,
     ln_dy_im,
-    ln_magx,
-    ln_magy,
+    ln_ax,
+    ln_ay,
     ln_ux,
     ln_uy,
     ln_thresh,
@@ -23,8 +23,6 @@ module zm_sync_lane (
 
   localparam LEAVES = 64;
   localparam D_BUS = ZM_SYNC_TERMS * ZM_SYNC_D_W;
-  localparam DMAG_BUS = ZM_SYNC_TERMS * ZM_SYNC_DMAG_W;
-  localparam A_IN_W = ZM_SYNC_DMAG_W + 1;
   localparam A_W = ZM_SYNC_C_W - 1;
   localparam LIMIT_W = ZM_SYNC_TH_W + A_W;
 
@@ -34,8 +32,8 @@ module zm_sync_lane (
   input wire [D_BUS-1:0] ln_dx_im;
   input wire [D_BUS-1:0] ln_dy_re;
   input wire [D_BUS-1:0] ln_dy_im;
-  input wire [DMAG_BUS-1:0] ln_magx;
-  input wire [DMAG_BUS-1:0] ln_magy;
+  input wire [A_W-1:0] ln_ax;
+  input wire [A_W-1:0] ln_ay;
   input wire [ZM_SYNC_TERMS*2-1:0] ln_ux;
   input wire [ZM_SYNC_TERMS*2-1:0] ln_uy;
   input wire [ZM_SYNC_TH_W-1:0] ln_thresh;
@@ -48,17 +46,14 @@ module zm_sync_lane (
   reg [LEAVES*ZM_SYNC_D_W-1:0] ln_rot_im_s0[0:ZM_SYNC_PAIRS-1];
   reg [LEAVES*ZM_SYNC_D_W-1:0] ln_rot_re_s1[0:ZM_SYNC_PAIRS-1];
   reg [LEAVES*ZM_SYNC_D_W-1:0] ln_rot_im_s1[0:ZM_SYNC_PAIRS-1];
-  reg [LEAVES*A_IN_W-1:0] ln_magx_s1;
-  reg [LEAVES*A_IN_W-1:0] ln_magy_s1;
   reg [ZM_SYNC_TH_W-1:0] ln_thresh_s1;
   reg [ZM_SYNC_TH_W-1:0] ln_thresh_s2;
   reg [ZM_SYNC_TH_W-1:0] ln_thresh_s3;
   reg [ZM_SYNC_TH_W-1:0] ln_thresh_s4;
+  reg [ZM_SYNC_TH_W-1:0] ln_thresh_s5;
 
   wire [ZM_SYNC_C_W-1:0] ln_c_re_s4[0:ZM_SYNC_PAIRS-1];
   wire [ZM_SYNC_C_W-1:0] ln_c_im_s4[0:ZM_SYNC_PAIRS-1];
-  wire [ZM_SYNC_C_W-1:0] ln_ax_s4;
-  wire [ZM_SYNC_C_W-1:0] ln_ay_s4;
   reg [ZM_SYNC_C_W-1:0] ln_abs_re_s4[0:ZM_SYNC_PAIRS-1];
   reg [ZM_SYNC_C_W-1:0] ln_abs_im_s4[0:ZM_SYNC_PAIRS-1];
 
@@ -66,10 +61,6 @@ module zm_sync_lane (
   reg [ZM_SYNC_MAG_W-1:0] ln_abs_im_s5[0:ZM_SYNC_PAIRS-1];
   reg [ZM_SYNC_C_W-1:0] ln_c_re_s5[0:ZM_SYNC_PAIRS-1];
   reg [ZM_SYNC_C_W-1:0] ln_c_im_s5[0:ZM_SYNC_PAIRS-1];
-  reg [LIMIT_W-1:0] ln_limit_x_s5;
-  reg [LIMIT_W-1:0] ln_limit_y_s5;
-  reg ln_loud_x_s5;
-  reg ln_loud_y_s5;
 
   reg [ZM_SYNC_MAG_W-1:0] ln_mag_s6[0:ZM_SYNC_PAIRS-1];
   reg [ZM_SYNC_C_W-1:0] ln_c_re_s6[0:ZM_SYNC_PAIRS-1];
@@ -125,23 +116,18 @@ module zm_sync_lane (
     end
   end
 
-  // register the rotated terms and the magnitudes
+  // register the rotated terms
   always @(posedge clk) begin
     if (ln_enable) begin
       for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
         ln_rot_re_s1[pair] <= ln_rot_re_s0[pair];
         ln_rot_im_s1[pair] <= ln_rot_im_s0[pair];
       end
-      ln_magx_s1 <= {LEAVES * A_IN_W{1'b0}};
-      ln_magy_s1 <= {LEAVES * A_IN_W{1'b0}};
-      for (term = 0; term < ZM_SYNC_TERMS; term = term + 1) begin
-        ln_magx_s1[term*A_IN_W+:A_IN_W] <= {1'b0, ln_magx[term*ZM_SYNC_DMAG_W+:ZM_SYNC_DMAG_W]};
-        ln_magy_s1[term*A_IN_W+:A_IN_W] <= {1'b0, ln_magy[term*ZM_SYNC_DMAG_W+:ZM_SYNC_DMAG_W]};
-      end
       ln_thresh_s1 <= ln_thresh;
       ln_thresh_s2 <= ln_thresh_s1;
       ln_thresh_s3 <= ln_thresh_s2;
       ln_thresh_s4 <= ln_thresh_s3;
+      ln_thresh_s5 <= ln_thresh_s4;
     end
   end
 
@@ -170,26 +156,6 @@ module zm_sync_lane (
     end
   endgenerate
 
-  zm_sync_sum #(
-      .IN_W (A_IN_W),
-      .OUT_W(ZM_SYNC_C_W)
-  ) u_sum_ax (
-      .clk(clk),
-      .sum_enable(ln_enable),
-      .sum_in(ln_magx_s1),
-      .sum_out(ln_ax_s4)
-  );
-
-  zm_sync_sum #(
-      .IN_W (A_IN_W),
-      .OUT_W(ZM_SYNC_C_W)
-  ) u_sum_ay (
-      .clk(clk),
-      .sum_enable(ln_enable),
-      .sum_in(ln_magy_s1),
-      .sum_out(ln_ay_s4)
-  );
-
   // fold the sign of each part
   always @(*) begin
     for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
@@ -198,7 +164,7 @@ module zm_sync_lane (
     end
   end
 
-  // scale the energy by the threshold
+  // register the sums without their signs
   always @(posedge clk) begin
     if (ln_enable) begin
       for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
@@ -207,14 +173,12 @@ module zm_sync_lane (
         ln_c_re_s5[pair]   <= ln_c_re_s4[pair];
         ln_c_im_s5[pair]   <= ln_c_im_s4[pair];
       end
-      ln_limit_x_s5 <= ln_thresh_s4 * ln_ax_s4[A_W-1:0];
-      ln_limit_y_s5 <= ln_thresh_s4 * ln_ay_s4[A_W-1:0];
-      ln_loud_x_s5  <= ln_ax_s4[A_W-1:0] >= ZM_SYNC_A_MIN;
-      ln_loud_y_s5  <= ln_ay_s4[A_W-1:0] >= ZM_SYNC_A_MIN;
     end
   end
 
-  // approximate the magnitude of each sum
+  // approximate the magnitude of each sum and scale the energy by the
+  // threshold, whose energy input arrives from the running sums one stage
+  // after the correlation sums
   always @(posedge clk) begin
     if (ln_enable) begin
       for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
@@ -226,10 +190,10 @@ module zm_sync_lane (
         ln_c_re_s6[pair] <= ln_c_re_s5[pair];
         ln_c_im_s6[pair] <= ln_c_im_s5[pair];
       end
-      ln_limit_x_s6 <= ln_limit_x_s5;
-      ln_limit_y_s6 <= ln_limit_y_s5;
-      ln_loud_x_s6  <= ln_loud_x_s5;
-      ln_loud_y_s6  <= ln_loud_y_s5;
+      ln_limit_x_s6 <= ln_thresh_s5 * ln_ax;
+      ln_limit_y_s6 <= ln_thresh_s5 * ln_ay;
+      ln_loud_x_s6  <= ln_ax >= ZM_SYNC_A_MIN;
+      ln_loud_y_s6  <= ln_ay >= ZM_SYNC_A_MIN;
     end
   end
 

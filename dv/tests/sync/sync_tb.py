@@ -496,3 +496,63 @@ async def search_gaps_against_model(dut):
     stream = Stream(rng, 320 * P, first, first + 1, freq=-0.11, noise=30)
     insert_training(stream, 200 * P + 1, rng, freq=-0.11)
     await replay_search(dut, stream, 300, 1, 32, valid_rate=0.8)
+
+
+@cocotb.test()
+async def window_energy(dut):
+    """Every window energy from the running sums equals the sum of its 63 magnitudes, with gaps."""
+    await reset(dut)
+    dut.cfg_sync_ctrl.value = 0x3003_0FFF
+    rng = random.Random(33)
+    beats = 120
+    # uniform symbols, then full-scale corners, whose windows come near the largest energy
+    symbols = [[complex(rng.randint(-2048, 2047), rng.randint(-2048, 2047)) if n < P * beats // 2 else
+                complex(rng.choice((-2048, 2047)), rng.choice((-2048, 2047))) for n in range(P * beats)]
+               for _ in range(2)]
+    mags = []
+    for out in symbols:
+        q = [(int(s.real) >> 4, int(s.imag) >> 4) for s in out]
+        row = []
+        for n, (qi, qq) in enumerate(q):
+            pi, pq = q[n - 1] if n > 0 else (0, 0)
+            dr = (qi * pi + qq * pq) >> 6
+            di = (qq * pi - qi * pq) >> 6
+            row.append(max(abs(dr), abs(di)) + (min(abs(dr), abs(di)) >> 1))
+        mags.append(row)
+    valid_at = []
+    energy = {}
+    clock = 0
+    sent = 0
+    while sent < beats or clock < valid_at[-1] + 12:
+        await FallingEdge(dut.clk)
+        valid = sent < beats and rng.random() < 0.7
+        dut.mi_valid.value = int(valid)
+        if valid:
+            for part, out in enumerate(symbols):
+                lanes = out[sent * P:(sent + 1) * P]
+                getattr(dut, ("mi_xi", "mi_yi")[part]).value = pack([v.real for v in lanes])
+                getattr(dut, ("mi_xq", "mi_yq")[part]).value = pack([v.imag for v in lanes])
+            valid_at.append(clock)
+            sent += 1
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        energy[clock] = [int(dut.u_corr.cr_a_c9[pol].value) for pol in range(2)]
+        clock += 1
+    await FallingEdge(dut.clk)
+    dut.mi_valid.value = 0
+    warm = (62 + P - 1) // P + 1
+    checked = 0
+    for beat, at in enumerate(valid_at):
+        if beat < warm:
+            continue
+        for pol in range(2):
+            word = energy[at + 8][pol]
+            for lane in range(P):
+                last = beat * P + lane
+                want = sum(mags[pol][last - 62:last + 1])
+                have = (word >> (16 * lane)) & 0xFFFF
+                assert have == want, f"beat {beat} pol {pol} lane {lane}: energy {have}, sum {want}"
+                checked += 1
+    assert (int(dut.sy_status.value) >> 8) & 0xF == 1, "the search did not stay in SEARCH"
+    dut._log.info("%d window energies equal their sums, largest %d", checked,
+                  max(sum(row[k - 62:k + 1]) for row in mags for k in range(62, len(row))))
