@@ -165,9 +165,30 @@ chain leaves on an all-zero ADC input) gives differentials of 0 and -1
 from the floor of the shift, and a window with only a few of them reaches
 a ratio of 1 on any reference. On the training ``A`` is several thousand. The ratio
 ``mag(C)/A`` is close to 1 on the training at any frequency offset and
-small elsewhere. On 16QAM data it reaches about 0.46 within one superframe
-at 20 dB, because blocks of inner symbols make A small, so the reset
-threshold of 0.75 keeps a wide margin on both sides.
+small elsewhere. On 16QAM data it is highest where a few outer symbols
+dominate a window. With the 16QAM equalizer output of
+``test_top_acquire[Acquire16qam1602]`` (20 dB) replayed through the model,
+the best data window of each pair scores 0.43 (XX), 0.51 (YY), 0.48 (XY)
+and 0.52 (YX) over five superframes, against 1.00 on every training. The
+reset threshold of 0.75 keeps a margin of about 0.2 on both sides. A
+threshold of 0.5 is too low for 16QAM, because those data windows pass it.
+
+The correlation sums are formed in direct form: for every candidate lane,
+each of the eight parts (four pairs, real and imaginary) has its own
+pipelined tree of 63 terms. The rotations are sign changes and swaps, so
+the trees hold all of the adders. Each tree level is sized to its own
+growth (13, 15 and 17 bits). The energies are not summed per lane. The
+unit keeps a running sum ``R[n]`` of ``mag(d[n])`` per output, modulo
+2^16, formed per beat by a parallel prefix (two levels per clock) and the
+sum of the earlier beats, and
+
+::
+
+   A_S(n0) = (R[n0 + 63] - R[n0]) mod 2^16
+
+which is exact because no energy reaches 2^16. The references are taken
+from the seed registers at run time, so the correlation trees cannot share
+terms between lanes or pairs.
 
 Search and peak choice
 ----------------------
@@ -177,7 +198,14 @@ starts when ``seq_state`` enters FRAME, which also clears ``sy_found``.
 The correlator runs only in the SEARCH and HOLD states and is held in
 every other state to save power. Each time it starts it refills its
 history, so candidates are tested from valid beat ``ceil(62 / P) + 2`` of
-the search on (beat 18, 10, 6 and 3 at P = 4, 8, 16 and 64).
+the search on (beat 18, 10, 6 and 3 at P = 4, 8, 16 and 64). A training
+whose window reaches back before that beat is not detected, and the search
+finds the next one a superframe later. The first beat of a search is the
+first valid beat after the clock that starts it: the clock in which
+``seq_state`` enters FRAME, the clock of the last SETTLE beat, or the clock
+of the beat that ends ALIGN or SWAP without its mark. SETTLE counts its 64
+valid beats from the clock after ORDER, and ALIGN looks for its mark from
+the clock after the ``sy_shift_req`` pulse.
 
 =========== ==========================================================================================
 State       Activity
@@ -229,6 +257,17 @@ search repeats until both outputs agree. Otherwise (no partner, yshift
 zero or larger than two symbols, or YALIGN clear) the unit aligns on the
 winner. No ``sy_corr_valid`` is given for a detection that ends in a Y row
 shift.
+
+The row shift corrects offsets of one or two symbols only. The offset it
+is meant for comes from a re-seed of the Y taps, which leaves the Y main
+tap a few T/2 samples from the X main tap, so one symbol is the usual
+case. zm_adapt carries out a shift of k symbols by moving both Y filters
+by 2k taps and dropping the taps moved out, so a larger shift would cut
+the main part of the impulse response from a short row (7 taps span three
+symbols). An offset of three symbols or more is treated as no partner.
+The unit aligns on the winner, the training checks of the other output
+then fail, and the search starts again from the sequencer's frame-loss
+recovery.
 
 Alignment and rebase
 ~~~~~~~~~~~~~~~~~~~~
