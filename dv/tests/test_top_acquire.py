@@ -18,10 +18,9 @@ TESTS = [f"AcquireQpsk{seed}" for seed in SEEDS_QPSK_METRO] + [f"Acquire16qam{se
 
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
-    "Acquire16qam1602": "a window of 16QAM data passes the frame detection threshold on the crossed pair "
-    "YX (0.52 at best against 1.00 on the training), and the found frame holds no training; a rule that "
-    "drops a frame whose first training check fails was tried and taken out, because it stopped the "
-    "model chain test from locking",
+    "Acquire16qam1602": "locks on the training after 2.79 superframes (no 16QAM data window reaches the "
+    "0.75 frame threshold, 0.52 at most), but the output SNR is 17.87/17.98 dB against 19.08/19.14 dB for "
+    "the float receiver, so the BER of 1.95e-4 exceeds the white-noise limit of 1.09e-4",
 }
 
 
