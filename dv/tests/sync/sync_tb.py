@@ -15,6 +15,7 @@ SEED_X = 0x5D2C47
 SEED_Y = 0x1B6E93
 BEATS_SF = 16384 // P
 B = 64 // P
+HOLD = -(-68 // P)
 TAG_REFX = 36
 TAG_REFY = 36 + 2 * P
 AMP = 724
@@ -481,7 +482,7 @@ async def search_warmup_against_model(dut):
     late = 90 * P + 3
     stream = Stream(rng, 200 * P, early, early, freq=0.03, noise=30)
     insert_training(stream, late, rng, freq=0.03)
-    mimo = await replay_search(dut, stream, 140, 2, 31)
+    mimo = await replay_search(dut, stream, (late + 64) // P + 2 * HOLD + 30, 2, 31)
     shift = mimo.first("sy_shift_req")
     assert shift is not None and shift[2] == late % P, f"aligned on {shift}, not on the training at {late}"
     dut._log.info("training at symbol %d skipped in the warm-up, training at %d found", early, late)
@@ -493,9 +494,10 @@ async def search_gaps_against_model(dut):
     await reset(dut, seq_state=2)
     rng = random.Random(32)
     first = 40 * P + 6
-    stream = Stream(rng, 320 * P, first, first + 1, freq=-0.11, noise=30)
-    insert_training(stream, 200 * P + 1, rng, freq=-0.11)
-    await replay_search(dut, stream, 300, 1, 32, valid_rate=0.8)
+    second = 200 * P + 1
+    stream = Stream(rng, 340 * P, first, first + 1, freq=-0.11, noise=30)
+    insert_training(stream, second, rng, freq=-0.11)
+    await replay_search(dut, stream, int(((second + 64) // P + 2 * HOLD + 30) / 0.8), 1, 32, valid_rate=0.8)
 
 
 @cocotb.test()
