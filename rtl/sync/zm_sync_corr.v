@@ -306,8 +306,8 @@ module zm_sync_corr #(
         always @(posedge clk) begin
           if (cr_enable) begin
             if (cr_valid_c4) begin
-              cr_hist_re[gh]  <= cr_d_re_c4[gh];
-              cr_hist_im[gh]  <= cr_d_im_c4[gh];
+              cr_hist_re[gh] <= cr_d_re_c4[gh];
+              cr_hist_im[gh] <= cr_d_im_c4[gh];
             end
           end
         end
@@ -329,8 +329,8 @@ module zm_sync_corr #(
   genvar gp;
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_win
-      assign cr_win_re[gp]  = {cr_d_re_c4[gp], cr_hist_re[gp]};
-      assign cr_win_im[gp]  = {cr_d_im_c4[gp], cr_hist_im[gp]};
+      assign cr_win_re[gp] = {cr_d_re_c4[gp], cr_hist_re[gp]};
+      assign cr_win_im[gp] = {cr_d_im_c4[gp], cr_hist_im[gp]};
     end
   endgenerate
 
