@@ -143,8 +143,8 @@ every build                    acquisition with fixed taps and two bit-exact    
 deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
 skew change under traffic      every beat deskewed with the skews of its own     ``test_ingress_skew_change`` (unit)          written
                                input clock, writes in the clock of a beat
-false frame detection          a 16QAM data window above the threshold does      ``Acquire16qam1602``                         fails
-                               not lock a frame without training
+false frame detection          no 16QAM data window reaches the threshold, the   ``Acquire16qam1602`` (frame found on the     written
+                               frame is found on the training                    training), ``test_model_sync``
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
                                superframes                                       ``FrequencySignChange``
@@ -296,8 +296,10 @@ Test                           Result
 ``AcquireQpsk1103``            pass, 18.41/18.17 dB against 19.41/19.35 dB
 ``Acquire16qam1601``, ``1603`` pass, bit errors within the white-noise bound, 18.42/18.57 dB
                                and 18.54/18.48 dB against 19.12/19.20 dB and 19.18/19.04 dB
-``Acquire16qam1602``           expected failure, a false frame detection in 16QAM data (a data
-                               window scores 0.52 on the crossed pair YX)
+``Acquire16qam1602``           expected failure: lock after 2.79 superframes on the training
+                               (best data window 0.52 against the 0.75 threshold), but
+                               17.87/17.98 dB against 19.08/19.14 dB, so the bit errors exceed
+                               the white-noise bound
 blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
                                (lock after 3.05 superframes, then a pilot-EVM loss of lock in DD
                                before a whole output superframe)
