@@ -45,6 +45,10 @@ for _prefix in ("mi", "sy", "fo", "cp"):
     QUALIFIER[f"{_prefix}_tag"] = f"{_prefix}_valid"
 for _bus in ("xi", "xq", "yi", "yq"):
     QUALIFIER[f"mi_reg_{_bus}"] = "mi_reg_valid"
+    QUALIFIER[f"cp_pre_{_bus}"] = "cp_pre_valid"
+for _name in ("cp_pre_phase_x", "cp_pre_phase_y", "cp_pre_tag"):
+    QUALIFIER[_name] = "cp_pre_valid"
+QUALIFIER["fo_phase"] = "fo_valid"
 for _set in ("taps", "trk", "rot"):
     QUALIFIER[f"ad_{_set}_re"] = f"ad_{_set}_load"
     QUALIFIER[f"ad_{_set}_im"] = f"ad_{_set}_load"

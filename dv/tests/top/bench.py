@@ -363,12 +363,14 @@ class TopTest(uvm_test):
     FORMAT = framing.QPSK
     CLOCKS = 40000
     PROBE = True
+    PROBE_UNITS = UNITS
 
     def make_gaps(self):
         return env.GapPlan()
 
     def build_phase(self):
-        self.bench = Bench(cocotb.top, self.CHANNEL, self.SEED, self.FORMAT, self.make_gaps(), name=type(self).__name__)
+        self.bench = Bench(cocotb.top, self.CHANNEL, self.SEED, self.FORMAT, self.make_gaps(),
+                           probe_units=self.PROBE_UNITS, name=type(self).__name__)
         ConfigDB().set(None, "*", "BENCH", self.bench)
         self.env = env.TopEnv("env", self)
 

@@ -158,6 +158,8 @@ class BlindBase(TopTest):
         assert np.all(snr >= bench.cfg.snr_db - self.SNR_MARGIN), \
             f"output SNR more than {self.SNR_MARGIN} dB below the channel"
         await self.final_checks(state)
+        if self.PROBE:
+            bench.check_boundaries()
 
     LOCK_FRAMES = 4
 
@@ -170,8 +172,10 @@ class BlindBase(TopTest):
 
 @pyuvm.test()
 class BlindQpsk(BlindBase):
-    """QPSK at 20 dB on the metro channel, acquired blind from reset."""
+    """QPSK at 20 dB on the metro channel, acquired blind from reset, with zm_adapt checked against its model."""
 
+    PROBE = True
+    PROBE_UNITS = ("adapt",)
     CHANNEL = channel.ChannelConfig(snr_db=20.0, **METRO)
     SEED = SEED_QPSK
     FORMAT = framing.QPSK
@@ -180,8 +184,10 @@ class BlindQpsk(BlindBase):
 
 @pyuvm.test()
 class Blind16qam(BlindBase):
-    """16QAM at 22 dB on the metro channel, acquired blind from reset."""
+    """16QAM at 22 dB on the metro channel, acquired blind from reset, with zm_adapt checked against its model."""
 
+    PROBE = True
+    PROBE_UNITS = ("adapt",)
     CHANNEL = channel.ChannelConfig(snr_db=22.0, **METRO)
     SEED = SEED_16QAM
     FORMAT = framing.QAM16

@@ -4,6 +4,7 @@ import dataclasses
 
 import numpy as np
 import pyuvm
+from scipy import special
 from cocotb.triggers import ClockCycles
 
 from zmdv import boundary, channel, coeffs, framing, regs
@@ -766,6 +767,7 @@ class RandomCommits(ReconfigTest):
         directions = {(framing.QPSK, framing.QAM16): 0, (framing.QAM16, framing.QPSK): 0}
         failures = []
         switches = []
+        self.commits = []
         for number in range(self.COMMITS):
             fields = draw_fields(rng, current, bench.ntaps, bench.nphases)
             for name, value in fields.items():
@@ -789,6 +791,7 @@ class RandomCommits(ReconfigTest):
             if result.slverr:
                 failures.append(f"commit {number + 1}: refused")
                 break
+            self.commits.append((target, fields))
             status = await self.wait_done(((target - sf) & 0xFFFF) + 2)
             try:
                 assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
@@ -833,8 +836,8 @@ class RandomCommits(ReconfigTest):
         # compare every unit with its model across every switch
         try:
             bench.check_boundaries()
-        except AssertionError as error:
-            failures.append(f"boundary check: {error}")
+        except Exception as error:  # a model that cannot replay the run must not hide the rest
+            failures.append(f"boundary check: {error!r}")
 
         # count symbol errors around every switch and over the run
         try:
@@ -842,6 +845,7 @@ class RandomCommits(ReconfigTest):
         except AssertionError as error:
             failures.append(f"around a switch: {error}")
         errors = self.count_symbol_errors()
+        self.explain_symbol_errors()
         if errors:
             failures.append(f"{sum(errors.values())} symbol errors in {len(errors)} output superframes: "
                             + ", ".join(f"{k}: {v}" for k, v in list(errors.items())[:8]))
@@ -872,3 +876,87 @@ class RandomCommits(ReconfigTest):
                 bench.log_error_blocks(index, sent)
         bench.log(f"{whole} whole output superframes, symbol errors {errors or 'none'}")
         return errors
+
+    def explain_symbol_errors(self):
+        """Print each symbol error with its distance to every field's commits and the cpr output around it.
+
+        The white-noise expectation of each 16QAM superframe is the sum over
+        its data symbols of the Gaussian decision error probability at the
+        error variance measured on that superframe's own data symbols.
+        """
+        bench = self.bench
+        symbols, _ = bench.symbols.symbols()
+        frame_of_beat = np.array([tag_field(tag, regs.TAG_SF, regs.SF_W) for _, tag in bench.symbols.beats])
+        starts = {}
+        beat_index = np.array([tag_field(tag, regs.TAG_BEAT, regs.BEAT_W) for _, tag in bench.symbols.beats])
+        for beat in np.flatnonzero(beat_index == 0):
+            if beat + bench.beats_per_frame <= beat_index.size:
+                starts[int(frame_of_beat[beat])] = beat * bench.p
+        half = 1.0 / np.sqrt(10.0)
+        expected_total = 0.0
+        seen_total = 0
+        tail_total = np.zeros(2)
+        tail_expected = np.zeros(2)
+        for frame in bench.link.optical.frames:
+            if frame.fmt != framing.QAM16:
+                continue
+            received = (frame.index + self.offset) & 0xFFFF
+            if received not in starts:
+                continue
+            start = starts[received]
+            got = symbols[:, start + framing.DATA_POS]
+            sent = frame.symbols[:, framing.DATA_POS]
+            error = got - sent
+            sigma = np.sqrt(np.mean(np.abs(error) ** 2, axis=1) / 2.0)
+            snr = 10 * np.log10(np.mean(np.abs(sent) ** 2, axis=1) / (2 * sigma ** 2))
+            inner_i = np.abs(sent.real) < 2 * half
+            inner_q = np.abs(sent.imag) < 2 * half
+            q = special.erfc(half / (sigma[:, None] * np.sqrt(2.0))) / 2.0
+            p_i = np.where(inner_i, 2 * q, q)
+            p_q = np.where(inner_q, 2 * q, q)
+            expected = float(np.sum(1 - (1 - p_i) * (1 - p_q)))
+            wrong = self.decided_wrong(got, sent, half)
+            expected_total += expected
+            seen_total += int(wrong.sum())
+
+            # compare the tail beyond 3 and 4 sigma with a Gaussian per dimension
+            parts = np.concatenate([error.real, error.imag], axis=1) / np.concatenate([sigma, sigma])[:, None]
+            for k, level in enumerate((3.0, 4.0)):
+                tail_total[k] += int(np.sum(np.abs(parts) > level))
+                tail_expected[k] += parts.size * special.erfc(level / np.sqrt(2.0))
+            bench.log(f"16QAM sent superframe {frame.index}: SNR X/Y {snr[0]:.2f}/{snr[1]:.2f} dB, "
+                      f"white-noise symbol errors {expected:.2f}, decided wrong {int(wrong.sum())}")
+            for pol, position in zip(*np.nonzero(wrong)):
+                self.explain_one(received, pol, position, got[pol], sent[pol], error[pol], sigma[pol])
+        bench.log(f"16QAM symbol errors: {seen_total} seen, {expected_total:.2f} expected from white noise; "
+                  f"per-dimension errors beyond 3 and 4 sigma: {int(tail_total[0])} and {int(tail_total[1])} seen, "
+                  f"{tail_expected[0]:.1f} and {tail_expected[1]:.2f} for a Gaussian")
+
+    @staticmethod
+    def decided_wrong(got, sent, half):
+        def decide(value):
+            return np.clip(np.floor(value / (2 * half)) + 0.5, -1.5, 1.5) * 2 * half
+
+        return (np.abs(decide(got.real) - sent.real) > half) | (np.abs(decide(got.imag) - sent.imag) > half)
+
+    def explain_one(self, received, pol, position, got, sent, error, sigma):
+        bench = self.bench
+        symbol = int(framing.DATA_POS[position])
+        distances = {}
+        for target, fields in self.commits:
+            distance = ((received - target + 0x8000) & 0xFFFF) - 0x8000
+            distance = distance * framing.SF_LEN + symbol
+            for name in fields:
+                if name not in distances or abs(distance) < abs(distances[name]):
+                    distances[name] = distance
+        bench.log(f"symbol error: superframe {received}, pol {'XY'[pol]}, symbol {symbol} (block "
+                  f"{(symbol - framing.TRN_LEN) // framing.BLK_LEN}); nearest commit in symbols: "
+                  + ", ".join(f"{k} {v:+d}" for k, v in sorted(distances.items())))
+        around = slice(max(0, position - 6), position + 7)
+        values = ", ".join(f"{abs(e) / sigma:.1f}" for e in error[around])
+        bench.log(f"  cpr output {got[position]:.3f}, sent {sent[position]:.3f}, error {abs(error[position]) / sigma:.2f} "
+                  f"sigma (I {error[position].real / sigma:+.2f}, Q {error[position].imag / sigma:+.2f}); "
+                  f"error of the data symbols around it in sigma: {values}")
+        block = (position // 63) * 63
+        local = np.sqrt(np.mean(np.abs(error[block: block + 63]) ** 2) / 2.0)
+        bench.log(f"  error RMS of its block {local / sigma:.2f} of the superframe's")

@@ -1,10 +1,4 @@
-"""zm_adapt model: working coefficient set, tap window, row operations, pushes.
-
-The chain model changes the working set only through the window and the row
-operations. The update rules below are checked against the RTL at the unit
-level (test_adapt_update_rules), and the chain model does not apply them, so a
-top-level run with the adaptation on cannot compare zm_adapt's tap loads.
-"""
+"""zm_adapt model: working coefficient set, tap window, row operations, pushes and the three loops."""
 
 from collections import deque
 
@@ -13,8 +7,9 @@ import numpy as np
 from . import fxp
 from .base import UnitModel
 from .commit import CommitStage
+from .frame import Tag
 
-OP_CLEAR, OP_RESEED, OP_SWAP, OP_YSHIFT = range(4)
+OP_CLEAR, OP_RESEED, OP_SWAP, OP_YSHIFT, OP_CENTER = range(5)
 PUSH_TAPS, PUSH_TRK, PUSH_ROT = 1, 2, 4
 ROT_DELAY, TAPS_DELAY, TRK_DELAY = 1, 7, 14
 DETECT_DELAY = 9
@@ -27,11 +22,25 @@ OP_PUSH = {
     OP_RESEED: (PUSH_TAPS | PUSH_TRK, 1),
     OP_SWAP: (PUSH_TAPS | PUSH_TRK, 1),
     OP_YSHIFT: (PUSH_TAPS, 1),
+    OP_CENTER: (PUSH_TAPS, 0),
 }
+
+# reset values and fields of the committed and configured words
+RST_MU = 0x8A86
+RST_FORMAT = 0
+RST_ADAPT_CTRL = 0x100F0020
+RST_ADAPT_THR = 0x019A0400
+ADAPT_BLOCK, ADAPT_LEAK = 8, 12
+ADAPT_FIR_EN, ADAPT_TRK_EN, ADAPT_ROT_EN, ADAPT_CENTER_EN = 16, 17, 18, 19
+MU_FIELD_TRK = 12
 
 
 def neg(value):
     return fxp.sat(-fxp.i64(value), fxp.TAP_W)
+
+
+def acc_neg(value):
+    return fxp.sat(-fxp.i64(value), ACC_W)
 
 
 def clip16(value):
@@ -46,7 +55,8 @@ class AdaptModel(UnitModel):
         "ad_win_req", "ad_win_we", "ad_win_addr", "ad_win_wdata",
         "mi_reg_valid", "mi_reg_xi", "mi_reg_xq", "mi_reg_yi", "mi_reg_yq", "fo_valid", "fo_phase",
         "cp_pre_valid", "cp_pre_xi", "cp_pre_xq", "cp_pre_yi", "cp_pre_yq", "cp_pre_phase_x", "cp_pre_phase_y",
-        "cp_pre_tag",
+        "cp_pre_tag", "seq_state", "cfg_adapt_thr", "cm_pend_mu", "cm_pend_format",
+        "mi_xi", "mi_xq", "mi_yi", "mi_yq", "sy_yshift",
     )
     OUTPUTS = {
         "taps": ("ad_taps_load", ("ad_taps_re", "ad_taps_im", "ad_taps_mark", "ad_reseed_done")),
@@ -55,11 +65,18 @@ class AdaptModel(UnitModel):
         "window": ("ad_win_ack", ("ad_win_rdata", "ad_win_err")),
         "singular": ("ad_singular", ()),
         "converged": ("~ad_converged", ("ad_converged",)),
+        "err": ("~ad_err", ("ad_err",)),
+        "status": ("~ad_status", ("ad_status",)),
+        "centroid": ("~ad_centroid", ("ad_centroid",)),
     }
+    # clocks of history kept for the reads that look back (G, Q, centroid, detector)
+    HISTORY = 16
 
     def __init__(self, p, ntaps=15, nphases=32):
         super().__init__(p, ntaps, nphases)
         self.centre = (ntaps - 1) // 2
+        self.lanes = min(p, 16)
+        self.lanes_log2 = self.lanes.bit_length() - 1
         self.reset()
 
     def reset(self):
@@ -67,62 +84,98 @@ class AdaptModel(UnitModel):
         self.taps_re, self.taps_im = self.reset_taps()
         self.trk_re, self.trk_im = self.identity()
         self.rot_re, self.rot_im = self.identity()
-        self.pending = set()
-        self.new_requests = set()
-        self.strobes = deque()
+        self.pending = {}
+        self.new_requests = {}
+        self.loads = {}
         self.busy_until = -1
+        self.last_op = -1 << 20
         self.ack_clock = None
         self.yshift = 0
-        self.commit = CommitStage({"taps": self.ntaps})
+        self.cshift = 0
+        self.state = SEQ_IDLE
+        self.blind_commit = CommitStage({"taps": self.ntaps, "mu": RST_MU, "format": RST_FORMAT})
+        self.decision_commit = CommitStage({"mu": RST_MU, "format": RST_FORMAT})
         self.detect = deque([(0, 256)] * DETECT_DELAY, maxlen=DETECT_DELAY + 1)
         self.level = 0
         self.converged = None
         self.converged_q = 0
+        self.status = None
+        self.err_value = None
+        self.centroid_value = None
+
+        # loop pipelines, keyed by the clock of their next step
+        self.pipe = {}
+        self.history = deque(maxlen=self.HISTORY)
+        self.regressors = {}
+        self.reg_count = 0
+        self.beat_count = 0
+        self.decision_count = 0
+        self.nco = deque()
+        self.last_entry_mode = MODE_NONE
+
+        # FIR block and convergence
+        self.block_re = np.zeros((4, self.ntaps), dtype=np.int64)
+        self.block_im = np.zeros((4, self.ntaps), dtype=np.int64)
+        self.block_count = 0
+        self.block_power_sum = 0
+        self.power = 0
+        self.count = 0
+        self.mode = MODE_NONE
+
+    # working set, held as 24-bit accumulators
 
     def reset_taps(self):
         re = np.zeros((4, self.ntaps), dtype=np.int64)
-        re[0, self.centre] = fxp.TAP_ONE
-        re[3, self.centre] = fxp.TAP_ONE
+        re[0, self.centre] = fxp.TAP_ONE << ACC_SHIFT
+        re[3, self.centre] = fxp.TAP_ONE << ACC_SHIFT
         return re, np.zeros((4, self.ntaps), dtype=np.int64)
 
     @staticmethod
     def identity():
-        return np.array([fxp.TAP_ONE, 0, 0, fxp.TAP_ONE], dtype=np.int64), np.zeros(4, dtype=np.int64)
+        return (np.array([fxp.TAP_ONE << ACC_SHIFT, 0, 0, fxp.TAP_ONE << ACC_SHIFT], dtype=np.int64),
+                np.zeros(4, dtype=np.int64))
+
+    def reset16(self):
+        re, im = self.reset_taps()
+        return acc_value(re), acc_value(im)
+
+    def taps16(self):
+        return acc_value(self.taps_re), acc_value(self.taps_im)
 
     def idle(self, t):
         return not self.pending and t > self.busy_until
 
+    def suspended(self, t):
+        return bool(self.pending) or t <= self.busy_until
+
+    def schedule(self, clock, kind, value):
+        self.pipe.setdefault(clock, []).append((kind, value))
+
+    def load(self, clock, kind, mark=0, reseed=0):
+        entry = self.loads.setdefault(clock, {})
+        old_mark, old_reseed = entry.get(kind, (0, 0))
+        entry[kind] = (old_mark | mark, old_reseed | reseed)
+
     def start_push(self, t, sets, mark, reseed=False):
-        snapshot = (self.taps_re.copy(), self.taps_im.copy(), self.trk_re.copy(), self.trk_im.copy(),
-                    self.rot_re.copy(), self.rot_im.copy())
         last = t
-        if sets & PUSH_ROT:
-            self.strobes.append((t + ROT_DELAY, "rot", snapshot, 0, 0))
-            last = max(last, t + ROT_DELAY)
-        if sets & PUSH_TAPS:
-            self.strobes.append((t + TAPS_DELAY, "taps", snapshot, mark, int(reseed)))
-            last = max(last, t + TAPS_DELAY)
-        if sets & PUSH_TRK:
-            self.strobes.append((t + TRK_DELAY, "trk", snapshot, 0, 0))
-            last = max(last, t + TRK_DELAY)
+        for bit, kind, delay in ((PUSH_ROT, "rot", ROT_DELAY), (PUSH_TAPS, "taps", TAPS_DELAY),
+                                 (PUSH_TRK, "trk", TRK_DELAY)):
+            if sets & bit:
+                self.load(t + delay, kind, mark if kind == "taps" else 0, int(reseed) if kind == "taps" else 0)
+                last = max(last, t + delay)
         self.busy_until = max(self.busy_until, last)
 
-    def row_operation(self, op):
-        n = self.ntaps
+    def row_operation(self, op, value):
         re, im = self.taps_re, self.taps_im
         if op == OP_CLEAR:
             self.taps_re, self.taps_im = self.reset_taps()
             self.trk_re, self.trk_im = self.identity()
             self.rot_re, self.rot_im = self.identity()
         elif op == OP_RESEED:
-            flip = np.arange(n - 1, -1, -1)
-            new_re, new_im = re.copy(), im.copy()
-            new_re[3], new_im[3] = re[0, flip], neg(im[0, flip])
-            new_re[2], new_im[2] = neg(re[1, flip]), im[1, flip]
-            self.taps_re, self.taps_im = new_re, new_im
+            self.taps_re, self.taps_im = reseed_acc(re, im)
             m_re, m_im = self.trk_re.copy(), self.trk_im.copy()
-            m_re[2], m_im[2] = neg(self.trk_re[1]), self.trk_im[1]
-            m_re[3], m_im[3] = self.trk_re[0], neg(self.trk_im[0])
+            m_re[2], m_im[2] = acc_neg(self.trk_re[1]), self.trk_im[1]
+            m_re[3], m_im[3] = self.trk_re[0], acc_neg(self.trk_im[0])
             self.trk_re, self.trk_im = m_re, m_im
         elif op == OP_SWAP:
             order = [2, 3, 0, 1]
@@ -130,23 +183,15 @@ class AdaptModel(UnitModel):
             m_order = [3, 2, 1, 0]
             self.trk_re, self.trk_im = self.trk_re[m_order].copy(), self.trk_im[m_order].copy()
         elif op == OP_YSHIFT:
-            direction = self.yshift_dir
-            new_re, new_im = re.copy(), im.copy()
-            for row in (2, 3):
-                new_re[row] = 0
-                new_im[row] = 0
-                if direction == 0:
-                    new_re[row, 2:] = re[row, :-2]
-                    new_im[row, 2:] = im[row, :-2]
-                else:
-                    new_re[row, :-2] = re[row, 2:]
-                    new_im[row, :-2] = im[row, 2:]
-            self.taps_re, self.taps_im = new_re, new_im
-            self.yshift = max(-8, min(7, self.yshift + (1 if direction == 0 else -1)))
+            self.taps_re, self.taps_im = shift_rows(re, im, (2, 3), value)
+            self.yshift = max(-8, min(7, self.yshift + value))
+        elif op == OP_CENTER:
+            self.taps_re, self.taps_im = shift_rows(re, im, range(4), value)
+            self.cshift = max(-8, min(7, self.cshift + value))
 
     def window(self, rec, t, owner):
-        if not rec["ad_win_req"] or t == self.ack_clock or not self.idle(t):
-            return
+        if not rec.get("ad_win_req") or t == self.ack_clock or not self.idle(t):
+            return False
         self.ack_clock = t + 1
         index = rec["ad_win_addr"]
         write = rec["ad_win_we"]
@@ -159,17 +204,18 @@ class AdaptModel(UnitModel):
         err = not valid or (write and owner)
         rdata = 0
         if not err and write:
-            re, im = fxp.sfield(word, 0, 16), fxp.sfield(word, 16, 16)
+            re, im = fxp.sfield(word, 0, 16) << ACC_SHIFT, fxp.sfield(word, 16, 16) << ACC_SHIFT
             if index < 128:
+                self.taps_re, self.taps_im = self.taps_re.copy(), self.taps_im.copy()
                 self.taps_re[f, n], self.taps_im[f, n] = re, im
             elif index < WORD_ROT:
+                self.trk_re, self.trk_im = self.trk_re.copy(), self.trk_im.copy()
                 self.trk_re[index - WORD_TRK], self.trk_im[index - WORD_TRK] = re, im
             elif index < WORD_PUSH:
+                self.rot_re, self.rot_im = self.rot_re.copy(), self.rot_im.copy()
                 self.rot_re[index - WORD_ROT], self.rot_im[index - WORD_ROT] = re, im
-            else:
-                sets = word & 7
-                if sets:
-                    self.start_push(t, sets, 0)
+            elif word & 7:
+                self.start_push(t, word & 7, 0)
         elif not err:
             if index < 128:
                 re, im = self.taps_re[f, n], self.taps_im[f, n]
@@ -179,78 +225,315 @@ class AdaptModel(UnitModel):
                 re, im = self.rot_re[index - WORD_ROT], self.rot_im[index - WORD_ROT]
             else:
                 re, im = 0, 0
-            rdata = (int(re) & 0xFFFF) | ((int(im) & 0xFFFF) << 16)
-        self.emit("window", {"clock": t + 1, "rdata": rdata if not err else 0, "err": int(err)})
+            re, im = int(re) >> ACC_SHIFT, int(im) >> ACC_SHIFT
+            rdata = (re & 0xFFFF) | ((im & 0xFFFF) << 16)
+        self.emit("window", {"clock": t + 1, "rdata": rdata, "err": int(err)})
         return True
 
-    def detector(self, rec):
-        half = self.commit["taps"] // 2
-        active = np.abs(np.arange(self.ntaps) - self.centre) <= half
-        g_re = clip16(np.where(active, self.taps_re, 0).sum(axis=1) >> 2)
-        g_im = clip16(np.where(active, self.taps_im, 0).sum(axis=1) >> 2)
+    def detector(self, rec=None):
+        taps_re, taps_im = self.taps16()
+        g_re, g_im = detector_response(taps_re, taps_im, self.blind_commit["taps"])
         dv_re = g_re[0] * g_re[3] - g_im[0] * g_im[3] - (g_re[1] * g_re[2] - g_im[1] * g_im[2])
         dv_im = g_re[0] * g_im[3] + g_im[0] * g_re[3] - (g_re[1] * g_im[2] + g_im[1] * g_re[2])
         d_re, d_im = clip16(dv_re >> 16), clip16(dv_im >> 16)
         return int(max(abs(d_re), abs(d_im)))
 
+    # inputs of one clock
+
+    def lanes_of(self, rec, prefix):
+        count = self.lanes
+        parts = [fxp.unpack(rec.get(f"{prefix}_{bus}", 0), self.p, fxp.SW)[:count] for bus in ("xi", "xq", "yi", "yq")]
+        return (parts[0], parts[1]), (parts[2], parts[3])
+
+    def store_regressors(self, rec):
+        parts = [fxp.unpack(rec.get(f"mi_reg_{bus}", 0), self.lanes * self.ntaps, fxp.SW).reshape(self.lanes, self.ntaps)
+                 for bus in ("xi", "xq", "yi", "yq")]
+        self.regressors[self.reg_count] = parts
+        self.regressors.pop(self.reg_count - 128, None)
+        self.reg_count += 1
+
+    def rebuilt(self, number):
+        """Regressors of one beat rebuilt from one sample line per part, as the history stores them."""
+        parts = self.regressors.get(number)
+        if parts is None:
+            zero = np.zeros((self.lanes, self.ntaps), dtype=np.int64)
+            return [zero] * 4, [zero] * 4
+        c2 = 2 * self.centre
+        index = 2 * np.arange(self.lanes)[:, None] + c2 - np.arange(self.ntaps)[None, :]
+        lines = []
+        for part in parts:
+            line = np.zeros(c2 + 1 + 2 * (self.lanes - 1), dtype=np.int64)
+            line[: c2 + 1] = part[0, ::-1]
+            for k in range(1, self.lanes):
+                line[c2 + 2 * k] = part[k, 0]
+                line[c2 + 2 * k - 1] = part[k, 1]
+            lines.append(line[index])
+        return lines, parts
+
+    def blind_beat(self, rec, t):
+        """Errors of a valid mimo output beat, and the steps of the tracker and rotation loops."""
+        token = rec.get("mi_tag", 0) & 1
+        fields = self.blind_commit.beat(token, {"taps": rec.get("cm_pend_taps", self.ntaps),
+                                                "mu": rec.get("cm_pend_mu", RST_MU),
+                                                "format": rec.get("cm_pend_format", RST_FORMAT)})
+        fmt, mu = fields["format"], fields["mu"]
+        x, y = self.lanes_of(rec, "mi")
+        number = self.beat_count
+        self.beat_count += 1
+        state = self.state
+        if state < SEQ_CMA:
+            return
+
+        # blind error of the FIR
+        kind = MODE_RDE if state in (SEQ_FOE, SEQ_CPR, SEQ_RDE) and fmt == QAM16 else MODE_CMA
+        ex, ey = blind_error(*x, kind, fmt)[:2], blind_error(*y, kind, fmt)[:2]
+        shift = fxp.field(mu, MU_FIELD[kind], 4)
+        self.schedule(t + 5, "blind", (kind, ex, ey, shift, number))
+
+        # CMA errors of the tracker and rotation loops
+        cx, cy = blind_error(*x, MODE_CMA, fmt), blind_error(*y, MODE_CMA, fmt)
+        mu_trk = fxp.field(mu, MU_FIELD_TRK, 4)
+        self.schedule(t + 6, "trk_read", (x, y, cx[2], cy[2], mu_trk))
+        self.schedule(t + 11, "rot_read", (cx[:2], cy[:2], number, mu_trk, t))
+
+    def decision_beat(self, rec, t):
+        token = rec.get("cp_pre_tag", 0) & 1
+        fields = self.decision_commit.beat(token, {"mu": rec.get("cm_pend_mu", RST_MU),
+                                                   "format": rec.get("cm_pend_format", RST_FORMAT)})
+        fmt = fields["format"]
+        number = self.decision_count
+        self.decision_count += 1
+        nco = self.nco.popleft() if self.nco else np.zeros(self.lanes, dtype=np.int64)
+        tag = Tag.decode(rec.get("cp_pre_tag", 0), self.p)
+        known = np.zeros(self.lanes, dtype=bool)
+        if tag.trn:
+            known[:] = True
+        elif tag.plt:
+            known[0] = True
+        lanes = np.arange(self.lanes)
+        errors = []
+        for pol, (part, refs) in enumerate(zip(self.lanes_of(rec, "cp_pre"), (tag.ref_x, tag.ref_y))):
+            ref_i = np.array([(refs >> (2 * k)) & 1 for k in lanes])
+            ref_q = np.array([(refs >> (2 * k + 1)) & 1 for k in lanes])
+            phase = fxp.unpack(rec.get(f"cp_pre_phase_{'xy'[pol]}", 0), self.p, fxp.PHASE_W, signed=False)[: self.lanes]
+            errors.append(dd_error(*part, fmt, known, ref_i, ref_q, nco + phase)[:2])
+        shift = fxp.field(fields["mu"], MU_FIELD[MODE_DD], 4)
+        self.schedule(t + 6, "decision", (MODE_DD, errors[0], errors[1], shift, number))
+
+    # loop steps of one clock
+
+    def enter(self, t, entry):
+        """An error enters the back-rotation: gradient and error power of the beat."""
+        kind, ex, ey, shift, number = entry
+        ex, ey = error_at_fir(ex, ey, *self.trk16())
+        changed = kind != self.last_entry_mode
+        self.last_entry_mode = kind
+        lines, _ = self.rebuilt(number)
+        g_re, g_im = fir_gradient(ex, ey, (lines[0], lines[1]), (lines[2], lines[3]))
+        self.schedule(t + 7, "block", (kind, g_re, g_im, error_power(ex, ey), shift, changed))
+
+    def trk16(self):
+        return acc_value(self.trk_re), acc_value(self.trk_im)
+
+    def block_step(self, t, rec, beat, clear):
+        """Block sum update at the end of clock t; a block end writes the accumulators in t + 1."""
+        if clear:
+            self.block_re[:] = 0
+            self.block_im[:] = 0
+            self.block_count = 0
+            self.block_power_sum = 0
+            self.count = 0
+            return
+        if beat is None:
+            return
+        kind, g_re, g_im, power, shift, changed = beat
+        if changed:
+            self.block_re[:] = 0
+            self.block_im[:] = 0
+            self.block_count = 0
+            self.block_power_sum = 0
+        self.block_re += g_re
+        self.block_im += g_im
+        self.block_power_sum += power
+        self.block_count += 1
+        block_log2 = min(fxp.field(rec.get("cfg_adapt_ctrl", RST_ADAPT_CTRL), ADAPT_BLOCK, 3), 4)
+        if self.block_count < (1 << block_log2):
+            return
+        self.power = block_power(self.block_power_sum, self.lanes_log2, block_log2)
+        thr = rec.get("cfg_adapt_thr", RST_ADAPT_THR)
+        threshold = fxp.field(thr, 16, 16) if kind == MODE_DD else fxp.field(thr, 0, 16)
+        self.count = convergence_count(self.count, self.power, threshold, kind, self.mode)
+        self.mode = kind
+        self.schedule(t + 1, "fir_write", (self.block_re.copy(), self.block_im.copy(), shift, block_log2))
+        self.block_re[:] = 0
+        self.block_im[:] = 0
+        self.block_count = 0
+        self.block_power_sum = 0
+
+    def err_word(self):
+        return (self.power & 0xFFFF) | (self.count << 16) | (self.mode << 24) | ((self.cshift & 15) << 28)
+
     def clock(self, rec):
         t = self.time
         owner = fxp.field(rec["cfg_ctrl"], 1, 1)
+        adapt_ctrl = rec.get("cfg_adapt_ctrl", RST_ADAPT_CTRL)
+        state = self.state
 
-        # load strobes due in this clock
-        while self.strobes and self.strobes[0][0] <= t:
-            when, kind, snap, mark, reseed = self.strobes.popleft()
-            taps_re, taps_im, trk_re, trk_im, rot_re, rot_im = snap
+        # load strobes of this clock show the working set
+        for kind, (mark, reseed) in sorted(self.loads.pop(t, {}).items()):
             if kind == "taps":
-                self.emit("taps", {"clock": when, "taps_re": taps_re.reshape(-1), "taps_im": taps_im.reshape(-1),
+                taps_re, taps_im = self.taps16()
+                self.emit("taps", {"clock": t, "taps_re": taps_re.reshape(-1), "taps_im": taps_im.reshape(-1),
                                    "mark": mark, "reseed": reseed})
             elif kind == "trk":
-                self.emit("trk", {"clock": when, "trk_re": trk_re, "trk_im": trk_im})
+                self.emit("trk", {"clock": t, "trk_re": acc_value(self.trk_re), "trk_im": acc_value(self.trk_im)})
             else:
-                self.emit("rot", {"clock": when, "rot_re": rot_re, "rot_im": rot_im})
+                self.emit("rot", {"clock": t, "rot_re": acc_value(self.rot_re), "rot_im": acc_value(self.rot_im)})
+
+        # registered outputs of this clock
+        err = self.err_word()
+        if err != self.err_value:
+            self.err_value = err
+            self.emit("err", {"clock": t, "err": err})
+
+        count_seen = self.count
+
+        # requests of the clock before are pending now
+        self.pending.update(self.new_requests)
+        self.new_requests = {}
+        suspended = self.suspended(t)
+
+        # reads of the working set in this clock
+        taps_re, taps_im = self.taps16()
+        response = detector_response(taps_re, taps_im, self.blind_commit["taps"])
+        moment_energy = centroid(taps_re, taps_im)
+        self.history.append({"trk": self.trk16(), "g": response, "centroid": moment_energy})
+        moment, energy = self.history[-8]["centroid"] if len(self.history) >= 8 else centroid(*self.reset16())
+        centroid_word = centroid_register(moment, energy)
+        if centroid_word != self.centroid_value:
+            self.centroid_value = centroid_word
+            self.emit("centroid", {"clock": t, "centroid": centroid_word})
+        steps = self.pipe.pop(t, [])
+        writes = {}
+        block_beat = None
+        for kind, value in steps:
+            if kind == "blind" and state in (SEQ_CMA, SEQ_FRAME, SEQ_FOE, SEQ_CPR, SEQ_RDE):
+                self.enter(t, value)
+            elif kind == "decision" and state in (SEQ_DD, SEQ_LOCKED):
+                self.enter(t, value)
+            elif kind == "block":
+                block_beat = value
+            elif kind == "fir_write":
+                writes["fir"] = value
+            elif kind == "trk_read":
+                x, y, dq_x, dq_y, mu_trk = value
+                step = tracker_step(x, y, dq_x, dq_y, *self.trk16(), self.lanes_log2)
+                self.schedule(t + 2, "trk_write", (step, mu_trk))
+            elif kind == "trk_write":
+                writes["trk"] = value
+            elif kind == "rot_read":
+                ex, ey, number, mu_trk, beat_clock = value
+                older = self.history[-1 - (t - (beat_clock + 7))] if len(self.history) > t - beat_clock - 7 else None
+                if older is None:
+                    continue
+                taps_then = self.history[-1 - (t - (beat_clock + 3))]
+                q_re, q_im = rotation_q(*older["trk"], *taps_then["g"])
+                _, parts = self.rebuilt(number)
+                ux = (parts[0][:, self.centre], parts[1][:, self.centre])
+                uy = (parts[2][:, self.centre], parts[3][:, self.centre])
+                step = rotation_step(ex, ey, ux, uy, q_re, q_im, acc_value(self.rot_re), acc_value(self.rot_im),
+                                     self.lanes_log2)
+                self.schedule(t + 2, "rot_write", (step, mu_trk))
+            elif kind == "rot_write":
+                writes["rot"] = value
 
         # window access first, then a pending row operation
-        self.pending |= self.new_requests
-        self.new_requests = set()
         seen = self.window(rec, t, owner)
+        operation = False
         if not seen and self.pending and t > self.busy_until:
             op = min(self.pending)
-            self.pending.discard(op)
-            self.row_operation(op)
+            value = self.pending.pop(op)
+            self.row_operation(op, value)
             sets, mark = OP_PUSH[op]
             self.start_push(t, sets, mark, op == OP_RESEED)
+            self.last_op = t
+            operation = True
+
+        # FIR block sum and loop writes at the end of this clock
+        clear = suspended or bool(rec.get("seq_clear")) or not owner
+        self.block_step(t, rec, block_beat, clear)
+        allowed = owner and not suspended and not operation
+        if "fir" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_FIR_EN, 1):
+            sum_re, sum_im, shift, block_log2 = writes["fir"]
+            active = active_taps(self.ntaps, self.blind_commit["taps"])
+            leak = fxp.field(adapt_ctrl, ADAPT_LEAK, 4)
+            self.taps_re, self.taps_im = fir_write(self.taps_re, self.taps_im, sum_re, sum_im, shift,
+                                                   self.lanes_log2, block_log2, leak, active)
+            self.load(t + 1, "taps")
+        if "trk" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_TRK_EN, 1):
+            (step_re, step_im), mu_trk = writes["trk"]
+            self.trk_re, self.trk_im = matrix_write(self.trk_re, self.trk_im, step_re, step_im, mu_trk)
+            self.load(t + 1, "trk")
+        if "rot" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_ROT_EN, 1):
+            (step_re, step_im), mu_trk = writes["rot"]
+            self.rot_re, self.rot_im = matrix_write(self.rot_re, self.rot_im, step_re, step_im, mu_trk)
+            self.load(t + 1, "rot")
 
         # requests of this clock become pending from the next one
-        if rec["seq_clear"]:
+        if rec.get("seq_clear"):
             if owner:
-                self.new_requests.add(OP_CLEAR)
-            self.pending -= {OP_RESEED, OP_SWAP, OP_YSHIFT}
+                self.new_requests[OP_CLEAR] = 0
+            for op in (OP_RESEED, OP_SWAP, OP_YSHIFT, OP_CENTER):
+                self.pending.pop(op, None)
             self.yshift = 0
-        if rec["seq_reseed"]:
-            self.new_requests.add(OP_RESEED)
-        if rec["sy_swap_req"]:
-            self.new_requests.add(OP_SWAP)
+            self.cshift = 0
+        if rec.get("seq_reseed"):
+            self.new_requests[OP_RESEED] = 0
+        if rec.get("sy_swap_req"):
+            self.new_requests[OP_SWAP] = 0
         if rec.get("sy_yshift_req"):
-            self.new_requests.add(OP_YSHIFT)
-            self.yshift_dir = int(rec.get("sy_yshift_dir", 0))
+            self.new_requests[OP_YSHIFT] = fxp.sfield(rec.get("sy_yshift", 0), 0, 3)
 
-        # commit stage and singularity detector
-        if rec["mi_valid"]:
-            token = (rec["mi_tag"] >> 0) & 1
-            self.commit.beat(token, {"taps": rec["cm_pend_taps"]})
-        self.detect.append((owner, self.detector(rec)))
-        threshold = fxp.field(rec["cfg_adapt_ctrl"], 0, 8)
+        # centering shift during CMA
+        if (state == SEQ_CMA and owner and fxp.field(adapt_ctrl, ADAPT_CENTER_EN, 1) and not rec.get("ad_win_req")
+                and not self.pending and t > self.busy_until and t - self.last_op > 16
+                and len(self.history) > 8):
+            shift = centering_request(*self.history[-9]["centroid"])
+            if shift:
+                self.new_requests[OP_CENTER] = shift
+
+        # beats of this clock
+        if rec.get("mi_reg_valid"):
+            self.store_regressors(rec)
+        if rec.get("fo_valid"):
+            self.nco.append(fxp.unpack(rec.get("fo_phase", 0), self.lanes, fxp.PHASE_W, signed=False))
+        if rec.get("mi_valid"):
+            self.blind_beat(rec, t)
+        if rec.get("cp_pre_valid"):
+            self.decision_beat(rec, t)
+
+        # singularity detector
+        self.detect.append((owner, self.detector()))
+        threshold = fxp.field(adapt_ctrl, 0, 8)
         magnitude = self.detect[0][1]
         level = int(bool(owner and threshold and magnitude < threshold))
         if level and not self.level:
             self.emit("singular", {})
         self.level = level
+        status = (owner | (level << 1) | (int(bool(self.pending) or t <= self.busy_until) << 2)
+                  | ((self.yshift & 15) << 4) | (magnitude << 16))
+        if status != self.status:
+            self.status = status
+            self.emit("status", {"clock": t + 1, "status": status})
+
         # ad_converged is a register that leaves reset low
         converged = self.converged_q
-        self.converged_q = int(not owner)
+        self.converged_q = int(not owner or (count_seen >= fxp.field(adapt_ctrl, 24, 8)
+                                             and SEQ_CMA <= state <= SEQ_LOCKED))
         if converged != self.converged:
             self.converged = converged
             self.emit("converged", {"converged": converged})
+        self.state = rec.get("seq_state", SEQ_IDLE)
         self.time += 1
 
     def observe(self, stream, rec):
@@ -270,6 +553,8 @@ class AdaptModel(UnitModel):
             return {"clock": t, "rdata": rec["ad_win_rdata"], "err": rec["ad_win_err"]}
         if stream == "converged":
             return {"converged": rec["ad_converged"]}
+        if stream in ("err", "status", "centroid"):
+            return {"clock": t, stream: rec[f"ad_{stream}"]}
         return {}
 
 
@@ -278,6 +563,7 @@ class AdaptModel(UnitModel):
 ACC_W = 24
 ACC_SHIFT = 8
 MODE_NONE, MODE_CMA, MODE_RDE, MODE_DD = range(4)
+MU_FIELD = {MODE_CMA: 0, MODE_RDE: 4, MODE_DD: 8}
 QPSK, QAM16 = 0, 1
 CMA_RADIUS = {QPSK: 1048576, QAM16: 1384120}
 RDE_EDGES = (629146, 1468006)
