@@ -95,7 +95,8 @@ class AdaptModel(UnitModel):
         self.state = SEQ_IDLE
         self.blind_commit = CommitStage({"taps": self.ntaps, "mu": RST_MU, "format": RST_FORMAT})
         self.decision_commit = CommitStage({"mu": RST_MU, "format": RST_FORMAT})
-        self.detect = deque([(0, 256)] * DETECT_DELAY, maxlen=DETECT_DELAY + 1)
+        # the detector output register leaves reset at zero, then shows the reset taps
+        self.detect = deque([(0, 0)] + [(0, 256)] * (DETECT_DELAY - 1), maxlen=DETECT_DELAY + 1)
         self.level = 0
         self.converged = None
         self.converged_q = 0
@@ -281,14 +282,14 @@ class AdaptModel(UnitModel):
         number = self.beat_count
         self.beat_count += 1
         state = self.state
-        if state < SEQ_CMA:
-            return
 
-        # blind error of the FIR
+        # blind error of the FIR, which enters if S names a blind error five clocks later
         kind = MODE_RDE if state in (SEQ_FOE, SEQ_CPR, SEQ_RDE) and fmt == QAM16 else MODE_CMA
         ex, ey = blind_error(*x, kind, fmt)[:2], blind_error(*y, kind, fmt)[:2]
         shift = fxp.field(mu, MU_FIELD[kind], 4)
         self.schedule(t + 5, "blind", (kind, ex, ey, shift, number))
+        if state < SEQ_CMA:
+            return
 
         # CMA errors of the tracker and rotation loops
         cx, cy = blind_error(*x, MODE_CMA, fmt), blind_error(*y, MODE_CMA, fmt)
@@ -516,7 +517,7 @@ class AdaptModel(UnitModel):
         self.detect.append((owner, self.detector()))
         threshold = fxp.field(adapt_ctrl, 0, 8)
         magnitude = self.detect[0][1]
-        level = int(bool(owner and threshold and magnitude < threshold))
+        level = int(bool(owner and threshold and magnitude < threshold and t >= DETECT_DELAY + 1))
         if level and not self.level:
             self.emit("singular", {})
         self.level = level
@@ -524,7 +525,7 @@ class AdaptModel(UnitModel):
                   | ((self.yshift & 15) << 4) | (magnitude << 16))
         if status != self.status:
             self.status = status
-            self.emit("status", {"clock": t + 1, "status": status})
+            self.emit("status", {"clock": t, "status": status})
 
         # ad_converged is a register that leaves reset low
         converged = self.converged_q
