@@ -147,6 +147,11 @@ FOE, CPR, RDE             blind          RDE if F is 16QAM,    CMA error
 DD, LOCKED                decision       --                    CMA error
 ========================= ============== ===================== =======================
 
+A beat seen while S is IDLE or WAIT still forms a blind error (CMA), and it
+enters the FIR if S names a blind error five clocks later. This happens at
+the start of acquisition, when the sequencer moves from WAIT to CMA. Such a
+beat does not drive the tracker and rotation loops.
+
 The tracker and rotation loops take the CMA error in every mode, with the
 radius of the beat's format. The RDE error decides each symbol's ring
 from the output that it corrects, so under a rotating polarization the
@@ -157,7 +162,10 @@ receiver loses the polarization with the RDE error in these two loops
 and tracks it with the CMA error.
 
 Nothing is updated while ``CTRL.ADAPT_EN`` is low or while the unit is
-suspended (see Suspension). ``ADAPT_CTRL.FIR_EN``, ``TRK_EN`` and
+suspended (see Suspension). A loop write is made only when, in the clock of
+the write, ``CTRL.ADAPT_EN`` and the loop's enable bit are high and the unit
+is not suspended. ``ADAPT_CTRL.LEAK`` and the active tap count are also
+those of the clock of the write. ``ADAPT_CTRL.FIR_EN``, ``TRK_EN`` and
 ``ROT_EN`` disable the write of each loop separately, and the FIR loop
 still measures its error power when ``FIR_EN`` is low.
 
@@ -232,7 +240,10 @@ for filter f, tap n and lane k,
 summed exactly over the NADAPT lanes, where e'[f] is ex' for hxx and hxy
 and ey' for hyx and hyy, and r[f](k, n) is the regressor ``mi_reg_x`` (for
 hxx and hyx) or ``mi_reg_y`` (for hxy and hyy) of lane k, tap n of the
-same beat. The regressors of every mimo output beat are kept in a
+same beat. A beat's history entry is found by counting beats: the n-th
+``mi_reg_valid`` strobe after reset belongs to the n-th valid mimo output
+beat and to the n-th valid ``cp_pre`` beat, since zm_sync, zm_foe and zm_cpr
+neither drop nor add a beat. The regressors of every mimo output beat are kept in a
 64-entry history, written on ``mi_reg_valid`` and read for the beat that
 the error belongs to, so the pairing holds at every P and with any gaps.
 
@@ -252,7 +263,9 @@ in the clock of that beat). The block sum ``A[f][n]`` starts at zero
 after a block end, a mode change (the FIR error of the entering beat
 differs from that of the previous entering beat), and in any clock in
 which the unit is suspended, ``seq_clear`` is high or ``CTRL.ADAPT_EN``
-is low; a beat that reaches the block sum in such a clock is dropped. At the last beat of a block every
+is low; a beat that reaches the block sum in such a clock is dropped. A
+mode change discards the partial block, and the beat whose mode differs
+starts the new block sum. At the last beat of a block every
 accumulator is written, real and imaginary parts separately, as
 
 ::
@@ -350,7 +363,10 @@ sum W. At the block end
 
    POWER = min(65535, floor(W / 2^(1 + a + b + 8)))
 
-which is the mean error power per symbol with 1.0 = 4096. A block is
+which is the mean error power per symbol with 1.0 = 4096. POWER, COUNT and
+MODE are written at the end of the clock in which the last beat of the
+block reaches the block sum (end of t + 12 for a blind error), so
+``ad_err`` shows them from the next clock on. A block is
 below threshold when POWER is below ``ADAPT_THR.THR`` for a blind error,
 or below ``ADAPT_THR.DD_THR`` for a decision error. ``ADAPT_ERR.COUNT``
 counts consecutive blocks below threshold (saturating at 255) and is
@@ -672,6 +688,12 @@ Bits   Field          Meaning
 15:8                  zero
 31:16  ``DET``        mag of the detector
 ====== ============== ===========================================================
+
+In clock c every field describes clock c: ``OWNER`` is ``CTRL.ADAPT_EN`` of
+that clock, ``BUSY`` is high when an operation is pending in it or a push is
+in flight in it, and ``DET`` and ``SINGULAR`` are the mag and the level of
+that clock. ``DET`` is zero in the first clock after reset and 256 (the
+reset taps) until the detector output follows the working set.
 
 Order of operations
 -------------------

@@ -103,6 +103,7 @@ class AdaptModel(UnitModel):
         self.status = None
         self.err_value = None
         self.centroid_value = None
+        self._derived = None
 
         # loop pipelines, keyed by the clock of their next step
         self.pipe = {}
@@ -231,9 +232,18 @@ class AdaptModel(UnitModel):
         self.emit("window", {"clock": t + 1, "rdata": rdata, "err": int(err)})
         return True
 
+    def derived(self):
+        """Detector response, 16-bit taps and centroid of the working set, kept until the taps or count change."""
+        key = (self.taps_re, self.taps_im, self.blind_commit["taps"])
+        cached = self._derived
+        if cached is None or cached[0][0] is not key[0] or cached[0][1] is not key[1] or cached[0][2] != key[2]:
+            taps_re, taps_im = self.taps16()
+            cached = (key, detector_response(taps_re, taps_im, key[2]), centroid(taps_re, taps_im))
+            self._derived = cached
+        return cached[1], cached[2]
+
     def detector(self, rec=None):
-        taps_re, taps_im = self.taps16()
-        g_re, g_im = detector_response(taps_re, taps_im, self.blind_commit["taps"])
+        (g_re, g_im), _ = self.derived()
         dv_re = g_re[0] * g_re[3] - g_im[0] * g_im[3] - (g_re[1] * g_re[2] - g_im[1] * g_im[2])
         dv_im = g_re[0] * g_im[3] + g_im[0] * g_re[3] - (g_re[1] * g_im[2] + g_im[1] * g_re[2])
         d_re, d_im = clip16(dv_re >> 16), clip16(dv_im >> 16)
@@ -405,9 +415,7 @@ class AdaptModel(UnitModel):
         suspended = self.suspended(t)
 
         # reads of the working set in this clock
-        taps_re, taps_im = self.taps16()
-        response = detector_response(taps_re, taps_im, self.blind_commit["taps"])
-        moment_energy = centroid(taps_re, taps_im)
+        response, moment_energy = self.derived()
         self.history.append({"trk": self.trk16(), "g": response, "centroid": moment_energy})
         moment, energy = self.history[-8]["centroid"] if len(self.history) >= 8 else centroid(*self.reset16())
         centroid_word = centroid_register(moment, energy)
