@@ -144,13 +144,17 @@ IDLE, WAIT                none           --                    no update
 CMA, FRAME                blind          CMA                   CMA error
 FOE, CPR, RDE             blind          RDE if F is 16QAM,    CMA error
                                          otherwise CMA
-DD, LOCKED                decision       --                    CMA error
+DD, LOCKED                decision       RDE if F is 16QAM,    CMA error
+                                         otherwise CMA
 ========================= ============== ===================== =======================
 
-A beat seen while S is IDLE or WAIT still forms a blind error (CMA), and it
-enters the FIR if S names a blind error five clocks later. This happens at
-the start of acquisition, when the sequencer moves from WAIT to CMA. Such a
-beat does not drive the tracker and rotation loops.
+Every beat forms a blind error, and it enters the FIR if S names a blind
+error five clocks later. A beat seen while S is IDLE or WAIT forms a CMA
+error, which enters at the start of acquisition when the sequencer moves
+from WAIT to CMA, and it does not drive the tracker and rotation loops. A
+beat seen in DD or LOCKED forms the error of the FOE to RDE states, which
+enters when a restart (for example from LOCKED to FRAME) has made S name a
+blind error again.
 
 The tracker and rotation loops take the CMA error in every mode, with the
 radius of the beat's format. The RDE error decides each symbol's ring

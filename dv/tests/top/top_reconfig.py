@@ -223,6 +223,9 @@ class ReconfigTest(TopTest):
             errors = 0
             for index, positions in ((after - 1, framing.DATA_POS[-WINDOW:]),
                                      (after, framing.DATA_POS[:WINDOW])):
+                beats = decoder.frames[index]["beats"]
+                assert beats == bench.beats_per_frame, \
+                    f"output superframe {index} at the switch at clock {clock} has {beats} beats, not a whole superframe"
                 sent, _ = decoder.compare(bench.link.optical.frames, index)
                 assert sent is not None, f"output superframe {index} matches no sent superframe"
                 llrs = decoder.frame_llrs(index)

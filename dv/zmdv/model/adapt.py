@@ -294,7 +294,7 @@ class AdaptModel(UnitModel):
         state = self.state
 
         # blind error of the FIR, which enters if S names a blind error five clocks later
-        kind = MODE_RDE if state in (SEQ_FOE, SEQ_CPR, SEQ_RDE) and fmt == QAM16 else MODE_CMA
+        kind = MODE_RDE if state >= SEQ_FOE and fmt == QAM16 else MODE_CMA
         ex, ey = blind_error(*x, kind, fmt)[:2], blind_error(*y, kind, fmt)[:2]
         shift = fxp.field(mu, MU_FIELD[kind], 4)
         self.schedule(t + 5, "blind", (kind, ex, ey, shift, number))
