@@ -184,7 +184,11 @@ pilot EVM recovery             pilot amplitude errors for one superframe, cause 
                                FRAME, relock within four superframes, LLR
                                stream back on the superframe grid
 blind acquisition              reset to LOCKED with no host taps, QPSK at 20 dB  ``BlindQpsk``, ``Blind16qam``                written
-                               and 16QAM at 22 dB, decision-directed at the end
+                               and 16QAM at 22 dB, decision-directed at the end,
+                               every zm_adapt output (tap, tracker and rotation
+                               loads, ``ad_err``, ``ad_status``,
+                               ``ad_centroid``, ``ad_converged``) bit-exact
+                               against the chain model on every clock
 alignment offsets (R1)         blind 16QAM lock and decision-directed            ``AlignmentOffset0`` to ``AlignmentOffset7`` written
                                convergence with the superframe on every lane
                                offset 0 to P-1
