@@ -19,6 +19,7 @@ TESTS = [
     "PhaseCountUnderTraffic",
     "FormatChangeOnTarget",
     "RandomCommits",
+    "TrackerStepUnder16qam",
 ]
 
 # Known issues, kept in the suite: each case still runs.

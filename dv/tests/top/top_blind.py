@@ -198,6 +198,8 @@ class Blind16qam(BlindBase):
 class SingularRecovered(BlindBase):
     """Both outputs start on the X input; the unit must detect it, re-seed and lock without a host write."""
 
+    PROBE = True
+    PROBE_UNITS = ("adapt",)
     CHANNEL = channel.ChannelConfig(snr_db=20.0, **METRO)
     SEED = SEED_SINGULAR
     FORMAT = framing.QPSK
@@ -233,6 +235,8 @@ class SingularRecovered(BlindBase):
 class YOutputLate(BlindBase):
     """The Y row starts one symbol late; sync and adapt must shift it back without a host write."""
 
+    PROBE = True
+    PROBE_UNITS = ("adapt",)
     CHANNEL = channel.ChannelConfig(snr_db=20.0, **METRO)
     SEED = SEED_YLATE
     FORMAT = framing.QPSK

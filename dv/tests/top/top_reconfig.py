@@ -963,3 +963,79 @@ class RandomCommits(ReconfigTest):
         block = (position // 63) * 63
         local = np.sqrt(np.mean(np.abs(error[block: block + 63]) ** 2) / 2.0)
         bench.log(f"  error RMS of its block {local / sigma:.2f} of the superframe's")
+
+
+SEED_TRACKER_STEP = 4201
+RST_MU = _NAMES["ZM_RST_MU"]
+MU_TRK_LSB = _NAMES["ZM_MU_TRK"]
+TRACKER_WORDS = range(256, 264)
+
+
+@pyuvm.test()
+class TrackerStepUnder16qam(RandomCommits):
+    """16QAM at 22 dB after blind acquisition, then one commit of MU_TRK from 8 to 6 with no other change.
+
+    The test reads the tracker and rotation matrices through the tap window
+    for a superframe before and after the commit and logs the spread of the
+    diagonal of their product, the gain that each output sees.
+    """
+
+    FORMAT = framing.QAM16
+    SEED = SEED_TRACKER_STEP
+    PROBE = False
+    RUN_FRAMES = 3
+    CLOCKS = 14 * 2048 * 3
+    TRK_SHIFT = 6
+
+    async def matrix_gains(self, frames):
+        """Diagonal of (tracker x rotation) read every 64 clocks for the given number of superframes."""
+        bench = self.bench
+        gains = []
+        end = bench.adc.beats + int(frames * bench.beats_per_frame)
+        while bench.adc.beats < end:
+            values = []
+            for index in TRACKER_WORDS:
+                word = await bench.apb.read_ok(regs.WIN_TAP_BASE + 4 * index)
+                re = word & 0xFFFF
+                im = word >> 16
+                values.append(complex(re - (re >> 15 << 16), im - (im >> 15 << 16)) / regs.TAP_ONE)
+            product = np.array(values[:4]).reshape(2, 2) @ np.array(values[4:]).reshape(2, 2)
+            gains.append(np.abs(np.diag(product)))
+            await bench.clocks(64)
+        gains = np.array(gains)
+        return gains.mean(axis=0), gains.std(axis=0), gains.min(axis=0), gains.max(axis=0)
+
+    async def body(self):
+        bench = self.bench
+        await self.blind_lock()
+        locked_from = self.watch.changes[-1][0]
+        assert self.watch.last == SEQ_LOCKED, "not LOCKED after acquisition"
+        before = await self.matrix_gains(1)
+        bench.log("diagonal of tracker x rotation at MU_TRK 8: mean {}, std {}, min {}, max {}".format(
+            *(np.round(v, 3) for v in before)))
+
+        # commit the tracker step alone on the next superframe the channel has not sent
+        mu = (RST_MU & ~(0xF << MU_TRK_LSB)) | (self.TRK_SHIFT << MU_TRK_LSB)
+        await bench.apb.write_ok(REG_SH["mu"], mu)
+        link = bench.link
+        sent_target = len(link.optical.frames)
+        if (2 * sent_target * framing.SF_LEN + link.optical.delay - link.adc.time) / (2 * bench.p) < 64:
+            sent_target += 1
+        target = (sent_target + self.offset) & 0xFFFF
+        self.commits = [(target, {"mu": mu})]
+        sf, _, _ = await self.frame()
+        result = await self.write_commit(target)
+        assert not result.slverr, "commit refused"
+        status = await self.wait_done(((target - sf) & 0xFFFF) + 2)
+        assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
+        bench.log(f"MU_TRK {self.TRK_SHIFT} committed on superframe {target}, step sizes 0x{mu:04x}")
+
+        after = await self.matrix_gains(self.RUN_FRAMES)
+        bench.log("diagonal of tracker x rotation at MU_TRK {}: mean {}, std {}, min {}, max {}".format(
+            self.TRK_SHIFT, *(np.round(v, 3) for v in after)))
+        lost = [(clock, state) for clock, state in self.watch.changes if clock > locked_from]
+        errors = self.count_symbol_errors()
+        self.explain_symbol_errors()
+        bench.log(f"state changes after lock: {lost}")
+        assert not lost, f"lock lost after the MU_TRK commit: state changes {lost[:4]}"
+        assert not errors, f"{sum(errors.values())} symbol errors after the MU_TRK commit"
