@@ -173,6 +173,11 @@ reconfiguration target         50 random commits at 22 dB after blind           
                                ps/nm off the channel), token on beat 0 at
                                every unit, every unit bit-exact, ``ACT_*``,
                                no loss of lock, no symbol error
+tracker step commit            16QAM at 22 dB after blind acquisition, one       ``TrackerStepUnder16qam``                    written
+                               commit of ``MU_TRK`` from 8 to 6, spread of the
+                               output gains of tracker times rotation logged
+                               before and after, no loss of lock, no symbol
+                               error
 frame loss recovery            training misses on four superframes, with the     ``FrameLossRecovered``                       written
                                cpr reference lanes kept and the EVM cause and
                                the foe training update off, cause FRAME,
@@ -305,7 +310,8 @@ Test                           Result
 blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
                                (lock after 3.05 superframes, then a pilot-EVM loss of lock in DD
                                before a whole output superframe)
-reconfiguration tests          every directed case passes (``RandomCommits`` below)
+reconfiguration tests          every directed case passes (``RandomCommits`` and
+                               ``TrackerStepUnder16qam`` below)
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
 monitor tests                  every case passes; ``TrainingBer`` locks after 3.8 superframes
                                at 10 dB and, at 8 dB, counts 21 training errors in 2,048 bits
@@ -315,20 +321,22 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                ``LosValidLow`` and ``SaturatedInput`` pass (the LOS cases relock
                                3.30, 2.79 and 3.30 superframes after the input returns); the
                                others are expected failures, each with its cause
-``RandomCommits``              expected failure (``make targets``, 116,000 clocks, 38 to 55
-                               minutes, most of it the boundary replay, 2.6 GB). All 50
-                               commits were done on their target with every token on beat 0,
-                               every ``ACT_*`` value and ``llr_format`` switch right, no state
-                               change and zero symbol errors within 32 data symbols of each
-                               switch. Commits per field: format 19 (10 to 16QAM, 9 to QPSK),
-                               CD bank 25, taps 18, step sizes 27, TR gains 29, FOE gains 25,
-                               test phases 19. Nine units match their models. It fails on 2
-                               symbol errors in the 19 16QAM output superframes, one in block
-                               246 and one in block 2, none within 32 data symbols of a switch.
-                               At the 20.7 dB output SNR measured in 16QAM, white noise alone
-                               gives about one such error in that many symbols. It also fails
-                               on the zm_adapt model, which has no tap update rules and departs
-                               at the first adapted tap load
+``RandomCommits``              expected failure (``make targets``). Both commits made were done
+                               on their target with every token on beat 0, and every unit,
+                               zm_adapt included, matches its model over all 17,700 clocks,
+                               through the loss of lock and the search that follows. Lock is
+                               lost in superframe 7: commit 1 (QPSK to 16QAM, ``MU_TRK`` 8 to
+                               6, 16 test phases) lets the tracker and rotation matrices swing
+                               the output gains between 0.64 and 1.22, the Y phase of cpr runs
+                               away from beat 28 and a pilot finds a half-turn error at beat 56
+                               (``CAUSE`` 0x00010083). An earlier design, before the tracker
+                               and rotation loops took the CMA error in every mode, held lock
+                               through all 50 commits with 2 symbol errors in 19 16QAM
+                               superframes at 20.7 dB output SNR, about what white noise gives
+``TrackerStepUnder16qam``      expected failure. A commit of ``MU_TRK`` from 8 to 6 alone in
+                               16QAM at 22 dB widens the spread of the output gains from
+                               1.9/2.5 % to 7.2/7.5 % and the LLR stream loses its superframe
+                               grid
 ``FrameLossRecovered``         pass, cause FRAME with ``FRAME_LOSS`` and ``irq`` two clocks
                                after the restart at FRAME, relock 3.01 superframes after the
                                restart (the search waits out the fourth corrupted training),

@@ -24,11 +24,14 @@ TESTS = [
 
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
-    "RandomCommits": "every token, ACT_* value and LLR format switch is right, lock holds and nine units match "
-    "their models, but 2 symbol errors fall in the 19 16QAM output superframes (sent 16, X, block 246 and sent "
-    "39, Y, block 2, none within 32 data symbols of a switch), about what white noise gives at the 20.7 dB "
-    "output SNR measured in 16QAM, and the zm_adapt boundary model has no tap update rules, so it departs from "
-    "the design at the first adapted tap load (clock 4442)",
+    "RandomCommits": "lock is lost after the second commit: the first commit (superframe 6, QPSK to 16QAM, "
+    "step sizes 0x6a97 with MU_TRK 8 to 6, 16 test phases) lets the CMA-driven tracker and rotation loops swing "
+    "the gain of each output between 0.64 and 1.22 in 16QAM (standard deviation 7.5 and 8.8 %, against 2.3 and "
+    "2.0 % at MU_TRK 8 in Blind16qam), and in superframe 7 the cpr phase of Y runs away from beat 28 until a pilot "
+    "finds a half-turn error at beat 56, so the sequencer restarts from FRAME (CAUSE 0x00010083)",
+    "TrackerStepUnder16qam": "a commit of MU_TRK from 8 to 6 alone, in 16QAM at 22 dB, widens the spread of "
+    "the output gains of the tracker and rotation matrices from 1.9 and 2.5 % to 7.2 and 7.5 % (minimum 0.57, "
+    "mean 0.90 to 0.77), and the LLR stream loses its superframe grid",
 }
 
 # The fifty random commits and the boundary replay of some 116,000 clocks take

@@ -1034,8 +1034,17 @@ class TrackerStepUnder16qam(RandomCommits):
         bench.log("diagonal of tracker x rotation at MU_TRK {}: mean {}, std {}, min {}, max {}".format(
             self.TRK_SHIFT, *(np.round(v, 3) for v in after)))
         lost = [(clock, state) for clock, state in self.watch.changes if clock > locked_from]
-        errors = self.count_symbol_errors()
-        self.explain_symbol_errors()
-        bench.log(f"state changes after lock: {lost}")
-        assert not lost, f"lock lost after the MU_TRK commit: state changes {lost[:4]}"
-        assert not errors, f"{sum(errors.values())} symbol errors after the MU_TRK commit"
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"state changes after lock: {lost}, CAUSE 0x{cause:08x}")
+        failures = []
+        if lost:
+            failures.append(f"lock lost after the MU_TRK commit: state changes {lost[:4]}, CAUSE 0x{cause:08x}")
+        try:
+            errors = self.count_symbol_errors()
+            self.explain_symbol_errors()
+        except AssertionError as error:
+            failures.append(f"output: {error}")
+        else:
+            if errors:
+                failures.append(f"{sum(errors.values())} symbol errors after the MU_TRK commit")
+        assert not failures, "; ".join(failures)

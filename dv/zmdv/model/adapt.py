@@ -88,6 +88,7 @@ class AdaptModel(UnitModel):
         self.new_requests = {}
         self.loads = {}
         self.busy_until = -1
+        self.push_from = 0
         self.last_op = -1 << 20
         self.ack_clock = None
         self.yshift = 0
@@ -147,8 +148,11 @@ class AdaptModel(UnitModel):
     def idle(self, t):
         return not self.pending and t > self.busy_until
 
+    def in_flight(self, t):
+        return self.push_from <= t <= self.busy_until
+
     def suspended(self, t):
-        return bool(self.pending) or t <= self.busy_until
+        return bool(self.pending) or self.in_flight(t)
 
     def schedule(self, clock, kind, value):
         self.pipe.setdefault(clock, []).append((kind, value))
@@ -165,6 +169,8 @@ class AdaptModel(UnitModel):
             if sets & bit:
                 self.load(t + delay, kind, mark if kind == "taps" else 0, int(reseed) if kind == "taps" else 0)
                 last = max(last, t + delay)
+        if t >= self.busy_until:
+            self.push_from = t + 1
         self.busy_until = max(self.busy_until, last)
 
     def row_operation(self, op, value):
@@ -529,7 +535,7 @@ class AdaptModel(UnitModel):
         if level and not self.level:
             self.emit("singular", {})
         self.level = level
-        status = (owner | (level << 1) | (int(bool(self.pending) or t <= self.busy_until) << 2)
+        status = (owner | (level << 1) | (int(suspended) << 2)
                   | ((self.yshift & 15) << 4) | (magnitude << 16))
         if status != self.status:
             self.status = status
