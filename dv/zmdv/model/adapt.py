@@ -51,7 +51,7 @@ class AdaptModel(UnitModel):
     NAME = "adapt"
     INPUTS = (
         "mi_valid", "mi_tag", "cm_pend_taps", "cfg_ctrl", "cfg_adapt_ctrl",
-        "seq_clear", "seq_reseed", "sy_swap_req", "sy_yshift_req", "sy_yshift_dir",
+        "seq_clear", "seq_reseed", "sy_swap_req", "sy_yshift_req",
         "ad_win_req", "ad_win_we", "ad_win_addr", "ad_win_wdata",
         "mi_reg_valid", "mi_reg_xi", "mi_reg_xq", "mi_reg_yi", "mi_reg_yq", "fo_valid", "fo_phase",
         "cp_pre_valid", "cp_pre_xi", "cp_pre_xq", "cp_pre_yi", "cp_pre_yq", "cp_pre_phase_x", "cp_pre_phase_y",
@@ -99,6 +99,7 @@ class AdaptModel(UnitModel):
         # the detector output register leaves reset at zero, then shows the reset taps
         self.detect = deque([(0, 0)] + [(0, 256)] * (DETECT_DELAY - 1), maxlen=DETECT_DELAY + 1)
         self.level = 0
+        self.level_inputs = (0, 0)
         self.converged = None
         self.converged_q = 0
         self.status = None
@@ -301,14 +302,17 @@ class AdaptModel(UnitModel):
 
         # blind error of the FIR, which enters if S names a blind error five clocks later
         kind = MODE_RDE if state >= SEQ_FOE and fmt == QAM16 else MODE_CMA
-        ex, ey = blind_error(*x, kind, fmt)[:2], blind_error(*y, kind, fmt)[:2]
+        fir_x, fir_y = blind_error(*x, kind, fmt), blind_error(*y, kind, fmt)
         shift = fxp.field(mu, MU_FIELD[kind], 4)
-        self.schedule(t + 5, "blind", (kind, ex, ey, shift, number))
+        self.schedule(t + 5, "blind", (kind, fir_x[:2], fir_y[:2], shift, number))
         if state < SEQ_CMA:
             return
 
         # CMA errors of the tracker and rotation loops
-        cx, cy = blind_error(*x, MODE_CMA, fmt), blind_error(*y, MODE_CMA, fmt)
+        if kind == MODE_CMA:
+            cx, cy = fir_x, fir_y
+        else:
+            cx, cy = blind_error(*x, MODE_CMA, fmt), blind_error(*y, MODE_CMA, fmt)
         mu_trk = fxp.field(mu, MU_FIELD_TRK, 4)
         self.schedule(t + 6, "trk_read", (x, y, cx[2], cy[2], mu_trk))
         self.schedule(t + 11, "rot_read", (cx[:2], cy[:2], number, mu_trk, t))
@@ -419,6 +423,7 @@ class AdaptModel(UnitModel):
         self.pending.update(self.new_requests)
         self.new_requests = {}
         suspended = self.suspended(t)
+        yshift = self.yshift
 
         # reads of the working set in this clock
         response, moment_energy = self.derived()
@@ -529,14 +534,16 @@ class AdaptModel(UnitModel):
 
         # singularity detector
         self.detect.append((owner, self.detector()))
-        threshold = fxp.field(adapt_ctrl, 0, 8)
+        # the level takes CTRL.ADAPT_EN and the threshold of the clock before
         magnitude = self.detect[0][1]
-        level = int(bool(owner and threshold and magnitude < threshold and t >= DETECT_DELAY + 1))
+        owner_before, threshold = self.level_inputs
+        self.level_inputs = (owner, fxp.field(adapt_ctrl, 0, 8))
+        level = int(bool(owner_before and threshold and magnitude < threshold and t >= DETECT_DELAY + 1))
         if level and not self.level:
             self.emit("singular", {})
         self.level = level
         status = (owner | (level << 1) | (int(suspended) << 2)
-                  | ((self.yshift & 15) << 4) | (magnitude << 16))
+                  | ((yshift & 15) << 4) | (magnitude << 16))
         if status != self.status:
             self.status = status
             self.emit("status", {"clock": t, "status": status})
