@@ -336,8 +336,8 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``TrackerStepUnder16qam``      expected failure. A commit of ``MU_TRK`` from 8 to 6 alone in
                                16QAM at 22 dB widens the spread of the output gains from
                                1.9/2.5 % to 7.2/7.5 %, and the sequencer leaves LOCKED on a
-                               pilot-EVM loss of lock (``CAUSE`` 0x00010085) about 1,000
-                               clocks after the commit
+                               pilot-EVM loss of lock (``CAUSE`` 0x00010085) within half a
+                               superframe of the commit
 ``FrameLossRecovered``         pass, cause FRAME with ``FRAME_LOSS`` and ``irq`` two clocks
                                after the restart at FRAME, relock 3.01 superframes after the
                                restart (the search waits out the fourth corrupted training),

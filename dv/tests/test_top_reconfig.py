@@ -31,8 +31,8 @@ KNOWN = {
     "finds a half-turn error at beat 56, so the sequencer restarts from FRAME (CAUSE 0x00010083)",
     "TrackerStepUnder16qam": "a commit of MU_TRK from 8 to 6 alone, in 16QAM at 22 dB, widens the spread of "
     "the output gains of the tracker and rotation matrices from 1.9 and 2.5 % to 7.2 and 7.5 % (minimum 0.57, "
-    "mean 0.90 to 0.77), and the sequencer leaves LOCKED on a pilot-EVM loss of lock (CAUSE 0x00010085) about "
-    "1,000 clocks after the commit",
+    "mean 0.90 to 0.77), and the sequencer leaves LOCKED on a pilot-EVM loss of lock (CAUSE 0x00010085) within half "
+    "a superframe of the commit",
 }
 
 # The fifty random commits and the boundary replay of some 116,000 clocks take
