@@ -923,7 +923,7 @@ class RandomCommits(ReconfigTest):
             seen_total += int(wrong.sum())
 
             # compare the tail beyond 3 and 4 sigma with a Gaussian per dimension
-            parts = np.concatenate([error.real, error.imag], axis=1) / np.concatenate([sigma, sigma])[:, None]
+            parts = np.concatenate([error.real, error.imag], axis=1) / sigma[:, None]
             for k, level in enumerate((3.0, 4.0)):
                 tail_total[k] += int(np.sum(np.abs(parts) > level))
                 tail_expected[k] += parts.size * special.erfc(level / np.sqrt(2.0))
