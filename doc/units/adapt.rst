@@ -696,8 +696,11 @@ Bits   Field          Meaning
 In clock c every field describes clock c: ``OWNER`` is ``CTRL.ADAPT_EN`` of
 that clock, ``BUSY`` is high when an operation is pending in it or a push is
 in flight in it, and ``DET`` and ``SINGULAR`` are the mag and the level of
-that clock. ``DET`` is zero in the first clock after reset and 256 (the
-reset taps) until the detector output follows the working set.
+that clock. The level is formed from the mag of the clock before, so a
+coefficient changed at the end of clock t shows in ``DET`` in clock t + 9
+and in the level in clock t + 10. ``DET`` is zero in the first clock after
+reset and 256 (the reset taps) until the detector output follows the
+working set.
 
 Order of operations
 -------------------

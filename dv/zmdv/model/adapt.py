@@ -99,7 +99,7 @@ class AdaptModel(UnitModel):
         # the detector output register leaves reset at zero, then shows the reset taps
         self.detect = deque([(0, 0)] + [(0, 256)] * (DETECT_DELAY - 1), maxlen=DETECT_DELAY + 1)
         self.level = 0
-        self.level_inputs = (0, 0)
+        self.level_inputs = (0, 0, 0)
         self.converged = None
         self.converged_q = 0
         self.status = None
@@ -534,11 +534,11 @@ class AdaptModel(UnitModel):
 
         # singularity detector
         self.detect.append((owner, self.detector()))
-        # the level takes CTRL.ADAPT_EN and the threshold of the clock before
+        # the level is a register on the mag, CTRL.ADAPT_EN and threshold of the clock before
         magnitude = self.detect[0][1]
-        owner_before, threshold = self.level_inputs
-        self.level_inputs = (owner, fxp.field(adapt_ctrl, 0, 8))
-        level = int(bool(owner_before and threshold and magnitude < threshold and t >= DETECT_DELAY + 1))
+        owner_before, threshold, magnitude_before = self.level_inputs
+        self.level_inputs = (owner, fxp.field(adapt_ctrl, 0, 8), magnitude)
+        level = int(bool(owner_before and threshold and magnitude_before < threshold and t >= DETECT_DELAY + 1))
         if level and not self.level:
             self.emit("singular", {})
         self.level = level
