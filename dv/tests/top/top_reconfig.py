@@ -4,6 +4,7 @@ import dataclasses
 
 import numpy as np
 import pyuvm
+from scipy import special
 from cocotb.triggers import ClockCycles
 
 from zmdv import boundary, channel, coeffs, framing, regs
@@ -222,6 +223,9 @@ class ReconfigTest(TopTest):
             errors = 0
             for index, positions in ((after - 1, framing.DATA_POS[-WINDOW:]),
                                      (after, framing.DATA_POS[:WINDOW])):
+                beats = decoder.frames[index]["beats"]
+                assert beats == bench.beats_per_frame, \
+                    f"output superframe {index} at the switch at clock {clock} has {beats} beats, not a whole superframe"
                 sent, _ = decoder.compare(bench.link.optical.frames, index)
                 assert sent is not None, f"output superframe {index} matches no sent superframe"
                 llrs = decoder.frame_llrs(index)
@@ -766,6 +770,7 @@ class RandomCommits(ReconfigTest):
         directions = {(framing.QPSK, framing.QAM16): 0, (framing.QAM16, framing.QPSK): 0}
         failures = []
         switches = []
+        self.commits = []
         for number in range(self.COMMITS):
             fields = draw_fields(rng, current, bench.ntaps, bench.nphases)
             for name, value in fields.items():
@@ -789,6 +794,7 @@ class RandomCommits(ReconfigTest):
             if result.slverr:
                 failures.append(f"commit {number + 1}: refused")
                 break
+            self.commits.append((target, fields))
             status = await self.wait_done(((target - sf) & 0xFFFF) + 2)
             try:
                 assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
@@ -833,8 +839,8 @@ class RandomCommits(ReconfigTest):
         # compare every unit with its model across every switch
         try:
             bench.check_boundaries()
-        except AssertionError as error:
-            failures.append(f"boundary check: {error}")
+        except Exception as error:  # a model that cannot replay the run must not hide the rest
+            failures.append(f"boundary check: {error!r}")
 
         # count symbol errors around every switch and over the run
         try:
@@ -842,6 +848,7 @@ class RandomCommits(ReconfigTest):
         except AssertionError as error:
             failures.append(f"around a switch: {error}")
         errors = self.count_symbol_errors()
+        self.explain_symbol_errors()
         if errors:
             failures.append(f"{sum(errors.values())} symbol errors in {len(errors)} output superframes: "
                             + ", ".join(f"{k}: {v}" for k, v in list(errors.items())[:8]))
@@ -872,3 +879,172 @@ class RandomCommits(ReconfigTest):
                 bench.log_error_blocks(index, sent)
         bench.log(f"{whole} whole output superframes, symbol errors {errors or 'none'}")
         return errors
+
+    def explain_symbol_errors(self):
+        """Print each symbol error with its distance to every field's commits and the cpr output around it.
+
+        The white-noise expectation of each 16QAM superframe is the sum over
+        its data symbols of the Gaussian decision error probability at the
+        error variance measured on that superframe's own data symbols.
+        """
+        bench = self.bench
+        symbols, _ = bench.symbols.symbols()
+        frame_of_beat = np.array([tag_field(tag, regs.TAG_SF, regs.SF_W) for _, tag in bench.symbols.beats])
+        starts = {}
+        beat_index = np.array([tag_field(tag, regs.TAG_BEAT, regs.BEAT_W) for _, tag in bench.symbols.beats])
+        for beat in np.flatnonzero(beat_index == 0):
+            if beat + bench.beats_per_frame <= beat_index.size:
+                starts[int(frame_of_beat[beat])] = beat * bench.p
+        half = 1.0 / np.sqrt(10.0)
+        expected_total = 0.0
+        seen_total = 0
+        tail_total = np.zeros(2)
+        tail_expected = np.zeros(2)
+        for frame in bench.link.optical.frames:
+            if frame.fmt != framing.QAM16:
+                continue
+            received = (frame.index + self.offset) & 0xFFFF
+            if received not in starts:
+                continue
+            start = starts[received]
+            got = symbols[:, start + framing.DATA_POS]
+            sent = frame.symbols[:, framing.DATA_POS]
+            error = got - sent
+            sigma = np.sqrt(np.mean(np.abs(error) ** 2, axis=1) / 2.0)
+            snr = 10 * np.log10(np.mean(np.abs(sent) ** 2, axis=1) / (2 * sigma ** 2))
+            inner_i = np.abs(sent.real) < 2 * half
+            inner_q = np.abs(sent.imag) < 2 * half
+            q = special.erfc(half / (sigma[:, None] * np.sqrt(2.0))) / 2.0
+            p_i = np.where(inner_i, 2 * q, q)
+            p_q = np.where(inner_q, 2 * q, q)
+            expected = float(np.sum(1 - (1 - p_i) * (1 - p_q)))
+            wrong = self.decided_wrong(got, sent, half)
+            expected_total += expected
+            seen_total += int(wrong.sum())
+
+            # compare the tail beyond 3 and 4 sigma with a Gaussian per dimension
+            parts = np.concatenate([error.real, error.imag], axis=1) / sigma[:, None]
+            for k, level in enumerate((3.0, 4.0)):
+                tail_total[k] += int(np.sum(np.abs(parts) > level))
+                tail_expected[k] += parts.size * special.erfc(level / np.sqrt(2.0))
+            bench.log(f"16QAM sent superframe {frame.index}: SNR X/Y {snr[0]:.2f}/{snr[1]:.2f} dB, "
+                      f"white-noise symbol errors {expected:.2f}, decided wrong {int(wrong.sum())}")
+            for pol, position in zip(*np.nonzero(wrong)):
+                self.explain_one(received, pol, position, got[pol], sent[pol], error[pol], sigma[pol])
+        bench.log(f"16QAM symbol errors: {seen_total} seen, {expected_total:.2f} expected from white noise; "
+                  f"per-dimension errors beyond 3 and 4 sigma: {int(tail_total[0])} and {int(tail_total[1])} seen, "
+                  f"{tail_expected[0]:.1f} and {tail_expected[1]:.2f} for a Gaussian")
+
+    @staticmethod
+    def decided_wrong(got, sent, half):
+        def decide(value):
+            return np.clip(np.floor(value / (2 * half)) + 0.5, -1.5, 1.5) * 2 * half
+
+        return (np.abs(decide(got.real) - sent.real) > half) | (np.abs(decide(got.imag) - sent.imag) > half)
+
+    def explain_one(self, received, pol, position, got, sent, error, sigma):
+        bench = self.bench
+        symbol = int(framing.DATA_POS[position])
+        distances = {}
+        for target, fields in self.commits:
+            distance = ((received - target + 0x8000) & 0xFFFF) - 0x8000
+            distance = distance * framing.SF_LEN + symbol
+            for name in fields:
+                if name not in distances or abs(distance) < abs(distances[name]):
+                    distances[name] = distance
+        bench.log(f"symbol error: superframe {received}, pol {'XY'[pol]}, symbol {symbol} (block "
+                  f"{(symbol - framing.TRN_LEN) // framing.BLK_LEN}); nearest commit in symbols: "
+                  + ", ".join(f"{k} {v:+d}" for k, v in sorted(distances.items())))
+        around = slice(max(0, position - 6), position + 7)
+        values = ", ".join(f"{abs(e) / sigma:.1f}" for e in error[around])
+        bench.log(f"  cpr output {got[position]:.3f}, sent {sent[position]:.3f}, error {abs(error[position]) / sigma:.2f} "
+                  f"sigma (I {error[position].real / sigma:+.2f}, Q {error[position].imag / sigma:+.2f}); "
+                  f"error of the data symbols around it in sigma: {values}")
+        block = (position // 63) * 63
+        local = np.sqrt(np.mean(np.abs(error[block: block + 63]) ** 2) / 2.0)
+        bench.log(f"  error RMS of its block {local / sigma:.2f} of the superframe's")
+
+
+SEED_TRACKER_STEP = 4201
+RST_MU = _NAMES["ZM_RST_MU"]
+MU_TRK_LSB = _NAMES["ZM_MU_TRK"]
+TRACKER_WORDS = range(256, 264)
+
+
+@pyuvm.test()
+class TrackerStepUnder16qam(RandomCommits):
+    """16QAM at 22 dB after blind acquisition, then one commit of MU_TRK from 8 to 6 with no other change.
+
+    The test reads the tracker and rotation matrices through the tap window
+    for a superframe before and after the commit and logs the spread of the
+    diagonal of their product, the gain that each output sees.
+    """
+
+    FORMAT = framing.QAM16
+    SEED = SEED_TRACKER_STEP
+    PROBE = False
+    RUN_FRAMES = 3
+    CLOCKS = 14 * 2048 * 3
+    TRK_SHIFT = 6
+
+    async def matrix_gains(self, frames):
+        """Diagonal of (tracker x rotation) read every 64 clocks for the given number of superframes."""
+        bench = self.bench
+        gains = []
+        end = bench.adc.beats + int(frames * bench.beats_per_frame)
+        while bench.adc.beats < end:
+            values = []
+            for index in TRACKER_WORDS:
+                word = await bench.apb.read_ok(regs.WIN_TAP_BASE + 4 * index)
+                re = word & 0xFFFF
+                im = word >> 16
+                values.append(complex(re - (re >> 15 << 16), im - (im >> 15 << 16)) / regs.TAP_ONE)
+            product = np.array(values[:4]).reshape(2, 2) @ np.array(values[4:]).reshape(2, 2)
+            gains.append(np.abs(np.diag(product)))
+            await bench.clocks(64)
+        gains = np.array(gains)
+        return gains.mean(axis=0), gains.std(axis=0), gains.min(axis=0), gains.max(axis=0)
+
+    async def body(self):
+        bench = self.bench
+        await self.blind_lock()
+        locked_from = self.watch.changes[-1][0]
+        assert self.watch.last == SEQ_LOCKED, "not LOCKED after acquisition"
+        before = await self.matrix_gains(1)
+        bench.log("diagonal of tracker x rotation at MU_TRK 8: mean {}, std {}, min {}, max {}".format(
+            *(np.round(v, 3) for v in before)))
+
+        # commit the tracker step alone on the next superframe the channel has not sent
+        mu = (RST_MU & ~(0xF << MU_TRK_LSB)) | (self.TRK_SHIFT << MU_TRK_LSB)
+        await bench.apb.write_ok(REG_SH["mu"], mu)
+        link = bench.link
+        sent_target = len(link.optical.frames)
+        if (2 * sent_target * framing.SF_LEN + link.optical.delay - link.adc.time) / (2 * bench.p) < 64:
+            sent_target += 1
+        target = (sent_target + self.offset) & 0xFFFF
+        self.commits = [(target, {"mu": mu})]
+        sf, _, _ = await self.frame()
+        result = await self.write_commit(target)
+        assert not result.slverr, "commit refused"
+        status = await self.wait_done(((target - sf) & 0xFFFF) + 2)
+        assert status >> 16 == target, f"applied on superframe {status >> 16}, programmed {target}"
+        bench.log(f"MU_TRK {self.TRK_SHIFT} committed on superframe {target}, step sizes 0x{mu:04x}")
+
+        after = await self.matrix_gains(self.RUN_FRAMES)
+        bench.log("diagonal of tracker x rotation at MU_TRK {}: mean {}, std {}, min {}, max {}".format(
+            self.TRK_SHIFT, *(np.round(v, 3) for v in after)))
+        lost = [(clock, state) for clock, state in self.watch.changes if clock > locked_from]
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"state changes after lock: {lost}, CAUSE 0x{cause:08x}")
+        failures = []
+        if lost:
+            failures.append(f"lock lost after the MU_TRK commit: state changes {lost[:4]}, CAUSE 0x{cause:08x}")
+        try:
+            errors = self.count_symbol_errors()
+            self.explain_symbol_errors()
+        except AssertionError as error:
+            failures.append(f"output: {error}")
+        else:
+            if errors:
+                failures.append(f"{sum(errors.values())} symbol errors after the MU_TRK commit")
+        assert not failures, "; ".join(failures)
