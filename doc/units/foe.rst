@@ -42,7 +42,7 @@ Registers
 =========== ====== ===== ==================================================================
 Field       Bits   Reset Meaning
 =========== ====== ===== ==================================================================
-TRN_EN      0      1     correct F from every training while the fine loop runs
+TRN_EN      0      1     correct F from the trainings while the fine loop runs
 HOLD        1      0     freeze the fine loop and the training correction
 LOCK_ERR    15:8   64    lock threshold on the pilot phase error, in 1/1024 turn
 LOCK_PILOTS 23:16  32    consecutive pilots under the threshold for ``fo_lock``
@@ -161,6 +161,30 @@ each pilot, and the integral path moves the phase advance of a 64-symbol
 block by ``2^-KI`` of the error. The reset gains give a damping of 0.5 at
 about 1/64 rad per pilot.
 
+Frequency aid
+~~~~~~~~~~~~~
+
+The phase loop pulls in only a residual of a few 1e-5 Rs, because its
+error wraps every turn, while a training leaves a residual of a few 1e-4
+Rs (the Wiener phase noise over the 32-symbol lag). While the lock flag
+is clear, each pilot update therefore also adds the change of the error
+since the previous pilot update, which measures the residual without
+wrapping as long as it is under 1/128 Rs:
+
+::
+
+   c  = (e - e_prev) mod 2^16   (signed)
+   dF = floor(e * 256 / 2^(KI + 6)) + floor(c * 256 / 2^(log2(P) + 6))
+
+The aid term alone would correct ``1/P`` of the residual per pilot. The
+loop delay is ``P/2`` pilots (32 beats), so the gain times the delay is
+one half at every P, and the residual falls by about ``1/e`` every P
+pilots without overshoot. The first pilot update after a coarse load or a
+clear has no previous error and adds no aid term. The lock flag that a
+pilot update sees is the one left by the pilots that left the unit at
+least 3 clocks before it. Once the flag is set the aid stops, so it adds
+no noise to a locked loop.
+
 Polarization alignment
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -214,11 +238,16 @@ The lag-1 angle ``r1 = atan(D1)`` covers the whole range. The lag-32 angle
 
 with r1 and r32 taken as signed 16-bit values. The update is numbered as
 the last training beat and is made only while the loop runs with TRN_EN
-set. It corrects F by the whole residual. An offset that changes sign
-between superframes (+0.24 to -0.24 Rs, a residual of -0.48 Rs) is
-therefore followed from the next training on, and the lag-1 error (about
-1e-3 Rs at 25 dB) only has to stay below 1/64 Rs for the turn count to be
-right.
+set. It corrects F by the whole residual. When the lock flag is set as the
+last training beat leaves the unit, the update is dropped unless the
+residual dF (signed) is outside ``[-2^16, 2^16)``, that is at least 1/256
+Rs. A locked loop is more precise than one training, so it keeps its own
+word, and a larger residual is a step of the offset or a pilot alias
+(offsets 1/64 Rs apart give the same pilots), which the training
+corrects. An offset that changes sign between superframes (+0.24 to
+-0.24 Rs, a residual of -0.48 Rs) is therefore followed from the next
+training on, and the lag-1 error (about 1e-3 Rs at 25 dB) only has to
+stay below 1/64 Rs for the turn count to be right.
 
 Lock
 ~~~~
@@ -227,7 +256,8 @@ Each pilot update compares its error with that of the previous pilot
 update. A change ``|e_n - e_(n-1)|`` (modulo 2^16) below ``LOCK_ERR * 64``
 increments a lock count (saturating at 255), and any other pilot update
 lowers it by 8 (not below 0). The first pilot update after a coarse load
-or a clear has no previous error, and the count is then zero. A lock flag
+or a clear has no previous error, and the count is then zero. The count
+changes 10 clocks after the pilot leaves the unit. A lock flag
 is set in the clock after the count is at least LOCK_PILOTS and cleared
 in the clock after the count is zero, and ``fo_lock`` is high while the
 loop runs and the flag is set. The rule measures the frequency error (a
@@ -270,7 +300,7 @@ Path                                            Clocks
 =============================================== ======
 ``sy_*`` to ``fo_*``                            7
 ``sy_corr_valid`` to the new F                  9
-pilot beat at ``fo_*`` to its update written    10
+pilot beat at ``fo_*`` to its update written    11
 last training beat at ``fo_*`` to its update    17
 =============================================== ======
 

@@ -12,6 +12,7 @@ TESTS = [
     "lock_with_y_near_a_quarter",
     "lock_holds_through_noisy_pilots",
     "first_training_symbol_unpaired",
+    "aid_pulls_in_without_trainings",
     "reset_mid_loop",
     "clear_mid_loop",
 ]
@@ -26,4 +27,17 @@ def test_foe_unit(testcase):
         "foe_unit_main",
         filelists=("common/common.f", "foe/foe.f"),
         testcase=testcase,
+    )
+
+
+# the frequency aid scales with P, so it is also checked on the P=16 and P=64 builds
+@pytest.mark.parametrize("build", ["mid", "default"])
+def test_foe_aid(build):
+    run(
+        "zm_foe",
+        "foe.foe_tb",
+        {"P": BUILDS[build]["P"]},
+        f"foe_unit_{build}",
+        filelists=("common/common.f", "foe/foe.f"),
+        testcase="aid_pulls_in_without_trainings",
     )

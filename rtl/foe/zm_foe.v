@@ -39,6 +39,10 @@ module zm_foe #(
   localparam DATA_LAT = PHASE_LAT + ZM_SINCOS_LAT;
   localparam OUT_LAT = DATA_LAT + ZM_CMUL_LAT;
   localparam GAIN_LAT = OUT_LAT + 1 + ZM_FOE_AT_LAT;
+  localparam AID_SHIFT = LANE_BITS + ZM_FOE_KI_EXTRA;
+  localparam TRN_LAST = ZM_TRN_LEN / P - 1;
+  localparam [ZM_BEAT_W-1:0] LAST_TRN_BEAT = TRN_LAST[ZM_BEAT_W-1:0];
+  localparam TRN_SMALL_BIT = ZM_FOE_PH_W - 8;
   localparam [ZM_FOE_PH_W-1:0] ROUND_HALF = 24'h00_2000;
   localparam GROUP_LANES = (P < 8) ? P : 8;
   localparam GROUPS = P / GROUP_LANES;
@@ -128,6 +132,13 @@ module zm_foe #(
   reg [ZM_FOE_PH_W-1:0] fo_pilot_jump;
   reg [ZM_FOE_PH_W-1:0] fo_pilot_step;
   reg fo_pilot_small;
+  wire signed [ZM_FOE_PH_W-1:0] fo_change_ph;
+  wire signed [ZM_FOE_PH_W-1:0] fo_change_step;
+  reg [ZM_FOE_PH_W-1:0] fo_pilot_aid;
+  reg fo_update_done;
+  reg [ZM_FOE_SLOT_W-1:0] fo_update_slot;
+  reg [ZM_FOE_PH_W-1:0] fo_update_jump;
+  reg [ZM_FOE_PH_W-1:0] fo_update_step;
   reg [ZM_FOE_LOCK_W-1:0] fo_lock_count;
   reg fo_locked;
 
@@ -155,6 +166,9 @@ module zm_foe #(
   wire fo_trn_done;
   wire [ZM_FOE_PH_W-1:0] fo_trn_step;
   wire [ZM_FOE_SLOT_W-1:0] fo_trn_slot;
+  reg fo_trn_locked;
+  wire fo_trn_small;
+  wire fo_trn_apply;
 
   // coarse estimate
   wire [ZM_FOE_ANG_W-1:0] fo_coarse_angle;
@@ -314,12 +328,12 @@ module zm_foe #(
       if (sy_valid) begin
         fo_slot_valid[fo_due] <= 1'b0;
       end
-      if (fo_pilot_done) begin
-        fo_slot_valid[fo_pilot_done_slot] <= 1'b1;
-        fo_slot_jump[fo_pilot_done_slot]  <= fo_pilot_jump;
-        fo_slot_step[fo_pilot_done_slot]  <= fo_pilot_step;
+      if (fo_update_done) begin
+        fo_slot_valid[fo_update_slot] <= 1'b1;
+        fo_slot_jump[fo_update_slot]  <= fo_update_jump;
+        fo_slot_step[fo_update_slot]  <= fo_update_step;
       end
-      if (fo_trn_done) begin
+      if (fo_trn_apply) begin
         fo_slot_valid[fo_trn_slot] <= 1'b1;
         fo_slot_jump[fo_trn_slot]  <= {ZM_FOE_PH_W{1'b0}};
         fo_slot_step[fo_trn_slot]  <= fo_trn_step;
@@ -540,6 +554,8 @@ module zm_foe #(
   assign fo_error_ph = {fo_pilot_angle, {ZM_FOE_ANG_TO_PH{1'b0}}};
   assign fo_error_change = fo_pilot_angle - fo_prev_error;
   assign fo_change_abs = fo_error_change[ZM_FOE_ANG_W-1] ? -fo_error_change : fo_error_change;
+  assign fo_change_ph = {fo_error_change, {ZM_FOE_ANG_TO_PH{1'b0}}};
+  assign fo_change_step = fo_change_ph >>> AID_SHIFT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -548,12 +564,33 @@ module zm_foe #(
       fo_pilot_jump <= {ZM_FOE_PH_W{1'b0}};
       fo_pilot_step <= {ZM_FOE_PH_W{1'b0}};
       fo_pilot_small <= 1'b0;
+      fo_pilot_aid <= {ZM_FOE_PH_W{1'b0}};
     end else begin
       fo_pilot_done <= fo_pilot_pipe[ZM_FOE_AT_LAT] && !seq_clear && !fo_coarse_load;
       fo_pilot_done_slot <= fo_pilot_slot[ZM_FOE_AT_LAT];
       fo_pilot_jump <= fo_error_ph >>> fo_kp;
       fo_pilot_step <= fo_error_ph >>> fo_ki;
       fo_pilot_small <= fo_prev_seen && (fo_change_abs < {2'b00, fo_lock_err, 6'd0});
+      fo_pilot_aid <= (fo_prev_seen && !fo_locked) ? fo_change_step : {ZM_FOE_PH_W{1'b0}};
+    end
+  end
+
+  // Add the frequency aid in a stage of its own. The pilot-to-pilot change
+  // of the error is a frequency detector that does not wrap with the phase,
+  // so it pulls in the residual that a training leaves, which the phase
+  // loop alone cannot. It is shifted by log2(P) more than the integral
+  // path, so its gain times the loop delay in pilots is one half at every P.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fo_update_done <= 1'b0;
+      fo_update_slot <= {ZM_FOE_SLOT_W{1'b0}};
+      fo_update_jump <= {ZM_FOE_PH_W{1'b0}};
+      fo_update_step <= {ZM_FOE_PH_W{1'b0}};
+    end else begin
+      fo_update_done <= fo_pilot_done && !seq_clear && !fo_coarse_load;
+      fo_update_slot <= fo_pilot_done_slot;
+      fo_update_jump <= fo_pilot_jump;
+      fo_update_step <= fo_pilot_step + fo_pilot_aid;
     end
   end
 
@@ -601,6 +638,22 @@ module zm_foe #(
   end
 
   assign fo_lock = fo_run && fo_locked;
+
+  // Take the lock flag as the last training beat leaves. A locked loop
+  // ignores a training residual under 1/256 Rs, which is mostly the phase
+  // noise of the 32-symbol lag, and still takes a larger one, which is a
+  // step of the offset or a pilot alias a multiple of 1/64 Rs away.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fo_trn_locked <= 1'b0;
+    end else if (fo_valid && fo_tag[ZM_TAG_TRN] && fo_tag[ZM_TAG_BEAT+:ZM_BEAT_W] == LAST_TRN_BEAT) begin
+      fo_trn_locked <= fo_locked;
+    end
+  end
+
+  assign fo_trn_small = (&fo_trn_step[ZM_FOE_PH_W-1:TRN_SMALL_BIT]) ||
+      !(|fo_trn_step[ZM_FOE_PH_W-1:TRN_SMALL_BIT]);
+  assign fo_trn_apply = fo_trn_done && !(fo_trn_locked && fo_trn_small);
 
   // estimate the residual from each training
   zm_foe_trn #(

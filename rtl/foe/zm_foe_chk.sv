@@ -16,9 +16,9 @@ module zm_foe_chk #(
     input logic fo_coarse_done,
     input logic fo_lock,
     input logic [31:0] fo_freq,
-    input logic fo_pilot_done,
+    input logic fo_update_done,
     input logic fo_trn_done,
-    input logic [4:0] fo_pilot_done_slot,
+    input logic [4:0] fo_update_slot,
     input logic [4:0] fo_trn_slot,
     input logic [31:0] fo_slot_valid,
     input logic [4:0] fo_due
@@ -55,17 +55,17 @@ module zm_foe_chk #(
   // no update lands on a slot that is still pending
   a_pilot_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fo_pilot_done |-> !fo_slot_valid[fo_pilot_done_slot]);
+      fo_update_done |-> !fo_slot_valid[fo_update_slot]);
   a_trn_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) fo_trn_done |-> !fo_slot_valid[fo_trn_slot]);
   a_updates_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fo_pilot_done && fo_trn_done |-> fo_pilot_done_slot != fo_trn_slot);
+      fo_update_done && fo_trn_done |-> fo_update_slot != fo_trn_slot);
 
   // no update is written for the beat that is due now
   a_not_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sy_valid && fo_pilot_done |-> fo_pilot_done_slot != fo_due);
+      sy_valid && fo_update_done |-> fo_update_slot != fo_due);
 
   // the coarse strobe sets the done flag
   a_coarse_done :
@@ -90,9 +90,9 @@ bind zm_foe zm_foe_chk #(
     .fo_coarse_done(fo_coarse_done),
     .fo_lock(fo_lock),
     .fo_freq(fo_freq),
-    .fo_pilot_done(fo_pilot_done),
+    .fo_update_done(fo_update_done),
     .fo_trn_done(fo_trn_done),
-    .fo_pilot_done_slot(fo_pilot_done_slot),
+    .fo_update_slot(fo_update_slot),
     .fo_trn_slot(fo_trn_slot),
     .fo_slot_valid(fo_slot_valid),
     .fo_due(fo_due)

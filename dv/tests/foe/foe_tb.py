@@ -303,6 +303,26 @@ async def lock_holds_through_noisy_pilots(dut):
 
 
 @cocotb.test()
+async def aid_pulls_in_without_trainings(dut):
+    """With the trainings off, the frequency aid pulls in a coarse error of 2e-3 Rs within one superframe."""
+    await reset(dut, 3)
+    dut.cfg_foe_ctrl.value = 0x0020_4000
+    probe = boundary.Probe(dut, ["foe"], P).start()
+    rng = random.Random(23)
+    trace = []
+    words = await run_channel(dut, [0.05, 0.05], 2, 0.002, rng, lock_trace=trace)
+    probe.stop()
+    mismatch, summary = boundary.check("foe", probe.records, P)
+    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
+    assert mismatch is None, str(mismatch)
+    assert summary["freq"] > 20, "too few frequency updates compared"
+    first = trace.index(1) if 1 in trace else None
+    dut._log.info("P=%d: locked at beat %s of %d per superframe", P, first, BEATS_SF)
+    assert first is not None and first < BEATS_SF, f"no lock in the first superframe: {words}"
+    assert abs(words[1][0] - 0.05) < 1e-4, words
+
+
+@cocotb.test()
 async def first_training_symbol_unpaired(dut):
     """The lag-1 sum starts at training symbol 1: trainings silent after their first symbol, against the model."""
     await reset(dut, 3)

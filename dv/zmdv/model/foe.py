@@ -18,6 +18,10 @@ TRN_LAG = 32
 OUT_DELAY = 7
 COARSE_DELAY = 9
 ALIGN_DELAY = 4
+# clocks from a pilot leaving to the lock flag it sets, and from a beat leaving to the
+# flag that gates its aid (nine clocks on) or its training update (on the same clock)
+LOCK_FLAG_DELAY = 12
+AID_FLAG_DELAY = LOCK_FLAG_DELAY - 9
 RST_GAIN = 0x0C06
 LOCK_DROP = 8
 
@@ -72,6 +76,7 @@ class FoeModel(UnitModel):
     def __init__(self, p, ntaps=15, nphases=32):
         super().__init__(p, ntaps, nphases)
         self.block_beats = max(1, fxp.BLK_LEN // p)
+        self.aid_shift = p.bit_length() - 1 + 6
         self.reset()
 
     def reset(self):
@@ -92,6 +97,8 @@ class FoeModel(UnitModel):
         self.prev_error = None
         self.align = 0
         self.align_due = deque()
+        self.flag_trail = deque()
+        self.flag_base = 0
         self.coarse_done = 0
         self.training = None
         self.coarse_due.clear()
@@ -133,15 +140,36 @@ class FoeModel(UnitModel):
             self.align_due.append((self.time + ALIGN_DELAY, (self.align - quarter) % 4))
         kp = fxp.field(gain, 0, 5)
         ki = fxp.field(gain, 8, 5)
-        self.add_update(number, (error * 256) >> kp, (error * 256) >> (ki + 6))
+        dfreq = (error * 256) >> (ki + 6)
+        change = None if self.prev_error is None else int(fxp.wrap(error - self.prev_error, ANGLE_W))
+        # frequency aid from the pilot-to-pilot change while the lock flag is clear
+        if change is not None and not self.flag_seen(AID_FLAG_DELAY):
+            dfreq += (change * 256) >> self.aid_shift
+        self.add_update(number, (error * 256) >> kp, dfreq)
         # count pilots whose error changed little since the last pilot
-        if self.prev_error is None:
+        if change is None:
             self.lock_count = 0
-        elif abs(int(fxp.wrap(error - self.prev_error, ANGLE_W))) < fxp.field(ctrl, 8, 8) * 64:
+        elif abs(change) < fxp.field(ctrl, 8, 8) * 64:
             self.lock_count = min(self.lock_count + 1, 255)
         else:
             self.lock_count = max(self.lock_count - LOCK_DROP, 0)
+        flag = self.flag_trail[-1][1] if self.flag_trail else self.flag_base
+        if self.lock_count >= fxp.field(ctrl, 16, 8):
+            flag = 1
+        elif self.lock_count == 0:
+            flag = 0
+        self.flag_trail.append((self.time, flag))
         self.prev_error = error
+
+    def flag_seen(self, delay):
+        """Lock flag as left by the pilots that left at least `delay` clocks ago."""
+        while len(self.flag_trail) > 1 and self.flag_trail[1][0] <= self.time - LOCK_FLAG_DELAY:
+            self.flag_base = self.flag_trail.popleft()[1]
+        flag = self.flag_base
+        for time, value in self.flag_trail:
+            if time <= self.time - delay:
+                flag = value
+        return flag
 
     def training_update(self, out, tag, number, ctrl, running):
         if tag.sof and tag.trn:
@@ -174,7 +202,10 @@ class FoeModel(UnitModel):
         r1, r32 = angles
         turns = (TRN_LAG * r1 - r32 + (1 << (ANGLE_W - 1))) >> ANGLE_W
         dfreq = ((r32 + turns * (1 << ANGLE_W)) * ((1 << (PHASE_W - ANGLE_W)) // TRN_LAG)) % (1 << PHASE_W)
-        if running and fxp.field(ctrl, 0, 1):
+        # a locked loop takes only a residual of 1/256 Rs or more
+        residual = int(fxp.wrap(int(dfreq), PHASE_W))
+        small = -(1 << (PHASE_W - 8)) <= residual < 1 << (PHASE_W - 8)
+        if running and fxp.field(ctrl, 0, 1) and not (small and self.flag_seen(LOCK_FLAG_DELAY)):
             self.add_update(number, 0, int(dfreq))
 
     def leave(self, rec):
@@ -200,6 +231,8 @@ class FoeModel(UnitModel):
             self.prev_error = None
             self.align = 0
             self.align_due.clear()
+            self.flag_trail.clear()
+            self.flag_base = 0
             self.coarse_done = 1
         while self.align_due and self.align_due[0][0] <= t:
             self.align = self.align_due.popleft()[1]
