@@ -196,13 +196,19 @@ def main():
     if len(waived) > MAX_WAIVED:
         sys.exit(f"mutants: {len(waived)} waivers, at most {MAX_WAIVED} allowed")
     print(f"mutants: {len(rows)} rows of units {' '.join(sorted(joined))}", flush=True)
-    if not rows:
+    if not rows and not args.equiv:
         sys.exit("mutants: no row to run")
 
     # a waived row is not run again; its eqy proof runs with --equiv
+    # named rows with an eqy file are proved too, waived or not
     if args.equiv:
         failed = []
-        for row in [row for row in rows if row["id"] in waived]:
+        named = [row for row in read_table(args.table) if args.ids and row["id"] in args.ids]
+        proved = [row for row in rows if row["id"] in waived]
+        proved += [row for row in named if (HERE / "equiv" / f"{row['id']}.eqy").exists() and row not in proved]
+        if not proved:
+            sys.exit("mutants: no row to prove")
+        for row in proved:
             print(f"mutants: {row['id']} eqy dv/mutants/equiv/{row['id']}.eqy", flush=True)
             row, result, seconds = run_equiv(row, args.timeout, args.jobs)
             print(f"mutants: {row['id']} {row['unit']:8s} {result} {seconds:6.0f} s", flush=True)
