@@ -134,6 +134,7 @@ module zm_foe #(
   reg fo_pilot_small;
   wire signed [ZM_FOE_PH_W-1:0] fo_change_ph;
   wire signed [ZM_FOE_PH_W-1:0] fo_change_step;
+  wire fo_count_full;
   reg [ZM_FOE_PH_W-1:0] fo_pilot_aid;
   reg fo_update_done;
   reg [ZM_FOE_SLOT_W-1:0] fo_update_slot;
@@ -556,6 +557,7 @@ module zm_foe #(
   assign fo_change_abs = fo_error_change[ZM_FOE_ANG_W-1] ? -fo_error_change : fo_error_change;
   assign fo_change_ph = {fo_error_change, {ZM_FOE_ANG_TO_PH{1'b0}}};
   assign fo_change_step = fo_change_ph >>> AID_SHIFT;
+  assign fo_count_full = &fo_lock_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -571,7 +573,7 @@ module zm_foe #(
       fo_pilot_jump <= fo_error_ph >>> fo_kp;
       fo_pilot_step <= fo_error_ph >>> fo_ki;
       fo_pilot_small <= fo_prev_seen && (fo_change_abs < {2'b00, fo_lock_err, 6'd0});
-      fo_pilot_aid <= (fo_prev_seen && !fo_locked) ? fo_change_step : {ZM_FOE_PH_W{1'b0}};
+      fo_pilot_aid <= (fo_prev_seen && !fo_count_full) ? fo_change_step : {ZM_FOE_PH_W{1'b0}};
     end
   end
 
@@ -580,6 +582,8 @@ module zm_foe #(
   // so it pulls in the residual that a training leaves, which the phase
   // loop alone cannot. It is shifted by log2(P) more than the integral
   // path, so its gain times the loop delay in pilots is one half at every P.
+  // It runs until the lock count is full rather than until the lock flag is
+  // set, because at P=64 the flag comes after half a time constant.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fo_update_done <= 1'b0;

@@ -18,10 +18,11 @@ TRN_LAG = 32
 OUT_DELAY = 7
 COARSE_DELAY = 9
 ALIGN_DELAY = 4
-# clocks from a pilot leaving to the lock flag it sets, and from a beat leaving to the
-# flag that gates its aid (nine clocks on) or its training update (on the same clock)
+# clocks from a pilot leaving to the lock count and flag it sets, and from a pilot
+# leaving to the count that gates its aid, nine clocks on
+LOCK_COUNT_DELAY = 11
 LOCK_FLAG_DELAY = 12
-AID_FLAG_DELAY = LOCK_FLAG_DELAY - 9
+AID_COUNT_DELAY = LOCK_COUNT_DELAY - 9
 RST_GAIN = 0x0C06
 LOCK_DROP = 8
 
@@ -98,7 +99,7 @@ class FoeModel(UnitModel):
         self.align = 0
         self.align_due = deque()
         self.flag_trail = deque()
-        self.flag_base = 0
+        self.flag_base = (0, 0)
         self.coarse_done = 0
         self.training = None
         self.coarse_due.clear()
@@ -142,8 +143,8 @@ class FoeModel(UnitModel):
         ki = fxp.field(gain, 8, 5)
         dfreq = (error * 256) >> (ki + 6)
         change = None if self.prev_error is None else int(fxp.wrap(error - self.prev_error, ANGLE_W))
-        # frequency aid from the pilot-to-pilot change while the lock flag is clear
-        if change is not None and not self.flag_seen(AID_FLAG_DELAY):
+        # frequency aid from the pilot-to-pilot change until the lock count is full
+        if change is not None and self.seen(AID_COUNT_DELAY)[0] != 255:
             dfreq += (change * 256) >> self.aid_shift
         self.add_update(number, (error * 256) >> kp, dfreq)
         # count pilots whose error changed little since the last pilot
@@ -153,23 +154,23 @@ class FoeModel(UnitModel):
             self.lock_count = min(self.lock_count + 1, 255)
         else:
             self.lock_count = max(self.lock_count - LOCK_DROP, 0)
-        flag = self.flag_trail[-1][1] if self.flag_trail else self.flag_base
+        flag = self.flag_trail[-1][1][1] if self.flag_trail else self.flag_base[1]
         if self.lock_count >= fxp.field(ctrl, 16, 8):
             flag = 1
         elif self.lock_count == 0:
             flag = 0
-        self.flag_trail.append((self.time, flag))
+        self.flag_trail.append((self.time, (self.lock_count, flag)))
         self.prev_error = error
 
-    def flag_seen(self, delay):
-        """Lock flag as left by the pilots that left at least `delay` clocks ago."""
+    def seen(self, delay):
+        """Lock count and flag as left by the pilots that left at least `delay` clocks ago."""
         while len(self.flag_trail) > 1 and self.flag_trail[1][0] <= self.time - LOCK_FLAG_DELAY:
             self.flag_base = self.flag_trail.popleft()[1]
-        flag = self.flag_base
+        state = self.flag_base
         for time, value in self.flag_trail:
             if time <= self.time - delay:
-                flag = value
-        return flag
+                state = value
+        return state
 
     def training_update(self, out, tag, number, ctrl, running):
         if tag.sof and tag.trn:
@@ -205,7 +206,7 @@ class FoeModel(UnitModel):
         # a locked loop takes only a residual of 1/256 Rs or more
         residual = int(fxp.wrap(int(dfreq), PHASE_W))
         small = -(1 << (PHASE_W - 8)) <= residual < 1 << (PHASE_W - 8)
-        if running and fxp.field(ctrl, 0, 1) and not (small and self.flag_seen(LOCK_FLAG_DELAY)):
+        if running and fxp.field(ctrl, 0, 1) and not (small and self.seen(LOCK_FLAG_DELAY)[1]):
             self.add_update(number, 0, int(dfreq))
 
     def leave(self, rec):
@@ -232,7 +233,7 @@ class FoeModel(UnitModel):
             self.align = 0
             self.align_due.clear()
             self.flag_trail.clear()
-            self.flag_base = 0
+            self.flag_base = (0, 0)
             self.coarse_done = 1
         while self.align_due and self.align_due[0][0] <= t:
             self.align = self.align_due.popleft()[1]
