@@ -166,10 +166,10 @@ Frequency aid
 
 The phase loop pulls in only a residual of a few 1e-5 Rs, because its
 error wraps every turn, while a training leaves a residual of a few 1e-4
-Rs (the Wiener phase noise over the 32-symbol lag). While the lock flag
-is clear, each pilot update therefore also adds the change of the error
-since the previous pilot update, which measures the residual without
-wrapping as long as it is under 1/128 Rs:
+Rs (the Wiener phase noise over the 32-symbol lag). Until the lock count
+is full (255), each pilot update therefore also adds the change of the
+error since the previous pilot update, which measures the residual
+without wrapping as long as it is under 1/128 Rs:
 
 ::
 
@@ -180,10 +180,14 @@ The aid term alone would correct ``1/P`` of the residual per pilot. The
 loop delay is ``P/2`` pilots (32 beats), so the gain times the delay is
 one half at every P, and the residual falls by about ``1/e`` every P
 pilots without overshoot. The first pilot update after a coarse load or a
-clear has no previous error and adds no aid term. The lock flag that a
+clear has no previous error and adds no aid term. The lock count that a
 pilot update sees is the one left by the pilots that left the unit at
-least 3 clocks before it. Once the flag is set the aid stops, so it adds
-no noise to a locked loop.
+least 2 clocks before it. The aid stops only when the count is full,
+which is at least 255 pilots after the residual came under the lock
+threshold, because the lock flag comes after 32 pilots, which at P=64 is
+half a time constant of the aid. A pilot outside the threshold lowers the
+count and turns the aid on again, so at low SNR it may run all the time,
+which adds a frequency jitter of roughly ``4e-4 / sqrt(2P)`` Rs at 20 dB.
 
 Polarization alignment
 ~~~~~~~~~~~~~~~~~~~~~~
