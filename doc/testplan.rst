@@ -333,10 +333,12 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                restart at FRAME, relock 1.81 superframes after the restart,
                                LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
-``SmokeAcquire`` at P=16       expected failure, no lock within four superframes (FOE slow)
+``SmokeAcquire`` at P=16       expected failure, lock after 2.79 superframes (0.25 in FOE),
+                               then pilot-EVM loss of lock about 250 clocks after LOCKED, so
+                               no whole output superframe
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
-                               build takes 51 minutes and 4.4 GB, and the sequencer reaches
-                               FOE but does not lock within four superframes
+                               build takes 51 minutes and 4.4 GB, and the last run (before
+                               the foe frequency aid) stayed in FOE for four superframes
 simulation speed               ``make speed``: 914 beats per process second for the whole
                                bench, 1,086 without the boundary probes, 1,966 for the
                                simulator alone (the bench before the recorder, run minutes

@@ -8,14 +8,16 @@ from zmdv.sim import BUILDS, run
 
 # Known issues, kept in the suite until the chain matches its unit models.
 NO_OUTPUT_MID = pytest.mark.xfail(
-    reason="at P=16 (seed 6416) the last run did not lock within four superframes: fo_lock came 2.2 "
-    "superframes after FOE was entered and the sequencer was in CPR at the limit, so the run and the "
-    "boundary checks after lock have not been reached on this build",
+    reason="at P=16 (seed 6416) the chain locks after 2.79 superframes, but the cpr pilots run at 20 to 30 % "
+    "RMS error against the 18.75 % pilot-EVM limit of mon, which raises loss of lock about 250 clocks after "
+    "LOCKED and restarts the frame search, so no whole output superframe is decoded; the sync training check "
+    "also differs from its model at the first check after the rebase",
     strict=False,
 )
 NOT_RUN_P64 = pytest.mark.xfail(
-    reason="at P=64 (2,000 ps/nm, seed 6464) the sequencer reaches FOE after 780 beats but does not lock "
-    "within four superframes (STATUS 0x1184), so the boundary checks have not run on this build",
+    reason="the P=64 top level has not run since the foe frequency aid went in, because its build takes over "
+    "an hour on a loaded machine; the last run, before the aid and the polarization alignment (2,000 ps/nm, "
+    "seed 6464), stayed in FOE and did not lock within four superframes (STATUS 0x1184)",
     strict=False,
 )
 
