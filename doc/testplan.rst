@@ -147,8 +147,8 @@ every build                    acquisition with fixed taps and two bit-exact    
 deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
 skew change under traffic      every beat deskewed with the skews of its own     ``test_ingress_skew_change`` (unit)          written
                                input clock, writes in the clock of a beat
-false frame detection          a 16QAM data window above the threshold does      ``Acquire16qam1602``                         fails
-                               not lock a frame without training
+false frame detection          no 16QAM data window reaches the threshold, the   ``Acquire16qam1602`` (frame found on the     written
+                               frame is found on the training                    training), ``test_model_sync``
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
                                superframes                                       ``FrequencySignChange``
@@ -177,6 +177,11 @@ reconfiguration target         50 random commits at 22 dB after blind           
                                ps/nm off the channel), token on beat 0 at
                                every unit, every unit bit-exact, ``ACT_*``,
                                no loss of lock, no symbol error
+tracker step commit            16QAM at 22 dB after blind acquisition, one       ``TrackerStepUnder16qam``                    written
+                               commit of ``MU_TRK`` from 8 to 6, spread of the
+                               output gains of tracker times rotation logged
+                               before and after, no loss of lock, no symbol
+                               error
 frame loss recovery            training misses on four superframes, with the     ``FrameLossRecovered``                       written
                                cpr reference lanes kept and the EVM cause and
                                the foe training update off, cause FRAME,
@@ -188,7 +193,11 @@ pilot EVM recovery             pilot amplitude errors for one superframe, cause 
                                FRAME, relock within four superframes, LLR
                                stream back on the superframe grid
 blind acquisition              reset to LOCKED with no host taps, QPSK at 20 dB  ``BlindQpsk``, ``Blind16qam``                written
-                               and 16QAM at 22 dB, decision-directed at the end
+                               and 16QAM at 22 dB, decision-directed at the end,
+                               every zm_adapt output (tap, tracker and rotation
+                               loads, ``ad_err``, ``ad_status``,
+                               ``ad_centroid``, ``ad_converged``) bit-exact
+                               against the chain model on every clock
 alignment offsets (R1)         blind 16QAM lock and decision-directed            ``AlignmentOffset0`` to ``AlignmentOffset7`` written
                                convergence with the superframe on every lane
                                offset 0 to P-1
@@ -300,12 +309,15 @@ Test                           Result
 ``AcquireQpsk1103``            pass, 18.41/18.17 dB against 19.41/19.35 dB
 ``Acquire16qam1601``, ``1603`` pass, bit errors within the white-noise bound, 18.42/18.57 dB
                                and 18.54/18.48 dB against 19.12/19.20 dB and 19.18/19.04 dB
-``Acquire16qam1602``           expected failure, a false frame detection in 16QAM data (a data
-                               window scores 0.52 on the crossed pair YX)
+``Acquire16qam1602``           expected failure: lock after 2.79 superframes on the training
+                               (best data window 0.52 against the 0.75 threshold), but
+                               17.87/17.98 dB against 19.08/19.14 dB, so the bit errors exceed
+                               the white-noise bound
 blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
                                (lock after 3.05 superframes, then a pilot-EVM loss of lock in DD
                                before a whole output superframe)
-reconfiguration tests          every directed case passes (``RandomCommits`` below)
+reconfiguration tests          every directed case passes (``RandomCommits`` and
+                               ``TrackerStepUnder16qam`` below)
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
 monitor tests                  every case passes; ``TrainingBer`` locks after 3.8 superframes
                                at 10 dB and, at 8 dB, counts 21 training errors in 2,048 bits
@@ -315,20 +327,23 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                ``LosValidLow`` and ``SaturatedInput`` pass (the LOS cases relock
                                3.30, 2.79 and 3.30 superframes after the input returns); the
                                others are expected failures, each with its cause
-``RandomCommits``              expected failure (``make targets``, 116,000 clocks, 38 to 55
-                               minutes, most of it the boundary replay, 2.6 GB). All 50
-                               commits were done on their target with every token on beat 0,
-                               every ``ACT_*`` value and ``llr_format`` switch right, no state
-                               change and zero symbol errors within 32 data symbols of each
-                               switch. Commits per field: format 19 (10 to 16QAM, 9 to QPSK),
-                               CD bank 25, taps 18, step sizes 27, TR gains 29, FOE gains 25,
-                               test phases 19. Nine units match their models. It fails on 2
-                               symbol errors in the 19 16QAM output superframes, one in block
-                               246 and one in block 2, none within 32 data symbols of a switch.
-                               At the 20.7 dB output SNR measured in 16QAM, white noise alone
-                               gives about one such error in that many symbols. It also fails
-                               on the zm_adapt model, which has no tap update rules and departs
-                               at the first adapted tap load
+``RandomCommits``              expected failure (``make targets``). Both commits made were done
+                               on their target with every token on beat 0, and every unit,
+                               zm_adapt included, matches its model over all 17,700 clocks,
+                               through the loss of lock and the search that follows. Lock is
+                               lost in superframe 7: commit 1 (QPSK to 16QAM, ``MU_TRK`` 8 to
+                               6, 16 test phases) lets the tracker and rotation matrices swing
+                               the output gains between 0.64 and 1.22, the Y phase of cpr runs
+                               away from beat 28 and a pilot finds a half-turn error at beat 56
+                               (``CAUSE`` 0x00010083). An earlier design, before the tracker
+                               and rotation loops took the CMA error in every mode, held lock
+                               through all 50 commits with 2 symbol errors in 19 16QAM
+                               superframes at 20.7 dB output SNR, about what white noise gives
+``TrackerStepUnder16qam``      expected failure. A commit of ``MU_TRK`` from 8 to 6 alone in
+                               16QAM at 22 dB widens the spread of the output gains from
+                               1.9/2.5 % to 7.2/7.5 %, and the sequencer leaves LOCKED on a
+                               pilot-EVM loss of lock (``CAUSE`` 0x00010085) within half a
+                               superframe of the commit
 ``FrameLossRecovered``         pass, cause FRAME with ``FRAME_LOSS`` and ``irq`` two clocks
                                after the restart at FRAME, relock 3.01 superframes after the
                                restart (the search waits out the fourth corrupted training),
@@ -337,10 +352,12 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                restart at FRAME, relock 1.81 superframes after the restart,
                                LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
-``SmokeAcquire`` at P=16       expected failure, no lock within four superframes (FOE slow)
+``SmokeAcquire`` at P=16       expected failure, lock after 2.79 superframes (0.25 in FOE),
+                               then pilot-EVM loss of lock about 250 clocks after LOCKED, so
+                               no whole output superframe
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
-                               build takes 51 minutes and 4.4 GB, and the sequencer reaches
-                               FOE but does not lock within four superframes
+                               build takes 51 minutes and 4.4 GB, and the last run (before
+                               the foe frequency aid) stayed in FOE for four superframes
 simulation speed               expected failure, ``make speed`` on a quiet machine: 1,052
                                beats per process second for the whole bench, 1,134 without
                                the boundary probes and 2,109 for the simulator alone. The

@@ -1,4 +1,4 @@
-"""Unit checks of zm_sync: search, alignment, swap, Y shift, tags, training check, reset."""
+"""Unit checks of zm_sync: search, alignment, swap, Y shift, tags, training check, reset, model replay."""
 
 import cmath
 import os
@@ -8,11 +8,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, ReadOnly
 
+from zmdv import boundary
+
 P = int(os.environ.get("ZM_PARAMS", "P=8").split("=")[1].split(",")[0])
 SEED_X = 0x5D2C47
 SEED_Y = 0x1B6E93
 BEATS_SF = 16384 // P
 B = 64 // P
+HOLD = -(-68 // P)
 TAG_REFX = 36
 TAG_REFY = 36 + 2 * P
 AMP = 724
@@ -441,3 +444,117 @@ async def clear_keeps_counter(dut):
     if index == BEATS_SF:
         index, sf = 0, sf + 1
     check_tags(dut, mimo.tags, 0, index, sf)
+
+
+def insert_training(stream, pos, rng, freq=0.0, noise=30.0):
+    """Overwrite 64 symbols of both outputs from pos with their own trainings."""
+    for out, ref in ((stream.x, "x"), (stream.y, "y")):
+        for k in range(64):
+            n = pos + k
+            rot = cmath.exp(2j * cmath.pi * freq * n)
+            out[n] = ref_symbol(ref, k) * rot + complex(rng.gauss(0, noise), rng.gauss(0, noise))
+
+
+async def replay_search(dut, stream, beats, frame_at, seed, valid_rate=1.0):
+    """Run a search from beat frame_at and compare every output event with the model."""
+    probe = boundary.Probe(dut, ["sync"], P).start()
+    rng = random.Random(seed)
+    mimo = Mimo(dut, stream)
+    gaps = rng if valid_rate < 1.0 else None
+    await mimo.run(frame_at, valid_rate=valid_rate, rng=gaps)
+    dut.seq_state.value = 3
+    await mimo.run(beats - frame_at, valid_rate=valid_rate, rng=gaps)
+    await RisingEdge(dut.clk)
+    probe.stop()
+    mismatch, summary = boundary.check("sync", probe.records[1:], P)
+    dut._log.info("events compared with the model: %s", summary)
+    assert mismatch is None, str(mismatch)
+    assert summary["corr"] > 0, "no detection was compared"
+    return mimo
+
+
+@cocotb.test()
+async def search_warmup_against_model(dut):
+    """A training inside the warm-up of a search is skipped, and the next one is found, as in the model."""
+    await reset(dut, seq_state=2)
+    rng = random.Random(31)
+    early = P + 3
+    late = 90 * P + 3
+    stream = Stream(rng, 200 * P, early, early, freq=0.03, noise=30)
+    insert_training(stream, late, rng, freq=0.03)
+    mimo = await replay_search(dut, stream, (late + 64) // P + 2 * HOLD + 30, 2, 31)
+    shift = mimo.first("sy_shift_req")
+    assert shift is not None and shift[2] == late % P, f"aligned on {shift}, not on the training at {late}"
+    dut._log.info("training at symbol %d skipped in the warm-up, training at %d found", early, late)
+
+
+@cocotb.test()
+async def search_gaps_against_model(dut):
+    """Detection, alignment and rebase with gaps and a Y row shift equal the model."""
+    await reset(dut, seq_state=2)
+    rng = random.Random(32)
+    first = 40 * P + 6
+    second = 200 * P + 1
+    stream = Stream(rng, 340 * P, first, first + 1, freq=-0.11, noise=30)
+    insert_training(stream, second, rng, freq=-0.11)
+    await replay_search(dut, stream, int(((second + 64) // P + 2 * HOLD + 30) / 0.8), 1, 32, valid_rate=0.8)
+
+
+@cocotb.test()
+async def window_energy(dut):
+    """Every window energy from the running sums equals the sum of its 63 magnitudes, with gaps."""
+    await reset(dut)
+    dut.cfg_sync_ctrl.value = 0x3003_0FFF
+    rng = random.Random(33)
+    beats = 120
+    # uniform symbols, then full-scale corners, whose windows come near the largest energy
+    symbols = [[complex(rng.randint(-2048, 2047), rng.randint(-2048, 2047)) if n < P * beats // 2 else
+                complex(rng.choice((-2048, 2047)), rng.choice((-2048, 2047))) for n in range(P * beats)]
+               for _ in range(2)]
+    mags = []
+    for out in symbols:
+        q = [(int(s.real) >> 4, int(s.imag) >> 4) for s in out]
+        row = []
+        for n, (qi, qq) in enumerate(q):
+            pi, pq = q[n - 1] if n > 0 else (0, 0)
+            dr = (qi * pi + qq * pq) >> 6
+            di = (qq * pi - qi * pq) >> 6
+            row.append(max(abs(dr), abs(di)) + (min(abs(dr), abs(di)) >> 1))
+        mags.append(row)
+    valid_at = []
+    energy = {}
+    clock = 0
+    sent = 0
+    while sent < beats or clock < valid_at[-1] + 12:
+        await FallingEdge(dut.clk)
+        valid = sent < beats and rng.random() < 0.7
+        dut.mi_valid.value = int(valid)
+        if valid:
+            for part, out in enumerate(symbols):
+                lanes = out[sent * P:(sent + 1) * P]
+                getattr(dut, ("mi_xi", "mi_yi")[part]).value = pack([v.real for v in lanes])
+                getattr(dut, ("mi_xq", "mi_yq")[part]).value = pack([v.imag for v in lanes])
+            valid_at.append(clock)
+            sent += 1
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        energy[clock] = [int(dut.u_corr.cr_a_c9[pol].value) for pol in range(2)]
+        clock += 1
+    await FallingEdge(dut.clk)
+    dut.mi_valid.value = 0
+    warm = (62 + P - 1) // P + 1
+    checked = 0
+    for beat, at in enumerate(valid_at):
+        if beat < warm:
+            continue
+        for pol in range(2):
+            word = energy[at + 8][pol]
+            for lane in range(P):
+                last = beat * P + lane
+                want = sum(mags[pol][last - 62:last + 1])
+                have = (word >> (16 * lane)) & 0xFFFF
+                assert have == want, f"beat {beat} pol {pol} lane {lane}: energy {have}, sum {want}"
+                checked += 1
+    assert (int(dut.sy_status.value) >> 8) & 0xF == 1, "the search did not stay in SEARCH"
+    dut._log.info("%d window energies equal their sums, largest %d", checked,
+                  max(sum(row[k - 62:k + 1]) for row in mags for k in range(62, len(row))))
