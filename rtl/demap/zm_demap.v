@@ -32,6 +32,7 @@ module zm_demap #(
   localparam U_W = 14;
   localparam SCALE_W = 16;
   localparam PROD_W = U_W + SCALE_W;
+  localparam CORR_W = SCALE_W + 10;
   localparam LLR_SHIFT = 18;
   localparam POW_W = 23;
   localparam SIGMA_W = 24;
@@ -51,11 +52,11 @@ module zm_demap #(
   localparam [RECIP_W-1:0] RECIP_INIT = 16'd16384;
   localparam [GAIN_W-1:0] GAIN_INIT = 5'd8;
   localparam [GAIN_W+RECIP_W-1:0] GAIN_RECIP_INIT = GAIN_INIT * RECIP_INIT;
-  localparam signed [U_W-1:0] QAM_INNER = 324;
-  localparam signed [U_W-1:0] QAM_SPLIT = 648;
+  localparam signed [11:0] QAM_SPLIT = 648;
   localparam [11:0] QAM_FACTOR = 12'd1296;
   localparam [11:0] QPSK_FACTOR = 12'd2896;
   localparam signed [PROD_W-1:0] LLR_ROUND = 1 <<< (LLR_SHIFT - 1);
+  localparam signed [PROD_W-1:0] LLR_ROUND_NEG = LLR_ROUND + 1;
   localparam signed [PROD_W-1:0] LLR_HIGH = ZM_LLR_MAX;
   localparam signed [PROD_W-1:0] LLR_LOW = -ZM_LLR_MAX;
 
@@ -73,6 +74,12 @@ module zm_demap #(
   reg [1:0] dm_tok_q;
   reg [1:0] dm_format_q;
   reg [SCALE_W-1:0] dm_scale_s2[0:1][0:GROUPS-1];
+  reg [CORR_W-1:0] dm_corr_s2[0:1][0:GROUPS-1];
+  reg [GROUPS-1:0] dm_qam_s2;
+  reg signed [PROD_W-1:0] dm_bias_high_s3[0:1][0:GROUPS-1];
+  reg signed [PROD_W-1:0] dm_bias_low_s3[0:1][0:GROUPS-1];
+  reg signed [PROD_W-1:0] dm_bias_neg_s3[0:1][0:GROUPS-1];
+  reg [GROUPS-1:0] dm_qam_s3;
 
   // noise variance state
   wire dm_term_valid;
@@ -178,48 +185,92 @@ module zm_demap #(
     for (pol = 0; pol < 2; pol = pol + 1) begin
       for (group = 0; group < GROUPS; group = group + 1) begin
         dm_scale_s2[pol][group] <= dm_scale_q[pol][dm_format_s1[0]];
+        dm_corr_s2[pol][group]  <= level_scale(dm_scale_q[pol][dm_format_s1[0]]);
       end
     end
+    dm_qam_s2 <= {GROUPS{dm_format_s1[0] == ZM_FMT_16QAM}};
+  end
+
+  // Fold the rounding constant and the 16QAM level offset into one addend
+  // per case, so that each LLR takes a single add after its product.
+  always @(posedge clk) begin
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        dm_bias_high_s3[pol][group] <= LLR_ROUND - $signed(
+            {{(PROD_W - CORR_W) {1'b0}}, dm_corr_s2[pol][group]}
+        );
+        dm_bias_low_s3[pol][group] <= LLR_ROUND + $signed(
+            {{(PROD_W - CORR_W) {1'b0}}, dm_corr_s2[pol][group]}
+        );
+        dm_bias_neg_s3[pol][group] <= LLR_ROUND_NEG - $signed(
+            {{(PROD_W - CORR_W) {1'b0}}, dm_corr_s2[pol][group]}
+        );
+      end
+    end
+    dm_qam_s3 <= dm_qam_s2;
   end
 
   genvar gpol;
   genvar lane;
-  genvar bit_index;
+  genvar dim;
   generate
     for (gpol = 0; gpol < 2; gpol = gpol + 1) begin : g_pol
       for (lane = 0; lane < P; lane = lane + 1) begin : g_lane
-        wire [11:0] dm_in_i = dm_sym_s1[(2*gpol)*ZM_SYM_BUS+lane*12+:12];
-        wire [11:0] dm_in_q = dm_sym_s1[(2*gpol+1)*ZM_SYM_BUS+lane*12+:12];
-        reg [4*U_W-1:0] dm_u_s2;
+        localparam GROUP = lane / GROUP_LANES;
+        wire [ZM_LLR_W-1:0] dm_sign_llr [0:1];
+        wire [ZM_LLR_W-1:0] dm_level_llr[0:1];
 
-        // distance differences over 4A for the four bits
-        always @(posedge clk) begin
-          if (dm_format_s1[0] == ZM_FMT_16QAM) begin
-            dm_u_s2 <= {level_u(dm_in_q), sign_u(dm_in_q), level_u(dm_in_i), sign_u(dm_in_i)};
-          end else begin
-            dm_u_s2 <= {
-              {2 * U_W{1'b0}},
-              {{(U_W - 12) {dm_in_q[11]}}, dm_in_q},
-              {{(U_W - 12) {dm_in_i[11]}}, dm_in_i}
-            };
+        for (dim = 0; dim < 2; dim = dim + 1) begin : g_dim
+          wire signed [11:0] dm_in = dm_sym_s1[(2*gpol+dim)*ZM_SYM_BUS+lane*12+:12];
+          reg signed [11:0] dm_y_s2;
+          reg dm_high_s2;
+          reg dm_low_s2;
+          reg dm_neg_s2;
+          reg signed [PROD_W-1:0] dm_prod_s3;
+          reg dm_high_s3;
+          reg dm_low_s3;
+          reg dm_neg_s3;
+          wire signed [PROD_W-1:0] dm_sign_sum;
+          wire signed [PROD_W-1:0] dm_level_sum;
+
+          // classify the dimension against the 16QAM decision levels
+          always @(posedge clk) begin
+            dm_y_s2 <= dm_in;
+            dm_high_s2 <= (dm_format_s1[0] == ZM_FMT_16QAM) && (dm_in > QAM_SPLIT);
+            dm_low_s2 <= (dm_format_s1[0] == ZM_FMT_16QAM) && (dm_in < -QAM_SPLIT);
+            dm_neg_s2 <= dm_in[11];
           end
+
+          // scale the dimension
+          always @(posedge clk) begin
+            dm_prod_s3 <= dm_y_s2 * $signed({1'b0, dm_scale_s2[gpol][GROUP]});
+            dm_high_s3 <= dm_high_s2;
+            dm_low_s3  <= dm_low_s2;
+            dm_neg_s3  <= dm_neg_s2;
+          end
+
+          // The sign bit takes y, 2y - 648 or 2y + 648 and the level bit
+          // |y| - 648. A negative y uses ~(y*W), and its missing one is in the bias.
+          assign dm_sign_sum = ((dm_high_s3 || dm_low_s3) ? (dm_prod_s3 <<< 1) : dm_prod_s3) +
+              (dm_high_s3 ? dm_bias_high_s3[gpol][GROUP] :
+               dm_low_s3 ? dm_bias_low_s3[gpol][GROUP] : LLR_ROUND);
+          assign dm_level_sum = (dm_neg_s3 ? ~dm_prod_s3 : dm_prod_s3) +
+              (dm_neg_s3 ? dm_bias_neg_s3[gpol][GROUP] : dm_bias_high_s3[gpol][GROUP]);
+
+          assign dm_sign_llr[dim] = saturate_llr(dm_sign_sum >>> LLR_SHIFT);
+          assign dm_level_llr[dim] = saturate_llr(dm_level_sum >>> LLR_SHIFT);
         end
 
-        for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin : g_bit
-          reg signed  [PROD_W-1:0] dm_prod_s3;
-          wire signed [PROD_W-1:0] dm_shifted;
-
-          // scale the difference
-          always @(posedge clk) begin
-            dm_prod_s3 <= $signed(dm_u_s2[bit_index*U_W+:U_W]) *
-                $signed({1'b0, dm_scale_s2[gpol][lane/GROUP_LANES]});
-          end
-
-          // round and saturate to six bits
-          assign dm_shifted = (dm_prod_s3 + LLR_ROUND) >>> LLR_SHIFT;
-
-          always @(posedge clk) begin
-            llr_data[((gpol*P+lane)*4+bit_index)*ZM_LLR_W+:ZM_LLR_W] <= saturate_llr(dm_shifted);
+        // place the bits of the beat's format
+        always @(posedge clk) begin
+          if (dm_qam_s3[GROUP]) begin
+            llr_data[(gpol*P+lane)*4*ZM_LLR_W+:4*ZM_LLR_W] <= {
+              dm_level_llr[1], dm_sign_llr[1], dm_level_llr[0], dm_sign_llr[0]
+            };
+          end else begin
+            llr_data[(gpol*P+lane)*4*ZM_LLR_W+:4*ZM_LLR_W] <= {
+              {2 * ZM_LLR_W{1'b0}}, dm_sign_llr[1], dm_sign_llr[0]
+            };
           end
         end
       end
@@ -387,27 +438,10 @@ module zm_demap #(
     end
   end
 
-  function automatic [U_W-1:0] sign_u;
-    input [11:0] value;
-    reg signed [U_W-1:0] wide;
+  function automatic [CORR_W-1:0] level_scale;
+    input [SCALE_W-1:0] scale;
     begin
-      wide = {{(U_W - 12) {value[11]}}, value};
-      if (wide > QAM_SPLIT) begin
-        sign_u = (wide - QAM_INNER) <<< 1;
-      end else if (wide < -QAM_SPLIT) begin
-        sign_u = (wide + QAM_INNER) <<< 1;
-      end else begin
-        sign_u = wide;
-      end
-    end
-  endfunction
-
-  function automatic [U_W-1:0] level_u;
-    input [11:0] value;
-    reg signed [U_W-1:0] wide;
-    begin
-      wide = {{(U_W - 12) {value[11]}}, value};
-      level_u = (wide[U_W-1] ? -wide : wide) - QAM_SPLIT;
+      level_scale = ({1'b0, scale, 9'd0} + {3'd0, scale, 7'd0}) + {7'd0, scale, 3'd0};
     end
   endfunction
 
