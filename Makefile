@@ -87,7 +87,11 @@ targets:
 
 .PHONY: synth
 
-# Synthesize and time every unit at the slow corner; SYNTH_BUILDS picks the builds
+# Synthesize and time every unit at the slow corner; SYNTH_BUILDS picks the
+# builds, SYNTH_UNITS the units (all when empty) and SYNTH_HIER the units
+# synthesized module by module
 SYNTH_BUILDS ?= main default
+SYNTH_UNITS ?=
+SYNTH_HIER ?= zm_cpr
 synth:
-	@set -e; for b in $(SYNTH_BUILDS); do syn/synth.sh $$b; done
+	@set -e; for b in $(SYNTH_BUILDS); do SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh $$b $(SYNTH_UNITS); done

@@ -1,8 +1,11 @@
 #!/bin/sh
 # Synthesize and time the design on ASAP7
 #
-# Usage: syn/synth.sh main            whole main build (P=8) under zm_top
-#        syn/synth.sh default [unit]  default build (P=64) one unit at a time
+# Usage: syn/synth.sh main [unit...]     main build (P=8), one unit at a time
+#        syn/synth.sh default [unit...]  default build (P=64), one unit at a time
+#
+# A unit named in SYNTH_HIER keeps its own modules and synthesizes each
+# distinct one once, with the shared leaves folded into them.
 set -eu
 
 build=${1:-main}
@@ -53,6 +56,10 @@ for top in $tops; do
     zm_top) keep="zm_top/c:u_* %M" ;;
     *) keep="" ;;
   esac
+  leaves=""
+  case " ${SYNTH_HIER:-} " in
+    *" $top "*) leaves="zm_sincos zm_cmul zm_delay zm_cdeq_dif_bfly zm_cdeq_dit_bfly" ;;
+  esac
 
   # Keep only the parameters that this top declares
   top_params=""
@@ -66,7 +73,7 @@ for top in $tops; do
 
   echo "synth: $build $top yosys"
   start=$(date +%s)
-  (cd "$root" && ZM_TOP=$top ZM_OUT=$out ZM_PARAMS="$top_params" ZM_KEEP="$keep" \
+  (cd "$root" && ZM_TOP=$top ZM_OUT=$out ZM_PARAMS="$top_params" ZM_KEEP="$keep" ZM_HIER="$leaves" \
     yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl") || {
     echo "synth: $build $top failed, see $out/yosys.log" >&2
     exit 1

@@ -15,8 +15,74 @@ foreach lib $macros {
   read_liberty -lib $lib
   lappend blackboxes --blackboxed-module [file rootname [file tail $lib]]
 }
-read_slang -F rtl/zm.f --top $top {*}$blackboxes {*}$::env(ZM_PARAMS)
+set hier [expr {[info exists ::env(ZM_HIER)] && $::env(ZM_HIER) ne ""}]
+if {$hier} {
+  read_slang -F rtl/zm.f --keep-hierarchy --top $top {*}$blackboxes {*}$::env(ZM_PARAMS)
+} else {
+  read_slang -F rtl/zm.f --top $top {*}$blackboxes {*}$::env(ZM_PARAMS)
+}
 hierarchy -check -top $top
+
+# Number the private names that rename -enumerate leaves (memories) by their
+# first use, so that two copies of one module dump the same text
+proc canonical {text} {
+  set out ""
+  set last 0
+  set ids [dict create]
+  foreach pair [regexp -all -inline -indices {\$[0-9]+} $text] {
+    lassign $pair from to
+    set token [string range $text $from $to]
+    if {![dict exists $ids $token]} {
+      dict set ids $token "\$[dict size $ids]"
+    }
+    append out [string range $text $last [expr {$from - 1}]] [dict get $ids $token]
+    set last [expr {$to + 1}]
+  }
+  append out [string range $text $last end]
+  return $out
+}
+
+# Merge identical copies of a module, deepest first, until none is left
+proc merge_copies {top} {
+  yosys rename -enumerate
+  set merged 1
+  while {$merged} {
+    set merged 0
+    set seen [dict create]
+    foreach module [split [string trim [tee -q -s result.string select -list-mod *]] "\n"] {
+      set cut [string first "\$" $module]
+      if {$cut < 0} {
+        continue
+      }
+      yosys cd $module
+      set text [tee -q -s result.string dump]
+      yosys cd ..
+      set key [string range $module 0 [expr {$cut - 1}]]
+      set text [regsub -all -line {^ *attribute \\module .*$} $text ""]
+      append key [canonical [regsub -line {^module .*$} $text ""]]
+      if {[dict exists $seen $key]} {
+        chtype -map $module [dict get $seen $key]
+        set merged 1
+      } else {
+        dict set seen $key $module
+      }
+    }
+    hierarchy -top $top
+  }
+}
+
+# Keep the unit's own modules and fold the shared leaves into them, so
+# that constant operands (twiddles, table phases) still fold
+if {$hier} {
+  setattr -mod -set keep_hierarchy 1 *
+  foreach leaf $::env(ZM_HIER) {
+    setattr -mod -unset keep_hierarchy "$leaf\$*"
+  }
+  flatten
+  opt_clean
+  merge_copies $top
+  tee -q -o $out/modules.txt select -list-mod *
+}
 
 # Coarse synthesis, each distinct module once
 synth -top $top -run :fine -noabc
@@ -77,6 +143,8 @@ tee -q -o $out/area.txt stat -hierarchy {*}$stat_args
 if {$keep ne ""} {
   setattr -mod -set keep_hierarchy 1 {*}$keep
 }
-flatten
+if {!$hier} {
+  flatten
+}
 opt_clean -purge
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
