@@ -422,7 +422,9 @@ Synthesis and timing
 
 ``make synth`` synthesizes and times every unit of the main build
 (P = 8) and of the default build (P = 64) on ASAP7. ``SYNTH_BUILDS``
-selects the builds. For each unit, ``syn/synth.sh`` runs Yosys with
+selects the builds and ``SYNTH_UNITS`` the units (all of them when it is
+empty), for example ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_demap``.
+For each unit, ``syn/synth.sh`` runs Yosys with
 ``read_slang`` on the unit as its own top with the build's parameters,
 maps the registers with ``dfflibmap`` and the logic with ``abc`` to the
 RVT slow-corner (WC: SS, 0.63 V, 100 C) NLDM libraries of the OpenROAD
@@ -442,10 +444,23 @@ endpoint's slack and up to 200 failing paths, and
 area, worst slack, failing endpoints and each failing path with its start
 and end register.
 
-Each unit is one Yosys module after ``read_slang``, so a unit's count
-includes every instance of its submodules. The main build is synthesized
-unit by unit, not under zm_top, because a whole-design run had not left
-coarse synthesis after 48 minutes on the shared machine.
+``read_slang`` flattens a unit into one module, and a flat zm_cpr or
+zm_cdeq at P = 8 does not fit in 7 GB during techmap. The units named in
+``SYNTH_HIER`` (zm_cpr and zm_cdeq by default) are therefore read with
+their hierarchy. The shared leaves (``zm_sincos``, ``zm_cmul``,
+``zm_delay`` and the cdeq butterflies) are folded into the modules that
+use them, so that a twiddle or a table phase still reduces its multiplier
+to a constant one. Identical copies of a module (the X and Y distance
+units of cpr, the 64 window prefix sums, the X and Y transforms of cdeq)
+are then merged, so each distinct module is mapped once, and the modules
+are mapped to cells one at a time to bound the memory. The area report
+counts every module once per instance, and OpenSTA times the hierarchical
+netlist as a whole, so paths between submodules are timed. A flat unit's
+count likewise includes every instance of its submodules.
+
+The main build is synthesized unit by unit, not under zm_top, because a
+whole-design run had not left coarse synthesis after 48 minutes on the
+shared machine.
 
 Coverage
 --------

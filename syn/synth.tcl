@@ -81,6 +81,20 @@ if {$hier} {
   flatten
   opt_clean
   merge_copies $top
+
+  # Name each remaining module after its source module
+  set count [dict create]
+  foreach module [split [string trim [tee -q -s result.string select -list-mod *]] "\n"] {
+    set cut [string first "\$" $module]
+    if {$cut < 0} {
+      continue
+    }
+    set base [string range $module 0 [expr {$cut - 1}]]
+    dict incr count $base
+    set name "${base}_[dict get $count $base]"
+    yosys rename $module $name
+    chtype -map $module $name
+  }
   tee -q -o $out/modules.txt select -list-mod *
 }
 
@@ -109,14 +123,8 @@ if {$too_big} {
   error "synth: a memory over 4,096 bits is not mapped to a macro"
 }
 
-# Map to the slow-corner cells
-synth -top $top -run fine: -noabc
-opt -purge
-
-# Name each register cell after its register, for the path reports
-yosys rename -wire t:*DFF*
-dfflibmap -liberty $dff_lib -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
-opt
+# Map to the slow-corner cells, one module at a time when the unit keeps
+# its hierarchy, so that only one module is ever held as single gates
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
@@ -125,9 +133,28 @@ set abc_args [list -constr $out/abc.constr -D 2500]
 foreach lib $libs {
   lappend abc_args -liberty $lib
 }
-abc {*}$abc_args -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
-setundef -zero
-opt_clean -purge
+set dont_use [list -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*]
+if {$hier} {
+  set parts [split [string trim [tee -q -s result.string select -list-mod A:keep_hierarchy]] "\n"]
+} else {
+  set parts [list $top]
+}
+foreach part $parts {
+  puts "synth: mapping $part"
+  opt -fast -full $part
+  memory_map $part
+  opt -full $part
+  techmap $part
+  opt -fast $part
+  opt -purge $part
+  # Name each register cell after its register, for the path reports
+  yosys rename -wire $part/t:*DFF*
+  dfflibmap -liberty $dff_lib {*}$dont_use $part
+  opt $part
+  abc {*}$abc_args {*}$dont_use $part
+  setundef -zero $part
+  opt_clean -purge $part
+}
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 
