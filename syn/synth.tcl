@@ -15,8 +15,88 @@ foreach lib $macros {
   read_liberty -lib $lib
   lappend blackboxes --blackboxed-module [file rootname [file tail $lib]]
 }
-read_slang -F rtl/zm.f --top $top {*}$blackboxes {*}$::env(ZM_PARAMS)
+set hier [expr {[info exists ::env(ZM_HIER)] && $::env(ZM_HIER) ne ""}]
+if {$hier} {
+  read_slang -F rtl/zm.f --keep-hierarchy --top $top {*}$blackboxes {*}$::env(ZM_PARAMS)
+} else {
+  read_slang -F rtl/zm.f --top $top {*}$blackboxes {*}$::env(ZM_PARAMS)
+}
 hierarchy -check -top $top
+
+# Number the private names that rename -enumerate leaves (memories) by their
+# first use, so that two copies of one module dump the same text
+proc canonical {text} {
+  set out ""
+  set last 0
+  set ids [dict create]
+  foreach pair [regexp -all -inline -indices {\$[0-9]+} $text] {
+    lassign $pair from to
+    set token [string range $text $from $to]
+    if {![dict exists $ids $token]} {
+      dict set ids $token "\$[dict size $ids]"
+    }
+    append out [string range $text $last [expr {$from - 1}]] [dict get $ids $token]
+    set last [expr {$to + 1}]
+  }
+  append out [string range $text $last end]
+  return $out
+}
+
+# Merge identical copies of a module, deepest first, until none is left
+proc merge_copies {top} {
+  yosys rename -enumerate
+  set merged 1
+  while {$merged} {
+    set merged 0
+    set seen [dict create]
+    foreach module [split [string trim [tee -q -s result.string select -list-mod *]] "\n"] {
+      set cut [string first "\$" $module]
+      if {$cut < 0} {
+        continue
+      }
+      yosys cd $module
+      set text [tee -q -s result.string dump]
+      yosys cd ..
+      set key [string range $module 0 [expr {$cut - 1}]]
+      set text [regsub -all -line {^ *attribute \\module .*$} $text ""]
+      append key [canonical [regsub -line {^module .*$} $text ""]]
+      if {[dict exists $seen $key]} {
+        chtype -map $module [dict get $seen $key]
+        set merged 1
+      } else {
+        dict set seen $key $module
+      }
+    }
+    hierarchy -top $top
+  }
+}
+
+# Keep the unit's own modules and fold the shared leaves into them, so
+# that constant operands (twiddles, table phases) still fold
+if {$hier} {
+  setattr -mod -set keep_hierarchy 1 *
+  foreach leaf $::env(ZM_HIER) {
+    setattr -mod -unset keep_hierarchy "$leaf\$*"
+  }
+  flatten
+  opt_clean
+  merge_copies $top
+
+  # Name each remaining module after its source module
+  set count [dict create]
+  foreach module [split [string trim [tee -q -s result.string select -list-mod *]] "\n"] {
+    set cut [string first "\$" $module]
+    if {$cut < 0} {
+      continue
+    }
+    set base [string range $module 0 [expr {$cut - 1}]]
+    dict incr count $base
+    set name "${base}_[dict get $count $base]"
+    yosys rename $module $name
+    chtype -map $module $name
+  }
+  tee -q -o $out/modules.txt select -list-mod *
+}
 
 # Coarse synthesis, each distinct module once
 synth -top $top -run :fine -noabc
@@ -43,14 +123,8 @@ if {$too_big} {
   error "synth: a memory over 4,096 bits is not mapped to a macro"
 }
 
-# Map to the slow-corner cells
-synth -top $top -run fine: -noabc
-opt -purge
-
-# Name each register cell after its register, for the path reports
-yosys rename -wire t:*DFF*
-dfflibmap -liberty $dff_lib -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
-opt
+# Map to the slow-corner cells, one module at a time when the unit keeps
+# its hierarchy, so that only one module is ever held as single gates
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
@@ -59,9 +133,28 @@ set abc_args [list -constr $out/abc.constr -D 2500]
 foreach lib $libs {
   lappend abc_args -liberty $lib
 }
-abc {*}$abc_args -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
-setundef -zero
-opt_clean -purge
+set dont_use [list -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*]
+if {$hier} {
+  set parts [split [string trim [tee -q -s result.string select -list-mod A:keep_hierarchy]] "\n"]
+} else {
+  set parts [list $top]
+}
+foreach part $parts {
+  puts "synth: mapping $part"
+  opt -fast -full $part
+  memory_map $part
+  opt -full $part
+  techmap $part
+  opt -fast $part
+  opt -purge $part
+  # Name each register cell after its register, for the path reports
+  yosys rename -wire $part/t:*DFF*
+  dfflibmap -liberty $dff_lib {*}$dont_use $part
+  opt $part
+  abc {*}$abc_args {*}$dont_use $part
+  setundef -zero $part
+  opt_clean -purge $part
+}
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 
@@ -77,6 +170,8 @@ tee -q -o $out/area.txt stat -hierarchy {*}$stat_args
 if {$keep ne ""} {
   setattr -mod -set keep_hierarchy 1 {*}$keep
 }
-flatten
+if {!$hier} {
+  flatten
+}
 opt_clean -purge
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
