@@ -97,14 +97,21 @@ otherwise, by the test or make target named beside it.
 | cdeq against a float overlap-save, input at -18 dBFS | 52.1, 49.5 and 46.1 dB SNR at P = 4, 8 and 16 | `test_cdeq[*-overlap_save]` |
 | cpr with 26 forced phase steps, including symbol 16,330 and the next training | 0 uncorrected symbols | `test_cpr_main[slips_corrected]` |
 | cpr through test-phase counts 32, 16, 32, 16, 32 and both formats | 0 symbol errors | `test_cpr_main[commit_count_and_format]` |
-| timing pull-in from -200 / +200 ppm with the frequency aid | lock by block 101 / 103 at P=4, 100 / 101 at P=8, 98 / 98 at P=16, 135 / 129 at P=64, no slip | `test_tr_unit::test_tr_pull_in` |
-| timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block (P=16) | no slip, largest offset after lock 1.69 samples | `test_tr_unit::test_tr_ramp` |
+| timing pull-in from -200 / +200 ppm with the frequency aid | lock by block 100 / 100 at P=4, 98 / 98 at P=8, 98 / 98 at P=16, 123 / 120 at P=64, no slip, largest interpolator offset 0.81 samples | `test_tr_unit::test_tr_pull_in`, `test_tr_recentering` |
+| timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block | no slip, largest offset after lock 1.52 samples at P=8 and 1.90 at P=16 | `test_tr_unit::test_tr_ramp[8]`, `[16]` |
+| sender clock 100 ppm beyond the synthesizer range (P=16) | a slip every 38 to 40 blocks against 39.1 expected, timing phase held | `test_tr_unit::test_tr_forced_slip` |
+| interpolator slip at the top level, sender at 230 ppm | one slip counted, flagged at tr and tagged at mimo, restart from LOCKED with cause SLIP, relock 1.65 superframes after the clock returns to 190 ppm, 0 bit errors | `test_top_directed[InterpolatorSlipOnBlockBoundary]` |
+| carrier offset of -0.24 Rs, the edge of the coarse estimator's range | locked, every boundary bit-exact | `test_top_directed[FrequencyEdgeDown]` |
 | fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102, 1103 | locked (1102 after 2.79 superframes), every unit boundary bit-exact, 0 bit errors, output SNR 17.67 / 17.69, 18.78 / 18.77 and 18.41 / 18.17 dB against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the float receiver | `test_top_acquire` |
 | fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1603 | locked, every unit boundary bit-exact, bit errors within the white-noise bound, output SNR 18.42 / 18.57 and 18.54 / 18.48 dB against 19.12 / 19.20 and 19.18 / 19.04 dB | `test_top_acquire` |
 | token on the same beat at every unit, three commits with gaps | passes with the bound checker `zm_token_chk` | `test_top_token` |
 | blind acquisition from reset, QPSK at 20 dB | locked after 2.03 superframes, output SNR 19.39 / 19.29 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
 | blind acquisition, 16QAM at 22 dB | output SNR 21.09 / 21.02 dB, 0 bit errors | `test_top_blind[Blind16qam]` |
 | both outputs on one source at the start | SINGULAR, re-seed and lock after 3.17 superframes without a host write | `test_top_blind[SingularRecovered]` |
+| zm_adapt against its chain model on every clock while it adapts | bit-exact: 8,751 tap, 8,751 tracker and 8,746 rotation loads (BlindQpsk), 10,831 / 10,831 / 10,826 (Blind16qam), 10,848 / 10,848 / 10,845 with the re-seed (SingularRecovered), 12,927 / 12,926 / 12,921 with the Y row shift (YOutputLate) | `test_top_blind` |
+| 16QAM data windows against the frame threshold (0.75) | 0.52 at most on any pair, 1.00 on the training | `test_top_acquire[Acquire16qam1602]` records replayed through the sync model |
+| zm_foe fine loop with the pilot-difference frequency aid, no trainings | lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256 (P=64) | `test_foe_unit[aid_pulls_in_without_trainings]`, `test_foe_aid` |
+| fixed-tap smoke test on the small build (P=4, 300 ps/nm) | lock after 2.86 superframes, every boundary bit-exact, 0 bit errors | `test_top_smoke[small]` |
 | float receiver on the accuracy channel, blind (seed 8101) | 17.04 / 17.05 dB output SNR, BER 8.1e-4 | `test_channel::test_float_receiver_accuracy_channel` |
 | directed reconfiguration cases (training, unlocked, rebase, in-flight rebase, too close, second commit, cancel, CD bank refusal, phase count under 16QAM, format change on its programmed beat) | all 10 pass | `test_top_reconfig` |
 | gaps in `adc_valid` in the training, a pilot block and across a commit; a format change under traffic; reset in mid-traffic with an APB access in the first clock after it | pass | `test_top_traffic` |
@@ -118,10 +125,11 @@ otherwise, by the test or make target named beside it.
 | raw and symbol capture, host, LOS, LOL, slip and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps; a half-turn phase step triggers a symbol record with cause SLIP that holds the step | `test_top_mon` |
 | training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 21 errors in 2,048 training bits (1.03e-2) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
 | 50 random commits at 22 dB after blind acquisition (format 19, CD bank 25, taps 18, step sizes 27, TR gains 29, FOE gains 25, test phases 19) | every commit on its programmed symbol with the token on beat 0 at every unit, no loss of lock, 2 symbol errors in the 16QAM traffic away from every switch (expected failure, see known issues) | `make targets` (`test_top_reconfig[RandomCommits]`) |
-| synthesis at the slow corner, 2.5 ns, before placement | zm_ctl 6,786 cells, +1,238 ps; zm_demap 109,675 cells, +746 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth` |
+| synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator); zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
+| synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps; zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.1 % of lines (4,453 of 4,494), 98.7 % of branches (5,168 of 5,237), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
-| simulation speed of the whole P=8 bench | 914 beats per process second (1,086 without the boundary probes, 1,966 for the simulator alone) | `make speed` |
+| simulation speed of the whole P=8 bench, quiet machine | 1,052 beats per process second (1,134 without the boundary probes, 2,109 for the simulator alone) | `make speed` |
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
 | P=64 top-level Verilator build | 51 minutes wall on a loaded 8-core machine, 3,094 s CPU, peak 4.4 GB | `make test-p64-top` |
 
@@ -153,32 +161,38 @@ feature not yet built, with its reason.
   zero-error target at 22 dB is marginal. The CMA and RDE step shifts have
   no effect in LOCKED, so for them only the token and `ACT_MU` are
   checked.
-- The chain model of zm_adapt does not apply the update rules (they are
-  checked at the unit level in `test_adapt_update_rules`), so no
-  top-level test compares zm_adapt's tap loads with a model while it
-  adapts.
-- `test_top_acquire[Acquire16qam1602]` is an expected failure: a window
-  of 16QAM data passes the frame detection threshold on the crossed pair
-  YX (0.52 against 1.00 on the training), and the frame it finds holds no
-  training. A rule that drops a frame whose first training check fails
-  removed the false lock, but it stopped the model chain test from
-  locking and was taken out again.
+- The top-level runs never use tap centering (CSHIFT stays 0), blocks
+  longer than one beat or leakage, so the chain model of zm_adapt checks
+  these only through the unit-level rules (`test_adapt_update_rules`).
+  The zm_adapt replay adds 1.5 to 6 minutes to each blind test.
+- `test_top_acquire[Acquire16qam1602]` is an expected failure. It locks
+  on the training after 2.79 superframes, but its output SNR (17.9 / 18.0
+  dB) is about 1.2 dB below the float receiver's (19.1 dB), so its BER
+  (1.6e-4 to 2.0e-4) is above the white-noise bound of the test
+  (1.1e-4). No 16QAM data window reaches the 0.75 frame threshold (0.52
+  at most), so the false frame detection seen with the former 0.5
+  threshold no longer occurs.
 - In 16QAM at 20 dB the acquisition tests bound the bit errors by the
   white-noise count at the float receiver's SNR rather than requiring
   zero, because a few symbol errors per superframe are expected from noise
   alone there. QPSK cases require zero bit errors.
 - With fixed taps, QPSK seeds 1101 and 1103 come out 1.0 to 1.6 dB below
   the float model at 20 dB, and 16QAM seeds 1601 and 1603 about 0.6 dB.
-- Directed expected failures (`test_top_directed`):
-  FrequencyEdgeUp, FrequencyEdgeDown and FrequencySignChange lose lock at
-  +/-0.24 Rs, because the timing loop swings the synthesizer to +178 ppm
-  on a 0 ppm channel during acquisition and the pilot EVM after lock (23 %)
-  is above the loss-of-lock limit. QuarterTurnSlips fails because the Y
-  pilot of block 0 lies in the transition of the step placed on it, so the
-  step at block 1 adds a second quarter turn and cpr flags a half turn
-  (restart SLIP). InterpolatorSlipOnBlockBoundary fails because at 300 ppm
-  cpr flags an uncorrectable slip before the interpolator slips, and CAUSE
-  then reads FRAME, not SLIP.
+- Directed expected failures (`test_top_directed`): FrequencyEdgeUp and
+  FrequencySignChange lock at +0.24 Rs after 2.79 superframes, then
+  restart with cause EVM about 1.25 superframes later, with the timing
+  loop settled (synthesizer within 10 ppm). The cause is not yet found;
+  -0.24 Rs passes. QuarterTurnSlips (50 degree steps, as in the cpr unit
+  test) holds lock and counts the slips (9 for 5 steps) without an
+  uncorrectable slip, but at the top level the phase search turns
+  gradually across its window, so no slip candidate is seen at the step
+  and up to 81 symbols of a superframe leave rotated. This follows the
+  candidate rule of the cpr specification, which must change to pass.
+- The interpolator slip of `test_top_directed[InterpolatorSlipOnBlockBoundary]`
+  lands on the first beat of a timing block (512 samples), but its place
+  in the frame is not chosen by the test. After the timing aid hands
+  over, the synthesizer word can swing by several tens of ppm for about
+  40 blocks while the recentering term takes over the phase preset.
 - On an all-zero or saturated input the first restart is SLIP, not LOS,
   because cpr flags an uncorrectable slip about 110 clocks in, while LOS
   is decided once per ingress statistics period (1,024 beats at P=8). The
@@ -192,18 +206,26 @@ feature not yet built, with its reason.
 - At P=8 the CMA state takes about 1,780 beats because the timing aid
   measures 32 blocks before the PI loop starts, and the frame search can
   then wait a whole superframe for the next training.
-- `test_top_smoke[mid]` (P=16, seed 6416) is an expected failure: no lock
-  within four superframes, with the fine frequency loop slow to lock.
-- `test_top_smoke_p64` builds (51 minutes) and runs but does not lock
-  within four superframes (STATUS 0x1184, the sequencer stays in FOE), so
-  the boundary checks have not run at P=64. That run predates the foe
-  polarization alignment and used a build without the recorder. It runs
-  from `make test-p64-top`, outside CI, because of its build time.
-- The whole bench runs at 914 beats per process second at P=8, against a
-  budget of 2,000 (`test_top_speed[SpeedFull]`, expected failure). The
-  simulator with its recorder takes about 70 % of it and the channel
-  model about 15 %. A top-level test spends most of its time replaying the
-  unit models against the records afterwards (cpr and sync the largest).
+- `test_top_smoke[mid]` (P=16, seed 6416) is an expected failure: it
+  locks after 2.79 superframes (0.25 in FOE), but the cpr pilots run at
+  20 to 30 % RMS error against the 18.75 % pilot-EVM limit, so a loss of
+  lock follows about 250 clocks after LOCKED and no two whole superframes
+  are checked. The sync training-check model also differs from the RTL
+  at the first check after the rebase in that run (clock 4,233: model
+  pass, RTL miss).
+- `test_top_smoke_p64` has not run since the foe frequency aid went in:
+  the P=64 top level takes 51 minutes to build on a quiet machine and
+  over an hour on a loaded one. Its last run, before the aid and the
+  polarization alignment, stayed in FOE (STATUS 0x1184). It runs from
+  `make test-p64-top`, outside CI, because of its build time.
+- When the SNR is too low for the foe lock count to fill, the frequency
+  aid stays on and the frequency word jitters by about 1e-4 Rs at P=16.
+- The whole bench runs at 1,052 beats per process second at P=8 on a
+  quiet machine, against a budget of 2,000 (`test_top_speed[SpeedFull]`,
+  expected failure). The simulator alone reaches 2,109; the ADC driver,
+  the channel and the bench streams take the rest. A top-level test
+  spends most of its time replaying the unit models against the records
+  afterwards (cdeq, sync, cpr and mimo the largest).
 - The recorder samples on the falling edge, so an input changed in the
   first half of a clock (the asynchronous reset in
   `test_top_traffic[ResetMidTraffic]`) shows in that clock's record.
@@ -220,23 +242,38 @@ feature not yet built, with its reason.
   its 10-clock budget. The 64-beat regressor history is flops (138 kbit at
   P=64), because it needs a write and a read every clock and the RAM
   wrapper has one port.
-- `make synth` has results for zm_ctl, zm_demap and zm_mon on the main
-  build and zm_ctl at P=64 only; the other runs did not finish on a shared
-  machine (zm_cpr at P=8 ran out of memory at about 17 GB). The whole main
-  build does not finish coarse synthesis within 48 minutes, so synthesis
-  runs unit by unit. `make pnr` and the gate-level check from X are not
+- `make synth` has results for zm_ctl, zm_demap, zm_mon, zm_foe and
+  zm_cdeq on the main build, zm_mimo's area, and zm_ctl at P=64. The
+  others did not finish on a shared machine: zm_ingress (ABC mapping
+  unfinished after 95 minutes), zm_tr and zm_sync (stopped before ABC),
+  zm_adapt (stopped in the `share` pass), zm_cpr (flat it ran out of
+  memory at about 17 GB, and hierarchical its window module alone went
+  past 7 GB), and zm_mimo's timing (OpenSTA on its 3.0 million-cell
+  netlist went past 7 GB). No failing path is known in the units
+  synthesized, so nothing was pipelined from a synthesis result. The
+  whole main build does not finish coarse synthesis within 48 minutes,
+  so synthesis runs unit by unit. zm_mimo at 3.0 million cells for P=8
+  (313,165 per lane) is out of proportion and has not been restructured. `make pnr` and the gate-level check from X are not
   built. Paths at risk, by reading: the cpr slicer stage, the mimo sum
   tree, the adapt stages above, the foe polarization-alignment compare,
   and the zm_mon 56-bit add and the 128:1 capture read mux at P=64.
-- The zm_sync correlator is direct form, about 40,000 adders of up to 17
-  bits at P=64, and the Y row shift corrects offsets of one or two symbols
-  only. zm_demap is 110,000 cells at P=8, large for its job.
+- The zm_sync correlation sums are direct form, 32,256 adders of 13 to
+  17 bits at P=64 (33,156 with the window energies, which now come from
+  running sums), because the references come from run-time seed
+  registers. A two-stage search would cut this by about eight, but it
+  changes the detection rule. The Y row shift corrects offsets of one or
+  two symbols only.
 - Mutants: common, ctl, cdeq, tr, mimo, adapt, ingress, demap and mon run
-  in CI. foe, sync and cpr stay out: rows 09 and 25 (foe) and 13 (sync)
-  survive and are equivalent by reasoning but not proved, and row 28
-  (cpr) changes only outputs that the cpr specification leaves undefined
-  at a clear. Both waivers are used (rows 08 and 11, each proved
-  equivalent with eqy).
+  in CI. foe, sync and cpr stay out. Rows 09 and 25 (foe) are proved
+  equivalent with eqy (`dv/mutants/run.py --equiv --ids 09 25`, 20 and
+  24 minutes), but both waivers are already used (rows 08 and 11, each
+  proved equivalent with eqy), so they count as survivors. Row 13 (sync)
+  is equivalent by reasoning (the flushed symbol only enters window
+  places that no candidate reads before the warm-up ends), and an SBY
+  miter at P=4 timed out before its prover started. Row 28 (cpr) changes
+  only outputs that the cpr specification leaves undefined at a clear.
+  Rows 18 (tr) and 29 (demap) apply their fault to lines that were
+  rewritten since the draw.
 - The token-order proof covers a model of the chain (the real
   `zm_commit_stage` with each unit's stated latency), not the unit RTL;
   the bound checker `zm_token_chk` checks the same property on the real
