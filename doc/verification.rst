@@ -330,7 +330,7 @@ Row  Unit    Result                      Killed by                              
 03   ingress killed                      ``test_ingress_residuals``                            143 s
 06   cpr     killed                      ``test_cpr_main``
 08   tr      equivalent (eqy), waived
-09   foe     survived, equivalent
+09   foe     equivalent (eqy), survived
 10   cpr     killed                      ``test_cpr_main``
 11   ingress equivalent (eqy), waived
 12   sync    killed                      ``test_sync_unit``
@@ -344,7 +344,7 @@ Row  Unit    Result                      Killed by                              
 22   mimo    killed                      ``test_mimo_unit[main]``
 23   cdeq    killed                      ``test_cdeq[8-identity]``
 24   mimo    killed                      ``test_mimo_unit[main]``
-25   foe     survived, equivalent
+25   foe     equivalent (eqy), survived
 26   cpr     killed                      ``test_cpr_main``
 27   foe     killed                      ``test_foe_atan``
 28   cpr     survived, undefined outputs
@@ -390,6 +390,9 @@ does at its ports:
   estimator to ones on a clear instead of zeros. Both pipes are cleared
   together and shift in step, and an estimate is evaluated only where both
   are set, so the ones of one pipe always meet the zeros of the other.
+  eqy proves each of them equivalent to the design with the two pipes left
+  unmatched and proved together by induction (``dv/mutants/equiv/09.eqy``
+  in 1,202 s, ``25.eqy`` in 1,454 s).
 * Row 13 clears the last correlator symbol of zm_sync to ones instead of
   zeros. That symbol only enters the differential of lane 0 of the first
   beat after a clear, and the correlator discards the first
@@ -401,20 +404,25 @@ does at its ports:
   inside the unit at a clear undefined, so no check of the specified
   behaviour can fail.
 
-Rows 08 and 11 are waived, which is the limit of two. Rows 09, 13 and 25
-were shown equivalent by reasoning only, and row 28 changes only
-undefined outputs. No test can kill them, and no waiver is left, so foe,
+Rows 08 and 11 are waived, which is the limit of two. Rows 09 and 25 are
+proved equivalent but cannot be waived, row 13 was shown equivalent by
+reasoning only (an SBY miter of zm_sync at P = 4 timed out while it
+converted the design), and row 28 changes only undefined outputs. No test can kill them, and no waiver is left, so foe,
 sync and cpr stay out of CI. ingress, demap and mon join cdeq, tr, mimo,
 adapt, ``common`` and ``ctl``.
 You prove the waived rows again with ``dv/mutants/run.py --equiv``, which
-runs eqy with ``--jobs`` make jobs.
+runs eqy with ``--jobs`` make jobs, and any row with an eqy file with
+``--equiv --ids``.
 
 run.py never runs a row whose old text has left its line. It reports the
 row as ``moved to N``, as ``moved, K candidates`` when the text is on
 several lines, or as ``line gone``, and fails, so that the table is
-brought up to date first. Rows 02 and 07 (ctl) and 12 (sync) have moved
-with edits of their files since the table was drawn, and the table names
-their new lines. The text of row 07 occurs on many lines of
+brought up to date first. Rows 02 and 07 (ctl), 08 and 20 (tr), and 12
+and 13 (sync) have moved with edits of their files since the table was
+drawn, and the table names their new lines. The lines of rows 18 (tr)
+and 29 (demap) were rewritten, and each row now applies the same fault
+(the recentering term dropped from the word sum, the sign bit of the
+scale set) to the rewritten line. The text of row 07 occurs on many lines of
 ``zm_ctl_regs.v``, so its line was found by its register (SH_FORMAT).
 
 Synthesis and timing
