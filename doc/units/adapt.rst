@@ -372,6 +372,16 @@ serves the decision error. Each beat carries its own values through the
 pipeline, so a commit switches every loop on the token beat. After reset
 the values are ``ZM_RST_MU`` and ``ZM_RST_FORMAT``.
 
+The reset DD shift is 6. In tracking, the FIR follows a rotation of the
+polarization on the receiver side of the DGD mainly through the decision
+error, because the CMA error of 16QAM gives the tracker and rotation loops
+a weak and noisy gradient. The regressors arrive at half the unit power
+(the ingress AGC target), and the decision loop is closed over 46 clocks at
+P = 8, so a larger shift leaves too much crosstalk at 1 Mrad/s and a
+smaller one is close to the stability limit of that delay. With a shift of
+10 the pilot EVM of the SOP channels of the test plan rises above the
+loss-of-lock limit within a superframe of lock.
+
 Suspension
 ~~~~~~~~~~
 
