@@ -271,35 +271,24 @@ the lanes and beats of the block.
 Tracker update
 ~~~~~~~~~~~~~~
 
-The tracker and the rotation matrix must stay unitary. The FIR sets the
-gain of the output, and the tracker and rotation loops only turn the
-polarization, so each loop keeps the skew-Hermitian part of its CMA
-gradient and adds a term that pulls each row of its matrix back to unit
-norm. A free gain in either matrix would otherwise be shared with the FIR
-and drift without bound, because the CMA radius and the decision levels
-ask for slightly different gains under noise.
-
 On every valid mimo output beat in a tracker mode (S is CMA to LOCKED in
-the clock of the beat), per lane k, with the output symbols x and y:
+the clock of the beat), per lane k, with the
+output symbols x and y and the CMA dq values of both polarizations
+(the dq of the Blind error section with the CMA radius R, whatever the
+mode):
 
 ::
 
-   pw_x = xi^2 + xq^2,  pw_y = yi^2 + yq^2    (1.0 = 2^20)
-   v    = floor((pw_y - pw_x) / 64)           (dq_x - dq_y before saturation, 1.0 = 16384)
-   Y01  = sat16(rnd_7(x conj(y))), on I and Q (1.0 = 2^13)
-   k    = sat17(floor((sum over k of floor(v Y01 / 2^13)) / 2^a)), on I and Q
-   e_i  = sat16(floor((2^28 - |m_i0|^2 - |m_i1|^2) / 2^14)), i = 0, 1
-   K    = [e_0, k; -conj(k), e_1]
-   X    = K * M                               (2x2 complex matrix product, exact)
-   m_ij acc = sat24(m_ij acc + rnd_s(X_ij)),  s = MU_TRK + 7
+   Y00 = sat16(rnd_7(xi^2 + xq^2)),  Y11 = the same for y
+   Y01 = sat16(rnd_7(x conj(y))),  Y10 = sat16(rnd_7(y conj(x))), on I and Q (1.0 = 2^13)
+   Z0j = dq_x * Y0j,  Z1j = dq_y * Y1j
+   A[i][j] = sat16(floor((sum over k of floor(Z_ij(k) / 2^13)) / 2^a))
+   X = A * M                                  (2x2 complex matrix product, exact)
+   m_ij acc = sat24(m_ij acc + rnd_s(X_ij)),  s = MU_TRK + 6
 
-With the CMA gradient ``A = e y^H`` of the output errors, ``k`` is
-``A01 - conj(A10)``, twice the off-diagonal of the skew-Hermitian part of A
-(the diagonal of A is real and is left out). ``k * M`` stands for
-``e y_fir^H``, using ``M^H`` as the inverse of the tracker, and the extra
-shift halves K. The M of the product is the working matrix of the clock in
-the timing table, and ``e_i`` comes from the working matrix of three clocks
-before.
+A is ``e y^H`` averaged over the lanes, with 1.0 = 16384, and ``A * M``
+stands for ``e y_fir^H``, using ``M^H`` as the inverse of the tracker. The
+M of the product is the working matrix of the clock in the timing table.
 
 Rotation update
 ~~~~~~~~~~~~~~~
@@ -315,20 +304,13 @@ the same beat:
    Re Q[i][j] = sat16(floor(Re N[j][i] / 2^12))
    Im Q[i][j] = sat16(-floor(Im N[j][i] / 2^12))
    T       = sat16(floor(Q S / 2^14))
-   k       = t01 - conj(t10),  d = Im t00 - Im t11      (exact, 17 bits)
-   e_i     = sat16(floor((2^28 - |r_i0|^2 - |r_i1|^2) / 2^14)), i = 0, 1
-   K       = [e_0 + j d, k; -conj(k), e_1 - j d]
-   X       = K * Rm                            (Rm the working rotation matrix)
-   r_ij acc = sat24(r_ij acc + rnd_s(X_ij)),   s = MU_TRK + 7
+   X       = T * Rm                            (Rm the working rotation matrix)
+   r_ij acc = sat24(r_ij acc + rnd_s(X_ij)),   s = MU_TRK + 6
 
 G is the 2x2 response ``g_f`` of the singularity detector (1.0 = 4096),
 and Q approximates ``(M G)^H`` (the imaginary part is negated, so Q is
 the conjugate transpose of N), which carries the error back through the
 tracker and the flat part of the FIR. Q is recomputed every clock from the M and G of two clocks before.
-K is twice the traceless skew-Hermitian part of T, so the step turns the
-polarization and leaves the gain and the common phase of the rotation
-matrix alone, and ``e_i`` comes from the working rotation matrix of three
-clocks before the one that Rm is read in.
 
 Tap centering
 ~~~~~~~~~~~~~
@@ -431,17 +413,16 @@ taps in use at the mimo FIR stage        clock t + 15     clock t + 16
 ======================================== ================
 Tracker and rotation step                Clock (beat on ``mi_*`` in t)
 ======================================== ================
-M read for ``K * M``                     t + 6
+M read for ``A * M``                     t + 6
 tracker accumulators written             end of t + 8
 ``ad_trk_load``                          t + 9
 tracker matrix in use in zm_mimo         t + 10
 S registered                             end of t + 8
 Q read for ``Q S``                       t + 9
-K registered                             end of t + 11
-Rm read for ``K * Rm``                   t + 12
-rotation accumulators written            end of t + 14
-``ad_rot_load``                          t + 15
-rotation matrix in use in zm_mimo        t + 16
+Rm read for ``T * Rm``                   t + 11
+rotation accumulators written            end of t + 13
+``ad_rot_load``                          t + 14
+rotation matrix in use in zm_mimo        t + 15
 ======================================== ================
 
 A loop write in a suspended clock is dropped, and so is its load strobe.
@@ -457,7 +438,7 @@ set loaded in clock t is in use from clock t + 1.
 Loop                                                Clocks Source
 =================================================== ====== ================================================
 tracker, every P                                    10     load at 9, ``test_adapt_bringup`` (loop_latencies)
-rotation, every P                                   16     load at 15, ``test_adapt_bringup`` (loop_latencies)
+rotation, every P                                   15     load at 14, ``test_adapt_bringup`` (loop_latencies)
 FIR with the blind error, every P                   15     load at 14, ``test_adapt_bringup`` (loop_latencies)
 FIR with the decision error, P = 8, no gaps         46     16 from ``cp_pre`` (load at 15, same test) plus 30
 =================================================== ====== ================================================

@@ -290,10 +290,10 @@ completely, so this lag costs about 0.17 dB at 18 dB.
 
 The rotation stage undoes rotation on the receiver side of the DGD. From
 the load of its matrix to the output, mimo takes 1 + 18 + D = 21 clocks
-(P = 64), and with the 15 clocks from the output beat to the load of the
-rotation update in zm_adapt the loop delay is 36 clocks, or 0.09 rad at
-1 Mrad/s. The residual crosstalk after a 0.25-symbol DGD is about
-0.19 sin^2(0.09) = 1.5e-3, which costs about 0.4 dB at 18 dB. The remaining lag of the FIR itself then only follows
+(P = 64), and with the same nine clocks for the update the loop delay is
+30 clocks, or 0.075 rad at 1 Mrad/s. The residual crosstalk after a
+0.25-symbol DGD is about 0.19 sin^2(0.075) = 1.1e-3, which costs about
+0.28 dB at 18 dB. The remaining lag of the FIR itself then only follows
 the DGD, which changes slowly. A loop with an integral path has no steady
 lag at a constant rotation rate, so these figures are upper bounds for the
 update algorithm. At P = 8 both lags are eight times smaller.

@@ -1,8 +1,6 @@
 +incdir+../include
 zm_adapt_det.v
 zm_adapt_matmul.v
-zm_adapt_skew.v
-zm_adapt_norm.v
 zm_adapt_blind.v
 zm_adapt_dd.v
 zm_adapt_back.v

@@ -88,7 +88,7 @@ module zm_adapt #(
   localparam DD_ERR_LAT = 6;
   localparam BACK_LAT = 3;
   localparam TRK_STEP_LAT = 8;
-  localparam ROT_STEP_LAT = 14;
+  localparam ROT_STEP_LAT = 13;
   localparam CENTRE_REG_LAT = 12 + BLIND_ERR_LAT;
 
   localparam YSHIFT_W = ZM_AD_STATUS_YSHIFT_W;
@@ -291,8 +291,8 @@ module zm_adapt #(
   wire [LANES_W-1:0] ad_bl_cy_re;
   wire [LANES_W-1:0] ad_bl_cy_im;
   wire ad_bl_grad_valid;
-  wire [16:0] ad_bl_grad_re;
-  wire [16:0] ad_bl_grad_im;
+  wire [4*16-1:0] ad_bl_grad_re;
+  wire [4*16-1:0] ad_bl_grad_im;
 
   zm_adapt_blind #(
       .NADAPT(NADAPT)
@@ -375,29 +375,19 @@ module zm_adapt #(
       .dl_out(ad_rot_mu)
   );
 
-  // tracker step (K + E) M
+  // tracker step A M
   wire [4*MM_W-1:0] ad_trk_step_re;
   wire [4*MM_W-1:0] ad_trk_step_im;
-  wire [2*16-1:0] ad_trk_norm;
   reg [1:0] ad_trk_step_valid_q;
 
-  zm_adapt_norm u_trk_norm (
+  zm_adapt_matmul u_trk_step (
       .clk    (clk),
-      .nm_b_re(ad_trk_re),
-      .nm_b_im(ad_trk_im),
-      .nm_e   (ad_trk_norm)
-  );
-
-  zm_adapt_skew u_trk_step (
-      .clk    (clk),
-      .sk_k_re(ad_bl_grad_re),
-      .sk_k_im(ad_bl_grad_im),
-      .sk_d   (17'd0),
-      .sk_e   (ad_trk_norm),
-      .sk_b_re(ad_trk_re),
-      .sk_b_im(ad_trk_im),
-      .sk_p_re(ad_trk_step_re),
-      .sk_p_im(ad_trk_step_im)
+      .mm_a_re(ad_bl_grad_re),
+      .mm_a_im(ad_bl_grad_im),
+      .mm_b_re(ad_trk_re),
+      .mm_b_im(ad_trk_im),
+      .mm_p_re(ad_trk_step_re),
+      .mm_p_im(ad_trk_step_im)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -410,7 +400,7 @@ module zm_adapt #(
 
   wire ad_trk_we = ad_trk_step_valid_q[1] && ad_bl_side_trk[0] && ad_adapt_en && ad_trk_en &&
       !ad_suspended;
-  wire [4:0] ad_trk_shift = {1'b0, ad_bl_side_trk[ZM_MU_SHIFT_W:1]} + 5'd7;
+  wire [4:0] ad_trk_shift = {1'b0, ad_bl_side_trk[ZM_MU_SHIFT_W:1]} + 5'd6;
 
   // rotation step Q S Rm with Q = (M G)^H
   wire [4*MM_W-1:0] ad_mg_re;
@@ -486,7 +476,7 @@ module zm_adapt #(
   );
 
   wire ad_rot_we = ad_rot_step_valid && ad_adapt_en && ad_rot_en && !ad_suspended;
-  wire [4:0] ad_rot_shift = {1'b0, ad_rot_mu} + 5'd7;
+  wire [4:0] ad_rot_shift = {1'b0, ad_rot_mu} + 5'd6;
 
   // decision-directed error from the cpr beat before the hold
   wire ad_dd_err_valid;

@@ -24,9 +24,9 @@ module zm_adapt_blind #(
     output reg  [NADAPT*12-1:0] bl_cy_re,
     output reg  [NADAPT*12-1:0] bl_cy_im,
 
-    output wire        bl_grad_valid,
-    output wire [16:0] bl_grad_re,
-    output wire [16:0] bl_grad_im
+    output wire            bl_grad_valid,
+    output wire [4*16-1:0] bl_grad_re,
+    output wire [4*16-1:0] bl_grad_im
 );
 
   localparam SW = 12;
@@ -35,16 +35,14 @@ module zm_adapt_blind #(
   localparam D_W = PW_W + 2;
   localparam Q_W = 16;
   localparam EP_W = SW + Q_W;
-  localparam V_W = PW_W - 6 + 1;
-  localparam Z_W = V_W + Q_W;
+  localparam Z_W = 2 * Q_W;
   localparam ZS_W = Z_W - 13;
   localparam LANE_BITS = (NADAPT > 1) ? $clog2(NADAPT) : 0;
   localparam SUM_W = ZS_W + LANE_BITS + 1;
-  localparam K_W = 17;
   localparam TREE_LEVELS = (NADAPT > 1) ? $clog2(NADAPT) : 1;
   localparam TREE_LAT = (TREE_LEVELS + 1) / 2;
   localparam TREE_PAD = 2 - TREE_LAT;
-  localparam GRADS = 2;
+  localparam GRADS = 6;
 
   // radii and RDE decision levels, 1.0 = 2^20
   localparam signed [D_W-1:0] R_QPSK = 1048576;
@@ -92,21 +90,21 @@ module zm_adapt_blind #(
       reg signed [SW-1:0] xi_s1, xq_s1, yi_s1, yq_s1;
       reg signed [SW-1:0] xi_s2, xq_s2, yi_s2, yq_s2;
       reg signed [SW-1:0] xi_s3, xq_s3, yi_s3, yq_s3;
+      reg signed [PW_W-1:0] pw_x_s2, pw_y_s2;
       reg signed [D_W-1:0] dx_cma_s2, dx_in_s2, dx_mid_s2, dx_out_s2;
       reg signed [D_W-1:0] dy_cma_s2, dy_in_s2, dy_mid_s2, dy_out_s2;
       reg x_low_s2, x_high_s2, y_low_s2, y_high_s2;
       reg signed [PW_W-1:0] y01_re_s2, y01_im_s2;
-      reg signed [PW_W:0] pw_diff_s2;
       reg signed [Q_W-1:0] dqx_s3, dqy_s3;
       reg signed [Q_W-1:0] dcx_s3, dcy_s3;
-      reg signed [V_W-1:0] dv_s3;
-      reg signed [Q_W-1:0] y01_re_s3, y01_im_s3;
+      reg signed [Q_W-1:0] y00_s3, y11_s3, y01_re_s3, y01_im_s3, y10_im_s3;
       reg signed [EP_W-1:0] exr_s4, exi_s4, eyr_s4, eyi_s4;
       reg signed [EP_W-1:0] cxr_s4, cxi_s4, cyr_s4, cyi_s4;
-      reg signed  [Z_W-1:0] z_s4  [0:GRADS-1];
+      reg signed [Z_W-1:0] z_s4[0:GRADS-1];
 
       wire signed [D_W-1:0] dx_s2;
       wire signed [D_W-1:0] dy_s2;
+      wire signed [PW_W-1:0] y01_im_neg_s2;
 
       // squares and cross products
       always @(posedge clk) begin
@@ -126,6 +124,8 @@ module zm_adapt_blind #(
 
       // powers, radius distances and x conj(y)
       always @(posedge clk) begin
+        pw_x_s2 <= widen_sq(xii_s1) + widen_sq(xqq_s1);
+        pw_y_s2 <= widen_sq(yii_s1) + widen_sq(yqq_s1);
         dx_cma_s2 <= (bl_qam_s1 ? R_QAM : R_QPSK) - widen_d(xii_s1) - widen_d(xqq_s1);
         dx_in_s2 <= R_INNER - widen_d(xii_s1) - widen_d(xqq_s1);
         dx_mid_s2 <= R_MIDDLE - widen_d(xii_s1) - widen_d(xqq_s1);
@@ -140,15 +140,6 @@ module zm_adapt_blind #(
         y_high_s2 <= (T_HIGH - widen_d(yii_s1) - widen_d(yqq_s1)) > 0;
         y01_re_s2 <= widen_sq(c_ii_s1) + widen_sq(c_qq_s1);
         y01_im_s2 <= widen_sq(c_qi_s1) - widen_sq(c_iq_s1);
-        pw_diff_s2 <= (widen_diff(
-            yii_s1
-        ) - widen_diff(
-            xii_s1
-        )) + (widen_diff(
-            yqq_s1
-        ) - widen_diff(
-            xqq_s1
-        ));
         xi_s2 <= xi_s1;
         xq_s2 <= xq_s1;
         yi_s2 <= yi_s1;
@@ -158,22 +149,25 @@ module zm_adapt_blind #(
       // select the radius and scale the distances
       assign dx_s2 = !bl_rde_s2 ? dx_cma_s2 : x_low_s2 ? dx_in_s2 : x_high_s2 ? dx_mid_s2 : dx_out_s2;
       assign dy_s2 = !bl_rde_s2 ? dy_cma_s2 : y_low_s2 ? dy_in_s2 : y_high_s2 ? dy_mid_s2 : dy_out_s2;
+      assign y01_im_neg_s2 = -y01_im_s2;
 
       always @(posedge clk) begin
         dqx_s3 <= sat_d(dx_s2 >>> 6);
         dqy_s3 <= sat_d(dy_s2 >>> 6);
         dcx_s3 <= sat_d(dx_cma_s2 >>> 6);
         dcy_s3 <= sat_d(dy_cma_s2 >>> 6);
-        dv_s3 <= pw_diff_s2[PW_W:6];
+        y00_s3 <= round7(pw_x_s2);
+        y11_s3 <= round7(pw_y_s2);
         y01_re_s3 <= round7(y01_re_s2);
         y01_im_s3 <= round7(y01_im_s2);
+        y10_im_s3 <= round7(y01_im_neg_s2);
         xi_s3 <= xi_s2;
         xq_s3 <= xq_s2;
         yi_s3 <= yi_s2;
         yq_s3 <= yq_s2;
       end
 
-      // error and gradient products, the tracker on the CMA distances
+      // error and gradient products, the tracker on the CMA distance
       always @(posedge clk) begin
         exr_s4  <= xi_s3 * dqx_s3;
         exi_s4  <= xq_s3 * dqx_s3;
@@ -183,8 +177,12 @@ module zm_adapt_blind #(
         cxi_s4  <= xq_s3 * dcx_s3;
         cyr_s4  <= yi_s3 * dcy_s3;
         cyi_s4  <= yq_s3 * dcy_s3;
-        z_s4[0] <= dv_s3 * y01_re_s3;
-        z_s4[1] <= dv_s3 * y01_im_s3;
+        z_s4[0] <= dcx_s3 * y00_s3;
+        z_s4[1] <= dcx_s3 * y01_re_s3;
+        z_s4[2] <= dcx_s3 * y01_im_s3;
+        z_s4[3] <= dcy_s3 * y01_re_s3;
+        z_s4[4] <= dcy_s3 * y10_im_s3;
+        z_s4[5] <= dcy_s3 * y11_s3;
       end
 
       // round the errors to the symbol scale
@@ -230,21 +228,20 @@ module zm_adapt_blind #(
   assign bl_err_valid = bl_valid_q[4];
   assign bl_grad_valid = bl_valid_q[5];
 
-  // average over the lanes
-  assign bl_grad_re = sat17(bl_z_sum[0] >>> LANE_BITS);
-  assign bl_grad_im = sat17(bl_z_sum[1] >>> LANE_BITS);
+  // average over the lanes, a00 and a11 are real
+  assign bl_grad_re[0+:16] = sat16(bl_z_sum[0] >>> LANE_BITS);
+  assign bl_grad_im[0+:16] = 16'd0;
+  assign bl_grad_re[16+:16] = sat16(bl_z_sum[1] >>> LANE_BITS);
+  assign bl_grad_im[16+:16] = sat16(bl_z_sum[2] >>> LANE_BITS);
+  assign bl_grad_re[32+:16] = sat16(bl_z_sum[3] >>> LANE_BITS);
+  assign bl_grad_im[32+:16] = sat16(bl_z_sum[4] >>> LANE_BITS);
+  assign bl_grad_re[48+:16] = sat16(bl_z_sum[5] >>> LANE_BITS);
+  assign bl_grad_im[48+:16] = 16'd0;
 
   function signed [PW_W-1:0] widen_sq;
     input signed [SQ_W-1:0] value;
     begin
       widen_sq = {value[SQ_W-1], value};
-    end
-  endfunction
-
-  function signed [PW_W:0] widen_diff;
-    input signed [SQ_W-1:0] value;
-    begin
-      widen_diff = {{2{value[SQ_W-1]}}, value};
     end
   endfunction
 
@@ -298,15 +295,15 @@ module zm_adapt_blind #(
     end
   endfunction
 
-  function [K_W-1:0] sat17;
+  function [15:0] sat16;
     input signed [SUM_W-1:0] value;
     begin
-      if (value > 65535) begin
-        sat17 = 17'h0FFFF;
-      end else if (value < -65536) begin
-        sat17 = 17'h10000;
+      if (value > 32767) begin
+        sat16 = 16'h7FFF;
+      end else if (value < -32768) begin
+        sat16 = 16'h8000;
       end else begin
-        sat17 = value[K_W-1:0];
+        sat16 = value[15:0];
       end
     end
   endfunction

@@ -33,8 +33,7 @@ module zm_adapt_rot #(
   localparam LANE_W = COMB_W + LANE_BITS;
   localparam TREE_LAT = (((NADAPT > 1) ? $clog2(NADAPT) : 1) + 1) / 2;
   localparam TREE_PAD = 2 - TREE_LAT;
-  localparam LAT = 9;
-  localparam K_W = 17;
+  localparam LAT = 8;
   localparam MM_W = 34;
 
   reg [LAT-1:0] rt_valid_q;
@@ -45,10 +44,6 @@ module zm_adapt_rot #(
   wire [4*MM_W-1:0] rt_qs_im;
   wire [4*16-1:0] rt_t_re;
   wire [4*16-1:0] rt_t_im;
-  reg signed [K_W-1:0] rt_k_re_s1;
-  reg signed [K_W-1:0] rt_k_im_s1;
-  reg signed [K_W-1:0] rt_d_s1;
-  wire [2*16-1:0] rt_norm;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +131,7 @@ module zm_adapt_rot #(
     end
   endgenerate
 
-  // Q S, its skew-Hermitian traceless part K, then (K + E) Rm
+  // Q S, then T Rm
   zm_adapt_matmul u_qs (
       .clk    (clk),
       .mm_a_re(rt_back_re),
@@ -147,40 +142,15 @@ module zm_adapt_rot #(
       .mm_p_im(rt_qs_im)
   );
 
-  // Twice the projection, k = t01 - conj(t10) and d = Im t00 - Im t11, so
-  // that the step keeps the rotation matrix unitary with a fixed determinant.
-  always @(posedge clk) begin
-    rt_k_re_s1 <= t_part(rt_t_re, 1) - t_part(rt_t_re, 2);
-    rt_k_im_s1 <= t_part(rt_t_im, 1) + t_part(rt_t_im, 2);
-    rt_d_s1    <= t_part(rt_t_im, 0) - t_part(rt_t_im, 3);
-  end
-
-  zm_adapt_norm u_norm (
+  zm_adapt_matmul u_tr (
       .clk    (clk),
-      .nm_b_re(rt_rot_re),
-      .nm_b_im(rt_rot_im),
-      .nm_e   (rt_norm)
+      .mm_a_re(rt_t_re),
+      .mm_a_im(rt_t_im),
+      .mm_b_re(rt_rot_re),
+      .mm_b_im(rt_rot_im),
+      .mm_p_re(rt_step_re),
+      .mm_p_im(rt_step_im)
   );
-
-  zm_adapt_skew u_kr (
-      .clk    (clk),
-      .sk_k_re(rt_k_re_s1),
-      .sk_k_im(rt_k_im_s1),
-      .sk_d   (rt_d_s1),
-      .sk_e   (rt_norm),
-      .sk_b_re(rt_rot_re),
-      .sk_b_im(rt_rot_im),
-      .sk_p_re(rt_step_re),
-      .sk_p_im(rt_step_im)
-  );
-
-  function signed [K_W-1:0] t_part;
-    input [4*16-1:0] parts;
-    input integer element;
-    begin
-      t_part = {parts[element*16+15], parts[element*16+:16]};
-    end
-  endfunction
 
   function [15:0] sat16;
     input signed [MM_W-1:0] value;

@@ -21,8 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*sy_cr_lane*"
 // sync: the energy sums are never negative, so their sign bit is not read
 lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync_lane.v" -match "*ln_a?_s4*"
 // adapt: the active tap count is odd, so its low bit does not change the tap mask
-// adapt: the tracker gradient takes the power difference of the two outputs scaled down by 2^6
-lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_blind.v" -match "*'pw_diff_s2'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cm_pend_taps'*"
 // adapt: the remaining bits of ADAPT_CTRL belong to the adaptation algorithms, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cfg_adapt_ctrl'*"

@@ -29,7 +29,7 @@ SEQ_CMA, SEQ_DD = adapt.SEQ_CMA, adapt.SEQ_DD
 BLIND_LOAD = 14
 DECISION_LOAD = 15
 TRACKER_LOAD = 9
-ROTATION_LOAD = 15
+ROTATION_LOAD = 14
 REGRESSOR_LEAD = 12
 
 
@@ -266,7 +266,9 @@ async def tracker_single_lane(dut):
     unit.beat(40, symbols, regs4)
     await unit.wait_until(80)
     x, y = lane_pairs(symbols, unit.lanes)
-    step = adapt.tracker_step(x, y, *IDENTITY, unit.lanes_log2)
+    _, _, dq_x = adapt.blind_error(*x, adapt.MODE_CMA, 0)
+    _, _, dq_y = adapt.blind_error(*y, adapt.MODE_CMA, 0)
+    step = adapt.tracker_step(x, y, dq_x, dq_y, *IDENTITY, unit.lanes_log2)
     re, im = adapt.matrix_write(IDENTITY[0] << 8, IDENTITY[1] << 8, *step, MU_TRK)
     loads = unit.loads_of("trk")
     unit.log(f"tracker single lane: loads {[(c, list(r), list(i)) for c, _, r, i, _ in loads]}, "
@@ -296,7 +298,7 @@ async def fir_leakage(dut):
 
 @cocotb.test()
 async def tracker_update(dut):
-    """Tracker steps from back-to-back beats: M read at t + 6 (its row norms at t + 3), written at t + 8."""
+    """Tracker steps from back-to-back beats: M read at t + 6, written at t + 8, loaded in t + 9."""
     unit = Unit(dut)
     await unit.start(adapt_ctrl=TRK_EN)
     count = 12
@@ -311,10 +313,15 @@ async def tracker_update(dut):
     steps = []
     expected = []
     for index, (symbols, _) in enumerate(beats):
-        m_re, m_im = working_matrix(steps, index + 6 - 8)
-        norm = adapt.norm_error(*working_matrix(steps, index + 3 - 8))
+        seen_re, seen_im = IDENTITY[0] << 8, IDENTITY[1] << 8
+        for older, (step_re, step_im) in enumerate(steps):
+            if older + 8 < index + 6:
+                seen_re, seen_im = adapt.matrix_write(seen_re, seen_im, step_re, step_im, MU_TRK)
+        m_re, m_im = adapt.acc_value(seen_re), adapt.acc_value(seen_im)
         x, y = lane_pairs(symbols, unit.lanes)
-        step = adapt.tracker_step(x, y, m_re, m_im, unit.lanes_log2, norm)
+        _, _, dq_x = adapt.blind_error(*x, adapt.MODE_CMA, 0)
+        _, _, dq_y = adapt.blind_error(*y, adapt.MODE_CMA, 0)
+        step = adapt.tracker_step(x, y, dq_x, dq_y, m_re, m_im, unit.lanes_log2)
         steps.append(step)
         acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, *step, MU_TRK)
         expected.append((adapt.acc_value(acc_re), adapt.acc_value(acc_im)))
@@ -327,17 +334,9 @@ async def tracker_update(dut):
     unit.log(f"tracker after {count} beats: {loads[-1][2]} {loads[-1][3]}")
 
 
-def working_matrix(steps, before):
-    """Matrix from the identity after the steps of beats older than index before."""
-    acc_re, acc_im = IDENTITY[0] << 8, IDENTITY[1] << 8
-    for step in steps[:max(0, before)]:
-        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, *step, MU_TRK)
-    return adapt.acc_value(acc_re), adapt.acc_value(acc_im)
-
-
 @cocotb.test()
 async def rotation_update(dut):
-    """Rotation steps with the tracker and taps at reset: Rm read at t + 12 (its row norms at t + 9), loaded in t + 15."""
+    """Rotation steps with the tracker and taps at reset: Rm read at t + 11, loaded in t + 14."""
     unit = Unit(dut)
     await unit.start(adapt_ctrl=ROT_EN)
     count = 12
@@ -353,14 +352,17 @@ async def rotation_update(dut):
     steps = []
     expected = []
     for index, (symbols, regs4) in enumerate(beats):
-        r_re, r_im = working_matrix(steps, index + 12 - 14)
-        norm = adapt.norm_error(*working_matrix(steps, index + 9 - 14))
+        seen_re, seen_im = IDENTITY[0] << 8, IDENTITY[1] << 8
+        for older, step in enumerate(steps):
+            if older + 13 < index + 11:
+                seen_re, seen_im = adapt.matrix_write(seen_re, seen_im, *step, MU_TRK)
         x, y = lane_pairs(symbols, unit.lanes)
         ex = adapt.blind_error(*x, adapt.MODE_CMA, 0)[:2]
         ey = adapt.blind_error(*y, adapt.MODE_CMA, 0)[:2]
         ux = (regs4[0][:, unit.centre], regs4[1][:, unit.centre])
         uy = (regs4[2][:, unit.centre], regs4[3][:, unit.centre])
-        step = adapt.rotation_step(ex, ey, ux, uy, q_re, q_im, r_re, r_im, unit.lanes_log2, norm)
+        step = adapt.rotation_step(ex, ey, ux, uy, q_re, q_im, adapt.acc_value(seen_re), adapt.acc_value(seen_im),
+                                   unit.lanes_log2)
         steps.append(step)
         acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, *step, MU_TRK)
         expected.append((adapt.acc_value(acc_re), adapt.acc_value(acc_im)))
@@ -394,7 +396,7 @@ async def loops_take_cma_in_rde_mode(dut):
     def expected(mode):
         ex, ey = adapt.blind_error(*x, mode, adapt.QAM16), adapt.blind_error(*y, mode, adapt.QAM16)
         trk = adapt.matrix_write(IDENTITY[0] << 8, IDENTITY[1] << 8,
-                                 *adapt.tracker_step(x, y, *IDENTITY, unit.lanes_log2), MU_TRK)
+                                 *adapt.tracker_step(x, y, ex[2], ey[2], *IDENTITY, unit.lanes_log2), MU_TRK)
         rot = adapt.matrix_write(IDENTITY[0] << 8, IDENTITY[1] << 8,
                                  *adapt.rotation_step(ex[:2], ey[:2], ux, uy, q_re, q_im, *IDENTITY,
                                                       unit.lanes_log2), MU_TRK)

@@ -429,47 +429,29 @@ def cmatmul(a_re, a_im, b_re, b_im):
     return re.reshape(4), im.reshape(4)
 
 
-def norm_error(b_re, b_im):
-    """Row norm errors (e0, e1) = 1 - |row|^2 of a matrix, 1.0 = 2^14."""
-    b_re, b_im = fxp.i64(b_re), fxp.i64(b_im)
-    power = b_re * b_re + b_im * b_im
-    return tuple(int(fxp.sat(((1 << 28) - power[2 * row] - power[2 * row + 1]) >> 14, 16)) for row in range(2))
-
-
-def skew_step(k_re, k_im, d, norm, b_re, b_im):
-    """(K + E) B for K = [j d, k; -conj(k), -j d] and E = diag(norm) (re, im of the four elements)."""
-    k_re, k_im, d = int(k_re), int(k_im), int(d)
-    e0, e1 = norm
-    return cmatmul([e0, k_re, -k_re, e1], [d, k_im, k_im, -d], b_re, b_im)
-
-
-def tracker_step(x, y, m_re, m_im, lanes_log2, norm=None):
-    """Tracker increment X = (K + E) M before the rounding shift (re, im of m00 .. m11).
-
-    K is twice the skew-Hermitian part of the CMA gradient, so the step
-    keeps M unitary: k = lane average of (dq_x - dq_y) x conj(y), from the
-    power difference of the outputs. E pulls the rows back to unit norm;
-    norm is its (e0, e1), by default from M itself.
-    """
+def tracker_step(x, y, dq_x, dq_y, m_re, m_im, lanes_log2):
+    """Tracker increment X = A * M before the rounding shift (re, im of m00 .. m11)."""
     xi, xq = fxp.i64(x[0]), fxp.i64(x[1])
     yi, yq = fxp.i64(y[0]), fxp.i64(y[1])
-    dv = (yi * yi + yq * yq - xi * xi - xq * xq) >> 6
+    y00 = fxp.sat(rnd(xi * xi + xq * xq, 7), 16)
+    y11 = fxp.sat(rnd(yi * yi + yq * yq, 7), 16)
     y01_re = fxp.sat(rnd(xi * yi + xq * yq, 7), 16)
     y01_im = fxp.sat(rnd(xq * yi - xi * yq, 7), 16)
-    k_re = fxp.sat(np.sum((dv * y01_re) >> 13) >> lanes_log2, 17)
-    k_im = fxp.sat(np.sum((dv * y01_im) >> 13) >> lanes_log2, 17)
-    if norm is None:
-        norm = norm_error(m_re, m_im)
-    return skew_step(k_re, k_im, 0, norm, m_re, m_im)
+    y10_re = y01_re
+    y10_im = fxp.sat(rnd(xi * yq - xq * yi, 7), 16)
+    dq_x, dq_y = fxp.i64(dq_x), fxp.i64(dq_y)
+    zero = np.zeros_like(y00)
+    parts = ((dq_x, y00, zero), (dq_x, y01_re, y01_im), (dq_y, y10_re, y10_im), (dq_y, y11, zero))
+    a_re, a_im = [], []
+    for dq, re, im in parts:
+        a_re.append(fxp.sat(np.sum((dq * re) >> 13) >> lanes_log2, 16))
+        a_im.append(fxp.sat(np.sum((dq * im) >> 13) >> lanes_log2, 16))
+    return cmatmul(a_re, a_im, m_re, m_im)
 
 
 def matrix_write(acc_re, acc_im, step_re, step_im, mu_trk):
-    """Tracker or rotation accumulators after adding a rounded increment.
-
-    The increments hold twice the step, so the shift is one more than the
-    step size m + 6 of the specification.
-    """
-    shift = mu_trk + 7
+    """Tracker or rotation accumulators after adding a rounded increment."""
+    shift = mu_trk + 6
     return (fxp.sat(fxp.i64(acc_re) + rnd(step_re, shift), ACC_W),
             fxp.sat(fxp.i64(acc_im) + rnd(step_im, shift), ACC_W))
 
@@ -493,8 +475,8 @@ def rotation_q(m_re, m_im, g_re, g_im):
     return clip16(n_re[order] >> 12), clip16(-(n_im[order] >> 12))
 
 
-def rotation_step(ex, ey, ux, uy, q_re, q_im, r_re, r_im, lanes_log2, norm=None):
-    """Rotation increment X = (K + E) * Rm before the rounding shift, K from T = Q S.
+def rotation_step(ex, ey, ux, uy, q_re, q_im, r_re, r_im, lanes_log2):
+    """Rotation increment X = T * Rm before the rounding shift.
 
     ex, ey are the blind errors before the tracker and ux, uy the centre-tap
     regressors, each a (re, im) pair of lane arrays.
@@ -508,13 +490,7 @@ def rotation_step(ex, ey, ux, uy, q_re, q_im, r_re, r_im, lanes_log2, norm=None)
             s_im.append(fxp.sat(np.sum(ei * ur - er * ui) >> (6 + lanes_log2), 16))
     t_re, t_im = cmatmul(q_re, q_im, s_re, s_im)
     t_re, t_im = clip16(t_re >> 14), clip16(t_im >> 14)
-
-    # keep twice the skew-Hermitian traceless part of T
-    k_re, k_im = t_re[1] - t_re[2], t_im[1] + t_im[2]
-    d = t_im[0] - t_im[3]
-    if norm is None:
-        norm = norm_error(r_re, r_im)
-    return skew_step(k_re, k_im, d, norm, r_re, r_im)
+    return cmatmul(t_re, t_im, r_re, r_im)
 
 
 def centroid(taps_re, taps_im):
