@@ -377,10 +377,9 @@ polarization on the receiver side of the DGD mainly through the decision
 error, because the CMA error of 16QAM gives the tracker and rotation loops
 a weak and noisy gradient. The regressors arrive at half the unit power
 (the ingress AGC target), and the decision loop is closed over 46 clocks at
-P = 8, so a larger shift leaves too much crosstalk at 1 Mrad/s and a
-smaller one is close to the stability limit of that delay. With a shift of
-10 the pilot EVM of the SOP channels of the test plan rises above the
-loss-of-lock limit within a superframe of lock.
+P = 8. A larger shift leaves too much crosstalk at 1 Mrad/s, and a smaller
+one loses more to the delay of the loop than it gains in speed. The SOP
+cases of ``test_top_blind`` run with this reset value.
 
 Suspension
 ~~~~~~~~~~

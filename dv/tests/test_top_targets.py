@@ -10,12 +10,15 @@ from zmdv.sim import BUILDS, run
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 
-# Known issue: on the accuracy channel the receiver locks after about four
-# superframes and loses lock again (slip cause) within a superframe. The long
-# acquisition and slip runs have not been run with the adaptation.
+# Known issue: on the accuracy channel the receiver locks after 4.06
+# superframes and restarts within a superframe. The tracker and rotation
+# matrices lose their unit gain during the blind stages, and the output ends
+# at a few dB of SNR. The long acquisition and slip runs have not been run
+# with the adaptation.
 NO_ADAPTATION = pytest.mark.xfail(
-    reason="the accuracy channel locks after 4.06 superframes, then loses lock on a slip, and the output SNR "
-    "is far below the float model; the acquisition and slip runs have not been run with the adaptation",
+    reason="the accuracy channel locks after 4.06 superframes, restarts within a superframe and ends at an output "
+    "SNR of 1.6 / -4.1 dB against the float model's 17.0 dB; the acquisition and slip runs have not been run "
+    "with the adaptation",
     strict=False,
 )
 # The 20 acquisition runs and the 10^6-symbol runs take far longer than the
