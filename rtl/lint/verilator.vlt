@@ -22,22 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*sy_cr_lane*"
 lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync_lane.v" -match "*ln_a?_s4*"
 // adapt: the active tap count is odd, so its low bit does not change the tap mask
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cm_pend_taps'*"
-// adapt: the remaining bits of ADAPT_CTRL belong to the adaptation algorithms, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cfg_adapt_ctrl'*"
-// adapt: inputs of the adaptation algorithms, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_x?'*"
-// adapt: Y output symbols for the adaptation algorithms, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_y?'*"
-// adapt: regressors for the adaptation algorithms, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_reg_*"
-// adapt: cpr output for the decision-directed update, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cp_*"
-// adapt: step sizes for the adaptation algorithms, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cm_pend_mu'*"
-// adapt: the format selects the decision-directed slicer, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cm_pend_format'*"
-// adapt: the sequencer state selects the adaptation stage, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'seq_state'*"
 // foe: the correlation sum fits 18 bits, the upper port bits are sign copies
 lint_off -rule UNUSEDSIGNAL -file "*foe/zm_foe.v" -match "*sy_corr_*"
 // foe: the gains are used only at the pilot update stage, the earlier commit slices are not
@@ -102,8 +86,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/zm_rst_sync.v"
 lint_off -rule UNUSEDSIGNAL -file "*mon/zm_mon.v" -match "*'fo_freq'*"
 // sync: the seed expansion is used for its output bits, its end state is left open
 lint_off -rule PINCONNECTEMPTY -file "*sync/zm_sync.v" -match "*lfsr_next*"
-// top: the pre-hold symbols and phases of zm_cpr feed the decision-directed update of zm_adapt, which is not built yet
-lint_off -rule PINCONNECTEMPTY -file "*rtl/zm_top.v" -match "*cp_pre_*"
 // mimo and adapt: the shared include files declare constants that each module uses only in part
 lint_off -rule UNUSEDPARAM -file "*mimo/zm_mimo*"
 lint_off -rule UNUSEDPARAM -file "*adapt/zm_adapt*"
