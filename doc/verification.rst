@@ -337,7 +337,7 @@ Row  Unit    Result                      Killed by                              
 13   sync    survived, equivalent
 16   cdeq    killed                      ``test_cdeq``
 17   ingress killed                      ``test_ingress_residuals``                            141 s
-18   tr      killed                      ``test_tr_pull_in[8-200]``
+18   tr      killed                      ``test_tr_model_with_aid[8--200]``                    85 s
 19   cdeq    killed                      ``test_cdeq[8-overlap_save]``
 20   tr      killed                      ``test_tr_pull_in[8-200]``
 21   mimo    killed                      ``test_mimo_unit[main]``
@@ -364,6 +364,9 @@ The rows of ``common`` and ``ctl`` (02, 04, 05, 07, 14, 15) run in CI
 too. The adapt rows name the whole adapt unit test file, whose three cases
 take most of their time.
 
+Row 18 also names the check of zm_tr against its model with the aid,
+because the recentering term is held off while the integrator is past a
+rail, and the pull-in and forced-slip cases it named no longer kill it.
 Row 29 names the unit check of zm_demap against its model in place of
 ``test_top_acquire``, because the unit check kills it in about a minute
 without a top-level build. Row 30 is killed by a foe case written for

@@ -20,6 +20,10 @@ lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*cfg_sync_seed_*"
 lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*sy_cr_lane*"
 // sync: the energy sums are never negative, so their sign bit is not read
 lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync_lane.v" -match "*ln_a?_s4*"
+// adapt: only the adaptation lanes of the mimo output and the cpr pre-hold streams are read, all lanes when P is 16 or less
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_x?'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_y?'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cp_pre_*"
 // adapt: the active tap count is odd, so its low bit does not change the tap mask
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cm_pend_taps'*"
 // foe: the correlation sum fits 18 bits, the upper port bits are sign copies
