@@ -105,8 +105,9 @@ otherwise, by the test or make target named beside it.
 | fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102, 1103 | locked (1102 after 2.79 superframes), every unit boundary bit-exact, 0 bit errors, output SNR 17.67 / 17.69, 18.78 / 18.77 and 18.41 / 18.17 dB against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the float receiver | `test_top_acquire` |
 | fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1603 | locked, every unit boundary bit-exact, bit errors within the white-noise bound, output SNR 18.42 / 18.57 and 18.54 / 18.48 dB against 19.12 / 19.20 and 19.18 / 19.04 dB | `test_top_acquire` |
 | token on the same beat at every unit, three commits with gaps | passes with the bound checker `zm_token_chk` | `test_top_token` |
-| blind acquisition from reset, QPSK at 20 dB | locked after 2.03 superframes, output SNR 19.39 / 19.29 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
-| blind acquisition, 16QAM at 22 dB | output SNR 21.09 / 21.02 dB, 0 bit errors | `test_top_blind[Blind16qam]` |
+| blind acquisition from reset, QPSK at 20 dB | locked after 2.03 superframes, output SNR 19.70 / 19.60 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
+| blind acquisition, 16QAM at 22 dB | output SNR 21.27 / 21.19 dB, 0 bit errors | `test_top_blind[Blind16qam]` |
+| blind 16QAM at 18 dB with 1 Mrad/s SOP rotation after / before the DGD (seed 3001) | lock after 3.05 superframes, output SNR 17.38 / 17.42 dB (BER 4.9e-4) and 17.51 / 17.57 dB (BER 3.4e-4) | `test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]` |
 | both outputs on one source at the start | SINGULAR, re-seed and lock after 3.17 superframes without a host write | `test_top_blind[SingularRecovered]` |
 | zm_adapt against its chain model on every clock while it adapts | bit-exact: 8,751 tap, 8,751 tracker and 8,746 rotation loads (BlindQpsk), 10,831 / 10,831 / 10,826 (Blind16qam), 10,848 / 10,848 / 10,845 with the re-seed (SingularRecovered), 12,927 / 12,926 / 12,921 with the Y row shift (YOutputLate) | `test_top_blind` |
 | 16QAM data windows against the frame threshold (0.75) | 0.52 at most on any pair, 1.00 on the training | `test_top_acquire[Acquire16qam1602]` records replayed through the sync model |
@@ -124,7 +125,8 @@ otherwise, by the test or make target named beside it.
 | pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.19 / 15.79 dB and 15.5 / 16.2 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
 | raw and symbol capture, host, LOS, LOL, slip and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps; a half-turn phase step triggers a symbol record with cause SLIP that holds the step | `test_top_mon` |
 | training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 21 errors in 2,048 training bits (1.03e-2) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
-| 50 random commits at 22 dB after blind acquisition (format 19, CD bank 25, taps 18, step sizes 27, TR gains 29, FOE gains 25, test phases 19) | every commit on its programmed symbol with the token on beat 0 at every unit, no loss of lock, 2 symbol errors in the 16QAM traffic away from every switch (expected failure, see known issues) | `make targets` (`test_top_reconfig[RandomCommits]`) |
+| 50 random commits at 22 dB after blind acquisition (seed 4101) | loss of lock after commit 2 of 50 (expected failure, see known issues); zm_adapt bit-exact against its chain model over all 17,700 clocks, through the commits, the loss of lock and the frame search after it | `make targets` (`test_top_reconfig[RandomCommits]`) |
+| commit of the tracker step `MU_TRK` from 8 to 6 alone, 16QAM at 22 dB | spread of the output gains rises from 1.9 / 2.5 % to 7.2 / 7.5 %, pilot-EVM loss of lock within half a superframe (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
 | synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator); zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
 | synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps; zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.1 % of lines (4,453 of 4,494), 98.7 % of branches (5,168 of 5,237), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
@@ -139,28 +141,39 @@ Each line is a missed target, a failing test kept in the suite (marked as
 an expected failure, which still runs), a test left out of CI, or a
 feature not yet built, with its reason.
 
-- The accuracy target is not met. The accuracy channel locks after 4.06
-  superframes, then restarts on a slip, and the output SNR is 2.96 /
-  -1.14 dB against the float model's 17.04 / 17.05 dB
-  (`test_top_accuracy`). With 1 Mrad/s SOP rotation after or before the
-  DGD the receiver locks after 3.05 superframes, but a pilot-EVM loss of
-  lock follows in DD before a whole output superframe
-  (`test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]`). The pilot EVM after
-  lock is about 20 %, against the 18.75 % loss-of-lock limit. Why the
-  output degrades after lock under rotation is not yet known.
-- The acquisition target (19 of 20 seeds) and the cycle-slip target
-  (10^6 symbols per seed at 16 dB) have not been run with the adaptation,
-  because the accuracy case fails. They run from `make targets`, outside
-  CI, because 20 acquisitions and four 10^6-symbol runs do not fit the CI
-  time. In `make test` they show as skipped.
+- The accuracy target is not met (`test_top_accuracy`, expected
+  failure). The accuracy channel locks after 4.06 superframes, then the
+  output falls to 1.63 / -4.12 dB against the float model's 17.04 / 17.05
+  dB. During the three superframes of blind modes the tracker and
+  rotation matrices take on gain (singular values 1.04 / 0.70 for the
+  rotation), and the tracker diverges after lock (largest singular value
+  2.6). Keeping both matrices unitary stopped the drift, but the accuracy
+  case then restarted with cause SLIP within 60 clocks of LOCKED and the
+  SOP case lost lock, so that change is not in the design. The float
+  receiver reaches DD about one superframe after the start, the
+  sequencer about three.
+- The acquisition target is not met: 17 of 20 seeded channels lock within
+  four superframes (8200 stays in CPR, 8203 in FOE, 8215 in CMA), and the
+  cycle-slip target fails because none of its four 16 dB runs on the
+  accuracy channel locks within four superframes (all stay in FOE).
+  Both were measured before the foe frequency aid, the timing preset and
+  the DD step shift of 6 went in, and have not been run since. They run
+  from `make targets`, outside CI, because 20 acquisitions and four
+  10^6-symbol runs do not fit the CI time. In `make test` they show as
+  skipped.
 - The reconfiguration target fails (`test_top_reconfig[RandomCommits]`,
-  `make targets`, outside CI because it runs 38 to 55 minutes). Every
-  commit, token, `ACT_*` value and format switch is right and lock holds,
-  but 2 symbol errors fall in the 16QAM traffic away from every switch,
-  about what white noise gives at the 20.7 dB output SNR measured, so the
-  zero-error target at 22 dB is marginal. The CMA and RDE step shifts have
-  no effect in LOCKED, so for them only the token and `ACT_MU` are
-  checked.
+  `make targets`, outside CI because it runs 17 to 55 minutes). Commit 1
+  switches QPSK to 16QAM with the tracker step `MU_TRK` from 8 to 6, a
+  value inside the drawn range. The tracker and rotation matrices then
+  swing the output gains between 0.64 and 1.22, 80 symbol errors fall in
+  the next superframe (78 in Y, in bursts where the Y gain swings), and
+  a cpr half-turn error ends lock after commit 2 (CAUSE 0x00010083).
+  `test_top_reconfig[TrackerStepUnder16qam]` reproduces it with the
+  tracker step alone. The tracker and rotation loops follow the CMA
+  error in every mode, which is noisy in 16QAM, and a four times larger
+  step makes that worse; this cause is not yet confirmed. The CMA and RDE
+  step shifts have no effect in LOCKED, so for them only the token and
+  `ACT_MU` are checked.
 - The top-level runs never use tap centering (CSHIFT stays 0), blocks
   longer than one beat or leakage, so the chain model of zm_adapt checks
   these only through the unit-level rules (`test_adapt_update_rules`).
