@@ -106,7 +106,9 @@ First review
        ``a_trk_loop`` of ``zm_adapt_sva`` checks its 10-clock loop on every
        update. The tracker follows the CMA error in every mode.
        ``test_top_accuracy`` (expected failure: locks after 4.06
-       superframes, then loses lock on a slip). The P=64 accuracy run is
+       superframes, then the tracker diverges and the output SNR falls
+       to 1.6 / -4.1 dB). ``test_top_blind[SopAfterDgd]`` and
+       ``[SopBeforeDgd]`` follow a 1 Mrad/s rotation at P=8. The P=64 accuracy run is
        not yet written.
    * - R9
      - The DD loop budget at P=8 was filled by the plan's own stages.
@@ -174,8 +176,9 @@ Second review
      - ``test_mimo_unit`` (matrix loads and swaps against the
        reference). The rotation update is built in zm_adapt and runs in
        ``test_adapt_bringup``. ``test_top_blind[SopAfterDgd]`` and
-       ``[SopBeforeDgd]`` lock after 3.05 superframes but are expected
-       failures, because no whole output superframe follows.
+       ``[SopBeforeDgd]`` (16QAM at 18 dB, 1 Mrad/s on either side of
+       the DGD) lock after 3.05 superframes and hold lock at 17.4 and
+       17.5 dB output SNR.
    * - S3
      - The interpolator offset never returned to zero, so at P=64 drift
        beyond 61 ppm slipped symbols.
