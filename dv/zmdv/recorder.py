@@ -19,6 +19,7 @@ qualifier is high.
 
 import json
 import os
+import threading
 import re
 from pathlib import Path
 
@@ -189,8 +190,9 @@ def write(folder, tag, top_file, names, qualifier):
     paths = (folder / f"{MODULE}_{tag}.sv", folder / f"{MODULE}_{tag}.json")
     for path, text in zip(paths, (source(layout), json.dumps(layout, indent=1))):
         if not path.exists() or path.read_text() != text:
-            # write through a temporary file, as parallel workers build at once
-            temporary = path.with_name(f"{path.name}.{os.getpid()}")
+            # write through a temporary file, as parallel workers and the
+            # threads of one worker (the acquisition target) build at once
+            temporary = path.with_name(f"{path.name}.{os.getpid()}.{threading.get_ident()}")
             temporary.write_text(text)
             os.replace(temporary, path)
     return paths
