@@ -19,8 +19,8 @@ qualifier is high.
 
 import json
 import os
-import threading
 import re
+import threading
 from pathlib import Path
 
 import numpy as np
