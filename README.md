@@ -113,6 +113,7 @@ otherwise, by the test or make target named beside it.
 | 16QAM data windows against the frame threshold (0.75) | 0.52 at most on any pair, 1.00 on the training | `test_top_acquire[Acquire16qam1602]` records replayed through the sync model |
 | zm_foe fine loop with the pilot-difference frequency aid, no trainings | lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256 (P=64) | `test_foe_unit[aid_pulls_in_without_trainings]`, `test_foe_aid` |
 | fixed-tap smoke test on the small build (P=4, 300 ps/nm) | lock after 2.86 superframes, every boundary bit-exact, 0 bit errors | `test_top_smoke[small]` |
+| blind acquisition within four superframes, 20 seeded 16QAM channels at 18 dB (random frequency offset, CD, DGD, polarization and clock offset) | 18 of 20 locked, 8200 and 8215 missed (target 19 of 20, not met) | `make targets` (`test_top_acquisition_19_of_20`) |
 | float receiver on the accuracy channel, blind (seed 8101) | 17.04 / 17.05 dB output SNR, BER 8.1e-4 | `test_channel::test_float_receiver_accuracy_channel` |
 | directed reconfiguration cases (training, unlocked, rebase, in-flight rebase, too close, second commit, cancel, CD bank refusal, phase count under 16QAM, format change on its programmed beat) | all 10 pass | `test_top_reconfig` |
 | gaps in `adc_valid` in the training, a pilot block and across a commit; a format change under traffic; reset in mid-traffic with an APB access in the first clock after it | pass | `test_top_traffic` |
@@ -152,15 +153,15 @@ feature not yet built, with its reason.
   SOP case lost lock, so that change is not in the design. The float
   receiver reaches DD about one superframe after the start, the
   sequencer about three.
-- The acquisition target is not met: 17 of 20 seeded channels lock within
-  four superframes (8200 stays in CPR, 8203 in FOE, 8215 in CMA), and the
-  cycle-slip target fails because none of its four 16 dB runs on the
-  accuracy channel locks within four superframes (all stay in FOE).
-  Both were measured before the foe frequency aid, the timing preset and
-  the DD step shift of 6 went in, and have not been run since. They run
-  from `make targets`, outside CI, because 20 acquisitions and four
-  10^6-symbol runs do not fit the CI time. In `make test` they show as
-  skipped.
+- The acquisition target is not met: 18 of 20 seeded channels lock within
+  four superframes, against 19 required (8200 and 8215 are still in CPR
+  after four superframes; `test_top_acquisition_19_of_20`). The
+  cycle-slip target fails before it starts, because none of its four
+  16 dB runs on the accuracy channel reaches LOCKED within four
+  superframes (8301 to 8303 stay in CPR, 8304 in DD;
+  `test_top_cycle_slips`). Both run from `make targets`, outside CI,
+  because 20 acquisitions and four 10^6-symbol runs do not fit the CI
+  time. In `make test` they show as skipped.
 - The reconfiguration target fails (`test_top_reconfig[RandomCommits]`,
   `make targets`, outside CI because it runs 17 to 55 minutes). Commit 1
   switches QPSK to 16QAM with the tracker step `MU_TRK` from 8 to 6, a
