@@ -10,15 +10,22 @@ from zmdv.sim import BUILDS, run
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 
-# Known issue: on the accuracy channel the receiver locks after 4.06
-# superframes and restarts within a superframe. The tracker and rotation
-# matrices lose their unit gain during the blind stages, and the output ends
-# at a few dB of SNR. The long acquisition and slip runs have not been run
-# with the adaptation.
-NO_ADAPTATION = pytest.mark.xfail(
+# Known issues: on the accuracy channel the receiver locks after 4.06
+# superframes and restarts within a superframe, because the tracker and
+# rotation matrices lose their unit gain during the blind stages. Two of the
+# 20 seeded channels miss the four-superframe bound, and the 16 dB slip runs
+# do not reach LOCKED.
+ACCURACY_MISS = pytest.mark.xfail(
     reason="the accuracy channel locks after 4.06 superframes, restarts within a superframe and ends at an output "
-    "SNR of 1.6 / -4.1 dB against the float model's 17.0 dB; the acquisition and slip runs have not been run "
-    "with the adaptation",
+    "SNR of 1.6 / -4.1 dB against the float model's 17.0 dB",
+    strict=False,
+)
+ACQUISITION_MISS = pytest.mark.xfail(
+    reason="18 of the 20 seeded channels lock within four superframes (8200 and 8215 stay in CPR), 19 are required",
+    strict=False,
+)
+SLIP_MISS = pytest.mark.xfail(
+    reason="at 16 dB on the accuracy channel the sequencer does not reach LOCKED within four superframes",
     strict=False,
 )
 # The 20 acquisition runs and the 10^6-symbol runs take far longer than the
@@ -27,7 +34,7 @@ LONG = pytest.mark.skipif(os.environ.get("ZM_RUN_TARGETS") != "1",
                           reason="long target runs come from make targets (ZM_RUN_TARGETS=1)")
 
 
-@NO_ADAPTATION
+@ACCURACY_MISS
 def test_top_accuracy():
     run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase="AccuracyTarget")
 
@@ -41,7 +48,7 @@ def acquire_seed(seed):
 
 
 @LONG
-@NO_ADAPTATION
+@ACQUISITION_MISS
 def test_top_acquisition_19_of_20():
     workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
     with ThreadPoolExecutor(workers) as pool:
@@ -54,7 +61,7 @@ def test_top_acquisition_19_of_20():
 
 
 @LONG
-@NO_ADAPTATION
+@SLIP_MISS
 @pytest.mark.parametrize("seed", SLIP_SEEDS)
 def test_top_cycle_slips(seed):
     run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase=f"CycleSlipsSeed{seed}")
