@@ -318,9 +318,9 @@ Test                           Result
                                (best data window 0.52 against the 0.75 threshold), but
                                17.87/17.98 dB against 19.08/19.14 dB, so the bit errors exceed
                                the white-noise bound
-blind tests                    every case passes except ``SopAfterDgd`` and ``SopBeforeDgd``
-                               (lock after 3.05 superframes, then a pilot-EVM loss of lock in DD
-                               before a whole output superframe)
+blind tests                    every case passes; ``SopAfterDgd`` and ``SopBeforeDgd`` lock
+                               after 3.05 superframes and reach 17.38/17.42 dB and
+                               17.51/17.57 dB at 18 dB with 1 Mrad/s rotation
 reconfiguration tests          every directed case passes (``RandomCommits`` and
                                ``TrackerStepUnder16qam`` below)
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
@@ -329,9 +329,11 @@ monitor tests                  every case passes; ``TrainingBer`` locks after 3.
                                against a data BER of 9.1e-3 (interval 6 to 34)
 directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInUp``,
                                ``PullInDown``, ``SwappedPolarization``, ``LosAllZero``,
-                               ``LosValidLow`` and ``SaturatedInput`` pass (the LOS cases relock
-                               3.30, 2.79 and 3.30 superframes after the input returns); the
-                               others are expected failures, each with its cause
+                               ``LosValidLow``, ``SaturatedInput``, ``FrequencyEdgeDown`` and
+                               ``InterpolatorSlipOnBlockBoundary`` pass (the LOS cases relock
+                               3.30, 2.79 and 3.30 superframes after the input returns);
+                               ``FrequencyEdgeUp``, ``FrequencySignChange`` and
+                               ``QuarterTurnSlips`` are expected failures, each with its cause
 ``RandomCommits``              expected failure (``make targets``). Both commits made were done
                                on their target with every token on beat 0, and every unit,
                                zm_adapt included, matches its model over all 17,700 clocks,
@@ -363,6 +365,13 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
                                build takes 51 minutes and 4.4 GB, and the last run (before
                                the foe frequency aid) stayed in FOE for four superframes
+``AccuracyTarget``             expected failure: lock after 4.06 superframes, then the tracker
+                               diverges and the output falls to 1.6/-4.1 dB against
+                               17.0/17.1 dB
+acquisition target             expected failure (``make targets``): 18 of 20 seeds lock within
+                               four superframes, 8200 and 8215 stay in CPR
+cycle-slip target              expected failure (``make targets``): no seed reaches LOCKED
+                               within four superframes at 16 dB
 simulation speed               expected failure, ``make speed`` on a quiet machine: 1,052
                                beats per process second for the whole bench, 1,134 without
                                the boundary probes and 2,109 for the simulator alone. The
