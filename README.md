@@ -175,6 +175,12 @@ feature not yet built, with its reason.
   step makes that worse; this cause is not yet confirmed. The CMA and RDE
   step shifts have no effect in LOCKED, so for them only the token and
   `ACT_MU` are checked.
+- `test_model_rtl[adapt-main]` and `[adapt-small]` are expected failures.
+  The zm_adapt chain model is timed against the top-level records, where
+  the detector magnitude of the reset taps shows in ADAPT_STATUS one clock
+  after reset; in the unit harness the RTL shows it two clocks after the
+  reset is released. Which one the specification means is not yet
+  settled, and the unit harness stops at that first status event.
 - The top-level runs never use tap centering (CSHIFT stays 0), blocks
   longer than one beat or leakage, so the chain model of zm_adapt checks
   these only through the unit-level rules (`test_adapt_update_rules`).
