@@ -179,8 +179,14 @@ feature not yet built, with its reason.
   The zm_adapt chain model is timed against the top-level records, where
   the detector magnitude of the reset taps shows in ADAPT_STATUS one clock
   after reset; in the unit harness the RTL shows it two clocks after the
-  reset is released. Which one the specification means is not yet
-  settled, and the unit harness stops at that first status event.
+  reset is released. By reading the RTL: the DET field is a reset
+  register loaded from a detector pipeline that is not reset, so in the
+  first clocks after a reset shorter than that pipeline it shows what the
+  pipeline held. The top-level runs hold reset long enough, the unit
+  harness (two and three clocks of reset) does not. Gating DET with the
+  detector's own live flags, in the RTL, model and specification, would
+  make it defined. The unit harness stops at that first status event, so
+  it checks nothing of zm_adapt after it.
 - The top-level runs never use tap centering (CSHIFT stays 0), blocks
   longer than one beat or leakage, so the chain model of zm_adapt checks
   these only through the unit-level rules (`test_adapt_update_rules`).
