@@ -490,8 +490,8 @@ The target is 90 % of the lines and of the branches, and every cover
 property hit. ``make coverage`` fails below it, and also when no coverage
 data is found or a line of the merged data cannot be parsed. The option
 ``--known-below`` reports a shortfall without failing, for a run whose
-shortfall is a listed known issue. The last CI run reached 99.1 % of the
-lines and 98.7 % of the branches, with every unit at 94 % or more and all
+shortfall is a listed known issue. The last CI run reached 99.2 % of the
+lines and 98.8 % of the branches, with every unit at 94 % or more and all
 eight cover properties hit, so CI runs the report without it. Verilator
 counts the lines and branches of procedural code and the arms of conditional
 expressions, so a continuous assignment without a condition

@@ -130,7 +130,7 @@ otherwise, by the test or make target named beside it.
 | commit of the tracker step `MU_TRK` from 8 to 6 alone, 16QAM at 22 dB | spread of the output gains rises from 1.9 / 2.5 % to 7.2 / 7.5 %, pilot-EVM loss of lock within half a superframe (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
 | synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator); zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
 | synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps; zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
-| line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.1 % of lines (4,453 of 4,494), 98.7 % of branches (5,168 of 5,237), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
+| line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,547 of 4,585), 98.8 % of branches (5,281 of 5,345), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, quiet machine | 1,052 beats per process second (1,134 without the boundary probes, 2,109 for the simulator alone) | `make speed` |
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
@@ -304,12 +304,11 @@ feature not yet built, with its reason.
   `zm_commit_stage` with each unit's stated latency), not the unit RTL;
   the bound checker `zm_token_chk` checks the same property on the real
   chain in every top-level simulation.
-- `.ci/run` took 101 minutes on a clean clone with an empty HOME (lint and
-  elab 12, test 74, coverage 1, formal 3, mutants 12), against an aim of
-  half an hour. About 40 minutes of the test step were the C++ compile of
-  the P=16 cpr model with coverage counters, which is now built without
-  them; the next run has not been timed. The top-level tests, each
-  several minutes of model replay, take most of the rest.
+- `.ci/run` took 63 minutes on a clean clone with an empty HOME (lint and
+  elab 12, test 41 with test-p64 beside it, coverage 1, formal 2, mutants
+  8), against an aim of ten. The top-level tests, each several minutes of
+  model replay (cdeq, sync, cpr and mimo the largest), take most of the
+  test step.
 - Linting the P=64 build takes about 400 s of CPU and 3.5 GB.
 - At P=64 the capture macros are used at half depth, because the platform
   has no shallower macro. The SNR, EVM and BER windows are powers of two
