@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+import time
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -266,6 +267,7 @@ def run(
     if record is not None:
         env["ZM_RECORDER"] = str(record[1])
     env.update(extra_env or {})
+    started = time.time()
     try:
         results = runner.test(
             test_module=test_module,
@@ -286,16 +288,20 @@ def run(
     except SystemExit as exit_error:
         # The runner exits on a failed test; name its failure so a caller
         # that counts failures (the acquisition target) can go on.
-        raise AssertionError(f"{test_module}: {failure_messages(test_dir)}, see {test_dir}/sim.log") from exit_error
+        message = failure_messages(test_dir, started)
+        raise AssertionError(f"{test_module}: {message}, see {test_dir}/sim.log") from exit_error
     count, failed = get_results(results)
     assert count > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {count} failed, see {test_dir}/sim.log"
 
 
-def failure_messages(test_dir):
-    """The failure messages of the result files in test_dir, joined."""
+def failure_messages(test_dir, since):
+    """The failure messages of the result files written in test_dir since a time, joined."""
     messages = []
     for path in sorted(Path(test_dir).glob("*.result.xml")):
+        # a result file of an earlier run under another test name is not this run's
+        if path.stat().st_mtime < since:
+            continue
         for failure in ElementTree.parse(path).iter("failure"):
             messages.append(failure.get("message", "failed"))
     return "; ".join(messages) or "failed without a result"
