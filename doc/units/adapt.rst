@@ -17,14 +17,20 @@ one error front end:
   blind error (CMA or radius-directed) at the mimo output during
   acquisition and from a decision-directed error at the cpr output in
   tracking;
-- the tracker loop updates the tracker matrix on every beat from the blind
+- the tracker loop updates the tracker matrix on every beat from the CMA
   error, within 10 clocks of the output beat;
 - the rotation loop updates the rotation matrix ahead of the FIR on every
-  beat from the same blind error, so that rotation of the polarization on
+  beat from the same error, so that rotation of the polarization on
   either side of the DGD is followed.
 
 All three write the working set, and each new set is pushed to zm_mimo
 whole in the clock after it is written.
+
+The tracker and the rotation matrix are special unitary, of the form
+[a b; -conj(b) conj(a)] with a unit norm. Their steps stay in that form
+and carry no gain and no common phase, because the FIR owns the gain and
+zm_foe and zm_cpr own the phase. Two loops on one degree of freedom would
+drift apart.
 
 Ports
 -----
@@ -99,11 +105,30 @@ centred unit tap on hxx and hyy (tap C = (NTAPS - 1) / 2 is 16384, every
 other tap zero) and the identity for both matrices, which equals the
 reset contents of zm_mimo, so no push is needed after reset.
 
-Each coefficient of the working set is held as a 24-bit accumulator with
+Each tap of the working set is held as a 24-bit accumulator with
 1.0 = 2^22, and the 16-bit value that zm_mimo, the window and the
 detector see is ``floor(acc / 256)``. A window write of value v sets the
 accumulator to ``v * 256``. Row operations act on the accumulators, with
 negation saturating at 2^23 - 1.
+
+Each matrix is held as two complex values, a and b for the tracker and c
+and d for the rotation, each part a 24-bit accumulator with 1.0 = 2^22.
+Their 16-bit views ``a16 = floor(a / 256)`` (on each part) and so on are
+what every other rule reads. The four elements seen by zm_mimo, the window
+and the loops are built from the views:
+
+========= ========================================= =========================================
+Element   Tracker (``ad_trk_*``)                    Rotation (``ad_rot_*``)
+========= ========================================= =========================================
+00        ``a16``                                   ``c16``
+01        ``b16``                                   ``d16``
+10        ``-conj(b16)``: ``sat16(-re)``, ``im``    ``-conj(d16)``
+11        ``conj(a16)``: ``re``, ``sat16(-im)``     ``conj(c16)``
+========= ========================================= =========================================
+
+The form, and so a determinant of ``|a|^2 + |b|^2``, holds for every
+value of the state, whatever the host writes. The loops keep the norm
+near 1.0 (see Renormalization).
 
 The taps are owned by the host while ``CTRL.ADAPT_EN`` is low and by the
 adaptation while it is high. Ownership decides only whether window writes
@@ -118,7 +143,11 @@ Notation
 All arithmetic is two's complement and exact unless a step names a
 rounding. ``floor(v / 2^s)`` is an arithmetic right shift. ``rnd_s(v)`` is
 ``floor(v / 2^s) + bit (s - 1) of v``, that is round half up, and
-``rnd_0(v) = v``. ``satN(v)`` clips v to the N-bit signed range. Symbols
+``rnd_0(v) = v``. ``rne_s(v)`` rounds ``v / 2^s`` to the nearest integer
+and a tie to the even one: with ``f = floor(v / 2^s)`` and
+``r = v - f * 2^s``, it is f + 1 when ``r > 2^(s-1)``, or when
+``r = 2^(s-1)`` and f is odd, and f otherwise. ``rne`` is odd symmetric
+(``rne_s(-v) = -rne_s(v)``), so it adds no bias to a sum of steps. ``satN(v)`` clips v to the N-bit signed range. Symbols
 and errors are 12-bit I and Q with 1.0 = 1024, ``conj`` negates the
 imaginary part (saturating), and a complex product is
 ``(a + jb)(c + jd) = (ac - bd) + j(ad + bc)`` with exact parts. A clock
@@ -156,8 +185,10 @@ beat seen in DD or LOCKED forms the error of the FOE to RDE states, which
 enters when a restart (for example from LOCKED to FRAME) has made S name a
 blind error again.
 
-The tracker and rotation loops take the CMA error in every mode, with the
-radius of the beat's format. The RDE error decides each symbol's ring
+The tracker and rotation loops take the CMA error in every mode. For the
+rotation loop it is formed with the radius of the beat's format. The
+tracker step does not depend on the radius (see Tracker update), so it is
+the same in every mode and format. The RDE error decides each symbol's ring
 from the output that it corrects, so under a rotating polarization the
 crosstalk moves symbols across the ring boundaries and the decided rings
 follow the rotated state instead of pulling it back. On the accuracy
@@ -288,46 +319,98 @@ the lanes and beats of the block.
 Tracker update
 ~~~~~~~~~~~~~~
 
-On every valid mimo output beat in a tracker mode (S is CMA to LOCKED in
-the clock of the beat), per lane k, with the
-output symbols x and y and the CMA dq values of both polarizations
-(the dq of the Blind error section with the CMA radius R, whatever the
-mode):
+The tracker step is the CMA gradient ``A M`` of the full matrix, with
+``A = e u^H`` for the CMA error e of the tracker output u, taken onto the
+form. Taking a step X onto the form moves a by ``(X00 + conj X11) / 2``
+and b by ``(X01 - conj X10) / 2``, and for ``X = A M`` this is the first
+row of ``[p q; -conj q conj p] M`` with ``p = (A00 + conj A11) / 2`` and
+``q = (A01 - conj A10) / 2``. With the CMA error p is real, a pure gain
+change, and it is left out. q does not depend on the radius:
 
 ::
 
-   Y00 = sat16(rnd_7(xi^2 + xq^2)),  Y11 = the same for y
-   Y01 = sat16(rnd_7(x conj(y))),  Y10 = sat16(rnd_7(y conj(x))), on I and Q (1.0 = 2^13)
-   Z0j = dq_x * Y0j,  Z1j = dq_y * Y1j
-   A[i][j] = sat16(floor((sum over k of floor(Z_ij(k) / 2^13)) / 2^a))
-   X = A * M                                  (2x2 complex matrix product, exact)
-   m_ij acc = sat24(m_ij acc + rnd_s(X_ij)),  s = MU_TRK + 6
+   q = ((R - |x|^2) x conj(y) - (R - |y|^2) x conj(y)) / 2
+     = (|y|^2 - |x|^2) x conj(y) / 2
 
-A is ``e y^H`` averaged over the lanes, with 1.0 = 16384, and ``A * M``
-stands for ``e y_fir^H``, using ``M^H`` as the inverse of the tracker. The
-M of the product is the working matrix of the clock in the timing table.
+On every valid mimo output beat in a tracker mode (S is CMA to LOCKED in
+the clock of the beat), per adaptation lane k, with the output symbols x
+and y:
+
+::
+
+   px   = xi^2 + xq^2,  py = yi^2 + yq^2                        (1.0 = 2^20)
+   dp   = floor(py / 2^9) - floor(px / 2^9)                      (16 bit, 1.0 = 2^11)
+   w    = rne_9(xi yi + xq yq) + j rne_9(xq yi - xi yq)          (x conj(y), 16 bit, 1.0 = 2^11)
+   z(k) = dp * w                                                 (exact, 1.0 = 2^22)
+
+then, over the lanes and with the 16-bit views a16 and b16 of the working
+tracker in clock t + 6:
+
+::
+
+   q    = sat16(rne_(9 + a)(sum over k of z(k)))                 (each part, 1.0 = 2^14)
+   Da   = -(q * conj(b16))                                       (exact, 1.0 = 2^28)
+   Db   = q * conj(a16)
+   a    = sat24(a + rne_s(Da) + Ca),  b = sat24(b + rne_s(Db) + Cb),  s = MU_TRK + 6
+
+on each part, where Ca and Cb are the corrections of the Renormalization
+section. The two floors of dp err by the same distribution in px and py,
+so dp is unbiased without a rounding stage, and neither dp nor w can
+overflow 16 bits. The step is tangent to the norm: it changes
+``|a|^2 + |b|^2`` only by its square, which the renormalization removes.
 
 Rotation update
 ~~~~~~~~~~~~~~~
 
-On the same beats, with the CMA errors e (before the tracker, formed as in
-Blind error with the CMA radius) and the centre-tap regressors ``u(k) = mi_reg(k, C)`` of both polarizations of
+On the same beats, with the CMA errors e (before the tracker, formed as
+in Blind error with the CMA radius of the beat's format) and the
+centre-tap regressors ``u(k) = mi_reg(k, C)`` of both polarizations of
 the same beat:
 
 ::
 
-   S[i][j] = sat16(floor((sum over k of e_i(k) conj(u_j(k))) / 2^(6 + a)))
-   N       = M G                               (exact)
-   Re Q[i][j] = sat16(floor(Re N[j][i] / 2^12))
-   Im Q[i][j] = sat16(-floor(Im N[j][i] / 2^12))
-   T       = sat16(floor(Q S / 2^14))
-   X       = T * Rm                            (Rm the working rotation matrix)
-   r_ij acc = sat24(r_ij acc + rnd_s(X_ij)),   s = MU_TRK + 6
+   S[i][j] = sat16(rne_(6 + a)(sum over k of e_i(k) conj(u_j(k))))     (1.0 = 2^14)
+   N       = M G                                                        (exact)
+   Re Q[i][j] = sat16(rne_12(Re N[j][i]))
+   Im Q[i][j] = sat16(-rne_12(Im N[j][i]))
+   K       = Q S                                                        (exact, 1.0 = 2^28)
+   p2      = sat16(rne_14(Im K00 - Im K11))                             (1.0 = 2^14)
+   q2      = sat16(rne_14(Re K01 - Re K10)) + j sat16(rne_14(Im K01 + Im K10))
+   Dc      = j p2 c16 - q2 conj(d16)                                    (exact)
+   Dd      = j p2 d16 + q2 conj(c16)
+   c       = sat24(c + rne_s(Dc) + Cc),  d = sat24(d + rne_s(Dd) + Cd),  s = MU_TRK + 7
 
-G is the 2x2 response ``g_f`` of the singularity detector (1.0 = 4096),
-and Q approximates ``(M G)^H`` (the imaginary part is negated, so Q is
-the conjugate transpose of N), which carries the error back through the
-tracker and the flat part of the FIR. Q is recomputed every clock from the M and G of two clocks before.
+on each part. G is the 2x2 response ``g_f`` of the singularity detector
+(1.0 = 4096), and Q approximates ``(M G)^H`` (the imaginary part is
+negated, so Q is the conjugate transpose of N), which carries the error
+back through the tracker and the flat part of the FIR. The step ``K Rm``
+is taken onto the form as for the tracker, with ``p = (K00 + conj K11) /
+2`` and ``q = (K01 - conj K10) / 2``, and p2 and q2 are ``2 Im p`` and
+``2 q``. The real part of p is a gain change and is left out, and the
+halving is taken into the shift, so s is one larger than for the
+tracker. Q is formed from the M and G of clock t + 6 and c16 and d16 are
+those of clock t + 12.
+
+Renormalization
+~~~~~~~~~~~~~~~
+
+In every clock c, for each matrix with views a16 and b16 (c16 and d16 for
+the rotation):
+
+::
+
+   n   = a16re^2 + a16im^2 + b16re^2 + b16im^2                  (1.0 = 2^28)
+   eps = sat16(rne_12(2^28 - n))                               (1.0 = 2^16)
+   Ca  = rne_13(eps * a16),  Cb = rne_13(eps * b16)            (each part, 1.0 = 2^22)
+
+A loop write at the end of clock c + 5 adds the Ca and Cb of clock c
+(all from the views of clock c). The correction is ``1/16`` of the
+first-order renormalization ``a (3 - n) / 2``. The full correction would
+be applied five times before its effect is measured and would oscillate,
+and with ``1/16`` the error of the norm decays without overshoot, by a
+factor of ten in about 25 writes. No correction is made without a loop
+write, so a matrix written by the host keeps its values until the loop
+writes it. A matrix of all zeros stays zero.
 
 Tap centering
 ~~~~~~~~~~~~~
@@ -429,20 +512,39 @@ accumulators written at a block end      end of t + 13    end of t + 14
 taps in use at the mimo FIR stage        clock t + 15     clock t + 16
 ======================================== ================ ================
 
-======================================== ================
-Tracker and rotation step                Clock (beat on ``mi_*`` in t)
-======================================== ================
-M read for ``A * M``                     t + 6
-tracker accumulators written             end of t + 8
-``ad_trk_load``                          t + 9
-tracker matrix in use in zm_mimo         t + 10
-S registered                             end of t + 8
-Q read for ``Q S``                       t + 9
-Rm read for ``T * Rm``                   t + 11
-rotation accumulators written            end of t + 13
-``ad_rot_load``                          t + 14
-rotation matrix in use in zm_mimo        t + 15
-======================================== ================
+The tracker and rotation pipelines have the same length at every P. A
+lane sum that needs fewer adder levels is delayed to the same clock.
+
+========================================== ================
+Tracker step                               Clock (beat on ``mi_*`` in t)
+========================================== ================
+dp and w of every lane registered          end of t + 1
+z registered                               end of t + 2
+lane sum registered                        end of t + 4
+q registered                               end of t + 5
+a16 and b16 read for Da and Db             t + 6
+Da and Db registered                       end of t + 7
+a and b written, with Ca and Cb of t + 3   end of t + 8
+``ad_trk_load``                            t + 9
+tracker matrix in use in zm_mimo           t + 10
+========================================== ================
+
+========================================== ================
+Rotation step                              Clock (beat on ``mi_*`` in t)
+========================================== ================
+CMA error e registered                     end of t + 4
+S registered                               end of t + 8
+Q read, formed from M and G of t + 6       t + 9
+K registered                               end of t + 10
+p2 and q2 registered                       end of t + 11
+c16 and d16 read for Dc and Dd             t + 12
+c and d written, with Cc and Cd of t + 10  end of t + 15
+``ad_rot_load``                            t + 16
+rotation matrix in use in zm_mimo          t + 17
+========================================== ================
+
+Q is registered in every clock from the M and G of three clocks before,
+and G in clock c is formed from the working taps of clock c - 4.
 
 A loop write in a suspended clock is dropped, and so is its load strobe.
 
@@ -457,7 +559,7 @@ set loaded in clock t is in use from clock t + 1.
 Loop                                                Clocks Source
 =================================================== ====== ================================================
 tracker, every P                                    10     load at 9, ``test_adapt_bringup`` (loop_latencies)
-rotation, every P                                   15     load at 14, ``test_adapt_bringup`` (loop_latencies)
+rotation, every P                                   17     load at 16, ``test_adapt_bringup`` (loop_latencies)
 FIR with the blind error, every P                   15     load at 14, ``test_adapt_bringup`` (loop_latencies)
 FIR with the decision error, P = 8, no gaps         46     16 from ``cp_pre`` (load at 15, same test) plus 30
 =================================================== ====== ================================================
@@ -496,6 +598,25 @@ Bit   Name          Set pushed
 1     ``TRK``       tracker matrix
 2     ``ROT``       rotation matrix
 ===== ============= ==============================
+
+A matrix word reads the element built from the views (see Coefficients).
+A write to a matrix word sets the value that the element is built from,
+so you can write a full matrix, and the matrix takes the form:
+
+=============== ============================================================
+Word written    Change, for a written value v (16-bit parts)
+=============== ============================================================
+256 (m00)       a = v * 256
+257 (m01)       b = v * 256
+258 (m10)       b = -conj(v) * 256: ``b.re = sat24(-v.re * 256)``, ``b.im = v.im * 256``
+259 (m11)       a = conj(v) * 256: ``a.re = v.re * 256``, ``a.im = sat24(-v.im * 256)``
+260 to 263      the same for c and d of the rotation
+=============== ============================================================
+
+Written in any order, a matrix of the form (m10 = -conj(m01) and m11 =
+conj(m00)) reads back as written. For any other matrix the later of the
+two words that set a (or b) decides it. The written matrix is not
+renormalized until a loop writes it.
 
 A write to a coefficient changes only the working set, and zm_mimo keeps
 the set it last loaded. To load a new set, write all its words in any
@@ -573,16 +694,22 @@ used.
 ======== ================= ================================================================================================================ ====================
 Priority Request           Change to the working set                                                                                        Push
 ======== ================= ================================================================================================================ ====================
-1        ``seq_clear``     reset values of the taps and of both matrices                                                                    all three, no mark
-2        ``seq_reseed``    ``hyy[n] = conj(hxx[NTAPS-1-n])``, ``hyx[n] = -conj(hxy[NTAPS-1-n])``, ``m10 = -conj(m01)``, ``m11 = conj(m00)`` taps marked, tracker
-3        ``sy_swap_req``   exchange hxx with hyx, hxy with hyy, m00 with m11 and m01 with m10                                               taps marked, tracker
+1        ``seq_clear``     reset values of the taps and of both matrices (a = c = 2^22, b = d = 0)                                          all three, no mark
+2        ``seq_reseed``    ``hyy[n] = conj(hxx[NTAPS-1-n])``, ``hyx[n] = -conj(hxy[NTAPS-1-n])``, the tracker is unchanged                  taps marked, tracker
+3        ``sy_swap_req``   exchange hxx with hyx, hxy with hyy, and set ``a = conj(a)``, ``b = -conj(b)``                                   taps marked, tracker
 4        ``sy_yshift_req`` hyx and hyy move by two taps per symbol of ``sy_yshift``, zero filled                                                           taps marked
 5        centering         all four filters move by two taps, ``h'[n] = h[n + 2k]``, zero filled (see Tap centering)                          taps
 ======== ================= ================================================================================================================ ====================
 
-Negation and conjugation saturate, so -(-32768) is 32767. The tracker
-rows follow the taps so that the tracker output is exchanged or re-seeded
-together with the FIR output.
+Negation and conjugation saturate, so -(-32768) is 32767 and -(-2^23)
+is 2^23 - 1. The tracker follows the taps so that the tracker output is
+exchanged together with the FIR output. The exchange is the swap matrix
+on both sides, ``[0 1; 1 0] M [0 1; 1 0]``, which keeps the form and
+exchanges m00 with m11 and m01 with m10 (exactly on the accumulators,
+and on the views up to their rounding). A tracker of the form already
+meets the re-seed rule ``m10 = -conj(m01)``, ``m11 = conj(m00)``, so the
+re-seed leaves it as it is. The rotation matrix is changed by a restart
+only.
 
 ``seq_clear`` is carried out only while ``CTRL.ADAPT_EN`` is high, because
 host-owned taps are configuration. Under either owner it cancels any
@@ -625,8 +752,8 @@ high and mag is below ``ADAPT_CTRL.SING_THR``, and ``ad_singular`` is
 high in the first clock of the level. A coefficient changed at the end of
 clock t is seen by the level in clock t + 10, and the level uses
 ``CTRL.ADAPT_EN`` and the threshold of the clock before. A threshold of
-zero disables the detector. The level is low for the first ten clocks
-after reset.
+zero disables the detector. The level is low in clocks r to r + 9 after
+reset (see ``ADAPT_STATUS``).
 
 The active tap count is held in a ``zm_commit_stage`` whose token is the
 token bit of ``mi_tag`` on a valid mimo output beat, so it switches on the
@@ -687,7 +814,8 @@ Bits   Field          Meaning
 The centroid is MOMENT / ENERGY taps after the centre tap, where a
 positive value means that the energy lies towards tap NTAPS - 1 (earlier
 samples). In clock c both fields show the working set as it was in clock
-c - 7.
+c - 7, and they are zero in clocks r to r + 6 after reset (r is the first
+clock in which ``rst_n`` is high).
 
 ``ADAPT_STATUS`` (``0x0164``, read only):
 
@@ -707,9 +835,15 @@ that clock, ``BUSY`` is high when an operation is pending in it or a push is
 in flight in it, and ``DET`` and ``SINGULAR`` are the mag and the level of
 that clock. The level is formed from the mag of the clock before, so a
 coefficient changed at the end of clock t shows in ``DET`` in clock t + 9
-and in the level in clock t + 10. ``DET`` is zero in the first clock after
-reset and 256 (the reset taps) until the detector output follows the
-working set.
+and in the level in clock t + 10.
+
+The detector pipeline is not reset, so it holds values from before a
+reset. A reset valid flag follows each beat of it, and ``DET`` is zero
+until the flag reaches the mag. With r the first clock in which
+``rst_n`` is high, ``DET`` in clock c is the mag of the working set of
+clock c - 8 when c is r + 8 or later, and zero in clocks r to r + 7,
+whatever the length of the reset. From r + 8 on it reads 256 with the
+reset taps.
 
 Order of operations
 -------------------
@@ -735,11 +869,16 @@ Reset
 
 The chip has a single clock domain, and ``rst_n`` resets the whole unit.
 It sets the working set to its reset values, clears every pending
-operation, push in flight, the Y shift and centering counts, the
-detector, every loop pipeline, block sum, regressor history and
-convergence count, sets the active tap count, step sizes and format to
+operation, push in flight, the Y shift and centering counts, the valid
+flags of the detector, the centroid and every loop pipeline, the block
+sum, regressor history and convergence count, sets the active tap count, step sizes and format to
 their reset values, and drops an access in progress without an
 acknowledge. All load strobes and pulses are low during reset and in the
 clock after it. While ``rst_n`` is low the unit sees no request. In the
 first clock after reset a pending window request is seen and a row
 operation request is taken.
+
+The data registers of the detector, centroid and loop pipelines are not
+reset. They can hold values from before a reset shorter than the
+pipeline, so nothing from them reaches a register or an output before
+its valid flag (``DET`` and ``ADAPT_CENTROID`` read zero until then).
