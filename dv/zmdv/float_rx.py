@@ -565,6 +565,7 @@ class CarrierStage:
         decided = self.points[np.argmin(np.abs(out[..., None] - self.points), axis=-1)]
         decided[:, kind != 2] = refs[:, kind != 2]
         back = (out - decided) * np.exp(1j * total)
+        self.total = total
         self.next += framing.BLK_LEN
         return start, out, back
 
@@ -596,8 +597,8 @@ def training_match(symbols, pol, start, seed, reach=0):
     return best
 
 
-def receive_blind(link, cfg, beats, initial_taps=None):
-    """Blind acquisition and decision-directed tracking over beats ADC beats.
+class BlindReceiver:
+    """Blind acquisition and decision-directed tracking, one ADC beat per call of step().
 
     The FIR adapts blind until the frame search, which runs on the tracker
     output after cfg.search_after beats. A singular response re-seeds the Y
@@ -605,65 +606,108 @@ def receive_blind(link, cfg, beats, initial_taps=None):
     own training lies whole symbols away is shifted back. The carrier
     stage and the decision-directed FIR update start on the next superframe.
     """
-    ingress = Ingress(cfg)
-    cdeq = CdEqualizer(cfg)
-    timing = TimingRecovery(cfg, link.adc.synth)
-    equalizer = AdaptiveEqualizer(cfg)
-    if initial_taps is not None:
-        equalizer.taps = np.array(initial_taps, dtype=complex)
-    p = cfg.p
-    stream = np.zeros((2, beats * p), dtype=complex)
-    recovered = np.zeros((2, beats * p), dtype=complex)
-    slips = []
-    search_at = cfg.search_after
-    window = framing.SF_LEN + framing.TRN_LEN + 1
-    carrier = None
-    found = (0, False, 0j)
-    for b in range(beats):
-        z = ingress.process(link.beat(p))
-        z = cdeq.process(z)
-        z, slip = timing.process(z)
+
+    def __init__(self, link, cfg, beats, initial_taps=None):
+        self.link = link
+        self.cfg = cfg
+        self.ingress = Ingress(cfg)
+        self.cdeq = CdEqualizer(cfg)
+        self.timing = TimingRecovery(cfg, link.adc.synth)
+        self.equalizer = AdaptiveEqualizer(cfg)
+        if initial_taps is not None:
+            self.equalizer.taps = np.array(initial_taps, dtype=complex)
+        p = cfg.p
+        self.stream = np.zeros((2, beats * p), dtype=complex)
+        self.recovered = np.zeros((2, beats * p), dtype=complex)
+        self.slips = []
+        self.search_at = cfg.search_after
+        self.window = framing.SF_LEN + framing.TRN_LEN + 1
+        self.carrier = None
+        self.found = (0, False, 0j)
+        self.count = 0
+        # row operations of the last beat, for a model run beside this one
+        self.events = []
+
+    def front_end(self):
+        """Timing recovery output of the next ADC beat (2 x 2P samples at unit power)."""
+        z = self.ingress.process(self.link.beat(self.cfg.p))
+        z = self.cdeq.process(z)
+        z, slip = self.timing.process(z)
         if slip:
-            slips.append(b)
-        stream[:, b * p: (b + 1) * p] = equalizer.process(z, b * p)
-        done = (b + 1) * p
+            self.slips.append(self.count)
+        return z
+
+    def step(self, z=None):
+        """Equalize one beat, search the frame when due and run the carrier stage on every block that is ready."""
+        cfg = self.cfg
+        p = cfg.p
+        b = self.count
+        self.events = []
+        if z is None:
+            z = self.front_end()
+        self.stream[:, b * p: (b + 1) * p] = self.equalizer.process(z, b * p)
+        self.count += 1
+        done = self.count * p
 
         # search the frame once the blind stage has settled
-        if carrier is None and b + 1 == search_at + window // p + 1:
-            if equalizer.singular():
-                equalizer.reseed()
-                search_at = b + 1 + cfg.search_after
-                continue
-            first = search_at * p
-            offset, swap, corr = frame_search(stream[:, first: done], cfg, search_len=window)
-            if swap:
-                equalizer.exchange()
-                stream[:, :done] = stream[::-1, :done]
-            frame_start = first + offset
-
-            _, lag = training_match(stream, 1, frame_start, cfg.seed_y, reach=2)
-            if lag:
-                equalizer.shift_y(lag)
-                search_at = b + 1 + cfg.search_after // 4
-                continue
-            found = (offset, swap, corr)
-            # start on the first superframe whose regressors are still held
-            held = done - 64 * p
-            next_frame = frame_start + framing.SF_LEN * max(0, -(-(held - frame_start) // framing.SF_LEN))
-            carrier = CarrierStage(cfg, next_frame, np.angle(corr) / (2 * np.pi))
-            equalizer.decision_directed = True
+        if self.carrier is None and self.count == self.search_at + self.window // p + 1:
+            self.search(done)
 
         # recover every block whose window has arrived, feed its errors back
-        while carrier is not None and carrier.ready(done):
-            start, out, back = carrier.block(stream)
-            recovered[:, start: start + framing.BLK_LEN] = out
-            equalizer.adapt_decided(start, back)
-    if carrier is None:
-        raise ValueError("no frame found within the record")
-    first = carrier.frame_start
-    last = carrier.next - (carrier.next - first) % framing.SF_LEN
-    return BlindResult(recovered[:, first:last], found[0], found[1], np.angle(found[2]) / (2 * np.pi),
-                       equalizer.reseeds, equalizer.yshift, slips, first), equalizer
+        while self.carrier is not None and self.carrier.ready(done):
+            start, out, back = self.carrier.block(self.stream)
+            self.recovered[:, start: start + framing.BLK_LEN] = out
+            self.equalizer.adapt_decided(start, back)
+        return z
+
+    def search(self, done):
+        cfg = self.cfg
+        p = cfg.p
+        equalizer = self.equalizer
+        if equalizer.singular():
+            equalizer.reseed()
+            self.events.append(("reseed", 0))
+            self.search_at = self.count + cfg.search_after
+            return
+        first = self.search_at * p
+        offset, swap, corr = frame_search(self.stream[:, first: done], cfg, search_len=self.window)
+        if swap:
+            equalizer.exchange()
+            self.events.append(("swap", 0))
+            self.stream[:, :done] = self.stream[::-1, :done]
+        frame_start = first + offset
+
+        _, lag = training_match(self.stream, 1, frame_start, cfg.seed_y, reach=2)
+        if lag:
+            equalizer.shift_y(lag)
+            self.events.append(("yshift", lag))
+            self.search_at = self.count + cfg.search_after // 4
+            return
+        self.found = (offset, swap, corr)
+        # start on the first superframe whose regressors are still held
+        held = done - 64 * p
+        next_frame = frame_start + framing.SF_LEN * max(0, -(-(held - frame_start) // framing.SF_LEN))
+        self.carrier = CarrierStage(cfg, next_frame, np.angle(corr) / (2 * np.pi))
+        equalizer.decision_directed = True
+        self.events.append(("track", next_frame))
+
+    def result(self):
+        carrier = self.carrier
+        if carrier is None:
+            raise ValueError("no frame found within the record")
+        first = carrier.frame_start
+        last = carrier.next - (carrier.next - first) % framing.SF_LEN
+        found = self.found
+        return BlindResult(self.recovered[:, first:last], found[0], found[1], np.angle(found[2]) / (2 * np.pi),
+                           self.equalizer.reseeds, self.equalizer.yshift, self.slips, first)
+
+
+def receive_blind(link, cfg, beats, initial_taps=None):
+    """Blind acquisition and decision-directed tracking over beats ADC beats."""
+    receiver = BlindReceiver(link, cfg, beats, initial_taps)
+    for _ in range(beats):
+        receiver.step()
+    return receiver.result(), receiver.equalizer
 
 
 def measure_blind(link, cfg, beats, skip_frames=1, initial_taps=None):

@@ -1,0 +1,33 @@
+"""Bit-exact zm_mimo and zm_adapt models against the float receiver on the accuracy channel"""
+
+import pytest
+
+from adapt import trajectory
+from zmdv import channel, framing
+
+ACCURACY_CHANNEL = channel.ChannelConfig(
+    snr_db=18.0, cd_ps_nm=1000.0, freq_offset=0.08, linewidth_ts=2e-5, dgd=0.25, jones_theta=0.4,
+    jones_phi=0.2, sop_rate=channel.ChannelConfig.sop_rate_from_rad_s(1e6),
+)
+SEED_ACCURACY = 8101
+FRAMES = 5
+# the model may trail the float output SNR by this much, as the accuracy target allows
+SNR_MARGIN_DB = 0.4
+
+
+@pytest.mark.xfail(reason="the unconstrained tracker and rotation of the bit-exact equalizer: output gain 1.3 dB below the float from the start, tracker gain off by more than 0.03 from 1.67 superframes (largest 0.088), output SNR 3.8 / 5.7 dB against the float receiver's 16.7 / 16.9 dB", strict=False)
+def test_adapt_trajectory_accuracy_channel():
+    run = trajectory.run(ACCURACY_CHANNEL, SEED_ACCURACY, framing.QAM16, FRAMES)
+    name, beat = trajectory.report(run)
+    print(f"first quantity off the float trajectory: {name} at beat {beat}")
+    print(f"float tracking from beat {run.float_tracking}, model from beat {run.model_tracking}")
+    print(f"output SNR X/Y: float {run.float_snr} dB, bit-exact equalizer {run.model_snr} dB")
+
+    # bound the departure from one superframe after the model tracks
+    assert run.model_tracking is not None, "the model equalizer never started decision-directed tracking"
+    settled = run.model_tracking + framing.SF_LEN // 8
+    for quantity in trajectory.LIMITS:
+        first, worst = run.departure(quantity, after=settled)
+        assert first is None, f"{quantity} leaves the float trajectory at beat {first} (largest {worst:.3f})"
+    assert run.model_snr is not None and run.float_snr is not None
+    assert all(run.model_snr >= run.float_snr - SNR_MARGIN_DB), "output SNR more than 0.4 dB below the float"
