@@ -225,28 +225,38 @@ def rotated_channel(rng, count, angle, phi):
     return u @ np.stack([qpsk(rng, count), qpsk(rng, count)]), u
 
 
+def unit_form():
+    return np.array([16384 << 8, 0], dtype=np.int64), np.zeros(2, dtype=np.int64)
+
+
+def form_matrix(acc_re, acc_im):
+    m_re, m_im = adapt.form_elements(acc_re, acc_im)
+    return (m_re + 1j * m_im).reshape(2, 2) / 16384
+
+
 def test_tracker_loop_undoes_a_rotation():
     """Closed loop of the bit-exact tracker update on a rotated QPSK signal."""
     rng = np.random.default_rng(RNG_SEED + 4)
     lanes, lanes_log2, mu = 8, 3, 2
     beats = 1500
     field, u = rotated_channel(rng, lanes * beats, 0.6, 0.5)
-    acc_re = np.array([16384, 0, 0, 16384], dtype=np.int64) << 8
-    acc_im = np.zeros(4, dtype=np.int64)
+    acc_re, acc_im = unit_form()
     for b in range(beats):
-        m_re, m_im = adapt.acc_value(acc_re), adapt.acc_value(acc_im)
-        m = (m_re + 1j * m_im).reshape(2, 2) / 16384
+        m = form_matrix(acc_re, acc_im)
         out = m @ field[:, b * lanes:(b + 1) * lanes]
         x, y = to_fixed(out[0]), to_fixed(out[1])
-        _, _, dq_x = adapt.blind_error(*x, adapt.MODE_CMA, adapt.QPSK)
-        _, _, dq_y = adapt.blind_error(*y, adapt.MODE_CMA, adapt.QPSK)
-        step_re, step_im = adapt.tracker_step(x, y, dq_x, dq_y, m_re, m_im, lanes_log2)
-        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, step_re, step_im, mu)
+        q = adapt.tracker_q(x, y, lanes_log2)
+        step = adapt.tracker_step(q, *adapt.views(acc_re, acc_im))
+        correction = adapt.renormalization(*adapt.views(acc_re, acc_im))
+        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, *step, mu + 6, correction)
     total = m @ u
     crosstalk = np.abs(total[0, 1]) ** 2 + np.abs(total[1, 0]) ** 2
     diagonal = np.abs(total[0, 0]) ** 2 + np.abs(total[1, 1]) ** 2
-    print(f"tracker after {beats} beats: crosstalk {10 * np.log10(crosstalk / diagonal):.1f} dB")
+    det = np.linalg.det(m)
+    print(f"tracker after {beats} beats: crosstalk {10 * np.log10(crosstalk / diagonal):.1f} dB, "
+          f"determinant {abs(det):.4f} at {np.angle(det):+.4f} rad")
     assert crosstalk < 0.01 * diagonal
+    assert abs(abs(det) - 1) < 0.005 and abs(np.angle(det)) < 1e-3, "the tracker keeps no gain or common phase"
 
 
 def test_rotation_loop_undoes_a_rotation():
@@ -255,32 +265,97 @@ def test_rotation_loop_undoes_a_rotation():
     lanes, lanes_log2, mu = 8, 3, 2
     beats = 1500
     field, u = rotated_channel(rng, lanes * beats, -0.5, 1.1)
-    identity_re = np.array([16384, 0, 0, 16384], dtype=np.int64)
-    zero = np.zeros(4, dtype=np.int64)
     taps_re = np.zeros((4, NTAPS), dtype=np.int64)
     taps_re[0, 7] = taps_re[3, 7] = 16384
     g_re, g_im = adapt.detector_response(taps_re, np.zeros_like(taps_re), NTAPS)
     assert list(g_re) == [4096, 0, 0, 4096]
-    q_re, q_im = adapt.rotation_q(identity_re, zero, g_re.reshape(4), g_im.reshape(4))
+    q_re, q_im = adapt.rotation_q(*adapt.form_elements(*unit_form()), g_re.reshape(4), g_im.reshape(4))
     assert list(q_re) == [16384, 0, 0, 16384] and not np.any(q_im)
-    acc_re, acc_im = identity_re << 8, zero.copy()
+    acc_re, acc_im = unit_form()
     for b in range(beats):
-        r_re, r_im = adapt.acc_value(acc_re), adapt.acc_value(acc_im)
-        r = (r_re + 1j * r_im).reshape(2, 2) / 16384
-        ux, uy = to_fixed(field[0, b * lanes:(b + 1) * lanes]), to_fixed(field[1, b * lanes:(b + 1) * lanes])
+        r = form_matrix(acc_re, acc_im)
         rotated = r @ field[:, b * lanes:(b + 1) * lanes]
         ex = adapt.blind_error(*to_fixed(rotated[0]), adapt.MODE_CMA, adapt.QPSK)[:2]
         ey = adapt.blind_error(*to_fixed(rotated[1]), adapt.MODE_CMA, adapt.QPSK)[:2]
         # the regressors are taken after the rotation stage
         wx, wy = to_fixed(rotated[0]), to_fixed(rotated[1])
-        step_re, step_im = adapt.rotation_step(ex, ey, wx, wy, q_re, q_im, r_re, r_im, lanes_log2)
-        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, step_re, step_im, mu)
-        del ux, uy
+        step = adapt.rotation_step(ex, ey, wx, wy, q_re, q_im, *adapt.views(acc_re, acc_im), lanes_log2)
+        correction = adapt.renormalization(*adapt.views(acc_re, acc_im))
+        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, *step, mu + 7, correction)
     total = r @ u
     crosstalk = np.abs(total[0, 1]) ** 2 + np.abs(total[1, 0]) ** 2
     diagonal = np.abs(total[0, 0]) ** 2 + np.abs(total[1, 1]) ** 2
-    print(f"rotation after {beats} beats: crosstalk {10 * np.log10(crosstalk / diagonal):.1f} dB")
+    det = np.linalg.det(r)
+    print(f"rotation after {beats} beats: crosstalk {10 * np.log10(crosstalk / diagonal):.1f} dB, "
+          f"determinant {abs(det):.4f} at {np.angle(det):+.4f} rad")
     assert crosstalk < 0.01 * diagonal
+    assert abs(abs(det) - 1) < 0.005 and abs(np.angle(det)) < 1e-3, "the rotation keeps no gain or common phase"
+
+
+def test_round_half_even_is_odd_symmetric():
+    values = np.arange(-4096, 4097, dtype=np.int64)
+    for shift in (1, 3, 9):
+        rounded = adapt.rne(values, shift)
+        assert np.array_equal(rounded, -adapt.rne(-values, shift))
+        assert np.all(np.abs(rounded - values / 2.0 ** shift) <= 0.5)
+        ties = values[values % (1 << shift) == 1 << (shift - 1)]
+        assert np.all(adapt.rne(ties, shift) % 2 == 0), "a tie goes to the even neighbour"
+        assert abs(int(np.sum(rounded)) - float(np.sum(values)) / 2 ** shift) < 1
+    assert adapt.rne(np.int64(7), 0) == 7
+
+
+def test_renormalization_pulls_the_norm_back():
+    """Loop writes on every clock with no step, each adding the correction of five clocks before."""
+    zero = np.zeros(2, dtype=np.int64)
+    for scale in (0.9, 1.1):
+        acc_re = np.array([int(0.6 * scale * (1 << 22)), int(-0.48 * scale * (1 << 22))], dtype=np.int64)
+        acc_im = np.array([int(0.64 * scale * (1 << 22)), 0], dtype=np.int64)
+        delayed = [adapt.views(acc_re, acc_im)] * 5
+        norms = []
+        for _ in range(80):
+            view_re, view_im = adapt.views(acc_re, acc_im)
+            norms.append(float(np.sum(view_re.astype(float) ** 2 + view_im.astype(float) ** 2)) / (1 << 28))
+            delayed.append((view_re, view_im))
+            acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, zero, zero, 14,
+                                                adapt.renormalization(*delayed.pop(0)))
+        errors = np.abs(np.array(norms) - 1)
+        print(f"norm from {norms[0]:.3f}: error down by {errors[0] / errors[25]:.1f} after 25 writes, "
+              f"{errors[0] / errors[50]:.1f} after 50")
+        assert np.all(np.diff(np.sign(np.array(norms[:60]) - 1)) == 0), "the norm overshoots"
+        assert errors[50] < errors[0] / 10
+    assert adapt.matrix_write(zero, zero, zero, zero, 14, adapt.renormalization(zero, zero))[0].tolist() == [0, 0]
+
+
+def test_matrix_words_keep_the_form():
+    model = adapt.AdaptModel(8, NTAPS)
+    records = []
+    element = {256: (1000, -2000), 257: (-32768, 300), 258: (5, -6), 259: (7000, -32768)}
+    for index, (re, im) in element.items():
+        window_access(records, 1, index, word(re, im))
+    for index in (256, 257, 258, 259):
+        window_access(records, 0, index)
+    run(model, records)
+    reads = [answer["rdata"] for answer in model.expect["window"][4:]]
+    # 258 sets b = -conj(v) and 259 sets a = conj(v), later than 256 and 257
+    a = (7000, 32767)
+    b = (-5, -6)
+    expected = [word(*a), word(*b), word(5, -6), word(7000, -32767)]
+    assert reads == expected, [hex(value) for value in reads]
+
+
+def test_status_after_reset():
+    model = adapt.AdaptModel(8, NTAPS)
+    run(model, [idle(cfg_ctrl=2) for _ in range(20)])
+    det = {}
+    for event in model.expect["status"]:
+        det[event["clock"]] = event["status"] >> 16
+    shown = [0] * 20
+    value = 0
+    for clock in range(20):
+        value = det.get(clock, value)
+        shown[clock] = value
+    print("DET by clock after reset:", shown)
+    assert shown[:8] == [0] * 8 and shown[8:] == [256] * 12
 
 
 def test_centering_and_centroid():

@@ -283,7 +283,7 @@ async def loop_latencies(dut):
     dut._log.info("blind beat on mi_* in clock 0: loads %s", seen)
     assert seen.get("ad_trk_load") == 9, f"tracker load at {seen.get('ad_trk_load')}, expected 9"
     assert seen.get("ad_taps_load") == 14, f"tap load at {seen.get('ad_taps_load')}, expected 14"
-    assert seen.get("ad_rot_load") == 14, f"rotation load at {seen.get('ad_rot_load')}, expected 14"
+    assert seen.get("ad_rot_load") == 16, f"rotation load at {seen.get('ad_rot_load')}, expected 16"
 
     dut.seq_state.value = 7
     for _ in range(3):

@@ -37,8 +37,9 @@ class AdaptModel:
         self.taps = [[(0, 0)] * n for _ in range(4)]
         self.taps[0][c] = (ONE, 0)
         self.taps[3][c] = (ONE, 0)
-        self.trk = [(ONE, 0), (0, 0), (0, 0), (ONE, 0)]
-        self.rot = [(ONE, 0), (0, 0), (0, 0), (ONE, 0)]
+        # each matrix is held as the 16-bit views of (a, b) of [a b; -conj b conj a]
+        self.trk_form = [(ONE, 0), (0, 0)]
+        self.rot_form = [(ONE, 0), (0, 0)]
         self.yshift = 0
 
     def reseed(self):
@@ -46,12 +47,37 @@ class AdaptModel:
         xx, xy = self.taps[0], self.taps[1]
         self.taps[3] = [(xx[n - 1 - k][0], neg(xx[n - 1 - k][1])) for k in range(n)]
         self.taps[2] = [(neg(xy[n - 1 - k][0]), xy[n - 1 - k][1]) for k in range(n)]
-        m = self.trk
-        self.trk = [m[0], m[1], (neg(m[1][0]), m[1][1]), (m[0][0], neg(m[0][1]))]
 
     def swap(self):
         self.taps = [self.taps[2], self.taps[3], self.taps[0], self.taps[1]]
-        self.trk = list(reversed(self.trk))
+        a, b = self.trk_form
+        self.trk_form = [(a[0], neg(a[1])), (neg(b[0]), b[1])]
+
+    @staticmethod
+    def write_form(form, element, value):
+        """A matrix word write sets the value that its element is built from."""
+        re, im = value
+        if element == 0:
+            form[0] = (re, im)
+        elif element == 1:
+            form[1] = (re, im)
+        elif element == 2:
+            form[1] = (neg(re), im)
+        else:
+            form[0] = (re, neg(im))
+
+    @staticmethod
+    def elements(form):
+        a, b = form
+        return [a, b, (neg(b[0]), b[1]), (a[0], neg(a[1]))]
+
+    @property
+    def trk(self):
+        return self.elements(self.trk_form)
+
+    @property
+    def rot(self):
+        return self.elements(self.rot_form)
 
     def yshift_op(self, step):
         n = self.n
@@ -207,10 +233,17 @@ async def window_and_push(dut):
             _, err, _ = await bench.access(1, f * 32 + k, word(value))
             assert err == 0
     for m in range(4):
-        model.trk[m] = (rng.randint(-32768, 32767), rng.randint(-32768, 32767))
-        model.rot[m] = (rng.randint(-32768, 32767), rng.randint(-32768, 32767))
-        await bench.access(1, 256 + m, word(model.trk[m]))
-        await bench.access(1, 260 + m, word(model.rot[m]))
+        trk_value = (rng.randint(-32768, 32767), rng.randint(-32768, 32767))
+        rot_value = (rng.randint(-32768, 32767), rng.randint(-32768, 32767))
+        model.write_form(model.trk_form, m, trk_value)
+        model.write_form(model.rot_form, m, rot_value)
+        await bench.access(1, 256 + m, word(trk_value))
+        await bench.access(1, 260 + m, word(rot_value))
+    for m in range(4):
+        rdata, _, _ = await bench.access(0, 256 + m)
+        assert rdata == word(model.trk[m]), f"tracker element {m} reads {rdata:#010x}"
+        rdata, _, _ = await bench.access(0, 260 + m)
+        assert rdata == word(model.rot[m]), f"rotation element {m} reads {rdata:#010x}"
     assert not bench.loads, "a load without a push"
     for f in range(4):
         for k in range(n):
@@ -245,8 +278,9 @@ async def row_operations(dut):
     await bench.access(1, 0, word(model.taps[0][0]))
     await bench.access(1, 32 + n - 1, word(model.taps[1][n - 1]))
     for m in range(4):
-        model.trk[m] = (rng.randint(-32768, 32767), rng.randint(-32768, 32767))
-        await bench.access(1, 256 + m, word(model.trk[m]))
+        value = (rng.randint(-32768, 32767), rng.randint(-32768, 32767))
+        model.write_form(model.trk_form, m, value)
+        await bench.access(1, 256 + m, word(value))
     ops = ["swap", "reseed", "yshift1", "yshift-1", "swap", "yshift-4", "yshift3", "yshift-2", "yshift-4",
            "yshift-4", "yshift2", "reseed"]
     for op in ops:

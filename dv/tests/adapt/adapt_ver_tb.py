@@ -29,7 +29,7 @@ SEQ_CMA, SEQ_DD = adapt.SEQ_CMA, adapt.SEQ_DD
 BLIND_LOAD = 14
 DECISION_LOAD = 15
 TRACKER_LOAD = 9
-ROTATION_LOAD = 14
+ROTATION_LOAD = 16
 REGRESSOR_LEAD = 12
 
 
@@ -140,6 +140,35 @@ def lane_pairs(symbols, lanes):
 
 
 IDENTITY = (np.array([fxp.TAP_ONE, 0, 0, fxp.TAP_ONE], dtype=np.int64), np.zeros(4, dtype=np.int64))
+
+
+def unit_form():
+    return np.array([fxp.TAP_ONE << 8, 0], dtype=np.int64), np.zeros(2, dtype=np.int64)
+
+
+def matrix_loop(first, steps, read, write, shift, step_of):
+    """Loads expected from a matrix loop with beats in clocks first, first + 1, ...
+
+    step_of(index, views) gives the step of beat index from the views read in
+    clock first + index + read; the write at the end of clock first + index +
+    write adds it with the renormalization of the views five clocks earlier.
+    """
+    acc_re, acc_im = unit_form()
+    views = {}
+    pending = {}
+    expected = []
+    for clock in range(first, first + steps + write + 1):
+        views[clock] = adapt.views(acc_re, acc_im)
+        index = clock - first - read
+        if 0 <= index < steps:
+            pending[index] = step_of(index, views[clock])
+        index = clock - first - write
+        if 0 <= index < steps:
+            before = views.get(clock - 5, adapt.views(*unit_form()))
+            acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, *pending.pop(index), shift,
+                                                adapt.renormalization(*before))
+            expected.append(adapt.form_elements(acc_re, acc_im))
+    return expected
 
 
 def blind_fir_expectation(unit, beats, block_log2, leak=0, fmt=0, mode=adapt.MODE_CMA, mu=MU_CMA):
@@ -259,17 +288,16 @@ async def fir_cma_y_regressor(dut):
 
 @cocotb.test()
 async def tracker_single_lane(dut):
-    """x = 500 and y = 500j on lane 0 only: the tracker steps by A = e y^H of that lane."""
+    """x = 500 and y = 300j on lane 0 only: b steps by q = (|y|^2 - |x|^2) x conj(y) / 2 of that lane."""
     unit = Unit(dut)
     await unit.start(adapt_ctrl=TRK_EN)
-    symbols, regs4 = single_lane_beat(unit, x=(500, 0), y=(0, 500))
+    symbols, regs4 = single_lane_beat(unit, x=(500, 0), y=(0, 300))
     unit.beat(40, symbols, regs4)
     await unit.wait_until(80)
     x, y = lane_pairs(symbols, unit.lanes)
-    _, _, dq_x = adapt.blind_error(*x, adapt.MODE_CMA, 0)
-    _, _, dq_y = adapt.blind_error(*y, adapt.MODE_CMA, 0)
-    step = adapt.tracker_step(x, y, dq_x, dq_y, *IDENTITY, unit.lanes_log2)
-    re, im = adapt.matrix_write(IDENTITY[0] << 8, IDENTITY[1] << 8, *step, MU_TRK)
+    q = adapt.tracker_q(x, y, unit.lanes_log2)
+    assert q != (0, 0), "stimulus gives no tracker step"
+    (re, im), = matrix_loop(40, 1, 6, 8, MU_TRK + 6, lambda index, views: adapt.tracker_step(q, *views))
     loads = unit.loads_of("trk")
     unit.log(f"tracker single lane: loads {[(c, list(r), list(i)) for c, _, r, i, _ in loads]}, "
              f"model {list(adapt.acc_value(re))} {list(adapt.acc_value(im))}")
@@ -298,7 +326,7 @@ async def fir_leakage(dut):
 
 @cocotb.test()
 async def tracker_update(dut):
-    """Tracker steps from back-to-back beats: M read at t + 6, written at t + 8, loaded in t + 9."""
+    """Tracker steps from back-to-back beats: a16 and b16 read at t + 6, written at t + 8, loaded in t + 9."""
     unit = Unit(dut)
     await unit.start(adapt_ctrl=TRK_EN)
     count = 12
@@ -309,22 +337,11 @@ async def tracker_update(dut):
     await unit.wait_until(first + count + 30)
 
     # a write at the end of t' + 8 is seen by the read in t + 6 when t' + 8 < t + 6
-    acc_re, acc_im = IDENTITY[0] << 8, IDENTITY[1] << 8
-    steps = []
-    expected = []
-    for index, (symbols, _) in enumerate(beats):
-        seen_re, seen_im = IDENTITY[0] << 8, IDENTITY[1] << 8
-        for older, (step_re, step_im) in enumerate(steps):
-            if older + 8 < index + 6:
-                seen_re, seen_im = adapt.matrix_write(seen_re, seen_im, step_re, step_im, MU_TRK)
-        m_re, m_im = adapt.acc_value(seen_re), adapt.acc_value(seen_im)
-        x, y = lane_pairs(symbols, unit.lanes)
-        _, _, dq_x = adapt.blind_error(*x, adapt.MODE_CMA, 0)
-        _, _, dq_y = adapt.blind_error(*y, adapt.MODE_CMA, 0)
-        step = adapt.tracker_step(x, y, dq_x, dq_y, m_re, m_im, unit.lanes_log2)
-        steps.append(step)
-        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, *step, MU_TRK)
-        expected.append((adapt.acc_value(acc_re), adapt.acc_value(acc_im)))
+    def tracker_step(index, views):
+        x, y = lane_pairs(beats[index][0], unit.lanes)
+        return adapt.tracker_step(adapt.tracker_q(x, y, unit.lanes_log2), *views)
+
+    expected = matrix_loop(first, count, 6, 8, MU_TRK + 6, tracker_step)
     loads = unit.loads_of("trk")
     assert len(loads) == count, f"{len(loads)} tracker loads, expected {count}"
     for index, (load, (re, im)) in enumerate(zip(loads, expected)):
@@ -336,7 +353,7 @@ async def tracker_update(dut):
 
 @cocotb.test()
 async def rotation_update(dut):
-    """Rotation steps with the tracker and taps at reset: Rm read at t + 11, loaded in t + 14."""
+    """Rotation steps with the tracker and taps at reset: c16 and d16 read at t + 12, loaded in t + 16."""
     unit = Unit(dut)
     await unit.start(adapt_ctrl=ROT_EN)
     count = 12
@@ -348,24 +365,17 @@ async def rotation_update(dut):
     taps_re, taps_im = unit.reset_accumulators()
     g_re, g_im = adapt.detector_response(adapt.acc_value(taps_re), adapt.acc_value(taps_im), unit.ntaps)
     q_re, q_im = adapt.rotation_q(*IDENTITY, g_re, g_im)
-    acc_re, acc_im = IDENTITY[0] << 8, IDENTITY[1] << 8
-    steps = []
-    expected = []
-    for index, (symbols, regs4) in enumerate(beats):
-        seen_re, seen_im = IDENTITY[0] << 8, IDENTITY[1] << 8
-        for older, step in enumerate(steps):
-            if older + 13 < index + 11:
-                seen_re, seen_im = adapt.matrix_write(seen_re, seen_im, *step, MU_TRK)
+
+    def rotation_step(index, views):
+        symbols, regs4 = beats[index]
         x, y = lane_pairs(symbols, unit.lanes)
         ex = adapt.blind_error(*x, adapt.MODE_CMA, 0)[:2]
         ey = adapt.blind_error(*y, adapt.MODE_CMA, 0)[:2]
         ux = (regs4[0][:, unit.centre], regs4[1][:, unit.centre])
         uy = (regs4[2][:, unit.centre], regs4[3][:, unit.centre])
-        step = adapt.rotation_step(ex, ey, ux, uy, q_re, q_im, adapt.acc_value(seen_re), adapt.acc_value(seen_im),
-                                   unit.lanes_log2)
-        steps.append(step)
-        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, *step, MU_TRK)
-        expected.append((adapt.acc_value(acc_re), adapt.acc_value(acc_im)))
+        return adapt.rotation_step(ex, ey, ux, uy, q_re, q_im, *views, unit.lanes_log2)
+
+    expected = matrix_loop(first, count, 12, 15, MU_TRK + 7, rotation_step)
     loads = unit.loads_of("rot")
     assert len(loads) == count, f"{len(loads)} rotation loads, expected {count}"
     for index, (load, (re, im)) in enumerate(zip(loads, expected)):
@@ -377,7 +387,7 @@ async def rotation_update(dut):
 
 @cocotb.test()
 async def loops_take_cma_in_rde_mode(dut):
-    """16QAM in the RDE state: one beat steps the tracker and the rotation by the CMA error, not the RDE error."""
+    """16QAM in the RDE state: one beat steps the rotation by the CMA error, not the RDE error."""
     unit = Unit(dut)
     await unit.start(adapt_ctrl=TRK_EN | ROT_EN, state=adapt.SEQ_RDE)
     dut.cm_pend_format.value = unit.static["cm_pend_format"] = adapt.QAM16
@@ -395,12 +405,12 @@ async def loops_take_cma_in_rde_mode(dut):
 
     def expected(mode):
         ex, ey = adapt.blind_error(*x, mode, adapt.QAM16), adapt.blind_error(*y, mode, adapt.QAM16)
-        trk = adapt.matrix_write(IDENTITY[0] << 8, IDENTITY[1] << 8,
-                                 *adapt.tracker_step(x, y, ex[2], ey[2], *IDENTITY, unit.lanes_log2), MU_TRK)
-        rot = adapt.matrix_write(IDENTITY[0] << 8, IDENTITY[1] << 8,
-                                 *adapt.rotation_step(ex[:2], ey[:2], ux, uy, q_re, q_im, *IDENTITY,
-                                                      unit.lanes_log2), MU_TRK)
-        return [(adapt.acc_value(re), adapt.acc_value(im)) for re, im in (trk, rot)]
+        trk = matrix_loop(40, 1, 6, 8, MU_TRK + 6,
+                          lambda index, views: adapt.tracker_step(adapt.tracker_q(x, y, unit.lanes_log2), *views))
+        rot = matrix_loop(40, 1, 12, 15, MU_TRK + 7,
+                          lambda index, views: adapt.rotation_step(ex[:2], ey[:2], ux, uy, q_re, q_im, *views,
+                                                                   unit.lanes_log2))
+        return [trk[0], rot[0]]
 
     cma, rde = expected(adapt.LOOP_MODE), expected(adapt.MODE_RDE)
     assert any(not np.array_equal(c[0], r[0]) for c, r in zip(cma, rde)), "stimulus does not tell CMA from RDE"

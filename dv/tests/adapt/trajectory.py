@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from zmdv import channel, coeffs, float_rx, framing
-from zmdv.model import adapt, fxp
+from zmdv.model import adapt, frame, fxp
 from zmdv.model.mimo import MimoModel
 from zmdv.synth import SynthModel
 
@@ -42,7 +42,9 @@ def matrix_measures(matrix):
 
 
 def accumulator_matrix(re, im):
-    return ((np.asarray(re) + 1j * np.asarray(im)) / ACC_ONE).reshape(2, 2)
+    """[a b; -conj b conj a] from the accumulators of a and b."""
+    a, b = (np.asarray(re) + 1j * np.asarray(im)) / ACC_ONE
+    return np.array([[a, b], [-np.conj(b), np.conj(a)]])
 
 
 class ModelEqualizer:
@@ -107,7 +109,9 @@ class ModelEqualizer:
             return None
         self.cp_fed += 1
         z = self.cp_z[:, n * p: (n + 1) * p]
-        rec = {"cp_pre_valid": 1, "cp_pre_tag": 0, "fo_valid": 1, "fo_phase": 0}
+        # the token on the first beat commits the format
+        token = frame.Tag(token=int(n == 0)).encode(p)
+        rec = {"cp_pre_valid": 1, "cp_pre_tag": token, "fo_valid": 1, "fo_phase": 0}
         for pol, name in enumerate("xy"):
             rec[f"cp_pre_{name}i"] = fxp.pack(np.clip(np.round(z[pol].real), -2048, 2047).astype(np.int64), fxp.SW)
             rec[f"cp_pre_{name}q"] = fxp.pack(np.clip(np.round(z[pol].imag), -2048, 2047).astype(np.int64), fxp.SW)
@@ -138,7 +142,7 @@ class ModelEqualizer:
                "ad_win_req": 0}
         self.requests = {}
         for event in self.new(self.mimo, "stream"):
-            rec.update({"mi_valid": 1, "mi_tag": 0})
+            rec.update({"mi_valid": 1, "mi_tag": frame.Tag(token=int(self.beats == 0)).encode(self.p)})
             rec.update({f"mi_{bus}": fxp.pack(event[bus], fxp.SW) for bus in ("xi", "xq", "yi", "yq")})
             p = self.p
             self.stream[:, self.beats * p: (self.beats + 1) * p] = (

@@ -97,7 +97,7 @@ class AdaptModel(UnitModel):
         self.blind_commit = CommitStage({"taps": self.ntaps, "mu": RST_MU, "format": RST_FORMAT})
         self.decision_commit = CommitStage({"mu": RST_MU, "format": RST_FORMAT})
         # the detector output register leaves reset at zero, then shows the reset taps
-        self.detect = deque([(0, 0)] + [(0, 256)] * (DETECT_DELAY - 1), maxlen=DETECT_DELAY + 1)
+        self.detect = deque([(0, 0)] * (DETECT_DELAY - 1) + [(0, 256)], maxlen=DETECT_DELAY + 1)
         self.level = 0
         self.level_inputs = (0, 0, 0)
         self.converged = None
@@ -126,6 +126,13 @@ class AdaptModel(UnitModel):
         self.count = 0
         self.mode = MODE_NONE
 
+        # the working set of the clocks before reset, for reads that look back past it
+        identity = self.identity()
+        taps_re, taps_im = self.reset16()
+        self.reset_entry = {"trk": form_elements(*identity), "g": detector_response(taps_re, taps_im, self.ntaps),
+                            "centroid": centroid(taps_re, taps_im), "trk_view": views(*identity),
+                            "rot_view": views(*identity)}
+
     # working set, held as 24-bit accumulators
 
     def reset_taps(self):
@@ -136,8 +143,8 @@ class AdaptModel(UnitModel):
 
     @staticmethod
     def identity():
-        return (np.array([fxp.TAP_ONE << ACC_SHIFT, 0, 0, fxp.TAP_ONE << ACC_SHIFT], dtype=np.int64),
-                np.zeros(4, dtype=np.int64))
+        """Reset matrix held as (a, b): a = 1.0, b = 0."""
+        return np.array([fxp.TAP_ONE << ACC_SHIFT, 0], dtype=np.int64), np.zeros(2, dtype=np.int64)
 
     def reset16(self):
         re, im = self.reset_taps()
@@ -182,15 +189,12 @@ class AdaptModel(UnitModel):
             self.rot_re, self.rot_im = self.identity()
         elif op == OP_RESEED:
             self.taps_re, self.taps_im = reseed_acc(re, im)
-            m_re, m_im = self.trk_re.copy(), self.trk_im.copy()
-            m_re[2], m_im[2] = acc_neg(self.trk_re[1]), self.trk_im[1]
-            m_re[3], m_im[3] = self.trk_re[0], acc_neg(self.trk_im[0])
-            self.trk_re, self.trk_im = m_re, m_im
         elif op == OP_SWAP:
             order = [2, 3, 0, 1]
             self.taps_re, self.taps_im = re[order].copy(), im[order].copy()
-            m_order = [3, 2, 1, 0]
-            self.trk_re, self.trk_im = self.trk_re[m_order].copy(), self.trk_im[m_order].copy()
+            # a = conj(a), b = -conj(b)
+            self.trk_re = np.array([self.trk_re[0], acc_neg(self.trk_re[1])], dtype=np.int64)
+            self.trk_im = np.array([acc_neg(self.trk_im[0]), self.trk_im[1]], dtype=np.int64)
         elif op == OP_YSHIFT:
             self.taps_re, self.taps_im = shift_rows(re, im, (2, 3), value)
             self.yshift = max(-8, min(7, self.yshift + value))
@@ -218,20 +222,18 @@ class AdaptModel(UnitModel):
                 self.taps_re, self.taps_im = self.taps_re.copy(), self.taps_im.copy()
                 self.taps_re[f, n], self.taps_im[f, n] = re, im
             elif index < WORD_ROT:
-                self.trk_re, self.trk_im = self.trk_re.copy(), self.trk_im.copy()
-                self.trk_re[index - WORD_TRK], self.trk_im[index - WORD_TRK] = re, im
+                self.trk_re, self.trk_im = matrix_word_write(self.trk_re, self.trk_im, index - WORD_TRK, re, im)
             elif index < WORD_PUSH:
-                self.rot_re, self.rot_im = self.rot_re.copy(), self.rot_im.copy()
-                self.rot_re[index - WORD_ROT], self.rot_im[index - WORD_ROT] = re, im
+                self.rot_re, self.rot_im = matrix_word_write(self.rot_re, self.rot_im, index - WORD_ROT, re, im)
             elif word & 7:
                 self.start_push(t, word & 7, 0)
         elif not err:
             if index < 128:
                 re, im = self.taps_re[f, n], self.taps_im[f, n]
             elif index < WORD_ROT:
-                re, im = self.trk_re[index - WORD_TRK], self.trk_im[index - WORD_TRK]
+                re, im = (int(part[index - WORD_TRK]) << ACC_SHIFT for part in self.trk16())
             elif index < WORD_PUSH:
-                re, im = self.rot_re[index - WORD_ROT], self.rot_im[index - WORD_ROT]
+                re, im = (int(part[index - WORD_ROT]) << ACC_SHIFT for part in self.rot16())
             else:
                 re, im = 0, 0
             re, im = int(re) >> ACC_SHIFT, int(im) >> ACC_SHIFT
@@ -314,8 +316,8 @@ class AdaptModel(UnitModel):
         else:
             cx, cy = blind_error(*x, MODE_CMA, fmt), blind_error(*y, MODE_CMA, fmt)
         mu_trk = fxp.field(mu, MU_FIELD_TRK, 4)
-        self.schedule(t + 6, "trk_read", (x, y, cx[2], cy[2], mu_trk))
-        self.schedule(t + 11, "rot_read", (cx[:2], cy[:2], number, mu_trk, t))
+        self.schedule(t + 6, "trk_read", (x, y, mu_trk))
+        self.schedule(t + 12, "rot_read", (cx[:2], cy[:2], number, mu_trk, t))
 
     def decision_beat(self, rec, t):
         token = rec.get("cp_pre_tag", 0) & 1
@@ -354,7 +356,18 @@ class AdaptModel(UnitModel):
         self.schedule(t + 7, "block", (kind, g_re, g_im, error_power(ex, ey), shift, changed))
 
     def trk16(self):
-        return acc_value(self.trk_re), acc_value(self.trk_im)
+        """Tracker elements m00, m01, m10, m11 built from the views of a and b."""
+        return form_elements(self.trk_re, self.trk_im)
+
+    def rot16(self):
+        return form_elements(self.rot_re, self.rot_im)
+
+    def past(self, clock, now):
+        """History entry of an earlier clock; before reset, the working set of reset."""
+        back = now - clock
+        if back < len(self.history):
+            return self.history[-1 - back]
+        return self.reset_entry
 
     def block_step(self, t, rec, beat, clear):
         """Block sum update at the end of clock t; a block end writes the accumulators in t + 1."""
@@ -407,9 +420,11 @@ class AdaptModel(UnitModel):
                 self.emit("taps", {"clock": t, "taps_re": taps_re.reshape(-1), "taps_im": taps_im.reshape(-1),
                                    "mark": mark, "reseed": reseed})
             elif kind == "trk":
-                self.emit("trk", {"clock": t, "trk_re": acc_value(self.trk_re), "trk_im": acc_value(self.trk_im)})
+                trk_re, trk_im = self.trk16()
+                self.emit("trk", {"clock": t, "trk_re": trk_re, "trk_im": trk_im})
             else:
-                self.emit("rot", {"clock": t, "rot_re": acc_value(self.rot_re), "rot_im": acc_value(self.rot_im)})
+                rot_re, rot_im = self.rot16()
+                self.emit("rot", {"clock": t, "rot_re": rot_re, "rot_im": rot_im})
 
         # registered outputs of this clock
         err = self.err_word()
@@ -427,8 +442,10 @@ class AdaptModel(UnitModel):
 
         # reads of the working set in this clock
         response, moment_energy = self.derived()
-        self.history.append({"trk": self.trk16(), "g": response, "centroid": moment_energy})
-        moment, energy = self.history[-8]["centroid"] if len(self.history) >= 8 else centroid(*self.reset16())
+        self.history.append({"trk": self.trk16(), "g": response, "centroid": moment_energy,
+                             "trk_view": views(self.trk_re, self.trk_im), "rot_view": views(self.rot_re, self.rot_im)})
+        # the centroid pipeline shows zero until its valid flag arrives
+        moment, energy = self.history[-8]["centroid"] if len(self.history) >= 8 else (0, 0)
         centroid_word = centroid_register(moment, energy)
         if centroid_word != self.centroid_value:
             self.centroid_value = centroid_word
@@ -446,24 +463,21 @@ class AdaptModel(UnitModel):
             elif kind == "fir_write":
                 writes["fir"] = value
             elif kind == "trk_read":
-                x, y, dq_x, dq_y, mu_trk = value
-                step = tracker_step(x, y, dq_x, dq_y, *self.trk16(), self.lanes_log2)
+                x, y, mu_trk = value
+                q = tracker_q(x, y, self.lanes_log2)
+                step = tracker_step(q, *views(self.trk_re, self.trk_im))
                 self.schedule(t + 2, "trk_write", (step, mu_trk))
             elif kind == "trk_write":
                 writes["trk"] = value
             elif kind == "rot_read":
+                # Q from the M and G of clock t + 6, G from the taps of t + 2, c16 and d16 of t + 12
                 ex, ey, number, mu_trk, beat_clock = value
-                older = self.history[-1 - (t - (beat_clock + 7))] if len(self.history) > t - beat_clock - 7 else None
-                if older is None:
-                    continue
-                taps_then = self.history[-1 - (t - (beat_clock + 3))]
-                q_re, q_im = rotation_q(*older["trk"], *taps_then["g"])
+                q_re, q_im = rotation_q(*self.past(beat_clock + 6, t)["trk"], *self.past(beat_clock + 2, t)["g"])
                 _, parts = self.rebuilt(number)
                 ux = (parts[0][:, self.centre], parts[1][:, self.centre])
                 uy = (parts[2][:, self.centre], parts[3][:, self.centre])
-                step = rotation_step(ex, ey, ux, uy, q_re, q_im, acc_value(self.rot_re), acc_value(self.rot_im),
-                                     self.lanes_log2)
-                self.schedule(t + 2, "rot_write", (step, mu_trk))
+                step = rotation_step(ex, ey, ux, uy, q_re, q_im, *views(self.rot_re, self.rot_im), self.lanes_log2)
+                self.schedule(t + 3, "rot_write", (step, mu_trk))
             elif kind == "rot_write":
                 writes["rot"] = value
 
@@ -492,11 +506,15 @@ class AdaptModel(UnitModel):
             self.load(t + 1, "taps")
         if "trk" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_TRK_EN, 1):
             (step_re, step_im), mu_trk = writes["trk"]
-            self.trk_re, self.trk_im = matrix_write(self.trk_re, self.trk_im, step_re, step_im, mu_trk)
+            correction = renormalization(*self.past(t - 5, t)["trk_view"])
+            self.trk_re, self.trk_im = matrix_write(self.trk_re, self.trk_im, step_re, step_im, mu_trk + 6,
+                                                    correction)
             self.load(t + 1, "trk")
         if "rot" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_ROT_EN, 1):
             (step_re, step_im), mu_trk = writes["rot"]
-            self.rot_re, self.rot_im = matrix_write(self.rot_re, self.rot_im, step_re, step_im, mu_trk)
+            correction = renormalization(*self.past(t - 5, t)["rot_view"])
+            self.rot_re, self.rot_im = matrix_write(self.rot_re, self.rot_im, step_re, step_im, mu_trk + 7,
+                                                    correction)
             self.load(t + 1, "rot")
 
         # requests of this clock become pending from the next one
@@ -737,54 +755,88 @@ def cmatmul(a_re, a_im, b_re, b_im):
     return re.reshape(4), im.reshape(4)
 
 
-def tracker_step(x, y, dq_x, dq_y, m_re, m_im, lanes_log2):
-    """Tracker increment X = A * M before the rounding shift (re, im of m00 .. m11)."""
+def rne(value, shift):
+    """rne_s: v / 2^s rounded to the nearest integer, a tie to the even one."""
+    value = fxp.i64(value)
+    if shift <= 0:
+        return value
+    low = value >> shift
+    rest = value - (low << shift)
+    half = 1 << (shift - 1)
+    return low + ((rest > half) | ((rest == half) & ((low & 1) == 1))).astype(np.int64)
+
+
+def views(acc_re, acc_im):
+    """16-bit views of the two values (a, b) or (c, d) of a matrix."""
+    return acc_value(acc_re), acc_value(acc_im)
+
+
+def form_elements(acc_re, acc_im):
+    """Elements 00, 01, 10, 11 of [a b; -conj b conj a] built from the 16-bit views."""
+    (a_re, b_re), (a_im, b_im) = views(acc_re, acc_im)
+    return (np.array([a_re, b_re, neg(b_re), a_re], dtype=np.int64),
+            np.array([a_im, b_im, b_im, neg(a_im)], dtype=np.int64))
+
+
+def matrix_word_write(acc_re, acc_im, element, re, im):
+    """A window write of one matrix element: the value that the element is built from takes it."""
+    acc_re, acc_im = fxp.i64(acc_re).copy(), fxp.i64(acc_im).copy()
+    if element == 0:
+        acc_re[0], acc_im[0] = re, im
+    elif element == 1:
+        acc_re[1], acc_im[1] = re, im
+    elif element == 2:
+        acc_re[1], acc_im[1] = acc_neg(re), im
+    else:
+        acc_re[0], acc_im[0] = re, acc_neg(im)
+    return acc_re, acc_im
+
+
+def tracker_q(x, y, lanes_log2):
+    """q = (|y|^2 - |x|^2) x conj(y) / 2 averaged over the lanes (re, im), 1.0 = 2^14."""
     xi, xq = fxp.i64(x[0]), fxp.i64(x[1])
     yi, yq = fxp.i64(y[0]), fxp.i64(y[1])
-    y00 = fxp.sat(rnd(xi * xi + xq * xq, 7), 16)
-    y11 = fxp.sat(rnd(yi * yi + yq * yq, 7), 16)
-    y01_re = fxp.sat(rnd(xi * yi + xq * yq, 7), 16)
-    y01_im = fxp.sat(rnd(xq * yi - xi * yq, 7), 16)
-    y10_re = y01_re
-    y10_im = fxp.sat(rnd(xi * yq - xq * yi, 7), 16)
-    dq_x, dq_y = fxp.i64(dq_x), fxp.i64(dq_y)
-    zero = np.zeros_like(y00)
-    parts = ((dq_x, y00, zero), (dq_x, y01_re, y01_im), (dq_y, y10_re, y10_im), (dq_y, y11, zero))
-    a_re, a_im = [], []
-    for dq, re, im in parts:
-        a_re.append(fxp.sat(np.sum((dq * re) >> 13) >> lanes_log2, 16))
-        a_im.append(fxp.sat(np.sum((dq * im) >> 13) >> lanes_log2, 16))
-    return cmatmul(a_re, a_im, m_re, m_im)
+    dp = ((yi * yi + yq * yq) >> 9) - ((xi * xi + xq * xq) >> 9)
+    w_re = rne(xi * yi + xq * yq, 9)
+    w_im = rne(xq * yi - xi * yq, 9)
+    shift = 9 + lanes_log2
+    return fxp.sat(rne(np.sum(dp * w_re), shift), 16), fxp.sat(rne(np.sum(dp * w_im), shift), 16)
 
 
-def matrix_write(acc_re, acc_im, step_re, step_im, mu_trk):
-    """Tracker or rotation accumulators after adding a rounded increment."""
-    shift = mu_trk + 6
-    return (fxp.sat(fxp.i64(acc_re) + rnd(step_re, shift), ACC_W),
-            fxp.sat(fxp.i64(acc_im) + rnd(step_im, shift), ACC_W))
+def tracker_step(q, view_re, view_im):
+    """Tracker steps (Da, Db) before the rounding shift: Da = -(q conj b16), Db = q conj a16."""
+    q_re, q_im = int(q[0]), int(q[1])
+    a_re, b_re = int(view_re[0]), int(view_re[1])
+    a_im, b_im = int(neg(view_im[0])), int(neg(view_im[1]))
+    da_re, da_im = -(q_re * b_re - q_im * b_im), -(q_re * b_im + q_im * b_re)
+    db_re, db_im = q_re * a_re - q_im * a_im, q_re * a_im + q_im * a_re
+    return np.array([da_re, db_re], dtype=np.int64), np.array([da_im, db_im], dtype=np.int64)
 
 
-def detector_response(taps_re, taps_im, count):
-    """g_f of the singularity detector (1.0 = 4096) as 2x2 re, im [xx, xy, yx, yy]."""
-    active = active_taps(taps_re.shape[1], count)
-    g_re = clip16(np.where(active, taps_re, 0).sum(axis=1) >> 2)
-    g_im = clip16(np.where(active, taps_im, 0).sum(axis=1) >> 2)
-    return g_re, g_im
+def renormalization(view_re, view_im):
+    """Corrections (Ca, Cb) of one matrix from its views: 1/16 of the first-order step back to unit norm."""
+    view_re, view_im = fxp.i64(view_re), fxp.i64(view_im)
+    norm = int(np.sum(view_re * view_re + view_im * view_im))
+    eps = int(fxp.sat(rne((1 << 28) - norm, 12), 16))
+    return rne(eps * view_re, 13), rne(eps * view_im, 13)
+
+
+def matrix_write(acc_re, acc_im, step_re, step_im, shift, correction):
+    """Matrix values after a loop write: rounded step plus the renormalization."""
+    c_re, c_im = correction
+    return (fxp.sat(fxp.i64(acc_re) + rne(step_re, shift) + c_re, ACC_W),
+            fxp.sat(fxp.i64(acc_im) + rne(step_im, shift) + c_im, ACC_W))
 
 
 def rotation_q(m_re, m_im, g_re, g_im):
-    """Q, which approximates (M G)^H: Q[i][j] from N[j][i] of the exact N = M G.
-
-    The imaginary part is taken as sat16(-floor(Im N / 2^12)), the
-    conjugate, as the text around the formula states.
-    """
+    """Q, which approximates (M G)^H: Q[i][j] from N[j][i] of the exact N = M G."""
     n_re, n_im = cmatmul(m_re, m_im, g_re, g_im)
     order = [0, 2, 1, 3]
-    return clip16(n_re[order] >> 12), clip16(-(n_im[order] >> 12))
+    return clip16(rne(n_re[order], 12)), clip16(-rne(n_im[order], 12))
 
 
-def rotation_step(ex, ey, ux, uy, q_re, q_im, r_re, r_im, lanes_log2):
-    """Rotation increment X = T * Rm before the rounding shift.
+def rotation_step(ex, ey, ux, uy, q_re, q_im, view_re, view_im, lanes_log2):
+    """Rotation steps (Dc, Dd) before the rounding shift, from K = Q S taken onto the form.
 
     ex, ey are the blind errors before the tracker and ux, uy the centre-tap
     regressors, each a (re, im) pair of lane arrays.
@@ -794,11 +846,30 @@ def rotation_step(ex, ey, ux, uy, q_re, q_im, r_re, r_im, lanes_log2):
         for u in (ux, uy):
             er, ei = fxp.i64(e[0]), fxp.i64(e[1])
             ur, ui = fxp.i64(u[0]), fxp.i64(u[1])
-            s_re.append(fxp.sat(np.sum(er * ur + ei * ui) >> (6 + lanes_log2), 16))
-            s_im.append(fxp.sat(np.sum(ei * ur - er * ui) >> (6 + lanes_log2), 16))
-    t_re, t_im = cmatmul(q_re, q_im, s_re, s_im)
-    t_re, t_im = clip16(t_re >> 14), clip16(t_im >> 14)
-    return cmatmul(t_re, t_im, r_re, r_im)
+            s_re.append(fxp.sat(rne(np.sum(er * ur + ei * ui), 6 + lanes_log2), 16))
+            s_im.append(fxp.sat(rne(np.sum(ei * ur - er * ui), 6 + lanes_log2), 16))
+    k_re, k_im = cmatmul(q_re, q_im, s_re, s_im)
+    p2 = int(clip16(rne(k_im[0] - k_im[3], 14)))
+    q2_re = int(clip16(rne(k_re[1] - k_re[2], 14)))
+    q2_im = int(clip16(rne(k_im[1] + k_im[2], 14)))
+    c_re, d_re = int(view_re[0]), int(view_re[1])
+    c_im, d_im = int(view_im[0]), int(view_im[1])
+    cc_im, cd_im = int(neg(c_im)), int(neg(d_im))
+
+    # Dc = j p2 c - q2 conj(d), Dd = j p2 d + q2 conj(c)
+    dc_re = -p2 * c_im - (q2_re * d_re - q2_im * cd_im)
+    dc_im = p2 * c_re - (q2_re * cd_im + q2_im * d_re)
+    dd_re = -p2 * d_im + (q2_re * c_re - q2_im * cc_im)
+    dd_im = p2 * d_re + (q2_re * cc_im + q2_im * c_re)
+    return np.array([dc_re, dd_re], dtype=np.int64), np.array([dc_im, dd_im], dtype=np.int64)
+
+
+def detector_response(taps_re, taps_im, count):
+    """g_f of the singularity detector (1.0 = 4096) as 2x2 re, im [xx, xy, yx, yy]."""
+    active = active_taps(taps_re.shape[1], count)
+    g_re = clip16(np.where(active, taps_re, 0).sum(axis=1) >> 2)
+    g_im = clip16(np.where(active, taps_im, 0).sum(axis=1) >> 2)
+    return g_re, g_im
 
 
 def centroid(taps_re, taps_im):
