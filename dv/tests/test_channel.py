@@ -255,8 +255,6 @@ def test_float_receiver_accuracy_channel():
     check_accuracy_bound(ACCURACY_CHANNEL, SEED_ACCURACY)
 
 
-@pytest.mark.xfail(reason="the float receiver's Y output loses track after the frame search on this channel "
-                   "and seed (output SNR 16.3 and 1.1 dB)", strict=False)
 def test_float_receiver_accuracy_channel_other_seed():
     check_accuracy_bound(dataclasses.replace(ACCURACY_CHANNEL, jones_theta=0.6, jones_phi=0.3), SEED_CHANNEL)
 

@@ -25,14 +25,16 @@ class RxConfig:
     tr_window: float = 4.0
     tr_enable: bool = True
     taps: np.ndarray = None
-    cma_mu: float = 1e-3
-    rde_mu: float = 5e-4
+    # The blind steps follow the reset step-size shifts of zm_adapt (CMA 6, RDE 8, tracker 8). The FIR
+    # steps are halved because the hardware regressors carry half the unit power.
+    cma_mu: float = 2.0**-7
+    rde_mu: float = 2.0**-9
     dd_mu: float = 0.08
     dd_mu_acquire: float = 0.2
     dd_acquire_blocks: int = 64
     power_weight: float = 1.0 / 256
-    trk_mu: float = 1e-3
-    rot_mu: float = 2e-3
+    trk_mu: float = 2.0**-8
+    rot_mu: float = 2.0**-8
     leak: float = 1e-6
     adapt_lanes: tuple = None
     adapt_after: int = 64
@@ -435,12 +437,12 @@ class AdaptiveEqualizer:
 
         # update the tracker
         self.tracker = unitary(self.tracker - cfg.trk_mu * (constant @ y[:, lanes].conj().T) / count)
-        back = self.tracker.conj().T @ constant
 
-        # update the rotation stage through the FIR
-        through = np.einsum("oin,jkn->oijk", self.taps, windows[:, lanes])
-        gradient = np.einsum("ok,oijk->ij", back, through.conj()) / count
-        self.rotation = unitary(self.rotation - cfg.rot_mu * gradient)
+        # update the rotation stage through the tracker and the flat response of the FIR
+        response = self.tracker @ self.taps.sum(axis=2)
+        centre = regressor[:, lanes, self.centre]
+        gradient = response.conj().T @ constant @ centre.conj().T / count
+        self.rotation = unitary(self.rotation - cfg.rot_mu * gradient @ self.rotation)
 
         # update the FIR until decisions take over
         if not self.decision_directed:
