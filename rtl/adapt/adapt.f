@@ -6,6 +6,9 @@ zm_adapt_dd.v
 zm_adapt_back.v
 zm_adapt_hist.v
 zm_adapt_grad.v
+zm_adapt_round.v
+zm_adapt_norm.v
+zm_adapt_trk.v
 zm_adapt_rot.v
 zm_adapt_cent.v
 zm_adapt_store.v

@@ -87,8 +87,7 @@ module zm_adapt #(
   localparam BLIND_ERR_LAT = 5;
   localparam DD_ERR_LAT = 6;
   localparam BACK_LAT = 3;
-  localparam TRK_STEP_LAT = 8;
-  localparam ROT_STEP_LAT = 13;
+  localparam TRK_PAIR_LAT = 2;
   localparam CENTRE_REG_LAT = 12 + BLIND_ERR_LAT;
 
   localparam YSHIFT_W = ZM_AD_STATUS_YSHIFT_W;
@@ -290,9 +289,10 @@ module zm_adapt #(
   wire [LANES_W-1:0] ad_bl_cx_im;
   wire [LANES_W-1:0] ad_bl_cy_re;
   wire [LANES_W-1:0] ad_bl_cy_im;
-  wire ad_bl_grad_valid;
-  wire [4*16-1:0] ad_bl_grad_re;
-  wire [4*16-1:0] ad_bl_grad_im;
+  wire ad_bl_pair_valid;
+  wire [NADAPT*16-1:0] ad_bl_dp;
+  wire [NADAPT*16-1:0] ad_bl_w_re;
+  wire [NADAPT*16-1:0] ad_bl_w_im;
 
   zm_adapt_blind #(
       .NADAPT(NADAPT)
@@ -315,9 +315,10 @@ module zm_adapt #(
       .bl_cx_im     (ad_bl_cx_im),
       .bl_cy_re     (ad_bl_cy_re),
       .bl_cy_im     (ad_bl_cy_im),
-      .bl_grad_valid(ad_bl_grad_valid),
-      .bl_grad_re   (ad_bl_grad_re),
-      .bl_grad_im   (ad_bl_grad_im)
+      .bl_pair_valid(ad_bl_pair_valid),
+      .bl_dp        (ad_bl_dp),
+      .bl_w_re      (ad_bl_w_re),
+      .bl_w_im      (ad_bl_w_im)
   );
 
   // sideband of a blind beat: pointer, TRK, RDE and CMA shifts, RDE, tracker mode
@@ -335,9 +336,7 @@ module zm_adapt #(
     ad_state_blind
   };
   wire [BL_SIDE_W-1:0] ad_bl_side_err;
-  wire [ZM_MU_SHIFT_W:0] ad_bl_side_grad;
-  wire [ZM_MU_SHIFT_W:0] ad_bl_side_trk;
-  wire [ZM_MU_SHIFT_W-1:0] ad_rot_mu;
+  wire [ZM_MU_SHIFT_W:0] ad_bl_side_pair;
 
   zm_delay #(
       .WIDTH(BL_SIDE_W),
@@ -350,66 +349,57 @@ module zm_adapt #(
 
   zm_delay #(
       .WIDTH(ZM_MU_SHIFT_W + 1),
-      .DEPTH(1)
-  ) u_bl_side_grad (
+      .DEPTH(TRK_PAIR_LAT)
+  ) u_bl_side_pair (
       .clk   (clk),
-      .dl_in ({ad_bl_side_err[SIDE_TRK+:ZM_MU_SHIFT_W], ad_bl_side_err[0]}),
-      .dl_out(ad_bl_side_grad)
+      .dl_in ({ad_bl_side_t0[SIDE_TRK+:ZM_MU_SHIFT_W], ad_bl_side_t0[0]}),
+      .dl_out(ad_bl_side_pair)
   );
 
-  zm_delay #(
-      .WIDTH(ZM_MU_SHIFT_W + 1),
-      .DEPTH(TRK_STEP_LAT - BLIND_ERR_LAT - 1)
-  ) u_bl_side_trk (
-      .clk   (clk),
-      .dl_in (ad_bl_side_grad),
-      .dl_out(ad_bl_side_trk)
+  // tracker step
+  wire ad_trk_step_valid;
+  wire [4*27-1:0] ad_trk_step;
+  wire [3:0] ad_trk_step_up;
+  wire [4*20-1:0] ad_trk_corr;
+  wire [4*16-1:0] ad_trk_view;
+
+  zm_adapt_trk #(
+      .NADAPT(NADAPT)
+  ) u_trk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tk_valid     (ad_bl_pair_valid && ad_bl_side_pair[0]),
+      .tk_mu        (ad_bl_side_pair[ZM_MU_SHIFT_W:1]),
+      .tk_dp        (ad_bl_dp),
+      .tk_w_re      (ad_bl_w_re),
+      .tk_w_im      (ad_bl_w_im),
+      .tk_a         (ad_trk_view[0+:32]),
+      .tk_b         (ad_trk_view[32+:32]),
+      .tk_step_valid(ad_trk_step_valid),
+      .tk_step      (ad_trk_step),
+      .tk_step_up   (ad_trk_step_up)
   );
 
-  zm_delay #(
-      .WIDTH(ZM_MU_SHIFT_W),
-      .DEPTH(ROT_STEP_LAT - TRK_STEP_LAT)
-  ) u_rot_mu (
-      .clk   (clk),
-      .dl_in (ad_bl_side_trk[ZM_MU_SHIFT_W:1]),
-      .dl_out(ad_rot_mu)
+  zm_adapt_norm u_trk_norm (
+      .clk      (clk),
+      .nm_a     (ad_trk_view[0+:32]),
+      .nm_b     (ad_trk_view[32+:32]),
+      .nm_corr_a(ad_trk_corr[0+:40]),
+      .nm_corr_b(ad_trk_corr[40+:40])
   );
 
-  // tracker step A M
-  wire [4*MM_W-1:0] ad_trk_step_re;
-  wire [4*MM_W-1:0] ad_trk_step_im;
-  reg [1:0] ad_trk_step_valid_q;
+  wire ad_trk_we = ad_trk_step_valid && ad_adapt_en && ad_trk_en && !ad_suspended;
 
-  zm_adapt_matmul u_trk_step (
-      .clk    (clk),
-      .mm_a_re(ad_bl_grad_re),
-      .mm_a_im(ad_bl_grad_im),
-      .mm_b_re(ad_trk_re),
-      .mm_b_im(ad_trk_im),
-      .mm_p_re(ad_trk_step_re),
-      .mm_p_im(ad_trk_step_im)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ad_trk_step_valid_q <= 2'd0;
-    end else begin
-      ad_trk_step_valid_q <= {ad_trk_step_valid_q[0], ad_bl_grad_valid && ad_bl_side_grad[0]};
-    end
-  end
-
-  wire ad_trk_we = ad_trk_step_valid_q[1] && ad_bl_side_trk[0] && ad_adapt_en && ad_trk_en &&
-      !ad_suspended;
-  wire [4:0] ad_trk_shift = {1'b0, ad_bl_side_trk[ZM_MU_SHIFT_W:1]} + 5'd6;
-
-  // rotation step Q S Rm with Q = (M G)^H
+  // rotation step with Q = (M G)^H
   wire [4*MM_W-1:0] ad_mg_re;
   wire [4*MM_W-1:0] ad_mg_im;
-  wire [4*16-1:0] ad_back_re;
-  wire [4*16-1:0] ad_back_im;
-  wire [4*MM_W-1:0] ad_rot_step_re;
-  wire [4*MM_W-1:0] ad_rot_step_im;
+  reg [4*16-1:0] ad_back_re;
+  reg [4*16-1:0] ad_back_im;
   wire ad_rot_step_valid;
+  wire [4*27-1:0] ad_rot_step;
+  wire [3:0] ad_rot_step_up;
+  wire [4*20-1:0] ad_rot_corr;
+  wire [4*16-1:0] ad_rot_view;
   wire [4*LANES_W-1:0] ad_centre_reg;
   wire [4*LANES_W-1:0] ad_centre_reg_now;
 
@@ -427,8 +417,10 @@ module zm_adapt #(
   generate
     for (element = 0; element < 4; element = element + 1) begin : g_back
       localparam integer TRANSPOSED = 2 * (element % 2) + element / 2;
-      assign ad_back_re[element*16+:16] = sat16($signed(ad_mg_re[TRANSPOSED*MM_W+:MM_W]) >>> 12);
-      assign ad_back_im[element*16+:16] = sat16(-($signed(ad_mg_im[TRANSPOSED*MM_W+:MM_W]) >>> 12));
+      always @(posedge clk) begin
+        ad_back_re[element*16+:16] <= back_round($signed(ad_mg_re[TRANSPOSED*MM_W+:MM_W]));
+        ad_back_im[element*16+:16] <= back_round(-$signed(ad_mg_im[TRANSPOSED*MM_W+:MM_W]));
+      end
     end
   endgenerate
 
@@ -458,6 +450,7 @@ module zm_adapt #(
       .clk          (clk),
       .rst_n        (rst_n),
       .rt_valid     (ad_bl_err_valid && ad_bl_side_err[0]),
+      .rt_mu        (ad_bl_side_err[SIDE_TRK+:ZM_MU_SHIFT_W]),
       .rt_ex_re     (ad_bl_cx_re),
       .rt_ex_im     (ad_bl_cx_im),
       .rt_ey_re     (ad_bl_cy_re),
@@ -468,15 +461,22 @@ module zm_adapt #(
       .rt_uy_im     (ad_centre_reg[3*LANES_W+:LANES_W]),
       .rt_back_re   (ad_back_re),
       .rt_back_im   (ad_back_im),
-      .rt_rot_re    (ad_rot_re),
-      .rt_rot_im    (ad_rot_im),
+      .rt_c         (ad_rot_view[0+:32]),
+      .rt_d         (ad_rot_view[32+:32]),
       .rt_step_valid(ad_rot_step_valid),
-      .rt_step_re   (ad_rot_step_re),
-      .rt_step_im   (ad_rot_step_im)
+      .rt_step      (ad_rot_step),
+      .rt_step_up   (ad_rot_step_up)
+  );
+
+  zm_adapt_norm u_rot_norm (
+      .clk      (clk),
+      .nm_a     (ad_rot_view[0+:32]),
+      .nm_b     (ad_rot_view[32+:32]),
+      .nm_corr_a(ad_rot_corr[0+:40]),
+      .nm_corr_b(ad_rot_corr[40+:40])
   );
 
   wire ad_rot_we = ad_rot_step_valid && ad_adapt_en && ad_rot_en && !ad_suspended;
-  wire [4:0] ad_rot_shift = {1'b0, ad_rot_mu} + 5'd6;
 
   // decision-directed error from the cpr beat before the hold
   wire ad_dd_err_valid;
@@ -672,19 +672,21 @@ module zm_adapt #(
       .st_fir_leak    (ad_leak),
       .st_active_mask (ad_active_mask),
       .st_trk_we      (ad_trk_we),
-      .st_trk_step_re (ad_trk_step_re),
-      .st_trk_step_im (ad_trk_step_im),
-      .st_trk_shift   (ad_trk_shift),
+      .st_trk_step    (ad_trk_step),
+      .st_trk_up      (ad_trk_step_up),
+      .st_trk_corr    (ad_trk_corr),
       .st_rot_we      (ad_rot_we),
-      .st_rot_step_re (ad_rot_step_re),
-      .st_rot_step_im (ad_rot_step_im),
-      .st_rot_shift   (ad_rot_shift),
+      .st_rot_step    (ad_rot_step),
+      .st_rot_up      (ad_rot_step_up),
+      .st_rot_corr    (ad_rot_corr),
       .st_taps_re     (ad_taps_re),
       .st_taps_im     (ad_taps_im),
       .st_trk_re      (ad_trk_re),
       .st_trk_im      (ad_trk_im),
       .st_rot_re      (ad_rot_re),
-      .st_rot_im      (ad_rot_im)
+      .st_rot_im      (ad_rot_im),
+      .st_trk_view    (ad_trk_view),
+      .st_rot_view    (ad_rot_view)
   );
 
   // loop writes load their own set in the next clock
@@ -705,6 +707,7 @@ module zm_adapt #(
       .NTAPS(NTAPS)
   ) u_cent (
       .clk       (clk),
+      .rst_n     (rst_n),
       .ct_taps_re(ad_taps_re),
       .ct_taps_im(ad_taps_im),
       .ct_moment (ad_moment),
@@ -788,6 +791,18 @@ module zm_adapt #(
   assign ad_centroid[ZM_AD_CENTROID_ENERGY+:16] = (ad_energy[27:4] > 24'd65535) ? 16'hFFFF :
       ad_energy[19:4];
 
+
+  // rne_12 and saturation of M G
+  function [15:0] back_round;
+    input signed [MM_W-1:0] value;
+    reg up;
+    reg signed [MM_W-1:0] shifted;
+    begin
+      up = value[11] && (value[12] || (value[10:0] != 0));
+      shifted = (value >>> 12) + $signed({{(MM_W - 1) {1'b0}}, up});
+      back_round = sat16(shifted);
+    end
+  endfunction
 
   function [15:0] sat16;
     input signed [MM_W-1:0] value;

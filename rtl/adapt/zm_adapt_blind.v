@@ -24,9 +24,10 @@ module zm_adapt_blind #(
     output reg  [NADAPT*12-1:0] bl_cy_re,
     output reg  [NADAPT*12-1:0] bl_cy_im,
 
-    output wire            bl_grad_valid,
-    output wire [4*16-1:0] bl_grad_re,
-    output wire [4*16-1:0] bl_grad_im
+    output wire                 bl_pair_valid,
+    output reg  [NADAPT*16-1:0] bl_dp,
+    output reg  [NADAPT*16-1:0] bl_w_re,
+    output reg  [NADAPT*16-1:0] bl_w_im
 );
 
   localparam SW = 12;
@@ -35,14 +36,7 @@ module zm_adapt_blind #(
   localparam D_W = PW_W + 2;
   localparam Q_W = 16;
   localparam EP_W = SW + Q_W;
-  localparam Z_W = 2 * Q_W;
-  localparam ZS_W = Z_W - 13;
-  localparam LANE_BITS = (NADAPT > 1) ? $clog2(NADAPT) : 0;
-  localparam SUM_W = ZS_W + LANE_BITS + 1;
-  localparam TREE_LEVELS = (NADAPT > 1) ? $clog2(NADAPT) : 1;
-  localparam TREE_LAT = (TREE_LEVELS + 1) / 2;
-  localparam TREE_PAD = 2 - TREE_LAT;
-  localparam GRADS = 6;
+  localparam PAIR_SHIFT = 9;
 
   // radii and RDE decision levels, 1.0 = 2^20
   localparam signed [D_W-1:0] R_QPSK = 1048576;
@@ -53,22 +47,18 @@ module zm_adapt_blind #(
   localparam signed [D_W-1:0] T_LOW = 629146;
   localparam signed [D_W-1:0] T_HIGH = 1468006;
 
-  reg [5:0] bl_valid_q;
+  reg [4:0] bl_valid_q;
   reg bl_rde_s1;
   reg bl_qam_s1;
   reg bl_rde_s2;
 
   genvar lane;
-  genvar grad;
-
-  wire [NADAPT*ZS_W-1:0] bl_z_lanes[0:GRADS-1];
-  wire signed [SUM_W-1:0] bl_z_sum[0:GRADS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bl_valid_q <= 6'd0;
+      bl_valid_q <= 5'd0;
     end else begin
-      bl_valid_q <= {bl_valid_q[4:0], bl_valid};
+      bl_valid_q <= {bl_valid_q[3:0], bl_valid};
     end
   end
 
@@ -90,21 +80,20 @@ module zm_adapt_blind #(
       reg signed [SW-1:0] xi_s1, xq_s1, yi_s1, yq_s1;
       reg signed [SW-1:0] xi_s2, xq_s2, yi_s2, yq_s2;
       reg signed [SW-1:0] xi_s3, xq_s3, yi_s3, yq_s3;
-      reg signed [PW_W-1:0] pw_x_s2, pw_y_s2;
       reg signed [D_W-1:0] dx_cma_s2, dx_in_s2, dx_mid_s2, dx_out_s2;
       reg signed [D_W-1:0] dy_cma_s2, dy_in_s2, dy_mid_s2, dy_out_s2;
       reg x_low_s2, x_high_s2, y_low_s2, y_high_s2;
-      reg signed [PW_W-1:0] y01_re_s2, y01_im_s2;
       reg signed [Q_W-1:0] dqx_s3, dqy_s3;
       reg signed [Q_W-1:0] dcx_s3, dcy_s3;
-      reg signed [Q_W-1:0] y00_s3, y11_s3, y01_re_s3, y01_im_s3, y10_im_s3;
       reg signed [EP_W-1:0] exr_s4, exi_s4, eyr_s4, eyi_s4;
       reg signed [EP_W-1:0] cxr_s4, cxi_s4, cyr_s4, cyi_s4;
-      reg signed [Z_W-1:0] z_s4[0:GRADS-1];
 
-      wire signed [D_W-1:0] dx_s2;
-      wire signed [D_W-1:0] dy_s2;
-      wire signed [PW_W-1:0] y01_im_neg_s2;
+      wire signed [ D_W-1:0] dx_s2;
+      wire signed [ D_W-1:0] dy_s2;
+      wire signed [PW_W-1:0] pw_x_s1;
+      wire signed [PW_W-1:0] pw_y_s1;
+      wire signed [PW_W-1:0] cross_re_s1;
+      wire signed [PW_W-1:0] cross_im_s1;
 
       // squares and cross products
       always @(posedge clk) begin
@@ -122,10 +111,20 @@ module zm_adapt_blind #(
         yq_s1   <= yq;
       end
 
-      // powers, radius distances and x conj(y)
+      assign pw_x_s1 = widen_sq(xii_s1) + widen_sq(xqq_s1);
+      assign pw_y_s1 = widen_sq(yii_s1) + widen_sq(yqq_s1);
+      assign cross_re_s1 = widen_sq(c_ii_s1) + widen_sq(c_qq_s1);
+      assign cross_im_s1 = widen_sq(c_qi_s1) - widen_sq(c_iq_s1);
+
+      // tracker inputs: power difference and x conj(y)
       always @(posedge clk) begin
-        pw_x_s2 <= widen_sq(xii_s1) + widen_sq(xqq_s1);
-        pw_y_s2 <= widen_sq(yii_s1) + widen_sq(yqq_s1);
+        bl_dp[lane*Q_W+:Q_W]   <= power_top(pw_y_s1) - power_top(pw_x_s1);
+        bl_w_re[lane*Q_W+:Q_W] <= round_even9(cross_re_s1);
+        bl_w_im[lane*Q_W+:Q_W] <= round_even9(cross_im_s1);
+      end
+
+      // radius distances
+      always @(posedge clk) begin
         dx_cma_s2 <= (bl_qam_s1 ? R_QAM : R_QPSK) - widen_d(xii_s1) - widen_d(xqq_s1);
         dx_in_s2 <= R_INNER - widen_d(xii_s1) - widen_d(xqq_s1);
         dx_mid_s2 <= R_MIDDLE - widen_d(xii_s1) - widen_d(xqq_s1);
@@ -138,8 +137,6 @@ module zm_adapt_blind #(
         dy_out_s2 <= R_OUTER - widen_d(yii_s1) - widen_d(yqq_s1);
         y_low_s2 <= (T_LOW - widen_d(yii_s1) - widen_d(yqq_s1)) > 0;
         y_high_s2 <= (T_HIGH - widen_d(yii_s1) - widen_d(yqq_s1)) > 0;
-        y01_re_s2 <= widen_sq(c_ii_s1) + widen_sq(c_qq_s1);
-        y01_im_s2 <= widen_sq(c_qi_s1) - widen_sq(c_iq_s1);
         xi_s2 <= xi_s1;
         xq_s2 <= xq_s1;
         yi_s2 <= yi_s1;
@@ -149,40 +146,28 @@ module zm_adapt_blind #(
       // select the radius and scale the distances
       assign dx_s2 = !bl_rde_s2 ? dx_cma_s2 : x_low_s2 ? dx_in_s2 : x_high_s2 ? dx_mid_s2 : dx_out_s2;
       assign dy_s2 = !bl_rde_s2 ? dy_cma_s2 : y_low_s2 ? dy_in_s2 : y_high_s2 ? dy_mid_s2 : dy_out_s2;
-      assign y01_im_neg_s2 = -y01_im_s2;
 
       always @(posedge clk) begin
         dqx_s3 <= sat_d(dx_s2 >>> 6);
         dqy_s3 <= sat_d(dy_s2 >>> 6);
         dcx_s3 <= sat_d(dx_cma_s2 >>> 6);
         dcy_s3 <= sat_d(dy_cma_s2 >>> 6);
-        y00_s3 <= round7(pw_x_s2);
-        y11_s3 <= round7(pw_y_s2);
-        y01_re_s3 <= round7(y01_re_s2);
-        y01_im_s3 <= round7(y01_im_s2);
-        y10_im_s3 <= round7(y01_im_neg_s2);
-        xi_s3 <= xi_s2;
-        xq_s3 <= xq_s2;
-        yi_s3 <= yi_s2;
-        yq_s3 <= yq_s2;
+        xi_s3  <= xi_s2;
+        xq_s3  <= xq_s2;
+        yi_s3  <= yi_s2;
+        yq_s3  <= yq_s2;
       end
 
-      // error and gradient products, the tracker on the CMA distance
+      // error products
       always @(posedge clk) begin
-        exr_s4  <= xi_s3 * dqx_s3;
-        exi_s4  <= xq_s3 * dqx_s3;
-        eyr_s4  <= yi_s3 * dqy_s3;
-        eyi_s4  <= yq_s3 * dqy_s3;
-        cxr_s4  <= xi_s3 * dcx_s3;
-        cxi_s4  <= xq_s3 * dcx_s3;
-        cyr_s4  <= yi_s3 * dcy_s3;
-        cyi_s4  <= yq_s3 * dcy_s3;
-        z_s4[0] <= dcx_s3 * y00_s3;
-        z_s4[1] <= dcx_s3 * y01_re_s3;
-        z_s4[2] <= dcx_s3 * y01_im_s3;
-        z_s4[3] <= dcy_s3 * y01_re_s3;
-        z_s4[4] <= dcy_s3 * y10_im_s3;
-        z_s4[5] <= dcy_s3 * y11_s3;
+        exr_s4 <= xi_s3 * dqx_s3;
+        exi_s4 <= xq_s3 * dqx_s3;
+        eyr_s4 <= yi_s3 * dqy_s3;
+        eyi_s4 <= yq_s3 * dqy_s3;
+        cxr_s4 <= xi_s3 * dcx_s3;
+        cxi_s4 <= xq_s3 * dcx_s3;
+        cyr_s4 <= yi_s3 * dcy_s3;
+        cyi_s4 <= yq_s3 * dcy_s3;
       end
 
       // round the errors to the symbol scale
@@ -196,47 +181,11 @@ module zm_adapt_blind #(
         bl_cy_re[lane*SW+:SW] <= round14(cyr_s4);
         bl_cy_im[lane*SW+:SW] <= round14(cyi_s4);
       end
-
-      for (grad = 0; grad < GRADS; grad = grad + 1) begin : g_grad
-        assign bl_z_lanes[grad][lane*ZS_W+:ZS_W] = z_s4[grad][Z_W-1:13];
-      end
-    end
-
-    // lane sums of the six gradient terms
-    for (grad = 0; grad < GRADS; grad = grad + 1) begin : g_tree
-      wire signed [SUM_W-1:0] tree_out;
-      zm_sum_tree #(
-          .N    (NADAPT),
-          .IN_W (ZS_W),
-          .OUT_W(SUM_W)
-      ) u_tree (
-          .clk     (clk),
-          .tree_in (bl_z_lanes[grad]),
-          .tree_sum(tree_out)
-      );
-      zm_delay #(
-          .WIDTH(SUM_W),
-          .DEPTH(TREE_PAD)
-      ) u_pad (
-          .clk   (clk),
-          .dl_in (tree_out),
-          .dl_out(bl_z_sum[grad])
-      );
     end
   endgenerate
 
-  assign bl_err_valid = bl_valid_q[4];
-  assign bl_grad_valid = bl_valid_q[5];
-
-  // average over the lanes, a00 and a11 are real
-  assign bl_grad_re[0+:16] = sat16(bl_z_sum[0] >>> LANE_BITS);
-  assign bl_grad_im[0+:16] = 16'd0;
-  assign bl_grad_re[16+:16] = sat16(bl_z_sum[1] >>> LANE_BITS);
-  assign bl_grad_im[16+:16] = sat16(bl_z_sum[2] >>> LANE_BITS);
-  assign bl_grad_re[32+:16] = sat16(bl_z_sum[3] >>> LANE_BITS);
-  assign bl_grad_im[32+:16] = sat16(bl_z_sum[4] >>> LANE_BITS);
-  assign bl_grad_re[48+:16] = sat16(bl_z_sum[5] >>> LANE_BITS);
-  assign bl_grad_im[48+:16] = 16'd0;
+  assign bl_err_valid  = bl_valid_q[4];
+  assign bl_pair_valid = bl_valid_q[1];
 
   function signed [PW_W-1:0] widen_sq;
     input signed [SQ_W-1:0] value;
@@ -265,18 +214,21 @@ module zm_adapt_blind #(
     end
   endfunction
 
-  function signed [Q_W-1:0] round7;
-    input signed [PW_W-1:0] value;
-    reg signed [PW_W-1:0] shifted;
+  // floor(p / 2^9); both powers lose the same fraction on average
+  function signed [Q_W-1:0] power_top;
+    input signed [PW_W-1:0] power;
     begin
-      shifted = (value >>> 7) + $signed({{(PW_W - 1) {1'b0}}, value[6]});
-      if (shifted > 32767) begin
-        round7 = 16'sd32767;
-      end else if (shifted < -32768) begin
-        round7 = -16'sd32768;
-      end else begin
-        round7 = shifted[Q_W-1:0];
-      end
+      power_top = power[PAIR_SHIFT+:Q_W];
+    end
+  endfunction
+
+  // x conj(y) / 2^9, half to even; 2^23 / 2^9 still fits 16 bits
+  function signed [Q_W-1:0] round_even9;
+    input signed [PW_W-1:0] value;
+    reg up;
+    begin
+      up = value[PAIR_SHIFT-1] && (value[PAIR_SHIFT] || (value[PAIR_SHIFT-2:0] != 0));
+      round_even9 = value[PAIR_SHIFT+:Q_W] + {{(Q_W - 1) {1'b0}}, up};
     end
   endfunction
 
@@ -291,19 +243,6 @@ module zm_adapt_blind #(
         round14 = -12'sd2048;
       end else begin
         round14 = shifted[SW-1:0];
-      end
-    end
-  endfunction
-
-  function [15:0] sat16;
-    input signed [SUM_W-1:0] value;
-    begin
-      if (value > 32767) begin
-        sat16 = 16'h7FFF;
-      end else if (value < -32768) begin
-        sat16 = 16'h8000;
-      end else begin
-        sat16 = value[15:0];
       end
     end
   endfunction

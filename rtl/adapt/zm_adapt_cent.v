@@ -4,6 +4,7 @@ module zm_adapt_cent #(
     parameter NTAPS = 15
 ) (
     input wire clk,
+    input wire rst_n,
 
     input wire [4*NTAPS*16-1:0] ct_taps_re,
     input wire [4*NTAPS*16-1:0] ct_taps_im,
@@ -21,11 +22,16 @@ module zm_adapt_cent #(
   localparam M_W = 28;
   localparam TREE_LAT = ($clog2(NTAPS) + 1) / 2;
   localparam TREE_PAD = 3 - TREE_LAT;
+  localparam PIPE = 7;
+
+  reg [PIPE-1:0] ct_live_q;
 
   wire [NTAPS*M_W-1:0] ct_weighted;
   wire [NTAPS*M_W-1:0] ct_plain;
   wire signed [M_W-1:0] ct_moment_tree;
   wire signed [M_W-1:0] ct_energy_tree;
+  wire signed [M_W-1:0] ct_moment_pipe;
+  wire [M_W-1:0] ct_energy_pipe;
 
   genvar tap;
   genvar part;
@@ -88,13 +94,30 @@ module zm_adapt_cent #(
   ) u_pad (
       .clk   (clk),
       .dl_in ({ct_energy_tree, ct_moment_tree}),
-      .dl_out({ct_energy, ct_moment})
+      .dl_out({ct_energy_pipe, ct_moment_pipe})
   );
 
+  // hold the outputs at zero until the pipeline holds post-reset taps
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_live_q <= {PIPE{1'b0}};
+    end else begin
+      ct_live_q <= {ct_live_q[PIPE-2:0], 1'b1};
+    end
+  end
+
+  assign ct_moment = ct_live_q[PIPE-1] ? ct_moment_pipe : {M_W{1'b0}};
+  assign ct_energy = ct_live_q[PIPE-1] ? ct_energy_pipe : {M_W{1'b0}};
+
   // one symbol off centre in either direction
-  always @(posedge clk) begin
-    ct_late  <= ct_moment >= $signed({ct_energy[M_W-2:0], 1'b0});
-    ct_early <= (ct_moment <= -$signed({ct_energy[M_W-2:0], 1'b0})) && (ct_energy != 0);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_late  <= 1'b0;
+      ct_early <= 1'b0;
+    end else begin
+      ct_late  <= (ct_moment >= $signed({ct_energy[M_W-2:0], 1'b0})) && (ct_energy != 0);
+      ct_early <= (ct_moment <= -$signed({ct_energy[M_W-2:0], 1'b0})) && (ct_energy != 0);
+    end
   end
 
   function [E_W-1:0] widen;

@@ -30,6 +30,8 @@ module zm_adapt_det #(
   localparam DET_SHIFT = 16;
   localparam MAG_W = TAP_W + 1;
   localparam PIPE = 9;
+  // the mag stage first sees post-reset taps seven clocks after reset
+  localparam MAG_LIVE = 6;
   localparam PARTS = 8;
 
   // summed responses, one per filter and part (xx re, xx im, xy re, ...)
@@ -160,7 +162,8 @@ module zm_adapt_det #(
       dt_singular <= 1'b0;
     end else begin
       dt_live_q <= {dt_live_q[PIPE-2:0], 1'b1};
-      dt_mag <= (dt_abs_re_s7 > dt_abs_im_s7) ? dt_abs_re_s7[TAP_W-1:0] : dt_abs_im_s7[TAP_W-1:0];
+      dt_mag <= !dt_live_q[MAG_LIVE] ? 16'd0 :
+          (dt_abs_re_s7 > dt_abs_im_s7) ? dt_abs_re_s7[TAP_W-1:0] : dt_abs_im_s7[TAP_W-1:0];
       dt_singular <= dt_live_q[PIPE-1] && dt_enable && ({8'd0, dt_threshold} > dt_mag);
     end
   end

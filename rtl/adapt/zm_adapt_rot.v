@@ -1,4 +1,4 @@
-// Rotation stage gradient
+// Rotation stage step in the special unitary form
 
 module zm_adapt_rot #(
     parameter NADAPT = 8
@@ -7,6 +7,7 @@ module zm_adapt_rot #(
     input wire rst_n,
 
     input wire                 rt_valid,
+    input wire [          3:0] rt_mu,
     input wire [NADAPT*12-1:0] rt_ex_re,
     input wire [NADAPT*12-1:0] rt_ex_im,
     input wire [NADAPT*12-1:0] rt_ey_re,
@@ -18,33 +19,46 @@ module zm_adapt_rot #(
 
     input wire [4*16-1:0] rt_back_re,
     input wire [4*16-1:0] rt_back_im,
-    input wire [4*16-1:0] rt_rot_re,
-    input wire [4*16-1:0] rt_rot_im,
+    input wire [2*16-1:0] rt_c,
+    input wire [2*16-1:0] rt_d,
 
     output wire            rt_step_valid,
-    output wire [4*34-1:0] rt_step_re,
-    output wire [4*34-1:0] rt_step_im
+    output reg  [4*27-1:0] rt_step,
+    output reg  [     3:0] rt_step_up
 );
 
   localparam SW = 12;
+  localparam W = 16;
   localparam PROD_W = 2 * SW;
-  localparam COMB_W = PROD_W + 1;
   localparam LANE_BITS = (NADAPT > 1) ? $clog2(NADAPT) : 0;
-  localparam LANE_W = COMB_W + LANE_BITS;
-  localparam TREE_LAT = (((NADAPT > 1) ? $clog2(NADAPT) : 1) + 1) / 2;
-  localparam TREE_PAD = 2 - TREE_LAT;
-  localparam LAT = 8;
+  localparam SUM_W = PROD_W + LANE_BITS + 2;
+  localparam PAIRS = (NADAPT + 1) / 2;
+  localparam GROUPS = (PAIRS + 3) / 4;
+  localparam S_SHIFT = 6 + LANE_BITS;
   localparam MM_W = 34;
+  localparam P_SHIFT = 14;
+  localparam MP_W = 2 * W;
+  localparam V_W = MP_W + 2;
+  localparam STEP_W = 27;
+  localparam MU_BASE = 7;
+  // valid from the lane products to the rounded step
+  localparam LAT = 10;
+
+  // parts of the step: c re, c im, d re, d im
+  localparam C_RE = 0;
+  localparam C_IM = 1;
+  localparam D_RE = 2;
+  localparam D_IM = 3;
 
   reg [LAT-1:0] rt_valid_q;
+  reg [3:0] rt_mu_q[0:LAT-2];
 
   wire [4*16-1:0] rt_s_re;
   wire [4*16-1:0] rt_s_im;
-  wire [4*MM_W-1:0] rt_qs_re;
-  wire [4*MM_W-1:0] rt_qs_im;
-  wire [4*16-1:0] rt_t_re;
-  wire [4*16-1:0] rt_t_im;
+  wire [4*MM_W-1:0] rt_k_re;
+  wire [4*MM_W-1:0] rt_k_im;
 
+  integer stage;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rt_valid_q <= {LAT{1'b0}};
@@ -53,114 +67,250 @@ module zm_adapt_rot #(
     end
   end
 
+  always @(posedge clk) begin
+    rt_mu_q[0] <= rt_mu;
+    for (stage = 1; stage < LAT - 1; stage = stage + 1) begin
+      rt_mu_q[stage] <= rt_mu_q[stage-1];
+    end
+  end
+
   assign rt_step_valid = rt_valid_q[LAT-1];
 
   // S(i, j) = lane average of e_i conj(u_j)
   genvar entry;
   genvar lane;
+  genvar pair;
+  genvar group;
   generate
     for (entry = 0; entry < 4; entry = entry + 1) begin : g_entry
       localparam integer ROW = entry / 2;
       localparam integer COL = entry % 2;
-      wire [NADAPT*LANE_W-1:0] comb_re;
-      wire [NADAPT*LANE_W-1:0] comb_im;
-      wire signed [LANE_W-1:0] tree_re;
-      wire signed [LANE_W-1:0] tree_im;
-      wire signed [LANE_W-1:0] sum_re;
-      wire signed [LANE_W-1:0] sum_im;
+      reg signed [PROD_W-1:0] rr_s1[0:2*PAIRS-1];
+      reg signed [PROD_W-1:0] ii_s1[0:2*PAIRS-1];
+      reg signed [PROD_W-1:0] ir_s1[0:2*PAIRS-1];
+      reg signed [PROD_W-1:0] ri_s1[0:2*PAIRS-1];
+      wire signed [SUM_W-1:0] lane_re_s1[0:2*PAIRS-1];
+      wire signed [SUM_W-1:0] lane_im_s1[0:2*PAIRS-1];
+      reg signed [SUM_W-1:0] pair_re_s2[0:4*GROUPS-1];
+      reg signed [SUM_W-1:0] pair_im_s2[0:4*GROUPS-1];
+      reg signed [SUM_W-1:0] group_re_s3[0:1];
+      reg signed [SUM_W-1:0] group_im_s3[0:1];
+      reg signed [W-1:0] s_re_s4;
+      reg signed [W-1:0] s_im_s4;
 
-      for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
-        wire signed [SW-1:0] er = (ROW == 0) ? rt_ex_re[lane*SW+:SW] : rt_ey_re[lane*SW+:SW];
-        wire signed [SW-1:0] ei = (ROW == 0) ? rt_ex_im[lane*SW+:SW] : rt_ey_im[lane*SW+:SW];
-        wire signed [SW-1:0] ur = (COL == 0) ? rt_ux_re[lane*SW+:SW] : rt_uy_re[lane*SW+:SW];
-        wire signed [SW-1:0] ui = (COL == 0) ? rt_ux_im[lane*SW+:SW] : rt_uy_im[lane*SW+:SW];
-        reg signed [PROD_W-1:0] rr_s1, ii_s1, ir_s1, ri_s1;
-        reg signed [COMB_W-1:0] re_s2, im_s2;
-
-        always @(posedge clk) begin
-          rr_s1 <= er * ur;
-          ii_s1 <= ei * ui;
-          ir_s1 <= ei * ur;
-          ri_s1 <= er * ui;
+      // lane products, padded to whole pairs
+      for (lane = 0; lane < 2 * PAIRS; lane = lane + 1) begin : g_lane
+        if (lane < NADAPT) begin : g_used
+          wire signed [SW-1:0] er = (ROW == 0) ? rt_ex_re[lane*SW+:SW] : rt_ey_re[lane*SW+:SW];
+          wire signed [SW-1:0] ei = (ROW == 0) ? rt_ex_im[lane*SW+:SW] : rt_ey_im[lane*SW+:SW];
+          wire signed [SW-1:0] ur = (COL == 0) ? rt_ux_re[lane*SW+:SW] : rt_uy_re[lane*SW+:SW];
+          wire signed [SW-1:0] ui = (COL == 0) ? rt_ux_im[lane*SW+:SW] : rt_uy_im[lane*SW+:SW];
+          always @(posedge clk) begin
+            rr_s1[lane] <= er * ur;
+            ii_s1[lane] <= ei * ui;
+            ir_s1[lane] <= ei * ur;
+            ri_s1[lane] <= er * ui;
+          end
+        end else begin : g_pad
+          always @(posedge clk) begin
+            rr_s1[lane] <= {PROD_W{1'b0}};
+            ii_s1[lane] <= {PROD_W{1'b0}};
+            ir_s1[lane] <= {PROD_W{1'b0}};
+            ri_s1[lane] <= {PROD_W{1'b0}};
+          end
         end
-
-        always @(posedge clk) begin
-          re_s2 <= {rr_s1[PROD_W-1], rr_s1} + {ii_s1[PROD_W-1], ii_s1};
-          im_s2 <= {ir_s1[PROD_W-1], ir_s1} - {ri_s1[PROD_W-1], ri_s1};
-        end
-
-        assign comb_re[lane*LANE_W+:LANE_W] = {{LANE_BITS{re_s2[COMB_W-1]}}, re_s2};
-        assign comb_im[lane*LANE_W+:LANE_W] = {{LANE_BITS{im_s2[COMB_W-1]}}, im_s2};
+        assign lane_re_s1[lane] = widen(rr_s1[lane]) + widen(ii_s1[lane]);
+        assign lane_im_s1[lane] = widen(ir_s1[lane]) - widen(ri_s1[lane]);
       end
 
-      zm_sum_tree #(
-          .N    (NADAPT),
-          .IN_W (LANE_W),
-          .OUT_W(LANE_W)
-      ) u_tree_re (
-          .clk     (clk),
-          .tree_in (comb_re),
-          .tree_sum(tree_re)
-      );
-      zm_sum_tree #(
-          .N    (NADAPT),
-          .IN_W (LANE_W),
-          .OUT_W(LANE_W)
-      ) u_tree_im (
-          .clk     (clk),
-          .tree_in (comb_im),
-          .tree_sum(tree_im)
-      );
-      zm_delay #(
-          .WIDTH(2 * LANE_W),
-          .DEPTH(TREE_PAD)
-      ) u_pad (
-          .clk   (clk),
-          .dl_in ({tree_im, tree_re}),
-          .dl_out({sum_im, sum_re})
-      );
+      // combine the parts of two lanes
+      for (pair = 0; pair < 4 * GROUPS; pair = pair + 1) begin : g_pair
+        if (pair < PAIRS) begin : g_used
+          always @(posedge clk) begin
+            pair_re_s2[pair] <= lane_re_s1[2*pair] + lane_re_s1[2*pair+1];
+            pair_im_s2[pair] <= lane_im_s1[2*pair] + lane_im_s1[2*pair+1];
+          end
+        end else begin : g_pad
+          always @(posedge clk) begin
+            pair_re_s2[pair] <= {SUM_W{1'b0}};
+            pair_im_s2[pair] <= {SUM_W{1'b0}};
+          end
+        end
+      end
 
-      assign rt_s_re[entry*16+:16] = sat16(
-          $signed({{(MM_W - LANE_W) {sum_re[LANE_W-1]}}, sum_re}) >>> (6 + LANE_BITS)
-      );
-      assign rt_s_im[entry*16+:16] = sat16(
-          $signed({{(MM_W - LANE_W) {sum_im[LANE_W-1]}}, sum_im}) >>> (6 + LANE_BITS)
-      );
-      assign rt_t_re[entry*16+:16] = sat16($signed(rt_qs_re[entry*MM_W+:MM_W]) >>> 14);
-      assign rt_t_im[entry*16+:16] = sat16($signed(rt_qs_im[entry*MM_W+:MM_W]) >>> 14);
+      // sums of four pairs
+      for (group = 0; group < 2; group = group + 1) begin : g_group
+        if (group < GROUPS) begin : g_used
+          always @(posedge clk) begin
+            group_re_s3[group] <= (pair_re_s2[4*group] + pair_re_s2[4*group+1]) +
+                (pair_re_s2[4*group+2] + pair_re_s2[4*group+3]);
+            group_im_s3[group] <= (pair_im_s2[4*group] + pair_im_s2[4*group+1]) +
+                (pair_im_s2[4*group+2] + pair_im_s2[4*group+3]);
+          end
+        end else begin : g_pad
+          always @(posedge clk) begin
+            group_re_s3[group] <= {SUM_W{1'b0}};
+            group_im_s3[group] <= {SUM_W{1'b0}};
+          end
+        end
+      end
+
+      // last sum and the lane average
+      always @(posedge clk) begin
+        s_re_s4 <= s_round(group_re_s3[0] + group_re_s3[1]);
+        s_im_s4 <= s_round(group_im_s3[0] + group_im_s3[1]);
+      end
+
+      assign rt_s_re[entry*W+:W] = s_re_s4;
+      assign rt_s_im[entry*W+:W] = s_im_s4;
     end
   endgenerate
 
-  // Q S, then T Rm
+  // K = Q S
   zm_adapt_matmul u_qs (
       .clk    (clk),
       .mm_a_re(rt_back_re),
       .mm_a_im(rt_back_im),
       .mm_b_re(rt_s_re),
       .mm_b_im(rt_s_im),
-      .mm_p_re(rt_qs_re),
-      .mm_p_im(rt_qs_im)
+      .mm_p_re(rt_k_re),
+      .mm_p_im(rt_k_im)
   );
 
-  zm_adapt_matmul u_tr (
-      .clk    (clk),
-      .mm_a_re(rt_t_re),
-      .mm_a_im(rt_t_im),
-      .mm_b_re(rt_rot_re),
-      .mm_b_im(rt_rot_im),
-      .mm_p_re(rt_step_re),
-      .mm_p_im(rt_step_im)
-  );
+  // 2 Im p and 2 q of the form
+  localparam K00 = 0;
+  localparam K01 = 1;
+  localparam K10 = 2;
+  localparam K11 = 3;
 
-  function [15:0] sat16;
-    input signed [MM_W-1:0] value;
+  reg signed [W-1:0] rt_p2_s7;
+  reg signed [W-1:0] rt_q2_re_s7;
+  reg signed [W-1:0] rt_q2_im_s7;
+
+  always @(posedge clk) begin
+    rt_p2_s7 <= k_round(k_part(rt_k_im, K00) - k_part(rt_k_im, K11));
+    rt_q2_re_s7 <= k_round(k_part(rt_k_re, K01) - k_part(rt_k_re, K10));
+    rt_q2_im_s7 <= k_round(k_part(rt_k_im, K01) + k_part(rt_k_im, K10));
+  end
+
+  // Dc = j p2 c - q2 conj(d), Dd = j p2 d + q2 conj(c) on the views of this clock
+  wire signed [W-1:0] cr = rt_c[0+:W];
+  wire signed [W-1:0] ci = rt_c[W+:W];
+  wire signed [W-1:0] dr = rt_d[0+:W];
+  wire signed [W-1:0] di = rt_d[W+:W];
+
+  reg signed [MP_W-1:0] rt_prod_s8[0:11];
+  reg signed [V_W-1:0] rt_v_s9[0:3];
+  wire signed [V_W-1:0] rt_term_s8[0:11];
+
+  genvar term;
+  generate
+    for (term = 0; term < 12; term = term + 1) begin : g_term
+      assign rt_term_s8[term] = {{(V_W - MP_W) {rt_prod_s8[term][MP_W-1]}}, rt_prod_s8[term]};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    rt_prod_s8[0]  <= rt_p2_s7 * ci;
+    rt_prod_s8[1]  <= rt_q2_re_s7 * dr;
+    rt_prod_s8[2]  <= rt_q2_im_s7 * di;
+    rt_prod_s8[3]  <= rt_p2_s7 * cr;
+    rt_prod_s8[4]  <= rt_q2_im_s7 * dr;
+    rt_prod_s8[5]  <= rt_q2_re_s7 * di;
+    rt_prod_s8[6]  <= rt_p2_s7 * di;
+    rt_prod_s8[7]  <= rt_q2_re_s7 * cr;
+    rt_prod_s8[8]  <= rt_q2_im_s7 * ci;
+    rt_prod_s8[9]  <= rt_p2_s7 * dr;
+    rt_prod_s8[10] <= rt_q2_im_s7 * cr;
+    rt_prod_s8[11] <= rt_q2_re_s7 * ci;
+  end
+
+  always @(posedge clk) begin
+    rt_v_s9[C_RE] <= -rt_term_s8[0] - (rt_term_s8[1] + rt_term_s8[2]);
+    rt_v_s9[C_IM] <= rt_term_s8[3] - (rt_term_s8[4] - rt_term_s8[5]);
+    rt_v_s9[D_RE] <= -rt_term_s8[6] + (rt_term_s8[7] + rt_term_s8[8]);
+    rt_v_s9[D_IM] <= rt_term_s8[9] + (rt_term_s8[10] - rt_term_s8[11]);
+  end
+
+  // scale by the step size, rounding half to even in the write
+  wire [4:0] rt_shift_s9 = {1'b0, rt_mu_q[LAT-2]} + MU_BASE[4:0];
+  wire [4*V_W-1:0] rt_floor_s9;
+  wire [3:0] rt_up_s9;
+
+  genvar part;
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_part
+      zm_adapt_round #(
+          .W(V_W)
+      ) u_round (
+          .rn_value(rt_v_s9[part]),
+          .rn_shift(rt_shift_s9),
+          .rn_floor(rt_floor_s9[part*V_W+:V_W]),
+          .rn_up   (rt_up_s9[part])
+      );
+    end
+  endgenerate
+
+  integer index;
+  always @(posedge clk) begin
+    for (index = 0; index < 4; index = index + 1) begin
+      rt_step[index*STEP_W+:STEP_W] <= rt_floor_s9[index*V_W+:STEP_W];
+    end
+    rt_step_up <= rt_up_s9;
+  end
+
+  function signed [SUM_W-1:0] widen;
+    input signed [PROD_W-1:0] value;
+    begin
+      widen = {{(SUM_W - PROD_W) {value[PROD_W-1]}}, value};
+    end
+  endfunction
+
+  function signed [MM_W:0] k_part;
+    input [4*MM_W-1:0] bus;
+    input integer element;
+    begin
+      k_part = {bus[element*MM_W+MM_W-1], bus[element*MM_W+:MM_W]};
+    end
+  endfunction
+
+  function signed [W-1:0] s_round;
+    input signed [SUM_W-1:0] value;
+    reg up;
+    reg signed [SUM_W-1:0] shifted;
+    begin
+      up = value[S_SHIFT-1] && (value[S_SHIFT] || (value[S_SHIFT-2:0] != 0));
+      shifted = (value >>> S_SHIFT) + $signed({{(SUM_W - 1) {1'b0}}, up});
+      s_round = sat16_s(shifted);
+    end
+  endfunction
+
+  function signed [W-1:0] sat16_s;
+    input signed [SUM_W-1:0] value;
     begin
       if (value > 32767) begin
-        sat16 = 16'h7FFF;
+        sat16_s = 16'sh7FFF;
       end else if (value < -32768) begin
-        sat16 = 16'h8000;
+        sat16_s = 16'sh8000;
       end else begin
-        sat16 = value[15:0];
+        sat16_s = value[W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [W-1:0] k_round;
+    input signed [MM_W:0] value;
+    reg up;
+    reg signed [MM_W:0] shifted;
+    begin
+      up = value[P_SHIFT-1] && (value[P_SHIFT] || (value[P_SHIFT-2:0] != 0));
+      shifted = (value >>> P_SHIFT) + $signed({{MM_W{1'b0}}, up});
+      if (shifted > 32767) begin
+        k_round = 16'sh7FFF;
+      end else if (shifted < -32768) begin
+        k_round = 16'sh8000;
+      end else begin
+        k_round = shifted[W-1:0];
       end
     end
   endfunction

@@ -30,20 +30,22 @@ module zm_adapt_store #(
     input wire [        NTAPS-1:0] st_active_mask,
 
     input wire            st_trk_we,
-    input wire [4*34-1:0] st_trk_step_re,
-    input wire [4*34-1:0] st_trk_step_im,
-    input wire [     4:0] st_trk_shift,
+    input wire [4*27-1:0] st_trk_step,
+    input wire [     3:0] st_trk_up,
+    input wire [4*20-1:0] st_trk_corr,
     input wire            st_rot_we,
-    input wire [4*34-1:0] st_rot_step_re,
-    input wire [4*34-1:0] st_rot_step_im,
-    input wire [     4:0] st_rot_shift,
+    input wire [4*27-1:0] st_rot_step,
+    input wire [     3:0] st_rot_up,
+    input wire [4*20-1:0] st_rot_corr,
 
     output wire [4*NTAPS*16-1:0] st_taps_re,
     output wire [4*NTAPS*16-1:0] st_taps_im,
     output wire [      4*16-1:0] st_trk_re,
     output wire [      4*16-1:0] st_trk_im,
     output wire [      4*16-1:0] st_rot_re,
-    output wire [      4*16-1:0] st_rot_im
+    output wire [      4*16-1:0] st_rot_im,
+    output wire [      4*16-1:0] st_trk_view,
+    output wire [      4*16-1:0] st_rot_view
 );
 
   localparam CENTRE = (NTAPS - 1) / 2;
@@ -52,7 +54,8 @@ module zm_adapt_store #(
   localparam TAP_W = 16;
   localparam ACC_W = 24;
   localparam FRAC = ACC_W - TAP_W;
-  localparam STEP_W = 34;
+  localparam STEP_W = 27;
+  localparam CORR_W = 20;
   localparam WIDE = 40;
   localparam YSTEP_W = 3;
   localparam FILTER_XX = 0;
@@ -63,16 +66,19 @@ module zm_adapt_store #(
   localparam M01 = 1;
   localparam M10 = 2;
   localparam M11 = 3;
+  // matrix state: a (or c) re, im, then b (or d) re, im
+  localparam A_RE = 0;
+  localparam A_IM = 1;
+  localparam B_RE = 2;
+  localparam B_IM = 3;
   localparam [ACC_W-1:0] ACC_ONE = 24'h40_0000;
   localparam [ACC_W-1:0] ACC_MAX = {1'b0, {ACC_W - 1{1'b1}}};
   localparam [ACC_W-1:0] ACC_MIN = {1'b1, {ACC_W - 1{1'b0}}};
 
   reg [ACC_W-1:0] st_tap_re_q[0:COEFS-1];
   reg [ACC_W-1:0] st_tap_im_q[0:COEFS-1];
-  reg [ACC_W-1:0] st_trk_re_q[0:3];
-  reg [ACC_W-1:0] st_trk_im_q[0:3];
-  reg [ACC_W-1:0] st_rot_re_q[0:3];
-  reg [ACC_W-1:0] st_rot_im_q[0:3];
+  reg [ACC_W-1:0] st_trk_q[0:3];
+  reg [ACC_W-1:0] st_rot_q[0:3];
 
   wire [ACC_W-1:0] st_win_value_re;
   wire [ACC_W-1:0] st_win_value_im;
@@ -141,38 +147,45 @@ module zm_adapt_store #(
   end
 
   // tracker matrix
-  integer element;
+  integer part;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (element = 0; element < 4; element = element + 1) begin
-        st_trk_re_q[element] <= reset_element(element);
-        st_trk_im_q[element] <= {ACC_W{1'b0}};
+      for (part = 0; part < 4; part = part + 1) begin
+        st_trk_q[part] <= reset_part(part);
       end
     end else if (st_exec_clear) begin
-      for (element = 0; element < 4; element = element + 1) begin
-        st_trk_re_q[element] <= reset_element(element);
-        st_trk_im_q[element] <= {ACC_W{1'b0}};
+      for (part = 0; part < 4; part = part + 1) begin
+        st_trk_q[part] <= reset_part(part);
       end
-    end else if (st_exec_reseed) begin
-      st_trk_re_q[M10] <= negate(st_trk_re_q[M01]);
-      st_trk_im_q[M10] <= st_trk_im_q[M01];
-      st_trk_re_q[M11] <= st_trk_re_q[M00];
-      st_trk_im_q[M11] <= negate(st_trk_im_q[M00]);
     end else if (st_exec_swap) begin
-      for (element = 0; element < 4; element = element + 1) begin
-        st_trk_re_q[element] <= st_trk_re_q[3-element];
-        st_trk_im_q[element] <= st_trk_im_q[3-element];
-      end
+      st_trk_q[A_IM] <= negate(st_trk_q[A_IM]);
+      st_trk_q[B_RE] <= negate(st_trk_q[B_RE]);
     end else if (st_win_trk_we) begin
-      st_trk_re_q[st_win_element] <= st_win_value_re;
-      st_trk_im_q[st_win_element] <= st_win_value_im;
+      case (st_win_element)
+        M00: begin
+          st_trk_q[A_RE] <= st_win_value_re;
+          st_trk_q[A_IM] <= st_win_value_im;
+        end
+        M01: begin
+          st_trk_q[B_RE] <= st_win_value_re;
+          st_trk_q[B_IM] <= st_win_value_im;
+        end
+        M10: begin
+          st_trk_q[B_RE] <= negate(st_win_value_re);
+          st_trk_q[B_IM] <= st_win_value_im;
+        end
+        default: begin
+          st_trk_q[A_RE] <= st_win_value_re;
+          st_trk_q[A_IM] <= negate(st_win_value_im);
+        end
+      endcase
     end else if (st_trk_we) begin
-      for (element = 0; element < 4; element = element + 1) begin
-        st_trk_re_q[element] <= matrix_step(
-            st_trk_re_q[element], st_trk_step_re[element*STEP_W+:STEP_W], st_trk_shift
-        );
-        st_trk_im_q[element] <= matrix_step(
-            st_trk_im_q[element], st_trk_step_im[element*STEP_W+:STEP_W], st_trk_shift
+      for (part = 0; part < 4; part = part + 1) begin
+        st_trk_q[part] <= matrix_step(
+            st_trk_q[part],
+            st_trk_step[part*STEP_W+:STEP_W],
+            st_trk_up[part],
+            st_trk_corr[part*CORR_W+:CORR_W]
         );
       end
     end
@@ -181,25 +194,39 @@ module zm_adapt_store #(
   // rotation matrix
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (element = 0; element < 4; element = element + 1) begin
-        st_rot_re_q[element] <= reset_element(element);
-        st_rot_im_q[element] <= {ACC_W{1'b0}};
+      for (part = 0; part < 4; part = part + 1) begin
+        st_rot_q[part] <= reset_part(part);
       end
     end else if (st_exec_clear) begin
-      for (element = 0; element < 4; element = element + 1) begin
-        st_rot_re_q[element] <= reset_element(element);
-        st_rot_im_q[element] <= {ACC_W{1'b0}};
+      for (part = 0; part < 4; part = part + 1) begin
+        st_rot_q[part] <= reset_part(part);
       end
     end else if (st_win_rot_we) begin
-      st_rot_re_q[st_win_element] <= st_win_value_re;
-      st_rot_im_q[st_win_element] <= st_win_value_im;
+      case (st_win_element)
+        M00: begin
+          st_rot_q[A_RE] <= st_win_value_re;
+          st_rot_q[A_IM] <= st_win_value_im;
+        end
+        M01: begin
+          st_rot_q[B_RE] <= st_win_value_re;
+          st_rot_q[B_IM] <= st_win_value_im;
+        end
+        M10: begin
+          st_rot_q[B_RE] <= negate(st_win_value_re);
+          st_rot_q[B_IM] <= st_win_value_im;
+        end
+        default: begin
+          st_rot_q[A_RE] <= st_win_value_re;
+          st_rot_q[A_IM] <= negate(st_win_value_im);
+        end
+      endcase
     end else if (st_rot_we) begin
-      for (element = 0; element < 4; element = element + 1) begin
-        st_rot_re_q[element] <= matrix_step(
-            st_rot_re_q[element], st_rot_step_re[element*STEP_W+:STEP_W], st_rot_shift
-        );
-        st_rot_im_q[element] <= matrix_step(
-            st_rot_im_q[element], st_rot_step_im[element*STEP_W+:STEP_W], st_rot_shift
+      for (part = 0; part < 4; part = part + 1) begin
+        st_rot_q[part] <= matrix_step(
+            st_rot_q[part],
+            st_rot_step[part*STEP_W+:STEP_W],
+            st_rot_up[part],
+            st_rot_corr[part*CORR_W+:CORR_W]
         );
       end
     end
@@ -212,13 +239,37 @@ module zm_adapt_store #(
       assign st_taps_re[slot*TAP_W+:TAP_W] = st_tap_re_q[slot][ACC_W-1:FRAC];
       assign st_taps_im[slot*TAP_W+:TAP_W] = st_tap_im_q[slot][ACC_W-1:FRAC];
     end
-    for (slot = 0; slot < 4; slot = slot + 1) begin : g_mat_bus
-      assign st_trk_re[slot*TAP_W+:TAP_W] = st_trk_re_q[slot][ACC_W-1:FRAC];
-      assign st_trk_im[slot*TAP_W+:TAP_W] = st_trk_im_q[slot][ACC_W-1:FRAC];
-      assign st_rot_re[slot*TAP_W+:TAP_W] = st_rot_re_q[slot][ACC_W-1:FRAC];
-      assign st_rot_im[slot*TAP_W+:TAP_W] = st_rot_im_q[slot][ACC_W-1:FRAC];
+    for (slot = 0; slot < 4; slot = slot + 1) begin : g_views
+      assign st_trk_view[slot*TAP_W+:TAP_W] = st_trk_q[slot][ACC_W-1:FRAC];
+      assign st_rot_view[slot*TAP_W+:TAP_W] = st_rot_q[slot][ACC_W-1:FRAC];
     end
   endgenerate
+
+  // elements [a b; -conj(b) conj(a)] built from the views
+  assign st_trk_re = {
+    st_trk_view[A_RE*TAP_W+:TAP_W],
+    negate_view(st_trk_view[B_RE*TAP_W+:TAP_W]),
+    st_trk_view[B_RE*TAP_W+:TAP_W],
+    st_trk_view[A_RE*TAP_W+:TAP_W]
+  };
+  assign st_trk_im = {
+    negate_view(st_trk_view[A_IM*TAP_W+:TAP_W]),
+    st_trk_view[B_IM*TAP_W+:TAP_W],
+    st_trk_view[B_IM*TAP_W+:TAP_W],
+    st_trk_view[A_IM*TAP_W+:TAP_W]
+  };
+  assign st_rot_re = {
+    st_rot_view[A_RE*TAP_W+:TAP_W],
+    negate_view(st_rot_view[B_RE*TAP_W+:TAP_W]),
+    st_rot_view[B_RE*TAP_W+:TAP_W],
+    st_rot_view[A_RE*TAP_W+:TAP_W]
+  };
+  assign st_rot_im = {
+    negate_view(st_rot_view[A_IM*TAP_W+:TAP_W]),
+    st_rot_view[B_IM*TAP_W+:TAP_W],
+    st_rot_view[B_IM*TAP_W+:TAP_W],
+    st_rot_view[A_IM*TAP_W+:TAP_W]
+  };
 
   function [ACC_W-1:0] reset_tap;
     input integer slot_index;
@@ -231,10 +282,18 @@ module zm_adapt_store #(
     end
   endfunction
 
-  function [ACC_W-1:0] reset_element;
-    input integer element_index;
+  function [ACC_W-1:0] reset_part;
+    input integer part_index;
     begin
-      reset_element = (element_index == M00 || element_index == M11) ? ACC_ONE : {ACC_W{1'b0}};
+      reset_part = (part_index == A_RE) ? ACC_ONE : {ACC_W{1'b0}};
+    end
+  endfunction
+
+  function [TAP_W-1:0] negate_view;
+    input [TAP_W-1:0] value;
+    begin
+      negate_view = (value == {1'b1, {(TAP_W - 1) {1'b0}}}) ? {1'b0, {(TAP_W - 1) {1'b1}}} :
+          (~value + 1'b1);
     end
   endfunction
 
@@ -278,20 +337,18 @@ module zm_adapt_store #(
     end
   endfunction
 
-  // acc + rnd_s(step), saturated
+  // acc + rne(step) + correction, saturated
   function [ACC_W-1:0] matrix_step;
     input [ACC_W-1:0] acc;
     input [STEP_W-1:0] step;
-    input [4:0] shift;
-    reg signed [STEP_W-1:0] scaled;
-    reg signed [STEP_W-1:0] half;
-    reg signed [  WIDE-1:0] sum;
+    input up;
+    input [CORR_W-1:0] correction;
+    reg signed [WIDE-1:0] sum;
     begin
-      half = (shift == 5'd0) ?
-          {STEP_W{1'b0}} : (($signed(step) >>> (shift - 5'd1)) & {{(STEP_W - 1) {1'b0}}, 1'b1});
-      scaled = ($signed(step) >>> shift) + half;
       sum = $signed({{(WIDE - ACC_W) {acc[ACC_W-1]}}, acc}) +
-          $signed({{(WIDE - STEP_W) {scaled[STEP_W-1]}}, scaled});
+          $signed({{(WIDE - STEP_W) {step[STEP_W-1]}}, step}) +
+          $signed({{(WIDE - CORR_W) {correction[CORR_W-1]}}, correction}) +
+          $signed({{(WIDE - 1) {1'b0}}, up});
       matrix_step = saturate(sum);
     end
   endfunction

@@ -28,6 +28,11 @@ module zm_adapt_sva #(
     input logic        ad_rot_we,
     input logic        ad_fir_wrote_q,
     input logic        ad_trk_wrote_q,
+    input logic        ad_rot_wrote_q,
+    input logic [63:0] ad_trk_re,
+    input logic [63:0] ad_trk_im,
+    input logic [63:0] ad_rot_re,
+    input logic [63:0] ad_rot_im,
     input logic [ 1:0] ad_grad_mode,
     input logic        mi_valid,
     input logic        mi_reg_valid,
@@ -105,6 +110,30 @@ module zm_adapt_sva #(
       mi_valid, TRK_LOAD
   ) && (TRK_LOAD + 1 <= TRK_BOUND));
 
+  // rotation loop: a loop load 16 clocks after its beat
+  localparam int ROT_LOAD = 16;
+
+  a_rot_loop :
+  assert property (@(posedge clk) disable iff (!rst_n) ad_rot_wrote_q |-> $past(
+      mi_valid, ROT_LOAD
+  ));
+
+  // both matrices keep the form [a b; -conj(b) conj(a)]
+  function automatic logic [15:0] negate16(logic [15:0] value);
+    return (value == 16'h8000) ? 16'h7FFF : -value;
+  endfunction
+
+  function automatic logic special_unitary(logic [63:0] mat_re, logic [63:0] mat_im);
+    return (mat_re[48+:16] == mat_re[0+:16]) && (mat_im[48+:16] == negate16(mat_im[0+:16])) &&
+        (mat_re[32+:16] == negate16(mat_re[16+:16])) && (mat_im[32+:16] == mat_im[16+:16]);
+  endfunction
+
+  a_trk_form :
+  assert property (@(posedge clk) disable iff (!rst_n) special_unitary(ad_trk_re, ad_trk_im));
+
+  a_rot_form :
+  assert property (@(posedge clk) disable iff (!rst_n) special_unitary(ad_rot_re, ad_rot_im));
+
   // DD loop: mimo output beat to the taps in use, checked at P = 8 without gaps
   int unsigned cycle;
   int unsigned last_gap;
@@ -178,6 +207,11 @@ bind zm_adapt zm_adapt_sva #(
     .ad_rot_we     (ad_rot_we),
     .ad_fir_wrote_q(ad_fir_wrote_q),
     .ad_trk_wrote_q(ad_trk_wrote_q),
+    .ad_rot_wrote_q(ad_rot_wrote_q),
+    .ad_trk_re     (ad_trk_re),
+    .ad_trk_im     (ad_trk_im),
+    .ad_rot_re     (ad_rot_re),
+    .ad_rot_im     (ad_rot_im),
     .ad_grad_mode  (ad_grad_mode),
     .mi_valid      (mi_valid),
     .mi_reg_valid  (mi_reg_valid),

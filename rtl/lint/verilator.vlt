@@ -104,3 +104,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*ad_energy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*cm_pend_taps*"
 // adapt: the shared include files declare constants that the row operation controller uses only in part
 lint_off -rule UNUSEDPARAM -file "*rtl/adapt/zm_adapt_ops.v"
+// adapt: the tracker takes the floor of each power, so their low bits are dropped on purpose
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_blind.v" -match "*'power'*"
