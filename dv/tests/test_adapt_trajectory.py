@@ -1,7 +1,5 @@
 """Bit-exact zm_mimo and zm_adapt models against the float receiver on the accuracy channel"""
 
-import pytest
-
 from adapt import trajectory
 from zmdv import channel, framing
 
@@ -15,17 +13,16 @@ FRAMES = 5
 SNR_MARGIN_DB = 0.4
 
 
-@pytest.mark.xfail(reason="the unconstrained tracker and rotation of the bit-exact equalizer: output gain 1.3 dB below the float from the start, tracker gain off by more than 0.03 from 1.67 superframes (largest 0.088), output SNR 3.8 / 5.7 dB against the float receiver's 16.7 / 16.9 dB", strict=False)
 def test_adapt_trajectory_accuracy_channel():
     run = trajectory.run(ACCURACY_CHANNEL, SEED_ACCURACY, framing.QAM16, FRAMES)
-    name, beat = trajectory.report(run)
+    assert run.model_tracking is not None, "the model equalizer never started decision-directed tracking"
+
+    # bound the departure from one superframe after the model tracks
+    settled = run.model_tracking + framing.SF_LEN // 8
+    name, beat = trajectory.report(run, settled)
     print(f"first quantity off the float trajectory: {name} at beat {beat}")
     print(f"float tracking from beat {run.float_tracking}, model from beat {run.model_tracking}")
     print(f"output SNR X/Y: float {run.float_snr} dB, bit-exact equalizer {run.model_snr} dB")
-
-    # bound the departure from one superframe after the model tracks
-    assert run.model_tracking is not None, "the model equalizer never started decision-directed tracking"
-    settled = run.model_tracking + framing.SF_LEN // 8
     for quantity in trajectory.LIMITS:
         first, worst = run.departure(quantity, after=settled)
         assert first is None, f"{quantity} leaves the float trajectory at beat {first} (largest {worst:.3f})"

@@ -288,21 +288,22 @@ async def fir_cma_y_regressor(dut):
 
 @cocotb.test()
 async def tracker_single_lane(dut):
-    """x = 500 and y = 300j on lane 0 only: b steps by q = (|y|^2 - |x|^2) x conj(y) / 2 of that lane."""
+    """x = 2000 and y = 300j on lane 0 only: b steps by q = (|y|^2 - |x|^2) x conj(y) / 2 of that lane."""
     unit = Unit(dut)
     await unit.start(adapt_ctrl=TRK_EN)
-    symbols, regs4 = single_lane_beat(unit, x=(500, 0), y=(0, 300))
+    symbols, regs4 = single_lane_beat(unit, x=(2000, 0), y=(0, 300))
     unit.beat(40, symbols, regs4)
     await unit.wait_until(80)
     x, y = lane_pairs(symbols, unit.lanes)
     q = adapt.tracker_q(x, y, unit.lanes_log2)
-    assert q != (0, 0), "stimulus gives no tracker step"
+    assert q[1] != 0, "stimulus gives no tracker step"
     (re, im), = matrix_loop(40, 1, 6, 8, MU_TRK + 6, lambda index, views: adapt.tracker_step(q, *views))
     loads = unit.loads_of("trk")
     unit.log(f"tracker single lane: loads {[(c, list(r), list(i)) for c, _, r, i, _ in loads]}, "
-             f"model {list(adapt.acc_value(re))} {list(adapt.acc_value(im))}")
+             f"model {list(re)} {list(im)}")
     assert len(loads) == 1, f"{len(loads)} tracker loads, expected 1"
-    assert np.array_equal(loads[0][2], adapt.acc_value(re)) and np.array_equal(loads[0][3], adapt.acc_value(im))
+    assert re[1] or im[1], "the step does not reach the 16-bit view of b"
+    assert np.array_equal(loads[0][2], re) and np.array_equal(loads[0][3], im)
 
 
 @cocotb.test()

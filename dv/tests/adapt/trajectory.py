@@ -283,17 +283,21 @@ def run(channel_cfg, seed, fmt, frames, log=print):
     return trajectory
 
 
-def report(trajectory, log=print):
-    """Print every quantity's first departure, in order; return (name, beat) of the first one."""
+def report(trajectory, settled, log=print):
+    """Print each quantity's first departure over the run and after `settled`; return the first one of the run."""
     rows = []
     for name in LIMITS:
         first, worst = trajectory.departure(name)
-        rows.append((first if first is not None else 1 << 30, name, first, worst))
+        late, late_worst = trajectory.departure(name, after=settled)
+        rows.append((first if first is not None else 1 << 30, name, first, worst, late, late_worst))
     rows.sort()
-    log(f"{'quantity':<18} {'limit':>6} {'leaves at beat':>15} {'superframe':>10} {'largest difference':>19}")
-    for _, name, first, worst in rows:
+    log(f"departures from the float trajectory, over the run and from beat {settled} on")
+    log(f"{'quantity':<18} {'limit':>6} {'leaves at beat':>15} {'superframe':>10} {'largest':>8} "
+        f"{'after: leaves at':>17} {'largest':>8}")
+    for _, name, first, worst, late, late_worst in rows:
         where = "stays" if first is None else str(first)
         superframe = "" if first is None else f"{first * 8 / framing.SF_LEN:.2f}"
-        log(f"{name:<18} {LIMITS[name]:>6} {where:>15} {superframe:>10} {worst:>19.3f}")
+        late_where = "stays" if late is None else str(late)
+        log(f"{name:<18} {LIMITS[name]:>6} {where:>15} {superframe:>10} {worst:>8.3f} {late_where:>17} {late_worst:>8.3f}")
     first = rows[0]
     return (first[1], first[2]) if first[2] is not None else (None, None)
