@@ -32,15 +32,8 @@ def has_rtl(unit):
     return any(Path(ROOT / "rtl" / unit).glob("zm_*.v"))
 
 
-# Known issue: the zm_adapt chain model is timed against the top-level
-# records, where the detector magnitude of the reset taps shows in ADAPT_STATUS
-# one clock after reset. In this harness the RTL shows it two clocks after the
-# reset is released, so the first status change differs by a clock.
-ADAPT_STATUS_TIMING = (
-    "the chain model shows the reset taps' detector magnitude in ADAPT_STATUS one clock after reset, "
-    "the RTL in this harness two clocks after it"
-)
-KNOWN = {("adapt", "main"): ADAPT_STATUS_TIMING, ("adapt", "small"): ADAPT_STATUS_TIMING}
+# expected failures by (unit, build), with their reasons
+KNOWN = {}
 
 
 def cases():
