@@ -29,10 +29,10 @@ KNOWN = {
     "the gain of each output between 0.64 and 1.22 in 16QAM (standard deviation 7.5 and 8.8 %, against 2.3 and "
     "2.0 % at MU_TRK 8 in Blind16qam), and in superframe 7 the cpr phase of Y runs away from beat 28 until a pilot "
     "finds a half-turn error at beat 56, so the sequencer restarts from FRAME (CAUSE 0x00010083)",
-    "TrackerStepUnder16qam": "a commit of MU_TRK from 8 to 6 alone, in 16QAM at 22 dB, widens the spread of "
-    "the output gains of the tracker and rotation matrices from 1.9 and 2.5 % to 7.2 and 7.5 % (minimum 0.57, "
-    "mean 0.90 to 0.77), and the sequencer leaves LOCKED on a pilot-EVM loss of lock (CAUSE 0x00010085) within half "
-    "a superframe of the commit",
+    "TrackerStepUnder16qam": "a commit of MU_TRK from 8 to 6 alone, in 16QAM at 22 dB, keeps lock and widens the "
+    "spread of the output gains of the tracker and rotation matrices only from 0.2 to 0.5 % (mean 0.978 to 0.968), "
+    "but one symbol error (X, block 242 of the fifth output superframe) falls after the commit, where 0.02 to 0.03 "
+    "per superframe are expected from white noise",
 }
 
 # The fifty random commits and the boundary replay of some 116,000 clocks take

@@ -10,14 +10,15 @@ from zmdv.sim import BUILDS, run
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 
-# Known issues: on the accuracy channel the receiver locks after 4.06
-# superframes and restarts within a superframe, because the tracker and
-# rotation matrices lose their unit gain during the blind stages. Two of the
-# 20 seeded channels miss the four-superframe bound, and the 16 dB slip runs
-# do not reach LOCKED.
+# Known issues: on the accuracy channel the receiver does not lock within
+# four superframes, because it leaves CMA only after two superframes and the
+# foe fine loop has not locked when the bound ends. Two of the 20 seeded
+# channels miss the four-superframe bound, and the 16 dB slip runs do not
+# reach LOCKED.
 ACCURACY_MISS = pytest.mark.xfail(
-    reason="the accuracy channel locks after 4.06 superframes, restarts within a superframe and ends at an output "
-    "SNR of 1.6 / -4.1 dB against the float model's 17.0 dB",
+    reason="the accuracy channel does not lock within four superframes: CMA to FRAME at 2.03 superframes, FOE at "
+    "3.94, and FO_LOCK still low at 4 (STATUS 0x0184), so no output SNR is measured; the float model gives "
+    "17.08 / 17.09 dB",
     strict=False,
 )
 ACQUISITION_MISS = pytest.mark.xfail(
