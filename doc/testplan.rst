@@ -222,7 +222,12 @@ singularity                    both outputs on one source at the start, SINGULAR
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps
                                against the bit-exact model, load clocks, CMA
-                               error in the tracker and rotation under RDE
+                               error in the rotation under RDE
+adaptation against the float   bit-exact zm_mimo and zm_adapt models on the      ``test_adapt_trajectory`` (models)           written
+receiver                       float receiver's timing recovery output on the
+                               accuracy channel, tracker and rotation gain and
+                               common phase, tap energy and output gains beside
+                               the float's, output SNR within 0.4 dB
 raw capture (R11)              record equal to the driven ADC samples beat for   ``CaptureRawHost``                           written
                                beat across random gaps, PRE of 100, K and the
                                trigger beat, reads refused before DONE, writes
@@ -289,8 +294,7 @@ Test                                           Check
 ``float_receiver_accuracy_channel``            blind float receiver on the channel and seed of the accuracy
                                                target (the accuracy bound), tracking within four superframes,
                                                within 1.2 dB of 18 dB
-``float_receiver_accuracy_channel_other_seed`` the same with another seed and starting SOP, expected
-                                               failure (the Y output loses track)
+``float_receiver_accuracy_channel_other_seed`` the same with another seed and starting SOP
 ``float_receiver_blind_qpsk_sop``              blind QPSK at 14 dB with 1 Mrad/s, BER below 1e-3
 ``float_receiver_recovers_a_singular_start``   both outputs on X at the start, re-seed of the Y row
 ============================================== ==============================================================
@@ -393,6 +397,10 @@ the decision loop instead of the hardware pipeline. It gives the accuracy
 bound on the full accuracy channel. Its rotation stage and tracker follow
 the CMA error in every state, as those of zm_adapt do, because the float
 loops driven by the radius-directed error lost track on three of four
-16QAM channels tried. The fixed taps assume that the timing loop
+16QAM channels tried. Both are special unitary, and the rotation stage is
+stepped through the tracker and the flat FIR response with the centre-tap
+regressor, as in zm_adapt. Its blind step sizes follow the reset step-size
+shifts of zm_adapt, with the FIR steps halved because the hardware
+regressors carry half the unit power. The fixed taps assume that the timing loop
 settles with the symbol instant on the even sample of each pair, which is
 where a band-edge detector settles for a symmetric pulse.
