@@ -407,10 +407,10 @@ A loop write at the end of clock c + 5 adds the Ca and Cb of clock c
 (all from the views of clock c). The correction is ``1/16`` of the
 first-order renormalization ``a (3 - n) / 2``. The full correction would
 be applied five times before its effect is measured and would oscillate,
-and with ``1/16`` the error of the norm decays without overshoot, by a
-factor of ten in about 25 writes. No correction is made without a loop
-write, so a matrix written by the host keeps its values until the loop
-writes it. A matrix of all zeros stays zero.
+and with ``1/16`` the error of the norm decays without overshoot and
+falls by a factor of eight or more in 25 writes. No correction is made
+without a loop write, so a matrix written by the host keeps its values
+until the loop writes it. A matrix of all zeros stays zero.
 
 Tap centering
 ~~~~~~~~~~~~~
@@ -568,10 +568,11 @@ The 30 clocks from the mimo output to ``cp_pre`` at P = 8 with 32 phases
 are 1 in zm_sync, 7 in zm_foe and 22 in zm_cpr, taken from their
 specifications. The figures hold for a block of one beat. With a longer
 block, the first beat of a block waits one more clock for each further
-beat. The bound checker ``zm_adapt_sva`` asserts the tracker latency on
-every tracker load (``a_trk_loop``) and the decision-directed latency at
-P = 8 against 64 clocks on every tap load whose beat saw no gap
-(``a_dd_loop``).
+beat. The bound checker ``zm_adapt_sva`` asserts the tracker and
+rotation latencies on every loop load (``a_trk_loop``, ``a_rot_loop``),
+the form of both matrices in every clock (``a_trk_form``, ``a_rot_form``)
+and the decision-directed latency at P = 8 against 64 clocks on every tap
+load whose beat saw no gap (``a_dd_loop``).
 
 Tap window
 ----------
