@@ -1,6 +1,46 @@
 Verification
 ============
 
+Top-level checks
+----------------
+
+A top-level case records the unit boundaries named in its ``PROBE_UNITS``
+and, at its end, replays the transaction model of each of those units
+against the records. The replay takes several times the CPU time of the
+simulation (137 s for all ten units over the 15,118 clocks of
+``AcquireQpsk1101``, zm_adapt, zm_cdeq, zm_cpr and zm_mimo the largest), so
+each unit is replayed in full once per build and kind of run, and the
+other cases replay the units that their feature drives.
+
+====================================== ========================== =======================================
+Case                                   Units replayed             Feature at those boundaries
+====================================== ========================== =======================================
+``SmokeAcquire`` at P = 4 and 16       all ten                    the only top-level run of its build
+``AcquireQpsk1101``                    all ten                    the fixed-tap chain at P = 8
+``GapsInTrainingPilotCommit``          all ten                    bubbles pass through every unit
+``ResetMidTraffic``                    all ten                    every unit restarts from reset
+``Acquire16qam1601``                   sync, foe, cpr, demap, mon acquisition and monitoring in 16QAM
+other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, frequency and phase loops
+``DeskewIOnLanes``, ``DeskewQOnLanes`` ingress                    the deskew
+``SwappedPolarization``                mimo, adapt, sync, foe     swap, row exchange and coarse estimate
+``QuarterTurnSlips``                   cpr, demap                 phase slips and their correction
+``InterpolatorSlipOnBlockBoundary``    tr, mimo, sync             slip flag, slip tag and the new search
+``FormatChangeUnderTraffic``           adapt, cpr, demap, mon     every unit that takes the format
+``FormatChangeOnTarget``               cpr, demap, mon            the switch of the LLR format
+``PhaseCountUnderTraffic``             cpr                        the test-phase count
+blind cases with the probe on          adapt                      each mode of the adaptation
+monitor cases                          mon                        capture, SNR, EVM and BER
+====================================== ========================== =======================================
+
+This is enough because a unit model sees nothing but the records of its
+own boundary. A unit that passed its full replay in one case on the same
+build meets the same rules in another, and only what that case changes at
+the unit's boundary (a skew, a swap, a slip, a format, a gap or a reset)
+adds to the check. Every case still checks the LLR port through the
+decoder model, its registers and the bound checkers, which run on every
+clock of every case. The pull-in, frequency-edge, loss-of-signal, recovery,
+reconfiguration and token cases replay no unit and record none.
+
 Formal proofs
 -------------
 

@@ -160,10 +160,10 @@ class Probe:
         return self
 
     def stop(self):
+        # Leave the records in the file until a check asks for them, because
+        # many cases never replay a unit and building the records is slow.
         if self._file is not None:
-            self._file.read(self._records)
             self._file.stop()
-            self._file = None
         if self._task is not None:
             self._task.cancel()
             self._task = None
@@ -192,6 +192,7 @@ class _RecordReader:
         self.first = None
         self.next = None
         self.base = None
+        self.end = None
 
     def start(self):
         recorder_instance = getattr(self.dut, recorder.INSTANCE)
@@ -201,14 +202,14 @@ class _RecordReader:
         recorder_instance.probe_on.value = 1
 
     def stop(self):
+        self.end = recorder.cycle(self.dut)
         getattr(self.dut, recorder.INSTANCE).probe_on.value = 0
-        self.reader.close()
 
     def read(self, records):
-        """Append the records of every clock that the file holds now."""
+        """Append the records of every clock that the file holds now, up to the stop."""
         if self.first is None:
             return
-        now = recorder.cycle(self.dut)
+        now = recorder.cycle(self.dut) if self.end is None else self.end
         cycles, groups = self.reader.batches()
 
         # cut every net of a group out of all its new rows at once

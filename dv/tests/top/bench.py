@@ -4,6 +4,7 @@ import dataclasses
 import gc
 import os
 import pickle
+import time
 
 import cocotb
 import numpy as np
@@ -31,6 +32,13 @@ METRO = dict(
     dc=(2.0, -1.0, 1.0, -2.0),
 )
 UNITS = ("cdeq", "mimo", "sync", "foe", "cpr", "demap", "ingress", "tr", "adapt", "mon")
+
+# Boundaries a case replays (PROBE_UNITS) where another run of its build
+# replays every unit. The acquisition set follows the frame search, the
+# frequency and phase loops and the LLRs, and the format set holds the units
+# that take the committed format.
+ACQUISITION_UNITS = ("sync", "foe", "cpr", "demap")
+FORMAT_UNITS = ("adapt", "cpr", "demap", "mon")
 
 
 def build_params():
@@ -257,11 +265,15 @@ class Bench:
                      + ", ".join(f"{b}:{blocks[pol, b]}" for b in bad[:16]))
 
     def check_boundaries(self):
-        """Bit-exact comparison of every probed unit against its model."""
+        """Bit-exact comparison of every replayed unit against its model."""
         if self.probe is None or not self.probe.records:
             raise AssertionError("no probe records")
+        skipped = [u for u in UNITS if u not in self.probe_units]
+        if skipped:
+            self.log(f"boundaries not replayed in this case: {', '.join(skipped)}")
         failures = []
         for unit in self.probe_units:
+            started = (time.perf_counter(), time.process_time())
             try:
                 mismatch, summary = boundary.check(unit, self.probe.records, self.p, self.ntaps, self.nphases)
             except KeyError as error:
@@ -269,6 +281,8 @@ class Bench:
                 failures.append((1 << 62, f"{unit}: {error}"))
                 continue
             counts = ", ".join(f"{stream} {count}" for stream, count in summary.items())
+            self.log(f"boundary {unit}: replayed {len(self.probe.records)} clocks in "
+                     f"{time.perf_counter() - started[0]:.1f} s, {time.process_time() - started[1]:.1f} s CPU")
             if mismatch is not None:
                 self.log(f"boundary {unit}: {mismatch}")
                 failures.append((mismatch.clock if mismatch.clock >= 0 else 1 << 61, str(mismatch)))

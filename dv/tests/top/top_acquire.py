@@ -4,7 +4,7 @@ import pyuvm
 
 from zmdv import channel, framing
 
-from .bench import METRO, TopTest
+from .bench import ACQUISITION_UNITS, METRO, UNITS, TopTest
 
 SEEDS_QPSK_METRO = (1101, 1102, 1103)
 SEEDS_16QAM_METRO = (1601, 1602, 1603)
@@ -12,6 +12,8 @@ SNR_DB = 20.0
 # output SNR the design may lose to the float model, from the accuracy target
 FLOAT_LOSS_DB = 0.4
 ERROR_TAIL = 1e-3
+# seeds that replay more than the acquisition units
+REPLAY = {1101: UNITS, 1601: ACQUISITION_UNITS + ("mon",)}
 
 
 class AcquireBase(TopTest):
@@ -57,4 +59,5 @@ for _seed, _fmt, _prefix in [(s, framing.QPSK, "AcquireQpsk") for s in SEEDS_QPS
         "CHANNEL": channel.ChannelConfig(snr_db=SNR_DB, **METRO),
         "SEED": _seed,
         "FORMAT": _fmt,
+        "PROBE_UNITS": REPLAY.get(_seed, ACQUISITION_UNITS),
     }))

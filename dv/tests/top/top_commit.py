@@ -4,7 +4,7 @@ import pyuvm
 
 from zmdv import channel, framing, regs
 
-from .bench import METRO, TopTest
+from .bench import FORMAT_UNITS, METRO, TopTest
 
 SEED_FORMAT_CHANGE = 3301
 
@@ -17,6 +17,7 @@ class FormatChangeUnderTraffic(TopTest):
     SEED = SEED_FORMAT_CHANGE
     FORMAT = framing.QPSK
     CLOCKS = 12 * 2048 * 3
+    PROBE_UNITS = FORMAT_UNITS
 
     async def body(self):
         bench = self.bench

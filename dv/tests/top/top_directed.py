@@ -61,6 +61,7 @@ class DeskewIOnLanes(Directed):
 
     CHANNEL = channel.ChannelConfig(snr_db=20.0, skew=(16.0, 0.0, 16.0, 0.0), **QUIET)
     SEED = SEED_DESKEW_I
+    PROBE_UNITS = ("ingress",)
 
     async def body(self):
         await self.bench.apb.write_ok(regs.REG_ING_SKEW, skew_word(0, CLIPPED_SKEW, 0, CLIPPED_SKEW))
@@ -74,6 +75,7 @@ class DeskewQOnLanes(Directed):
 
     CHANNEL = channel.ChannelConfig(snr_db=20.0, skew=(0.0, 16.0, 0.0, 16.0), **QUIET)
     SEED = SEED_DESKEW_Q
+    PROBE_UNITS = ("ingress",)
 
     async def body(self):
         await self.bench.apb.write_ok(regs.REG_ING_SKEW, skew_word(CLIPPED_SKEW, 0, CLIPPED_SKEW, 0))
@@ -87,6 +89,7 @@ class PullIn(Directed):
     PPM = 0.0
     BLOCKS = 400
     CLOCKS = 16 * 2048 * 3
+    PROBE = False
 
     async def body(self):
         bench = self.bench
@@ -122,6 +125,8 @@ class PullInDown(PullIn):
 
 class FrequencyEdge(Directed):
     """Lock at a carrier offset near the edge of the coarse estimator, printing the loops while locked."""
+
+    PROBE = False
 
     async def body(self):
         bench = self.bench
@@ -164,6 +169,7 @@ class FrequencySignChange(Directed):
     CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=0.24, **QUIET)
     SEED = SEED_FO_SIGN
     CLOCKS = 16 * 2048 * 3
+    PROBE = False
 
     async def body(self):
         bench = self.bench
@@ -183,6 +189,7 @@ class SwappedPolarization(Directed):
 
     CHANNEL = channel.ChannelConfig(snr_db=20.0, cd_ps_nm=300.0, jones_theta=np.pi / 2, freq_offset=0.08)
     SEED = SEED_SWAP
+    PROBE_UNITS = ("mimo", "adapt", "sync", "foe")
 
     async def body(self):
         bench = self.bench
@@ -216,6 +223,7 @@ class QuarterTurnSlips(Directed):
 
     SEED = SEED_QUARTER
     CLOCKS = 14 * 2048 * 3
+    PROBE_UNITS = ("cpr", "demap")
     CHANNEL = channel.ChannelConfig(
         snr_db=20.0,
         phase_steps=tuple((symbol, np.deg2rad(degrees)) for symbol, degrees in SLIP_STEPS),
@@ -286,6 +294,7 @@ class InterpolatorSlipOnBlockBoundary(Directed):
     CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=FORCED_PPM, **QUIET)
     SEED = SEED_TR_SLIP
     CLOCKS = 16 * 2048 * 3
+    PROBE_UNITS = ("tr", "mimo", "sync")
 
     async def body(self):
         bench = self.bench
@@ -343,6 +352,7 @@ class LossOfSignal(Directed):
     """
 
     HOLD = 3000
+    PROBE = False
     CAUSE = REGS["ZM_CAUSE_LOS"]
     STATUS_BIT = REGS["ZM_STATUS_LOS"]
 

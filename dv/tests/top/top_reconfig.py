@@ -566,6 +566,7 @@ class PhaseCountUnderTraffic(ReconfigTest):
     FORMAT = framing.QAM16
     CLOCKS = 14 * 2048 * 3
     PROBE = True
+    PROBE_UNITS = ("cpr",)
 
     async def body(self):
         bench = self.bench
@@ -603,6 +604,7 @@ class FormatChangeOnTarget(ReconfigTest):
     """QPSK to 16QAM under traffic; llr_format switches on the sof beat of the programmed superframe."""
 
     PROBE = True
+    PROBE_UNITS = ("cpr", "demap", "mon")
     CLOCKS = 14 * 2048 * 3
 
     async def body(self):
