@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+import resource
 import time
 from pathlib import Path
 from xml.etree import ElementTree
@@ -205,6 +206,8 @@ def build(
         if stamp_file.exists() and stamp_file.read_text() == stamp:
             return build_dir
         print(f"building {toplevel} {parameters} for {name} in {build_dir}", flush=True)
+        started = time.time()
+        children = resource.getrusage(resource.RUSAGE_CHILDREN)
         runner = _Verilator()
         runner.make_vars = make_vars
         try:
@@ -223,6 +226,8 @@ def build(
             if marker:
                 Path(marker).write_text(f"{build_dir}\n")
             raise
+        finally:
+            report_time(f"build of {build_dir.name}", started, children)
         stamp_file.write_text(stamp)
     return build_dir
 
@@ -268,6 +273,7 @@ def run(
         env["ZM_RECORDER"] = str(record[1])
     env.update(extra_env or {})
     started = time.time()
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
     try:
         results = runner.test(
             test_module=test_module,
@@ -290,9 +296,18 @@ def run(
         # that counts failures (the acquisition target) can go on.
         message = failure_messages(test_dir, started)
         raise AssertionError(f"{test_module}: {message}, see {test_dir}/sim.log") from exit_error
+    finally:
+        report_time(f"{test_module} {tag}", started, children)
     count, failed = get_results(results)
     assert count > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {count} failed, see {test_dir}/sim.log"
+
+
+def report_time(what, started, children):
+    """Print the wall time and the CPU time of the simulator since a start."""
+    now = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = now.ru_utime + now.ru_stime - children.ru_utime - children.ru_stime
+    print(f"{what}: {time.time() - started:.0f} s wall, {cpu:.0f} s CPU", flush=True)
 
 
 def failure_messages(test_dir, since):
