@@ -3,6 +3,7 @@
 PYTHON ?= python3
 BUILDS ?= main small mid default
 JOBS ?= $(shell nproc)
+P64_JOBS ?= 2
 PYTEST_ARGS ?=
 MUTANT_ARGS ?=
 BUILD_DIR := build
@@ -40,7 +41,7 @@ test:
 
 # the tests on the P=64 build of zm_cdeq, the longest unit to compile
 test-p64:
-	$(PYTHON) -m pytest -n 2 -q -m p64 $(PYTEST_ARGS) dv/tests
+	$(PYTHON) -m pytest -n $(P64_JOBS) -q -m p64 $(PYTEST_ARGS) dv/tests
 
 # the P=64 top-level smoke test, whose build does not fit the CI time
 test-p64-top:
