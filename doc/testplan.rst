@@ -112,8 +112,8 @@ Feature                        Cover points                                     
 ============================== ================================================= ============================================ ==========
 acquisition, fixed taps        reset to LOCKED in QPSK and in 16QAM, CD bank     ``AcquireQpsk<seed>``,                       written
                                loaded and committed while unlocked               ``Acquire16qam<seed>``
-bit-exact chain                every unit boundary and the LLR port match the    every test with the probe on                 written
-                               models
+bit-exact chain                every unit boundary and the LLR port match the    the cases of each unit in the top-level      written
+                               models                                            checks of the verification document
 output SNR                     DUT against float model and channel SNR, printed  ``AcquireQpsk<seed>``,                       written
                                                                                  ``Acquire16qam<seed>``
 gaps in ``adc_valid``          random gaps, gaps inside the training, inside a   ``GapsInTrainingPilotCommit``                written
