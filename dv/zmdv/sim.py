@@ -4,6 +4,7 @@ import fcntl
 import hashlib
 import os
 import resource
+import shutil
 import time
 from pathlib import Path
 from xml.etree import ElementTree
@@ -66,6 +67,16 @@ def cxx_options(toplevel, parameters):
     if toplevel == "zm_top" and parameters.get("P", 0) < 64:
         return dict(CXX_OPT_TOP)
     return dict(CXX_OPT)
+
+
+# Compile through ccache where it is installed. Every build compiles the same
+# Verilator run-time files (about 50 s of CPU), and a mutant build repeats
+# most of its unit's files, so the cache in build/ccache serves them after
+# the first build of each set of flags. It changes no object, so it is left
+# out of the build folder name and stamp.
+CCACHE = shutil.which("ccache")
+if CCACHE:
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 
 class _Verilator(Verilator):
@@ -209,7 +220,7 @@ def build(
         started = time.time()
         children = resource.getrusage(resource.RUSAGE_CHILDREN)
         runner = _Verilator()
-        runner.make_vars = make_vars
+        runner.make_vars = dict(make_vars, OBJCACHE=CCACHE) if CCACHE else make_vars
         try:
             runner.build(
                 hdl_toplevel=toplevel,
