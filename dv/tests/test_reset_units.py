@@ -1,0 +1,146 @@
+"""Each unit through two-clock resets from random register state, against its model and across states."""
+
+import json
+
+import pytest
+
+from test_model_rtl import CLOCKS, PARAMS, UNITS
+from zmdv import boundary
+from zmdv.sim import BUILD, BUILDS, build, run
+
+# Two random initial states, one stimulus. Every output must be the same in
+# both runs on every clock with the reset high, except a payload in a clock
+# where its qualifier is low.
+STATE_SEEDS = (101, 202)
+STIMULUS_SEED = 5
+# Verilator gives clk and rst_n random values too, before the bench drives
+# them, and with some seeds a bound checker sees a clock edge outside reset at
+# time zero. Such a start is no run of the design, so the next seed is taken.
+START_TRIES = 4
+
+QUALIFIER = dict(boundary.QUALIFIER)
+QUALIFIER.update({
+    "cd_win_rdata": "cd_win_ack",
+    "cd_win_err": "cd_win_ack",
+    "ad_win_rdata": "ad_win_ack",
+    "ad_win_err": "ad_win_ack",
+    "mo_win_rdata": "mo_win_ack",
+    "mo_win_err": "mo_win_ack",
+    "sy_corr_re": "sy_corr_valid",
+    "sy_corr_im": "sy_corr_valid",
+    "sy_quad_x": "sy_quad_valid",
+    "sy_quad_y": "sy_quad_valid",
+    "sy_shift": "sy_shift_req",
+    "sy_yshift": "sy_yshift_req",
+    "ig_power_x": "ig_stat_valid",
+    "ig_power_y": "ig_stat_valid",
+    "ig_clip_x": "ig_stat_valid",
+    "ig_clip_y": "ig_stat_valid",
+    "synth_freq": "synth_valid",
+    "prdata": "pready",
+    "pslverr": "pready",
+    "cd_win_we": "cd_win_req",
+    "cd_win_addr": "cd_win_req",
+    "cd_win_wdata": "cd_win_req",
+    "ad_win_we": "ad_win_req",
+    "ad_win_addr": "ad_win_req",
+    "ad_win_wdata": "ad_win_req",
+    "mo_win_we": "mo_win_req",
+    "mo_win_addr": "mo_win_req",
+    "mo_win_wdata": "mo_win_req",
+})
+
+# Known issues, kept in the suite: each case still runs.
+KNOWN = {
+    "adapt": "zm_adapt: ADAPT_STATUS.DET is loaded from the detector pipeline, which is not reset, "
+             "so after a short reset it shows what that pipeline held (and differs with the initial state)",
+}
+
+
+def differences(first, second):
+    """(clock, output, value in each run) of every output that differs after reset, first few only."""
+    outputs = first["outputs"]
+    found = []
+    released = False
+    for clock, (one, two) in enumerate(zip(first["records"], second["records"])):
+        if not one["rst_n"]:
+            released = True
+            continue
+        if not released:
+            continue
+        for name in outputs:
+            qualifier = QUALIFIER.get(name)
+            if qualifier is not None and qualifier in one and not (one[qualifier] or two[qualifier]):
+                continue
+            if one[name] != two[name]:
+                found.append((clock, name, one[name], two[name]))
+    return found
+
+
+def started_in_error(log):
+    """True where a checker failed at time zero, before the bench drove a clock."""
+    if not log.exists():
+        return False
+    text = log.read_text(errors="replace")
+    return "%Error" in text and "Assertion failed" in text and "[0] %Error" in text
+
+
+def cases():
+    return [pytest.param(unit, marks=[pytest.mark.xfail(reason=KNOWN[unit], strict=False)] if unit in KNOWN else [],
+                         id=unit) for unit in UNITS]
+
+
+@pytest.mark.parametrize("unit", cases())
+def test_unit_short_reset(unit):
+    params = {name: BUILDS["main"][name] for name in PARAMS[unit]}
+    extra_env = {
+        "ZM_MODEL_UNIT": unit,
+        "ZM_MODEL_CLOCKS": str(CLOCKS.get(unit, 600)),
+        "ZM_PARAMS": ",".join(f"{k}={v}" for k, v in BUILDS["main"].items()),
+        "ZM_SEED": str(STIMULUS_SEED),
+    }
+    compare_states(unit, f"zm_{unit}", "reset_unit_tb", params, f"model_{unit}_main",
+                   ("common/common.f", f"{unit}/{unit}.f"), extra_env)
+
+
+def test_ctl_short_reset():
+    compare_states("ctl", "zm_ctl", "ctl.ctl_reset_short", BUILDS["main"], "ctl_main", ("ctl/ctl.f",), {})
+
+
+def compare_states(unit, toplevel, module, params, name, filelists, extra_env):
+    """Run a bench from two random initial states and compare every output after reset."""
+    build_dir = build(toplevel, params, name, filelists)
+    dumps, failures, used = [], [], []
+    for first_seed in STATE_SEEDS:
+        for seed in range(first_seed, first_seed + START_TRIES):
+            dump = BUILD / f"reset_{unit}_{seed}.json"
+            if dump.exists():
+                dump.unlink()
+            print(f"{unit}: random state {seed}", flush=True)
+            error = None
+            try:
+                run(toplevel, module, params, name, filelists=filelists, seed=seed,
+                    extra_env=dict(extra_env, ZM_RESET_DUMP=str(dump)))
+            except (AssertionError, RuntimeError) as caught:
+                error = caught
+            log = build_dir / f"run_{name}_{module}_all_{seed}" / "sim.log"
+            if error is not None and not dump.exists() and started_in_error(log):
+                print(f"{unit}: random state {seed} trips a checker at time zero, taking the next seed", flush=True)
+                continue
+            if error is not None:
+                failures.append(f"state {seed}: {error}")
+            if dump.exists():
+                dumps.append(json.loads(dump.read_text()))
+            used.append(seed)
+            break
+    assert len(dumps) == len(STATE_SEEDS), f"{unit}: a run left no output records; {failures}"
+    found = differences(*dumps)
+    for clock, signal, one, two in found[:10]:
+        print(f"{unit}: clock {clock}: {signal} is {one} from state {used[0]}, {two} from {used[1]}")
+    names = sorted({signal for _, signal, _, _ in found})
+    if found:
+        failures.append(f"outputs that depend on the state before reset: {', '.join(names)} "
+                        f"(first at clock {found[0][0]})")
+    print(f"{unit}: {len(dumps[0]['records'])} clocks compared across two initial states, "
+          f"{len(found)} differences", flush=True)
+    assert not failures, "; ".join(failures)
