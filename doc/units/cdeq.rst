@@ -342,7 +342,10 @@ select to bank 0 (``ZM_RST_CD_BANK``), and it drops an access in progress
 without an acknowledge. While ``rst_n`` is low the unit takes no beat and
 sees no request. In the first clock after reset a valid input beat is
 taken and a pending request is seen. The transform pipeline itself has no
-reset, and its contents are never used without a valid bit.
+reset, and its contents are never used without a valid bit. During reset
+``cd_win_ack`` and ``cd_win_err`` are low and ``cd_win_rdata`` is zero.
+``cd_sb`` and ``cd_xi`` to ``cd_yq`` are defined only while ``cd_valid``
+is high.
 
 Verification
 ------------

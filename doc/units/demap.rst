@@ -135,7 +135,9 @@ While ``rst_n`` is low no beat is taken and ``llr_valid``, ``llr_sof`` and
 ``dm_tok`` are low. Reset returns ``S``, ``R`` and ``W`` to their initial
 values, clears the block sum and count and sets the format to QPSK, so a
 beat presented in the first clock after reset is demapped with the initial
-scale.
+scale. During reset ``llr_format`` is 0 (QPSK) and ``dm_sigma_x`` and
+``dm_sigma_y`` show the initial ``S``. ``llr_data`` has no reset and is
+defined only while ``llr_valid`` is high.
 
 Latency
 -------

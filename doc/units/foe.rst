@@ -316,5 +316,13 @@ Reset
 
 Reset and ``seq_clear`` zero ``base``, F, the updates in flight, the
 lock count, the lock flag and kA, and clear ``fo_coarse_done`` and ``fo_lock``. Reset also
-returns the gains to their reset values. The data path is not cleared, so
-beats already inside leave normally.
+returns the gains to their reset values and clears the valid pipeline, so
+beats inside the unit are lost. ``seq_clear`` leaves the data path alone,
+so beats already inside leave normally.
+
+While ``rst_n`` is low no beat is taken, ``fo_valid``, ``fo_coarse_done``
+and ``fo_lock`` are low and ``fo_freq`` is zero, and they keep these
+values until a beat or a correlation strobe after reset changes them. A
+beat or an ``sy_corr_valid`` strobe presented in the first clock after
+reset is taken. ``fo_xi`` to ``fo_yq``, ``fo_tag`` and ``fo_phase`` have
+no reset and are defined only while ``fo_valid`` is high.

@@ -353,7 +353,9 @@ published statistics and ``ig_stat_valid``, and stops a reciprocal in
 progress. While ``rst_n`` is low the unit takes no beat. The first valid
 beat after reset is beat 0 of period 0 and is taken in the first clock
 after reset. The sample datapath has no reset, and its contents are never
-used without a valid bit.
+used without a valid bit. ``ig_sb`` is zero whenever ``ig_valid`` is low,
+and ``ig_power_x`` to ``ig_clip_y`` read zero from reset until the first
+statistics period has closed.
 
 Verification
 ------------

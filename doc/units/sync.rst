@@ -384,3 +384,15 @@ Reset and ``seq_clear`` return the search to IDLE and clear ``sy_found``,
 the quadrant report and the correlator history. Reset also clears the
 counter (the next valid beat is ``sf = 0``, ``beat = 0``) and
 ``SYNC_MISSES``. ``seq_clear`` keeps the counter running.
+
+While ``rst_n`` is low no beat is taken. ``sy_valid``, ``sy_found`` and
+every one-clock request and strobe (``sy_shift_req``, ``sy_swap_req``,
+``sy_yshift_req``, ``sy_corr_valid``, ``sy_quad_valid``, ``sy_frame_ok``,
+``sy_frame_miss`` and ``sy_rebase``) are low, ``sy_shift``,
+``sy_yshift``, ``sy_corr_re``, ``sy_corr_im``, ``sy_quad_x``,
+``sy_quad_y`` and ``sy_misses`` are zero,
+and ``sy_status`` shows the IDLE search with every flag clear. A beat on
+either input in the first clock after reset is taken, and its tag is
+built from the cleared counter and from the seed registers, whose
+references are loaded in every clock, reset included. ``sy_xi`` to
+``sy_yq`` and ``sy_tag`` are defined only while ``sy_valid`` is high.

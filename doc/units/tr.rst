@@ -468,6 +468,9 @@ described above, sets ``synth_freq`` to zero, clears ``synth_valid``,
 ``ZM_RST_TR_GAIN``. While ``rst_n`` is low the unit takes no beat. A
 valid beat in the first clock after reset is taken. The sample datapath
 has no reset, and its contents are never used without a valid bit.
+During reset ``tr_sb`` is zero and ``tr_status`` shows no lock, no slip,
+the aid off and a zero interpolator offset and phase. Its run field
+follows ``seq_state``, ``seq_clear`` and ``TR_CTRL`` directly.
 
 Verification
 ------------
