@@ -10,7 +10,7 @@ from zmdv.sim import BUILD, BUILDS, build, run
 
 # Two random initial states, one stimulus. Every output must be the same in
 # both runs on every clock with the reset high, except a payload in a clock
-# where its qualifier is low.
+# where its qualifier is low in both.
 STATE_SEEDS = (101, 202)
 STIMULUS_SEED = 5
 # Verilator gives clk and rst_n random values too, before the bench drives
@@ -21,44 +21,20 @@ START_TRIES = 4
 QUALIFIER = dict(boundary.QUALIFIER)
 QUALIFIER.update({
     "cd_win_rdata": "cd_win_ack",
-    "cd_win_err": "cd_win_ack",
     "ad_win_rdata": "ad_win_ack",
-    "ad_win_err": "ad_win_ack",
     "mo_win_rdata": "mo_win_ack",
-    "mo_win_err": "mo_win_ack",
-    "sy_corr_re": "sy_corr_valid",
-    "sy_corr_im": "sy_corr_valid",
-    "sy_quad_x": "sy_quad_valid",
-    "sy_quad_y": "sy_quad_valid",
-    "sy_shift": "sy_shift_req",
-    "sy_yshift": "sy_yshift_req",
-    "ig_power_x": "ig_stat_valid",
-    "ig_power_y": "ig_stat_valid",
-    "ig_clip_x": "ig_stat_valid",
-    "ig_clip_y": "ig_stat_valid",
-    "synth_freq": "synth_valid",
     "prdata": "pready",
-    "pslverr": "pready",
-    "cd_win_we": "cd_win_req",
-    "cd_win_addr": "cd_win_req",
-    "cd_win_wdata": "cd_win_req",
-    "ad_win_we": "ad_win_req",
-    "ad_win_addr": "ad_win_req",
-    "ad_win_wdata": "ad_win_req",
-    "mo_win_we": "mo_win_req",
-    "mo_win_addr": "mo_win_req",
-    "mo_win_wdata": "mo_win_req",
 })
 
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
-    "adapt": "zm_adapt: ADAPT_STATUS.DET is loaded from the detector pipeline, which is not reset, "
-             "so after a short reset it shows what that pipeline held (and differs with the initial state)",
+    "adapt": "zm_adapt: ADAPT_STATUS.DET and ADAPT_CENTROID are taken from the detector and centroid "
+             "pipelines, which have no reset, so after a short reset they show what those pipelines held",
 }
 
 
 def differences(first, second):
-    """(clock, output, value in each run) of every output that differs after reset, first few only."""
+    """(clock, output, value in each run) of every output that differs after the first reset."""
     outputs = first["outputs"]
     found = []
     released = False
