@@ -48,12 +48,26 @@ STROBES = {
 }
 
 
-def output_ports(unit):
-    """Output port names of a unit's top module, read from its source."""
+def ports(unit, direction):
+    """Port names of one direction of a unit's top module, read from its source."""
     text = (RTL / unit / f"zm_{unit}.v").read_text()
     text = re.sub(r"//.*", "", text)
-    names = re.findall(r"\boutput\s+(?:wire|reg)?\s*(?:signed\s+)?(?:\[[^\]]*\]\s*)?(\w+)", text)
-    return list(dict.fromkeys(names))
+    start = text.index("module")
+    header = set(re.findall(r"\w+", text[start:text.index(");", start)]))
+    pattern = rf"\b{direction}\s+(?:wire|reg)?\s*(?:signed\s+)?(?:\[[^\]]*\]\s*)?(\w+)"
+    # function arguments are declared the same way, but only ports are in the header
+    return [name for name in dict.fromkeys(re.findall(pattern, text)) if name in header]
+
+
+def output_ports(unit):
+    return ports(unit, "output")
+
+
+def quiet_inputs(dut, unit):
+    """Drive every input but the clock and reset to zero, so no input keeps its random start value."""
+    for name in ports(unit, "input"):
+        if name not in ("clk", "rst_n"):
+            getattr(dut, name).value = 0
 
 
 def first_access(unit, stimulus, rec, lane):
@@ -134,8 +148,7 @@ async def short_resets(dut):
     # Hold reset from time zero, so the bound checkers never see the random
     # initial state outside reset, and start the clock a little later.
     dut.rst_n.value = 0
-    for name in inputs + strobes:
-        getattr(dut, name).value = 0
+    quiet_inputs(dut, unit)
     for name, value in stimulus.config.items():
         if name in inputs:
             getattr(dut, name).value = value

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from ctl.ctl_apb import reset_value
-from reset_unit_tb import output_ports, record_outputs
+from reset_unit_tb import output_ports, quiet_inputs, record_outputs
 from zmdv import ctl_model as cm
 from zmdv.ctl_env import Env, log
 
@@ -51,6 +51,7 @@ async def reset_then_read(dut, env, addr):
 @cocotb.test()
 async def short_resets(dut):
     """A two-clock reset from random state and one in mid-traffic, each with a read in the first clock after it."""
+    quiet_inputs(dut, "ctl")
     env = Env(dut, seed=21, chain_kwargs={"valid_prob": 0.7})
     records = []
     cocotb.start_soon(record_outputs(dut, output_ports("ctl"), records))

@@ -1,0 +1,40 @@
+"""zm_top at P=8: a two-clock reset in mid-traffic from two random initial states."""
+
+import time
+
+import pytest
+
+from test_reset_units import START_TRIES, started_in_error
+from zmdv.sim import BUILDS, build, run
+
+STATE_SEEDS = (11, 21)
+MODULE = "top.top_reset_short"
+CASE = "ShortResetMidTraffic"
+
+# Known issues, kept in the suite: each case still runs.
+KNOWN = (
+    "zm_adapt shows the detector pipeline's contents in ADAPT_STATUS.DET after the short reset, so its "
+    "status differs from the model in the first clocks after reset; and the zm_tr model announces a "
+    "block update that the RTL drops when the host parks the sequencer within the update latency of a "
+    "block end (synth event after the park: model 1751, RTL 0)"
+)
+
+
+@pytest.mark.xfail(reason=KNOWN, strict=False)
+@pytest.mark.parametrize("first_seed", STATE_SEEDS, ids=[f"state{seed}" for seed in STATE_SEEDS])
+def test_top_short_reset(first_seed):
+    build_dir = build("zm_top", BUILDS["main"], "top_main")
+    for seed in range(first_seed, first_seed + START_TRIES):
+        start = time.time()
+        try:
+            run("zm_top", MODULE, BUILDS["main"], "top_main", testcase=CASE, seed=seed)
+            return
+        except (AssertionError, RuntimeError):
+            # A checker that fails at time zero saw Verilator's random clk and
+            # rst_n before the bench drove them, which is no run of the design.
+            if not started_in_error(build_dir / f"run_top_main_{MODULE}_{CASE}_{seed}" / "sim.log"):
+                raise
+            print(f"{CASE}: random state {seed} trips a checker at time zero, taking the next seed", flush=True)
+        finally:
+            print(f"{CASE}, random state {seed}: wall time {time.time() - start:.0f} s", flush=True)
+    raise AssertionError(f"{CASE}: every random state from {first_seed} tripped a checker at time zero")
