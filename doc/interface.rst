@@ -43,8 +43,11 @@ Reset
 
 There is one clock domain and one reset. While ``rst_n`` is low, and for
 the two clocks of the reset synchronizer after it rises, the whole block
-is in reset: ``pready``, ``llr_valid``, ``synth_valid`` and ``irq`` are
-low, no window request is made, and no beat is accepted at the ADC input.
+is in reset: ``pready``, ``pslverr``, ``llr_valid``, ``llr_sof``,
+``synth_valid`` and ``irq`` are low, ``llr_format`` is 0 (QPSK),
+``synth_freq`` is zero, no window request is made, and no beat is accepted
+at the ADC input. ``llr_data`` is defined only while ``llr_valid`` is high
+and ``prdata`` only with ``pready``.
 An APB transfer that is in progress when reset is asserted is held with
 ``pready`` low. Reset returns every register to its reset value, empties
 every pipeline and cancels an armed or in-flight commit. After reset each
