@@ -130,7 +130,7 @@ async def record_outputs(dut, names, records):
 
 @cocotb.test()
 async def short_resets(dut):
-    """Two-clock resets in mid-traffic, each followed by an access in its first clock."""
+    """Two-clock resets at power-on and in mid-traffic, each followed by an access in its first clock."""
     unit = os.environ["ZM_MODEL_UNIT"]
     params = params_from_env()
     p = params["P"]
