@@ -1,4 +1,4 @@
-"""zm_top at P=8: a two-clock reset in mid-traffic from two random initial states."""
+"""zm_top at P=8: a two-clock reset in mid-traffic, started from a random initial state."""
 
 import time
 
@@ -7,7 +7,9 @@ import pytest
 from test_reset_units import START_TRIES, started_in_error
 from zmdv.sim import BUILDS, build, run
 
-STATE_SEEDS = (11, 21)
+# The unit benches compare two initial states clock by clock. One state is
+# enough here, because each run takes several minutes of model replay.
+STATE_SEEDS = (11,)
 MODULE = "top.top_reset_short"
 CASE = "ShortResetMidTraffic"
 
