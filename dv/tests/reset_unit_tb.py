@@ -174,26 +174,33 @@ async def short_resets(dut):
         for name in strobes:
             rec[name] = 0
         if in_reset:
-            # Upstream units share the reset, so only the ADC side can be valid while it is low.
             stimulus.flush()
+        if in_reset and clock < 1:
+            # Upstream units share the power-on reset, so only the ADC side can be valid while it is low.
             for name in rec:
                 if name.endswith("_valid") and name != "adc_valid":
                     rec[name] = 0
+        elif in_reset and window is not None and not window.busy:
+            # In mid-traffic the inputs stay busy through the reset, and a
+            # window read starts in it, to show that no port takes a transfer
+            # while the unit is in reset.
+            window.start()
         if first:
             first_access(unit, stimulus, rec, int(rng.integers(0, p)))
-            if window is not None:
+            if window is not None and not window.busy:
                 window.start()
             dut._log.info(f"{unit}: access in the first clock after the reset, clock {clock}")
         for name in inputs + strobes:
             if name in rec:
                 getattr(dut, name).value = rec[name]
         if window is not None:
-            if in_reset:
-                window.busy = False
             window.drive()
         await ReadOnly()
-        if window is not None and not in_reset:
-            window.sample()
+        if window is not None:
+            if in_reset and int(getattr(dut, window.ack).value):
+                raise AssertionError(f"{unit}: window acknowledge in reset, clock {clock}")
+            if not in_reset:
+                window.sample()
         if clock % 200 == 0:
             dut._log.info(f"{unit}: clock {clock}")
     await RisingEdge(dut.clk)

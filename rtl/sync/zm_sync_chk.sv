@@ -44,9 +44,14 @@ module zm_sync_chk #(
     end
   end
 
-  // tag stage adds one clock
+  // Tag stage adds one clock. A beat offered in the last clock of reset is
+  // not taken, so the past reset qualifies the past valid.
   a_tag_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) sy_valid == $past(mi_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) sy_valid == ($past(
+      mi_valid
+  ) && $past(
+      rst_n
+  )));
 
   // beats are numbered in order unless rebased
   a_beat_order :
