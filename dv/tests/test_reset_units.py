@@ -11,7 +11,7 @@ from zmdv.sim import BUILD, BUILDS, build, run
 # Two random initial states, one stimulus. Every output must be the same in
 # both runs on every clock with the reset high, except a payload in a clock
 # where its qualifier is low in both.
-STATE_SEEDS = (101, 202)
+STATE_SEEDS = (101, 303)
 STIMULUS_SEED = 5
 # Verilator gives clk and rst_n random values too, before the bench drives
 # them, and with some seeds a bound checker sees a clock edge outside reset at
