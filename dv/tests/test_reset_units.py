@@ -27,10 +27,7 @@ QUALIFIER.update({
 })
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {
-    "adapt": "zm_adapt: ADAPT_STATUS.DET and ADAPT_CENTROID are taken from the detector and centroid "
-             "pipelines, which have no reset, so after a short reset they show what those pipelines held",
-}
+KNOWN = {}
 
 
 def differences(first, second):
