@@ -297,6 +297,8 @@
 #define ZM_MON_ST_LOL_EVM 6
 #define ZM_MON_ST_LOL_SLIP 7
 #define ZM_MON_ST_MISSES 8
+#define ZM_MON_ST_LOS_DEAD 12
+#define ZM_MON_ST_LOL_HOLD 13
 #define ZM_MON_ST_UNCORR 16
 #define ZM_MON_ST_CAPTURE 24
 

@@ -2,10 +2,10 @@ Monitor (zm_mon)
 ================
 
 zm_mon watches the link and tells the sequencer when to restart. It
-raises loss of signal (LOS) from the ingress power and clip statistics, a
-separate watchdog when no ADC beat arrives for a programmed number of
-clocks, and loss of lock (LOL) from frame misses, pilot EVM and
-uncorrectable slips. For the host it measures the SNR and EVM of each
+raises loss of signal (LOS) from the ingress power and clip statistics and
+from a fast check of the raw ADC beats for a dead input, a separate
+watchdog when no ADC beat arrives for a programmed number of clocks, and
+loss of lock (LOL) from frame misses, pilot EVM and uncorrectable slips. For the host it measures the SNR and EVM of each
 polarization from the pilots, estimates the pre-FEC bit error ratio from
 the training symbols, splits the frequency offset of zm_foe into its
 coarse and fine parts, and records raw ADC samples or cpr output symbols
@@ -20,8 +20,8 @@ Ports
 ============================= === ============= ================================================
 Port                          Dir Width         Meaning
 ============================= === ============= ================================================
-``adc_valid``                 in  1             ADC beat valid, for the watchdog and the capture
-``adc_xi`` .. ``adc_yq``      in  2P x 8        raw ADC samples, for the capture
+``adc_valid``                 in  1             ADC beat valid, for the watchdog, the dead input check and the capture
+``adc_xi`` .. ``adc_yq``      in  2P x 8        raw ADC samples, for the dead input check and the capture
 ``ig_stat_valid``             in  1             strobe of the ingress statistics
 ``ig_power_x``, ``_y``        in  32            ingress power per polarization
 ``ig_clip_x``, ``_y``         in  16            ingress clip count per polarization
@@ -59,20 +59,44 @@ CAP_FRAME. The register file shows each word in the clock of the read.
 Loss of signal
 --------------
 
-On every ``ig_stat_valid`` strobe both causes are evaluated from the
-strobed values and held until the next strobe:
+LOS has three causes, and ``mo_los`` is the OR of them. Two come from the
+ingress statistics. On every ``ig_stat_valid`` strobe they are evaluated
+from the strobed values and held until the next strobe:
 
 * low power, when ``ig_power_x[23:8]`` or ``ig_power_y[23:8]`` (the mean
   complex power in whole ADC LSB^2) is below ``MON_LOS.PWR_MIN``,
 * clipping, when ``ig_clip_x`` or ``ig_clip_y`` is above
   ``MON_LOS.CLIP_MAX``.
 
-``mo_los`` is the OR of the two, registered one clock after the strobe.
-The reset limit of 32 LSB^2 is 4 LSB rms per component, 6 dB below the
-lowest input level that zm_ingress is specified for (8 LSB rms), so the
-block acquires from reset values at every specified level.
-Both causes are zero after reset. They are not affected by ``seq_clear``
-or by the sequencer state.
+Each is visible in ``MON_STATUS`` and in ``mo_los`` from the clock after
+the strobe. The reset limit of 32 LSB^2 is 4 LSB rms per component, 6 dB
+below the lowest input level that zm_ingress is specified for (8 LSB
+rms), so the block acquires from reset values at every specified level.
+
+The statistics period is 1,024 beats at P = 8, far longer than the chain
+takes to turn a dead input into a slip at the cpr output. The third
+cause, the dead input check, therefore looks at the raw ADC beats
+directly. It takes sample lanes 0 to 3 of every valid beat, that is the
+eight components XI and XQ (or YI and YQ) of four samples per
+polarization, and calls the beat dead when, for X or for Y:
+
+* the sum of the eight squared components is below ``MON_LOS.PWR_MIN``
+  (a mean complex power a quarter of the LOS limit), or
+* at least four of the eight components sit on a rail (-128 or 127).
+
+The cause is set once four consecutive valid beats are dead and cleared
+by the next valid beat that is not. Clocks without a beat do not break
+the run. The beat is classified in the third clock after it is
+presented and the run is counted in the fourth, so the cause
+(``MON_STATUS.LOS_DEAD``) and ``mo_los`` rise in the fifth clock after
+the fourth dead beat is presented and fall in the fifth clock after the
+first live one. An all-zero input and a saturated input (every sample on
+a rail) are both dead. A signal at the lowest specified level of 8 LSB
+rms gives a dead beat with a probability of about 1e-4, so four in a
+row are not expected in the life of a link.
+
+All three causes are zero after reset. They are not affected by
+``seq_clear`` or by the sequencer state.
 
 Watchdog
 --------
@@ -88,27 +112,75 @@ Loss of lock
 ------------
 
 The LOL causes are evaluated only while ``seq_state`` is DD or LOCKED. In
-every other state and on ``seq_clear`` the causes, the miss count and the
-EVM block are cleared.
+every other state and on ``seq_clear`` the causes, the miss count, the
+frame check, the held results and the EVM block are cleared.
 
 * Frame misses: ``sy_frame_miss`` increments a miss count and
   ``sy_frame_ok`` clears it. The cause is set while the count is at least
   ``MON_LOL.MISS_MAX``. A ``MISS_MAX`` of zero disables the cause.
-* Pilot EVM: every reference beat at the cpr output (lane 0 of a ``plt``
-  beat and all lanes of a ``trn`` beat) adds its error power to a block
-  sum per polarization, exactly as zm_demap forms it (reference levels
-  +/-972 in 16QAM and +/-724 in QPSK, error saturated to 12 bits, a
-  training beat contributing the lane sum shifted right by ``log2(P)``).
-  A block is ``2^MON_LOL.EVM_SHIFT`` reference beats. At the end of a
-  block the mean ``M = sum >> EVM_SHIFT`` of each polarization is compared
-  with ``16 * EVM_MAX^2``, and the cause is set when either mean is
-  greater and cleared otherwise. ``EVM_MAX`` is therefore the RMS error
-  limit in units of 4 (0.39 % of the unit amplitude 1024). An
-  ``EVM_MAX`` of zero disables the cause.
+* Pilot EVM: every valid pilot beat at the cpr output (``plt`` set)
+  adds the error power of its pilot, lane 0 of each polarization, to a
+  block sum per polarization, exactly as zm_demap forms it (reference
+  levels +/-972 in 16QAM and +/-724 in QPSK, error saturated to 12 bits).
+  Training beats do not count, because the training check judges them.
+  A block is ``2^MON_LOL.EVM_SHIFT`` pilots. At the end of a block the
+  mean ``M = sum >> EVM_SHIFT`` of each polarization is compared with
+  ``16 * EVM_MAX^2``, and the result is over when either mean is greater.
+  ``EVM_MAX`` is therefore the RMS error limit in units of 4 (0.39 % of
+  the unit amplitude 1024). An ``EVM_MAX`` of zero makes every result
+  clear.
 * Uncorrectable slips: a ``cp_uncorrectable`` pulse sets the cause, which
   stays set until it is cleared by a state change or ``seq_clear``.
 
 ``mo_lol`` is the registered OR of the three causes.
+
+Held results
+~~~~~~~~~~~~
+
+A corrupted training ends the lock by frame misses, but it also moves the
+training update of zm_foe, and the phase error that follows can show as
+an uncorrectable slip or a bad EVM block within a few clocks of the
+training. The sequencer must then see a frame loss, so zm_mon holds the
+slip and EVM results while the frame is in doubt. The frame is in doubt
+(``MON_STATUS.LOL_HOLD``) while either of these holds:
+
+* the training check of the superframe at the cpr output is open. It
+  opens on a valid beat with ``sof`` and ``trn`` set, and it closes on
+  ``sy_frame_ok`` or ``sy_frame_miss``, or at the end of the 16th clock
+  after the last valid ``trn`` beat if neither came. zm_sync gives its
+  result 7 clocks after the last training beat, so the 16 clocks only end
+  a check that zm_sync dropped.
+* ``MISS_MAX`` is not zero and the miss count is not zero.
+
+While in doubt, an uncorrectable slip sets a held slip flag instead of
+the slip cause, and the result of a block that ends is kept as the held
+EVM result instead of setting the EVM cause. In the first clock without
+doubt, a held slip sets the slip cause and a held EVM result becomes the
+EVM cause, unless a block ends in that clock, whose own result is taken.
+If the misses reach ``MISS_MAX`` first, the frame-miss cause ends the lock
+and the state change discards the held results. A slip or a bad block
+found during the training check of a healthy frame is therefore
+reported when that check passes, 64/P + 8 clocks after the ``sof`` beat
+for back-to-back beats.
+
+Timing
+~~~~~~
+
+================================================ ==========================================================
+Event at the unit input in clock c               Seen in
+================================================ ==========================================================
+``sy_frame_miss``, ``sy_frame_ok``                miss count and ``LOL_HOLD`` in c + 1, ``LOL_MISS`` in c + 2
+``cp_uncorrectable`` without doubt                ``LOL_SLIP`` in c + 1
+valid ``sof`` and ``trn`` beat                    ``LOL_HOLD`` in c + 1
+pilot beat that ends an EVM block                 the block result is taken in c + N, ``LOL_EVM`` in c + N + 1
+a cause seen in clock c                           ``mo_lol`` and ``MON_STATUS.LOL`` in c + 1
+================================================ ==========================================================
+
+N is the latency of the pilot error power, ``5 + ceil(log2(P) / 2)``
+clocks (6, 7, 7 and 8 at P = 4, 8, 16 and 64), and doubt is judged in the
+clock in which a result is taken. The block length and the limit are
+taken from ``MON_LOL`` as it was one clock before the result, and the
+test of ``EVM_MAX`` for zero from the clock of the result.
 
 The reset ``EVM_MAX`` of 18.75 % stands for a pilot SNR of about 14.5 dB.
 Below that the EVM cause stays set, and the sequencer never leaves DD for
@@ -319,7 +391,7 @@ Cause   Code     Event in a clock (the enable bit of ``MON_CAP_CTRL`` must be se
 HOST    1        a ``MON_CAP_CMD`` write with TRIGGER set, in its first access clock (always enabled)
 LOL     2        ``mo_lol`` rises
 SLIP    3        a valid cpr output beat with the ``slip`` tag, or a ``cp_uncorrectable`` pulse
-LOS     4        ``mo_los`` or ``mo_watchdog`` rises
+LOS     4        the OR of ``mo_los`` and ``mo_watchdog`` rises
 COMMIT  5        ``dm_tok`` (a commit is done)
 ======= ======== ==================================================================================
 
@@ -458,7 +530,7 @@ Field      Bits  Reset Meaning
 ========== ===== ===== ==================================================
 MISS_MAX   3:0   3     consecutive frame misses for loss of lock
 EVM_MAX    15:8  0x30  RMS pilot error limit, units of 4 (18.75 %)
-EVM_SHIFT  19:16 6     EVM block of ``2^EVM_SHIFT`` reference beats, 0 to 10
+EVM_SHIFT  19:16 6     EVM block of ``2^EVM_SHIFT`` pilots, values above 10 act as 10
 ========== ===== ===== ==================================================
 
 ``MON_STATUS`` (read only):
@@ -475,6 +547,8 @@ LOL_MISS  5     frame-miss cause
 LOL_EVM   6     pilot EVM cause
 LOL_SLIP  7     uncorrectable-slip cause
 MISSES    11:8  consecutive frame misses, saturating at 15
+LOS_DEAD  12    dead input cause
+LOL_HOLD  13    the frame is in doubt, slip and EVM results are held
 UNCORR    23:16 ``cp_uncorrectable`` pulses since reset, saturating at 255
 CAPTURE   24    the capture is DONE
 ========= ===== ======================================================
@@ -521,7 +595,7 @@ Field      Bits  Reset Meaning
 SOURCE     0     0     0 raw ADC samples, 1 cpr output symbols
 EN_LOL     4     0     trigger on the rise of ``mo_lol``
 EN_SLIP    5     0     trigger on a slip tag or an uncorrectable slip
-EN_LOS     6     0     trigger on the rise of ``mo_los`` or ``mo_watchdog``
+EN_LOS     6     0     trigger on the rise of the OR of ``mo_los`` and ``mo_watchdog``
 EN_COMMIT  7     0     trigger when a commit is done
 PRE        24:16 0     pre-trigger depth in beats, values from R up read as R - 1
 ========== ===== ===== ==================================================

@@ -1,4 +1,4 @@
-"""mon model: watchdog edges, loss of signal and loss-of-lock causes."""
+"""mon model: watchdog edges, loss of signal, dead input, loss-of-lock causes and their hold."""
 
 import numpy as np
 
@@ -8,14 +8,42 @@ from zmdv.model import frame, mon
 P = 8
 
 
+# ADC samples of a live input, 20 LSB on every component
+LIVE = np.full((4, 2 * P), 20, dtype=np.int64)
+
+
+def adc_fields(samples):
+    return bus_fields("adc", samples, width=8)
+
+
 def idle(**extra):
     rec = {"adc_valid": 1, "ig_stat_valid": 0, "ig_power_x": 0, "ig_power_y": 0, "ig_clip_x": 0, "ig_clip_y": 0,
            "sy_frame_miss": 0, "sy_frame_ok": 0, "cp_valid": 0, "cp_tag": 0, "cp_uncorrectable": 0,
            "cm_pend_format": 0, "cfg_mon_los": 0x0040_0010, "cfg_mon_watchdog": 5, "cfg_mon_lol": 0x0006_3003,
            "seq_state": 8, "seq_clear": 0, "mo_win_req": 0}
     rec.update(bus_fields("cp", np.zeros((4, P), dtype=np.int64)))
+    rec.update(adc_fields(LIVE))
     rec.update(extra)
     return rec
+
+
+def statuses(records):
+    """MON_STATUS of every clock, as the model expects it."""
+    model = mon.MonModel(P)
+    out = []
+    for clock, rec in enumerate(records):
+        rec = dict(rec, _clock=clock)
+        model.clock(rec)
+        out.append(model.status)
+    return model, out
+
+
+def bit(values, position):
+    return [(value >> position) & 1 for value in values]
+
+
+def rises(values):
+    return [k for k in range(1, len(values)) if values[k] and not values[k - 1]]
 
 
 def test_watchdog_edges():
@@ -37,9 +65,117 @@ def test_loss_of_signal():
 
 def test_loss_of_lock_causes():
     records = [idle(sy_frame_miss=1), idle(), idle(sy_frame_miss=1), idle(sy_frame_ok=1), idle(sy_frame_miss=1),
-               idle(sy_frame_miss=1), idle(sy_frame_miss=1), idle(seq_state=5), idle(cp_uncorrectable=1), idle()]
+               idle(sy_frame_miss=1), idle(sy_frame_miss=1), idle(), idle(), idle(seq_state=5),
+               idle(cp_uncorrectable=1), idle(), idle()]
     model = run(mon.MonModel(P), records)
     assert [e["lol"] for e in model.expect["lol"]] == [0, 1, 0, 1]
+
+
+def test_dead_input_zero():
+    """Four zero beats raise LOS in the fifth clock after the fourth, and a live beat ends it."""
+    zero = adc_fields(np.zeros((4, 2 * P), dtype=np.int64))
+    records = [idle() for _ in range(4)] + [idle(**zero) for _ in range(6)] + [idle() for _ in range(10)]
+    _, status = statuses(records)
+    dead = bit(status, mon.ST_LOS_DEAD)
+    print("LOS_DEAD by clock:", dead)
+    # zero beats in clocks 4 to 9, the fourth in clock 7, the live beat in clock 10
+    assert rises(dead) == [12]
+    assert dead.index(1) == 12 and dead[15] == 0 and dead[14] == 1
+    assert bit(status, mon.ST_LOS) == dead
+
+
+def test_dead_input_saturated_and_gaps():
+    """Half of the checked components at a rail is a dead beat; gaps do not break the run."""
+    half = LIVE.copy()
+    half[0, 0:2] = 127
+    half[1, 0:2] = -128
+    under = LIVE.copy()
+    under[2, 0:3] = 127
+    records = ([idle(**adc_fields(half)), idle(adc_valid=0)] * 4 + [idle(**adc_fields(under))] * 6
+               + [idle(**adc_fields(half))] * 3 + [idle()] * 8)
+    _, status = statuses(records)
+    dead = bit(status, mon.ST_LOS_DEAD)
+    print("LOS_DEAD by clock:", dead)
+    # the fourth saturated beat is in clock 6; three rails of eight and three saturated beats are not enough
+    assert rises(dead) == [11] and sum(dead) == 2
+
+
+def test_dead_input_low_power():
+    """A beat is dead when the power of the four checked samples is below PWR_MIN."""
+    low = np.zeros((4, 2 * P), dtype=np.int64)
+    low[0, 0] = 3
+    low[1, 5] = 100
+    enough = low.copy()
+    enough[2, 3] = 1
+    # X has 9 in the checked lanes (lane 5 is not checked) and Y has 0, then 1 against a limit of 1
+    records = ([idle(cfg_mon_los=0x0040_0002, **adc_fields(low))] * 5
+               + [idle(cfg_mon_los=0x0040_0001, **adc_fields(enough))] * 5 + [idle()] * 8)
+    _, status = statuses(records)
+    dead = bit(status, mon.ST_LOS_DEAD)
+    print("LOS_DEAD by clock:", dead)
+    assert rises(dead) == [8] and dead[9] == 1 and dead[10] == 0
+
+
+def pilot_record(beat, data, **extra):
+    tag = frame.frame_tag(P, 0, beat, 0x5D2C47, 0x1B6E93)
+    return idle(cp_valid=1, cp_tag=tag.encode(P), **bus_fields("cp", data), **extra)
+
+
+def test_slip_held_until_the_check_passes():
+    """An uncorrectable slip during the training check waits for sy_frame_ok."""
+    zero = np.zeros((4, P), dtype=np.int64)
+    records = ([pilot_record(0, zero)] + [pilot_record(k, zero, cp_uncorrectable=int(k == 3)) for k in range(1, 8)]
+               + [idle() for _ in range(6)] + [idle(sy_frame_ok=1)] + [idle() for _ in range(4)])
+    _, status = statuses(records)
+    hold = bit(status, mon.ST_LOL_HOLD)
+    slip = bit(status, mon.ST_LOL_SLIP)
+    print("LOL_HOLD:", hold)
+    print("LOL_SLIP:", slip)
+    assert hold[1:15] == [1] * 14 and hold[15] == 0
+    assert rises(slip) == [16]
+    assert rises(bit(status, mon.ST_LOL)) == [17]
+
+
+def test_slip_dropped_on_frame_loss():
+    """Slips after a miss wait, and MISS_MAX misses end the lock with LOL_MISS alone."""
+    zero = np.zeros((4, P), dtype=np.int64)
+    records = [pilot_record(0, zero), idle(), idle(sy_frame_miss=1)] + [idle(cp_uncorrectable=1)] * 3
+    records += [idle(sy_frame_miss=1), idle(), idle(sy_frame_miss=1)] + [idle()] * 5
+    _, status = statuses(records)
+    print("MON_STATUS:", [hex(v) for v in status])
+    assert not any(bit(status, mon.ST_LOL_SLIP)) and not any(bit(status, mon.ST_LOL_EVM))
+    assert rises(bit(status, mon.ST_LOL_MISS)) == [10]
+    assert all(bit(status, mon.ST_LOL_HOLD)[1:])
+
+
+def test_check_without_result_expires():
+    """Without a result the check ends 16 clocks after the last training beat and the held slip applies."""
+    zero = np.zeros((4, P), dtype=np.int64)
+    records = [pilot_record(k, zero, cp_uncorrectable=int(k == 2)) for k in range(8)] + [idle() for _ in range(20)]
+    _, status = statuses(records)
+    hold = bit(status, mon.ST_LOL_HOLD)
+    print("LOL_HOLD:", hold)
+    # last training beat in clock 7, open until the end of clock 23
+    assert hold[1:24] == [1] * 23 and hold[24] == 0
+    assert rises(bit(status, mon.ST_LOL_SLIP)) == [25]
+
+
+def test_training_not_in_evm():
+    """Training beats far from their references leave the EVM cause alone; pilots set it."""
+    rng = np.random.default_rng(3)
+    records = []
+    for beat in list(range(8)) + list(range(8, 8 + 8 * 6)):
+        data = rng.integers(-100, 100, (4, P))
+        records.append(pilot_record(beat, data, cfg_mon_lol=0x0000_0200))
+        if beat == 7:
+            records += [idle(cfg_mon_lol=0x0000_0200)] * 20
+    records += [idle(cfg_mon_lol=0x0000_0200)] * 10
+    _, status = statuses(records)
+    evm = bit(status, mon.ST_LOL_EVM)
+    first = rises(evm)
+    print("EVM cause rises at", first)
+    # the first pilot (beat 8) enters in clock 28; with EVM_SHIFT 0 every pilot is a block
+    assert first == [28 + mon.term_latency(P) + 1]
 
 
 def test_pilot_evm_block():

@@ -1,5 +1,6 @@
 +incdir+../include
 zm_mon.v
+zm_mon_dead.v
 zm_mon_span.v
 zm_mon_snr.v
 zm_mon_ber.v

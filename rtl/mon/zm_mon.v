@@ -49,7 +49,7 @@ module zm_mon #(
     output wire [31:0] mo_win_rdata,
     output wire mo_win_err,
 
-    output reg mo_los,
+    output wire mo_los,
     output reg mo_watchdog,
     output reg mo_lol,
     output wire [31:0] mo_status,
@@ -71,10 +71,13 @@ module zm_mon #(
   localparam UNCORR_W = 8;
   localparam FREQ_W = 24;
   localparam COARSE_LAT = 9;
+  localparam CHECK_WAIT = 16;
+  localparam WAIT_W = 5;
 
   // signal causes
   reg mo_los_low_q;
   reg mo_los_clip_q;
+  wire mo_los_dead;
   reg [WD_W-1:0] mo_idle_q;
   wire [WD_W-1:0] mo_idle_next;
   wire [WD_W-1:0] mo_wd_clocks;
@@ -90,6 +93,15 @@ module zm_mon #(
   reg mo_lol_evm_q;
   reg mo_lol_slip_q;
   reg [UNCORR_W-1:0] mo_uncorr_q;
+  reg mo_check_q;
+  reg [WAIT_W-1:0] mo_trn_wait_q;
+  reg mo_held_slip_q;
+  reg mo_held_evm_q;
+  reg mo_held_evm_valid_q;
+  wire mo_trn_beat;
+  wire mo_check_open;
+  wire mo_check_end;
+  wire mo_doubt;
   wire [MISS_W-1:0] mo_miss_max;
   wire [ZM_MON_EVM_MAX_W-1:0] mo_evm_max;
   reg [3:0] mo_evm_shift_q;
@@ -98,10 +110,9 @@ module zm_mon #(
   reg mo_valid_s1;
   reg [ZM_FMT_W-1:0] mo_format_s1;
   reg [4*ZM_SYM_BUS-1:0] mo_sym_s1;
-  reg mo_trn_s1;
   reg mo_plt_s1;
-  reg [2*P-1:0] mo_ref_x_s1;
-  reg [2*P-1:0] mo_ref_y_s1;
+  reg [1:0] mo_ref_x_s1;
+  reg [1:0] mo_ref_y_s1;
   wire mo_term_valid;
   wire [POW_W-1:0] mo_term_x;
   wire [POW_W-1:0] mo_term_y;
@@ -155,16 +166,28 @@ module zm_mon #(
   // evaluate low power and clipping on each statistics strobe
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mo_los_low_q <= 1'b0;
+      mo_los_low_q  <= 1'b0;
       mo_los_clip_q <= 1'b0;
-      mo_los <= 1'b0;
     end else if (ig_stat_valid) begin
-      mo_los_low_q <= (mo_pwr_x < mo_pwr_min) || (mo_pwr_y < mo_pwr_min);
+      mo_los_low_q  <= (mo_pwr_x < mo_pwr_min) || (mo_pwr_y < mo_pwr_min);
       mo_los_clip_q <= (ig_clip_x > mo_clip_max) || (ig_clip_y > mo_clip_max);
-      mo_los <= (mo_pwr_x < mo_pwr_min) || (mo_pwr_y < mo_pwr_min) ||
-          (ig_clip_x > mo_clip_max) || (ig_clip_y > mo_clip_max);
     end
   end
+
+  // find a dead input within a few beats
+  zm_mon_dead u_dead (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_valid(adc_valid),
+      .dd_xi(adc_xi[31:0]),
+      .dd_xq(adc_xq[31:0]),
+      .dd_yi(adc_yi[31:0]),
+      .dd_yq(adc_yq[31:0]),
+      .dd_pwr_min(mo_pwr_min),
+      .dd_dead(mo_los_dead)
+  );
+
+  assign mo_los = mo_los_low_q || mo_los_clip_q || mo_los_dead;
 
   // count clocks without an ADC beat
   assign mo_idle_next = adc_valid ? {WD_W{1'b0}} : ((&mo_idle_q) ? mo_idle_q : mo_idle_q + 1'b1);
@@ -221,13 +244,13 @@ module zm_mon #(
 
   always @(posedge clk) begin
     mo_sym_s1   <= {cp_yq, cp_yi, cp_xq, cp_xi};
-    mo_trn_s1   <= cp_tag[ZM_TAG_TRN];
     mo_plt_s1   <= cp_tag[ZM_TAG_PLT];
-    mo_ref_x_s1 <= cp_tag[ZM_TAG_REFX+:2*P];
-    mo_ref_y_s1 <= cp_tag[ZM_TAG_REFY+:2*P];
+    mo_ref_x_s1 <= cp_tag[ZM_TAG_REFX+:2];
+    mo_ref_y_s1 <= cp_tag[ZM_TAG_REFY+:2];
   end
 
-  // pilot error power
+  // Feed the pilots alone. The training check of zm_sync judges the
+  // training, so a corrupted training is a frame miss and not pilot EVM.
   zm_refpow #(
       .P(P)
   ) u_refpow (
@@ -238,10 +261,10 @@ module zm_mon #(
       .rp_xq(mo_sym_s1[1*ZM_SYM_BUS+:ZM_SYM_BUS]),
       .rp_yi(mo_sym_s1[2*ZM_SYM_BUS+:ZM_SYM_BUS]),
       .rp_yq(mo_sym_s1[3*ZM_SYM_BUS+:ZM_SYM_BUS]),
-      .rp_trn(mo_trn_s1),
+      .rp_trn(1'b0),
       .rp_plt(mo_plt_s1),
-      .rp_ref_x(mo_ref_x_s1),
-      .rp_ref_y(mo_ref_y_s1),
+      .rp_ref_x({{(2 * P - 2) {1'b0}}, mo_ref_x_s1}),
+      .rp_ref_y({{(2 * P - 2) {1'b0}}, mo_ref_y_s1}),
       .rp_format(mo_format_s1[0]),
       .rp_term_valid(mo_term_valid),
       .rp_term_x(mo_term_x),
@@ -290,6 +313,60 @@ module zm_mon #(
     end
   end
 
+  // track the training check of the superframe at the cpr output
+  assign mo_trn_beat = cp_valid && cp_tag[ZM_TAG_TRN];
+  assign mo_check_open = mo_trn_beat && cp_tag[ZM_TAG_SOF];
+  assign mo_check_end = sy_frame_ok || sy_frame_miss ||
+      (!mo_trn_beat && (mo_trn_wait_q == {{(WAIT_W - 1) {1'b0}}, 1'b1}));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_check_q <= 1'b0;
+      mo_trn_wait_q <= {WAIT_W{1'b0}};
+    end else if (seq_clear || !mo_lol_state) begin
+      mo_check_q <= 1'b0;
+      mo_trn_wait_q <= {WAIT_W{1'b0}};
+    end else begin
+      if (mo_trn_beat) begin
+        mo_trn_wait_q <= CHECK_WAIT;
+      end else if (mo_trn_wait_q != {WAIT_W{1'b0}}) begin
+        mo_trn_wait_q <= mo_trn_wait_q - 1'b1;
+      end
+      if (mo_check_open) begin
+        mo_check_q <= 1'b1;
+      end else if (mo_check_end) begin
+        mo_check_q <= 1'b0;
+      end
+    end
+  end
+
+  // The frame is in doubt while its training check is open or misses are
+  // counted. Slip and EVM results are held meanwhile, so that a frame loss
+  // is reported as FRAME and not through its side effects.
+  assign mo_doubt = mo_check_q || ((mo_miss_max != {MISS_W{1'b0}}) &&
+                                   (mo_misses_q != {MISS_W{1'b0}}));
+
+  // hold slip and EVM results while in doubt
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_held_slip_q <= 1'b0;
+      mo_held_evm_q <= 1'b0;
+      mo_held_evm_valid_q <= 1'b0;
+    end else if (seq_clear || !mo_lol_state || !mo_doubt) begin
+      mo_held_slip_q <= 1'b0;
+      mo_held_evm_q <= 1'b0;
+      mo_held_evm_valid_q <= 1'b0;
+    end else begin
+      if (cp_uncorrectable) begin
+        mo_held_slip_q <= 1'b1;
+      end
+      if (mo_block_end) begin
+        mo_held_evm_q <= mo_evm_over;
+        mo_held_evm_valid_q <= 1'b1;
+      end
+    end
+  end
+
   // loss-of-lock causes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,10 +382,12 @@ module zm_mon #(
         mo_lol_slip_q <= 1'b0;
       end else begin
         mo_lol_miss_q <= (mo_miss_max != {MISS_W{1'b0}}) && (mo_misses_q >= mo_miss_max);
-        if (mo_block_end) begin
+        if (!mo_doubt && mo_block_end) begin
           mo_lol_evm_q <= mo_evm_over;
+        end else if (!mo_doubt && mo_held_evm_valid_q) begin
+          mo_lol_evm_q <= mo_held_evm_q;
         end
-        if (cp_uncorrectable) begin
+        if (!mo_doubt && (cp_uncorrectable || mo_held_slip_q)) begin
           mo_lol_slip_q <= 1'b1;
         end
       end
@@ -328,7 +407,9 @@ module zm_mon #(
     7'd0,
     mo_cap_done,
     mo_uncorr_q,
-    4'd0,
+    2'd0,
+    mo_doubt,
+    mo_los_dead,
     mo_misses_q,
     mo_lol_slip_q,
     mo_lol_evm_q,

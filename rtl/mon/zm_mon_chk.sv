@@ -6,6 +6,10 @@ module zm_mon_chk (
     input logic adc_valid,
     input logic [23:0] wd_clocks,
     input logic mo_watchdog,
+    input logic los_dead,
+    input logic doubt,
+    input logic lol_slip,
+    input logic lol_evm,
     input logic mo_win_req,
     input logic mo_win_ack,
     input logic mo_win_err,
@@ -38,6 +42,17 @@ module zm_mon_chk (
   a_watchdog_off :
   assert property (@(posedge clk) disable iff (!rst_n) (wd_clocks == '0) |=> !mo_watchdog);
 
+  // a dead input is decided on the fourth dead beat, five clocks after it
+  a_dead_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(los_dead) |-> $past(adc_valid, 5));
+
+  // slip and EVM results wait while the frame is in doubt
+  a_slip_not_in_doubt :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lol_slip) |-> $past(!doubt));
+
+  a_evm_not_in_doubt :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lol_evm) |-> $past(!doubt));
+
 endmodule
 
 bind zm_mon zm_mon_chk u_mon_chk (
@@ -46,6 +61,10 @@ bind zm_mon zm_mon_chk u_mon_chk (
     .adc_valid(adc_valid),
     .wd_clocks(cfg_mon_watchdog[23:0]),
     .mo_watchdog(mo_watchdog),
+    .los_dead(mo_los_dead),
+    .doubt(mo_doubt),
+    .lol_slip(mo_lol_slip_q),
+    .lol_evm(mo_lol_evm_q),
     .mo_win_req(mo_win_req),
     .mo_win_ack(mo_win_ack),
     .mo_win_err(mo_win_err),

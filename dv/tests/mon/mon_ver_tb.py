@@ -112,11 +112,22 @@ class Traffic:
         for bus in frame.BUS_NAMES:
             rec[f"cp_{bus}"] = 0
 
-        # raw ADC lanes, with a stretch without beats now and then
+        # raw ADC lanes, with a stretch without beats now and then, and dead stretches of
+        # zero, low or saturated samples for the dead input check
         quiet = (self.clock // 1500) % 4 == 3 and self.clock % 1500 < 60
         rec["adc_valid"] = int(not quiet and rng.random() < 0.85)
+        dead = (self.clock // 700) % 4 if self.clock % 700 < 50 else 0
         for bus in frame.BUS_NAMES:
-            rec[f"adc_{bus}"] = fxp.pack(rng.integers(-128, 128, 2 * self.p), fxp.ADC_W)
+            if dead == 1:
+                samples = np.zeros(2 * self.p, dtype=np.int64)
+            elif dead == 2:
+                samples = rng.integers(-2, 3, 2 * self.p)
+            elif dead == 3:
+                samples = np.where(rng.random(2 * self.p) < 0.6, rng.choice([-128, 127], 2 * self.p),
+                                   rng.integers(-128, 128, 2 * self.p))
+            else:
+                samples = rng.integers(-128, 128, 2 * self.p)
+            rec[f"adc_{bus}"] = fxp.pack(samples, fxp.ADC_W)
 
         # ingress statistics, frame checks, sequencer and frequency
         rec.update(ig_stat_valid=int(rng.random() < 0.01), ig_power_x=int(rng.integers(0, 1 << 14)),

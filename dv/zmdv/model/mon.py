@@ -12,6 +12,23 @@ from .demap import reference_term
 LOL_STATES = (7, 8)
 WATCHDOG_MAX = (1 << 24) - 1
 
+# dead input check: sample lanes checked, consecutive dead beats, clocks from the beat to its class
+DEAD_LANES = 4
+DEAD_BEATS = 4
+DEAD_CLASS_CLOCKS = 3
+ADC_RAILS = (-128, 127)
+
+# frame doubt: clocks after the last training beat that a check stays open without a result
+CHECK_WAIT = 16
+EVM_SHIFT_MAX = 10
+
+# MON_STATUS fields checked clock for clock
+ST_LOS, ST_LOS_LOW, ST_LOS_CLIP, ST_WATCHDOG, ST_LOL, ST_LOL_MISS, ST_LOL_EVM, ST_LOL_SLIP = range(8)
+ST_MISSES = 8
+ST_LOS_DEAD = 12
+ST_LOL_HOLD = 13
+STATUS_CHECKED = 0x3FFF
+
 # measurement windows
 SNR_MAX = (1 << 24) - 1
 EVM_MAX = (1 << 16) - 1
@@ -94,6 +111,23 @@ def snr_results(total, shift):
     return mean, snr, evm
 
 
+def term_latency(p):
+    """Clocks from a pilot beat at the unit input to its EVM term."""
+    return 5 + (fxp.clog2(p) + 1) // 2
+
+
+def dead_sums(rec):
+    """Power of the checked lanes and the saturation flag of one ADC beat."""
+    power = []
+    saturated = False
+    for pol in range(2):
+        parts = np.concatenate([fxp.unpack(rec[f"adc_{bus}"], DEAD_LANES, fxp.ADC_W)
+                                for bus in frame.BUS_NAMES[2 * pol:2 * pol + 2]]).astype(np.int64)
+        power.append(int(np.sum(parts * parts)))
+        saturated |= int(np.isin(parts, ADC_RAILS).sum()) >= DEAD_LANES
+    return power, saturated
+
+
 def raw_entries(rec, p):
     """Capture entries of a raw ADC beat: bits 7:0 XI, 15:8 XQ, 23:16 YI, 31:24 YQ."""
     entries = np.zeros(2 * p, dtype=np.int64)
@@ -174,9 +208,18 @@ class MonModel(UnitModel):
         self.commit = CommitStage({"format": frame.FMT_QPSK})
         self.los_low = 0
         self.los_clip = 0
+        self.los_dead = 0
+        self.dead_run = 0
+        self.dead_stages = []
+        self.dead_class = None
         self.idle = 0
+        self.watchdog = 0
         self.shown = {}
-        self.los_due = None
+        self.lol = 0
+        self.terms = []
+        self.evm_shift = 0
+        self.evm_thresh = 0
+        self.status = 0
         self.clear_lol()
         for name in ("los", "watchdog", "lol"):
             self.show(name, 0, 0)
@@ -221,6 +264,10 @@ class MonModel(UnitModel):
         self.cause_slip = 0
         self.block = [0, 0]
         self.count = 0
+        self.check = 0
+        self.trn_wait = 0
+        self.held_slip = 0
+        self.held_evm = None
 
     def show(self, name, value, t, exact=False):
         if self.shown.get(name) != value:
@@ -251,22 +298,96 @@ class MonModel(UnitModel):
             event["clock"] = clock
         self.emit(stream, event)
 
-    # loss of lock
+    # loss of signal and loss of lock
 
-    def evm(self, beat, tag, fmt, lol):
-        if not (tag.trn or tag.plt):
-            return
-        for pol in range(2):
-            self.block[pol] += reference_term(beat.data, tag, pol, self.p, fmt)
-        self.count += 1
-        shift = fxp.field(lol, 16, 4)
-        if self.count < (1 << shift):
-            return
-        limit = 16 * fxp.field(lol, 8, 8) ** 2
-        means = [total >> shift for total in self.block]
-        self.cause_evm = int(fxp.field(lol, 8, 8) != 0 and max(means) > limit)
-        self.block = [0, 0]
-        self.count = 0
+    def dead_input(self, rec):
+        """Advance the dead input check by one clock."""
+        if self.dead_class is not None:
+            self.dead_run = min(self.dead_run + 1, DEAD_BEATS) if self.dead_class else 0
+            self.los_dead = int(self.dead_run == DEAD_BEATS)
+            self.dead_class = None
+        if self.dead_stages and self.dead_stages[0][0] == self.time:
+            _, power, saturated = self.dead_stages.pop(0)
+            limit = fxp.field(rec["cfg_mon_los"], 0, 16)
+            self.dead_class = int(saturated or min(power) < limit)
+        if rec["adc_valid"]:
+            power, saturated = dead_sums(rec)
+            self.dead_stages.append((self.time + DEAD_CLASS_CLOCKS, power, saturated))
+
+    def doubt(self, lol):
+        return bool(self.check or (fxp.field(lol, 0, 4) != 0 and self.misses != 0))
+
+    def loss_of_lock(self, rec, tag):
+        """Advance the frame check, the held results and the loss-of-lock causes by one clock."""
+        t = self.time
+        lol = rec["cfg_mon_lol"]
+        clear = bool(rec["seq_clear"]) or rec["seq_state"] not in LOL_STATES
+        lol_state = rec["seq_state"] in LOL_STATES
+        miss_max = fxp.field(lol, 0, 4)
+        evm_max = fxp.field(lol, 8, 8)
+        doubt = self.doubt(lol)
+
+        # the EVM term of a pilot that arrives in this clock
+        term = None
+        if self.terms and self.terms[0][0] == t:
+            term = self.terms.pop(0)[1]
+        block_end = over = False
+        if term is not None and lol_state and self.count + 1 == 1 << self.evm_shift:
+            block_end = True
+            means = [(self.block[pol] + term[pol]) >> self.evm_shift for pol in range(2)]
+            over = evm_max != 0 and max(means) > self.evm_thresh
+
+        # next state, from the registers of this clock
+        self.lol = int(self.cause_miss or self.cause_evm or self.cause_slip)
+        uncorrectable = bool(rec["cp_uncorrectable"])
+        if clear or block_end:
+            self.block = [0, 0]
+            self.count = 0
+        elif term is not None:
+            self.block = [self.block[pol] + term[pol] for pol in range(2)]
+            self.count += 1
+        if clear:
+            self.cause_miss = self.cause_evm = self.cause_slip = 0
+            self.held_slip = 0
+            self.held_evm = None
+            self.misses = 0
+            self.check = 0
+            self.trn_wait = 0
+        else:
+            self.cause_miss = int(miss_max != 0 and self.misses >= miss_max)
+            if not doubt and block_end:
+                self.cause_evm = int(over)
+            elif not doubt and self.held_evm is not None:
+                self.cause_evm = self.held_evm
+            if not doubt and (uncorrectable or self.held_slip):
+                self.cause_slip = 1
+            if doubt:
+                self.held_slip |= int(uncorrectable)
+                if block_end:
+                    self.held_evm = int(over)
+            else:
+                self.held_slip = 0
+                self.held_evm = None
+            if rec["sy_frame_miss"]:
+                self.misses = min(self.misses + 1, 15)
+            elif rec["sy_frame_ok"]:
+                self.misses = 0
+            trn_beat = tag is not None and tag.trn
+            result = rec["sy_frame_ok"] or rec["sy_frame_miss"] or (not trn_beat and self.trn_wait == 1)
+            wait = CHECK_WAIT if trn_beat else max(self.trn_wait - 1, 0)
+            if trn_beat and tag.sof:
+                self.check = 1
+            elif result:
+                self.check = 0
+            self.trn_wait = wait
+        self.evm_shift = min(fxp.field(lol, 16, 4), EVM_SHIFT_MAX)
+        self.evm_thresh = 16 * evm_max * evm_max
+
+    def pilot_term(self, beat, tag, fmt):
+        """Queue the EVM term of a pilot beat for the clock in which the unit forms it."""
+        if tag.plt:
+            terms = [reference_term(beat.data, tag, pol, self.p, fmt) for pol in range(2)]
+            self.terms.append((self.time + term_latency(self.p), terms))
 
     # measurements
 
@@ -348,12 +469,14 @@ class MonModel(UnitModel):
         if (rec.get("cfg_mon_cap_cmd", 0) or 0) & CMD_TRIGGER:
             causes.append(TRIG_HOST)
         rises = {name: int(rec.get(name, 0)) and not self.previous[name] for name in TRIGGER_OUTPUTS}
+        signal = int(rec.get("mo_los", 0)) or int(rec.get("mo_watchdog", 0))
+        signal_before = self.previous["mo_los"] or self.previous["mo_watchdog"]
         if self.enables >> EN_LOL & 1 and rises["mo_lol"]:
             causes.append(TRIG_LOL)
         slip = (tag is not None and tag.slip) or rec["cp_uncorrectable"]
         if self.enables >> EN_SLIP & 1 and slip:
             causes.append(TRIG_SLIP)
-        if self.enables >> EN_LOS & 1 and (rises["mo_los"] or rises["mo_watchdog"]):
+        if self.enables >> EN_LOS & 1 and signal and not signal_before:
             causes.append(TRIG_LOS)
         if self.enables >> EN_COMMIT & 1 and rec.get("dm_tok"):
             causes.append(TRIG_COMMIT)
@@ -453,34 +576,29 @@ class MonModel(UnitModel):
         los = rec["cfg_mon_los"]
         lol = rec["cfg_mon_lol"]
 
-        # loss of signal, one clock after the strobe
-        if self.los_due is not None:
-            self.show("los", self.los_due, t)
-            self.los_due = None
+        # outputs and status of this clock
+        los_out = int(self.los_low or self.los_clip or self.los_dead)
+        self.show("los", los_out, t)
+        self.show("lol", self.lol, t)
+        clocks = fxp.field(rec["cfg_mon_watchdog"], 0, 24)
+        self.watchdog = int(clocks != 0 and self.idle >= clocks)
+        self.show("watchdog", self.watchdog, t, exact=True)
+        self.status = (los_out << ST_LOS | self.los_low << ST_LOS_LOW | self.los_clip << ST_LOS_CLIP
+                       | self.watchdog << ST_WATCHDOG | self.lol << ST_LOL | self.cause_miss << ST_LOL_MISS
+                       | self.cause_evm << ST_LOL_EVM | self.cause_slip << ST_LOL_SLIP
+                       | self.misses << ST_MISSES | self.los_dead << ST_LOS_DEAD
+                       | int(self.doubt(lol)) << ST_LOL_HOLD)
+
+        # loss of signal from the ingress statistics
         if rec["ig_stat_valid"]:
             low_limit = fxp.field(los, 0, 16)
             clip_limit = fxp.field(los, 16, 16)
             self.los_low = int(min(fxp.field(rec["ig_power_x"], 8, 16), fxp.field(rec["ig_power_y"], 8, 16)) < low_limit)
             self.los_clip = int(max(rec["ig_clip_x"], rec["ig_clip_y"]) > clip_limit)
-            self.los_due = self.los_low | self.los_clip
+        self.dead_input(rec)
 
-        # watchdog, visible in the clock after the count
-        clocks = fxp.field(rec["cfg_mon_watchdog"], 0, 24)
-        self.show("watchdog", int(clocks != 0 and self.idle >= clocks), t, exact=True)
+        # watchdog count
         self.idle = 0 if rec["adc_valid"] else min(self.idle + 1, WATCHDOG_MAX)
-
-        # loss of lock causes
-        if rec["seq_clear"] or rec["seq_state"] not in LOL_STATES:
-            self.clear_lol()
-        else:
-            if rec["sy_frame_miss"]:
-                self.misses += 1
-            if rec["sy_frame_ok"]:
-                self.misses = 0
-            miss_max = fxp.field(lol, 0, 4)
-            self.cause_miss = int(miss_max != 0 and self.misses >= miss_max)
-            if rec["cp_uncorrectable"]:
-                self.cause_slip = 1
 
         # measurements on the cpr output, each beat in its own format
         if rec["seq_clear"]:
@@ -491,10 +609,9 @@ class MonModel(UnitModel):
             beat = self.symbol_beat(rec, "cp", "cp_tag")
             tag = frame.Tag.decode(beat.side, self.p)
             fmt = self.commit.beat(tag.token, {"format": rec["cm_pend_format"]})["format"]
-            if rec["seq_state"] in LOL_STATES and not rec["seq_clear"]:
-                self.evm(beat, tag, fmt, lol)
+            self.pilot_term(beat, tag, fmt)
             self.measure(rec, beat, tag, fmt, t)
-        self.show("lol", self.cause_miss | self.cause_evm | self.cause_slip, t)
+        self.loss_of_lock(rec, tag)
         self.frequency(rec, t)
 
         # capture window, then the capture itself
@@ -604,6 +721,9 @@ def check(records, p, ntaps=15, nphases=32, reset="rst_sync_n"):
             done = int(decode_regs(rec["mo_regs"])["cap_state"]["state"] == DONE)
             if capture != done:
                 return Mismatch("mon", "mo_status", 0, None, "CAPTURE", done, capture, clock), summary, model
+            if rec["mo_status"] & STATUS_CHECKED != model.status:
+                return (Mismatch("mon", "mo_status", 0, None, "status", hex(model.status),
+                                 hex(rec["mo_status"] & STATUS_CHECKED), clock), summary, model)
         end = stop - start
         for stream, expected in model.expect.items():
             got = seen[stream]
