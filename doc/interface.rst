@@ -464,6 +464,7 @@ slip bit on a valid ``sy_tag`` beat                 LOCKED              FRAME   
 ``mo_lol`` with ``MON_STATUS.LOL_MISS``             LOCKED              FRAME      4 FRAME      FRAME_LOSS
 ``mo_lol`` with ``MON_STATUS.LOL_SLIP``             LOCKED              FRAME      3 SLIP       SLIP
 ``mo_lol`` otherwise (pilot EVM)                    LOCKED              FRAME      5 EVM        LOL
+``mo_lol`` with ``MON_STATUS.LOL_MISS``             DD                  FRAME      4 FRAME      FRAME_LOSS
 ``mo_lol`` with ``MON_STATUS.LOL_SLIP``             DD                  FRAME      3 SLIP       SLIP
 timeout of the current state                        WAIT to DD          WAIT       7 TIMEOUT    TIMEOUT
 =================================================== =================== ========== ============ ==============
@@ -471,12 +472,55 @@ timeout of the current state                        WAIT to DD          WAIT    
 A restart at WAIT, including a re-entry of WAIT, pulses ``seq_clear`` in
 the first clock of WAIT, and the units return their loops to reset while
 keeping their configuration and active committed fields. A restart at
-FRAME keeps the taps. zm_mon holds the uncorrectable-slip cause until the
-state changes, and DD is left for LOCKED only without ``mo_lol``, so that
-cause also restarts DD at FRAME. The other loss-of-lock causes only keep
-DD from locking. A singularity pulses ``seq_reseed`` in the first
+FRAME keeps the taps. zm_mon holds the frame-miss and uncorrectable-slip
+causes until the state changes, and DD is left for LOCKED only without
+``mo_lol``, so these causes also restart DD at FRAME. The pilot EVM cause
+only keeps DD from locking. A singularity pulses ``seq_reseed`` in the first
 clock of CMA, and CMA is not left before ``ad_reseed_done``. A status
 change reaches ``seq_state`` two clocks after it appears at the input.
+
+When causes are decided
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table above orders causes that meet in one clock. Which cause you
+read in ``CAUSE`` after an event also depends on when each unit decides
+its cause, and these times are ordered so that the code names the event
+and not one of its side effects:
+
+============ ================================================= ==========================================================
+Code         Decided by                                        Decided
+============ ================================================= ==========================================================
+1 LOS        zm_mon dead input check on ADC sample lanes 0-3   5 clocks after the 4th consecutive dead beat
+1 LOS        zm_mon ingress power and clip limits              once per ingress statistics period (1,024 beats at P = 8)
+2 WATCHDOG   zm_mon                                            after ``MON_WATCHDOG.CLOCKS`` clocks without a beat
+6 SINGULAR   zm_adapt                                          as its unit specification states
+3 SLIP       slip tag from zm_tr on a beat leaving zm_sync     on that beat, in LOCKED
+4 FRAME      zm_mon frame misses, or ``sy_found`` low          ``MON_LOL.MISS_MAX`` failed training checks in a row
+3 SLIP       zm_mon, a ``cp_uncorrectable`` pulse              at once, or after the training check while it is held
+5 EVM        zm_mon, a block of ``2^EVM_SHIFT`` pilots         at the block end, or after the check while it is held
+7 TIMEOUT    sequencer                                         256 x ``SEQ_TO_<state>`` clocks after the state entry
+============ ================================================= ==========================================================
+
+Three rules follow from the zm_mon specification:
+
+* An all-zero or saturated input is LOS. Its first four beats decide the
+  dead input cause, and the sequencer leaves for WAIT two clocks later.
+  No beat of the dead input reaches zm_cpr, where slips and the EVM are
+  measured, before that for back-to-back beats, because the chain from
+  the ADC port to the cpr hold takes about 100 clocks at P = 8.
+* A corrupted training is FRAME. While the training check of a
+  superframe is open or misses are counted, zm_mon holds uncorrectable
+  slips and EVM results, and the training beats do not count in the EVM.
+  A phase error that the training update of zm_foe causes therefore does
+  not end the lock before ``MISS_MAX`` misses do. The held results are
+  dropped with the restart.
+* Pilot EVM is EVM. When the training check passes, a result held during
+  it is applied, so an EVM loss of lock is reported at most one training
+  check late.
+
+A weaker input that stays above a quarter of ``MON_LOS.PWR_MIN`` in
+power is LOS only from the next ingress statistics strobe, and a slip or
+EVM cause can be decided before it.
 
 Timeouts
 ~~~~~~~~

@@ -112,6 +112,16 @@ makes a state last exactly 256 x TO clocks. The settle flag is set on the
 loss check wait for it. A re-seed request is outstanding from the
 ``seq_reseed`` pulse until ``ad_reseed_done``, a restart at WAIT, or IDLE.
 
+The restart choice is one priority chain in the order of the recovery
+table of the interface specification: host restart, LOS, watchdog,
+singularity, slip tag in LOCKED, frame loss (``sy_found`` low), loss of
+lock in LOCKED, frame miss or uncorrectable slip in DD, timeout. A loss
+of lock is classified from the registered ``MON_STATUS`` bits, frame miss
+before slip before EVM. The chain only orders causes that meet in one
+clock. Which cause comes first after an event is set by zm_mon, which
+decides a dead input within four beats and holds slip and EVM results
+while the frame is in doubt, so the sequencer itself waits for nothing.
+
 Checkers
 --------
 
@@ -149,7 +159,8 @@ Module         Tests                                                            
                clock, unlocked
 ``ctl_seq``    acquisition path in QPSK and 16QAM, every timeout with ``adc_valid`` low,    main, default
                watchdog and LOS in every state, every recovery from LOCKED, loss of lock
-               in DD, host control, reset while locked
+               in DD (EVM holds, frame miss and slip restart), causes that meet in one
+               clock, host control, reset while locked
 ============== ============================================================================ ===================
 
 ``dv/tests/test_regs_header.py`` checks that ``sw/zm_regs.h`` defines

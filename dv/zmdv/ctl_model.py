@@ -35,6 +35,37 @@ IRQ_LOCKED, IRQ_LOS, IRQ_LOL, IRQ_SLIP, IRQ_SINGULAR, IRQ_FRAME_LOSS, IRQ_TIMEOU
     IRQ_COMMIT_DONE, IRQ_COMMIT_DEFER, IRQ_COMMIT_REFUSE, IRQ_CAPTURE = range(11)
 IRQ_MASK = (1 << 11) - 1
 
+# recovery table, first row first: (event, states it applies in, restart state, cause)
+_RUNNING = (WAIT, CMA, FRAME, FOE, CPR, RDE, DD, LOCKED)
+_ACQUIRING = (CMA, FRAME, FOE, CPR, RDE, DD, LOCKED)
+RECOVERY = (
+    ("host", _RUNNING, WAIT, CAUSE_HOST),
+    ("los", _ACQUIRING, WAIT, CAUSE_LOS),
+    ("watchdog", _ACQUIRING, WAIT, CAUSE_WATCHDOG),
+    ("singular", _ACQUIRING, CMA, CAUSE_SINGULAR),
+    ("slip_tag", (LOCKED,), FRAME, CAUSE_SLIP),
+    ("found_low", (FOE, CPR, RDE, DD, LOCKED), FRAME, CAUSE_FRAME),
+    ("lol_miss", (LOCKED,), FRAME, CAUSE_FRAME),
+    ("lol_slip", (LOCKED,), FRAME, CAUSE_SLIP),
+    ("lol_evm", (LOCKED,), FRAME, CAUSE_EVM),
+    ("lol_miss", (DD,), FRAME, CAUSE_FRAME),
+    ("lol_slip", (DD,), FRAME, CAUSE_SLIP),
+    ("timeout", TIMED_STATES, WAIT, CAUSE_TIMEOUT),
+)
+
+
+def restart(state, events):
+    """(restart state, cause) of the events that meet in one clock in state, or None.
+
+    A loss of lock is named by its MON_STATUS bit: lol_miss, lol_slip, or
+    lol_evm when neither of the others is set.
+    """
+    for event, states, target, cause in RECOVERY:
+        if event in events and state in states:
+            return target, cause
+    return None
+
+
 CAUSE_IRQ = {
     CAUSE_LOS: IRQ_LOS,
     CAUSE_WATCHDOG: IRQ_LOS,
@@ -128,7 +159,8 @@ MON_RO_WORDS = (
     ("CAP_STATUS", 0x026C), ("CAP_FRAME", 0x0270),
 )
 
-# access: RW, RO (live status), RC (committed, read only), W1C, WO, CMD (commit request)
+# access: RW, RO (live status), RC (committed, read only), W1C, WO, CMD (commit request).
+# A reset of None is given by the unit specification; the tests read it from zm_regs.vh.
 REGS = [
     Reg("ID", 0x0000, "RO", ID_VALUE),
     Reg("BUILD", 0x0004, "RO", _build),
@@ -157,13 +189,13 @@ REGS = [
     Reg("ACT_FOE_GAIN", 0x0094, "RC", 0x0C06),
     Reg("ACT_NPHASE", 0x0098, "RC", lambda p: p["NPHASES"]),
     Reg("ING_SKEW", 0x0100, "RW", 0, check=_skew_ok),
-    Reg("ING_DC", 0x0104, "RW", 0x00000108),
-    Reg("ING_GSOP", 0x0108, "RW", 0x00000801),
-    Reg("ING_AGC", 0x010C, "RW", 0x02000081),
+    Reg("ING_DC", 0x0104, "RW", None),
+    Reg("ING_GSOP", 0x0108, "RW", None),
+    Reg("ING_AGC", 0x010C, "RW", None),
     Reg("ING_POWER_X", 0x0110, "RO"),
     Reg("ING_POWER_Y", 0x0114, "RO"),
     Reg("ING_CLIP", 0x0118, "RO"),
-    Reg("TR_CTRL", 0x0140, "RW", 0x00100801),
+    Reg("TR_CTRL", 0x0140, "RW", None),
     Reg("TR_STATUS", 0x0144, "RO"),
     Reg("TR_SLIPS", 0x0148, "RO"),
     Reg("TR_FREQ", 0x014C, "RO"),
@@ -172,20 +204,20 @@ REGS = [
     Reg("ADAPT_THR", 0x0168, "RW", 0x019A0400),
     Reg("ADAPT_ERR", 0x016C, "RO"),
     Reg("ADAPT_CENTROID", 0x0170, "RO"),
-    Reg("SYNC_CTRL", 0x0180, "RW", 0x00030800),
+    Reg("SYNC_CTRL", 0x0180, "RW", None),
     Reg("SYNC_SEED_X", 0x0184, "RW", 0x005D2C47, check=_seed_ok),
     Reg("SYNC_SEED_Y", 0x0188, "RW", 0x001B6E93, check=_seed_ok),
     Reg("SYNC_STATUS", 0x018C, "RO"),
     Reg("SYNC_MISSES", 0x0190, "RO"),
-    Reg("FOE_CTRL", 0x01A0, "RW", 0x00000001),
+    Reg("FOE_CTRL", 0x01A0, "RW", None),
     Reg("FOE_FREQ", 0x01A4, "RO"),
     Reg("CPR_CTRL", 0x01C0, "RW", None),
     Reg("CPR_STATUS", 0x01C4, "RO"),
     Reg("DEMAP_CTRL", 0x01E0, "RW", None),
     Reg("DEMAP_SIGMA_X", 0x01E4, "RO"),
     Reg("DEMAP_SIGMA_Y", 0x01E8, "RO"),
-    Reg("MON_LOS", 0x0200, "RW", 0x00400020),
-    Reg("MON_WATCHDOG", 0x0204, "RW", 0x00001000),
+    Reg("MON_LOS", 0x0200, "RW", None),
+    Reg("MON_WATCHDOG", 0x0204, "RW", None),
     Reg("MON_LOL", 0x0208, "RW", None),
     Reg("MON_STATUS", 0x020C, "RO"),
     Reg("MON_FREQ", 0x0210, "RO"),

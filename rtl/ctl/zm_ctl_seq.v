@@ -264,13 +264,15 @@ module zm_ctl_seq #(
       sq_enter = 1'b1;
       sq_cause_set = 1'b1;
       sq_cause_next = sq_lol_cause;
-    end else if (sq_state_q == ZM_SEQ_DD && sq_settled_q && sq_lol_q && sq_lol_slip_q) begin
-      // zm_mon holds the slip cause until the state changes and DD only
-      // exits without mo_lol, so leave DD rather than wait for its timeout
+    end else if (sq_state_q == ZM_SEQ_DD && sq_settled_q && sq_lol_q &&
+                 (sq_lol_miss_q || sq_lol_slip_q)) begin
+      // zm_mon holds the miss and slip causes until the state changes and
+      // DD only exits without mo_lol, so leave DD rather than wait for its
+      // timeout
       sq_next = ZM_SEQ_FRAME;
       sq_enter = 1'b1;
       sq_cause_set = 1'b1;
-      sq_cause_next = ZM_CAUSE_SLIP;
+      sq_cause_next = sq_lol_miss_q ? ZM_CAUSE_FRAME : ZM_CAUSE_SLIP;
     end else if (sq_timeout_hit) begin
       sq_next = ZM_SEQ_WAIT;
       sq_enter = 1'b1;

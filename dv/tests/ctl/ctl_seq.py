@@ -1,5 +1,6 @@
 """Acquisition sequencer tests of zm_ctl: path, timeouts, watchdog, recovery, reset."""
 
+import itertools
 import random
 
 import cocotb
@@ -332,6 +333,85 @@ async def dd_loss_of_lock(dut):
 
     await env.wait_state(cm.LOCKED, 2000)
     log(dut, f"DD slip recovery: {names(mon.states_since(mark))}")
+
+
+@cocotb.test()
+async def dd_frame_miss(dut):
+    """In DD, frame misses up to MISS_MAX restart at FRAME with cause FRAME."""
+    env = Env(dut, seed=39, chain_kwargs={"valid_prob": 0.8})
+    await env.start()
+    mon = Monitor(env)
+    await env.apb.write(REG["IRQ_ENABLE"], cm.IRQ_MASK)
+    status_base = env.status["mo_status"]
+    await go_to(env, cm.DD)
+    await env.clocks(cm.SETTLE + 4)
+    mark = mon.mark()
+    env.set(mo_status=status_base | 1 << cm.MON_ST_LOL_MISS, mo_lol=1, ad_converged=1)
+    await env.wait_state(cm.FRAME, 40)
+    env.set(mo_lol=0, mo_status=status_base)
+    got, where, restarts = await cause(env)
+    assert (got, where, restarts) == (cm.CAUSE_FRAME, cm.DD, 1), f"cause {got} in {where}, {restarts} restarts"
+    irq = await env.apb.read(REG["IRQ_STATUS"])
+    assert irq == 1 << cm.IRQ_FRAME_LOSS, f"IRQ_STATUS {irq:#x}"
+    assert not mon.clears_since(mark), "restart at FRAME pulsed seq_clear"
+    await env.wait_state(cm.LOCKED, 2000)
+    log(dut, f"DD frame loss recovery: {names(mon.states_since(mark))}")
+
+
+# status bits of the loss-of-lock events
+LOL_BITS = {"lol_miss": cm.MON_ST_LOL_MISS, "lol_slip": cm.MON_ST_LOL_SLIP, "lol_evm": cm.MON_ST_LOL_EVM}
+
+
+@cocotb.test()
+async def causes_in_one_clock(dut):
+    """Every pair of restart events that meet in one clock in LOCKED: the earlier row of the recovery table wins."""
+    env = Env(dut, seed=38, chain_kwargs={"valid_prob": 0.8})
+    await env.start()
+    mon = Monitor(env)
+    await env.apb.write(REG["IRQ_ENABLE"], cm.IRQ_MASK)
+    await acquire(env)
+    status_base = env.status["mo_status"]
+    events = ("los", "watchdog", "singular", "found_low", "lol_miss", "lol_slip", "lol_evm")
+    count = 0
+    for pair in itertools.combinations(events, 2):
+        target, code = cm.restart(cm.LOCKED, set(pair))
+        await env.apb.write(REG["IRQ_STATUS"], cm.IRQ_MASK)
+        mark = mon.mark()
+
+        # raise both events in the same clock
+        levels = {"mo_status": status_base}
+        for event in pair:
+            if event in ("los", "watchdog"):
+                levels[f"mo_{event}"] = 1
+            elif event == "found_low":
+                levels["sy_found"] = 0
+            elif event == "singular":
+                levels["ad_singular"] = 1
+            else:
+                levels["mo_status"] |= 1 << LOL_BITS[event]
+                levels["mo_lol"] = 1
+        await RisingEdge(dut.clk)
+        env.set(**levels)
+        await RisingEdge(dut.clk)
+        env.set(ad_singular=0)
+        await env.wait_state(target, 40)
+        count += 1
+
+        # check the cause, the state left, the count and the interrupt
+        got, where, restarts = await cause(env)
+        irq = await env.apb.read(REG["IRQ_STATUS"]) & ~(1 << cm.IRQ_LOCKED)
+        log(dut, f"{pair[0]} and {pair[1]}: restart at {cm.STATE_NAMES[target]}, cause {got}")
+        assert (got, where, restarts) == (code, cm.LOCKED, count), \
+            f"{pair}: cause {got} in {where}, {restarts} restarts, expected {code}"
+        assert irq == 1 << cm.CAUSE_IRQ[code], f"{pair}: IRQ_STATUS {irq:#x}"
+        assert mon.states_since(mark)[:2] == [cm.LOCKED, target], names(mon.states_since(mark))
+
+        # clear the events and relock
+        env.set(sy_found=1, mo_lol=0, mo_status=status_base, mo_los=0, mo_watchdog=0)
+        if code == cm.CAUSE_SINGULAR:
+            await env.clocks(20)
+            await env.pulse("ad_reseed_done")
+        await env.wait_state(cm.LOCKED, 3000)
 
 
 @cocotb.test()
