@@ -9,6 +9,7 @@ from scipy import signal
 from zmdv import channel, framing, regs
 
 from .bench import METRO, TopTest
+from .top_recovery import ACQUIRE_FRAMES, IRQ_DELAY, RecoveryMonitor, check_resume, state_name
 
 SEED_QPSK = 2101
 SEED_16QAM = 2601
@@ -23,6 +24,8 @@ CAUSE_SINGULAR = regs._DEFAULT["ZM_CAUSE_SINGULAR"]
 IRQ_SINGULAR = 1 << regs._DEFAULT["ZM_IRQ_SINGULAR"]
 MODE_DECISION = 3
 SEQ_CMA = regs._DEFAULT["ZM_SEQ_CMA"]
+CAUSE_STATE_SHIFT = regs._DEFAULT["ZM_CAUSE_STATE"]
+CAUSE_COUNT_SHIFT = regs._DEFAULT["ZM_CAUSE_COUNT"]
 SOP_1MRAD = channel.ChannelConfig.sop_rate_from_rad_s(1e6)
 
 
@@ -128,6 +131,21 @@ async def adapt_state(bench):
     return fields
 
 
+class ReseedMonitor(RecoveryMonitor):
+    """RecoveryMonitor that also records the clock and state of every seq_reseed pulse."""
+
+    def __init__(self, dut, decoder):
+        super().__init__(dut, decoder)
+        self.reseed = dut.seq_reseed
+        self.reseeds = []
+        self.recording = True
+
+    def sample(self):
+        super().sample()
+        if int(self.reseed.value):
+            self.reseeds.append((self.decoder.clock, int(self.state.value)))
+
+
 class BlindBase(TopTest):
     """Reset to lock with no host-loaded taps, then two superframes of traffic."""
 
@@ -220,15 +238,43 @@ class SingularRecovered(BlindBase):
                 await bench.apb.write_ok(regs.WIN_TAP_BASE + 4 * (f * regs.TAP_FILTER_STRIDE + n), tap_word(value))
         await bench.apb.write_ok(regs.WIN_TAP_BASE + 4 * regs.TAP_PUSH_INDEX, regs.TAP_PUSH_TAPS)
         await bench.apb.write_ok(regs.REG_IRQ_STATUS, 0xFFFFFFFF)
+        await bench.apb.write_ok(regs.REG_IRQ_ENABLE, IRQ_SINGULAR)
+        self.monitor = ReseedMonitor(bench.dut, bench.decoder)
+        bench.adc.monitors.append(self.monitor)
         bench.log("singular start: hxx and hyx on the X input, pushed")
 
     async def final_checks(self, state):
         bench = self.bench
+        monitor = self.monitor
         irq = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
         cause = await bench.apb.read_ok(regs.REG_CAUSE)
-        bench.log(f"IRQ_STATUS 0x{irq:08x}, CAUSE 0x{cause:08x}")
+        code = cause & regs.CAUSE_CODE_MASK
+        left = (cause >> CAUSE_STATE_SHIFT) & ((1 << regs.SEQ_W) - 1)
+        count = cause >> CAUSE_COUNT_SHIFT
+        bench.log(f"IRQ_STATUS 0x{irq:08x}, CAUSE 0x{cause:08x} (code {code}, left {state_name(left)}, count {count}), "
+                  f"re-seeds at (clock, state) {monitor.reseeds}")
         assert irq & IRQ_SINGULAR, "no singularity restart was reported"
         assert not state["singular"], "the response is still singular"
+
+        # every restart was a singularity, restarting at CMA with a re-seed
+        assert monitor.reseeds, "no seq_reseed pulse"
+        assert all(s == SEQ_CMA for _, s in monitor.reseeds), "a re-seed outside CMA"
+        assert code == CAUSE_SINGULAR, f"cause code {code}, expected {CAUSE_SINGULAR}"
+        assert count == len(monitor.reseeds), f"{count} restarts for {len(monitor.reseeds)} re-seeds"
+        restart = monitor.reseeds[0][0]
+        rises = [c for c in monitor.irq_rises if c >= restart - IRQ_DELAY]
+        assert rises and rises[0] - restart <= IRQ_DELAY, \
+            f"irq rises at {rises[:1]}, expected within {IRQ_DELAY} clocks of the restart at {restart}"
+
+        # relock within the acquisition bound of the last restart, and resume on symbol 0
+        last = monitor.reseeds[-1][0]
+        locks = [c for c, s in monitor.changes if s == regs.SEQ_LOCKED and c > last]
+        assert locks, "no LOCKED after the last re-seed"
+        relock = locks[0]
+        bench.log(f"relocked {(relock - last) / bench.beats_per_frame:.2f} superframes after the last re-seed")
+        assert relock - last <= ACQUIRE_FRAMES * bench.beats_per_frame, \
+            f"relock {relock - last} clocks after the re-seed, bound {ACQUIRE_FRAMES} superframes"
+        check_resume(bench, monitor, relock)
 
 
 @pyuvm.test()

@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles
 from zmdv import channel, framing, regs
 
 from .bench import TopTest
+from .top_recovery import IRQ_DELAY, RecoveryMonitor, check_resume, state_name
 
 SEED_DESKEW_I = 5101
 SEED_DESKEW_Q = 5102
@@ -335,11 +336,11 @@ class InterpolatorSlipOnBlockBoundary(Directed):
 class LossOfSignal(Directed):
     """Locked traffic, then an impairment for HOLD clocks, then recovery without a host write.
 
-    The loss must leave the sequencer in WAIT with its cause and raise the
-    LOS interrupt. A faster loss-of-lock cause can restart it at FRAME first,
-    because LOS is decided once per ingress statistics period. Once the input returns, the sequencer must lock again
-    within the acquisition bound, and the first output superframe after the
-    relock must be whole and start on symbol 0 of a sent superframe.
+    The loss must be the first restart: the sequencer goes from LOCKED to
+    WAIT with its cause and the LOS interrupt, and stays there while the
+    impairment lasts. Once the input returns, the sequencer must lock again
+    within the acquisition bound, and the LLR stream must resume with
+    llr_sof on symbol 0 of a sent superframe.
     """
 
     HOLD = 3000
@@ -353,15 +354,20 @@ class LossOfSignal(Directed):
         bench = self.bench
         dut = bench.dut
         los_irq = 1 << REGS["ZM_IRQ_LOS"]
+        monitor = RecoveryMonitor(dut, bench.decoder)
+        bench.adc.monitors.append(monitor)
         await bench.apb.write_ok(regs.REG_IRQ_ENABLE, los_irq)
         await self.lock_and_check()
         await bench.apb.write_ok(regs.REG_IRQ_STATUS, (1 << REGS["ZM_IRQ_W"]) - 1)
         before = await bench.apb.read_ok(regs.REG_CAUSE)
+        lead = await bench.apb.read_ok(regs.REG_COMMIT_LEAD)
+        bench.log(f"COMMIT_LEAD {lead & 0x1FF} beats from the ADC port to the sync output")
         assert not int(dut.irq.value), "irq high before the loss"
 
-        # impair the input and check the restart
+        # impair the input and check that the loss is the first restart
         self.impair(True)
-        bench.log(f"input impaired for {self.HOLD} clocks")
+        start = bench.decoder.clock
+        bench.log(f"input impaired for {self.HOLD} clocks from clock {start}")
         await ClockCycles(dut.clk, self.HOLD)
         value, state = await bench.status()
         cause = await bench.apb.read_ok(regs.REG_CAUSE)
@@ -370,27 +376,41 @@ class LossOfSignal(Directed):
         code = cause & regs.CAUSE_CODE_MASK
         left = (cause >> REGS["ZM_CAUSE_STATE"]) & ((1 << regs.SEQ_W) - 1)
         count = cause >> REGS["ZM_CAUSE_COUNT"]
+        path = [(c - start, state_name(s)) for c, s in monitor.changes if c >= start]
+        bench.log(f"states since the impairment (clock offset, state): {path}")
+        assert path and path[0][1] == "WAIT", f"first state after the impairment {path[:1]}, expected WAIT"
+        restart = start + path[0][0]
+        bench.log(f"restart {path[0][0]} clocks after the first impaired beat")
+        assert len(path) == 1, "the sequencer left WAIT during the loss"
         assert not value & regs.STATUS_LOCKED, "still locked without signal"
         assert state == REGS["ZM_SEQ_WAIT"], f"sequencer in state {state}, expected WAIT"
         assert value & (1 << self.STATUS_BIT), f"STATUS bit {self.STATUS_BIT} not set during the loss"
         assert code == self.CAUSE, f"cause {code}, expected {self.CAUSE}"
-        assert REGS["ZM_SEQ_CMA"] <= left <= regs.SEQ_LOCKED, f"CAUSE.STATE {left} is not CMA to LOCKED"
-        assert count > before >> REGS["ZM_CAUSE_COUNT"], "restart count did not move"
+        assert left == regs.SEQ_LOCKED, f"CAUSE.STATE {state_name(left)}, expected LOCKED"
+        assert count == (before >> REGS["ZM_CAUSE_COUNT"]) + 1, "not exactly one restart for the loss"
         assert pending & los_irq, "LOS interrupt status not set"
         assert int(dut.irq.value), "irq low with the LOS interrupt enabled and set"
+        rises = [c for c in monitor.irq_rises if c >= restart - IRQ_DELAY]
+        assert rises and rises[0] - restart <= IRQ_DELAY, \
+            f"irq rises at {rises[:1]}, expected within {IRQ_DELAY} clocks of the restart at {restart}"
 
         # restore the input and relock without a host write
         self.impair(False)
         bench.decoder.reset()
+        back = bench.decoder.clock
         first = len(bench.decoder.frames)
+        monitor.recording = True
         beats = await bench.wait_lock(frames=LOCK_BOUND)
-        bench.log(f"relocked {beats / bench.beats_per_frame:.2f} superframes after the input returned")
+        relock = max(c for c, s in monitor.changes if s == regs.SEQ_LOCKED)
+        bench.log(f"relocked {beats / bench.beats_per_frame:.2f} superframes after the input returned "
+                  f"(clock {relock - back} after it)")
         cause = await bench.apb.read_ok(regs.REG_CAUSE)
         bench.log(f"cause after the relock 0x{cause:08x}, {(cause >> REGS['ZM_CAUSE_COUNT']) - count} further restarts")
         await bench.run_frames(WHOLE_FRAME_RUN)
         bench.check_decoder(min_frames=1, max_ber=1e-4)
 
-        # the first output superframe after the relock starts on symbol 0
+        # the LLR stream resumes on the superframe grid, and the first output superframe starts on symbol 0
+        check_resume(bench, monitor, relock)
         after = bench.decoder.frames[first:]
         assert after, "no llr_sof after the relock"
         assert after[0]["beats"] == bench.beats_per_frame, (

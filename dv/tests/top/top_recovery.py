@@ -1,4 +1,4 @@
-"""Recovery from frame loss and from pilot EVM loss of lock."""
+"""Recovery from frame loss and from pilot EVM loss of lock, and the checks that every recovery case shares."""
 
 import numpy as np
 import pyuvm
@@ -22,11 +22,6 @@ SEQ_DD = _NAMES["ZM_SEQ_DD"]
 SEQ_LOCKED = _NAMES["ZM_SEQ_LOCKED"]
 CAUSE_FRAME = _NAMES["ZM_CAUSE_FRAME"]
 CAUSE_EVM = _NAMES["ZM_CAUSE_EVM"]
-REG_FOE_CTRL = _NAMES["ZM_REG_FOE_CTRL"]
-REG_MON_LOL = _NAMES["ZM_REG_MON_LOL"]
-FOE_TRN_EN = 1 << _NAMES["ZM_FOE_CTRL_TRN_EN"]
-MON_EVM_MAX_MASK = ((1 << _NAMES["ZM_MON_EVM_MAX_W"]) - 1) << _NAMES["ZM_MON_EVM_MAX"]
-MON_MISS_MAX_MASK = (1 << _NAMES["ZM_MON_MISS_MAX_W"]) - 1
 IRQ_LOCKED = 1 << _NAMES["ZM_IRQ_LOCKED"]
 IRQ_LOL = 1 << _NAMES["ZM_IRQ_LOL"]
 IRQ_FRAME_LOSS = 1 << _NAMES["ZM_IRQ_FRAME_LOSS"]
@@ -84,6 +79,50 @@ class RecoveryMonitor:
             self.decoder.reset()
         if valid and self.recording:
             self.llr.append((clock, int(self.llr_sof.value), int(self.llr_format.value), int(self.llr_data.value)))
+
+
+def hard_bits(bench, words):
+    p = bench.p
+    llrs = channel.unpack_many(words, 2 * p * 4, 6).reshape(len(words), 2, p, 4)
+    return (llrs.transpose(1, 0, 2, 3).reshape(2, -1, 4) < 0).astype(np.uint8)
+
+
+def check_resume(bench, monitor, relock):
+    """The LLR beats up to the first llr_sof end a sent superframe, and llr_sof starts the next one on its symbol 0."""
+    p = bench.p
+    beats = [b for b in monitor.llr if b[0] >= relock]
+    assert beats, "no LLR beat after the relock"
+    sofs = [k for k, b in enumerate(beats) if b[1]]
+    assert sofs, "no llr_sof after the relock"
+    tail = sofs[0]
+    bench.log(f"LLR stream resumes at clock {beats[0][0]}, {tail} beats before the first llr_sof")
+    assert tail < bench.beats_per_frame, f"{tail} beats before the first llr_sof"
+    frames = bench.link.optical.frames
+    following = None
+    if tail:
+        symbols = np.arange(framing.SF_LEN - tail * p, framing.SF_LEN)
+        data = np.isin(symbols, framing.DATA_POS)
+        hard = hard_bits(bench, [b[3] for b in beats[:tail]])[:, data, :2]
+        errors = [int(np.sum(hard != f.bits[:, symbols[data], :2])) for f in frames]
+        best = int(np.argmin(errors))
+        bench.log(f"resumed beats are the last {tail} beats of sent superframe {best}, {errors[best]} bit errors")
+        if errors[best]:
+            wrong = np.any(hard != frames[best].bits[:, symbols[data], :2], axis=2)
+            where = symbols[data]
+            for pol in range(2):
+                positions = where[wrong[pol]]
+                if positions.size:
+                    bench.log(f"pol {pol}: {positions.size} wrong symbols from symbol {positions[0]} to {positions[-1]}")
+        assert errors[best] == 0, f"the {tail} resumed beats match no sent superframe tail"
+        following = best + 1
+    first = hard_bits(bench, [b[3] for b in beats[tail:tail + bench.beats_per_frame]])
+    assert first.shape[1] == framing.SF_LEN, "the superframe after the first llr_sof is not whole"
+    errors = [int(np.sum(first[:, framing.DATA_POS, :2] != f.bits[:, framing.DATA_POS, :2])) for f in frames]
+    best = int(np.argmin(errors))
+    bench.log(f"superframe from the first llr_sof is sent superframe {best}, {errors[best]} bit errors")
+    assert errors[best] == 0, "the superframe from the first llr_sof matches no sent superframe"
+    if following is not None:
+        assert best == following, f"llr_sof starts sent superframe {best}, expected {following}"
 
 
 class RecoveryTest(TopTest):
@@ -178,6 +217,9 @@ class RecoveryTest(TopTest):
             f"no relock within {ACQUIRE_FRAMES} superframes of the restart, in {state_name(monitor.last_state)}"
         relock = monitor.changes[-1][0]
         bench.log(f"relocked {(relock - restart) / bench.beats_per_frame:.2f} superframes after the restart")
+        cpr = await bench.apb.read_ok(_NAMES["ZM_REG_CPR_STATUS"])
+        mon = await bench.apb.read_ok(_NAMES["ZM_REG_MON_STATUS"])
+        bench.log(f"after the relock: CPR_STATUS 0x{cpr:08x}, MON_STATUS 0x{mon:08x}")
         visited = [s for c, s in monitor.changes if restart <= c]
         assert not {SEQ_WAIT, SEQ_CMA} & set(visited), "the restart went through WAIT or CMA"
         order = [SEQ_FRAME, SEQ_FOE, SEQ_CPR, SEQ_DD, SEQ_LOCKED]
@@ -187,49 +229,18 @@ class RecoveryTest(TopTest):
 
         # check the LLR stream on the superframe grid
         await bench.run_frames(3.3)
-        self.check_resume(relock)
+        check_resume(bench, monitor, relock)
         bench.check_decoder(min_frames=3, max_ber=0.0)
-
-    def hard_bits(self, words):
-        p = self.bench.p
-        llrs = channel.unpack_many(words, 2 * p * 4, 6).reshape(len(words), 2, p, 4)
-        return (llrs.transpose(1, 0, 2, 3).reshape(2, -1, 4) < 0).astype(np.uint8)
-
-    def check_resume(self, relock):
-        """The LLR beats up to the first llr_sof end a sent superframe, and llr_sof starts the next one."""
-        bench = self.bench
-        p = bench.p
-        beats = [b for b in self.monitor.llr if b[0] >= relock]
-        assert beats, "no LLR beat after the relock"
-        sofs = [k for k, b in enumerate(beats) if b[1]]
-        assert sofs, "no llr_sof after the relock"
-        tail = sofs[0]
-        bench.log(f"LLR stream resumes at clock {beats[0][0]}, {tail} beats before the first llr_sof")
-        assert tail < bench.beats_per_frame, f"{tail} beats before the first llr_sof"
-        frames = bench.link.optical.frames
-        following = None
-        if tail:
-            symbols = np.arange(framing.SF_LEN - tail * p, framing.SF_LEN)
-            data = np.isin(symbols, framing.DATA_POS)
-            hard = self.hard_bits([b[3] for b in beats[:tail]])[:, data, :2]
-            errors = [int(np.sum(hard != f.bits[:, symbols[data], :2])) for f in frames]
-            best = int(np.argmin(errors))
-            bench.log(f"resumed beats are the last {tail} beats of sent superframe {best}, {errors[best]} bit errors")
-            assert errors[best] == 0, f"the {tail} resumed beats match no sent superframe tail"
-            following = best + 1
-        first = self.hard_bits([b[3] for b in beats[tail:tail + bench.beats_per_frame]])
-        assert first.shape[1] == framing.SF_LEN, "the superframe after the first llr_sof is not whole"
-        errors = [int(np.sum(first[:, framing.DATA_POS, :2] != f.bits[:, framing.DATA_POS, :2])) for f in frames]
-        best = int(np.argmin(errors))
-        bench.log(f"superframe from the first llr_sof is sent superframe {best}, {errors[best]} bit errors")
-        assert errors[best] == 0, "the superframe from the first llr_sof matches no sent superframe"
-        if following is not None:
-            assert best == following, f"llr_sof starts sent superframe {best}, expected {following}"
 
 
 @pyuvm.test()
 class FrameLossRecovered(RecoveryTest):
-    """Training misses on four superframes: restart at FRAME with cause FRAME, and relock."""
+    """Training misses on four superframes, with the reset settings: restart at FRAME with cause FRAME, and relock.
+
+    The training symbols that zm_cpr takes as references (lane P-1 of each
+    beat) are kept, so the quadrant references stay sound, while the
+    training check and the training update of zm_foe see the corruption.
+    """
 
     SEED = SEED_FRAME_LOSS
     CAUSE = CAUSE_FRAME
@@ -237,21 +248,7 @@ class FrameLossRecovered(RecoveryTest):
     IMPAIRED = 4
 
     async def configure(self):
-        """Leave the training to the frame check alone.
-
-        A corrupted training also raises the pilot EVM cause (its training beats
-        count in the block) and makes the training update of zm_foe jump, which
-        would end the lock with cause EVM or SLIP before the third miss. The test
-        therefore disables the EVM cause and the training update, and keeps the
-        training symbols that zm_cpr uses as references (lane P-1 of each beat).
-        """
-        bench = self.bench
-        lol = regs.load()["ZM_RST_MON_LOL"] & ~MON_EVM_MAX_MASK
-        await bench.apb.write_ok(REG_MON_LOL, lol)
-        foe = regs.load()["ZM_RST_FOE_CTRL"] & ~FOE_TRN_EN
-        await bench.apb.write_ok(REG_FOE_CTRL, foe)
         self.rng = np.random.default_rng(self.SEED + 10)
-        bench.log(f"MON_LOL 0x{lol:08x} (misses {lol & MON_MISS_MAX_MASK}, EVM cause off), FOE_CTRL 0x{foe:08x}")
 
     def impair(self, frame):
         p = self.bench.p
