@@ -507,7 +507,9 @@ Three rules follow from the zm_mon specification:
   dead input cause, and the sequencer leaves for WAIT two clocks later.
   No beat of the dead input reaches zm_cpr, where slips and the EVM are
   measured, before that for back-to-back beats, because the chain from
-  the ADC port to the cpr hold takes about 100 clocks at P = 8.
+  the ADC port to the cpr hold takes about 115 clocks at P = 8 (85 beats
+  to the sync output as ``COMMIT_LEAD`` reads, 7 clocks in zm_foe and 22
+  in zm_cpr before its hold).
 * A corrupted training is FRAME. While the training check of a
   superframe is open or misses are counted, zm_mon holds uncorrectable
   slips and EVM results, and the training beats do not count in the EVM.

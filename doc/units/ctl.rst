@@ -175,15 +175,17 @@ Tests passed, with every checker of ``rtl/ctl/sva.f`` compiled in:
 ======= =========== ============== ===========
 Build   ``ctl_apb`` ``ctl_commit`` ``ctl_seq``
 ======= =========== ============== ===========
-main    7 of 7      8 of 8         7 of 7
+main    7 of 7      8 of 8         9 of 9
 small   7 of 7      8 of 8 (1)     not run
 mid     7 of 7      8 of 8         6 of 6 (1) (2)
 default 7 of 7      8 of 8         6 of 6 (2)
 ======= =========== ============== ===========
 
 (1) run once, left out of CI for time.
-(2) run before the loss-of-lock case in DD was added.
+(2) run before the loss-of-lock cases in DD and the causes that meet in
+one clock were added.
 
 The unit is clean under Verilator ``-Wall`` and slang at all four builds
-and elaborates in Yosys without latches. Formal proofs of the commit
-engine and the sequencer, and synthesis timing, have not been run yet.
+and elaborates in Yosys without latches. The sequencer progress proof
+(``dv/formal/zm_ctl_seq.sby``, prove, prove with varying timeouts and
+cover) passes with the frame-miss restart in DD.

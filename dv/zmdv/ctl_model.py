@@ -58,7 +58,8 @@ def restart(state, events):
     """(restart state, cause) of the events that meet in one clock in state, or None.
 
     A loss of lock is named by its MON_STATUS bit: lol_miss, lol_slip, or
-    lol_evm when neither of the others is set.
+    lol_evm when neither of the others is set. The frame loss row applies
+    only from the settle time of the state, as the exits do.
     """
     for event, states, target, cause in RECOVERY:
         if event in events and state in states:

@@ -375,6 +375,8 @@ async def causes_in_one_clock(dut):
     count = 0
     for pair in itertools.combinations(events, 2):
         target, code = cm.restart(cm.LOCKED, set(pair))
+        # the frame loss check waits for the settle time of the state
+        await env.clocks(cm.SETTLE)
         await env.apb.write(REG["IRQ_STATUS"], cm.IRQ_MASK)
         mark = mon.mark()
 
