@@ -164,10 +164,11 @@ interpolator slip              sender clock 30 ppm beyond the synthesizer       
                                tagged at mimo, cause SLIP from LOCKED, no cpr
                                uncorrectable slip, relock
 LOS (R7)                       all-zero input, ``adc_valid`` held low,           ``LosAllZero``, ``LosValidLow``,             written
-                               saturated input, each with the cause, the LOS     ``SaturatedInput``
-                               interrupt, WAIT while the loss lasts, relock
-                               within four superframes and the first whole
-                               superframe after it on symbol 0
+                               saturated input, each the first restart from      ``SaturatedInput``
+                               LOCKED with its cause, the LOS interrupt and
+                               ``irq``, WAIT while the loss lasts, relock
+                               within four superframes, the LLR stream back
+                               with ``llr_sof`` on symbol 0
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``                           written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the
                                blind float receiver on the same channel
@@ -188,8 +189,8 @@ tracker step commit            16QAM at 22 dB after blind acquisition, one      
                                before and after, no loss of lock, no symbol
                                error
 frame loss recovery            training misses on four superframes, with the     ``FrameLossRecovered``                       written
-                               cpr reference lanes kept and the EVM cause and
-                               the foe training update off, cause FRAME,
+                               cpr reference lanes kept and the reset
+                               settings, cause FRAME,
                                ``FRAME_LOSS`` interrupt and ``irq``, restart at
                                FRAME, relock within four superframes, LLR
                                stream back on the superframe grid
@@ -218,7 +219,16 @@ commit during loss of lock     commit during LOS applied on the flywheel count, 
 rebase with a token in flight  timing step sized so that sync rebases while the  ``TokenInFlightAcrossRebase``                written
 (R5)                           token is in flight, OFFBOUND and the moved bit
 singularity                    both outputs on one source at the start, SINGULAR ``SingularRecovered``                        written
-                               interrupt, re-seed and lock without a host write
+                               code and interrupt, ``irq``, every restart a
+                               re-seed in CMA, lock within four superframes of
+                               the last one without a host write, the LLR
+                               stream on ``llr_sof`` at symbol 0
+causes that meet               every pair of restart events in one clock in      ``causes_in_one_clock`` (ctl unit)           written
+                               LOCKED against the recovery table
+dead input and held results    dead beats (zero, low, saturated, with gaps),     ``test_model_mon``,                          written
+                               slips and EVM results held during a training      ``test_mon_against_model``
+                               check and while misses count, every
+                               ``MON_STATUS`` bit clock for clock
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps
                                against the bit-exact model, load clocks, CMA
@@ -330,8 +340,10 @@ monitor tests                  every case passes; ``TrainingBer`` locks after 3.
 directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInUp``,
                                ``PullInDown``, ``SwappedPolarization``, ``LosAllZero``,
                                ``LosValidLow``, ``SaturatedInput``, ``FrequencyEdgeDown`` and
-                               ``InterpolatorSlipOnBlockBoundary`` pass (the LOS cases relock
-                               3.30, 2.79 and 3.30 superframes after the input returns);
+                               ``InterpolatorSlipOnBlockBoundary`` pass (the LOS cases restart
+                               first with LOS 11 clocks after the first all-zero or saturated
+                               beat and with WATCHDOG after 4,099 clocks without a beat, and
+                               relock 3.30, 2.79 and 3.30 superframes after the input returns);
                                ``FrequencyEdgeUp``, ``FrequencySignChange`` and
                                ``QuarterTurnSlips`` are expected failures, each with its cause
 ``RandomCommits``              expected failure (``make targets``). Both commits made were done
@@ -351,13 +363,19 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                1.9/2.5 % to 7.2/7.5 %, and the sequencer leaves LOCKED on a
                                pilot-EVM loss of lock (``CAUSE`` 0x00010085) within half a
                                superframe of the commit
-``FrameLossRecovered``         pass, cause FRAME with ``FRAME_LOSS`` and ``irq`` two clocks
-                               after the restart at FRAME, relock 3.01 superframes after the
-                               restart (the search waits out the fourth corrupted training),
-                               LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
+``FrameLossRecovered``         expected failure with the reset settings. Cause FRAME with
+                               ``FRAME_LOSS`` and ``irq`` two clocks after the restart at FRAME,
+                               relock 3.01 superframes after the restart (the search waits out
+                               the fourth corrupted training), the superframe from the first
+                               ``llr_sof`` on symbol 0 with zero bit errors, but the 1,999 beats
+                               before it carry 3,249 bit errors. With only ``FOE_CTRL.TRN_EN``
+                               cleared the same run resumes with none
 ``PilotEvmRecovered``          pass, cause EVM with ``LOL`` and ``irq`` two clocks after the
-                               restart at FRAME, relock 1.81 superframes after the restart,
+                               restart at FRAME, relock 2.00 superframes after the restart,
                                LLR stream back with ``llr_sof`` on symbol 0, zero bit errors
+``SingularRecovered``          pass, one restart, cause SINGULAR from CMA with the re-seed in
+                               CMA, relock 1.99 superframes after it, LLR stream on
+                               ``llr_sof`` at symbol 0, zero bit errors
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
 ``SmokeAcquire`` at P=16       expected failure, lock after 2.79 superframes (0.25 in FOE),
                                then pilot-EVM loss of lock about 250 clocks after LOCKED, so

@@ -183,7 +183,7 @@ default 7 of 7      8 of 8         6 of 6 (2)
 
 (1) run once, left out of CI for time.
 (2) run before the loss-of-lock cases in DD and the causes that meet in
-one clock were added.
+    one clock were added.
 
 The unit is clean under Verilator ``-Wall`` and slang at all four builds
 and elaborates in Yosys without latches. The sequencer progress proof
