@@ -178,7 +178,7 @@ Build   ``ctl_apb`` ``ctl_commit`` ``ctl_seq``
 main    7 of 7      8 of 8         9 of 9
 small   7 of 7      8 of 8 (1)     not run
 mid     7 of 7      8 of 8         6 of 6 (1) (2)
-default 7 of 7      8 of 8         6 of 6 (2)
+default 7 of 7      8 of 8         9 of 9
 ======= =========== ============== ===========
 
 (1) run once, left out of CI for time.
