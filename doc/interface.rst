@@ -496,17 +496,18 @@ Code         Decided by                                        Decided
 6 SINGULAR   zm_adapt                                          as its unit specification states
 3 SLIP       slip tag from zm_tr on a beat leaving zm_sync     on that beat, in LOCKED
 4 FRAME      zm_mon frame misses, or ``sy_found`` low          ``MON_LOL.MISS_MAX`` failed training checks in a row
-3 SLIP       zm_mon, a ``cp_uncorrectable`` pulse              at once, or after the training check while it is held
-5 EVM        zm_mon, a block of ``2^EVM_SHIFT`` pilots         at the block end, or after the check while it is held
+3 SLIP       zm_mon, a ``cp_uncorrectable`` pulse              at once, or when the frame is no longer in doubt
+5 EVM        zm_mon, a block of ``2^EVM_SHIFT`` pilots         at the block end, or when the frame is no longer in doubt
 7 TIMEOUT    sequencer                                         256 x ``SEQ_TO_<state>`` clocks after the state entry
 ============ ================================================= ==========================================================
 
 Three rules follow from the zm_mon specification:
 
 * An all-zero or saturated input is LOS. Its first four beats decide the
-  dead input cause, and the sequencer leaves for WAIT two clocks later.
+  dead input cause, and the sequencer leaves for WAIT two clocks later,
+  about 11 clocks after the first dead beat for back-to-back beats.
   No beat of the dead input reaches zm_cpr, where slips and the EVM are
-  measured, before that for back-to-back beats, because the chain from
+  measured, before that, because the chain from
   the ADC port to the cpr hold takes about 115 clocks at P = 8 (85 beats
   to the sync output as ``COMMIT_LEAD`` reads, 7 clocks in zm_foe and 22
   in zm_cpr before its hold).
@@ -516,9 +517,10 @@ Three rules follow from the zm_mon specification:
   A phase error that the training update of zm_foe causes therefore does
   not end the lock before ``MISS_MAX`` misses do. The held results are
   dropped with the restart.
-* Pilot EVM is EVM. When the training check passes, a result held during
-  it is applied, so an EVM loss of lock is reported at most one training
-  check late.
+* Pilot EVM is EVM, and an uncorrectable slip is SLIP. A result held
+  while the frame is in doubt is applied when the doubt ends, so one found
+  during a training check is reported when that check passes, and one
+  found while misses are counted when the next check passes.
 
 A weaker input that stays above a quarter of ``MON_LOS.PWR_MIN`` in
 power is LOS only from the next ingress statistics strobe, and a slip or
