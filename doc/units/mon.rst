@@ -93,7 +93,8 @@ the fourth dead beat is presented and fall in the fifth clock after the
 first live one. An all-zero input and a saturated input (every sample on
 a rail) are both dead. A signal at the lowest specified level of 8 LSB
 rms gives a dead beat with a probability of about 1e-4, so four in a
-row are not expected in the life of a link.
+row come about once in 3e15 beats, roughly once in 100 days of traffic
+at that level.
 
 All three causes are zero after reset. They are not affected by
 ``seq_clear`` or by the sequencer state.
