@@ -112,6 +112,16 @@ makes a state last exactly 256 x TO clocks. The settle flag is set on the
 loss check wait for it. A re-seed request is outstanding from the
 ``seq_reseed`` pulse until ``ad_reseed_done``, a restart at WAIT, or IDLE.
 
+The restart choice is one priority chain in the order of the recovery
+table of the interface specification: host restart, LOS, watchdog,
+singularity, slip tag in LOCKED, frame loss (``sy_found`` low), loss of
+lock in LOCKED, frame miss or uncorrectable slip in DD, timeout. A loss
+of lock is classified from the registered ``MON_STATUS`` bits, frame miss
+before slip before EVM. The chain only orders causes that meet in one
+clock. Which cause comes first after an event is set by zm_mon, which
+decides a dead input within four beats and holds slip and EVM results
+while the frame is in doubt, so the sequencer itself waits for nothing.
+
 Checkers
 --------
 
@@ -149,7 +159,8 @@ Module         Tests                                                            
                clock, unlocked
 ``ctl_seq``    acquisition path in QPSK and 16QAM, every timeout with ``adc_valid`` low,    main, default
                watchdog and LOS in every state, every recovery from LOCKED, loss of lock
-               in DD, host control, reset while locked
+               in DD (EVM holds, frame miss and slip restart), causes that meet in one
+               clock, host control, reset while locked
 ============== ============================================================================ ===================
 
 ``dv/tests/test_regs_header.py`` checks that ``sw/zm_regs.h`` defines
@@ -164,15 +175,17 @@ Tests passed, with every checker of ``rtl/ctl/sva.f`` compiled in:
 ======= =========== ============== ===========
 Build   ``ctl_apb`` ``ctl_commit`` ``ctl_seq``
 ======= =========== ============== ===========
-main    7 of 7      8 of 8         7 of 7
+main    7 of 7      8 of 8         9 of 9
 small   7 of 7      8 of 8 (1)     not run
 mid     7 of 7      8 of 8         6 of 6 (1) (2)
-default 7 of 7      8 of 8         6 of 6 (2)
+default 7 of 7      8 of 8         9 of 9
 ======= =========== ============== ===========
 
 (1) run once, left out of CI for time.
-(2) run before the loss-of-lock case in DD was added.
+(2) run before the loss-of-lock cases in DD and the causes that meet in
+    one clock were added.
 
 The unit is clean under Verilator ``-Wall`` and slang at all four builds
-and elaborates in Yosys without latches. Formal proofs of the commit
-engine and the sequencer, and synthesis timing, have not been run yet.
+and elaborates in Yosys without latches. The sequencer progress proof
+(``dv/formal/zm_ctl_seq.sby``, prove, prove with varying timeouts and
+cover) passes with the frame-miss restart in DD.
