@@ -2,10 +2,12 @@
 
 import dataclasses
 
+import cocotb
 import numpy as np
 import pyuvm
 
-from zmdv import channel, coeffs, float_rx, framing, regs
+from zmdv import boundary, channel, coeffs, float_rx, framing, regs
+from zmdv.model import foe
 from zmdv.synth import SynthModel
 
 from .bench import TopTest
@@ -36,19 +38,82 @@ class AccuracyTarget(TopTest):
     SEED = SEED_ACCURACY
     FORMAT = framing.QAM16
     CLOCKS = 12 * 2048 * 3
-    PROBE = False
+    PROBE_UNITS = ("foe",)
 
     async def body(self):
         bench = self.bench
-        await blind_acquire(bench, frames=4)
-        await bench.run_frames(2.2)
-        await adapt_state(bench)
+        tracer = cocotb.start_soon(trace_states(bench))
+        try:
+            await blind_acquire(bench, frames=4)
+            await bench.run_frames(2.2)
+        finally:
+            tracer.cancel()
+            await adapt_state(bench)
+            log_foe_lock(bench)
+        bench.check_boundaries()
         dut_snr = bench.output_snr()
         ref_snr = float_accuracy(bench)
         bench.log(f"output SNR X/Y: DUT {dut_snr}, float model {ref_snr}, channel {bench.cfg.snr_db} dB")
         assert dut_snr is not None, "no whole superframe at the cpr output"
         assert np.all(dut_snr >= ref_snr - 0.4), "more than 0.4 dB below the float model"
         assert np.all(dut_snr >= bench.cfg.snr_db - 1.2), "more than 1.2 dB below the channel SNR"
+
+
+SEQ_NAMES = ("IDLE", "WAIT", "CMA", "FRAME", "FOE", "CPR", "RDE", "DD", "LOCKED")
+LEVELS = ("sy_found", "fo_coarse_done", "fo_lock", "cp_lock", "tr_lock", "ad_converged")
+
+
+def state_name(state):
+    return SEQ_NAMES[state] if state < len(SEQ_NAMES) else str(state)
+
+
+async def trace_states(bench, every=256):
+    """Log every sequencer state entry and lock level change with the foe frequency word.
+
+    Times count in superframes of ADC beats from the first sample that shows the sequencer out of IDLE.
+    """
+    dut = bench.dut
+    start = None
+    last = None
+    while True:
+        await bench.clocks(every)
+        state = int(dut.seq_state.value)
+        if start is None:
+            if state == 0:
+                continue
+            start = bench.adc.beats
+        levels = tuple(int(getattr(dut, name).value) for name in LEVELS)
+        if (state, levels) == last:
+            continue
+        last = (state, levels)
+        word = int(dut.fo_freq.value) & 0xFFFFFF
+        freq = (word - (1 << 24) if word >> 23 else word) / (1 << 24)
+        flags = " ".join(f"{name} {value}" for name, value in zip(LEVELS, levels))
+        frames = (bench.adc.beats - start) / bench.beats_per_frame
+        bench.log(f"{frames:.2f} superframes: {state_name(state)}, {flags}, foe frequency {freq:+.5f} Rs")
+
+
+def log_foe_lock(bench):
+    """Replay the probed foe inputs through its model and log the lock count at each state entry.
+
+    The count is not visible at the top level, so the bit-exact model gives it.
+    """
+    if bench.probe is None or not bench.probe.records:
+        bench.log("foe lock count: no probe records")
+        return
+    model = foe.FoeModel(bench.p)
+    state = None
+    entries = []
+    for clock, rec in enumerate(bench.probe.records):
+        if not rec.get(boundary.RESET, 1):
+            continue
+        rec = dict(rec, _clock=clock)
+        model.clock(rec)
+        if rec["seq_state"] != state:
+            state = rec["seq_state"]
+            entries.append(f"{state_name(state)} at clock {clock} (count {model.lock_count})")
+    entries.append(f"end at clock {clock} (count {model.lock_count}, flag {model.locked})")
+    bench.log("foe lock count at state entries: " + ", ".join(entries))
 
 
 def float_accuracy(bench):
