@@ -162,6 +162,11 @@ using the state before the update:
 #. ``synth_freq = f' >>> 16`` is loaded and ``synth_valid`` is high for
    one clock.
 
+``synth_valid`` for block b is high 21 clocks after the clock in which the
+last beat of block b is on ``cd_*``. An update that is still in this
+pipeline when the loop stops is dropped, with its word, lock and slip
+results (see Sequencer states and control).
+
 While the aid entry of the update is active (see Frequency aid below),
 steps 2 and 3 are replaced by ``step = p - v`` and ``s = g - c``, where c
 is the correction and p the phase preset carried by the entry (both zero

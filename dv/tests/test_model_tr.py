@@ -108,6 +108,7 @@ def test_aid_measures_the_clock_offset(offset_ppm):
                "seq_state": 2, "seq_clear": 0}
         rec.update(bus_fields("cd", channel.beat()))
         model.clock(rec)
+    model.flush()
     words = [fxp.sfield(e["freq"], 0, 16) for e in model.expect["synth"]]
     loaded = words[-1] * 200 / 32768
     print(f"clock offset {offset_ppm:+.1f} ppm: aid word {loaded:+.2f} ppm after {len(words)} updates")

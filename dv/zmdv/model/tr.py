@@ -11,6 +11,8 @@ from .commit import CommitStage
 W = 8
 HISTORY = 2 * W + 3
 LATENCY = 12
+# clocks from the last beat of a block on cd_* to its synth_valid strobe
+UPDATE_LATENCY = 21
 RST_GAIN = 0x0E08
 RUN_FROM = 2
 ONE_SIXTH = 10923
@@ -144,11 +146,16 @@ class TrModel(UnitModel):
         self.running = False
         self.lock_shown = None
         self.emit("slips", {"slips": 0})
+        self.word = 0
+        self.pending = deque()
         self.stop_loop(announce=False)
 
     def stop_loop(self, announce):
-        if announce and (self.f >> 16) & 0xFFFF:
+        # drop the updates still in the loop pipeline, then return the word to zero
+        self.pending.clear()
+        if announce and self.word:
             self.emit("synth", {"freq": 0})
+        self.word = 0
         self.t = 0
         self.f = 0
         self.g = 0
@@ -239,7 +246,7 @@ class TrModel(UnitModel):
         self.rf = self.rf + ((rho - self.rf) >> 4)
         self.f, self.g, self.t = f, g, t
         self.rate = (g - f) >> RATE_SHIFT
-        self.emit("synth", {"freq": (f >> 16) & 0xFFFF})
+        self.pending.append((self.time + UPDATE_LATENCY, (f >> 16) & 0xFFFF))
         self.offsets.append((t, slip))
 
         # lock and gear
@@ -277,6 +284,7 @@ class TrModel(UnitModel):
             self.gear = self.acq(ctrl)
             self.aid = FrequencyAid(self.p, ctrl)
         self.running = run
+        self.load_words()
 
         if rec["cd_valid"]:
             beat = self.sample_beat(rec, "cd", "cd_sb")
@@ -308,6 +316,18 @@ class TrModel(UnitModel):
                     self.sum_e = 0
                     self.sum_r = 0
         self.time += 1
+
+    def load_words(self):
+        """Strobe every loop update whose pipeline ends in this clock."""
+        while self.pending and self.pending[0][0] <= self.time:
+            self.word = self.pending.popleft()[1]
+            self.emit("synth", {"freq": self.word})
+
+    def flush(self):
+        """Count the updates still in the loop pipeline as strobed."""
+        while self.pending:
+            self.word = self.pending.popleft()[1]
+            self.emit("synth", {"freq": self.word})
 
     def observe(self, stream, rec):
         if stream == "stream":
