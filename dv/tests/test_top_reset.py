@@ -13,16 +13,7 @@ STATE_SEEDS = (11,)
 MODULE = "top.top_reset_short"
 CASE = "ShortResetMidTraffic"
 
-# Known issues, kept in the suite: each case still runs.
-KNOWN = (
-    "zm_adapt shows the detector pipeline's contents in ADAPT_STATUS.DET after the short reset, so its "
-    "status differs from the model in the first clocks after reset; and the zm_tr model announces a "
-    "block update that the RTL drops when the host parks the sequencer within the update latency of a "
-    "block end (synth event after the park: model 1751, RTL 0)"
-)
 
-
-@pytest.mark.xfail(reason=KNOWN, strict=False)
 @pytest.mark.parametrize("first_seed", STATE_SEEDS, ids=[f"state{seed}" for seed in STATE_SEEDS])
 def test_top_short_reset(first_seed):
     build_dir = build("zm_top", BUILDS["main"], "top_main")
