@@ -106,10 +106,10 @@ from the last lane of one valid beat to lane 0 of the next. With
 * ``jump = +1`` when ``diff < -NPHASES/2``,
 * ``jump = 0`` otherwise.
 
-The unwrapped step is ``step = diff + jump * NPHASES`` and the quarter
-count is ``u[k] = u[k-1] + jump`` modulo 4. Symbol ``k`` is a slip
-candidate when ``|step| >= NPHASES/4``. After reset and after
-``seq_clear`` the carry is ``a = 0`` and ``u = 0``.
+The quarter count is ``u[k] = u[k-1] + jump`` modulo 4, and the unwrapped
+phase of the symbol is ``v[k] = a[k] + NPHASES * u[k]`` modulo
+``4 * NPHASES`` (one full turn). After reset and after ``seq_clear`` the
+carry is ``a = 0`` and ``u = 0``.
 
 Each symbol is first rotated by its fine phase ``a[k] * 256 / NPHASES``
 (the table rotation above). The result is called the fine symbol ``z``.
@@ -157,22 +157,41 @@ only when a valid beat enters, and the beat that entered ``H`` beats
 earlier leaves towards the output in the same clock. Every symbol in the
 hold carries its quarter count ``t`` and an open bit.
 
-The open symbols are those that a slip found at the next reference would
-have affected: every symbol after the last reference lane, from the last
-slip candidate on, or from the first symbol after the reference when no
-candidate has been seen. When a beat enters, its lanes are added in order.
-A slip candidate closes every older open symbol and opens itself, and any
-other symbol opens itself. On a reference beat the reference lane is added
-and the event is then evaluated, the open symbols up to and including the
-reference lane are corrected where needed and then closed, and the later
-lanes of the beat (lanes 1 to P-1 of a pilot beat) start the next interval.
+The open symbols of a polarization are the symbols that entered after
+the last used reference lane of that polarization. When a beat enters, its
+lanes are added in order and each opens itself. On a reference beat the
+reference lane is added and the event is then evaluated, the open symbols
+up to and including the reference lane are corrected where needed and then
+closed, and the later lanes of the beat (lanes 1 to P-1 of a pilot beat)
+start the next interval.
+
+A phase step of less than a quarter turn that the search follows the wrong
+way round turns the estimate gradually across the window, so the estimate
+gives no sign of the slip at the step itself. The slip is therefore placed
+where the unwrapped phase passes the midpoint between the two references
+that bound the interval. Each polarization keeps an anchor ``r0``, the
+unwrapped phase ``v`` of its last used reference lane (zero after reset and
+after ``seq_clear``). At a used reference with unwrapped phase ``r1``, with
+differences taken modulo ``4 * NPHASES`` into the range ``-2 * NPHASES`` to
+``2 * NPHASES - 1``::
+
+   D    = r1 - r0
+   w[k] = v[k] - r0
+   s[k] = 2 * w[k] - D
+
+An open symbol is near the anchor when ``D > 0`` and ``s[k] < 0``, or when
+``D < 0`` and ``s[k] > 0``, so no symbol is near when ``D = 0`` and the
+reference lane is never near. The corrected symbols are the open symbols
+after the last near open symbol, up to and including the reference lane,
+or every open symbol when none is near. The anchor then takes ``r1`` at
+every used reference, whether or not anything was corrected.
 
 While locked, a reference error ``e`` of 1 or 3 on a polarization adds
-``e`` to ``t`` of every open symbol of that polarization and to ``off``,
-unless ``CPR_CTRL.NO_CORR`` is set. The correction is seen by the beat
-leaving in the same clock, so every symbol of the interval is corrected
-before it leaves. Lanes after the reference lane enter with the new
-``off``. Every error of 1 or 3 found while locked counts one slip in
+``e`` to ``t`` of every corrected symbol of that polarization and to
+``off``, unless ``CPR_CTRL.NO_CORR`` is set. The correction is seen by the
+beat leaving in the same clock, so every symbol of the interval is
+corrected before it leaves. Lanes after the reference lane enter with the
+new ``off``. Every error of 1 or 3 found while locked counts one slip in
 ``CPR_STATUS.SLIPS``, also when ``NO_CORR`` is set.
 
 A reference error of 2 on a polarization while locked corrects nothing on
@@ -219,8 +238,9 @@ is there:
   c + 7 + Lp (Lp as under Latency).
 * The unwrap stage sets both carries to zero, so the next beat it unwraps
   starts from ``a = 0`` and ``u = 0``.
-* The hold entry sets ``off`` to zero and clears the open bits, the lock,
-  the resolved state, the agreement count and a recorded quadrant.
+* The hold entry sets ``off`` and the anchors to zero and clears the open
+  bits, the lock, the resolved state, the agreement count and a recorded
+  quadrant.
 
 The hold contents are kept and still leave. The outputs of beats that are
 inside the unit at the clear are not defined, and the quadrant is unknown
@@ -234,7 +254,7 @@ The unit has one clock domain and one reset. While ``rst_n`` is low no
 input beat is taken, ``cp_valid``, ``cp_pre_valid``, ``cp_lock`` and
 ``cp_uncorrectable`` are low and ``cp_status`` is zero. Reset empties the
 window and the hold, so beats inside the unit are dropped, and clears the
-offsets, carries, counts and committed fields. A beat presented in the first
+offsets, anchors, carries, counts and committed fields. A beat presented in the first
 clock after reset is taken, and its window counts the symbols before it as
 zero.
 

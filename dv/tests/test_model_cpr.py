@@ -53,15 +53,8 @@ def decisions(events, fmt):
     return framing.slice_bits(x, fmt), framing.slice_bits(y, fmt)
 
 
-SLIP_MISSED = pytest.mark.xfail(
-    reason="in QPSK the window moves the estimate across the step in increments below NPHASES/4, so no "
-           "slip candidate is flagged and the correction also turns the 36 good symbols before the step",
-    strict=False,
-)
-
-
 @pytest.mark.parametrize("fmt, noise", [
-    pytest.param(frame.FMT_QPSK, 60.0, marks=SLIP_MISSED),
+    (frame.FMT_QPSK, 60.0),
     (frame.FMT_16QAM, 25.0),
 ])
 def test_resolve_lock_and_correct_a_slip(fmt, noise):

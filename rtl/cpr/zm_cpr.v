@@ -75,8 +75,6 @@ module zm_cpr #(
   wire [SYM_W-1:0] cp_fine_sym;
   wire [P*2-1:0] uw_quarter_x;
   wire [P*2-1:0] uw_quarter_y;
-  wire [P-1:0] uw_cand_x;
-  wire [P-1:0] uw_cand_y;
   wire [P*IDX_W-1:0] uw_index_x;
   wire [P*IDX_W-1:0] uw_index_y;
   reg [FINE_LAT-1:0] cp_fine_valid_q;
@@ -88,10 +86,10 @@ module zm_cpr #(
   wire [P*12-1:0] cp_yq_e;
   wire [P*2-1:0] cp_quarter_x_e;
   wire [P*2-1:0] cp_quarter_y_e;
-  wire [P-1:0] cp_cand_x_e;
-  wire [P-1:0] cp_cand_y_e;
   wire [P*IDX_W-1:0] cp_index_x_e;
   wire [P*IDX_W-1:0] cp_index_y_e;
+  wire [P*(IDX_W+2)-1:0] cp_phase_x_e;
+  wire [P*(IDX_W+2)-1:0] cp_phase_y_e;
 
   // lock and quadrant state
   reg cp_resolved_q;
@@ -240,7 +238,6 @@ module zm_cpr #(
       .uw_valid(cp_win_valid),
       .uw_index(cp_win_index_x),
       .uw_quarter(uw_quarter_x),
-      .uw_candidate(uw_cand_x),
       .uw_out_index(uw_index_x)
   );
 
@@ -254,20 +251,17 @@ module zm_cpr #(
       .uw_valid(cp_win_valid),
       .uw_index(cp_win_index_y),
       .uw_quarter(uw_quarter_y),
-      .uw_candidate(uw_cand_y),
       .uw_out_index(uw_index_y)
   );
 
   // line the unwrap up with the fine rotation
   zm_delay #(
-      .WIDTH(2 * (2 * P + P + P * IDX_W)),
+      .WIDTH(2 * (2 * P + P * IDX_W)),
       .DEPTH(UNWRAP_PAD)
   ) u_unwrap_pad (
       .clk(clk),
-      .dl_in({uw_quarter_y, uw_quarter_x, uw_cand_y, uw_cand_x, uw_index_y, uw_index_x}),
-      .dl_out({
-        cp_quarter_y_e, cp_quarter_x_e, cp_cand_y_e, cp_cand_x_e, cp_index_y_e, cp_index_x_e
-      })
+      .dl_in({uw_quarter_y, uw_quarter_x, uw_index_y, uw_index_x}),
+      .dl_out({cp_quarter_y_e, cp_quarter_x_e, cp_index_y_e, cp_index_x_e})
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -449,9 +443,22 @@ module zm_cpr #(
     8'd0, cp_uncorr_q, cp_slips_q, 2'd0, cp_off_y_q, cp_off_x_q, cp_resolved_q, cp_lock
   };
 
+  // unwrapped phase of every entering symbol
+  generate
+    for (lane = 0; lane < P; lane = lane + 1) begin : g_phase
+      assign cp_phase_x_e[lane*(IDX_W+2)+:IDX_W+2] = {
+        cp_quarter_x_e[lane*2+:2], cp_index_x_e[lane*IDX_W+:IDX_W]
+      };
+      assign cp_phase_y_e[lane*(IDX_W+2)+:IDX_W+2] = {
+        cp_quarter_y_e[lane*2+:2], cp_index_y_e[lane*IDX_W+:IDX_W]
+      };
+    end
+  endgenerate
+
   // hold one block and correct slips
   zm_cpr_hold #(
       .P(P),
+      .NPHASES(NPHASES),
       .SIDE_W(ZM_TAG_W)
   ) u_hold (
       .clk(clk),
@@ -464,8 +471,8 @@ module zm_cpr #(
       .ho_yq(cp_yq_e),
       .ho_quarter_x(cp_quarter_x_e),
       .ho_quarter_y(cp_quarter_y_e),
-      .ho_cand_x(cp_cand_x_e),
-      .ho_cand_y(cp_cand_y_e),
+      .ho_phase_x(cp_phase_x_e),
+      .ho_phase_y(cp_phase_y_e),
       .ho_ref_x(cp_ref_x),
       .ho_ref_y(cp_ref_y),
       .ho_ref_last(cp_tag_e[ZM_TAG_TRN]),

@@ -2,6 +2,7 @@
 
 module zm_cpr_hold #(
     parameter P = 8,
+    parameter NPHASES = 32,
     parameter SIDE_W = 1
 ) (
     input  wire              clk,
@@ -14,8 +15,8 @@ module zm_cpr_hold #(
     input  wire [  P*12-1:0] ho_yq,
     input  wire [   P*2-1:0] ho_quarter_x,
     input  wire [   P*2-1:0] ho_quarter_y,
-    input  wire [     P-1:0] ho_cand_x,
-    input  wire [     P-1:0] ho_cand_y,
+    input  wire [P*($clog2(NPHASES)+2)-1:0] ho_phase_x,
+    input  wire [P*($clog2(NPHASES)+2)-1:0] ho_phase_y,
     input  wire              ho_ref_x,
     input  wire              ho_ref_y,
     input  wire              ho_ref_last,
@@ -48,6 +49,8 @@ module zm_cpr_hold #(
 
   localparam SLOTS = ZM_BLK_LEN / P;
   localparam SYM_W = 4 * ZM_SYM_BUS;
+  localparam TOTAL = (SLOTS + 1) * P;
+  localparam V_W = $clog2(NPHASES) + 2;
 
   reg [SLOTS-1:0] ho_slot_beat_q;
   reg [SYM_W-1:0] ho_slot_sym_q[0:SLOTS-1];
@@ -56,10 +59,17 @@ module zm_cpr_hold #(
   reg [P-1:0] ho_slot_open_q[0:1][0:SLOTS-1];
   reg [P*2-1:0] ho_slot_t[0:1][0:SLOTS-1];
   reg [P-1:0] ho_slot_open[0:1][0:SLOTS-1];
+  reg [P*V_W-1:0] ho_slot_v_q[0:1][0:SLOTS-1];
+  reg [V_W-1:0] ho_anchor_q[0:1];
   reg [P*2-1:0] ho_in_t[0:1];
   reg [P-1:0] ho_in_open[0:1];
+  reg [TOTAL-1:0] ho_near[0:1];
+  reg [TOTAL-1:0] ho_later[0:1];
+  reg ho_seen;
   wire [P*2-1:0] ho_quarter[0:1];
-  wire [P-1:0] ho_cand[0:1];
+  wire [P*V_W-1:0] ho_phase[0:1];
+  wire [V_W-1:0] ho_r1[0:1];
+  wire signed [V_W-1:0] ho_span[0:1];
   wire [1:0] ho_off[0:1];
   wire [1:0] ho_quad[0:1];
   wire [1:0] ho_qref[0:1];
@@ -72,11 +82,12 @@ module zm_cpr_hold #(
   integer pol;
   integer slot;
   integer lane;
+  integer position;
 
   assign ho_quarter[0] = ho_quarter_x;
   assign ho_quarter[1] = ho_quarter_y;
-  assign ho_cand[0] = ho_cand_x;
-  assign ho_cand[1] = ho_cand_y;
+  assign ho_phase[0] = ho_phase_x;
+  assign ho_phase[1] = ho_phase_y;
   assign ho_off[0] = ho_off_x;
   assign ho_off[1] = ho_off_y;
   assign ho_quad[0] = ho_quad_x;
@@ -112,6 +123,10 @@ module zm_cpr_hold #(
         assign ho_t_in[glane*2+:2] = ho_quarter[gpol][glane*2+:2] + ho_off[gpol] + ho_quad[gpol];
       end
 
+      // unwrapped phase of the reference lane and its distance from the anchor
+      assign ho_r1[gpol] = ho_ref_last ? ho_phase[gpol][(P-1)*V_W+:V_W] : ho_phase[gpol][V_W-1:0];
+      assign ho_span[gpol] = ho_r1[gpol] - ho_anchor_q[gpol];
+
       // quadrant error of the reference lane
       assign ho_ref_t = ho_ref_last ? ho_t_in[(P-1)*2+:2] : ho_t_in[1:0];
       assign ho_sign_i = ho_ref_last ? ho_ref_i[gpol][P*12-1] : ho_ref_i[gpol][11];
@@ -136,38 +151,38 @@ module zm_cpr_hold #(
   assign ho_entry_t_x = g_err[0].ho_t_in;
   assign ho_entry_t_y = g_err[1].ho_t_in;
 
+  // place each symbol against the midpoint of the two references
+  always @(*) begin
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      ho_near[pol] = {TOTAL{1'b0}};
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        for (lane = 0; lane < P; lane = lane + 1) begin
+          ho_near[pol][(SLOTS-1-slot)*P+lane] = ho_slot_open_q[pol][slot][lane] &&
+              is_near(ho_slot_v_q[pol][slot][lane*V_W+:V_W], ho_anchor_q[pol], ho_span[pol]);
+        end
+      end
+      for (lane = 0; lane < P; lane = lane + 1) begin
+        ho_near[pol][SLOTS*P+lane] = ho_ref_last &&
+            is_near(ho_phase[pol][lane*V_W+:V_W], ho_anchor_q[pol], ho_span[pol]);
+      end
+
+      // find the symbols with a near symbol after them
+      ho_seen = 1'b0;
+      for (position = TOTAL - 1; position >= 0; position = position - 1) begin
+        ho_later[pol][position] = ho_seen;
+        ho_seen = ho_seen | ho_near[pol][position];
+      end
+    end
+  end
+
   // correct and close the open symbols
   always @(*) begin
     for (pol = 0; pol < 2; pol = pol + 1) begin
       for (lane = 0; lane < P; lane = lane + 1) begin
-        ho_in_open[pol][lane]   = ~|(ho_cand[pol] >> (lane + 1));
+        ho_in_open[pol][lane]   = 1'b1;
         ho_in_t[pol][lane*2+:2] = ho_quarter[pol][lane*2+:2] + ho_off[pol] + ho_quad[pol];
-      end
-      if (ho_ref[pol] && !ho_ref_last) begin
-        ho_in_open[pol][0] = 1'b1;
-      end
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        ho_slot_open[pol][slot] = ho_slot_open_q[pol][slot];
-        if (ho_ref[pol] && !ho_ref_last) begin
-          ho_slot_open[pol][slot] = ho_slot_open[pol][slot] & {P{~ho_cand[pol][0]}};
-        end else begin
-          ho_slot_open[pol][slot] = ho_slot_open[pol][slot] & {P{~|ho_cand[pol]}};
-        end
-        for (lane = 0; lane < P; lane = lane + 1) begin
-          ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t_q[pol][slot][lane*2+:2] + ho_quad[pol];
-          if (ho_ref[pol] && ho_corr[pol] && ho_slot_open[pol][slot][lane]) begin
-            ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t[pol][slot][lane*2+:2] + ho_err[pol];
-          end
-        end
-        if (ho_ref[pol]) begin
-          ho_slot_open[pol][slot] = {P{1'b0}};
-        end
-      end
-      if (ho_ref[pol] && ho_corr[pol]) begin
-        for (lane = 0; lane < P; lane = lane + 1) begin
-          if (!ho_ref_last || ho_in_open[pol][lane]) begin
-            ho_in_t[pol][lane*2+:2] = ho_in_t[pol][lane*2+:2] + ho_err[pol];
-          end
+        if (ho_ref[pol] && ho_corr[pol] && !(ho_ref_last && ho_later[pol][SLOTS*P+lane])) begin
+          ho_in_t[pol][lane*2+:2] = ho_in_t[pol][lane*2+:2] + ho_err[pol];
         end
       end
       if (ho_ref[pol]) begin
@@ -175,6 +190,32 @@ module zm_cpr_hold #(
           ho_in_open[pol] = {P{1'b0}};
         end else begin
           ho_in_open[pol][0] = 1'b0;
+        end
+      end
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        for (lane = 0; lane < P; lane = lane + 1) begin
+          ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t_q[pol][slot][lane*2+:2] + ho_quad[pol];
+          if (ho_ref[pol] && ho_corr[pol] && ho_slot_open_q[pol][slot][lane] &&
+              !ho_later[pol][(SLOTS-1-slot)*P+lane]) begin
+            ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t[pol][slot][lane*2+:2] + ho_err[pol];
+          end
+        end
+        ho_slot_open[pol][slot] = ho_ref[pol] ? {P{1'b0}} : ho_slot_open_q[pol][slot];
+      end
+    end
+  end
+
+  // move the anchor to every used reference
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ho_anchor_q[0] <= {V_W{1'b0}};
+      ho_anchor_q[1] <= {V_W{1'b0}};
+    end else begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
+        if (ho_clear) begin
+          ho_anchor_q[pol] <= {V_W{1'b0}};
+        end else if (ho_ref[pol]) begin
+          ho_anchor_q[pol] <= ho_r1[pol];
         end
       end
     end
@@ -220,9 +261,13 @@ module zm_cpr_hold #(
     if (ho_valid) begin
       ho_slot_sym_q[0]  <= {ho_yq, ho_yi, ho_xq, ho_xi};
       ho_slot_side_q[0] <= ho_side;
+      ho_slot_v_q[0][0] <= ho_phase_x;
+      ho_slot_v_q[1][0] <= ho_phase_y;
       for (slot = 1; slot < SLOTS; slot = slot + 1) begin
         ho_slot_sym_q[slot]  <= ho_slot_sym_q[slot-1];
         ho_slot_side_q[slot] <= ho_slot_side_q[slot-1];
+        ho_slot_v_q[0][slot] <= ho_slot_v_q[0][slot-1];
+        ho_slot_v_q[1][slot] <= ho_slot_v_q[1][slot-1];
       end
       {ho_out_yq, ho_out_yi, ho_out_xq, ho_out_xi} <= ho_slot_sym_q[SLOTS-1];
       ho_out_side <= ho_slot_side_q[SLOTS-1];
@@ -230,5 +275,19 @@ module zm_cpr_hold #(
       ho_out_t_y <= ho_slot_t[1][SLOTS-1];
     end
   end
+
+  // true when the symbol lies on the anchor side of the midpoint
+  function automatic is_near;
+    input [V_W-1:0] phase;
+    input [V_W-1:0] anchor;
+    input signed [V_W-1:0] span;
+    reg signed [V_W-1:0] offset;
+    reg signed [V_W+1:0] side;
+    begin
+      offset  = phase - anchor;
+      side    = $signed({offset[V_W-1], offset, 1'b0}) - $signed({{2{span[V_W-1]}}, span});
+      is_near = ((span > 0) && (side < 0)) || ((span < 0) && (side > 0));
+    end
+  endfunction
 
 endmodule

@@ -10,7 +10,6 @@ module zm_cpr_unwrap #(
     input  wire                         uw_valid,
     input  wire [P*$clog2(NPHASES)-1:0] uw_index,
     output wire [              P*2-1:0] uw_quarter,
-    output wire [                P-1:0] uw_candidate,
     output wire [P*$clog2(NPHASES)-1:0] uw_out_index
 );
 
@@ -20,29 +19,22 @@ module zm_cpr_unwrap #(
   localparam STEP_W = IDX_W + 2;
   localparam PREFIX_LAT = (ZM_LANE_W + 1) / 2;
   localparam integer HALF_GRID_I = NPHASES / 2;
-  localparam integer SLIP_STEP_I = NPHASES / 4;
   localparam signed [STEP_W-1:0] HALF_GRID = HALF_GRID_I[STEP_W-1:0];
   localparam signed [STEP_W-1:0] FULL_GRID = NPHASES[STEP_W-1:0];
-  localparam signed [STEP_W-1:0] SLIP_STEP = SLIP_STEP_I[STEP_W-1:0];
 
   reg [IDX_W-1:0] uw_last_q;
   reg uw_valid_s1;
   reg [P*2-1:0] uw_jump_s1;
-  reg [P-1:0] uw_cand_s1;
   reg [P*IDX_W-1:0] uw_index_s1;
   wire [P*2-1:0] uw_jump_prefix;
   reg [PREFIX_LAT-1:0] uw_pre_valid_q;
-  reg [P-1:0] uw_pre_cand_q[0:PREFIX_LAT-1];
   reg [P*IDX_W-1:0] uw_pre_index_q[0:PREFIX_LAT-1];
   reg [1:0] uw_carry_q;
   reg [P*2-1:0] uw_quarter_s3;
-  reg [P-1:0] uw_cand_s3;
   reg [P*IDX_W-1:0] uw_index_s3;
   reg [P*2-1:0] uw_jump;
-  reg [P-1:0] uw_cand;
   reg [IDX_W-1:0] uw_prev;
   reg signed [STEP_W-1:0] uw_diff;
-  reg signed [STEP_W-1:0] uw_step;
   integer lane;
   integer stage;
 
@@ -53,15 +45,11 @@ module zm_cpr_unwrap #(
       uw_diff = $signed({2'b00, uw_index[lane*IDX_W+:IDX_W]}) - $signed({2'b00, uw_prev});
       if (uw_diff > HALF_GRID) begin
         uw_jump[lane*2+:2] = 2'd3;
-        uw_step = uw_diff - FULL_GRID;
       end else if (uw_diff < -HALF_GRID) begin
         uw_jump[lane*2+:2] = 2'd1;
-        uw_step = uw_diff + FULL_GRID;
       end else begin
         uw_jump[lane*2+:2] = 2'd0;
-        uw_step = uw_diff;
       end
-      uw_cand[lane] = (uw_step >= SLIP_STEP) || (uw_step <= -SLIP_STEP);
     end
   end
 
@@ -82,7 +70,6 @@ module zm_cpr_unwrap #(
 
   always @(posedge clk) begin
     uw_jump_s1  <= uw_jump;
-    uw_cand_s1  <= uw_cand;
     uw_index_s1 <= uw_index;
   end
 
@@ -108,10 +95,8 @@ module zm_cpr_unwrap #(
   end
 
   always @(posedge clk) begin
-    uw_pre_cand_q[0]  <= uw_cand_s1;
     uw_pre_index_q[0] <= uw_index_s1;
     for (stage = 1; stage < PREFIX_LAT; stage = stage + 1) begin
-      uw_pre_cand_q[stage]  <= uw_pre_cand_q[stage-1];
       uw_pre_index_q[stage] <= uw_pre_index_q[stage-1];
     end
   end
@@ -133,12 +118,10 @@ module zm_cpr_unwrap #(
     for (stage = 0; stage < P; stage = stage + 1) begin
       uw_quarter_s3[stage*2+:2] <= uw_carry_q + uw_jump_prefix[stage*2+:2];
     end
-    uw_cand_s3  <= uw_pre_cand_q[PREFIX_LAT-1];
     uw_index_s3 <= uw_pre_index_q[PREFIX_LAT-1];
   end
 
   assign uw_quarter   = uw_quarter_s3;
-  assign uw_candidate = uw_cand_s3;
   assign uw_out_index = uw_index_s3;
 
 endmodule

@@ -134,7 +134,7 @@ def float_bps(rx_i, rx_q, fmts, counts, nphases, half):
     """Float blind phase search with the unit's window, subset and unwrap rules.
 
     Returns the estimated phase in radians per symbol (before quadrant
-    resolution) and the slip candidates.
+    resolution).
     """
     r = np.asarray(rx_i, dtype=float) + 1j * np.asarray(rx_q, dtype=float)
     theta = np.arange(nphases) * (np.pi / 2) / nphases

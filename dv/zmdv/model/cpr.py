@@ -109,6 +109,7 @@ class CprModel(UnitModel):
         self.off = np.zeros(2, dtype=np.int64)
         self.symbol = 0
         self.open_start = np.zeros(2, dtype=np.int64)
+        self.anchor = np.zeros(2, dtype=np.int64)
         self.clear_lock()
 
     def clear_lock(self):
@@ -120,6 +121,7 @@ class CprModel(UnitModel):
     def clear_hold(self):
         """seq_clear at the hold entry: offsets, open symbols and lock state."""
         self.off[:] = 0
+        self.anchor[:] = 0
         self.open_start[:] = self.symbol
         self.clear_lock()
 
@@ -160,22 +162,21 @@ class CprModel(UnitModel):
         return {"a": a, "zr": zr, "zi": zi, "tag": entry["tag"], "side": entry["side"], "index": m}
 
     def unwrap_index(self, est):
-        """First unwrap stage: jumps and slip candidates against the last estimate."""
+        """First unwrap stage: jumps against the last estimate."""
         a = est["a"]
         prev = np.concatenate([self.carry_a[:, None], a[:, :-1]], axis=1)
         diff = a - prev
         half_n = self.nphases // 2
         jump = np.where(diff > half_n, -1, np.where(diff < -half_n, 1, 0))
-        step = diff + jump * self.nphases
         self.carry_a = a[:, -1].copy()
         est["jump"] = jump
-        est["candidate"] = np.abs(step) >= self.nphases // 4
 
     def unwrap_quarter(self, est):
         """Second unwrap stage: quarter counts with the carry from the previous beat."""
         u = (self.carry_u[:, None] + np.cumsum(est["jump"], axis=1)) % 4
         self.carry_u = u[:, -1].copy()
         est["u"] = u
+        est["v"] = (est["a"] + self.nphases * u) % (4 * self.nphases)
 
     def enter_hold(self, beat, rec, ctrl):
         state_ok = rec["seq_state"] in REF_STATES
@@ -208,8 +209,6 @@ class CprModel(UnitModel):
             index = self.symbol + lane
             for pol in range(2):
                 beat["t"][pol, lane] = beat["u"][pol, lane] + self.off[pol]
-                if beat["candidate"][pol, lane]:
-                    self.open_start[pol] = index
             if lane != ref_lane:
                 continue
             for pol in range(2):
@@ -223,14 +222,14 @@ class CprModel(UnitModel):
                 zr = abs(int(beat["zr"][pol, lane]))
                 zi = abs(int(beat["zi"][pol, lane]))
                 used[pol] = state_ok and 4 * min(zr, zi) >= max(zr, zi)
-            self.reference(errors, used, index, ctrl, applied)
+            self.reference(errors, used, index, beat["v"][:, lane], ctrl, applied)
         self.symbol += p
         if len(self.hold) > self.hold_len + 1:
             raise RuntimeError("cpr model: hold overflow")
         if len(self.hold) == self.hold_len + 1:
             self.leave(self.hold.popleft())
 
-    def reference(self, errors, used, index, ctrl, applied):
+    def reference(self, errors, used, index, phase, ctrl, applied):
         if applied:
             pass
         elif self.lock:
@@ -238,7 +237,7 @@ class CprModel(UnitModel):
                 if used[pol] and errors[pol] in (1, 3):
                     self.slips = min(self.slips + 1, 255)
                     if not fxp.field(ctrl, 16, 1):
-                        self.correct(pol, int(errors[pol]), index)
+                        self.correct(pol, int(errors[pol]), index, int(phase[pol]))
                         self.off[pol] = (self.off[pol] + errors[pol]) % 4
             if (used & (errors == 2)).any():
                 self.emit("uncorrectable", {})
@@ -250,11 +249,27 @@ class CprModel(UnitModel):
             if self.agree >= fxp.field(ctrl, 8, 4):
                 self.set_lock(1)
         self.open_start[used] = index + 1
+        self.anchor[used] = phase[used]
 
-    def correct(self, pol, error, index):
+    def wrap(self, value):
+        """Phase difference modulo a full turn, from -2 NPHASES to 2 NPHASES - 1."""
+        turn = 4 * self.nphases
+        return (np.asarray(value) + turn // 2) % turn - turn // 2
+
+    def correct(self, pol, error, index, phase):
+        """Correct the open symbols after the last one on the anchor side of the midpoint."""
+        span = int(self.wrap(phase - self.anchor[pol]))
+        start = self.open_start[pol]
         for held in self.hold:
             lanes = held["start"] + np.arange(self.p)
-            hit = (lanes >= self.open_start[pol]) & (lanes <= index)
+            side = 2 * self.wrap(held["v"][pol] - self.anchor[pol]) - span
+            near = ((span > 0) & (side < 0)) | ((span < 0) & (side > 0))
+            near &= (lanes >= self.open_start[pol]) & (lanes <= index)
+            if near.any():
+                start = max(start, int(lanes[near].max()) + 1)
+        for held in self.hold:
+            lanes = held["start"] + np.arange(self.p)
+            hit = (lanes >= start) & (lanes <= index)
             held["t"][pol] += np.where(hit, error, 0)
 
     def leave(self, beat):
