@@ -355,14 +355,17 @@ check is dropped without a result. It closes on the beat with index
 largest count, the lower k on a tie. The check passes when both best
 counts are at least AGREE.
 
-While ``sy_found`` is high, a closed check pulses ``sy_frame_ok`` or
-``sy_frame_miss``. Every passing check also gives ``sy_quad_x`` and
+A closed check pulses ``sy_frame_ok`` or ``sy_frame_miss`` when
+``sy_found`` is high in the clock in which its last training beat is at the
+cpr output. The result follows with the latency given below, whatever
+``sy_found`` and ``sy_rebase`` do in between, so a check that closes just
+before the frame is found gives no pulse. Every passing check also gives ``sy_quad_x`` and
 ``sy_quad_y`` (the best k of each polarization) with ``sy_quad_valid``.
 zm_cpr takes them only in its reference states and while unlocked, so a
 check that passes while the sequencer is still in FOE does not use up the
-report, and the next training gives it again. k is the number of quarter turns by which the training
-at the cpr output lies counterclockwise of its reference. Checks while
-``sy_found`` is low give no pulse.
+report, and the next training gives it again. k is the number of quarter
+turns by which the training at the cpr output lies counterclockwise of its
+reference.
 
 Latency
 -------

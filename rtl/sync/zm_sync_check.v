@@ -70,9 +70,12 @@ module zm_sync_check #(
   reg [SUM_LAT:0] ck_take_pipe;
   reg [SUM_LAT:0] ck_first_pipe;
   reg [SUM_LAT:0] ck_close_pipe;
+  reg [SUM_LAT:0] ck_found_pipe;
 
   reg [COUNT_W-1:0] ck_acc[0:1][0:ROTATIONS-1];
   reg ck_eval;
+  reg ck_eval_found;
+  reg ck_decide_found;
   reg [1:0] ck_best[0:1];
   reg [COUNT_W-1:0] ck_best_count[0:1];
   reg [1:0] ck_pick_low[0:1];
@@ -158,14 +161,17 @@ module zm_sync_check #(
       ck_take_pipe  <= {(SUM_LAT + 1) {1'b0}};
       ck_first_pipe <= {(SUM_LAT + 1) {1'b0}};
       ck_close_pipe <= {(SUM_LAT + 1) {1'b0}};
+      ck_found_pipe <= {(SUM_LAT + 1) {1'b0}};
     end else if (ck_clear) begin
       ck_take_pipe  <= {(SUM_LAT + 1) {1'b0}};
       ck_first_pipe <= {(SUM_LAT + 1) {1'b0}};
       ck_close_pipe <= {(SUM_LAT + 1) {1'b0}};
+      ck_found_pipe <= {(SUM_LAT + 1) {1'b0}};
     end else begin
       ck_take_pipe  <= {ck_take_pipe[SUM_LAT-1:0], ck_take};
       ck_first_pipe <= {ck_first_pipe[SUM_LAT-1:0], ck_take && ck_sof};
       ck_close_pipe <= {ck_close_pipe[SUM_LAT-1:0], ck_take && ck_beat == LAST_TRN_BEAT};
+      ck_found_pipe <= {ck_found_pipe[SUM_LAT-1:0], ck_found};
     end
   end
 
@@ -178,6 +184,7 @@ module zm_sync_check #(
         end
       end
       ck_eval <= 1'b0;
+      ck_eval_found <= 1'b0;
     end else begin
       for (pol = 0; pol < 2; pol = pol + 1) begin
         for (rot = 0; rot < ROTATIONS; rot = rot + 1) begin
@@ -188,6 +195,7 @@ module zm_sync_check #(
         end
       end
       ck_eval <= ck_close_pipe[SUM_LAT] && !ck_clear;
+      ck_eval_found <= ck_found_pipe[SUM_LAT];
     end
   end
 
@@ -204,12 +212,14 @@ module zm_sync_check #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_decide <= 1'b0;
+      ck_decide_found <= 1'b0;
       for (pol = 0; pol < 2; pol = pol + 1) begin
         ck_best[pol] <= 2'd0;
         ck_best_count[pol] <= {COUNT_W{1'b0}};
       end
     end else begin
       ck_decide <= ck_eval && !ck_clear;
+      ck_decide_found <= ck_eval_found;
       if (ck_eval) begin
         for (pol = 0; pol < 2; pol = pol + 1) begin
           ck_best[pol] <= ck_pick[pol];
@@ -239,10 +249,9 @@ module zm_sync_check #(
       ck_ok <= 1'b0;
       ck_miss <= 1'b0;
       ck_quad_valid <= 1'b0;
-      if (ck_rebase) begin
-        ck_quad_pending <= 1'b1;
-        ck_quad_done <= 1'b0;
-      end else if (ck_decide && ck_found) begin
+      // Use the found flag seen with the last training beat, so a check
+      // that closed before the rebase gives no result.
+      if (ck_decide && ck_decide_found) begin
         if (ck_best_count[0] >= {1'b0, ck_agree} && ck_best_count[1] >= {1'b0, ck_agree}) begin
           // Report the quadrants of every passing check. zm_cpr takes them
           // only in its reference states, so a check that passes while the
@@ -251,13 +260,19 @@ module zm_sync_check #(
           ck_quad_valid <= 1'b1;
           ck_quad_x <= ck_best[0];
           ck_quad_y <= ck_best[1];
-          if (ck_quad_pending) begin
-            ck_quad_pending <= 1'b0;
-            ck_quad_done <= 1'b1;
-          end
         end else begin
           ck_miss <= 1'b1;
         end
+      end
+
+      // track the first passing check after each rebase
+      if (ck_rebase) begin
+        ck_quad_pending <= 1'b1;
+        ck_quad_done <= 1'b0;
+      end else if (ck_decide && ck_decide_found && ck_quad_pending &&
+                   ck_best_count[0] >= {1'b0, ck_agree} && ck_best_count[1] >= {1'b0, ck_agree}) begin
+        ck_quad_pending <= 1'b0;
+        ck_quad_done <= 1'b1;
       end
     end
   end

@@ -267,7 +267,7 @@ class SyncModel(UnitModel):
                 self.found = 1
         return index, rebased
 
-    def training_check(self, beat, tag, ctrl):
+    def training_check(self, beat, tag, ctrl, found):
         if tag.sof and tag.trn:
             self.check = {"next": 1, "counts": np.zeros((2, 4), dtype=np.int64)}
         elif self.check is not None and tag.trn and tag.beat == self.check["next"]:
@@ -289,7 +289,7 @@ class SyncModel(UnitModel):
         best = counts.argmax(axis=1)
         agree = fxp.field(ctrl, 24, 7)
         passed = bool((counts.max(axis=1) >= agree).all())
-        if not self.found:
+        if not found:
             return
         self.emit("check", {"ok": int(passed), "miss": int(not passed)})
         if passed:
@@ -299,6 +299,8 @@ class SyncModel(UnitModel):
             self.misses = min(self.misses + 1, (1 << 32) - 1)
 
     def clock(self, rec):
+        # the training check sees the found flag as it stood before this clock
+        found = self.found
         ctrl = rec["cfg_sync_ctrl"]
         seeds = (rec["cfg_sync_seed_x"], rec["cfg_sync_seed_y"])
         seq = rec["seq_state"]
@@ -330,7 +332,7 @@ class SyncModel(UnitModel):
 
         if rec["cp_valid"]:
             beat = self.symbol_beat(rec, "cp", "cp_tag")
-            self.training_check(beat, frame.Tag.decode(beat.side, self.p), ctrl)
+            self.training_check(beat, frame.Tag.decode(beat.side, self.p), ctrl, found)
         self.time += 1
 
     def observe(self, stream, rec):
