@@ -17,11 +17,7 @@ from zmdv.sim import BUILDS, run
 TESTS = [f"AcquireQpsk{seed}" for seed in SEEDS_QPSK_METRO] + [f"Acquire16qam{seed}" for seed in SEEDS_16QAM_METRO]
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {
-    "Acquire16qam1602": "locks on the training after 2.79 superframes (no 16QAM data window reaches the "
-    "0.75 frame threshold, 0.52 at most), but the output SNR is 17.87/17.98 dB against 19.08/19.14 dB for "
-    "the float receiver, so the BER of 1.95e-4 exceeds the white-noise limit of 1.09e-4",
-}
+KNOWN = {}
 
 
 def cases():

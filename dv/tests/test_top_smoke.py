@@ -8,10 +8,11 @@ from zmdv.sim import BUILDS, run
 
 # Known issues, kept in the suite until the chain matches its unit models.
 NO_OUTPUT_MID = pytest.mark.xfail(
-    reason="at P=16 (seed 6416) the chain locks after 2.79 superframes, but the cpr pilots run at 20 to 30 % "
-    "RMS error against the 18.75 % pilot-EVM limit of mon, which raises loss of lock about 250 clocks after "
-    "LOCKED and restarts the frame search, so no whole output superframe is decoded; the sync training check "
-    "also differs from its model at the first check after the rebase",
+    reason="at P=16 (seed 6416) the chain locks after 2.79 superframes, but the mimo output already sits at "
+    "15.9 to 17.5 dB SNR per superframe with an ideal carrier recovery (20 dB channel), and foe and cpr lose "
+    "nothing after it; the cpr pilots run at 11 to 20 % RMS error per 64 pilots, which reaches 19.7 % around "
+    "LOCKED against the 18.75 % limit of mon, and the loss of lock restarts the frame search, so no whole "
+    "output superframe is decoded",
     strict=False,
 )
 NOT_RUN_P64 = pytest.mark.xfail(

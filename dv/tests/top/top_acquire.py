@@ -5,6 +5,7 @@ import pyuvm
 from zmdv import channel, framing
 
 from .bench import METRO, TopTest
+from .trace import boundary_snr
 
 SEEDS_QPSK_METRO = (1101, 1102, 1103)
 SEEDS_16QAM_METRO = (1601, 1602, 1603)
@@ -25,6 +26,13 @@ class AcquireBase(TopTest):
         await bench.acquire(frames=4)
         await bench.run_frames(self.RUN_FRAMES + 0.2)
         _, float_snr = bench.report_snr()
+
+        # print the SNR that each tagged boundary leaves with an ideal carrier recovery
+        offset = bench.counter_offset()
+        for prefix, where in (("sy", "mimo output (sync tags)"), ("fo", "foe output"), ("cp", "cpr output")):
+            snr = boundary_snr(bench, prefix, offset)
+            text = "no whole superframe" if snr is None else f"{snr[0]:.2f} / {snr[1]:.2f} dB"
+            bench.log(f"SNR at the {where} with an ideal carrier recovery: {text}")
         bench.check_decoder(min_frames=self.RUN_FRAMES - 1, max_ber=self.ber_limit(float_snr))
         bench.check_boundaries()
 

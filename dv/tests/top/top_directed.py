@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles
 from zmdv import channel, framing, regs
 
 from .bench import TopTest
+from .trace import pilot_trajectory
 
 SEED_DESKEW_I = 5101
 SEED_DESKEW_Q = 5102
@@ -138,6 +139,11 @@ class FrequencyEdge(Directed):
             foe = await bench.apb.read_ok(REGS["ZM_REG_FOE_FREQ"])
             bench.log(f"state {state}, synthesizer {bench.synth.ppm():+.1f} ppm, FOE_FREQ 0x{foe:08x}, "
                       f"MON_STATUS 0x{mon:08x}, MON_EVM 0x{evm:08x}, CAUSE 0x{cause:08x}")
+
+        # print the pilots at the foe and cpr outputs, then compare every boundary with its model
+        for prefix in ("fo", "cp"):
+            pilot_trajectory(bench, prefix)
+        bench.check_boundaries()
         bench.check_decoder(min_frames=1, max_ber=1e-4)
 
 

@@ -13,6 +13,7 @@ from zmdv.apb import ApbDriver
 from zmdv.synth import SynthModel
 
 from .bench import CLOCK_NS, METRO, TopTest, build_params, timed
+from .trace import boundary_snr, lane_evm, pilot_trajectory
 
 SEED_SMOKE = 6400
 RUN_FRAMES = 2
@@ -41,8 +42,19 @@ class SmokeAcquire(TopTest):
         bench = self.bench
         await bench.acquire(frames=4)
         await bench.run_frames(RUN_FRAMES + 1.2)
+
         # check the unit boundaries first, so a failure names the first unit that differs
         bench.check_boundaries()
+
+        # print the pilots, the lane EVM and the SNR with an ideal carrier recovery at each tagged boundary
+        for prefix in ("fo", "cp"):
+            pilot_trajectory(bench, prefix)
+        lane_evm(bench, "cp")
+        offset = bench.counter_offset()
+        for prefix in ("sy", "fo", "cp"):
+            snr = boundary_snr(bench, prefix, offset)
+            text = "no whole superframe" if snr is None else f"{snr[0]:.2f} / {snr[1]:.2f} dB"
+            bench.log(f"SNR at {prefix}_* with an ideal carrier recovery: {text}")
         bench.check_decoder(min_frames=RUN_FRAMES, max_ber=MAX_BER)
         bench.report_snr()
 
