@@ -84,10 +84,7 @@ First review
      - medium
      - Every training symbol is also a quadrant reference in cpr.
      - ``test_cpr_main[slips_corrected]`` and
-       ``test_top_directed[QuarterTurnSlips]`` (expected failure: at the
-       top level cpr sees no slip candidate at a 50 degree step, so it
-       also turns the symbols between the previous reference and the
-       step; the slip after the step is corrected and counted).
+       ``test_top_directed[QuarterTurnSlips]``.
    * - R7
      - With ``adc_valid`` held low nothing exited.
      - medium

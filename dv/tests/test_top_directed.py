@@ -33,12 +33,6 @@ KNOWN = {
         "1.25 superframes after lock; every boundary matches its model and the foe word is within 1e-6 Rs"
     ),
     "FrequencySignChange": "locks at +0.24 Rs first, which fails as FrequencyEdgeUp does",
-    "QuarterTurnSlips": (
-        "cpr sees no slip candidate at a 50 degree step, because the search turns gradually across its "
-        "window, so it corrects every symbol back to the previous reference: symbols between that "
-        "reference and the step leave rotated (3 before the step at 16,330, 62 and 31 before the steps "
-        "next to the pilots of blocks 2 and 254); lock holds"
-    ),
 }
 
 

@@ -5,44 +5,44 @@ module zm_cpr_hold #(
     parameter NPHASES = 32,
     parameter SIDE_W = 1
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              ho_clear,
-    input  wire              ho_valid,
-    input  wire [  P*12-1:0] ho_xi,
-    input  wire [  P*12-1:0] ho_xq,
-    input  wire [  P*12-1:0] ho_yi,
-    input  wire [  P*12-1:0] ho_yq,
-    input  wire [   P*2-1:0] ho_quarter_x,
-    input  wire [   P*2-1:0] ho_quarter_y,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             ho_clear,
+    input  wire                             ho_valid,
+    input  wire [                 P*12-1:0] ho_xi,
+    input  wire [                 P*12-1:0] ho_xq,
+    input  wire [                 P*12-1:0] ho_yi,
+    input  wire [                 P*12-1:0] ho_yq,
+    input  wire [                  P*2-1:0] ho_quarter_x,
+    input  wire [                  P*2-1:0] ho_quarter_y,
     input  wire [P*($clog2(NPHASES)+2)-1:0] ho_phase_x,
     input  wire [P*($clog2(NPHASES)+2)-1:0] ho_phase_y,
-    input  wire              ho_ref_x,
-    input  wire              ho_ref_y,
-    input  wire              ho_ref_last,
-    input  wire [       1:0] ho_qref_x,
-    input  wire [       1:0] ho_qref_y,
-    input  wire [       1:0] ho_off_x,
-    input  wire [       1:0] ho_off_y,
-    input  wire [       1:0] ho_quad_x,
-    input  wire [       1:0] ho_quad_y,
-    input  wire              ho_corr_x,
-    input  wire              ho_corr_y,
-    input  wire [SIDE_W-1:0] ho_side,
-    output wire [       1:0] ho_err_x,
-    output wire [       1:0] ho_err_y,
-    output wire              ho_usable_x,
-    output wire              ho_usable_y,
-    output wire [   P*2-1:0] ho_entry_t_x,
-    output wire [   P*2-1:0] ho_entry_t_y,
-    output reg               ho_out_valid,
-    output reg  [  P*12-1:0] ho_out_xi,
-    output reg  [  P*12-1:0] ho_out_xq,
-    output reg  [  P*12-1:0] ho_out_yi,
-    output reg  [  P*12-1:0] ho_out_yq,
-    output reg  [   P*2-1:0] ho_out_t_x,
-    output reg  [   P*2-1:0] ho_out_t_y,
-    output reg  [SIDE_W-1:0] ho_out_side
+    input  wire                             ho_ref_x,
+    input  wire                             ho_ref_y,
+    input  wire                             ho_ref_last,
+    input  wire [                      1:0] ho_qref_x,
+    input  wire [                      1:0] ho_qref_y,
+    input  wire [                      1:0] ho_off_x,
+    input  wire [                      1:0] ho_off_y,
+    input  wire [                      1:0] ho_quad_x,
+    input  wire [                      1:0] ho_quad_y,
+    input  wire                             ho_corr_x,
+    input  wire                             ho_corr_y,
+    input  wire [               SIDE_W-1:0] ho_side,
+    output wire [                      1:0] ho_err_x,
+    output wire [                      1:0] ho_err_y,
+    output wire                             ho_usable_x,
+    output wire                             ho_usable_y,
+    output wire [                  P*2-1:0] ho_entry_t_x,
+    output wire [                  P*2-1:0] ho_entry_t_y,
+    output reg                              ho_out_valid,
+    output reg  [                 P*12-1:0] ho_out_xi,
+    output reg  [                 P*12-1:0] ho_out_xq,
+    output reg  [                 P*12-1:0] ho_out_yi,
+    output reg  [                 P*12-1:0] ho_out_yq,
+    output reg  [                  P*2-1:0] ho_out_t_x,
+    output reg  [                  P*2-1:0] ho_out_t_y,
+    output reg  [               SIDE_W-1:0] ho_out_side
 );
 
   `include "zm_params.vh"
@@ -64,7 +64,7 @@ module zm_cpr_hold #(
   reg [P*2-1:0] ho_in_t[0:1];
   reg [P-1:0] ho_in_open[0:1];
   reg [TOTAL-1:0] ho_near[0:1];
-  reg [TOTAL-1:0] ho_later[0:1];
+  reg [TOTAL-1:0] ho_keep[0:1];
   reg ho_seen;
   wire [P*2-1:0] ho_quarter[0:1];
   wire [P*V_W-1:0] ho_phase[0:1];
@@ -166,11 +166,11 @@ module zm_cpr_hold #(
             is_near(ho_phase[pol][lane*V_W+:V_W], ho_anchor_q[pol], ho_span[pol]);
       end
 
-      // find the symbols with a near symbol after them
+      // keep every symbol up to the last near one
       ho_seen = 1'b0;
       for (position = TOTAL - 1; position >= 0; position = position - 1) begin
-        ho_later[pol][position] = ho_seen;
         ho_seen = ho_seen | ho_near[pol][position];
+        ho_keep[pol][position] = ho_seen;
       end
     end
   end
@@ -181,7 +181,7 @@ module zm_cpr_hold #(
       for (lane = 0; lane < P; lane = lane + 1) begin
         ho_in_open[pol][lane]   = 1'b1;
         ho_in_t[pol][lane*2+:2] = ho_quarter[pol][lane*2+:2] + ho_off[pol] + ho_quad[pol];
-        if (ho_ref[pol] && ho_corr[pol] && !(ho_ref_last && ho_later[pol][SLOTS*P+lane])) begin
+        if (ho_ref[pol] && ho_corr[pol] && !(ho_ref_last && ho_keep[pol][SLOTS*P+lane])) begin
           ho_in_t[pol][lane*2+:2] = ho_in_t[pol][lane*2+:2] + ho_err[pol];
         end
       end
@@ -196,7 +196,7 @@ module zm_cpr_hold #(
         for (lane = 0; lane < P; lane = lane + 1) begin
           ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t_q[pol][slot][lane*2+:2] + ho_quad[pol];
           if (ho_ref[pol] && ho_corr[pol] && ho_slot_open_q[pol][slot][lane] &&
-              !ho_later[pol][(SLOTS-1-slot)*P+lane]) begin
+              !ho_keep[pol][(SLOTS-1-slot)*P+lane]) begin
             ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t[pol][slot][lane*2+:2] + ho_err[pol];
           end
         end
