@@ -13,6 +13,7 @@ TESTS = [
     "commit_count_and_format",
     "reset_in_traffic",
     "bitexact_model",
+    "slips_model",
     "states_and_clear_model",
 ]
 

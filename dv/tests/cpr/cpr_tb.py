@@ -421,6 +421,41 @@ async def bitexact_model(dut):
 
 
 @cocotb.test()
+async def slips_model(dut):
+    """Quarter-turn slips at 18 dB, where the estimate turns gradually across the window, against the model."""
+    from zmdv.model.base import compare_event
+    from zmdv.model.cpr import CprModel
+
+    params = params_from_env()
+    p, nphases = params["P"], params["NPHASES"]
+    look, hold, _ = geometry(p, nphases)
+    start = 16384 - 1024
+    steps = {}
+    for m in range(12):
+        symbol = 16384 + 64 + 64 * (6 + 3 * m) + (0, -1, 1, 32)[m % 4]
+        steps[symbol - start] = 50.0 if m % 2 == 0 else -50.0
+    stream = Stream(p=p, beats=(16384 + 64 * 48 - start) // p + look + hold, start=start, snr_db=18.0,
+                    offset_deg=10.0, linewidth=0.0, steps=steps, seed=23, fmt=frame.FMT_QPSK)
+    bench = CprBench(dut, stream, gap=0.2, seed=9)
+    bench.model = CprModel(p, nphases=nphases)
+    await bench.start()
+    await bench.run()
+    expected = bench.model.expect["stream"]
+    assert len(expected) >= len(bench.out), f"model gave {len(expected)} beats, unit {len(bench.out)}"
+    compared = 0
+    for k, row in enumerate(bench.out):
+        if expected[k].get("_skip"):
+            continue
+        diff = compare_event(expected[k], bench.model.observe("stream", row[5]))
+        assert diff is None, f"output beat {k} differs from the model: {diff}"
+        compared += 1
+    slips = (int(dut.cp_status.value) >> 8) & 0xFF
+    dut._log.info(f"{compared} beats equal to the model, {slips} slips corrected for {len(steps)} steps")
+    assert slips == bench.model.slips, f"{slips} slips counted, model {bench.model.slips}"
+    assert slips >= len(steps) // 2, f"only {slips} slips for {len(steps)} steps"
+
+
+@cocotb.test()
 async def states_and_clear_model(dut):
     """Leaving the reference states, a clear and a second lock, against the model."""
     from zmdv.model.base import compare_event
