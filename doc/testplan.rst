@@ -328,13 +328,11 @@ Test                           Result
 ``AcquireQpsk1103``            pass, 18.41/18.17 dB against 19.41/19.35 dB
 ``Acquire16qam1601``, ``1603`` pass, bit errors within the white-noise bound, 18.42/18.57 dB
                                and 18.54/18.48 dB against 19.12/19.20 dB and 19.18/19.04 dB
-``Acquire16qam1602``           expected failure: lock after 2.79 superframes on the training
-                               (best data window 0.52 against the 0.75 threshold), but
-                               17.87/17.98 dB against 19.08/19.14 dB, so the bit errors exceed
-                               the white-noise bound
+``Acquire16qam1602``           pass, lock after 2.79 superframes, 18.34/18.47 dB against
+                               19.08/19.14 dB, bit errors within the white-noise bound
 blind tests                    every case passes; ``SopAfterDgd`` and ``SopBeforeDgd`` lock
-                               after 3.05 superframes and reach 17.38/17.42 dB and
-                               17.51/17.57 dB at 18 dB with 1 Mrad/s rotation
+                               after 3.05 superframes and reach 17.40/17.56 dB and
+                               17.54/17.59 dB at 18 dB with 1 Mrad/s rotation
 reconfiguration tests          every directed case passes (``RandomCommits`` and
                                ``TrackerStepUnder16qam`` below)
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)
@@ -344,13 +342,14 @@ monitor tests                  every case passes; ``TrainingBer`` locks after 3.
 directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInUp``,
                                ``PullInDown``, ``SwappedPolarization``, ``LosAllZero``,
                                ``LosValidLow``, ``SaturatedInput``, ``FrequencyEdgeDown`` and
-                               ``InterpolatorSlipOnBlockBoundary`` pass (the LOS cases restart
+                               ``InterpolatorSlipOnBlockBoundary`` and ``QuarterTurnSlips`` pass (the LOS cases restart
                                first with LOS 11 clocks after the first all-zero or saturated
                                beat and with WATCHDOG after 4,099 clocks without a beat, and
                                relock 3.30, 2.79 and 3.30 superframes after the input returns);
-                               ``FrequencyEdgeUp``, ``FrequencySignChange`` and
-                               ``QuarterTurnSlips`` are expected failures, each with its cause
-``RandomCommits``              expected failure (``make targets``). Both commits made were done
+                               ``FrequencyEdgeUp`` and ``FrequencySignChange`` are expected
+                               failures, each with its cause
+``RandomCommits``              expected failure (``make targets``), not run since the tracker
+                               and rotation became special unitary. Before that, both commits made were done
                                on their target with every token on beat 0, and every unit,
                                zm_adapt included, matches its model over all 17,700 clocks,
                                through the loss of lock and the search that follows. Lock is
@@ -363,10 +362,9 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                through all 50 commits with 2 symbol errors in 19 16QAM
                                superframes at 20.7 dB output SNR, about what white noise gives
 ``TrackerStepUnder16qam``      expected failure. A commit of ``MU_TRK`` from 8 to 6 alone in
-                               16QAM at 22 dB widens the spread of the output gains from
-                               1.9/2.5 % to 7.2/7.5 %, and the sequencer leaves LOCKED on a
-                               pilot-EVM loss of lock (``CAUSE`` 0x00010085) within half a
-                               superframe of the commit
+                               16QAM at 22 dB keeps lock, and the spread of the tracker and
+                               rotation gains goes from 0.2 % to 0.5 %, but one symbol error
+                               falls in five output superframes
 ``FrameLossRecovered``         expected failure with the reset settings. Cause FRAME with
                                ``FRAME_LOSS`` and ``irq`` two clocks after the restart at FRAME,
                                relock 3.01 superframes after the restart (the search waits out
@@ -381,19 +379,21 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                CMA, relock 1.99 superframes after it, LLR stream on
                                ``llr_sof`` at symbol 0, zero bit errors
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
-``SmokeAcquire`` at P=16       expected failure, lock after 2.79 superframes (0.25 in FOE),
-                               then pilot-EVM loss of lock about 250 clocks after LOCKED, so
-                               no whole output superframe
+``SmokeAcquire`` at P=16       expected failure, lock after 2.79 superframes and every
+                               boundary bit-exact, but the mimo output carries only 15.9 to
+                               17.5 dB with an ideal carrier recovery, and the pilot-EVM loss
+                               of lock restarts the frame search
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
                                build takes 51 minutes and 4.4 GB, and the last run (before
                                the foe frequency aid) stayed in FOE for four superframes
-``AccuracyTarget``             expected failure: lock after 4.06 superframes, then the tracker
-                               diverges and the output falls to 1.6/-4.1 dB against
-                               17.0/17.1 dB
-acquisition target             expected failure (``make targets``): 18 of 20 seeds lock within
+``AccuracyTarget``             expected failure: FOE starts at 3.88 superframes after a Y row
+                               shift in FRAME, and no lock within four superframes (float
+                               receiver 17.08/17.09 dB)
+acquisition target             expected failure (``make targets``), measured before the tracker
+                               and rotation became special unitary: 18 of 20 seeds lock within
                                four superframes, 8200 and 8215 stay in CPR
-cycle-slip target              expected failure (``make targets``): no seed reaches LOCKED
-                               within four superframes at 16 dB
+cycle-slip target              expected failure (``make targets``), measured before the same
+                               change: no seed reaches LOCKED within four superframes at 16 dB
 simulation speed               expected failure, ``make speed`` on a quiet machine: 1,052
                                beats per process second for the whole bench, 1,134 without
                                the boundary probes and 2,109 for the simulator alone. The
