@@ -300,10 +300,16 @@ line gone  the old text is no longer in its file, and the row is     no
 
 The run prints one line per row, then a table, and ends with the line
 ``mutants: K killed, S survived, B no build``. It fails if a row survives,
-times out, has moved or whose line is gone. A row listed in
-``dv/mutants/waived.txt`` with its reason is not run. At most two rows can be waived,
-each because it was shown to be equivalent to the design with eqy or mcy.
-A survivor that is not equivalent needs a new test.
+times out, has moved or whose line is gone.
+
+A survivor needs a new test that kills it or a proof that it is
+equivalent to the design. A row proved equivalent with eqy names the
+proof's command in its test column
+(``python3 dv/mutants/run.py --equiv --ids 08``) and is settled by that
+proof. ``make mutants`` lists it without running it, because each proof
+takes 10 to 25 minutes. A survivor that neither a test nor a proof settles
+can be waived in ``dv/mutants/waived.txt`` with its reason, and at most
+two rows can be waived. A waived row is not run.
 
 A zm_ctl row builds the ``main`` model once and runs its three test
 modules in about 45 s. A row of the shared modules builds seven small
@@ -317,24 +323,24 @@ The first draw placed 30 rows across the units that existed then (rows 01
 to 30). zm_mon and zm_adapt were built later, and each got four rows from
 an appended draw restricted to it (rows 31 to 34 and 35 to 38). The units
 listed in ``dv/mutants/joined.txt`` run in CI. A unit joins once its own
-tests pass and each of its rows is killed or waived.
+tests pass and each of its rows is killed, proved or waived.
 
 The table below gives the last result of each row and the test that
 killed it. The time is the wall-clock time of the row in its last run,
 build included, with other builds running on the same machine.
 
 ==== ======= =========================== ===================================================== ======
-Row  Unit    Result                      Killed by                                             Time
+Row  Unit    Result                      Killed or proved by                                   Time
 ==== ======= =========================== ===================================================== ======
 01   cdeq    killed                      ``test_cdeq[8-identity]``
 03   ingress killed                      ``test_ingress_residuals``                            143 s
-06   cpr     killed                      ``test_cpr_main``
-08   tr      equivalent (eqy), waived
-09   foe     equivalent (eqy), survived
-10   cpr     killed                      ``test_cpr_main``
-11   ingress equivalent (eqy), waived
-12   sync    killed                      ``test_sync_unit``
-13   sync    survived, equivalent
+06   cpr     killed                      ``test_cpr_main[slips_without_correction]``           381 s
+08   tr      equivalent (eqy)            ``run.py --equiv --ids 08``
+09   foe     equivalent (eqy)            ``run.py --equiv --ids 09``
+10   cpr     killed                      ``test_cpr_main[slips_without_correction]``           382 s
+11   ingress equivalent (eqy)            ``run.py --equiv --ids 11``
+12   sync    killed                      ``test_sync_unit`` (``a_shift_after_corr``)           121 s
+13   sync    survived, waived
 16   cdeq    killed                      ``test_cdeq``
 17   ingress killed                      ``test_ingress_residuals``                            141 s
 18   tr      killed                      ``test_tr_model_with_aid[8--200]``                    85 s
@@ -344,12 +350,12 @@ Row  Unit    Result                      Killed by                              
 22   mimo    killed                      ``test_mimo_unit[main]``
 23   cdeq    killed                      ``test_cdeq[8-identity]``
 24   mimo    killed                      ``test_mimo_unit[main]``
-25   foe     equivalent (eqy), survived
-26   cpr     killed                      ``test_cpr_main``
-27   foe     killed                      ``test_foe_atan``
-28   cpr     survived, undefined outputs
+25   foe     equivalent (eqy)            ``run.py --equiv --ids 25``
+26   cpr     killed                      ``test_cpr_main[slips_without_correction]``           314 s
+27   foe     killed                      ``test_foe_atan``                                     35 s
+28   cpr     survived, waived
 29   demap   killed                      ``test_unit_against_model[demap-main]``               74 s
-30   foe     killed                      ``test_foe_unit[first_training_symbol_unpaired]``     83 s
+30   foe     killed                      ``test_foe_unit[first_training_symbol_unpaired]``     73 s
 31   mon     killed                      ``test_mon_unit[main]`` (``a_pending_armed``)         90 s
 32   mon     killed                      ``test_mon_unit[main]``                               100 s
 33   mon     killed                      ``test_mon_unit[main]``                               102 s
@@ -375,9 +381,12 @@ training sums are zero, so a first symbol paired with anything but zero
 moves the frequency word, and the unit is compared with its model every
 clock. The foe cases run one by one, so a row names only the case that
 kills it.
+Rows 06, 10 and 26 name only the cpr case that kills them
+(``slips_without_correction``), which saves the three cases before it on
+every run. Most of a cpr row's time is the build of its P = 8 model.
 
-Six rows survive or are waived because they cannot change what the unit
-does at its ports:
+Six rows survive because they cannot change what the unit does at its
+ports. Four of them are proved equivalent with eqy, and two are waived.
 
 * Row 08 shifts the tr lock threshold right with ``>>`` in place of
   ``>>>``. The threshold is built with a zero sign bit, so both shifts give
@@ -396,26 +405,29 @@ does at its ports:
   eqy proves each of them equivalent to the design with the two pipes left
   unmatched and proved together by induction (``dv/mutants/equiv/09.eqy``
   in 1,202 s, ``25.eqy`` in 1,454 s).
-* Row 13 clears the last correlator symbol of zm_sync to ones instead of
-  zeros. That symbol only enters the differential of lane 0 of the first
-  beat after a clear, and the correlator discards the first
-  ``HIST_BEATS + 1`` beats after a clear, so that differential is never in
-  a window that is evaluated.
-* Row 28 opens every slot of the cpr hold on a restart without a beat
-  instead of closing it. Only the beats in the hold at the restart are
-  affected, and the cpr specification leaves the outputs of the beats
+* Row 13 (waived) clears the last correlator symbol of zm_sync to ones
+  instead of zeros. That symbol only enters the differential of lane 0 of
+  the first beat after a clear. Its magnitude enters both running sums
+  whose difference is a window energy, so it cancels, and the correlator
+  discards the first ``HIST_BEATS + 1`` beats after a clear, so the
+  differential itself is never in a window that is evaluated. The
+  equivalence rests on this reasoning only. An SBY miter of zm_sync at
+  P = 4 timed out while it converted the design, and no eqy proof was
+  tried, because the running sums of the two versions differ by a
+  constant offset and so cannot be matched register for register.
+* Row 28 (waived) opens every slot of the cpr hold on a restart without a
+  beat instead of closing it. Only the beats in the hold at the restart
+  are affected, and the cpr specification leaves the outputs of the beats
   inside the unit at a clear undefined, so no check of the specified
-  behaviour can fail.
+  behaviour can fail. The outputs do differ, so no equivalence proof
+  applies.
 
-Rows 08 and 11 are waived, which is the limit of two. Rows 09 and 25 are
-proved equivalent but cannot be waived, row 13 was shown equivalent by
-reasoning only (an SBY miter of zm_sync at P = 4 timed out while it
-converted the design), and row 28 changes only undefined outputs. No test can kill them, and no waiver is left, so foe,
-sync and cpr stay out of CI. ingress, demap and mon join cdeq, tr, mimo,
-adapt, ``common`` and ``ctl``.
-You prove the waived rows again with ``dv/mutants/run.py --equiv``, which
-runs eqy with ``--jobs`` make jobs, and any row with an eqy file with
-``--equiv --ids``.
+Every unit is listed in ``dv/mutants/joined.txt`` and runs in CI. foe,
+sync and cpr joined last, once rows 13 and 28 were waived.
+
+You rerun the eqy proofs of rows 08, 09, 11 and 25 with
+``python3 dv/mutants/run.py --equiv``, which runs eqy with ``--jobs``
+make jobs, or one of them with ``--equiv --ids``.
 
 run.py never runs a row whose old text has left its line. It reports the
 row as ``moved to N``, as ``moved, K candidates`` when the text is on

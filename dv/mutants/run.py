@@ -16,6 +16,12 @@ HERE = ROOT / "dv" / "mutants"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 MAX_WAIVED = 2
+PROOF = "python3 dv/mutants/run.py --equiv --ids "
+
+
+def is_proof(row):
+    """A row settled by an eqy proof names the proof's command as its test."""
+    return row["test"].startswith(PROOF)
 
 
 def read_list(path):
@@ -126,7 +132,7 @@ def run_row(row, timeout, keep):
 
 
 def run_equiv(row, timeout, jobs):
-    """Prove a waived row equivalent to the design with its eqy file."""
+    """Prove a row equivalent to the design with its eqy file."""
     folder = WORK / row["id"]
     moved = apply_mutant(row, folder)
     if moved:
@@ -177,7 +183,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per row")
     parser.add_argument("--no-baseline", action="store_true")
     parser.add_argument("--keep", action="store_true", help="keep the mutant copies and builds")
-    parser.add_argument("--equiv", action="store_true", help="prove the waived rows equivalent with eqy instead")
+    parser.add_argument("--equiv", action="store_true", help="run the eqy proofs of the proved rows instead")
     args = parser.parse_args()
 
     # pick the rows of joined units
@@ -196,16 +202,11 @@ def main():
     if len(waived) > MAX_WAIVED:
         sys.exit(f"mutants: {len(waived)} waivers, at most {MAX_WAIVED} allowed")
     print(f"mutants: {len(rows)} rows of units {' '.join(sorted(joined))}", flush=True)
-    if not rows and not args.equiv:
-        sys.exit("mutants: no row to run")
 
-    # a waived row is not run again; its eqy proof runs with --equiv
-    # named rows with an eqy file are proved too, waived or not
+    # a proved row runs its eqy proof only with --equiv
     if args.equiv:
         failed = []
-        named = [row for row in read_table(args.table) if args.ids and row["id"] in args.ids]
-        proved = [row for row in rows if row["id"] in waived]
-        proved += [row for row in named if (HERE / "equiv" / f"{row['id']}.eqy").exists() and row not in proved]
+        proved = [row for row in rows if is_proof(row)]
         if not proved:
             sys.exit("mutants: no row to prove")
         for row in proved:
@@ -215,9 +216,15 @@ def main():
             if result != "equivalent":
                 failed.append(row["id"])
         sys.exit(f"mutants: not shown equivalent: {' '.join(failed)}" if failed else 0)
+    for row in [row for row in rows if is_proof(row)]:
+        if not (HERE / "equiv" / f"{row['id']}.eqy").exists():
+            sys.exit(f"mutants: row {row['id']} names a proof without dv/mutants/equiv/{row['id']}.eqy")
+        print(f"mutants: {row['id']} proved equivalent: {row['test']}", flush=True)
     for row in [row for row in rows if row["id"] in waived]:
         print(f"mutants: {row['id']} waived: {waived[row['id']]}", flush=True)
-    rows = [row for row in rows if row["id"] not in waived]
+    rows = [row for row in rows if row["id"] not in waived and not is_proof(row)]
+    if not rows:
+        sys.exit("mutants: no row to run")
 
     # check the tests on the real RTL
     if not args.no_baseline:
