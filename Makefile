@@ -95,3 +95,29 @@ SYNTH_UNITS ?=
 SYNTH_HIER ?= zm_cpr zm_cdeq
 synth:
 	@set -e; for b in $(SYNTH_BUILDS); do SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh $$b $(SYNTH_UNITS); done
+
+.PHONY: pnr gates
+
+# Layout of each unit at the small build's parameters on ASAP7, one at a
+# time; PNR_UNITS picks the units and NUM_CORES the flow's threads
+FLOW_HOME ?= /opt/orfs/flow
+PNR_UNITS ?= zm_ctl zm_mon
+NUM_CORES ?= $(shell nproc)
+pnr:
+	@set -e; for unit in $(PNR_UNITS); do \
+	  out=$(CURDIR)/$(BUILD_DIR)/pnr/$$unit; \
+	  mkdir -p $$out; \
+	  echo "pnr: $$unit flow, log in $$out/flow.log"; \
+	  TMPDIR=/tmp $(MAKE) --no-print-directory -C $$out -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$unit \
+	    NUM_CORES=$(NUM_CORES) WORK_HOME=$$out > $$out/flow.log 2>&1 || \
+	    { echo "pnr: $$unit flow failed, see $$out/flow.log"; exit 1; }; \
+	  $(PYTHON) syn/pnr/check.py $$out $$unit; \
+	done
+
+# Reset from X of each unit's small-build netlist in Icarus with the ASAP7
+# cell models; GATES_UNITS picks the units (all when empty)
+GATES_UNITS ?=
+gates:
+	SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh small $(GATES_UNITS)
+	$(PYTHON) dv/gates/xcheck.py $(GATES_UNITS)

@@ -3,6 +3,7 @@
 #
 # Usage: syn/synth.sh main [unit...]     main build (P=8), one unit at a time
 #        syn/synth.sh default [unit...]  default build (P=64), one unit at a time
+#        syn/synth.sh small [unit...]    small build (P=4), for the gate-level check
 #
 # A unit named in SYNTH_HIER keeps its own modules and synthesizes each
 # distinct one once, with the shared leaves folded into them.
@@ -37,6 +38,10 @@ export ZM_MACRO_LIBS=$macros
 case $build in
   main)
     params="-G P=8 -G NTAPS=15 -G NPHASES=32"
+    tops=${*:-zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_adapt zm_sync zm_foe zm_cpr zm_demap zm_mon}
+    ;;
+  small)
+    params="-G P=4 -G NTAPS=25 -G NPHASES=16"
     tops=${*:-zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_adapt zm_sync zm_foe zm_cpr zm_demap zm_mon}
     ;;
   default)

@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+"""Gate-level reset check of the small build's unit netlists in Icarus."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
+CELLS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
+UNITS = [
+    "zm_ctl", "zm_ingress", "zm_cdeq", "zm_tr", "zm_mimo", "zm_adapt",
+    "zm_sync", "zm_foe", "zm_cpr", "zm_demap", "zm_mon",
+]
+RESET_CYCLES = 8
+RUN_CYCLES = 32
+
+# Outputs that carry control rather than data
+CONTROL = re.compile(r"(valid|sof|tok|state|status|cause|irq|pready|pslverr|lock|los|slip|req|err|flag|busy|done|clear)")
+
+
+def ports(netlist, top):
+    """Direction, width and name of each port of the top module."""
+    text = netlist.read_text()
+    start = re.search(rf"^module {top}\s*\(", text, re.M)
+    if not start:
+        raise ValueError(f"no module {top} in {netlist}")
+    body = text[start.end():text.index("endmodule", start.end())]
+    found = []
+    for match in re.finditer(r"^\s*(input|output)\s+(?:wire\s+)?(\[(\d+):(\d+)\]\s+)?(\S+);", body, re.M):
+        width = abs(int(match.group(3)) - int(match.group(4))) + 1 if match.group(2) else 1
+        found.append((match.group(1), width, match.group(5)))
+    if not found:
+        raise ValueError(f"no ports of {top} in {netlist}")
+    return found
+
+
+def bench(top, port_list):
+    """A testbench that holds reset from X, releases it and checks the control outputs."""
+    names = {name for _, _, name in port_list}
+    control = [(width, name) for direction, width, name in port_list
+               if direction == "output" and (width == 1 or CONTROL.search(name))]
+    lines = ["`timescale 1ns/10ps", "module zm_gates_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;"]
+    for direction, width, name in port_list:
+        if name in ("clk", "rst_n"):
+            continue
+        kind = "reg" if direction == "input" else "wire"
+        value = f" = {width}'d0" if direction == "input" else ""
+        lines.append(f"  {kind} [{width - 1}:0] {name}{value};")
+    lines.append("  integer errors = 0;")
+    lines.append("  integer cycle;")
+    lines.append(f"  {top} u_dut (")
+    lines.append(",\n".join(f"      .{name}({name})" for _, _, name in port_list))
+    lines.append("  );")
+    lines.append("  always #5 clk = ~clk;")
+    lines.append("  task check;")
+    lines.append("    begin")
+    for width, name in control:
+        lines.append(f"      if (^{name} === 1'bx) begin")
+        lines.append(f"        if (errors < 20) $display(\"xcheck: {top} {name} unknown at cycle %0d: %b\", cycle, {name});")
+        lines.append("        errors = errors + 1;")
+        lines.append("      end")
+    lines.append("    end")
+    lines.append("  endtask")
+    lines.append("  initial begin")
+    lines.append(f"    repeat ({RESET_CYCLES}) @(posedge clk);")
+    lines.append("    @(negedge clk) rst_n = 1'b1;")
+    lines.append(f"    for (cycle = 0; cycle < {RUN_CYCLES}; cycle = cycle + 1) begin")
+    lines.append("      @(negedge clk) check;")
+    lines.append("    end")
+    if {"psel", "penable", "paddr", "prdata"} <= names:
+        # read register 0 and check the response of the access
+        lines.append("    psel = 1'b1;")
+        lines.append("    @(negedge clk) penable = 1'b1;")
+        lines.append("    cycle = cycle + 1;")
+        lines.append("    while (pready !== 1'b1 && cycle < 64) begin")
+        lines.append("      @(negedge clk) check;")
+        lines.append("      cycle = cycle + 1;")
+        lines.append("    end")
+        lines.append("    if (pready !== 1'b1 || ^prdata === 1'bx || pslverr !== 1'b0) begin")
+        lines.append(f"      $display(\"xcheck: {top} APB read of 0: pready %b pslverr %b prdata %h\", pready, pslverr, prdata);")
+        lines.append("      errors = errors + 1;")
+        lines.append("    end")
+        lines.append("    @(negedge clk) psel = 1'b0;")
+        lines.append("    penable = 1'b0;")
+        lines.append("    @(negedge clk) check;")
+    lines.append(f"    $display(\"xcheck: {top} {len(control)} control outputs, %0d unknown\", errors);")
+    lines.append("    $finish;")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n", control
+
+
+def run(top, netlist, folder):
+    """Build and run one unit's bench; True when every control output is known."""
+    folder.mkdir(parents=True, exist_ok=True)
+    text, control = bench(top, ports(netlist, top))
+    if not control:
+        print(f"xcheck: {top} has no control output", flush=True)
+        return False
+    tb = folder / "tb.v"
+    tb.write_text(text)
+    models = sorted(CELLS.glob("*RVT*.v")) + [CELLS / "empty.v"]
+    macros = sorted((ROOT / "rtl" / "common" / "macros").glob("fakeram7_*.v"))
+    binary = folder / "sim.vvp"
+    command = ["iverilog", "-g2005", "-o", str(binary), "-s", "zm_gates_tb", str(tb), str(netlist)]
+    command += [str(path) for path in models + macros]
+    build = subprocess.run(command, capture_output=True, text=True)
+    if build.returncode != 0:
+        print(build.stdout + build.stderr)
+        print(f"xcheck: {top} does not build", flush=True)
+        return False
+    result = subprocess.run(["vvp", "-n", str(binary)], capture_output=True, text=True)
+    (folder / "sim.log").write_text(result.stdout + result.stderr)
+    for line in result.stdout.split("\n"):
+        if line.startswith("xcheck:"):
+            print(line, flush=True)
+    summary = re.search(rf"xcheck: {top} \d+ control outputs, (\d+) unknown", result.stdout)
+    return result.returncode == 0 and summary is not None and summary.group(1) == "0"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("units", nargs="*", default=UNITS)
+    parser.add_argument("--netlists", type=Path, default=ROOT / "build" / "syn" / "small")
+    args = parser.parse_args()
+    failed = []
+    for top in args.units:
+        netlist = args.netlists / top / "netlist.v"
+        print(f"xcheck: {top} from {netlist}", flush=True)
+        if not netlist.exists():
+            print(f"xcheck: {top} has no netlist", flush=True)
+            failed.append(top)
+            continue
+        if not run(top, netlist, ROOT / "build" / "gates" / top):
+            failed.append(top)
+    if failed:
+        sys.exit(f"xcheck: failed: {' '.join(failed)}")
+    print(f"xcheck: passed, {len(args.units)} units", flush=True)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,52 @@
+# OpenROAD flow on ASAP7, one unit per run
+
+ZM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= zm_ctl
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# Expand the file lists
+zm_files = $(addprefix $(dir $(1)),$(shell grep -v -e '^[-+]' -e '^$$' $(1))) \
+  $(foreach list,$(shell sed -n 's/^-F //p' $(1)),$(call zm_files,$(dir $(1))$(list)))
+
+export VERILOG_FILES := $(call zm_files,$(ZM_ROOT)/rtl/zm.f)
+export VERILOG_INCLUDE_DIRS = $(ZM_ROOT)/rtl/include $(ZM_ROOT)/rtl/common
+export SDC_FILE = $(ZM_ROOT)/syn/pnr/constraint.sdc
+export POST_FINAL_REPORT_TCL = $(ZM_ROOT)/syn/pnr/signoff.tcl
+
+# Small build parameters
+ZM_P ?= 4
+ZM_NTAPS ?= 25
+ZM_NPHASES ?= 16
+ZM_TOP_FILE := $(filter %/$(DESIGN_NAME).v,$(VERILOG_FILES))
+zm_param = $(if $(shell grep -l 'parameter *$(1)\b' $(ZM_TOP_FILE)),$(1) $(2))
+export VERILOG_TOP_PARAMS := $(call zm_param,P,$(ZM_P)) $(call zm_param,NTAPS,$(ZM_NTAPS)) \
+  $(call zm_param,NPHASES,$(ZM_NPHASES))
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
+
+# Capture banks of zm_mon
+ifeq ($(DESIGN_NAME),zm_mon)
+  ZM_RAMS = fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256
+  export ADDITIONAL_LEFS = $(foreach ram,$(ZM_RAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
+  export ADDITIONAL_LIBS = $(foreach ram,$(ZM_RAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
+  export MACRO_PLACE_HALO = 2 2
+  export GDS_ALLOW_EMPTY = fake.*
+  export CORE_UTILIZATION = 30
+endif

@@ -1,0 +1,24 @@
+# Unit timing at 400 MHz
+
+set clock_period 2500
+set input_max 500
+set input_min 50
+set output_max 500
+set output_min 0
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Ports between units
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2 [all_outputs]
+
+# Inside the top level, rst_n of a unit is the output of the reset
+# synchronizer, so its release is timed like any data input and its
+# recovery and removal checks stay on. Its assertion is asynchronous and
+# is not timed.
