@@ -19,7 +19,7 @@ RESET_CYCLES = 8
 RUN_CYCLES = 32
 
 # Outputs that carry control rather than data
-CONTROL = re.compile(r"(valid|sof|tok|state|status|cause|irq|pready|pslverr|lock|los|slip|req|err|flag|busy|done|clear)")
+CONTROL = re.compile(r"(valid|sof|tok|tag|regs|state|status|cause|irq|pready|pslverr|lock|los|slip|req|err|flag|busy|done|clear)")
 
 
 def ports(netlist, top):
