@@ -485,6 +485,107 @@ The main build is synthesized unit by unit, not under zm_top, because a
 whole-design run had not left coarse synthesis after 48 minutes on the
 shared machine.
 
+Layout
+------
+
+``make pnr`` lays out units on ASAP7 with the stock OpenROAD flow, one
+unit at a time, at the small build's parameters (P = 4, 25 taps, 16 test
+phases). A whole unit is laid out where it stays near 40,000 cells or
+fewer. Past that size, its repeated module (a mimo lane or filter, a cpr
+phase slice, an FFT stage) is the unit of layout. ``PNR_UNITS`` picks the
+units (zm_ctl and zm_mon by default), and ``NUM_CORES`` the flow's
+threads, for example ``make pnr PNR_UNITS=zm_ctl NUM_CORES=3``. Each unit
+runs in ``build/pnr/<unit>``.
+
+Every unit uses ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc``. The
+flow reads the RTL with ``read_slang``, maps adders without ABC's adder
+chains (``SYNTH_ARGS = -noabc``), and times two corners, WC (SS, 0.63 V,
+100 C) for setup and BC (FF) for hold. zm_mon places the platform's
+``fakeram7`` macros of its capture banks with a halo of 2 um.
+
+The constraints are those of a unit inside zm_top.
+
+============== ============= =====================================================
+Port           Delay         Reason
+============== ============= =====================================================
+``clk``        2,500 ps      the 400 MHz clock, with 50 ps of uncertainty
+inputs         max 500 ps,   driven from a register of another unit through a
+               min 50 ps     ``BUFx2`` driver
+outputs        max 500 ps,   captured by a register of another unit, with a
+               min 0 ps      2 fF load
+``rst_n``      as an input   the output of the reset synchronizer of zm_top
+============== ============= =====================================================
+
+``rst_n`` of a unit is driven by the reset synchronizer of zm_top, so its
+release is synchronous to ``clk``. It is timed like any other input, and
+the recovery and removal checks of the registers stay on. Its assertion is
+asynchronous and is not timed. There is no other timing exception.
+
+After the final report, ``syn/pnr/signoff.tcl`` writes
+``6_signoff.rpt`` with the signal nets that have no wire, the cells and
+area without fill and tap cells, and the worst setup and hold slack of
+each corner. ``syn/pnr/check.py`` then fails the unit if a net is
+unrouted, if the router's last count of DRC violations is not zero, if
+any slack is negative, or if the report or a line of it is missing or
+cannot be parsed.
+
+No layout has passed yet. The zm_ctl run below had not finished detailed
+routing (791 router violations after its second of up to 64 iterations),
+so its figures are those after global routing, with parasitics estimated
+from the global routes. zm_mon and the other units have not been laid out.
+
+============ ======== ========== ============ ============ ============ ============
+Unit         Cells    Area       WC setup     WC hold      BC setup     BC hold
+============ ======== ========== ============ ============ ============ ============
+zm_ctl       13,299   1,491      273.6        7.4          953.3        1.0
+============ ======== ========== ============ ============ ============ ============
+
+Areas are in square micrometres and slacks in picoseconds. The cell count
+includes the 1,456 hold buffers that clock tree synthesis added. The
+clock tree delays the clock at the registers by 148 to 173 ps, which is
+more than the 50 ps minimum input delay, so every path from an input to a
+register needs buffers to meet hold. The zm_ctl
+layout holds at every P, because P enters zm_ctl only as a constant of
+the build register.
+
+Gate-level reset check
+----------------------
+
+``make gates`` synthesizes every unit at the small build's parameters
+with ``syn/synth.sh small`` and simulates each netlist from unknown values
+in Icarus with the ASAP7 cell models of the flow platform and the
+simulation models of the RAM macros. ``dv/gates/xcheck.py`` writes a
+testbench per unit that holds every input at zero, asserts ``rst_n`` for
+8 clocks from time zero and then releases it. For the next 32 clocks every
+control output must be known. A control output is a one-bit output or one
+whose name contains valid, sof, tok, tag, regs, state, status, cause,
+irq, pready, pslverr, lock, los, slip, req, err, flag, busy, done or
+clear. Where the
+unit has an APB port, the testbench then reads register 0 and checks that
+``pready`` rises, ``pslverr`` is low and ``prdata`` is known.
+``GATES_UNITS`` picks the units. A missing netlist, a build error or any
+unknown value fails the check.
+
+The last run checked six units. Synthesis of the other five at P = 4
+had not finished on the shared machine, so they have not been checked.
+
+============ ========== ================ ==================================
+Unit         Cells      Control outputs  Result
+============ ========== ================ ==================================
+zm_ctl       7,714      18               every output known, APB read
+zm_sync      311,469    12               every output known
+zm_foe       102,119    5                every output known
+zm_demap     37,652     4                every output known
+zm_tr        177,226    6                every output known
+zm_mon       24,854     7                every output known, with two
+                                         ``fakeram7_256x256`` models
+============ ========== ================ ==================================
+
+The netlists are those of ``syn/synth.sh``, not of the flow, and the
+check covers reset only. The top-level test on the synthesized netlist
+(``test_top_smoke[small]`` on a flattened netlist in Verilator) is not
+built.
+
 Coverage
 --------
 
