@@ -530,7 +530,7 @@ any slack is negative, or if the report or a line of it is missing or
 cannot be parsed.
 
 No layout has passed yet. The zm_ctl run below had not finished detailed
-routing (791 router violations after its second of up to 64 iterations),
+routing (644 router violations after its third of up to 64 iterations),
 so its figures are those after global routing, with parasitics estimated
 from the global routes. zm_mon and the other units have not been laid out.
 
