@@ -340,10 +340,16 @@ line gone  the old text is no longer in its file, and the row is     no
 
 The run prints one line per row, then a table, and ends with the line
 ``mutants: K killed, S survived, B no build``. It fails if a row survives,
-times out, has moved or whose line is gone. A row listed in
-``dv/mutants/waived.txt`` with its reason is not run. At most two rows can be waived,
-each because it was shown to be equivalent to the design with eqy or mcy.
-A survivor that is not equivalent needs a new test.
+times out, has moved or whose line is gone.
+
+A survivor needs a new test that kills it or a proof that it is
+equivalent to the design. A row proved equivalent with eqy names the
+proof's command in its test column
+(``python3 dv/mutants/run.py --equiv --ids 08``) and is settled by that
+proof. ``make mutants`` lists it without running it, because each proof
+takes 10 to 25 minutes. A survivor that neither a test nor a proof settles
+can be waived in ``dv/mutants/waived.txt`` with its reason, and at most
+two rows can be waived. A waived row is not run.
 
 A zm_ctl row builds the ``main`` model once and runs its three test
 modules in about 45 s. A row of the shared modules builds seven small
@@ -357,24 +363,24 @@ The first draw placed 30 rows across the units that existed then (rows 01
 to 30). zm_mon and zm_adapt were built later, and each got four rows from
 an appended draw restricted to it (rows 31 to 34 and 35 to 38). The units
 listed in ``dv/mutants/joined.txt`` run in CI. A unit joins once its own
-tests pass and each of its rows is killed or waived.
+tests pass and each of its rows is killed, proved or waived.
 
 The table below gives the last result of each row and the test that
 killed it. The time is the wall-clock time of the row in its last run,
 build included, with other builds running on the same machine.
 
 ==== ======= =========================== ===================================================== ======
-Row  Unit    Result                      Killed by                                             Time
+Row  Unit    Result                      Killed or proved by                                   Time
 ==== ======= =========================== ===================================================== ======
 01   cdeq    killed                      ``test_cdeq[8-identity]``
 03   ingress killed                      ``test_ingress_residuals``                            143 s
-06   cpr     killed                      ``test_cpr_main``
-08   tr      equivalent (eqy), waived
-09   foe     equivalent (eqy), survived
-10   cpr     killed                      ``test_cpr_main``
-11   ingress equivalent (eqy), waived
-12   sync    killed                      ``test_sync_unit``
-13   sync    survived, equivalent
+06   cpr     killed                      ``test_cpr_main[slips_without_correction]``           381 s
+08   tr      equivalent (eqy)            ``run.py --equiv --ids 08``
+09   foe     equivalent (eqy)            ``run.py --equiv --ids 09``
+10   cpr     killed                      ``test_cpr_main[slips_without_correction]``           382 s
+11   ingress equivalent (eqy)            ``run.py --equiv --ids 11``
+12   sync    killed                      ``test_sync_unit`` (``a_shift_after_corr``)           121 s
+13   sync    survived, waived
 16   cdeq    killed                      ``test_cdeq``
 17   ingress killed                      ``test_ingress_residuals``                            141 s
 18   tr      killed                      ``test_tr_model_with_aid[8--200]``                    85 s
@@ -384,12 +390,12 @@ Row  Unit    Result                      Killed by                              
 22   mimo    killed                      ``test_mimo_unit[main]``
 23   cdeq    killed                      ``test_cdeq[8-identity]``
 24   mimo    killed                      ``test_mimo_unit[main]``
-25   foe     equivalent (eqy), survived
-26   cpr     killed                      ``test_cpr_main``
-27   foe     killed                      ``test_foe_atan``
-28   cpr     survived, undefined outputs
+25   foe     equivalent (eqy)            ``run.py --equiv --ids 25``
+26   cpr     killed                      ``test_cpr_main[slips_without_correction]``           314 s
+27   foe     killed                      ``test_foe_atan``                                     35 s
+28   cpr     survived, waived
 29   demap   killed                      ``test_unit_against_model[demap-main]``               74 s
-30   foe     killed                      ``test_foe_unit[first_training_symbol_unpaired]``     83 s
+30   foe     killed                      ``test_foe_unit[first_training_symbol_unpaired]``     73 s
 31   mon     killed                      ``test_mon_unit[main]`` (``a_pending_armed``)         90 s
 32   mon     killed                      ``test_mon_unit[main]``                               100 s
 33   mon     killed                      ``test_mon_unit[main]``                               102 s
@@ -415,9 +421,12 @@ training sums are zero, so a first symbol paired with anything but zero
 moves the frequency word, and the unit is compared with its model every
 clock. The foe cases run one by one, so a row names only the case that
 kills it.
+Rows 06, 10 and 26 name only the cpr case that kills them
+(``slips_without_correction``), which saves the three cases before it on
+every run. Most of a cpr row's time is the build of its P = 8 model.
 
-Six rows survive or are waived because they cannot change what the unit
-does at its ports:
+Six rows survive because they cannot change what the unit does at its
+ports. Four of them are proved equivalent with eqy, and two are waived.
 
 * Row 08 shifts the tr lock threshold right with ``>>`` in place of
   ``>>>``. The threshold is built with a zero sign bit, so both shifts give
@@ -436,26 +445,29 @@ does at its ports:
   eqy proves each of them equivalent to the design with the two pipes left
   unmatched and proved together by induction (``dv/mutants/equiv/09.eqy``
   in 1,202 s, ``25.eqy`` in 1,454 s).
-* Row 13 clears the last correlator symbol of zm_sync to ones instead of
-  zeros. That symbol only enters the differential of lane 0 of the first
-  beat after a clear, and the correlator discards the first
-  ``HIST_BEATS + 1`` beats after a clear, so that differential is never in
-  a window that is evaluated.
-* Row 28 opens every slot of the cpr hold on a restart without a beat
-  instead of closing it. Only the beats in the hold at the restart are
-  affected, and the cpr specification leaves the outputs of the beats
+* Row 13 (waived) clears the last correlator symbol of zm_sync to ones
+  instead of zeros. That symbol only enters the differential of lane 0 of
+  the first beat after a clear. Its magnitude enters both running sums
+  whose difference is a window energy, so it cancels, and the correlator
+  discards the first ``HIST_BEATS + 1`` beats after a clear, so the
+  differential itself is never in a window that is evaluated. The
+  equivalence rests on this reasoning only. An SBY miter of zm_sync at
+  P = 4 timed out while it converted the design, and no eqy proof was
+  tried, because the running sums of the two versions differ by a
+  constant offset and so cannot be matched register for register.
+* Row 28 (waived) opens every slot of the cpr hold on a restart without a
+  beat instead of closing it. Only the beats in the hold at the restart
+  are affected, and the cpr specification leaves the outputs of the beats
   inside the unit at a clear undefined, so no check of the specified
-  behaviour can fail.
+  behaviour can fail. The outputs do differ, so no equivalence proof
+  applies.
 
-Rows 08 and 11 are waived, which is the limit of two. Rows 09 and 25 are
-proved equivalent but cannot be waived, row 13 was shown equivalent by
-reasoning only (an SBY miter of zm_sync at P = 4 timed out while it
-converted the design), and row 28 changes only undefined outputs. No test can kill them, and no waiver is left, so foe,
-sync and cpr stay out of CI. ingress, demap and mon join cdeq, tr, mimo,
-adapt, ``common`` and ``ctl``.
-You prove the waived rows again with ``dv/mutants/run.py --equiv``, which
-runs eqy with ``--jobs`` make jobs, and any row with an eqy file with
-``--equiv --ids``.
+Every unit is listed in ``dv/mutants/joined.txt`` and runs in CI. foe,
+sync and cpr joined last, once rows 13 and 28 were waived.
+
+You rerun the eqy proofs of rows 08, 09, 11 and 25 with
+``python3 dv/mutants/run.py --equiv``, which runs eqy with ``--jobs``
+make jobs, or one of them with ``--equiv --ids``.
 
 run.py never runs a row whose old text has left its line. It reports the
 row as ``moved to N``, as ``moved, K candidates`` when the text is on
@@ -512,6 +524,107 @@ count likewise includes every instance of its submodules.
 The main build is synthesized unit by unit, not under zm_top, because a
 whole-design run had not left coarse synthesis after 48 minutes on the
 shared machine.
+
+Layout
+------
+
+``make pnr`` lays out units on ASAP7 with the stock OpenROAD flow, one
+unit at a time, at the small build's parameters (P = 4, 25 taps, 16 test
+phases). A whole unit is laid out where it stays near 40,000 cells or
+fewer. Past that size, its repeated module (a mimo lane or filter, a cpr
+phase slice, an FFT stage) is the unit of layout. ``PNR_UNITS`` picks the
+units (zm_ctl and zm_mon by default), and ``NUM_CORES`` the flow's
+threads, for example ``make pnr PNR_UNITS=zm_ctl NUM_CORES=3``. Each unit
+runs in ``build/pnr/<unit>``.
+
+Every unit uses ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc``. The
+flow reads the RTL with ``read_slang``, maps adders without ABC's adder
+chains (``SYNTH_ARGS = -noabc``), and times two corners, WC (SS, 0.63 V,
+100 C) for setup and BC (FF) for hold. zm_mon places the platform's
+``fakeram7`` macros of its capture banks with a halo of 2 um.
+
+The constraints are those of a unit inside zm_top.
+
+============== ============= =====================================================
+Port           Delay         Reason
+============== ============= =====================================================
+``clk``        2,500 ps      the 400 MHz clock, with 50 ps of uncertainty
+inputs         max 500 ps,   driven from a register of another unit through a
+               min 50 ps     ``BUFx2`` driver
+outputs        max 500 ps,   captured by a register of another unit, with a
+               min 0 ps      2 fF load
+``rst_n``      as an input   the output of the reset synchronizer of zm_top
+============== ============= =====================================================
+
+``rst_n`` of a unit is driven by the reset synchronizer of zm_top, so its
+release is synchronous to ``clk``. It is timed like any other input, and
+the recovery and removal checks of the registers stay on. Its assertion is
+asynchronous and is not timed. There is no other timing exception.
+
+After the final report, ``syn/pnr/signoff.tcl`` writes
+``6_signoff.rpt`` with the signal nets that have no wire, the cells and
+area without fill and tap cells, and the worst setup and hold slack of
+each corner. ``syn/pnr/check.py`` then fails the unit if a net is
+unrouted, if the router's last count of DRC violations is not zero, if
+any slack is negative, or if the report or a line of it is missing or
+cannot be parsed.
+
+No layout has passed yet. The zm_ctl run below had not finished detailed
+routing (644 router violations after its third of up to 64 iterations),
+so its figures are those after global routing, with parasitics estimated
+from the global routes. zm_mon and the other units have not been laid out.
+
+============ ======== ========== ============ ============ ============ ============
+Unit         Cells    Area       WC setup     WC hold      BC setup     BC hold
+============ ======== ========== ============ ============ ============ ============
+zm_ctl       13,299   1,491      273.6        7.4          953.3        1.0
+============ ======== ========== ============ ============ ============ ============
+
+Areas are in square micrometres and slacks in picoseconds. The cell count
+includes the 1,456 hold buffers that clock tree synthesis added. The
+clock tree delays the clock at the registers by 148 to 173 ps, which is
+more than the 50 ps minimum input delay, so every path from an input to a
+register needs buffers to meet hold. The zm_ctl
+layout holds at every P, because P enters zm_ctl only as a constant of
+the build register.
+
+Gate-level reset check
+----------------------
+
+``make gates`` synthesizes every unit at the small build's parameters
+with ``syn/synth.sh small`` and simulates each netlist from unknown values
+in Icarus with the ASAP7 cell models of the flow platform and the
+simulation models of the RAM macros. ``dv/gates/xcheck.py`` writes a
+testbench per unit that holds every input at zero, asserts ``rst_n`` for
+8 clocks from time zero and then releases it. For the next 32 clocks every
+control output must be known. A control output is a one-bit output or one
+whose name contains valid, sof, tok, tag, regs, state, status, cause,
+irq, pready, pslverr, lock, los, slip, req, err, flag, busy, done or
+clear. Where the
+unit has an APB port, the testbench then reads register 0 and checks that
+``pready`` rises, ``pslverr`` is low and ``prdata`` is known.
+``GATES_UNITS`` picks the units. A missing netlist, a build error or any
+unknown value fails the check.
+
+The last run checked six units. Synthesis of the other five at P = 4
+had not finished on the shared machine, so they have not been checked.
+
+============ ========== ================ ==================================
+Unit         Cells      Control outputs  Result
+============ ========== ================ ==================================
+zm_ctl       7,714      18               every output known, APB read
+zm_sync      311,469    12               every output known
+zm_foe       102,119    5                every output known
+zm_demap     37,652     4                every output known
+zm_tr        177,226    6                every output known
+zm_mon       24,854     7                every output known, with two
+                                         ``fakeram7_256x256`` models
+============ ========== ================ ==================================
+
+The netlists are those of ``syn/synth.sh``, not of the flow, and the
+check covers reset only. The top-level test on the synthesized netlist
+(``test_top_smoke[small]`` on a flattened netlist in Verilator) is not
+built.
 
 Coverage
 --------
