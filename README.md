@@ -53,12 +53,15 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys, eqy, OpenSTA and the ASAP7 platform of the OpenROAD flow
 scripts (`$FLOW_HOME`), and Python 3.11 with the packages pinned in
 `requirements.txt` (cocotb 2.1, pyuvm, NumPy, SciPy, pytest).
+Simulation builds go through ccache where it is installed (`.ci/run`
+installs it), so the Verilator run-time library is compiled once per set
+of flags.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the four builds |
 | `make test` | every unit and top-level test that fits CI (`python3 -m pytest -n <cores> dv/tests`) |
-| `make test-p64` | the P=64 cdeq cases, on their own build |
+| `make test-p64` | the P=64 cdeq cases, on their own build (`P64_JOBS` workers, 2 by default) |
 | `make test-p64-top` | the P=64 top-level smoke test (outside CI) |
 | `make targets` | the acquisition (20 seeds), cycle-slip and 50-commit reconfiguration targets (outside CI) |
 | `make speed` | simulated beats per second of the P=8 top level |
@@ -67,7 +70,9 @@ scripts (`$FLOW_HOME`), and Python 3.11 with the packages pinned in
 | `make mutants` | the mutant table's rows of the units listed in `dv/mutants/joined.txt` |
 | `make coverage` | line, branch and cover-property coverage of the runs of `ZM_COVERAGE=1 make test` |
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, unit by unit |
-| `.ci/run` | installs the Python packages, then runs lint, elab, test and test-p64 with coverage on, coverage, formal and mutants |
+| `make pnr` | the OpenROAD flow on ASAP7, unit by unit at the small build's parameters, with a sign-off check of routing, router DRC and setup and hold slack at WC and BC (outside CI) |
+| `make gates` | units of the small build synthesized and simulated from unknown values in Icarus with the ASAP7 cell models, every control output known after reset (outside CI) |
+| `.ci/run` | installs the Python packages and ccache, starts test-p64, lint, elab and formal in the background, runs `make test` on `nproc` workers with coverage on, then coverage and mutants on `nproc` jobs, and prints the wall time of every step |
 
 The test command is `make test`. Builds and test runs go to `build/`.
 
@@ -97,43 +102,57 @@ otherwise, by the test or make target named beside it.
 | cdeq against a float overlap-save, input at -18 dBFS | 52.1, 49.5 and 46.1 dB SNR at P = 4, 8 and 16 | `test_cdeq[*-overlap_save]` |
 | cpr with 26 forced phase steps, including symbol 16,330 and the next training | 0 uncorrected symbols | `test_cpr_main[slips_corrected]` |
 | cpr through test-phase counts 32, 16, 32, 16, 32 and both formats | 0 symbol errors | `test_cpr_main[commit_count_and_format]` |
+| cpr unit against its model through 12 quarter-turn steps of 50 degrees at 18 dB, QPSK (gradual turn across the window) | 512 beats equal to the model, 24 slips corrected | `test_cpr_main[slips_model]` |
+| cpr slip correction at the top level, 50 degree steps at symbol 16,330 and next to the pilots of blocks 0, 2, 100 and 254 (seed 5501) | 9 corrected slips for 5 steps, no restart, no wrong symbol more than 6 symbols from a step | `test_top_directed[QuarterTurnSlips]` |
 | timing pull-in from -200 / +200 ppm with the frequency aid | lock by block 100 / 100 at P=4, 98 / 98 at P=8, 98 / 98 at P=16, 123 / 120 at P=64, no slip, largest interpolator offset 0.81 samples | `test_tr_unit::test_tr_pull_in`, `test_tr_recentering` |
 | timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block | no slip, largest offset after lock 1.52 samples at P=8 and 1.90 at P=16 | `test_tr_unit::test_tr_ramp[8]`, `[16]` |
 | sender clock 100 ppm beyond the synthesizer range (P=16) | a slip every 38 to 40 blocks against 39.1 expected, timing phase held | `test_tr_unit::test_tr_forced_slip` |
 | interpolator slip at the top level, sender at 230 ppm | one slip counted, flagged at tr and tagged at mimo, restart from LOCKED with cause SLIP, relock 1.65 superframes after the clock returns to 190 ppm, 0 bit errors | `test_top_directed[InterpolatorSlipOnBlockBoundary]` |
 | carrier offset of -0.24 Rs, the edge of the coarse estimator's range | locked, every boundary bit-exact | `test_top_directed[FrequencyEdgeDown]` |
 | fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102, 1103 | locked (1102 after 2.79 superframes), every unit boundary bit-exact, 0 bit errors, output SNR 17.67 / 17.69, 18.78 / 18.77 and 18.41 / 18.17 dB against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the float receiver | `test_top_acquire` |
+| fixed-tap acquisition from reset at 20 dB, 16QAM seed 1602 | lock after 2.79 superframes, 18.34 / 18.47 dB against 19.08 / 19.14 dB for the float receiver, BER 7.0e-5 within the white-noise bound | `test_top_acquire[Acquire16qam1602]` |
 | fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1603 | locked, every unit boundary bit-exact, bit errors within the white-noise bound, output SNR 18.42 / 18.57 and 18.54 / 18.48 dB against 19.12 / 19.20 and 19.18 / 19.04 dB | `test_top_acquire` |
 | token on the same beat at every unit, three commits with gaps | passes with the bound checker `zm_token_chk` | `test_top_token` |
-| blind acquisition from reset, QPSK at 20 dB | locked after 2.03 superframes, output SNR 19.70 / 19.60 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
-| blind acquisition, 16QAM at 22 dB | output SNR 21.27 / 21.19 dB, 0 bit errors | `test_top_blind[Blind16qam]` |
-| blind 16QAM at 18 dB with 1 Mrad/s SOP rotation after / before the DGD (seed 3001) | lock after 3.05 superframes, output SNR 17.38 / 17.42 dB (BER 4.9e-4) and 17.51 / 17.57 dB (BER 3.4e-4) | `test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]` |
-| both outputs on one source at the start | SINGULAR, re-seed and lock after 3.17 superframes without a host write | `test_top_blind[SingularRecovered]` |
-| zm_adapt against its chain model on every clock while it adapts | bit-exact: 8,751 tap, 8,751 tracker and 8,746 rotation loads (BlindQpsk), 10,831 / 10,831 / 10,826 (Blind16qam), 10,848 / 10,848 / 10,845 with the re-seed (SingularRecovered), 12,927 / 12,926 / 12,921 with the Y row shift (YOutputLate) | `test_top_blind` |
+| blind acquisition from reset, QPSK at 20 dB | output SNR 19.61 / 19.51 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
+| blind acquisition, 16QAM at 22 dB | output SNR 21.12 / 21.07 dB, 0 bit errors; at every alignment offset 0 to 7, 20.94 to 21.27 dB, 0 bit errors | `test_top_blind[Blind16qam]`, `[AlignmentOffset0]` to `[AlignmentOffset7]` |
+| blind 16QAM at 18 dB with 1 Mrad/s SOP rotation after / before the DGD (seed 3001, 500 ps/nm) | lock after 3.05 superframes, output SNR 17.40 / 17.56 dB and 17.54 / 17.59 dB | `test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]` |
+| both outputs on the X input at the start | one restart, cause SINGULAR from CMA with the re-seed in CMA, relock 1.99 superframes after it, `llr_sof` on symbol 0, 0 bit errors | `test_top_blind[SingularRecovered]` |
+| zm_adapt against its chain model on every clock while it adapts, special unitary tracker and rotation | bit-exact in BlindQpsk, Blind16qam (10,831 tap, 10,831 tracker and 10,824 rotation loads), SingularRecovered and YOutputLate | `test_top_blind` |
+| zm_adapt tracker and rotation loop latency | 10 clocks (tracker) and 17 clocks (rotation) at every P, asserted on every load; the matrix form is asserted on every clock | `a_trk_loop`, `a_rot_loop`, `a_trk_form`, `a_rot_form` of `zm_adapt_sva` in every simulation |
+| bit-exact zm_mimo and zm_adapt models beside the float receiver on the accuracy channel (seed 8101, five superframes, float carrier stage and timing) | tracker and rotation keep unit gain and no common phase (largest departure 0.000), output gains within 0.34 dB and tap energy within 0.49 dB of the float from one superframe after tracking, output SNR 16.71 / 16.95 dB against 16.73 / 16.97 dB | `test_adapt_trajectory` |
 | 16QAM data windows against the frame threshold (0.75) | 0.52 at most on any pair, 1.00 on the training | `test_top_acquire[Acquire16qam1602]` records replayed through the sync model |
+| carrier offset of +0.24 Rs with fixed taps (seed 5301) | lock after 2.79 superframes, every boundary bit-exact, foe word within 1e-6 Rs of the offset, cpr pilots at a gain of 0.89 to 0.94 and 15 to 21 % RMS error, restart with cause EVM about 1.25 superframes after lock (expected failure) | `test_top_directed[FrequencyEdgeUp]` |
 | zm_foe fine loop with the pilot-difference frequency aid, no trainings | lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256 (P=64) | `test_foe_unit[aid_pulls_in_without_trainings]`, `test_foe_aid` |
 | fixed-tap smoke test on the small build (P=4, 300 ps/nm) | lock after 2.86 superframes, every boundary bit-exact, 0 bit errors | `test_top_smoke[small]` |
 | blind acquisition within four superframes, 20 seeded 16QAM channels at 18 dB (random frequency offset, CD, DGD, polarization and clock offset) | 18 of 20 locked, 8200 and 8215 missed (target 19 of 20, not met) | `make targets` (`test_top_acquisition_19_of_20`) |
-| float receiver on the accuracy channel, blind (seed 8101) | 17.04 / 17.05 dB output SNR, BER 8.1e-4 | `test_channel::test_float_receiver_accuracy_channel` |
+| float receiver on the accuracy channel, blind | 17.08 / 17.09 dB output SNR (seed 8101), 16.97 / 17.09 dB (seed 7001) | `test_channel::test_float_receiver_accuracy_channel`, `test_float_receiver_accuracy_channel_other_seed` |
 | directed reconfiguration cases (training, unlocked, rebase, in-flight rebase, too close, second commit, cancel, CD bank refusal, phase count under 16QAM, format change on its programmed beat) | all 10 pass | `test_top_reconfig` |
 | gaps in `adc_valid` in the training, a pilot block and across a commit; a format change under traffic; reset in mid-traffic with an APB access in the first clock after it | pass | `test_top_traffic` |
 | timing pull-in through the synthesizer at +200 and -200 ppm at the top level | locked, bit-exact | `test_top_directed[PullInUp]`, `[PullInDown]` |
 | timing pull-in at +40 ppm with the frequency aid cleared (PI loop alone) | lock at block 17, no slip, model bit-exact, aid round count 0 | `test_tr_unit::test_tr_pull_in_without_aid[8-40]` |
 | swapped polarizations with taps for the unswapped channel | lock after 2.79 superframes, every boundary bit-exact, 0 bit errors | `test_top_directed[SwappedPolarization]` |
 | 16-sample deskew on the I or the Q lanes | lock after 2.79 superframes, every boundary bit-exact, 0 bit errors | `test_top_directed[DeskewIOnLanes]`, `[DeskewQOnLanes]` |
-| loss of signal from an all-zero input, a saturated input and `adc_valid` held low for 3 x 4,096 clocks | cause LOS, LOS and WATCHDOG with their interrupts, relock 3.30, 3.30 and 2.79 superframes after the input returns, first output superframe whole with 0 bit errors | `test_top_directed[LosAllZero]`, `[SaturatedInput]`, `[LosValidLow]` |
-| frame loss (corrupted trainings) and pilot-EVM loss of lock | causes FRAME and EVM with their interrupts, relock 3.01 and 1.81 superframes after the restart, `llr_sof` on symbol 0, 0 bit errors | `test_top_recovery` |
+| all-zero and saturated ADC input while locked | first restart LOS from LOCKED, 11 clocks after the first dead beat, with its interrupt; relock 3.30 superframes after the input returns, `llr_sof` on symbol 0, 0 bit errors | `test_top_directed[LosAllZero]`, `[SaturatedInput]` |
+| `adc_valid` held low while locked | first restart WATCHDOG, 4,099 clocks after the last beat; relock 2.79 superframes after the beats return | `test_top_directed[LosValidLow]` |
+| four corrupted trainings, reset settings | first restart FRAME from LOCKED, relock 3.01 superframes after it; 3,249 bit errors in the 1,999 beats before the first `llr_sof` (expected failure) | `test_top_recovery[FrameLossRecovered]` |
+| pilot amplitude burst for one superframe | restart EVM from LOCKED, relock 2.00 superframes after it, 0 bit errors | `test_top_recovery[PilotEvmRecovered]` |
+| restart events meeting in one clock in LOCKED | all 21 pairs of LOS, watchdog, singularity, frame loss and the three loss-of-lock causes restart as the recovery table orders them | `test_ctl_seq[main]`, `[default]` |
+| zm_mon against its model with zero, low and saturated stretches and random training checks | every `MON_STATUS` bit equal on every clock, at P = 8 and 64 | `test_mon_against_model[8]`, `[64]` |
 | pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.19 / 15.79 dB and 15.5 / 16.2 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
 | raw and symbol capture, host, LOS, LOL, slip and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps; a half-turn phase step triggers a symbol record with cause SLIP that holds the step | `test_top_mon` |
 | training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 21 errors in 2,048 training bits (1.03e-2) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
 | 50 random commits at 22 dB after blind acquisition (seed 4101) | loss of lock after commit 2 of 50 (expected failure, see known issues); zm_adapt bit-exact against its chain model over all 17,700 clocks, through the commits, the loss of lock and the frame search after it | `make targets` (`test_top_reconfig[RandomCommits]`) |
-| commit of the tracker step `MU_TRK` from 8 to 6 alone, 16QAM at 22 dB | spread of the output gains rises from 1.9 / 2.5 % to 7.2 / 7.5 %, pilot-EVM loss of lock within half a superframe (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
+| commit of the tracker step `MU_TRK` from 8 to 6 alone, 16QAM at 22 dB | lock held, spread of the tracker and rotation gains 0.2 % before and 0.5 % after, 1 symbol error in 5 output superframes (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
 | synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator); zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
 | synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps; zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,547 of 4,585), 98.8 % of branches (5,281 of 5,345), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, quiet machine | 1,052 beats per process second (1,134 without the boundary probes, 2,109 for the simulator alone) | `make speed` |
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
+| two-clock resets of each unit from two random initial states, at power-on and in mid-traffic with a control access in the first clock after | every output equal across the two states on every clock after reset and every unit equal to its model from the first clock after reset, for all eleven units | `test_reset_units` |
+| two-clock reset of zm_top in mid-traffic from a random state, APB read in the first clock after it | `pready` held through the synchronizer, ID read without PSLVERR, `irq`, `llr_valid` and `llr_sof` low and known, every `synth_valid` strobe equal to the model, relock 2.16 superframes after the host restarts acquisition, 0 bit errors, every unit bit-exact | `test_top_reset` |
+| gate-level reset from unknown values, small build, zm_ctl, zm_sync, zm_foe, zm_demap, zm_tr and zm_mon | every control output known for 32 clocks after reset, and the zm_ctl APB read of register 0 answers with known data | `make gates` |
+| mutant rows of foe, sync and cpr (06, 10, 12, 26, 27, 30) | all six killed, 35 to 382 s a row with two jobs on a loaded machine | `python3 dv/mutants/run.py --jobs 2 --ids 06 10 12 26 27 30` |
 | P=64 top-level Verilator build | 51 minutes wall on a loaded 8-core machine, 3,094 s CPU, peak 4.4 GB | `make test-p64-top` |
 
 ## Known issues
@@ -143,16 +162,28 @@ an expected failure, which still runs), a test left out of CI, or a
 feature not yet built, with its reason.
 
 - The accuracy target is not met (`test_top_accuracy`, expected
-  failure). The accuracy channel locks after 4.06 superframes, then the
-  output falls to 1.63 / -4.12 dB against the float model's 17.04 / 17.05
-  dB. During the three superframes of blind modes the tracker and
-  rotation matrices take on gain (singular values 1.04 / 0.70 for the
-  rotation), and the tracker diverges after lock (largest singular value
-  2.6). Keeping both matrices unitary stopped the drift, but the accuracy
-  case then restarted with cause SLIP within 60 clocks of LOCKED and the
-  SOP case lost lock, so that change is not in the design. The float
-  receiver reaches DD about one superframe after the start, the
-  sequencer about three.
+  failure). With the special unitary tracker and rotation the accuracy
+  channel leaves CMA after 1.88 superframes and needs a Y row shift in
+  FRAME, so FOE starts at 3.88 superframes and the foe lock count is 27
+  of 32 at the four-superframe bound. Given eight superframes it reaches
+  DD at 4.95 and restarts with an uncorrectable slip on X (CAUSE
+  0x00020073). The same channel locks at 3.05 superframes with no
+  frequency offset, at 0.04 Rs, at -0.08 Rs or at 500 ps/nm. At 1,000
+  ps/nm and +0.08 Rs the timing detector starts near half a symbol, and
+  the aid's preset and the recentering move the sampling phase by more
+  than half a sample over the first two superframes. CMA converges slowly
+  under that motion, and the X output falls to about 12 dB while the FIR
+  runs RDE. zm_foe locks within a quarter superframe in every case and is
+  not the cause. The bit-exact zm_adapt and zm_mimo models track this
+  channel beside the float receiver's carrier and timing stages
+  (`test_adapt_trajectory`), so the adaptation rules alone are not the
+  cause either.
+- The float receiver decides the RDE ring on the output normalized by its
+  running mean power, while zm_adapt and its model decide on the raw
+  power (adapt specification, Blind error), so the float bound and the
+  hardware differ in this step. The float receiver's decision-directed FIR
+  update is also block-wise, once per 64-symbol block with one block of
+  delay, against a 46-clock loop in hardware at P=8.
 - The acquisition target is not met: 18 of 20 seeded channels lock within
   four superframes, against 19 required (8200 and 8215 are still in CPR
   after four superframes; `test_top_acquisition_19_of_20`). The
@@ -161,84 +192,82 @@ feature not yet built, with its reason.
   superframes (8301 to 8303 stay in CPR, 8304 in DD;
   `test_top_cycle_slips`). Both run from `make targets`, outside CI,
   because 20 acquisitions and four 10^6-symbol runs do not fit the CI
-  time. In `make test` they show as skipped.
-- The reconfiguration target fails (`test_top_reconfig[RandomCommits]`,
-  `make targets`, outside CI because it runs 17 to 55 minutes). Commit 1
-  switches QPSK to 16QAM with the tracker step `MU_TRK` from 8 to 6, a
-  value inside the drawn range. The tracker and rotation matrices then
-  swing the output gains between 0.64 and 1.22, 80 symbol errors fall in
-  the next superframe (78 in Y, in bursts where the Y gain swings), and
-  a cpr half-turn error ends lock after commit 2 (CAUSE 0x00010083).
-  `test_top_reconfig[TrackerStepUnder16qam]` reproduces it with the
-  tracker step alone. The tracker and rotation loops follow the CMA
-  error in every mode, which is noisy in 16QAM, and a four times larger
-  step makes that worse; this cause is not yet confirmed. The CMA and RDE
-  step shifts have no effect in LOCKED, so for them only the token and
-  `ACT_MU` are checked.
-- `test_model_rtl[adapt-main]` and `[adapt-small]` are expected failures.
-  The zm_adapt chain model is timed against the top-level records, where
-  the detector magnitude of the reset taps shows in ADAPT_STATUS one clock
-  after reset; in the unit harness the RTL shows it two clocks after the
-  reset is released. By reading the RTL: the DET field is a reset
-  register loaded from a detector pipeline that is not reset, so in the
-  first clocks after a reset shorter than that pipeline it shows what the
-  pipeline held. The top-level runs hold reset long enough, the unit
-  harness (two and three clocks of reset) does not. Gating DET with the
-  detector's own live flags, in the RTL, model and specification, would
-  make it defined. The unit harness stops at that first status event, so
-  it checks nothing of zm_adapt after it.
+  time. In `make test` they show as skipped. Both figures were measured
+  before the tracker and rotation became special unitary and were not
+  measured again.
+- The reconfiguration target was last measured as missed
+  (`test_top_reconfig[RandomCommits]`, `make targets`, outside CI because
+  it runs 17 to 55 minutes). Before the tracker and rotation became special
+  unitary it lost lock after commit 2 (`MU_TRK` 8 to 6 in 16QAM). It was not
+  run again after that change. `test_top_reconfig[TrackerStepUnder16qam]`
+  now holds lock through that commit with a gain spread of 0.5 %, but one
+  symbol error falls in the fourth output superframe, so it stays an
+  expected failure. The CMA and RDE step shifts have no effect in LOCKED,
+  so for them only the token and `ACT_MU` are checked.
 - The top-level runs never use tap centering (CSHIFT stays 0), blocks
   longer than one beat or leakage, so the chain model of zm_adapt checks
   these only through the unit-level rules (`test_adapt_update_rules`).
-  The zm_adapt replay adds 1.5 to 6 minutes to each blind test.
-- `test_top_acquire[Acquire16qam1602]` is an expected failure. It locks
-  on the training after 2.79 superframes, but its output SNR (17.9 / 18.0
-  dB) is about 1.2 dB below the float receiver's (19.1 dB), so its BER
-  (1.6e-4 to 2.0e-4) is above the white-noise bound of the test
-  (1.1e-4). No 16QAM data window reaches the 0.75 frame threshold (0.52
-  at most), so the false frame detection seen with the former 0.5
-  threshold no longer occurs.
 - In 16QAM at 20 dB the acquisition tests bound the bit errors by the
   white-noise count at the float receiver's SNR rather than requiring
   zero, because a few symbol errors per superframe are expected from noise
   alone there. QPSK cases require zero bit errors.
 - With fixed taps, QPSK seeds 1101 and 1103 come out 1.0 to 1.6 dB below
   the float model at 20 dB, and 16QAM seeds 1601 and 1603 about 0.6 dB.
-- Directed expected failures (`test_top_directed`): FrequencyEdgeUp and
-  FrequencySignChange lock at +0.24 Rs after 2.79 superframes, then
-  restart with cause EVM about 1.25 superframes later, with the timing
-  loop settled (synthesizer within 10 ppm). The cause is not yet found;
-  -0.24 Rs passes. QuarterTurnSlips (50 degree steps, as in the cpr unit
-  test) holds lock and counts the slips (9 for 5 steps) without an
-  uncorrectable slip, but at the top level the phase search turns
-  gradually across its window, so no slip candidate is seen at the step
-  and up to 81 symbols of a superframe leave rotated. This follows the
-  candidate rule of the cpr specification, which must change to pass.
+- `test_top_directed[FrequencyEdgeUp]` and `[FrequencySignChange]` are
+  expected failures. At +0.24 Rs the signal reaches 0.74 Rs plus roll-off
+  at two samples per symbol, where the cubic interpolator of zm_tr
+  attenuates it by an amount that depends on the timing phase, and the
+  fixed taps of these tests (adaptation off) do not undo it. The cpr pilots
+  leave at a gain of 0.89 to 0.94 and 15 to 21 % RMS error per 32 pilots,
+  so the EVM cause of zm_mon (18.75 %) restarts the sequencer about 1.25
+  superframes after lock. Every boundary matches its model and the foe word
+  is within 1e-6 Rs of the offset. A calculation of the fixed taps with the
+  interpolator response, made outside the test suite, puts the loss at
+  +/-0.24 Rs at several dB for a timing phase of half a sample and under 1
+  dB with no offset, so -0.24 Rs passes or fails with the timing phase that
+  its channel leaves.
+- The cpr slip correction searches the whole hold at a reference (one
+  subtract and one compare per held symbol, then a scan for the last symbol
+  on the anchor side of the midpoint, 72 symbols at P=8 and 128 at P=64) in
+  the clock the reference beat enters, because the correction must reach
+  the beat that leaves in that clock. zm_cpr has not been synthesized, so
+  this path is at risk by reading.
 - The interpolator slip of `test_top_directed[InterpolatorSlipOnBlockBoundary]`
   lands on the first beat of a timing block (512 samples), but its place
   in the frame is not chosen by the test. After the timing aid hands
   over, the synthesizer word can swing by several tens of ppm for about
   40 blocks while the recentering term takes over the phase preset.
-- On an all-zero or saturated input the first restart is SLIP, not LOS,
-  because cpr flags an uncorrectable slip about 110 clocks in, while LOS
-  is decided once per ingress statistics period (1,024 beats at P=8). The
-  LOS cases accept this order. A corrupted training likewise ends lock
-  with cause SLIP on the first corrupted superframe under the default
-  settings, so `test_top_recovery[FrameLossRecovered]` turns off the EVM
-  cause and the foe training update to reach the FRAME cause.
+- `test_top_recovery[FrameLossRecovered]` is an expected failure. With
+  the reset settings four corrupted trainings end the lock with cause
+  FRAME and the relock takes 3.01 superframes, but the 1,999 beats before
+  the first `llr_sof` after the relock carry 3,249 bit errors (626 wrong
+  symbols on X and 2,196 on Y) while the pilot EVM stays under its limit.
+  The same run with only `FOE_CTRL.TRN_EN` cleared resumes with no bit
+  error, so the training update of zm_foe after the corrupted trainings
+  leaves a frequency error past LOCKED.
+- The dead input check of zm_mon decides LOS before a dead beat reaches
+  zm_cpr only while the gaps in `adc_valid` are short (it needs four valid
+  beats, and the chain from the ADC port to the cpr hold is about 115
+  clocks at P=8). An input that is weak but not dead over lanes 0 to 3 is
+  LOS only from the next ingress statistics strobe, so a slip or EVM
+  restart can come first. While a frame miss is counted, zm_mon holds
+  uncorrectable slips and EVM results, so a real slip in that superframe
+  is reported up to one superframe late. These three are by reasoning,
+  not run.
 - With the reset `MON_LOL.EVM_MAX` (18.75 %) the sequencer cannot reach
   LOCKED below about 14.5 dB pilot SNR. The host must raise it for
   low-SNR links, as `test_top_mon[TrainingBer]` does.
 - At P=8 the CMA state takes about 1,780 beats because the timing aid
   measures 32 blocks before the PI loop starts, and the frame search can
   then wait a whole superframe for the next training.
-- `test_top_smoke[mid]` (P=16, seed 6416) is an expected failure: it
-  locks after 2.79 superframes (0.25 in FOE), but the cpr pilots run at
-  20 to 30 % RMS error against the 18.75 % pilot-EVM limit, so a loss of
-  lock follows about 250 clocks after LOCKED and no two whole superframes
-  are checked. The sync training-check model also differs from the RTL
-  at the first check after the rebase in that run (clock 4,233: model
-  pass, RTL miss).
+- `test_top_smoke[mid]` (P=16, 7 taps, seed 6416) is an expected failure.
+  It locks after 2.79 superframes and every boundary matches its model, but
+  the mimo output carries only 15.9 to 17.5 dB SNR per superframe even with
+  an ideal carrier recovery (20 dB channel), and foe and cpr lose nothing
+  after it. The cpr pilots run at 11 to 20 % RMS error per 64 pilots, reach
+  19.7 % around LOCKED against the 18.75 % limit, and the loss of lock
+  restarts the frame search. The loss upstream of zm_foe is not yet located
+  between zm_tr, the 7 fixed taps and the interpolator.
 - `test_top_smoke_p64` has not run since the foe frequency aid went in:
   the P=64 top level takes 51 minutes to build on a quiet machine and
   over an hour on a loaded one. Its last run, before the aid and the
@@ -248,26 +277,29 @@ feature not yet built, with its reason.
   aid stays on and the frequency word jitters by about 1e-4 Rs at P=16.
 - The whole bench runs at 1,052 beats per process second at P=8 on a
   quiet machine, against a budget of 2,000 (`test_top_speed[SpeedFull]`,
-  expected failure). The simulator alone reaches 2,109; the ADC driver,
-  the channel and the bench streams take the rest. A top-level test
-  spends most of its time replaying the unit models against the records
-  afterwards (cdeq, sync, cpr and mimo the largest).
+  expected failure, last measured before the current bench changes). The
+  simulator alone reaches 2,109. A top-level case that replays all ten
+  unit models spends about two thirds of its CPU in the replay, so only
+  the cases listed under top-level checks in `doc/verification.rst`
+  replay every unit. Of the rest of the bench time, the cocotb wake-up of
+  the ADC driver on every clock takes about half.
 - The recorder samples on the falling edge, so an input changed in the
   first half of a clock (the asynchronous reset in
   `test_top_traffic[ResetMidTraffic]`) shows in that clock's record.
-- Only one float-receiver seed tracks the accuracy channel: with seed
-  7001 the float receiver loses its Y output (expected failure). Its
-  decision loop has one 64-symbol block of delay against 46 clocks in
-  hardware.
+- Verilator's random start values also reach `clk` and `rst_n`, and with
+  some seeds a bound checker fails at time zero, before the bench drives
+  anything. `test_reset_units` and `test_top_reset` then take the next
+  seed and say so.
 - zm_adapt relies on the overlap of zm_mimo's regressor lanes (lane k at
   sample n equals lane k-1 at sample n-2); a regressor bus without it
   gives wrong FIR gradients. The specification says so.
-- zm_adapt has not been synthesized. By reading, the tap write, the
-  tracker and rotation writes and the block sum each do more than one
-  multiply or two adds in one stage, and the tracker loop is exactly at
-  its 10-clock budget. The 64-beat regressor history is flops (138 kbit at
-  P=64), because it needs a write and a read every clock and the RAM
-  wrapper has one port.
+- zm_adapt has not been synthesized. The tracker, rotation and
+  renormalization pipelines do one multiply or at most two adds per stage
+  (a write adds the accumulator, the rounded step and the correction in
+  one three-input add), and the tracker loop is exactly at its 10-clock
+  budget. The 64-beat regressor history is flops (138 kbit at P=64),
+  because it needs a write and a read every clock and the RAM wrapper has
+  one port.
 - `make synth` has results for zm_ctl, zm_demap, zm_mon, zm_foe and
   zm_cdeq on the main build, zm_mimo's area, and zm_ctl at P=64. The
   others did not finish on a shared machine: zm_ingress (ABC mapping
@@ -279,27 +311,43 @@ feature not yet built, with its reason.
   synthesized, so nothing was pipelined from a synthesis result. The
   whole main build does not finish coarse synthesis within 48 minutes,
   so synthesis runs unit by unit. zm_mimo at 3.0 million cells for P=8
-  (313,165 per lane) is out of proportion and has not been restructured. `make pnr` and the gate-level check from X are not
-  built. Paths at risk, by reading: the cpr slicer stage, the mimo sum
+  (313,165 per lane) is out of proportion and has not been restructured.
+  Paths at risk, by reading: the cpr slicer stage, the mimo sum
   tree, the adapt stages above, the foe polarization-alignment compare,
   and the zm_mon 56-bit add and the 128:1 capture read mux at P=64.
+- `make pnr` has not passed for any unit. It lays the block out unit by
+  unit at the small build's parameters (P=4, 25 taps, 16 test phases) from
+  `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, at 2.5 ns with a 500 ps
+  maximum and a 50 ps (inputs) or 0 ps (outputs) minimum delay on every
+  port. zm_ctl (13,299 cells, 1,491 um2) reached detailed routing with
+  273.6 / 7.4 ps of WC setup / hold slack and 953.3 / 1.0 ps at BC after
+  global routing, and its router still had 644 violations after its third
+  iteration when the run was stopped on the shared machine. zm_mon (24,854
+  cells and two fakeram7_256x256) and the other units have not been laid
+  out, and the units past 40,000 cells at P=4 (zm_sync 311,469 cells, zm_tr
+  177,226, zm_foe 102,119) need their repeated module set up as the unit of
+  layout.
+- `make gates` checks the reset from unknown values of six of the eleven
+  units' P=4 netlists (zm_ctl, zm_sync, zm_foe, zm_demap, zm_tr, zm_mon).
+  The P=4 synthesis of zm_ingress, zm_cpr, zm_mimo, zm_adapt and zm_cdeq
+  did not finish on the shared machine, and the top-level test on the
+  synthesized netlist is not built (the six checked units alone come to
+  about 660,000 cells).
 - The zm_sync correlation sums are direct form, 32,256 adders of 13 to
   17 bits at P=64 (33,156 with the window energies, which now come from
   running sums), because the references come from run-time seed
   registers. A two-stage search would cut this by about eight, but it
   changes the detection rule. The Y row shift corrects offsets of one or
   two symbols only.
-- Mutants: common, ctl, cdeq, tr, mimo, adapt, ingress, demap and mon run
-  in CI. foe, sync and cpr stay out. Rows 09 and 25 (foe) are proved
-  equivalent with eqy (`dv/mutants/run.py --equiv --ids 09 25`, 20 and
-  24 minutes), but both waivers are already used (rows 08 and 11, each
-  proved equivalent with eqy), so they count as survivors. Row 13 (sync)
-  is equivalent by reasoning (the flushed symbol only enters window
-  places that no candidate reads before the warm-up ends), and an SBY
-  miter at P=4 timed out before its prover started. Row 28 (cpr) changes
-  only outputs that the cpr specification leaves undefined at a clear.
-  Rows 18 (tr) and 29 (demap) apply their fault to lines that were
-  rewritten since the draw.
+- Mutants of every unit run in CI. Rows 08, 09, 11 and 25 are settled by
+  eqy proofs of equivalence (each row names its command,
+  `python3 dv/mutants/run.py --equiv --ids NN`, which CI lists but does
+  not rerun). Rows 13 (sync) and 28 (cpr) are the two waivers: row 13 is
+  equivalent by reasoning only (the flushed symbol cancels in the running
+  sums and falls in beats the correlator discards), and row 28 changes only
+  outputs that the cpr specification leaves undefined at a clear. Rows 18
+  (tr) and 29 (demap) apply their fault to lines that were rewritten since
+  the draw.
 - The token-order proof covers a model of the chain (the real
   `zm_commit_stage` with each unit's stated latency), not the unit RTL;
   the bound checker `zm_token_chk` checks the same property on the real
