@@ -97,7 +97,8 @@ class Chain:
         self.models = {unit: load_model(unit, p, ntaps, nphases) for unit in self.units}
         if "mimo" in self.units:
             self.models["adapt"] = load_model("adapt", p, ntaps, nphases)
-        if "cpr" in self.units and "mon" not in self.models:
+        # zm_mon also watches the ADC lanes, so it runs only in a chain from the ADC port
+        if "cpr" in self.units and self.units[0] == "ingress":
             self.models["mon"] = load_model("mon", p, ntaps, nphases)
         self.taken = {unit: 0 for unit in self.models}
         self.control = {}
@@ -142,9 +143,12 @@ class Chain:
         """
         control = {}
         upstream = None
+        self.adc_fields = {"adc_valid": 0}
+        self.adc_fields.update({f"adc_{bus}": 0 for bus in frame.BUS_NAMES})
         if adc is not None and self.units[0] == "ingress":
             upstream = {"adc_valid": 1}
             upstream.update({f"adc_{bus}": fxp.pack(adc[k], fxp.ADC_W) for k, bus in enumerate(frame.BUS_NAMES)})
+            self.adc_fields = dict(upstream)
             if token is not None:
                 upstream.update({"cm_tok": 1, "cm_tok_lane": token})
         new = {}
@@ -172,7 +176,8 @@ class Chain:
             if unit == "sync":
                 control.update(self._sync_control())
             if unit == "cpr":
-                self._mon_step(events)
+                if "mon" in self.models:
+                    self._mon_step(events)
                 if events:
                     control.update(stream_fields("cp", events[-1], self.p, False))
         self.control = control
@@ -214,7 +219,8 @@ class Chain:
     def _mon_step(self, cpr_events):
         mon = self.models["mon"]
         rec = self._record("mon", None)
-        rec.update({"adc_valid": 1, "ig_stat_valid": 0, "ig_power_x": 0, "ig_power_y": 0, "ig_clip_x": 0,
+        rec.update(self.adc_fields)
+        rec.update({"ig_stat_valid": 0, "ig_power_x": 0, "ig_power_y": 0, "ig_clip_x": 0,
                     "ig_clip_y": 0, "cp_uncorrectable": 0})
         rec.setdefault("sy_frame_ok", 0)
         rec.setdefault("sy_frame_miss", 0)
