@@ -403,11 +403,13 @@ Row  Unit    Result                      Killed or proved by                    
 35   adapt   killed                      ``test_adapt_unit.py``                                564 s
 36   adapt   killed                      ``test_adapt_unit.py``                                565 s
 37   adapt   killed                      ``test_adapt_unit.py``                                310 s
-38   adapt   killed                      ``test_adapt_unit.py``                                609 s
 ==== ======= =========================== ===================================================== ======
 
 The rows of ``common`` and ``ctl`` (02, 04, 05, 07, 14, 15) run in CI
-too. The adapt rows name the whole adapt unit test file, whose three cases
+too. Row 38 left the table when the special unitary tracker step
+replaced its line in ``zm_adapt_blind.v``, and rows 06, 10, 26 and 37
+follow their lines, which moved when the cpr slip rule and the adapt
+detector changed. The adapt rows name the whole adapt unit test file, whose three cases
 take most of their time.
 
 Row 18 also names the check of zm_tr against its model with the aid,
