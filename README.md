@@ -145,7 +145,7 @@ otherwise, by the test or make target named beside it.
 | commit of the tracker step `MU_TRK` from 8 to 6 alone, 16QAM at 22 dB | lock held, spread of the tracker and rotation gains 0.2 % before and 0.5 % after, 1 symbol error in 5 output superframes (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
 | synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator); zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
 | synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps; zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
-| line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,547 of 4,585), 98.8 % of branches (5,281 of 5,345), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
+| line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.3 % of lines (4,813 of 4,849), 98.9 % of branches (5,569 of 5,630), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, quiet machine | 1,052 beats per process second (1,134 without the boundary probes, 2,109 for the simulator alone) | `make speed` |
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
@@ -352,11 +352,15 @@ feature not yet built, with its reason.
   `zm_commit_stage` with each unit's stated latency), not the unit RTL;
   the bound checker `zm_token_chk` checks the same property on the real
   chain in every top-level simulation.
-- `.ci/run` took 63 minutes on a clean clone with an empty HOME (lint and
-  elab 12, test 41 with test-p64 beside it, coverage 1, formal 2, mutants
-  8), against an aim of ten. The top-level tests, each several minutes of
-  model replay (cdeq, sync, cpr and mimo the largest), take most of the
-  test step.
+- CI misses its time aim. `.ci/run` on a clean clone with an empty HOME
+  took 2,508 s (42 minutes) on 8 cores: the test step 2,199 s (373
+  cases), with test-p64 (723 s), lint (864 s), elab (715 s) and formal
+  (434 s) beside it, then coverage 6 s and mutants 303 s. The aim is 30
+  minutes. Projected from the CPU times of the cases and builds, a 2-core
+  machine would need about 2 hours 40 minutes, past the 120-minute CI
+  limit. Most of the time is the 58 Verilator builds (the P=16 zm_cpr
+  build alone has 620 C++ files) and the longest top-level cases (the P=16
+  and P=4 smoke tests, 1,169 and 967 s).
 - Linting the P=64 build takes about 400 s of CPU and 3.5 GB.
 - At P=64 the capture macros are used at half depth, because the platform
   has no shallower macro. The SNR, EVM and BER windows are powers of two
