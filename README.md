@@ -353,14 +353,16 @@ feature not yet built, with its reason.
   the bound checker `zm_token_chk` checks the same property on the real
   chain in every top-level simulation.
 - CI misses its time aim. `.ci/run` on a clean clone with an empty HOME
-  took 2,508 s (42 minutes) on 8 cores: the test step 2,199 s (373
-  cases), with test-p64 (723 s), lint (864 s), elab (715 s) and formal
-  (434 s) beside it, then coverage 6 s and mutants 303 s. The aim is 30
-  minutes. Projected from the CPU times of the cases and builds, a 2-core
-  machine would need about 2 hours 40 minutes, past the 120-minute CI
-  limit. Most of the time is the 58 Verilator builds (the P=16 zm_cpr
-  build alone has 620 C++ files) and the longest top-level cases (the P=16
-  and P=4 smoke tests, 1,169 and 967 s).
+  took 3,014 s (50 minutes) on 8 cores: the test step 2,519 s (373
+  cases), with test-p64 (679 s), lint (812 s), elab (655 s) and formal
+  (341 s) beside it, then coverage 6 s and mutants 488 s (31 rows killed).
+  An earlier run of the same steps took 2,508 s, so the figure varies by
+  about a fifth. The aim is 30 minutes. Projected from the CPU times of
+  the cases and builds, a 2-core machine would need about 2 hours 40
+  minutes, past the 120-minute CI limit. Most of the time is the 58
+  Verilator builds (the P=16 zm_cpr build alone has 620 C++ files) and the
+  longest top-level cases (the P=16 and P=4 smoke tests, about 1,170 and
+  970 s).
 - Linting the P=64 build takes about 400 s of CPU and 3.5 GB.
 - At P=64 the capture macros are used at half depth, because the platform
   has no shallower macro. The SNR, EVM and BER windows are powers of two
