@@ -284,7 +284,7 @@ class TrModel(UnitModel):
             self.gear = self.acq(ctrl)
             self.aid = FrequencyAid(self.p, ctrl)
         self.running = run
-        self.load_words()
+        self.load_words(self.time)
 
         if rec["cd_valid"]:
             beat = self.sample_beat(rec, "cd", "cd_sb")
@@ -317,17 +317,15 @@ class TrModel(UnitModel):
                     self.sum_r = 0
         self.time += 1
 
-    def load_words(self):
-        """Strobe every loop update whose pipeline ends in this clock."""
-        while self.pending and self.pending[0][0] <= self.time:
+    def load_words(self, until):
+        """Strobe every loop update whose pipeline ends by clock `until`."""
+        while self.pending and self.pending[0][0] <= until:
             self.word = self.pending.popleft()[1]
             self.emit("synth", {"freq": self.word})
 
     def flush(self):
         """Count the updates still in the loop pipeline as strobed."""
-        while self.pending:
-            self.word = self.pending.popleft()[1]
-            self.emit("synth", {"freq": self.word})
+        self.load_words(float("inf"))
 
     def observe(self, stream, rec):
         if stream == "stream":
