@@ -6,15 +6,7 @@ import pytest
 
 from zmdv.sim import BUILDS, run
 
-# Known issues, kept in the suite until the chain matches its unit models.
-NO_OUTPUT_MID = pytest.mark.xfail(
-    reason="at P=16 (seed 6416) the chain locks after 2.79 superframes, but the mimo output already sits at "
-    "15.9 to 17.5 dB SNR per superframe with an ideal carrier recovery (20 dB channel), and foe and cpr lose "
-    "nothing after it; the cpr pilots run at 11 to 20 % RMS error per 64 pilots, which reaches 19.7 % around "
-    "LOCKED against the 18.75 % limit of mon, and the loss of lock restarts the frame search, so no whole "
-    "output superframe is decoded",
-    strict=False,
-)
+# Known issue, kept in the suite until the P=64 top level runs again.
 NOT_RUN_P64 = pytest.mark.xfail(
     reason="the P=64 top level has not run since the foe frequency aid went in, because its build takes over "
     "an hour on a loaded machine; the last run, before the aid and the polarization alignment (2,000 ps/nm, "
@@ -23,10 +15,7 @@ NOT_RUN_P64 = pytest.mark.xfail(
 )
 
 
-@pytest.mark.parametrize(
-    "build",
-    ["small", pytest.param("mid", marks=NO_OUTPUT_MID)],
-)
+@pytest.mark.parametrize("build", ["small", "mid"])
 def test_top_smoke(build):
     start = time.time()
     try:
