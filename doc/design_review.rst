@@ -122,9 +122,8 @@ First review
      - The builds pair P=4 with 25 taps and P=16 with 7 taps, and the cdeq
        document states the reach per P.
      - ``test_cdeq`` at P = 4, 8, 16 and 64, ``test_cpr_range`` on the
-       small and mid builds, and ``test_top_smoke[small]`` (P=4 at 300
-       ps/nm). ``test_top_smoke[mid]`` (P=16 at 1,000 ps/nm) is an expected
-       failure.
+       small and mid builds, ``test_top_smoke[small]`` (P=4 at 300 ps/nm)
+       and ``test_top_smoke[mid]`` (P=16 at 1,000 ps/nm).
    * - R11
      - Capture kept one beat in 16, too short for a training sequence.
      - medium
