@@ -517,8 +517,9 @@ Three rules follow from the zm_mon specification:
 * A corrupted training is FRAME. While the training check of a
   superframe is open or misses are counted, zm_mon holds uncorrectable
   slips and EVM results, and the training beats do not count in the EVM.
-  A phase error that the training update of zm_foe causes therefore does
-  not end the lock before ``MISS_MAX`` misses do. The held results are
+  zm_foe takes no frequency update from a training that does not
+  correlate, and a phase error that a partly corrupted training still
+  causes does not end the lock before ``MISS_MAX`` misses do. The held results are
   dropped with the restart.
 * Pilot EVM is EVM, and an uncorrectable slip is SLIP. A result held
   while the frame is in doubt is applied when the doubt ends, so one found

@@ -231,6 +231,31 @@ beat with sof and trn set, the next beats carry indices 1 to B - 1
 (``B = 64 / P``) with no other valid beat in between, and it closes on
 beat ``B - 1``. Otherwise it is dropped.
 
+A training is used only when it correlates as the training does at
+zm_sync. With the magnitude approximation of zm_sync,
+``mag(z) = max(|zr|, |zi|) + (min(|zr|, |zi|) >> 1)``, the sum of the
+magnitudes of the lag-1 differentials of both polarizations is
+
+::
+
+   A1 = sum over both polarizations and k = 1 to 63 of mag(dL_k)   (L = 1)
+
+and the training gives an update only when
+
+::
+
+   mag(D1) * 4096 > 3072 * A1
+
+which is the reset frame threshold of zm_sync. The comparison is strict,
+so a training with both sums zero gives no update. On an intact training
+the ratio ``mag(D1) / A1`` is close to 1 at any frequency offset and
+falls only slowly with noise (about 0.93 at 8 dB). A training with random
+symbols in 7 of 8 lanes scores about 0.12. Its angles are noise, and
+taken as a residual they would move F by up to 0.5 Rs while the pilots
+are still intact and the sequencer waits for ``MON_LOL.MISS_MAX`` frame
+misses. The locked loop therefore keeps its word through corrupted
+trainings.
+
 The lag-1 angle ``r1 = atan(D1)`` covers the whole range. The lag-32 angle
 ``r32 = atan(D32)`` is 32 times more precise but wraps every 1/32 Rs, so
 ``r1`` selects its turn count:
@@ -242,7 +267,7 @@ The lag-1 angle ``r1 = atan(D1)`` covers the whole range. The lag-32 angle
 
 with r1 and r32 taken as signed 16-bit values. The update is numbered as
 the last training beat and is made only while the loop runs with TRN_EN
-set. It corrects F by the whole residual. When the lock flag is set as the
+set and the training passes the test above. It corrects F by the whole residual. When the lock flag is set as the
 last training beat leaves the unit, the update is dropped unless the
 residual dF (signed) is outside ``[-2^16, 2^16)``, that is at least 1/256
 Rs. A locked loop is more precise than one training, so it keeps its own

@@ -138,11 +138,12 @@ frame check, the held results and the EVM block are cleared.
 Held results
 ~~~~~~~~~~~~
 
-A corrupted training ends the lock by frame misses, but it also moves the
-training update of zm_foe, and the phase error that follows can show as
-an uncorrectable slip or a bad EVM block within a few clocks of the
-training. The sequencer must then see a frame loss, so zm_mon holds the
-slip and EVM results while the frame is in doubt. The frame is in doubt
+A corrupted training ends the lock by frame misses. zm_foe drops the
+update of a training that does not correlate, but a training that is only
+partly corrupted can still move its frequency word, and the phase error
+that follows can show as an uncorrectable slip or a bad EVM block within
+a few clocks of the training. The sequencer must then see a frame loss,
+so zm_mon holds the slip and EVM results while the frame is in doubt. The frame is in doubt
 (``MON_STATUS.LOL_HOLD``) while either of these holds:
 
 * the training check of the superframe at the cpr output is open. It

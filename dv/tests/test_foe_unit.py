@@ -12,6 +12,7 @@ TESTS = [
     "lock_with_y_near_a_quarter",
     "lock_holds_through_noisy_pilots",
     "first_training_symbol_unpaired",
+    "corrupted_trainings_leave_the_word",
     "aid_pulls_in_without_trainings",
     "reset_mid_loop",
     "clear_mid_loop",

@@ -98,3 +98,23 @@ def test_reset_passes_symbols_with_table_gain():
     data = np.stack([fxp.unpack(records[0][f"sy_{b}"], p, 12) for b in frame.BUS_NAMES])
     expected = (data * 2047 + 1024) >> 11
     assert np.array_equal(np.stack([first[b] for b in frame.BUS_NAMES]), expected)
+
+
+def test_corrupted_training_gives_no_update():
+    p = 8
+    rng = np.random.default_rng(7)
+    freq = 0.0123
+    records = stream(p, fxp.SF_LEN // p + 48, freq, 0.1, rng)
+    detection(records, 20, freq + 0.0004)
+    # random symbols in every lane but the last of the second training
+    for rec in records[fxp.SF_LEN // p:fxp.SF_LEN // p + 64 // p]:
+        for name in ("sy_xi", "sy_xq", "sy_yi", "sy_yq"):
+            lanes = fxp.unpack(rec[name], p, 12)
+            lanes[:-1] = (1 - 2 * rng.integers(0, 2, p - 1)) * 724
+            rec[name] = int(fxp.pack(lanes, 12))
+    model = run(foe.FoeModel(p), records)
+    words = [fxp.sfield(e["freq"], 0, 32) / 2**24 for e in model.expect["freq"]]
+    steps = np.abs(np.diff(words[1:]))
+    print(f"coarse {words[1]:.6f}, last {words[-1]:.6f}, largest step {steps.max():.2e} (true {freq})")
+    assert steps.max() < 2**-8, "the corrupted training moved the word"
+    assert abs(words[-1] - freq) < 1e-3

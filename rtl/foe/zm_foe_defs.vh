@@ -22,6 +22,12 @@ localparam ZM_FOE_D_W = 11;
 localparam ZM_FOE_SUM_W = 18;
 localparam ZM_FOE_LAG = 32;
 
+// Coherence a training needs for its update, in 1/4096 of the magnitude sum.
+// It is the reset frame threshold of zm_sync, so a training that the
+// correlator would not take gives no update.
+localparam ZM_FOE_THRESH_W = 12;
+localparam [ZM_FOE_THRESH_W-1:0] ZM_FOE_TRN_THRESH = 3072;
+
 // loop updates in flight, indexed by input beat number
 localparam ZM_FOE_SLOTS = 32;
 localparam ZM_FOE_SLOT_W = 5;

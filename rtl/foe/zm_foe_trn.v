@@ -34,6 +34,9 @@ module zm_foe_trn #(
   localparam COMBINE_W = ZM_FOE_ANG_W + LAG_W + 2;
   localparam FINE_SHIFT = ZM_FOE_ANG_TO_PH - LAG_W;
   localparam [COMBINE_W-1:0] HALF_ANGLE = 1 << (ZM_FOE_ANG_W - 1);
+  localparam MAG_W = ZM_FOE_D_W - 1;
+  localparam SUM_MAG_W = ZM_FOE_SUM_W + 1;
+  localparam GATE_W = SUM_MAG_W + ZM_FOE_THRESH_W;
 
   input wire clk;
   input wire rst_n;
@@ -86,6 +89,14 @@ module zm_foe_trn #(
   wire [ZM_FOE_SUM_W-1:0] tn_beat_re[0:1][0:1];
   wire [ZM_FOE_SUM_W-1:0] tn_beat_im[0:1][0:1];
 
+  // lag-1 magnitudes and their beat sums
+  wire [ZM_FOE_D_W-1:0] tn_d1_re_t2[0:1][0:P-1];
+  wire [ZM_FOE_D_W-1:0] tn_d1_im_t2[0:1][0:P-1];
+  reg [MAG_W-1:0] tn_abs_re_t3[0:1][0:P-1];
+  reg [MAG_W-1:0] tn_abs_im_t3[0:1][0:P-1];
+  reg [64*ZM_FOE_D_W-1:0] tn_mag_t4[0:1];
+  wire [ZM_FOE_SUM_W-1:0] tn_beat_mag[0:1];
+
   reg [FLAG_LAT-1:0] tn_take_pipe;
   reg [FLAG_LAT-1:0] tn_first_pipe;
   reg [FLAG_LAT-1:0] tn_close_pipe;
@@ -94,6 +105,18 @@ module zm_foe_trn #(
 
   reg [ZM_FOE_SUM_W-1:0] tn_acc_re[0:1];
   reg [ZM_FOE_SUM_W-1:0] tn_acc_im[0:1];
+  reg [ZM_FOE_SUM_W-1:0] tn_energy;
+
+  // coherence of the closed lag-1 sum
+  reg [ZM_FOE_SUM_W-1:0] tn_abs_re_g1;
+  reg [ZM_FOE_SUM_W-1:0] tn_abs_im_g1;
+  wire [ZM_FOE_SUM_W-1:0] tn_larger_g1;
+  wire [ZM_FOE_SUM_W-2:0] tn_half_g1;
+  reg [SUM_MAG_W-1:0] tn_mag_g2;
+  reg [ZM_FOE_SUM_W-1:0] tn_energy_g2;
+  wire [GATE_W-1:0] tn_coherent;
+  wire [GATE_W-1:0] tn_spread_limit;
+  wire tn_pass;
   wire [ZM_FOE_ANG_W-1:0] tn_ang[0:1];
   reg [ZM_FOE_AT_LAT-1:0] tn_eval_pipe;
   reg [ZM_FOE_SLOT_W-1:0] tn_slot_pipe[0:ZM_FOE_AT_LAT-1];
@@ -288,6 +311,17 @@ module zm_foe_trn #(
     end
   end
 
+  genvar gm;
+  genvar gn;
+  generate
+    for (gm = 0; gm < 2; gm = gm + 1) begin : g_d1_pol
+      for (gn = 0; gn < P; gn = gn + 1) begin : g_d1_lane
+        assign tn_d1_re_t2[gm][gn] = tn_sum_re_t2[0][gm][gn][ZM_FOE_PROD_W:ZM_FOE_D_SHIFT];
+        assign tn_d1_im_t2[gm][gn] = tn_sum_im_t2[0][gm][gn][ZM_FOE_PROD_W:ZM_FOE_D_SHIFT];
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     for (lag = 0; lag < 2; lag = lag + 1) begin
       for (pol = 0; pol < 2; pol = pol + 1) begin
@@ -299,6 +333,28 @@ module zm_foe_trn #(
           tn_d_im_t3[lag][pol][lane*ZM_FOE_D_W+:ZM_FOE_D_W] <=
               tn_sum_im_t2[lag][pol][lane][ZM_FOE_PROD_W:ZM_FOE_D_SHIFT];
         end
+      end
+    end
+  end
+
+  // take the size of each lag-1 differential
+  always @(posedge clk) begin
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      for (lane = 0; lane < P; lane = lane + 1) begin
+        tn_abs_re_t3[pol][lane] <= magnitude(tn_d1_re_t2[pol][lane]);
+        tn_abs_im_t3[pol][lane] <= magnitude(tn_d1_im_t2[pol][lane]);
+      end
+    end
+  end
+
+  // approximate each magnitude as the larger part plus half the smaller
+  always @(posedge clk) begin
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      tn_mag_t4[pol] <= {64 * ZM_FOE_D_W{1'b0}};
+      for (lane = 0; lane < P; lane = lane + 1) begin
+        tn_mag_t4[pol][lane*ZM_FOE_D_W+:ZM_FOE_D_W] <= {
+          1'b0, approx_mag(tn_abs_re_t3[pol][lane], tn_abs_im_t3[pol][lane])
+        };
       end
     end
   end
@@ -326,6 +382,17 @@ module zm_foe_trn #(
             .sum_out(tn_beat_im[gg][gp])
         );
       end
+    end
+
+    for (gp = 0; gp < 2; gp = gp + 1) begin : g_mag
+      zm_foe_sum #(
+          .IN_W (ZM_FOE_D_W),
+          .OUT_W(ZM_FOE_SUM_W)
+      ) u_sum_mag (
+          .clk(clk),
+          .sum_in(tn_mag_t4[gp]),
+          .sum_out(tn_beat_mag[gp])
+      );
     end
   endgenerate
 
@@ -373,6 +440,33 @@ module zm_foe_trn #(
     end
   end
 
+  // The magnitudes come out of their tree one clock after the sums.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tn_energy <= {ZM_FOE_SUM_W{1'b0}};
+    end else if (tn_take_pipe[FLAG_LAT-1]) begin
+      tn_energy <= (tn_first_pipe[FLAG_LAT-1] ? {ZM_FOE_SUM_W{1'b0}} : tn_energy) +
+          tn_beat_mag[0] + tn_beat_mag[1];
+    end
+  end
+
+  // compare the lag-1 sum with the sum of its magnitudes
+  assign tn_larger_g1 = (tn_abs_re_g1 >= tn_abs_im_g1) ? tn_abs_re_g1 : tn_abs_im_g1;
+  assign tn_half_g1 = (tn_abs_re_g1 >= tn_abs_im_g1) ? tn_abs_im_g1[ZM_FOE_SUM_W-1:1] :
+      tn_abs_re_g1[ZM_FOE_SUM_W-1:1];
+
+  always @(posedge clk) begin
+    tn_abs_re_g1 <= magnitude_sum(tn_acc_re[0]);
+    tn_abs_im_g1 <= magnitude_sum(tn_acc_im[0]);
+    tn_mag_g2 <= {1'b0, tn_larger_g1} + {2'b00, tn_half_g1};
+    tn_energy_g2 <= tn_energy;
+  end
+
+  assign tn_coherent = {tn_mag_g2, {ZM_FOE_THRESH_W{1'b0}}};
+  assign tn_spread_limit = {{(GATE_W - ZM_FOE_SUM_W) {1'b0}}, tn_energy_g2} *
+      {{(GATE_W - ZM_FOE_THRESH_W) {1'b0}}, ZM_FOE_TRN_THRESH};
+  assign tn_pass = tn_coherent > tn_spread_limit;
+
   // take the angles of both closed sums
   genvar ga;
   generate
@@ -386,6 +480,7 @@ module zm_foe_trn #(
     end
   endgenerate
 
+  // drop an incoherent training two clocks into the angle pipeline
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tn_eval_pipe <= {ZM_FOE_AT_LAT{1'b0}};
@@ -393,7 +488,10 @@ module zm_foe_trn #(
       tn_eval_pipe <= {ZM_FOE_AT_LAT{1'b0}};
     end else begin
       tn_eval_pipe <= {
-        tn_eval_pipe[ZM_FOE_AT_LAT-2:0], tn_close_pipe[FLAG_LAT-1] && tn_enable_pipe[FLAG_LAT-1]
+        tn_eval_pipe[ZM_FOE_AT_LAT-2:2],
+        tn_eval_pipe[1] && tn_pass,
+        tn_eval_pipe[0],
+        tn_close_pipe[FLAG_LAT-1] && tn_enable_pipe[FLAG_LAT-1]
       };
     end
   end
@@ -426,6 +524,30 @@ module zm_foe_trn #(
       tn_slot <= tn_slot_pipe[ZM_FOE_AT_LAT-1];
     end
   end
+
+  // size of a lag-1 differential, -508 to 512
+  function [MAG_W-1:0] magnitude;
+    input [ZM_FOE_D_W-1:0] value;
+    begin
+      magnitude = value[ZM_FOE_D_W-1] ? -value[MAG_W-1:0] : value[MAG_W-1:0];
+    end
+  endfunction
+
+  function [MAG_W-1:0] approx_mag;
+    input [MAG_W-1:0] part_a;
+    input [MAG_W-1:0] part_b;
+    begin
+      approx_mag = (part_a >= part_b) ? part_a + (part_b >> 1) : part_b + (part_a >> 1);
+    end
+  endfunction
+
+  // size of a closed sum, up to 2^17
+  function [ZM_FOE_SUM_W-1:0] magnitude_sum;
+    input [ZM_FOE_SUM_W-1:0] value;
+    begin
+      magnitude_sum = value[ZM_FOE_SUM_W-1] ? -value : value;
+    end
+  endfunction
 
   // index of the first training symbol of a beat
   function [TRN_IDX_W-1:0] first_symbol;

@@ -163,10 +163,12 @@ async def exact_derotation(dut):
 
 
 async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False, y_turn=0.0, noise=40,
-                      lock_trace=None, silent=False):
+                      lock_trace=None, silent=False, corrupt=()):
     """Drive framed beats with a given offset per superframe, Y turned by y_turn; return the word after each.
 
     With silent set, every training symbol but the first is zero and noiseless.
+    The trainings of the superframes in corrupt carry random symbols except
+    in lane P-1.
     """
     await FallingEdge(dut.clk)
     start = offsets[0] + coarse_error
@@ -189,7 +191,10 @@ async def run_channel(dut, offsets, superframes, coarse_error, rng, token=False,
             xs, ys = [], []
             for lane in range(P):
                 m = beat * P + lane
-                if beat < B:
+                if beat < B and sf in corrupt and lane != P - 1:
+                    sx = complex(rng.choice((-724, 724)), rng.choice((-724, 724)))
+                    sy = complex(rng.choice((-724, 724)), rng.choice((-724, 724)))
+                elif beat < B:
                     sx, sy = symbol_of(BITS_X, m), symbol_of(BITS_Y, m)
                 elif beat % B == 0 and lane == 0:
                     p = beat // B - 1
@@ -243,6 +248,24 @@ async def edge_and_sign_change(dut):
     assert words[1][1] == 1
     assert abs(words[3][0] + 0.24) < 2e-4, words
     assert words[3][1] == 1
+
+
+@cocotb.test()
+async def corrupted_trainings_leave_the_word(dut):
+    """Trainings with random symbols give no update, so a locked loop keeps its word on the pilots."""
+    await reset(dut, 3)
+    probe = boundary.Probe(dut, ["foe"], P).start()
+    rng = random.Random(29)
+    trace = []
+    words = await run_channel(dut, [0.05] * 4, 4, 0.0005, rng, lock_trace=trace, corrupt=(1, 2, 3))
+    probe.stop()
+    mismatch, summary = boundary.check("foe", probe.records, P)
+    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
+    assert mismatch is None, str(mismatch)
+    for sf in range(1, 4):
+        assert abs(words[sf][0] - 0.05) < 1e-4, f"word moved after corrupted training {sf}: {words}"
+    assert all(trace[BEATS_SF:]), f"fo_lock dropped during the corrupted trainings: {words}"
+    dut._log.info("word held at %+.6f Rs through three corrupted trainings", words[3][0])
 
 
 @cocotb.test()

@@ -25,6 +25,8 @@ LOCK_FLAG_DELAY = 12
 AID_COUNT_DELAY = LOCK_COUNT_DELAY - 9
 RST_GAIN = 0x0C06
 LOCK_DROP = 8
+# coherence of the lag-1 training sum needed for an update, in 1/4096
+TRN_THRESH = 3072
 
 
 def atan(x, y):
@@ -41,6 +43,12 @@ def atan(x, y):
         x = int(fxp.wrap(x, CORDIC_W))
         y = int(fxp.wrap(y, CORDIC_W))
     return int(fxp.wrap(angle, ANGLE_W))
+
+
+def approx_mag(re, im):
+    """max(|re|, |im|) + floor(min(|re|, |im|) / 2)."""
+    a, b = np.abs(np.asarray(re, dtype=np.int64)), np.abs(np.asarray(im, dtype=np.int64))
+    return np.maximum(a, b) + (np.minimum(a, b) >> 1)
 
 
 def ref_quadrant(ref, lane):
@@ -192,6 +200,7 @@ class FoeModel(UnitModel):
         q_im = np.stack([np.concatenate([b[pol][1] for b in self.training["q"]]) for pol in range(2)])
         self.training = None
         angles = []
+        sums = []
         for lag in (1, TRN_LAG):
             cur_re, cur_im = q_re[:, lag:], q_im[:, lag:]
             old_re, old_im = q_re[:, :-lag], q_im[:, :-lag]
@@ -199,6 +208,13 @@ class FoeModel(UnitModel):
             d_im = (cur_im * old_re - cur_re * old_im) >> 6
             total = fxp.wrap(np.array([d_re.sum(), d_im.sum()]), 18)
             angles.append(atan(total[0], total[1]))
+            sums.append((total, d_re, d_im))
+        # a training that does not correlate like one gives no update
+        total, d_re, d_im = sums[0]
+        energy = int(np.sum(approx_mag(d_re, d_im)))
+        coherent = int(approx_mag(np.array(total[0]), np.array(total[1])))
+        if coherent * 4096 <= TRN_THRESH * energy:
+            return
         # the lag-1 angle picks the turn count of the lag-32 angle
         r1, r32 = angles
         turns = (TRN_LAG * r1 - r32 + (1 << (ANGLE_W - 1))) >> ANGLE_W
