@@ -151,7 +151,9 @@ false frame detection          no 16QAM data window reaches the threshold, the  
                                frame is found on the training                    training), ``test_model_sync``
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
-                               superframes                                       ``FrequencySignChange``
+                               superframes, with fixed taps and acquired blind   ``FrequencySignChange``,
+                                                                                 ``FrequencyEdgeUpBlind``,
+                                                                                 ``FrequencySignChangeBlind``
 polarization swap (R2)         swapped channel, row exchange, lock within four   ``SwappedPolarization``                      written
                                superframes
 quarter-turn slips (R6)        slip at symbol 16,330 and on the pilots of        ``QuarterTurnSlips``                         written
@@ -193,7 +195,12 @@ frame loss recovery            training misses on four superframes, with the    
                                settings, cause FRAME,
                                ``FRAME_LOSS`` interrupt and ``irq``, restart at
                                FRAME, relock within four superframes, LLR
-                               stream back on the superframe grid
+                               stream back on the superframe grid with zero
+                               bit errors, foe and cpr equal to their models
+corrupted training in foe      random symbols in every lane but the last of      ``corrupted_trainings_leave_the_word``       written
+                               three trainings while locked, the word held       (foe unit), ``test_model_foe``
+                               within 1e-4 Rs and the lock kept, equal to the
+                               model
 pilot EVM recovery             pilot amplitude errors for one superframe, cause  ``PilotEvmRecovered``                        written
                                EVM, ``LOL`` interrupt and ``irq``, restart at
                                FRAME, relock within four superframes, LLR
@@ -347,7 +354,13 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                beat and with WATCHDOG after 4,099 clocks without a beat, and
                                relock 3.30, 2.79 and 3.30 superframes after the input returns);
                                ``FrequencyEdgeUp`` and ``FrequencySignChange`` are expected
-                               failures, each with its cause
+                               failures, each with its cause. Their blind variants pass:
+                               ``FrequencyEdgeUpBlind`` locks after 3.05 superframes with no
+                               restart, cpr pilots at a gain of 0.98 to 1.01 and 9 to 12 % RMS
+                               error, 19.71/19.67 dB at 20 dB, foe and cpr equal to their
+                               models, and ``FrequencySignChangeBlind`` restarts once with
+                               cause SLIP after the turn to -0.24 Rs, relocks 1.65 superframes
+                               later and reaches 19.40/19.35 dB with zero bit errors
 ``RandomCommits``              expected failure (``make targets``), not run since the tracker
                                and rotation became special unitary. Before that, both commits made were done
                                on their target with every token on beat 0, and every unit,
@@ -365,13 +378,13 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                16QAM at 22 dB keeps lock, and the spread of the tracker and
                                rotation gains goes from 0.2 % to 0.5 %, but one symbol error
                                falls in five output superframes
-``FrameLossRecovered``         expected failure with the reset settings. Cause FRAME with
-                               ``FRAME_LOSS`` and ``irq`` two clocks after the restart at FRAME,
-                               relock 3.01 superframes after the restart (the search waits out
-                               the fourth corrupted training), the superframe from the first
-                               ``llr_sof`` on symbol 0 with zero bit errors, but the 1,999 beats
-                               before it carry 3,249 bit errors. With only ``FOE_CTRL.TRN_EN``
-                               cleared the same run resumes with none
+``FrameLossRecovered``         pass with the reset settings. Cause FRAME with ``FRAME_LOSS``
+                               and ``irq`` two clocks after the restart at FRAME, relock 3.01
+                               superframes after the restart (the search waits out the fourth
+                               corrupted training), zero bit errors in the 1,999 beats before
+                               the first ``llr_sof`` and after it. The foe word reads
+                               +0.04998 Rs at the restart against an offset of 0.05 Rs, and
+                               foe and cpr match their models over all 32,178 clocks
 ``PilotEvmRecovered``          pass, cause EVM with ``LOL`` and ``irq`` two clocks after the
                                restart at FRAME, relock 2.00 superframes after the restart,
                                LLR stream back with ``llr_sof`` on symbol 0, zero bit errors

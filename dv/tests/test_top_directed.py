@@ -14,6 +14,8 @@ TESTS = [
     "FrequencyEdgeUp",
     "FrequencyEdgeDown",
     "FrequencySignChange",
+    "FrequencyEdgeUpBlind",
+    "FrequencySignChangeBlind",
     "SwappedPolarization",
     "QuarterTurnSlips",
     "InterpolatorSlipOnBlockBoundary",

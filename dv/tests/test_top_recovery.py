@@ -9,15 +9,7 @@ from zmdv.sim import BUILDS, run
 TESTS = ["FrameLossRecovered", "PilotEvmRecovered"]
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {
-    "FrameLossRecovered": (
-        "with the reset settings the restart is FRAME and the relock takes 3.01 superframes, but the 1,999 "
-        "resumed beats before the first llr_sof carry 3,249 bit errors (symbols 393 to 4,676 of sent superframe "
-        "12, 626 wrong symbols on X and 2,196 on Y, 4 quarter-turn slips corrected by cpr); the same run with only "
-        "FOE_CTRL.TRN_EN cleared resumes with no bit error, so the training update of zm_foe after the corrupted "
-        "trainings leaves a frequency error past LOCKED"
-    ),
-}
+KNOWN = {}
 
 
 def cases():

@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles
 from zmdv import channel, framing, regs
 
 from .bench import TopTest
-from .top_recovery import IRQ_DELAY, RecoveryMonitor, check_resume, state_name
+from .top_blind import MODE_DECISION, adapt_state, blind_acquire
+from .top_recovery import CAUSE_COUNT_SHIFT, IRQ_DELAY, RecoveryMonitor, check_resume, state_name
 from .trace import pilot_trajectory
 
 SEED_DESKEW_I = 5101
@@ -38,6 +39,9 @@ WHOLE_FRAME_RUN = 2.2
 
 # acquisition target of the requirements, in superframes
 LOCK_BOUND = 4
+
+# output SNR below the channel allowed once the adaptation runs, as in the blind cases
+BLIND_SNR_MARGIN = 1.5
 
 REGS = regs.load()
 
@@ -130,9 +134,12 @@ class FrequencyEdge(Directed):
 
     PROBE_UNITS = ("foe", "cpr")
 
+    async def acquire(self):
+        await self.bench.acquire(frames=LOCK_BOUND)
+
     async def body(self):
         bench = self.bench
-        await bench.acquire(frames=LOCK_BOUND)
+        await self.acquire()
 
         # print the synthesizer, the frequency readout and the pilot EVM until a whole superframe has left
         target = bench.adc.beats + int(WHOLE_FRAME_RUN * bench.beats_per_frame)
@@ -151,6 +158,10 @@ class FrequencyEdge(Directed):
             pilot_trajectory(bench, prefix)
         bench.check_boundaries()
         bench.check_decoder(min_frames=1, max_ber=1e-4)
+        await self.final_checks()
+
+    async def final_checks(self):
+        pass
 
 
 @pyuvm.test()
@@ -188,6 +199,84 @@ class FrequencySignChange(Directed):
         await bench.run_frames(2.2)
         cause = await bench.apb.read_ok(regs.REG_CAUSE)
         bench.log(f"cause after the sign change: 0x{cause:08x}")
+
+
+async def check_decision_directed(bench):
+    """The adaptation has reached decision-directed updates, and the output SNR is near the channel's."""
+    state = await adapt_state(bench)
+    assert state["mode"] == MODE_DECISION, f"FIR error mode {state['mode']}, not decision directed"
+    snr = bench.output_snr()
+    bench.log(f"output SNR X/Y {snr} dB, channel {bench.cfg.snr_db} dB")
+    assert snr is not None, "no whole superframe at the cpr output"
+    assert np.all(snr >= bench.cfg.snr_db - BLIND_SNR_MARGIN), \
+        f"output SNR more than {BLIND_SNR_MARGIN} dB below the channel"
+
+
+def check_frames_from(bench, first, sent_first, max_ber):
+    """Every whole output superframe from index first on matches a sent superframe from sent_first on."""
+    whole = [k for k in range(first, len(bench.decoder.frames))
+             if bench.decoder.frames[k]["beats"] == bench.beats_per_frame]
+    assert whole, f"no whole output superframe from output superframe {first} on"
+    for k in whole:
+        sent, ber = bench.decoder.compare(bench.link.optical.frames, k)
+        bench.log(f"output superframe {k}: matches sent superframe {sent}, BER {ber:.2e}")
+        assert sent is not None and sent >= sent_first, f"output superframe {k} matches sent superframe {sent}"
+        assert ber <= max_ber, f"output superframe {k}: BER {ber:.2e} above {max_ber:.2e}"
+
+
+@pyuvm.test()
+class FrequencyEdgeUpBlind(FrequencyEdge):
+    """Carrier offset of +0.24 Rs acquired blind, so that the adaptation takes up the interpolator's attenuation."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=0.24, **QUIET)
+    SEED = SEED_FO_EDGE_UP
+
+    async def acquire(self):
+        await blind_acquire(self.bench, frames=LOCK_BOUND)
+        self.cause = await self.bench.apb.read_ok(regs.REG_CAUSE)
+
+    async def final_checks(self):
+        cause = await self.bench.apb.read_ok(regs.REG_CAUSE)
+        assert cause == self.cause, f"restart after lock: CAUSE 0x{self.cause:08x}, then 0x{cause:08x}"
+        await check_decision_directed(self.bench)
+
+
+@pyuvm.test()
+class FrequencySignChangeBlind(Directed):
+    """Blind lock at +0.24 Rs, then the offset turns to -0.24 Rs between superframes and the receiver locks again."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=0.24, **QUIET)
+    SEED = SEED_FO_SIGN
+    CLOCKS = 16 * 2048 * 3
+    PROBE = False
+
+    async def body(self):
+        bench = self.bench
+        monitor = RecoveryMonitor(bench.dut, bench.decoder)
+        bench.adc.monitors.append(monitor)
+        await blind_acquire(bench, frames=LOCK_BOUND)
+        await bench.run_frames(WHOLE_FRAME_RUN)
+        bench.check_decoder(min_frames=1, max_ber=1e-4)
+        await check_decision_directed(bench)
+        before = await bench.apb.read_ok(regs.REG_CAUSE)
+        since = bench.decoder.clock
+
+        # turn the offset from the next superframe the channel generates
+        bench.cfg.freq_offset = -0.24
+        change = len(bench.link.optical.frames)
+        bench.log(f"offset changed to -0.24 Rs from sent superframe {change}, CAUSE 0x{before:08x}")
+        await bench.run_frames(1)
+        await bench.wait_lock(frames=LOCK_BOUND)
+        first = len(bench.decoder.frames)
+        await bench.run_frames(WHOLE_FRAME_RUN)
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        restarts = (cause >> CAUSE_COUNT_SHIFT) - (before >> CAUSE_COUNT_SHIFT)
+        bench.log(f"after the sign change: CAUSE 0x{cause:08x}, {restarts} restarts, "
+                  f"FOE_FREQ 0x{await bench.apb.read_ok(REGS['ZM_REG_FOE_FREQ']):08x}")
+        path = [(c - since, state_name(s)) for c, s in monitor.changes if c >= since]
+        bench.log(f"states after the sign change (clock offset, state): {path}")
+        check_frames_from(bench, first, change, max_ber=1e-4)
+        await check_decision_directed(bench)
 
 
 @pyuvm.test()

@@ -32,6 +32,8 @@ CAUSE_COUNT_SHIFT = _NAMES["ZM_CAUSE_COUNT"]
 STATE_NAMES = {_NAMES[f"ZM_SEQ_{n}"]: n for n in ("IDLE", "WAIT", "CMA", "FRAME", "FOE", "CPR", "RDE", "DD", "LOCKED")}
 # acquisition bound in superframes
 ACQUIRE_FRAMES = 4
+# foe word changes logged, 2^-12 Rs and more
+FREQ_STEP = 1 << 12
 # clocks allowed between the state change and the rise of irq
 IRQ_DELAY = 4
 
@@ -57,7 +59,12 @@ class RecoveryMonitor:
         self.llr_sof = dut.llr_sof
         self.llr_format = dut.llr_format
         self.llr_data = dut.llr_data
+        self.fo_freq = dut.fo_freq
+        self.fo_lock = dut.fo_lock
         self.changes = []
+        self.freq_steps = []
+        self.last_freq = 0
+        self.last_lock = 0
         self.irq_rises = []
         self.last_state = None
         self.last_irq = 0
@@ -70,6 +77,12 @@ class RecoveryMonitor:
         if state != self.last_state:
             self.changes.append((clock, state))
             self.last_state = state
+        freq = self.fo_freq.value.to_signed()
+        lock = int(self.fo_lock.value)
+        if abs(freq - self.last_freq) >= FREQ_STEP or lock != self.last_lock:
+            self.freq_steps.append((clock, state, freq, lock))
+        self.last_freq = freq
+        self.last_lock = lock
         irq = int(self.irq.value)
         if irq and not self.last_irq:
             self.irq_rises.append(clock)
@@ -79,6 +92,13 @@ class RecoveryMonitor:
             self.decoder.reset()
         if valid and self.recording:
             self.llr.append((clock, int(self.llr_sof.value), int(self.llr_format.value), int(self.llr_data.value)))
+
+
+def log_foe_steps(bench, monitor, since):
+    """Print the foe word steps and lock changes from clock since on."""
+    for clock, state, freq, lock in monitor.freq_steps:
+        if clock >= since:
+            bench.log(f"clock {clock} in {state_name(state)}: foe word {freq / 2**24:+.6f} Rs, fo_lock {lock}")
 
 
 def hard_bits(bench, words):
@@ -174,6 +194,7 @@ class RecoveryTest(TopTest):
 
         # impair the first superframe that the channel has not generated yet
         first = len(bench.link.optical.frames)
+        first_clock = bench.decoder.clock
         self.install(first)
         bench.log(f"impairing sent superframes {first} to {first + self.IMPAIRED - 1}, CAUSE 0x{cause_before:08x}")
 
@@ -229,7 +250,10 @@ class RecoveryTest(TopTest):
 
         # check the LLR stream on the superframe grid
         await bench.run_frames(3.3)
+        log_foe_steps(bench, monitor, first_clock)
         check_resume(bench, monitor, relock)
+        if bench.probe is not None:
+            bench.check_boundaries()
         bench.check_decoder(min_frames=3, max_ber=0.0)
 
 
@@ -246,6 +270,8 @@ class FrameLossRecovered(RecoveryTest):
     CAUSE = CAUSE_FRAME
     IRQ = IRQ_FRAME_LOSS
     IMPAIRED = 4
+    PROBE = True
+    PROBE_UNITS = ("foe", "cpr")
 
     async def configure(self):
         self.rng = np.random.default_rng(self.SEED + 10)
