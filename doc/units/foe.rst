@@ -4,9 +4,9 @@ Frequency offset (zm_foe)
 zm_foe removes the carrier frequency offset from both polarizations with
 one numerically controlled oscillator (NCO). The frequency word is set
 from the training correlation that zm_sync finds at detection, corrected
-from every later training, and tracked between trainings by a
-second-order loop on the pilots. The unit sits in the main path between
-zm_sync and zm_cpr and passes the tags through unchanged.
+from every later training that correlates, and tracked between trainings
+by a second-order loop on the pilots. The unit sits in the main path
+between zm_sync and zm_cpr and passes the tags through unchanged.
 
 Ports
 -----
@@ -240,7 +240,8 @@ magnitudes of the lag-1 differentials of both polarizations is
 
    A1 = sum over both polarizations and k = 1 to 63 of mag(dL_k)   (L = 1)
 
-and the training gives an update only when
+A1 is below 2^17 and is formed without loss. With ``mag(D1)`` taken on D1
+as an 18-bit signed sum, the training gives an update only when
 
 ::
 
@@ -249,12 +250,12 @@ and the training gives an update only when
 which is the reset frame threshold of zm_sync. The comparison is strict,
 so a training with both sums zero gives no update. On an intact training
 the ratio ``mag(D1) / A1`` is close to 1 at any frequency offset and
-falls only slowly with noise (about 0.93 at 8 dB). A training with random
-symbols in 7 of 8 lanes scores about 0.12. Its angles are noise, and
-taken as a residual they would move F by up to 0.5 Rs while the pilots
-are still intact and the sequencer waits for ``MON_LOL.MISS_MAX`` frame
-misses. The locked loop therefore keeps its word through corrupted
-trainings.
+falls only slowly with noise (about 0.93 at a symbol SNR of 8 dB). A
+training with random symbols in 7 of 8 lanes scores about 0.12. Its
+angles are noise, and taken as a residual they would move F by up to
+0.5 Rs while the pilots are still intact and the sequencer waits for
+``MON_LOL.MISS_MAX`` frame misses. The locked loop therefore keeps its
+word through corrupted trainings.
 
 The lag-1 angle ``r1 = atan(D1)`` covers the whole range. The lag-32 angle
 ``r32 = atan(D32)`` is 32 times more precise but wraps every 1/32 Rs, so
@@ -267,7 +268,8 @@ The lag-1 angle ``r1 = atan(D1)`` covers the whole range. The lag-32 angle
 
 with r1 and r32 taken as signed 16-bit values. The update is numbered as
 the last training beat and is made only while the loop runs with TRN_EN
-set and the training passes the test above. It corrects F by the whole residual. When the lock flag is set as the
+set and the training passes the test above. It corrects F by the whole
+residual. When the lock flag is set as the
 last training beat leaves the unit, the update is dropped unless the
 residual dF (signed) is outside ``[-2^16, 2^16)``, that is at least 1/256
 Rs. A locked loop is more precise than one training, so it keeps its own
