@@ -356,9 +356,10 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                ``FrequencyEdgeUp`` and ``FrequencySignChange`` are expected
                                failures, each with its cause. Their blind variants pass:
                                ``FrequencyEdgeUpBlind`` locks after 3.05 superframes with no
-                               restart, cpr pilots at a gain of 0.98 to 1.01 and 9 to 12 % RMS
-                               error, 19.71/19.67 dB at 20 dB, foe and cpr equal to their
-                               models, and ``FrequencySignChangeBlind`` restarts once with
+                               restart, cpr pilots after lock at a gain of 0.976 to 1.012 and
+                               8.8 to 11.8 % RMS error per 64 pilots, 19.71/19.67 dB at 20 dB,
+                               foe and cpr equal to their models, and
+                               ``FrequencySignChangeBlind`` restarts once with
                                cause SLIP after the turn to -0.24 Rs, relocks 1.65 superframes
                                later and reaches 19.40/19.35 dB with zero bit errors
 ``RandomCommits``              expected failure (``make targets``), not run since the tracker
