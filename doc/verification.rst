@@ -446,7 +446,8 @@ ports. Four of them are proved equivalent with eqy, and two are waived.
   are set, so the ones of one pipe always meet the zeros of the other.
   eqy proves each of them equivalent to the design with the two pipes left
   unmatched and proved together by induction (``dv/mutants/equiv/09.eqy``
-  in 1,202 s, ``25.eqy`` in 1,454 s).
+  in 976 s, ``25.eqy`` in 870 s with one job, with the training coherence
+  test in the design).
 * Row 13 (waived) clears the last correlator symbol of zm_sync to ones
   instead of zeros. That symbol only enters the differential of lane 0 of
   the first beat after a clear. Its magnitude enters both running sums
