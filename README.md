@@ -122,6 +122,9 @@ otherwise, by the test or make target named beside it.
 | bit-exact zm_mimo and zm_adapt models beside the float receiver on the accuracy channel (seed 8101, five superframes, float carrier stage and timing) | tracker and rotation keep unit gain and no common phase (largest departure 0.000), output gains within 0.34 dB and tap energy within 0.49 dB of the float from one superframe after tracking, output SNR 16.71 / 16.95 dB against 16.73 / 16.97 dB | `test_adapt_trajectory` |
 | 16QAM data windows against the frame threshold (0.75) | 0.52 at most on any pair, 1.00 on the training | `test_top_acquire[Acquire16qam1602]` records replayed through the sync model |
 | carrier offset of +0.24 Rs with fixed taps (seed 5301) | lock after 2.79 superframes, every boundary bit-exact, foe word within 1e-6 Rs of the offset, cpr pilots at a gain of 0.89 to 0.94 and 15 to 21 % RMS error, restart with cause EVM about 1.25 superframes after lock (expected failure) | `test_top_directed[FrequencyEdgeUp]` |
+| carrier offset of +0.24 Rs acquired blind (seed 5301) | lock after 3.05 superframes, no restart, cpr pilots after lock at a gain of 0.976 to 1.012 and 8.8 to 11.8 % RMS error per 64 pilots, output SNR 19.71 / 19.67 dB at 20 dB, 0 bit errors, foe and cpr equal to their models | `test_top_directed[FrequencyEdgeUpBlind]` |
+| blind lock at +0.24 Rs, then the offset turns to -0.24 Rs between superframes (seed 5303) | one restart with cause SLIP from LOCKED, relock 1.65 superframes later, 0 bit errors after it, output SNR 19.40 / 19.35 dB | `test_top_directed[FrequencySignChangeBlind]` |
+| zm_foe with random symbols in 7 of 8 lanes of three trainings while locked (P=8) | no training update, word held within 1e-4 Rs, lock kept, equal to the model (the same case on the previous design moves the word to +0.113, -0.012 and -0.419 Rs) | `test_foe_unit[corrupted_trainings_leave_the_word]` |
 | zm_foe fine loop with the pilot-difference frequency aid, no trainings | lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256 (P=64) | `test_foe_unit[aid_pulls_in_without_trainings]`, `test_foe_aid` |
 | fixed-tap smoke test on the small build (P=4, 300 ps/nm) | lock after 2.86 superframes, every boundary bit-exact, 0 bit errors | `test_top_smoke[small]` |
 | blind acquisition within four superframes, 20 seeded 16QAM channels at 18 dB (random frequency offset, CD, DGD, polarization and clock offset) | 18 of 20 locked, 8200 and 8215 missed (target 19 of 20, not met) | `make targets` (`test_top_acquisition_19_of_20`) |
@@ -134,7 +137,7 @@ otherwise, by the test or make target named beside it.
 | 16-sample deskew on the I or the Q lanes | lock after 2.79 superframes, every boundary bit-exact, 0 bit errors | `test_top_directed[DeskewIOnLanes]`, `[DeskewQOnLanes]` |
 | all-zero and saturated ADC input while locked | first restart LOS from LOCKED, 11 clocks after the first dead beat, with its interrupt; relock 3.30 superframes after the input returns, `llr_sof` on symbol 0, 0 bit errors | `test_top_directed[LosAllZero]`, `[SaturatedInput]` |
 | `adc_valid` held low while locked | first restart WATCHDOG, 4,099 clocks after the last beat; relock 2.79 superframes after the beats return | `test_top_directed[LosValidLow]` |
-| four corrupted trainings, reset settings | first restart FRAME from LOCKED, relock 3.01 superframes after it; 3,249 bit errors in the 1,999 beats before the first `llr_sof` (expected failure) | `test_top_recovery[FrameLossRecovered]` |
+| four corrupted trainings, reset settings (seed 6101) | restart FRAME from LOCKED, relock 3.01 superframes after it, `llr_sof` on symbol 0, 0 bit errors in the 1,999 beats before the first `llr_sof` and after it, foe and cpr equal to their models over 32,178 clocks | `test_top_recovery[FrameLossRecovered]` |
 | pilot amplitude burst for one superframe | restart EVM from LOCKED, relock 2.00 superframes after it, 0 bit errors | `test_top_recovery[PilotEvmRecovered]` |
 | restart events meeting in one clock in LOCKED | all 21 pairs of LOS, watchdog, singularity, frame loss and the three loss-of-lock causes restart as the recovery table orders them | `test_ctl_seq[main]`, `[default]` |
 | zm_mon against its model with zero, low and saturated stretches and random training checks | every `MON_STATUS` bit equal on every clock, at P = 8 and 64 | `test_mon_against_model[8]`, `[64]` |
@@ -214,18 +217,22 @@ feature not yet built, with its reason.
 - With fixed taps, QPSK seeds 1101 and 1103 come out 1.0 to 1.6 dB below
   the float model at 20 dB, and 16QAM seeds 1601 and 1603 about 0.6 dB.
 - `test_top_directed[FrequencyEdgeUp]` and `[FrequencySignChange]` are
-  expected failures. At +0.24 Rs the signal reaches 0.74 Rs plus roll-off
-  at two samples per symbol, where the cubic interpolator of zm_tr
-  attenuates it by an amount that depends on the timing phase, and the
-  fixed taps of these tests (adaptation off) do not undo it. The cpr pilots
-  leave at a gain of 0.89 to 0.94 and 15 to 21 % RMS error per 32 pilots,
-  so the EVM cause of zm_mon (18.75 %) restarts the sequencer about 1.25
-  superframes after lock. Every boundary matches its model and the foe word
-  is within 1e-6 Rs of the offset. A calculation of the fixed taps with the
-  interpolator response, made outside the test suite, puts the loss at
-  +/-0.24 Rs at several dB for a timing phase of half a sample and under 1
-  dB with no offset, so -0.24 Rs passes or fails with the timing phase that
-  its channel leaves.
+  expected failures with fixed taps. At +0.24 Rs the signal reaches 0.74 Rs
+  plus roll-off at two samples per symbol, where the cubic interpolator of
+  zm_tr attenuates it by an amount that depends on the timing phase, and
+  the fixed taps of these cases (adaptation off) do not undo it. The cpr
+  pilots leave at a gain of 0.89 to 0.94 and 15 to 21 % RMS error per 32
+  pilots, so the EVM cause of zm_mon (18.75 %) restarts the sequencer about
+  1.25 superframes after lock. Every boundary matches its model. With the
+  adaptation on, the equalizer takes up the attenuation:
+  `FrequencyEdgeUpBlind` and `FrequencySignChangeBlind` pass on the same
+  seeds. The interpolator itself is unchanged, so a link at the edge of
+  the range needs the adaptation. In `FrequencySignChangeBlind` a turn
+  from +0.24 to -0.24 Rs between superframes costs one restart (cause
+  SLIP) and 1.65 superframes. By the foe specification the training update
+  reaches the NCO 32 beats after the training, so cpr sees the symbols in
+  between at a residual of 0.48 Rs. This was read from the specification,
+  not traced in the run.
 - The cpr slip correction searches the whole hold at a reference (one
   subtract and one compare per held symbol, then a scan for the last symbol
   on the anchor side of the midpoint, 72 symbols at P=8 and 128 at P=64) in
@@ -237,14 +244,6 @@ feature not yet built, with its reason.
   in the frame is not chosen by the test. After the timing aid hands
   over, the synthesizer word can swing by several tens of ppm for about
   40 blocks while the recentering term takes over the phase preset.
-- `test_top_recovery[FrameLossRecovered]` is an expected failure. With
-  the reset settings four corrupted trainings end the lock with cause
-  FRAME and the relock takes 3.01 superframes, but the 1,999 beats before
-  the first `llr_sof` after the relock carry 3,249 bit errors (626 wrong
-  symbols on X and 2,196 on Y) while the pilot EVM stays under its limit.
-  The same run with only `FOE_CTRL.TRN_EN` cleared resumes with no bit
-  error, so the training update of zm_foe after the corrupted trainings
-  leaves a frequency error past LOCKED.
 - The dead input check of zm_mon decides LOS before a dead beat reaches
   zm_cpr only while the gaps in `adc_valid` are short (it needs four valid
   beats, and the chain from the ADC port to the cpr hold is about 115
