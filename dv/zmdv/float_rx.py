@@ -32,7 +32,6 @@ class RxConfig:
     dd_mu: float = 0.08
     dd_mu_acquire: float = 0.2
     dd_acquire_blocks: int = 64
-    power_weight: float = 1.0 / 256
     trk_mu: float = 2.0**-8
     rot_mu: float = 2.0**-8
     leak: float = 1e-6
@@ -392,21 +391,18 @@ class AdaptiveEqualizer:
         points = framing.constellation(cfg.fmt)
         self.radius2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
         self.rings2 = np.unique(np.round(np.abs(points) ** 2, 9))
+        self.ring_edges = (self.rings2[1:] + self.rings2[:-1]) / 2
         self.reseeds = 0
         self.yshift = 0
-        self.power = np.ones(2)
         self.decided_blocks = 0
 
     def blind_error(self, u):
         rde = (self.cfg.fmt == framing.QAM16 and self.cfg.rde_after is not None
                and self.beats >= self.cfg.rde_after)
         power = np.abs(u) ** 2
-        self.power += self.cfg.power_weight * (power.mean(axis=1) - self.power)
         if rde:
-            # Decide the ring on the power normalized to its mean, because
-            # decisions on the raw power pull the gain down under noise.
-            normalized = power / self.power[:, None]
-            ring = self.rings2[np.argmin(np.abs(normalized[..., None] - self.rings2), axis=-1)]
+            # decide the ring on the raw power, between fixed edges halfway between rings
+            ring = self.rings2[np.searchsorted(self.ring_edges, power, side="right")]
             return u * (power - ring), True
         return u * (power - self.radius2), False
 
