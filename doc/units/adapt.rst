@@ -455,7 +455,13 @@ MODE are written at the end of the clock in which the last beat of the
 block reaches the block sum (end of t + 12 for a blind error), so
 ``ad_err`` shows them from the next clock on. A block is
 below threshold when POWER is below ``ADAPT_THR.THR`` for a blind error,
-or below ``ADAPT_THR.DD_THR`` for a decision error. ``ADAPT_ERR.COUNT``
+or below ``ADAPT_THR.DD_THR`` for a decision error. For a CMA error of a
+16QAM beat the threshold is ``THR + 891``, where 891 is the CMA error
+power of noiseless 16QAM at its radius. That floor alone is close to the
+reset THR, and at 18 dB the mean POWER of an ideally equalized 16QAM
+signal is about 995, so without the offset 16 blocks in a row below THR
+would take several thousand beats at P = 8. The format is that of the
+beat that ends the block. ``ADAPT_ERR.COUNT``
 counts consecutive blocks below threshold (saturating at 255) and is
 set to 0 by a block at or above it, to 1 by a block below threshold
 whose mode differs from that of the previous block, and to 0 in the
@@ -787,7 +793,7 @@ Bits   Field            Reset Meaning
 ====== ============== ===== ===========================================================
 Bits   Field          Reset Meaning
 ====== ============== ===== ===========================================================
-15:0   ``THR``        1024  CMA and RDE error power threshold, 1.0 = 4096
+15:0   ``THR``        1024  CMA and RDE error power threshold, 1.0 = 4096 (CMA in 16QAM adds 891)
 31:16  ``DD_THR``     410   decision error power threshold, 1.0 = 4096
 ====== ============== ===== ===========================================================
 

@@ -3,6 +3,7 @@
 import numpy as np
 
 from model_drive import run
+from zmdv import framing
 from zmdv.model import adapt
 
 NTAPS = 15
@@ -389,6 +390,14 @@ def test_convergence_count():
     assert adapt.convergence_count(5, 100, 410, adapt.MODE_DD, adapt.MODE_RDE) == 1
     assert adapt.convergence_count(5, 410, 410, adapt.MODE_DD, adapt.MODE_DD) == 0
     assert adapt.convergence_count(255, 0, 410, adapt.MODE_DD, adapt.MODE_DD) == 255
+
+
+def test_cma_floor_is_the_noiseless_16qam_error_power():
+    points = framing.constellation(framing.QAM16)
+    radius = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
+    power = np.mean(np.abs(points) ** 2 * (radius - np.abs(points) ** 2) ** 2) * 4096
+    print(f"CMA error power of noiseless 16QAM: {power:.1f} (1.0 = 4096), floor {adapt.CMA_FLOOR_16QAM}")
+    assert abs(power - adapt.CMA_FLOOR_16QAM) < 1
 
 
 def test_reseed_on_accumulators():

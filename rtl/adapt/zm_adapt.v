@@ -321,13 +321,15 @@ module zm_adapt #(
       .bl_w_im      (ad_bl_w_im)
   );
 
-  // sideband of a blind beat: pointer, TRK, RDE and CMA shifts, RDE, tracker mode
-  localparam BL_SIDE_W = PTR_W + 3 * ZM_MU_SHIFT_W + 2;
+  // sideband of a blind beat: format, pointer, TRK, RDE and CMA shifts, RDE, tracker mode
+  localparam BL_SIDE_W = 1 + PTR_W + 3 * ZM_MU_SHIFT_W + 2;
   localparam SIDE_CMA = 2;
   localparam SIDE_RDE = SIDE_CMA + ZM_MU_SHIFT_W;
   localparam SIDE_TRK = SIDE_RDE + ZM_MU_SHIFT_W;
   localparam SIDE_PTR = SIDE_TRK + ZM_MU_SHIFT_W;
+  localparam SIDE_QAM = SIDE_PTR + PTR_W;
   wire [BL_SIDE_W-1:0] ad_bl_side_t0 = {
+    ad_mi_fields[ZM_MU_W],
     ad_mi_count_q,
     ad_mi_fields[ZM_MU_TRK+:ZM_MU_SHIFT_W],
     ad_mi_fields[ZM_MU_RDE+:ZM_MU_SHIFT_W],
@@ -531,6 +533,7 @@ module zm_adapt #(
       ad_bl_side_err[SIDE_CMA+:ZM_MU_SHIFT_W];
   wire [PTR_W-1:0] ad_src_ptr = ad_src_dd ? ad_dd_side[ZM_MU_SHIFT_W+:PTR_W] :
       ad_bl_side_err[SIDE_PTR+:PTR_W];
+  wire ad_src_floor = !ad_src_dd && !ad_bl_side_err[1] && ad_bl_side_err[SIDE_QAM];
 
   wire [LANES_W-1:0] ad_fx_re;
   wire [LANES_W-1:0] ad_fx_im;
@@ -556,6 +559,7 @@ module zm_adapt #(
   reg [BACK_LAT-1:0] ad_src_valid_q;
   reg [1:0] ad_src_mode_q[0:BACK_LAT-1];
   reg [3:0] ad_src_mu_q[0:BACK_LAT-1];
+  reg ad_src_floor_q[0:BACK_LAT-1];
   reg [PTR_W-1:0] ad_src_ptr_q[0:BACK_LAT-2];
 
   integer stage;
@@ -569,11 +573,13 @@ module zm_adapt #(
 
   always @(posedge clk) begin
     ad_src_mode_q[0] <= ad_src_mode;
-    ad_src_mu_q[0]   <= ad_src_mu;
-    ad_src_ptr_q[0]  <= ad_src_ptr;
+    ad_src_mu_q[0] <= ad_src_mu;
+    ad_src_floor_q[0] <= ad_src_floor;
+    ad_src_ptr_q[0] <= ad_src_ptr;
     for (stage = 1; stage < BACK_LAT; stage = stage + 1) begin
       ad_src_mode_q[stage] <= ad_src_mode_q[stage-1];
-      ad_src_mu_q[stage]   <= ad_src_mu_q[stage-1];
+      ad_src_mu_q[stage] <= ad_src_mu_q[stage-1];
+      ad_src_floor_q[stage] <= ad_src_floor_q[stage-1];
     end
     for (stage = 1; stage < BACK_LAT - 1; stage = stage + 1) begin
       ad_src_ptr_q[stage] <= ad_src_ptr_q[stage-1];
@@ -623,6 +629,7 @@ module zm_adapt #(
       .gr_valid   (ad_src_valid_q[BACK_LAT-1]),
       .gr_mode    (ad_src_mode_q[BACK_LAT-1]),
       .gr_mu      (ad_src_mu_q[BACK_LAT-1]),
+      .gr_floor   (ad_src_floor_q[BACK_LAT-1]),
       .gr_fx_re   (ad_fx_re),
       .gr_fx_im   (ad_fx_im),
       .gr_fy_re   (ad_fy_re),

@@ -10,6 +10,7 @@ module zm_adapt_grad #(
     input wire                       gr_valid,
     input wire [                1:0] gr_mode,
     input wire [                3:0] gr_mu,
+    input wire                       gr_floor,
     input wire [      NADAPT*12-1:0] gr_fx_re,
     input wire [      NADAPT*12-1:0] gr_fx_im,
     input wire [      NADAPT*12-1:0] gr_fy_re,
@@ -51,9 +52,13 @@ module zm_adapt_grad #(
   localparam STAGES = 4;
   localparam MAX_BLOCK = 4;
 
+  // CMA error power of noiseless 16QAM at its radius, 1.0 = 4096
+  localparam [16:0] CMA_FLOOR = 17'd891;
+
   reg [STAGES-1:0] gr_valid_q;
   reg [1:0] gr_mode_q[0:STAGES-1];
   reg [3:0] gr_mu_q[0:STAGES-1];
+  reg gr_floor_q[0:STAGES-1];
 
   reg [4:0] gr_fill_q;
   reg [1:0] gr_blk_mode_q;
@@ -77,6 +82,7 @@ module zm_adapt_grad #(
   wire [PW_W-1:0] gr_pw_sum;
   wire [PW_W-1:0] gr_pw_scaled;
   wire [15:0] gr_pw_clipped;
+  wire [16:0] gr_threshold;
   wire gr_below;
 
   // beat sideband follows the products
@@ -91,10 +97,12 @@ module zm_adapt_grad #(
 
   always @(posedge clk) begin
     gr_mode_q[0] <= gr_mode;
-    gr_mu_q[0]   <= gr_mu;
+    gr_mu_q[0] <= gr_mu;
+    gr_floor_q[0] <= gr_floor;
     for (stage = 1; stage < STAGES; stage = stage + 1) begin
       gr_mode_q[stage] <= gr_mode_q[stage-1];
-      gr_mu_q[stage]   <= gr_mu_q[stage-1];
+      gr_mu_q[stage] <= gr_mu_q[stage-1];
+      gr_floor_q[stage] <= gr_floor_q[stage-1];
     end
   end
 
@@ -214,7 +222,11 @@ module zm_adapt_grad #(
   assign gr_pw_sum = (gr_first ? {PW_W{1'b0}} : gr_pw_acc_q) + {{(PW_W - PW_LANE_W) {1'b0}}, gr_pw_lane};
   assign gr_pw_scaled = gr_pw_sum >> (LANE_BITS[4:0] + {2'b00, gr_b} + 5'd9);
   assign gr_pw_clipped = (gr_pw_scaled > 65535) ? 16'hFFFF : gr_pw_scaled[15:0];
-  assign gr_below = gr_pw_clipped < ((gr_mode_q[STAGES-1] == 2'd3) ? gr_dd_thr : gr_thr);
+  // Raise the threshold of a 16QAM CMA error by its noiseless floor, because that floor alone is
+  // close to the reset THR and the blocks would rarely stay below it under noise.
+  assign gr_threshold = (gr_mode_q[STAGES-1] == 2'd3) ? {1'b0, gr_dd_thr} :
+      {1'b0, gr_thr} + (gr_floor_q[STAGES-1] ? CMA_FLOOR : 17'd0);
+  assign gr_below = {1'b0, gr_pw_clipped} < gr_threshold;
 
   integer coef;
   always @(posedge clk or negedge rst_n) begin

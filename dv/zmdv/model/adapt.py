@@ -30,6 +30,8 @@ RST_MU = 0x8A86
 RST_FORMAT = 0
 RST_ADAPT_CTRL = 0x100F0020
 RST_ADAPT_THR = 0x019A0400
+# CMA error power of noiseless 16QAM at its radius, 1.0 = 4096, added to THR for that error
+CMA_FLOOR_16QAM = 891
 ADAPT_BLOCK, ADAPT_LEAK = 8, 12
 ADAPT_FIR_EN, ADAPT_TRK_EN, ADAPT_ROT_EN, ADAPT_CENTER_EN = 16, 17, 18, 19
 MU_FIELD_TRK = 12
@@ -306,7 +308,8 @@ class AdaptModel(UnitModel):
         kind = MODE_RDE if state >= SEQ_FOE and fmt == QAM16 else MODE_CMA
         fir_x, fir_y = blind_error(*x, kind, fmt), blind_error(*y, kind, fmt)
         shift = fxp.field(mu, MU_FIELD[kind], 4)
-        self.schedule(t + 5, "blind", (kind, fir_x[:2], fir_y[:2], shift, number))
+        floor = CMA_FLOOR_16QAM if kind == MODE_CMA and fmt == QAM16 else 0
+        self.schedule(t + 5, "blind", (kind, fir_x[:2], fir_y[:2], shift, number, floor))
         if state < SEQ_CMA:
             return
 
@@ -341,19 +344,19 @@ class AdaptModel(UnitModel):
             phase = fxp.unpack(rec.get(f"cp_pre_phase_{'xy'[pol]}", 0), self.p, fxp.PHASE_W, signed=False)[: self.lanes]
             errors.append(dd_error(*part, fmt, known, ref_i, ref_q, nco + phase)[:2])
         shift = fxp.field(fields["mu"], MU_FIELD[MODE_DD], 4)
-        self.schedule(t + 6, "decision", (MODE_DD, errors[0], errors[1], shift, number))
+        self.schedule(t + 6, "decision", (MODE_DD, errors[0], errors[1], shift, number, 0))
 
     # loop steps of one clock
 
     def enter(self, t, entry):
         """An error enters the back-rotation: gradient and error power of the beat."""
-        kind, ex, ey, shift, number = entry
+        kind, ex, ey, shift, number, floor = entry
         ex, ey = error_at_fir(ex, ey, *self.trk16())
         changed = kind != self.last_entry_mode
         self.last_entry_mode = kind
         lines, _ = self.rebuilt(number)
         g_re, g_im = fir_gradient(ex, ey, (lines[0], lines[1]), (lines[2], lines[3]))
-        self.schedule(t + 7, "block", (kind, g_re, g_im, error_power(ex, ey), shift, changed))
+        self.schedule(t + 7, "block", (kind, g_re, g_im, error_power(ex, ey), shift, changed, floor))
 
     def trk16(self):
         """Tracker elements m00, m01, m10, m11 built from the views of a and b."""
@@ -380,7 +383,7 @@ class AdaptModel(UnitModel):
             return
         if beat is None:
             return
-        kind, g_re, g_im, power, shift, changed = beat
+        kind, g_re, g_im, power, shift, changed, floor = beat
         if changed:
             self.block_re[:] = 0
             self.block_im[:] = 0
@@ -395,7 +398,7 @@ class AdaptModel(UnitModel):
             return
         self.power = block_power(self.block_power_sum, self.lanes_log2, block_log2)
         thr = rec.get("cfg_adapt_thr", RST_ADAPT_THR)
-        threshold = fxp.field(thr, 16, 16) if kind == MODE_DD else fxp.field(thr, 0, 16)
+        threshold = fxp.field(thr, 16, 16) if kind == MODE_DD else fxp.field(thr, 0, 16) + floor
         self.count = convergence_count(self.count, self.power, threshold, kind, self.mode)
         self.mode = kind
         self.schedule(t + 1, "fir_write", (self.block_re.copy(), self.block_im.copy(), shift, block_log2))
