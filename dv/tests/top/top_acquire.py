@@ -5,7 +5,7 @@ import pyuvm
 from zmdv import channel, framing
 
 from .bench import ACQUISITION_UNITS, METRO, UNITS, TopTest
-from .trace import boundary_snr
+from .trace import StateTimes, boundary_snr
 
 SEEDS_QPSK_METRO = (1101, 1102, 1103)
 SEEDS_16QAM_METRO = (1601, 1602, 1603)
@@ -25,7 +25,11 @@ class AcquireBase(TopTest):
 
     async def body(self):
         bench = self.bench
-        await bench.acquire(frames=4)
+        times = StateTimes(bench)
+        try:
+            await bench.acquire(frames=4)
+        finally:
+            times.report()
         await bench.run_frames(self.RUN_FRAMES + 0.2)
         _, float_snr = bench.report_snr()
 

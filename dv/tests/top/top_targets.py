@@ -12,6 +12,7 @@ from zmdv.synth import SynthModel
 
 from .bench import TopTest
 from .top_blind import adapt_state, blind_acquire
+from .trace import StateTimes, state_name
 
 SEED_ACCURACY = 8101
 SEEDS_ACQUISITION = tuple(8200 + k for k in range(20))
@@ -43,11 +44,13 @@ class AccuracyTarget(TopTest):
     async def body(self):
         bench = self.bench
         tracer = cocotb.start_soon(trace_states(bench))
+        times = StateTimes(bench)
         try:
             await blind_acquire(bench, frames=4)
             await bench.run_frames(2.2)
         finally:
             tracer.cancel()
+            times.report()
             await adapt_state(bench)
             log_foe_lock(bench)
         bench.check_boundaries()
@@ -59,12 +62,7 @@ class AccuracyTarget(TopTest):
         assert np.all(dut_snr >= bench.cfg.snr_db - 1.2), "more than 1.2 dB below the channel SNR"
 
 
-SEQ_NAMES = ("IDLE", "WAIT", "CMA", "FRAME", "FOE", "CPR", "RDE", "DD", "LOCKED")
 LEVELS = ("sy_found", "fo_coarse_done", "fo_lock", "cp_lock", "tr_lock", "ad_converged")
-
-
-def state_name(state):
-    return SEQ_NAMES[state] if state < len(SEQ_NAMES) else str(state)
 
 
 async def trace_states(bench, every=256):
@@ -138,7 +136,11 @@ class SeededAcquisition(TopTest):
 
     async def body(self):
         bench = self.bench
-        beats = await blind_acquire(bench, frames=4)
+        times = StateTimes(bench)
+        try:
+            beats = await blind_acquire(bench, frames=4)
+        finally:
+            times.report()
         bench.log(f"seed {self.SEED}: locked after {beats / bench.beats_per_frame:.2f} superframes")
 
 
@@ -173,7 +175,11 @@ class CycleSlips(TopTest):
 
     async def body(self):
         bench = self.bench
-        await blind_acquire(bench, frames=4)
+        times = StateTimes(bench)
+        try:
+            await blind_acquire(bench, frames=4)
+        finally:
+            times.report()
         at_lock = (await bench.apb.read_ok(regs.REG_CAUSE)) >> 16
         await bench.run_frames(SLIP_SYMBOLS / framing.SF_LEN + 1.2)
         restarts = ((await bench.apb.read_ok(regs.REG_CAUSE)) >> 16) - at_lock

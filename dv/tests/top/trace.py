@@ -1,5 +1,6 @@
 """Carrier traces of the top-level runs: pilots and SNR at the tagged boundaries."""
 
+import cocotb
 import numpy as np
 
 from zmdv import framing, regs
@@ -101,3 +102,49 @@ def lane_evm(bench, prefix, beats=2048):
         evm = 100 * np.sqrt(np.mean(np.abs(z - nearest) ** 2, axis=0))
         parts.append(f"{'XY'[pol]} " + " ".join(f"{value:.0f}" for value in evm))
     bench.log(f"lane EVM at {prefix}_* over {len(rows)} beats, in %, lane 0 first: " + "; ".join(parts))
+
+
+SEQ_NAMES = ("IDLE", "WAIT", "CMA", "FRAME", "FOE", "CPR", "RDE", "DD", "LOCKED")
+
+
+def state_name(state):
+    return SEQ_NAMES[state] if state < len(SEQ_NAMES) else str(state)
+
+
+class StateTimes:
+    """Clock and ADC beat of every sequencer state entry, taken from seq_state as it changes."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.entries = []
+        self.task = cocotb.start_soon(self.watch())
+
+    def note(self):
+        adc = self.bench.adc
+        self.entries.append((adc.clocks, adc.beats, int(self.bench.dut.seq_state.value)))
+
+    async def watch(self):
+        self.note()
+        while True:
+            await self.bench.dut.seq_state.value_change
+            self.note()
+
+    def report(self):
+        """Log every entry in ADC beats and superframes from the last start out of IDLE, and each stay."""
+        self.task.cancel()
+        bench = self.bench
+        starts = [k for k, (_, _, state) in enumerate(self.entries) if state != 0 and (k == 0 or self.entries[k - 1][2] == 0)]
+        if not starts:
+            bench.log("sequencer state times: the sequencer never left IDLE")
+            return []
+        first = starts[-1]
+        start = self.entries[first][1]
+        rows = []
+        for k in range(first, len(self.entries)):
+            clock, beat, state = self.entries[k]
+            stay = self.entries[k + 1][1] - beat if k + 1 < len(self.entries) else bench.adc.beats - beat
+            frames = (beat - start) / bench.beats_per_frame
+            rows.append((state_name(state), clock, beat - start, frames, stay))
+            bench.log(f"sequencer {state_name(state)} entered at clock {clock}, beat {beat - start} "
+                      f"({frames:.2f} superframes), held {stay} beats")
+        return rows
