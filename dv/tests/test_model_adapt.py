@@ -79,7 +79,7 @@ def test_reseed_and_swap():
 
 def test_singularity_detector():
     model = adapt.AdaptModel(8, NTAPS)
-    assert model.detector({}) == 256
+    assert model.detector() == 256
     records = [idle(cfg_ctrl=2, ad_win_req=1, ad_win_we=1, ad_win_addr=3 * 32 + 7), idle(cfg_ctrl=2)]
     run(model, records)
     assert model.expect["window"][0]["err"] == 1, "writes are refused while the adaptation owns the taps"

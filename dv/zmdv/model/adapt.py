@@ -99,7 +99,7 @@ class AdaptModel(UnitModel):
         self.blind_commit = CommitStage({"taps": self.ntaps, "mu": RST_MU, "format": RST_FORMAT})
         self.decision_commit = CommitStage({"mu": RST_MU, "format": RST_FORMAT})
         # the detector output register leaves reset at zero, then shows the reset taps
-        self.detect = deque([(0, 0)] * (DETECT_DELAY - 1) + [(0, 256)], maxlen=DETECT_DELAY + 1)
+        self.detect = deque([(0, 0)] * (DETECT_DELAY - 1), maxlen=DETECT_DELAY)
         self.level = 0
         self.level_inputs = (0, 0, 0)
         self.converged = None
@@ -243,9 +243,9 @@ class AdaptModel(UnitModel):
         self.emit("window", {"clock": t + 1, "rdata": rdata, "err": int(err)})
         return True
 
-    def derived(self):
+    def derived(self, count=None):
         """Detector response, 16-bit taps and centroid of the working set, kept until the taps or count change."""
-        key = (self.taps_re, self.taps_im, self.blind_commit["taps"])
+        key = (self.taps_re, self.taps_im, self.blind_commit["taps"] if count is None else count)
         cached = self._derived
         if cached is None or cached[0][0] is not key[0] or cached[0][1] is not key[1] or cached[0][2] != key[2]:
             taps_re, taps_im = self.taps16()
@@ -253,8 +253,8 @@ class AdaptModel(UnitModel):
             self._derived = cached
         return cached[1], cached[2]
 
-    def detector(self, rec=None):
-        (g_re, g_im), _ = self.derived()
+    def detector(self, count=None):
+        (g_re, g_im), _ = self.derived(count)
         dv_re = g_re[0] * g_re[3] - g_im[0] * g_im[3] - (g_re[1] * g_re[2] - g_im[1] * g_im[2])
         dv_im = g_re[0] * g_im[3] + g_im[0] * g_re[3] - (g_re[1] * g_im[2] + g_im[1] * g_re[2])
         d_re, d_im = clip16(dv_re >> 16), clip16(dv_im >> 16)
@@ -443,8 +443,14 @@ class AdaptModel(UnitModel):
         suspended = self.suspended(t)
         yshift = self.yshift
 
+        # The active tap count of this clock switches with a token on this clock's mimo beat.
+        count = self.blind_commit["taps"]
+        if rec.get("mi_valid") and rec.get("mi_tag", 0) & 1:
+            count = rec.get("cm_pend_taps", self.ntaps)
+
         # reads of the working set in this clock
-        response, moment_energy = self.derived()
+        response, moment_energy = self.derived(count)
+        self.detect.append((owner, self.detector(count)))
         self.history.append({"trk": self.trk16(), "g": response, "centroid": moment_energy,
                              "trk_view": views(self.trk_re, self.trk_im), "rot_view": views(self.rot_re, self.rot_im)})
         # the centroid pipeline shows zero until its valid flag arrives
@@ -502,7 +508,7 @@ class AdaptModel(UnitModel):
         allowed = owner and not suspended and not operation
         if "fir" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_FIR_EN, 1):
             sum_re, sum_im, shift, block_log2 = writes["fir"]
-            active = active_taps(self.ntaps, self.blind_commit["taps"])
+            active = active_taps(self.ntaps, count)
             leak = fxp.field(adapt_ctrl, ADAPT_LEAK, 4)
             self.taps_re, self.taps_im = fir_write(self.taps_re, self.taps_im, sum_re, sum_im, shift,
                                                    self.lanes_log2, block_log2, leak, active)
@@ -553,9 +559,7 @@ class AdaptModel(UnitModel):
         if rec.get("cp_pre_valid"):
             self.decision_beat(rec, t)
 
-        # singularity detector
-        self.detect.append((owner, self.detector()))
-        # the level is a register on the mag, CTRL.ADAPT_EN and threshold of the clock before
+        # singularity level, a register on the mag, CTRL.ADAPT_EN and threshold of the clock before
         magnitude = self.detect[0][1]
         owner_before, threshold, magnitude_before = self.level_inputs
         self.level_inputs = (owner, fxp.field(adapt_ctrl, 0, 8), magnitude)
