@@ -24,15 +24,10 @@ TESTS = [
 
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
-    "RandomCommits": "lock is lost after the second commit: the first commit (superframe 6, QPSK to 16QAM, "
-    "step sizes 0x6a97 with MU_TRK 8 to 6, 16 test phases) lets the CMA-driven tracker and rotation loops swing "
-    "the gain of each output between 0.64 and 1.22 in 16QAM (standard deviation 7.5 and 8.8 %, against 2.3 and "
-    "2.0 % at MU_TRK 8 in Blind16qam), and in superframe 7 the cpr phase of Y runs away from beat 28 until a pilot "
-    "finds a half-turn error at beat 56, so the sequencer restarts from FRAME (CAUSE 0x00010083)",
-    "TrackerStepUnder16qam": "a commit of MU_TRK from 8 to 6 alone, in 16QAM at 22 dB, keeps lock and widens the "
-    "spread of the output gains of the tracker and rotation matrices only from 0.2 to 0.5 % (mean 0.978 to 0.968), "
-    "but one symbol error (X, block 242 of the fifth output superframe) falls after the commit, where 0.02 to 0.03 "
-    "per superframe are expected from white noise",
+    "RandomCommits": "the 50 commits hold lock, apply on their programmed superframes and leave every boundary "
+    "bit-exact, but 2 symbol errors fall in output superframes 11 and 34 (16QAM, 570 symbols or more from any "
+    "commit) at an output SNR of 20.4 to 20.9 dB, where white noise alone gives 0.04 to 0.14 symbol errors per "
+    "16QAM superframe",
 }
 
 # The fifty random commits and the boundary replay of some 116,000 clocks take
