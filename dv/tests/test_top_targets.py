@@ -10,23 +10,18 @@ from zmdv.sim import BUILDS, run
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 
-# Known issues: on the accuracy channel the receiver does not lock within
-# four superframes, because it leaves CMA only after two superframes and the
-# foe fine loop has not locked when the bound ends. Two of the 20 seeded
-# channels miss the four-superframe bound, and the 16 dB slip runs do not
-# reach LOCKED.
+# Known issues: on the accuracy channel the receiver reaches DD just before
+# the four-superframe bound and restarts there on an uncorrectable slip.
 ACCURACY_MISS = pytest.mark.xfail(
-    reason="the accuracy channel does not lock within four superframes: CMA to FRAME at 2.03 superframes, FOE at "
-    "3.94, and FO_LOCK still low at 4 (STATUS 0x0184), so no output SNR is measured; the float model gives "
-    "17.08 / 17.09 dB",
-    strict=False,
-)
-ACQUISITION_MISS = pytest.mark.xfail(
-    reason="18 of the 20 seeded channels lock within four superframes (8200 and 8215 stay in CPR), 19 are required",
+    reason="the accuracy channel leaves CMA at 1.11 superframes, needs a Y row shift in FRAME (FOE at 2.92), "
+    "leaves CPR at 3.95 and restarts from DD with an uncorrectable slip (CAUSE 0x00010073), so no output SNR is "
+    "measured; the float model gives 17.08 / 17.08 dB",
     strict=False,
 )
 SLIP_MISS = pytest.mark.xfail(
-    reason="at 16 dB on the accuracy channel the sequencer does not reach LOCKED within four superframes",
+    reason="at 16 dB on the accuracy channel no seed reaches LOCKED within eight superframes: 8301, 8302 and 8304 "
+    "restart from DD on an uncorrectable slip (CAUSE code 3) within 130 beats of each DD entry, and 8303 stays in DD "
+    "for 2.3 superframes and restarts",
     strict=False,
 )
 # The 20 acquisition runs and the 10^6-symbol runs take far longer than the
@@ -49,7 +44,6 @@ def acquire_seed(seed):
 
 
 @LONG
-@ACQUISITION_MISS
 def test_top_acquisition_19_of_20():
     workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
     with ThreadPoolExecutor(workers) as pool:

@@ -18,6 +18,11 @@ SEED_ACCURACY = 8101
 SEEDS_ACQUISITION = tuple(8200 + k for k in range(20))
 SEEDS_SLIPS = (8301, 8302, 8303, 8304)
 SLIP_SYMBOLS = 1_000_000
+# The slip target sets no acquisition time, so the 16 dB runs may take eight superframes to lock.
+SLIP_ACQUIRE_FRAMES = 8
+# A 16 dB link sits close to the reset pilot EVM limit (18.75 %, about 14.5 dB), and single EVM blocks pass it,
+# so the slip runs raise MON_LOL.EVM_MAX to 25 %, as a host would for a link near that limit.
+SLIP_MON_LOL = 0x0006_4003
 
 ACCURACY = channel.ChannelConfig(
     snr_db=18.0,
@@ -138,10 +143,15 @@ class SeededAcquisition(TopTest):
         bench = self.bench
         times = StateTimes(bench)
         try:
-            beats = await blind_acquire(bench, frames=4)
+            await blind_acquire(bench, frames=4)
         finally:
-            times.report()
-        bench.log(f"seed {self.SEED}: locked after {beats / bench.beats_per_frame:.2f} superframes")
+            rows = times.report()
+
+        # take the lock time from the state net, because the STATUS poll can see LOCKED a little after the bound
+        locked = [beat for name, _, beat, _, _ in rows if name == "LOCKED"]
+        assert locked, "LOCKED never entered"
+        bench.log(f"seed {self.SEED}: LOCKED after {locked[0] / bench.beats_per_frame:.2f} superframes")
+        assert locked[0] <= 4 * bench.beats_per_frame, "LOCKED entered after four superframes"
 
 
 def seeded_channel(seed):
@@ -170,22 +180,24 @@ class CycleSlips(TopTest):
 
     CHANNEL = dataclasses.replace(ACCURACY, snr_db=16.0)
     FORMAT = framing.QAM16
-    CLOCKS = 2 * (SLIP_SYMBOLS // 8 + 6 * 2048) * 3
+    CLOCKS = 2 * (SLIP_SYMBOLS // 8 + (SLIP_ACQUIRE_FRAMES + 2) * 2048) * 3
     PROBE = False
 
     async def body(self):
         bench = self.bench
+        await bench.apb.write_ok(regs._DEFAULT["ZM_REG_MON_LOL"], SLIP_MON_LOL)
         times = StateTimes(bench)
         try:
-            await blind_acquire(bench, frames=4)
+            await blind_acquire(bench, frames=SLIP_ACQUIRE_FRAMES)
+            at_lock = (await bench.apb.read_ok(regs.REG_CAUSE)) >> 16
+            await bench.run_frames(SLIP_SYMBOLS / framing.SF_LEN + 1.2)
         finally:
             times.report()
-        at_lock = (await bench.apb.read_ok(regs.REG_CAUSE)) >> 16
-        await bench.run_frames(SLIP_SYMBOLS / framing.SF_LEN + 1.2)
-        restarts = ((await bench.apb.read_ok(regs.REG_CAUSE)) >> 16) - at_lock
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"{(cause >> 16) - at_lock} restarts after lock, CAUSE 0x{cause:08x}")
         bench.check_decoder(min_frames=int(SLIP_SYMBOLS / framing.SF_LEN))
         worst = self.worst_block_error()
-        bench.log(f"{restarts} restarts after lock, worst data block symbol error ratio {worst:.3f}")
+        bench.log(f"worst data block symbol error ratio {worst:.3f}")
         assert worst < 0.25, "a block with a rotated constellation left the receiver"
 
     def worst_block_error(self):
