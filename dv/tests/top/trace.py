@@ -133,7 +133,8 @@ class StateTimes:
         """Log every entry in ADC beats and superframes from the last start out of IDLE, and each stay."""
         self.task.cancel()
         bench = self.bench
-        starts = [k for k, (_, _, state) in enumerate(self.entries) if state != 0 and (k == 0 or self.entries[k - 1][2] == 0)]
+        starts = [k for k, (_, _, state) in enumerate(self.entries)
+                  if state != 0 and (k == 0 or self.entries[k - 1][2] == 0)]
         if not starts:
             bench.log("sequencer state times: the sequencer never left IDLE")
             return []
