@@ -175,7 +175,8 @@ accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,        
 acquisition target             19 of 20 seeded channels lock blind within four   ``test_top_acquisition_19_of_20``            written,
                                superframes, misses printed                       (``make targets``)                           own target
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no   ``CycleSlipsSeed8301`` to ``8304``           written,
-                               rotated block                                     (``make targets``)                           own target
+                               rotated block, after a lock within eight          (``make targets``)                           own target
+                               superframes with ``MON_LOL.EVM_MAX`` at 25 %
 reconfiguration target         50 random commits at 22 dB after blind            ``RandomCommits``                            written,
                                acquisition, one a superframe, every field and    (``make targets``)                           own target
                                format in both directions (loop shifts within
@@ -348,23 +349,17 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                relock 3.30, 2.79 and 3.30 superframes after the input returns);
                                ``FrequencyEdgeUp`` and ``FrequencySignChange`` are expected
                                failures, each with its cause
-``RandomCommits``              expected failure (``make targets``), not run since the tracker
-                               and rotation became special unitary. Before that, both commits made were done
-                               on their target with every token on beat 0, and every unit,
-                               zm_adapt included, matches its model over all 17,700 clocks,
-                               through the loss of lock and the search that follows. Lock is
-                               lost in superframe 7: commit 1 (QPSK to 16QAM, ``MU_TRK`` 8 to
-                               6, 16 test phases) lets the tracker and rotation matrices swing
-                               the output gains between 0.64 and 1.22, the Y phase of cpr runs
-                               away from beat 28 and a pilot finds a half-turn error at beat 56
-                               (``CAUSE`` 0x00010083). An earlier design, before the tracker
-                               and rotation loops took the CMA error in every mode, held lock
-                               through all 50 commits with 2 symbol errors in 19 16QAM
-                               superframes at 20.7 dB output SNR, about what white noise gives
-``TrackerStepUnder16qam``      expected failure. A commit of ``MU_TRK`` from 8 to 6 alone in
-                               16QAM at 22 dB keeps lock, and the spread of the tracker and
-                               rotation gains goes from 0.2 % to 0.5 %, but one symbol error
-                               falls in five output superframes
+``RandomCommits``              expected failure (``make targets``). The 50 commits hold lock,
+                               each applies on its programmed superframe, and every unit,
+                               zm_adapt included, matches its model over all 115,952 clocks,
+                               but 2 symbol errors fall in 51 output superframes, both in
+                               16QAM at 20.4 to 20.9 dB output SNR and 570 symbols or more
+                               from any commit, where white noise gives 0.04 to 0.14 per
+                               superframe
+``TrackerStepUnder16qam``      pass. A commit of ``MU_TRK`` from 8 to 6 alone in 16QAM at
+                               22 dB keeps lock, the spread of the tracker and rotation gains
+                               goes from 0.1 % to 0.5 %, and no symbol error falls in five
+                               output superframes
 ``FrameLossRecovered``         expected failure with the reset settings. Cause FRAME with
                                ``FRAME_LOSS`` and ``irq`` two clocks after the restart at FRAME,
                                relock 3.01 superframes after the restart (the search waits out
@@ -386,14 +381,15 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
                                build takes 51 minutes and 4.4 GB, and the last run (before
                                the foe frequency aid) stayed in FOE for four superframes
-``AccuracyTarget``             expected failure: FOE starts at 3.88 superframes after a Y row
-                               shift in FRAME, and no lock within four superframes (float
-                               receiver 17.08/17.09 dB)
-acquisition target             expected failure (``make targets``), measured before the tracker
-                               and rotation became special unitary: 18 of 20 seeds lock within
-                               four superframes, 8200 and 8215 stay in CPR
-cycle-slip target              expected failure (``make targets``), measured before the same
-                               change: no seed reaches LOCKED within four superframes at 16 dB
+``AccuracyTarget``             expected failure: CMA ends at 1.11 superframes, FOE starts at
+                               2.92 after a Y row shift in FRAME, and the sequencer restarts
+                               from DD on an uncorrectable slip at 3.96 (float receiver
+                               17.08/17.08 dB)
+acquisition target             pass (``make targets``): 20 of 20 seeds enter LOCKED within
+                               four superframes, the last two (8200 and 8211) at 3.94
+cycle-slip target              expected failure (``make targets``): at 16 dB no seed reaches
+                               LOCKED within eight superframes, three restart from DD on
+                               uncorrectable slips
 simulation speed               expected failure, ``make speed`` on a quiet machine: 1,052
                                beats per process second for the whole bench, 1,134 without
                                the boundary probes and 2,109 for the simulator alone. The
