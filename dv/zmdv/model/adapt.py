@@ -30,6 +30,8 @@ RST_MU = 0x8A86
 RST_FORMAT = 0
 RST_ADAPT_CTRL = 0x100F0020
 RST_ADAPT_THR = 0x019A0400
+# CMA error power of noiseless 16QAM at its radius, 1.0 = 4096, added to THR for that error
+CMA_FLOOR_16QAM = 891
 ADAPT_BLOCK, ADAPT_LEAK = 8, 12
 ADAPT_FIR_EN, ADAPT_TRK_EN, ADAPT_ROT_EN, ADAPT_CENTER_EN = 16, 17, 18, 19
 MU_FIELD_TRK = 12
@@ -97,7 +99,7 @@ class AdaptModel(UnitModel):
         self.blind_commit = CommitStage({"taps": self.ntaps, "mu": RST_MU, "format": RST_FORMAT})
         self.decision_commit = CommitStage({"mu": RST_MU, "format": RST_FORMAT})
         # the detector output register leaves reset at zero, then shows the reset taps
-        self.detect = deque([(0, 0)] * (DETECT_DELAY - 1) + [(0, 256)], maxlen=DETECT_DELAY + 1)
+        self.detect = deque([(0, 0)] * (DETECT_DELAY - 1), maxlen=DETECT_DELAY)
         self.level = 0
         self.level_inputs = (0, 0, 0)
         self.converged = None
@@ -241,9 +243,9 @@ class AdaptModel(UnitModel):
         self.emit("window", {"clock": t + 1, "rdata": rdata, "err": int(err)})
         return True
 
-    def derived(self):
+    def derived(self, count=None):
         """Detector response, 16-bit taps and centroid of the working set, kept until the taps or count change."""
-        key = (self.taps_re, self.taps_im, self.blind_commit["taps"])
+        key = (self.taps_re, self.taps_im, self.blind_commit["taps"] if count is None else count)
         cached = self._derived
         if cached is None or cached[0][0] is not key[0] or cached[0][1] is not key[1] or cached[0][2] != key[2]:
             taps_re, taps_im = self.taps16()
@@ -251,8 +253,8 @@ class AdaptModel(UnitModel):
             self._derived = cached
         return cached[1], cached[2]
 
-    def detector(self, rec=None):
-        (g_re, g_im), _ = self.derived()
+    def detector(self, count=None):
+        (g_re, g_im), _ = self.derived(count)
         dv_re = g_re[0] * g_re[3] - g_im[0] * g_im[3] - (g_re[1] * g_re[2] - g_im[1] * g_im[2])
         dv_im = g_re[0] * g_im[3] + g_im[0] * g_re[3] - (g_re[1] * g_im[2] + g_im[1] * g_re[2])
         d_re, d_im = clip16(dv_re >> 16), clip16(dv_im >> 16)
@@ -306,7 +308,8 @@ class AdaptModel(UnitModel):
         kind = MODE_RDE if state >= SEQ_FOE and fmt == QAM16 else MODE_CMA
         fir_x, fir_y = blind_error(*x, kind, fmt), blind_error(*y, kind, fmt)
         shift = fxp.field(mu, MU_FIELD[kind], 4)
-        self.schedule(t + 5, "blind", (kind, fir_x[:2], fir_y[:2], shift, number))
+        floor = CMA_FLOOR_16QAM if kind == MODE_CMA and fmt == QAM16 else 0
+        self.schedule(t + 5, "blind", (kind, fir_x[:2], fir_y[:2], shift, number, floor))
         if state < SEQ_CMA:
             return
 
@@ -341,19 +344,19 @@ class AdaptModel(UnitModel):
             phase = fxp.unpack(rec.get(f"cp_pre_phase_{'xy'[pol]}", 0), self.p, fxp.PHASE_W, signed=False)[: self.lanes]
             errors.append(dd_error(*part, fmt, known, ref_i, ref_q, nco + phase)[:2])
         shift = fxp.field(fields["mu"], MU_FIELD[MODE_DD], 4)
-        self.schedule(t + 6, "decision", (MODE_DD, errors[0], errors[1], shift, number))
+        self.schedule(t + 6, "decision", (MODE_DD, errors[0], errors[1], shift, number, 0))
 
     # loop steps of one clock
 
     def enter(self, t, entry):
         """An error enters the back-rotation: gradient and error power of the beat."""
-        kind, ex, ey, shift, number = entry
+        kind, ex, ey, shift, number, floor = entry
         ex, ey = error_at_fir(ex, ey, *self.trk16())
         changed = kind != self.last_entry_mode
         self.last_entry_mode = kind
         lines, _ = self.rebuilt(number)
         g_re, g_im = fir_gradient(ex, ey, (lines[0], lines[1]), (lines[2], lines[3]))
-        self.schedule(t + 7, "block", (kind, g_re, g_im, error_power(ex, ey), shift, changed))
+        self.schedule(t + 7, "block", (kind, g_re, g_im, error_power(ex, ey), shift, changed, floor))
 
     def trk16(self):
         """Tracker elements m00, m01, m10, m11 built from the views of a and b."""
@@ -380,7 +383,7 @@ class AdaptModel(UnitModel):
             return
         if beat is None:
             return
-        kind, g_re, g_im, power, shift, changed = beat
+        kind, g_re, g_im, power, shift, changed, floor = beat
         if changed:
             self.block_re[:] = 0
             self.block_im[:] = 0
@@ -395,7 +398,7 @@ class AdaptModel(UnitModel):
             return
         self.power = block_power(self.block_power_sum, self.lanes_log2, block_log2)
         thr = rec.get("cfg_adapt_thr", RST_ADAPT_THR)
-        threshold = fxp.field(thr, 16, 16) if kind == MODE_DD else fxp.field(thr, 0, 16)
+        threshold = fxp.field(thr, 16, 16) if kind == MODE_DD else fxp.field(thr, 0, 16) + floor
         self.count = convergence_count(self.count, self.power, threshold, kind, self.mode)
         self.mode = kind
         self.schedule(t + 1, "fir_write", (self.block_re.copy(), self.block_im.copy(), shift, block_log2))
@@ -440,8 +443,14 @@ class AdaptModel(UnitModel):
         suspended = self.suspended(t)
         yshift = self.yshift
 
+        # The active tap count of this clock switches with a token on this clock's mimo beat.
+        count = self.blind_commit["taps"]
+        if rec.get("mi_valid") and rec.get("mi_tag", 0) & 1:
+            count = rec.get("cm_pend_taps", self.ntaps)
+
         # reads of the working set in this clock
-        response, moment_energy = self.derived()
+        response, moment_energy = self.derived(count)
+        self.detect.append((owner, self.detector(count)))
         self.history.append({"trk": self.trk16(), "g": response, "centroid": moment_energy,
                              "trk_view": views(self.trk_re, self.trk_im), "rot_view": views(self.rot_re, self.rot_im)})
         # the centroid pipeline shows zero until its valid flag arrives
@@ -499,7 +508,7 @@ class AdaptModel(UnitModel):
         allowed = owner and not suspended and not operation
         if "fir" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_FIR_EN, 1):
             sum_re, sum_im, shift, block_log2 = writes["fir"]
-            active = active_taps(self.ntaps, self.blind_commit["taps"])
+            active = active_taps(self.ntaps, count)
             leak = fxp.field(adapt_ctrl, ADAPT_LEAK, 4)
             self.taps_re, self.taps_im = fir_write(self.taps_re, self.taps_im, sum_re, sum_im, shift,
                                                    self.lanes_log2, block_log2, leak, active)
@@ -550,9 +559,7 @@ class AdaptModel(UnitModel):
         if rec.get("cp_pre_valid"):
             self.decision_beat(rec, t)
 
-        # singularity detector
-        self.detect.append((owner, self.detector()))
-        # the level is a register on the mag, CTRL.ADAPT_EN and threshold of the clock before
+        # singularity level, a register on the mag, CTRL.ADAPT_EN and threshold of the clock before
         magnitude = self.detect[0][1]
         owner_before, threshold, magnitude_before = self.level_inputs
         self.level_inputs = (owner, fxp.field(adapt_ctrl, 0, 8), magnitude)
