@@ -114,12 +114,12 @@ otherwise, by the test or make target named beside it.
 | fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1603 | locked, every unit boundary bit-exact, bit errors within the white-noise bound, output SNR 18.42 / 18.57 and 18.54 / 18.48 dB against 19.12 / 19.20 and 19.18 / 19.04 dB | `test_top_acquire` |
 | token on the same beat at every unit, three commits with gaps | passes with the bound checker `zm_token_chk` | `test_top_token` |
 | blind acquisition from reset, QPSK at 20 dB | output SNR 19.61 / 19.51 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
-| blind acquisition, 16QAM at 22 dB | output SNR 21.12 / 21.07 dB, 0 bit errors; at every alignment offset 0 to 7, 20.94 to 21.27 dB, 0 bit errors | `test_top_blind[Blind16qam]`, `[AlignmentOffset0]` to `[AlignmentOffset7]` |
+| blind acquisition, 16QAM at 22 dB | lock after 2.03 superframes, output SNR 21.26 / 21.04 dB, 0 bit errors; at every alignment offset 0 to 7, 20.82 to 21.27 dB, 0 bit errors | `test_top_blind[Blind16qam]`, `[AlignmentOffset0]` to `[AlignmentOffset7]` |
 | blind 16QAM at 18 dB with 1 Mrad/s SOP rotation after / before the DGD (seed 3001, 500 ps/nm) | lock after 3.05 superframes, output SNR 17.40 / 17.56 dB and 17.54 / 17.59 dB | `test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]` |
 | both outputs on the X input at the start | one restart, cause SINGULAR from CMA with the re-seed in CMA, relock 1.99 superframes after it, `llr_sof` on symbol 0, 0 bit errors | `test_top_blind[SingularRecovered]` |
-| zm_adapt against its chain model on every clock while it adapts, special unitary tracker and rotation | bit-exact in BlindQpsk, Blind16qam (10,831 tap, 10,831 tracker and 10,824 rotation loads), SingularRecovered and YOutputLate | `test_top_blind` |
+| zm_adapt against its chain model on every clock while it adapts, special unitary tracker and rotation | bit-exact in BlindQpsk, Blind16qam (8,751 tap, 8,751 tracker and 8,744 rotation loads), SingularRecovered and YOutputLate, and through the 50 random commits (111,511 tap loads, including tap-count changes) | `test_top_blind`, `make targets` (`test_top_reconfig[RandomCommits]`) |
 | zm_adapt tracker and rotation loop latency | 10 clocks (tracker) and 17 clocks (rotation) at every P, asserted on every load; the matrix form is asserted on every clock | `a_trk_loop`, `a_rot_loop`, `a_trk_form`, `a_rot_form` of `zm_adapt_sva` in every simulation |
-| bit-exact zm_mimo and zm_adapt models beside the float receiver on the accuracy channel (seed 8101, five superframes, float carrier stage and timing) | tracker and rotation keep unit gain and no common phase (largest departure 0.000), output gains within 0.34 dB and tap energy within 0.49 dB of the float from one superframe after tracking, output SNR 16.71 / 16.95 dB against 16.73 / 16.97 dB | `test_adapt_trajectory` |
+| bit-exact zm_mimo and zm_adapt models beside the float receiver on the accuracy channel (seed 8101, five superframes, float carrier stage and timing) | tracker and rotation keep unit gain and no common phase (largest departure 0.000), output gains within 0.34 dB and tap energy within 0.50 dB of the float from one superframe after tracking, output SNR 16.71 / 16.95 dB against 16.73 / 16.96 dB | `test_adapt_trajectory` |
 | 16QAM data windows against the frame threshold (0.75) | 0.52 at most on any pair, 1.00 on the training | `test_top_acquire[Acquire16qam1602]` records replayed through the sync model |
 | carrier offset of +0.24 Rs with fixed taps (seed 5301) | lock after 2.79 superframes, every boundary bit-exact, foe word within 1e-6 Rs of the offset, cpr pilots at a gain of 0.89 to 0.94 and 15 to 21 % RMS error, restart with cause EVM about 1.25 superframes after lock (expected failure) | `test_top_directed[FrequencyEdgeUp]` |
 | carrier offset of +0.24 Rs acquired blind (seed 5301) | lock after 3.05 superframes, no restart, cpr pilots after lock at a gain of 0.976 to 1.012 and 8.8 to 11.8 % RMS error per 64 pilots, output SNR 19.71 / 19.67 dB at 20 dB, 0 bit errors, foe and cpr equal to their models | `test_top_directed[FrequencyEdgeUpBlind]` |
@@ -127,8 +127,9 @@ otherwise, by the test or make target named beside it.
 | zm_foe with random symbols in 7 of 8 lanes of three trainings while locked (P=8) | no training update, word held within 1e-4 Rs, lock kept, equal to the model (the same case on the previous design moves the word to +0.113, -0.012 and -0.419 Rs) | `test_foe_unit[corrupted_trainings_leave_the_word]` |
 | zm_foe fine loop with the pilot-difference frequency aid, no trainings | lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256 (P=64) | `test_foe_unit[aid_pulls_in_without_trainings]`, `test_foe_aid` |
 | fixed-tap smoke test on the small build (P=4, 300 ps/nm) | lock after 2.86 superframes, every boundary bit-exact, 0 bit errors | `test_top_smoke[small]` |
-| blind acquisition within four superframes, 20 seeded 16QAM channels at 18 dB (random frequency offset, CD, DGD, polarization and clock offset) | 18 of 20 locked, 8200 and 8215 missed (target 19 of 20, not met) | `make targets` (`test_top_acquisition_19_of_20`) |
-| float receiver on the accuracy channel, blind | 17.08 / 17.09 dB output SNR (seed 8101), 16.97 / 17.09 dB (seed 7001) | `test_channel::test_float_receiver_accuracy_channel`, `test_float_receiver_accuracy_channel_other_seed` |
+| blind acquisition within four superframes, 20 seeded 16QAM channels at 18 dB (random frequency offset, CD, DGD, polarization and clock offset) | 20 of 20 locked; LOCKED entered at 1.94 superframes (8206, 8213, 8214), 2.94 to 2.97 (15 seeds) and 3.94 (8200, 8211), taken from the sequencer state net | `make targets` (`test_top_acquisition_19_of_20`) |
+| float receiver on the accuracy channel, blind, RDE rings decided on the raw output power | 17.08 / 17.08 dB output SNR (seed 8101), 16.97 / 17.09 dB (seed 7001), tracking from 2.00 superframes | `test_channel::test_float_receiver_accuracy_channel`, `test_float_receiver_accuracy_channel_other_seed` |
+| sequencer state times on the accuracy channel (seed 8101) | CMA left at 1.11 superframes (`tr_lock`), FRAME with a Y row shift to 2.92, FOE to 3.10, CPR to 3.95, then a restart from DD | `test_top_accuracy` (state entries in its log) |
 | directed reconfiguration cases (training, unlocked, rebase, in-flight rebase, too close, second commit, cancel, CD bank refusal, phase count under 16QAM, format change on its programmed beat) | all 10 pass | `test_top_reconfig` |
 | gaps in `adc_valid` in the training, a pilot block and across a commit; a format change under traffic; reset in mid-traffic with an APB access in the first clock after it | pass | `test_top_traffic` |
 | timing pull-in through the synthesizer at +200 and -200 ppm at the top level | locked, bit-exact | `test_top_directed[PullInUp]`, `[PullInDown]` |
@@ -144,8 +145,8 @@ otherwise, by the test or make target named beside it.
 | pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.19 / 15.79 dB and 15.5 / 16.2 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
 | raw and symbol capture, host, LOS, LOL, slip and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps; a half-turn phase step triggers a symbol record with cause SLIP that holds the step | `test_top_mon` |
 | training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 21 errors in 2,048 training bits (1.03e-2) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
-| 50 random commits at 22 dB after blind acquisition (seed 4101) | loss of lock after commit 2 of 50 (expected failure, see known issues); zm_adapt bit-exact against its chain model over all 17,700 clocks, through the commits, the loss of lock and the frame search after it | `make targets` (`test_top_reconfig[RandomCommits]`) |
-| commit of the tracker step `MU_TRK` from 8 to 6 alone, 16QAM at 22 dB | lock held, spread of the tracker and rotation gains 0.2 % before and 0.5 % after, 1 symbol error in 5 output superframes (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
+| 50 random commits at 22 dB after blind acquisition (seed 4101; format 19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains 25, test phases 19) | no loss of lock, every commit applied on its programmed superframe, every unit boundary bit-exact over 115,952 clocks (zm_adapt: 111,511 tap, 111,511 tracker and 111,504 rotation loads); 2 symbol errors in 51 whole output superframes, both 16QAM and 570 symbols or more from any commit, at 20.4 to 20.9 dB output SNR (target not met) | `make targets` (`test_top_reconfig[RandomCommits]`) |
+| commit of the tracker step `MU_TRK` from 8 to 6 alone, 16QAM at 22 dB (seed 4201) | lock held, spread of the tracker and rotation gains 0.1 % before and 0.5 % after, output SNR 20.7 to 21.2 dB, 0 symbol errors in 5 output superframes | `test_top_reconfig[TrackerStepUnder16qam]` |
 | synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator); zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
 | synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps; zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.3 % of lines (4,813 of 4,849), 98.9 % of branches (5,569 of 5,630), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
@@ -164,49 +165,57 @@ Each line is a missed target, a failing test kept in the suite (marked as
 an expected failure, which still runs), a test left out of CI, or a
 feature not yet built, with its reason.
 
-- The accuracy target is not met (`test_top_accuracy`, expected
-  failure). With the special unitary tracker and rotation the accuracy
-  channel leaves CMA after 1.88 superframes and needs a Y row shift in
-  FRAME, so FOE starts at 3.88 superframes and the foe lock count is 27
-  of 32 at the four-superframe bound. Given eight superframes it reaches
-  DD at 4.95 and restarts with an uncorrectable slip on X (CAUSE
-  0x00020073). The same channel locks at 3.05 superframes with no
-  frequency offset, at 0.04 Rs, at -0.08 Rs or at 500 ps/nm. At 1,000
-  ps/nm and +0.08 Rs the timing detector starts near half a symbol, and
-  the aid's preset and the recentering move the sampling phase by more
-  than half a sample over the first two superframes. CMA converges slowly
-  under that motion, and the X output falls to about 12 dB while the FIR
-  runs RDE. zm_foe locks within a quarter superframe in every case and is
-  not the cause. The bit-exact zm_adapt and zm_mimo models track this
-  channel beside the float receiver's carrier and timing stages
-  (`test_adapt_trajectory`), so the adaptation rules alone are not the
-  cause either.
-- The float receiver decides the RDE ring on the output normalized by its
-  running mean power, while zm_adapt and its model decide on the raw
-  power (adapt specification, Blind error), so the float bound and the
-  hardware differ in this step. The float receiver's decision-directed FIR
-  update is also block-wise, once per 64-symbol block with one block of
-  delay, against a 46-clock loop in hardware at P=8.
-- The acquisition target is not met: 18 of 20 seeded channels lock within
-  four superframes, against 19 required (8200 and 8215 are still in CPR
-  after four superframes; `test_top_acquisition_19_of_20`). The
-  cycle-slip target fails before it starts, because none of its four
-  16 dB runs on the accuracy channel reaches LOCKED within four
-  superframes (8301 to 8303 stay in CPR, 8304 in DD;
-  `test_top_cycle_slips`). Both run from `make targets`, outside CI,
-  because 20 acquisitions and four 10^6-symbol runs do not fit the CI
-  time. In `make test` they show as skipped. Both figures were measured
-  before the tracker and rotation became special unitary and were not
-  measured again.
-- The reconfiguration target was last measured as missed
-  (`test_top_reconfig[RandomCommits]`, `make targets`, outside CI because
-  it runs 17 to 55 minutes). Before the tracker and rotation became special
-  unitary it lost lock after commit 2 (`MU_TRK` 8 to 6 in 16QAM). It was not
-  run again after that change. `test_top_reconfig[TrackerStepUnder16qam]`
-  now holds lock through that commit with a gain spread of 0.5 %, but one
-  symbol error falls in the fourth output superframe, so it stays an
-  expected failure. The CMA and RDE step shifts have no effect in LOCKED,
-  so for them only the token and `ACT_MU` are checked.
+- The accuracy target is not met (`test_top_accuracy`, expected failure).
+  The accuracy channel now leaves CMA at 1.11 superframes, when `tr_lock`
+  rises, but it needs a Y row shift in FRAME, so FOE starts at 2.92
+  superframes and CPR waits for the next training to lock (3.95). The
+  sequencer then restarts from DD with an uncorrectable slip (CAUSE
+  0x00010073) before LOCKED, so no output SNR is measured. DD is left
+  after exactly 16 beats, its first exit evaluation, also with the FIR
+  update of zm_adapt frozen from RDE entry (a run outside the test suite),
+  so the slip is flagged before DD and held by zm_mon. The float model
+  gives 17.08 / 17.08 dB on this channel. zm_foe locks within a quarter
+  superframe and is not the cause. The bit-exact zm_adapt and zm_mimo
+  models track this channel beside the float receiver's carrier and timing
+  stages (`test_adapt_trajectory`), so the adaptation rules alone are not
+  the cause either.
+- The float receiver's decision-directed FIR update is block-wise, once
+  per 64-symbol block with one block of delay, against a 46-clock loop in
+  hardware at P=8. Its RDE ring is decided on the raw output power between
+  fixed edges, as in zm_adapt.
+- The cycle-slip target is not met (`test_top_cycle_slips`, expected
+  failure, `make targets`). At 16 dB on the accuracy channel no seed
+  reaches LOCKED within eight superframes: 8301, 8302 and 8304 restart
+  from DD on an uncorrectable slip (CAUSE code 3) within 130 beats of each
+  DD entry, and 8303 stays in DD for 2.3 superframes and restarts. The slip
+  runs raise `MON_LOL.EVM_MAX` to 25 %, because at the reset 18.75 % seed
+  8302 locked at 3.15 superframes and then restarted 21 times on the pilot
+  EVM. The acquisition target is met (20 of 20), but 8200 and 8211 enter
+  LOCKED at 3.94 superframes, close to the bound. Both run from
+  `make targets`, outside CI, because 20 acquisitions and four
+  10^6-symbol runs do not fit the CI time. In `make test` they show as
+  skipped.
+- The reconfiguration target is not met
+  (`test_top_reconfig[RandomCommits]`, expected failure, `make targets`,
+  outside CI because it runs 17 to 20 minutes). The 50 commits hold lock
+  and every boundary is bit-exact, but 2 symbol errors fall in 51 output
+  superframes. Both are in 16QAM superframes, 570 symbols or more from any
+  commit, at 20.4 to 20.9 dB output SNR, where white noise alone gives
+  0.04 to 0.14 symbol errors per 16QAM superframe. Run outside the test
+  suite on the same 22 dB channel and seed in 16QAM, the blind float
+  receiver reaches 20.41 / 20.30 dB (0.15 symbol errors per superframe
+  expected from white noise) and makes 2 bit errors in 3 superframes, so
+  the target of no symbol error at 22 dB is limited by noise at the
+  present implementation loss, not by the commits. Note that the hard
+  decisions at the cpr output of the same run show 6 wrong symbols against
+  1.48 expected from white noise at each superframe's own error variance,
+  while the error tails match a Gaussian to 4 sigma (87 errors beyond 4
+  sigma per dimension against 77). None of the 6 is within 570 symbols of
+  a commit, and the excess is not explained. `test_top_reconfig[TrackerStepUnder16qam]`
+  passes (0 symbol errors in 5 output superframes), but it runs at the same
+  SNR, so a single symbol error from noise is possible in it. The CMA and
+  RDE step shifts have no effect in LOCKED, so for them only the token and
+  `ACT_MU` are checked.
 - The top-level runs never use tap centering (CSHIFT stays 0), blocks
   longer than one beat or leakage, so the chain model of zm_adapt checks
   these only through the unit-level rules (`test_adapt_update_rules`).
@@ -256,9 +265,6 @@ feature not yet built, with its reason.
 - With the reset `MON_LOL.EVM_MAX` (18.75 %) the sequencer cannot reach
   LOCKED below about 14.5 dB pilot SNR. The host must raise it for
   low-SNR links, as `test_top_mon[TrainingBer]` does.
-- At P=8 the CMA state takes about 1,780 beats because the timing aid
-  measures 32 blocks before the PI loop starts, and the frame search can
-  then wait a whole superframe for the next training.
 - `test_top_smoke[mid]` (P=16, 7 taps, seed 6416) is an expected failure.
   It locks after 2.79 superframes and every boundary matches its model, but
   the mimo output carries only 15.9 to 17.5 dB SNR per superframe even with
