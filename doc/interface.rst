@@ -475,7 +475,11 @@ timeout of the current state                        WAIT to DD          WAIT    
 A restart at WAIT, including a re-entry of WAIT, pulses ``seq_clear`` in
 the first clock of WAIT, and the units return their loops to reset while
 keeping their configuration and active committed fields. A restart at
-FRAME keeps the taps. zm_mon holds the frame-miss and uncorrectable-slip
+FRAME keeps the taps. Every restart returns the noise-variance estimate
+of zm_demap (``DEMAP_SIGMA_X`` and ``DEMAP_SIGMA_Y``) to 16,384, and a new
+one is taken from the first block of reference beats after DD is
+entered, so the LLRs after a relock are never scaled by an estimate of
+the lost lock. zm_mon holds the frame-miss and uncorrectable-slip
 causes until the state changes, and DD is left for LOCKED only without
 ``mo_lol``, so these causes also restart DD at FRAME. The pilot EVM cause
 only keeps DD from locking. A singularity pulses ``seq_reseed`` in the first

@@ -201,6 +201,12 @@ corrupted training in foe      random symbols in every lane but the last of     
                                three trainings while locked, the word held       (foe unit), ``test_model_foe``
                                within 1e-4 Rs and the lock kept, equal to the
                                model
+noise estimate at a restart    a restart from LOCKED to FRAME, CMA or WAIT       ``test_model_demap`` (both restart cases),   written
+                               with S above 1e6 gives S and R of 16,384 in       ``test_unit_against_model[demap-*]``,
+                               its first clock, a block ending after the         ``a_estimate_dropped`` (demap checker)
+                               restart is dropped, and the LLRs after the
+                               relock use the initial scale, equal to the
+                               model through random restarts
 pilot EVM recovery             pilot amplitude errors for one superframe, cause  ``PilotEvmRecovered``                        written
                                EVM, ``LOL`` interrupt and ``irq``, restart at
                                FRAME, relock within four superframes, LLR

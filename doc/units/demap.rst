@@ -75,8 +75,9 @@ the exact max-log LLR. At 18 dB in 16QAM (``S`` near 16,600) the sign
 bit of an inner symbol gets about 12 and the level bit about -12, and the
 sign bit of an outer symbol saturates.
 
-After reset, and in the sequencer states IDLE and WAIT, ``S`` is 16,384
-and ``R`` is 16,384.
+After reset ``S`` is 16,384 and ``R`` is 16,384. They return to these
+values in every clock in which ``seq_state`` is neither DD nor LOCKED, as
+stated under Noise variance.
 ``W`` is recomputed continuously from ``GAIN`` and ``R`` through three
 register stages, so a new ``R`` or ``GAIN`` is used from the fourth clock
 on.
@@ -108,8 +109,28 @@ reciprocal.
 
 A reference beat is counted when ``seq_state`` is DD or LOCKED in the
 clock in which the beat enters demap. In any other state the block sum and
-count stay at zero, and ``S`` and ``R``
-keep their values, except in IDLE and WAIT as stated above.
+count stay at zero.
+
+Restart
+-------
+
+In every clock in which ``seq_state`` is neither DD nor LOCKED, ``S`` and
+``R`` are set to their initial values of 16,384, so ``dm_sigma_x`` and
+``dm_sigma_y`` show 16,384 from the clock after the first such clock. Every
+restart enters WAIT, CMA or FRAME, so an estimate taken before a restart
+never scales the LLRs after the relock. The estimate is discarded because
+pilots that were garbled while the sequencer was still in DD or LOCKED
+(a burst, a slip or a corrupted training) can leave ``S`` far too large,
+and the LLRs of the relocked stream would then round to zero. Until the
+first block after DD is entered ends, the LLRs are scaled by the initial
+``R``, which matches an error power of 16,384 (near 18 dB in 16QAM).
+
+The clearing takes priority over the end of a block. A block that ends in
+a clock outside DD and LOCKED, because its last beat entered just before
+the state changed, updates neither ``S`` nor ``R`` and starts no
+reciprocal. A reciprocal result is taken into ``R`` only when
+``seq_state`` is DD or LOCKED in the clock in which ``zm_recip`` reports
+done, and is dropped otherwise.
 
 Output stream
 -------------
@@ -158,8 +179,8 @@ SIGMA_SHIFT 11:8  6     block length ``2^K`` reference beats, K from 5 to 10
 
 ``DEMAP_SIGMA_X`` and ``DEMAP_SIGMA_Y`` (read only):
 
-====== ===== ====================================================
+====== ===== ====================================================================================
 Field  Bits  Meaning
-====== ===== ====================================================
-S      23:0  the noise-variance estimate ``S`` of the polarization
-====== ===== ====================================================
+====== ===== ====================================================================================
+S      23:0  the noise-variance estimate ``S`` of the polarization, 16,384 outside DD and LOCKED
+====== ===== ====================================================================================

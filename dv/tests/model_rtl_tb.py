@@ -23,6 +23,51 @@ CLOCKS = int(os.environ.get("ZM_MODEL_CLOCKS", "600"))
 ADAPT_LEAD = {"mi": 12, "fo": 20, "cp_pre": 42}
 
 
+class Restarts:
+    """Sequencer restarts for demap: LOCKED, then FRAME, CMA or WAIT, then DD and LOCKED again.
+
+    A restart follows the 64th to 70th reference beat since DD was entered,
+    so one block of the reset K = 6 has ended and its reciprocal may still be
+    running, or its last error power may still be in flight.
+    """
+
+    STATES = (3, 3, 2, 1)
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.flush()
+
+    def flush(self):
+        self.state = 8
+        self.references = 0
+        self.limit = self.draw_limit()
+        self.left = 0
+
+    def draw_limit(self):
+        return int(self.rng.choice([64, 64, 65, 66, 70]))
+
+    def beat(self, tag):
+        if self.state in (7, 8) and (tag.trn or tag.plt):
+            self.references += 1
+
+    def clock(self):
+        if self.state == 8 and self.references >= self.limit:
+            self.state = int(self.rng.choice(self.STATES))
+            self.left = int(self.rng.integers(2, 60))
+        elif self.state not in (7, 8):
+            self.left -= 1
+            if self.left <= 0:
+                self.state = 7
+                self.references = 0
+                self.limit = self.draw_limit()
+                self.left = int(self.rng.integers(30, 200))
+        elif self.state == 7:
+            self.left -= 1
+            if self.left <= 0:
+                self.state = 8
+        return self.state
+
+
 class Stimulus:
     """Random per-clock inputs of one unit, with a frame-tagged symbol stream where it needs one."""
 
@@ -34,10 +79,13 @@ class Stimulus:
         self.config.update({"cm_pend_taps": ntaps, "cm_pend_nphase": nphases})
         self.config["seq_state"] = {"cpr": 8, "demap": 8, "foe": 5, "sync": 8, "mon": 8}.get(unit, 2)
         self.later = {}
+        self.restart = Restarts(rng) if unit == "demap" else None
 
     def flush(self):
         """Drop the beats in flight, as a reset of the whole chain does."""
         self.later = {}
+        if self.restart:
+            self.restart.flush()
 
     def adapt_beat(self, clock, valid, token):
         """Schedule one beat through the chain: regressors now, then mimo, foe and cpr in that order."""
@@ -69,6 +117,8 @@ class Stimulus:
         tag = frame.frame_tag(self.p, 0, self.beat % (fxp.SF_LEN // self.p), fxp.SEED_X, fxp.SEED_Y)
         tag.token = token
         self.beat += 1
+        if self.restart:
+            self.restart.beat(tag)
         return tag.encode(self.p)
 
     def clock(self, clock):
@@ -84,6 +134,8 @@ class Stimulus:
             rec.update({k: self.config[k] for k in ("cm_pend_format", "cm_pend_taps", "cm_pend_nphase")})
         lane = int(rng.integers(0, self.p))
         unit = self.unit
+        if self.restart:
+            rec["seq_state"] = self.restart.clock()
         if unit == "ingress":
             buses = self.lanes(2 * self.p, fxp.ADC_W, 127)
             rec.update({"adc_valid": valid, "cm_tok": token, "cm_tok_lane": lane})
@@ -155,12 +207,16 @@ async def drive_and_check(dut, unit):
         await RisingEdge(dut.clk)
     probe = boundary.Probe(dut, [unit], p, ntaps, nphases).start()
     reset_at = random.Random(seed).randrange(CLOCKS // 3, 2 * CLOCKS // 3)
+    state = stimulus.config["seq_state"]
     dut._log.info(f"{unit}: {CLOCKS} clocks of random traffic, reset at clock {reset_at}")
     for clock in range(CLOCKS):
         await RisingEdge(dut.clk)
         in_reset = reset_at <= clock < reset_at + 3
         dut.rst_n.value = 0 if clock < 2 or in_reset else 1
         rec = stimulus.clock(clock)
+        if stimulus.restart and rec["seq_state"] != state:
+            dut._log.info(f"{unit}: seq_state {state} to {rec['seq_state']} at clock {clock}")
+            state = rec["seq_state"]
         # Upstream units share the reset, so only the ADC side can be valid while it is low.
         if clock < 2 or in_reset:
             stimulus.flush()

@@ -81,3 +81,100 @@ def test_noise_estimate_and_scale():
     final = estimates[-1]["sigma_x"]
     assert 0.7 < final / (2 * sigma**2) < 1.3
     assert not model.expect["stream"], "no output outside LOCKED"
+
+
+def reference_beats(p, count, spread, rng, first=0):
+    """QPSK beats on the reference corners with Gaussian noise of the given spread."""
+    beats = []
+    for k in range(first, first + count):
+        tag = frame.frame_tag(p, 0, k % (fxp.SF_LEN // p), fxp.SEED_X, fxp.SEED_Y)
+        data = np.zeros((4, p), dtype=np.int64)
+        for pol, ref in ((0, tag.ref_x), (1, tag.ref_y)):
+            for lane in range(p):
+                for dim in range(2):
+                    level = -724 if (ref >> (2 * lane + dim)) & 1 else 724
+                    data[2 * pol + dim, lane] = int(np.clip(level + round(rng.normal(0, spread)), -2047, 2047))
+        beats.append((data, tag))
+    return beats
+
+
+@pytest.mark.parametrize("restart", [3, 2, 1])
+def test_restart_drops_the_estimate(restart):
+    """A restart from LOCKED to FRAME, CMA or WAIT returns S and R to 16,384 in its first clock."""
+    p = 8
+    ctrl = 0x0508
+    rng = np.random.default_rng(11 + restart)
+    model = demap.DemapModel(p)
+    idle = {"cp_valid": 0, "cp_tag": 0, "cm_pend_format": 0, "cfg_demap_ctrl": ctrl}
+    idle.update(bus_fields("cp", np.zeros((4, p), dtype=np.int64)))
+
+    def clock(state, beat=None):
+        rec = dict(idle, seq_state=state) if beat is None else beat_record(p, *beat, frame.FMT_QPSK, state, ctrl)
+        model.clock(rec)
+
+    # Garble the pilots in LOCKED until a whole block gives a huge S
+    garbled = reference_beats(p, 400, 900.0, rng)
+    for beat in garbled:
+        clock(LOCKED, beat)
+        if model.recip[0] != demap.S_RESET:
+            break
+    for _ in range(40):
+        clock(LOCKED)
+    huge = list(model.sigma)
+    print(f"S before the restart {huge}, R {model.recip}")
+    assert min(huge) > 50 * demap.S_RESET and max(model.recip) < 300
+
+    # Enter the restart state for one clock
+    clock(restart)
+    print(f"S in the first clock of state {restart}: {model.sigma}, R {model.recip}")
+    assert model.sigma == [demap.S_RESET, demap.S_RESET]
+    assert model.recip == [demap.S_RESET, demap.S_RESET]
+    assert model.expect["sigma_x"][-1]["sigma_x"] == demap.S_RESET
+    assert model.expect["sigma_y"][-1]["sigma_y"] == demap.S_RESET
+
+    # Relock through DD with clean pilots, and check the LLRs use the initial scale
+    for _ in range(20):
+        clock(restart)
+    clean = reference_beats(p, 12, 40.0, rng, first=len(garbled))
+    for beat in clean[:4]:
+        clock(7, beat)
+    for _ in range(10):
+        clock(LOCKED)
+    before = len(model.expect["stream"])
+    for beat in clean[4:]:
+        clock(LOCKED, beat)
+    events = model.expect["stream"][before:]
+    assert len(events) == len(clean) - 4
+    for event, (data, _) in zip(events, clean[4:]):
+        llr = event["llr"].reshape(2, p, 4)
+        for pol in range(2):
+            u = demap.distance_terms((data[2 * pol], data[2 * pol + 1]), frame.FMT_QPSK)
+            want = demap.llr(u, demap.scale_word(8, demap.S_RESET, frame.FMT_QPSK))
+            assert np.array_equal(llr[pol], want)
+            assert np.count_nonzero(llr[pol, :, :2]) > p
+    print(f"{len(events)} beats after the relock demapped with R = {demap.S_RESET}")
+
+
+def test_block_ending_after_a_restart_is_dropped():
+    """A block whose last beat enters just before the restart changes neither S nor R."""
+    p = 8
+    ctrl = 0x0508
+    rng = np.random.default_rng(5)
+    model = demap.DemapModel(p)
+    beats = reference_beats(p, 400, 900.0, rng)
+    records = []
+    for data, tag in beats:
+        records.append(beat_record(p, data, tag, frame.FMT_QPSK, LOCKED, ctrl))
+    # find the 32nd reference beat, which completes the first block at K = 5
+    references = [index for index, (_, tag) in enumerate(beats) if tag.trn or tag.plt]
+    last = references[31]
+    for rec in records[: last + 1]:
+        model.clock(rec)
+    restart = dict(records[last], cp_valid=0, seq_state=3)
+    for _ in range(60):
+        model.clock(restart)
+    values = [e["sigma_x"] for e in model.expect["sigma_x"]]
+    print(f"S of X after a block ends in FRAME: {values}, R {model.recip}")
+    assert values == [demap.S_RESET]
+    assert model.sigma == [demap.S_RESET, demap.S_RESET] and model.recip == [demap.S_RESET, demap.S_RESET]
+    assert not model.recip_due

@@ -24,8 +24,9 @@ PARAMS = {
 # units whose sources use modules of another unit
 EXTRA_LISTS = {}
 # enough clocks for one statistics period of ingress at P = 8, and for
-# several noise blocks of demap, so that beats meet each change of its scale
-CLOCKS = {"ingress": 2600, "demap": 2400}
+# several noise blocks and restarts of demap, so that beats meet each
+# change of its scale
+CLOCKS = {"ingress": 2600, "demap": 8000}
 
 
 def has_rtl(unit):

@@ -87,7 +87,7 @@ module zm_demap #(
   wire [POW_W-1:0] dm_term_y;
   wire dm_counting;
   reg [TERM_LAT-1:0] dm_counting_q;
-  wire dm_idle;
+  wire dm_acquiring;
   reg [3:0] dm_shift_q;
   reg [GAIN_W-1:0] dm_gain_q;
   reg [COUNT_W-1:0] dm_count_q;
@@ -311,7 +311,10 @@ module zm_demap #(
   end
 
   assign dm_counting = dm_counting_q[TERM_LAT-1];
-  assign dm_idle = (seq_state == ZM_SEQ_IDLE) || (seq_state == ZM_SEQ_WAIT);
+
+  // Drop the estimate in every state outside DD and LOCKED, so a relock
+  // never scales its LLRs by pilots that were garbled before the restart.
+  assign dm_acquiring = (seq_state != ZM_SEQ_DD) && (seq_state != ZM_SEQ_LOCKED);
 
   // hold the block length and gain
   always @(posedge clk or negedge rst_n) begin
@@ -340,7 +343,7 @@ module zm_demap #(
       dm_sigma_y_q <= SIGMA_INIT;
       dm_rc_start_q <= 1'b0;
     end else begin
-      dm_rc_start_q <= dm_block_end;
+      dm_rc_start_q <= dm_block_end && !dm_acquiring;
       if (!dm_counting) begin
         dm_count_q <= {COUNT_W{1'b0}};
         dm_sum_x_q <= {SUM_W{1'b0}};
@@ -354,7 +357,7 @@ module zm_demap #(
         dm_sum_x_q <= dm_sum_x_next;
         dm_sum_y_q <= dm_sum_y_next;
       end
-      if (dm_idle) begin
+      if (dm_acquiring) begin
         dm_sigma_x_q <= SIGMA_INIT;
         dm_sigma_y_q <= SIGMA_INIT;
       end else if (dm_block_end) begin
@@ -400,7 +403,7 @@ module zm_demap #(
     if (!rst_n) begin
       dm_recip_x_q <= RECIP_INIT;
       dm_recip_y_q <= RECIP_INIT;
-    end else if (dm_idle) begin
+    end else if (dm_acquiring) begin
       dm_recip_x_q <= RECIP_INIT;
       dm_recip_y_q <= RECIP_INIT;
     end else begin

@@ -15,11 +15,18 @@ module zm_demap_chk #(
     input logic dm_tok,
     input logic rc_start,
     input logic rc_busy_x,
-    input logic rc_busy_y
+    input logic rc_busy_y,
+    input logic [23:0] sigma_x,
+    input logic [23:0] sigma_y,
+    input logic [15:0] recip_x,
+    input logic [15:0] recip_y
 );
 
   localparam int LAT = 4;
+  localparam logic [3:0] SEQ_DD = 4'd7;
   localparam logic [3:0] SEQ_LOCKED = 4'd8;
+  localparam logic [23:0] SIGMA_INIT = 24'd16384;
+  localparam logic [15:0] RECIP_INIT = 16'd16384;
 
   logic [2:0] history;
 
@@ -61,6 +68,12 @@ module zm_demap_chk #(
   a_recip_free :
   assert property (@(posedge clk) disable iff (!rst_n) rc_start |-> !rc_busy_x && !rc_busy_y);
 
+  // every clock outside DD and LOCKED returns the estimate to its initial value
+  a_estimate_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_state != SEQ_DD && seq_state != SEQ_LOCKED |=>
+      sigma_x == SIGMA_INIT && sigma_y == SIGMA_INIT && recip_x == RECIP_INIT && recip_y == RECIP_INIT);
+
 endmodule
 
 bind zm_demap zm_demap_chk #(
@@ -78,5 +91,9 @@ bind zm_demap zm_demap_chk #(
     .dm_tok(dm_tok),
     .rc_start(dm_rc_start_q),
     .rc_busy_x(dm_rc_busy_x),
-    .rc_busy_y(dm_rc_busy_y)
+    .rc_busy_y(dm_rc_busy_y),
+    .sigma_x(dm_sigma_x_q),
+    .sigma_y(dm_sigma_y_q),
+    .recip_x(dm_recip_x_q),
+    .recip_y(dm_recip_y_q)
 );

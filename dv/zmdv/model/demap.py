@@ -8,10 +8,9 @@ from . import frame, fxp
 from .base import UnitModel
 from .commit import CommitStage
 
-SEQ_IDLE = 0
-SEQ_WAIT = 1
 SEQ_DD = 7
 SEQ_LOCKED = 8
+ESTIMATING = (SEQ_DD, SEQ_LOCKED)
 
 QAM_A = 324
 SCALE_16QAM = 4 * QAM_A
@@ -97,6 +96,8 @@ class DemapModel(UnitModel):
         self.set_sigma(1, S_RESET)
         self.block = [0, 0]
         self.count = 0
+        # (clock, block means): blocks whose last error power is summed in that clock
+        self.block_due = deque()
         self.recip_due = deque()
         # (clock, gain, recip x, recip y): values whose scale is in use from clock + 3
         self.scale_log = deque()
@@ -141,11 +142,10 @@ class DemapModel(UnitModel):
         shift = min(10, max(5, fxp.field(ctrl, 8, 4)))
         if self.count < (1 << shift):
             return
-        for pol in range(2):
-            self.set_sigma(pol, min(self.block[pol] >> shift, S_MAX))
-            self.block[pol] = 0
+        means = tuple(min(self.block[pol] >> shift, S_MAX) for pol in range(2))
+        self.block = [0, 0]
         self.count = 0
-        self.recip_due.append((t + self.start_delay + RECIP_DELAY, tuple(self.sigma)))
+        self.block_due.append((t + self.start_delay - 1, means))
 
     def clock(self, rec):
         t = self.time
@@ -154,16 +154,22 @@ class DemapModel(UnitModel):
         gain = fxp.field(ctrl, 0, 5)
         self.ctrl = ctrl
 
+        # Outside DD and LOCKED the estimate returns to its initial value, and
+        # a block end or reciprocal result that falls there is dropped.
+        while self.block_due and self.block_due[0][0] <= t:
+            _, means = self.block_due.popleft()
+            if state in ESTIMATING:
+                self.set_sigma(0, means[0])
+                self.set_sigma(1, means[1])
+                self.recip_due.append((t + 1 + RECIP_DELAY, means))
         while self.recip_due and self.recip_due[0][0] <= t:
             _, sigma = self.recip_due.popleft()
-            if state not in (SEQ_IDLE, SEQ_WAIT):
+            if state in ESTIMATING:
                 self.recip = [int(fxp.recip(s, 28, 16)) for s in sigma]
-        if state in (SEQ_IDLE, SEQ_WAIT):
+        if state not in ESTIMATING:
             self.set_sigma(0, S_RESET)
             self.set_sigma(1, S_RESET)
             self.recip = [S_RESET, S_RESET]
-            self.recip_due.clear()
-        if state not in (SEQ_DD, SEQ_LOCKED):
             self.block = [0, 0]
             self.count = 0
         self.log_scale(t, gain)
@@ -176,7 +182,7 @@ class DemapModel(UnitModel):
                 self.emit("token", {})
             if state == SEQ_LOCKED:
                 self.emit("stream", self.output_event(beat, tag, fmt, t))
-            if state in (SEQ_DD, SEQ_LOCKED):
+            if state in ESTIMATING:
                 self.noise(beat, tag, fmt, ctrl, t)
         self.time += 1
 
