@@ -24,7 +24,12 @@ other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, 
 ``DeskewIOnLanes``, ``DeskewQOnLanes`` ingress                    the deskew
 ``SwappedPolarization``                mimo, adapt, sync, foe     swap, row exchange and coarse estimate
 ``QuarterTurnSlips``                   cpr, demap                 phase slips and their correction
-``InterpolatorSlipOnBlockBoundary``    tr, mimo, sync             slip flag, slip tag and the new search
+``InterpolatorSlipOnBlockBoundary``    tr, mimo, sync, demap      slip flag, slip tag, the new search and
+                                                                  the LLRs after the relock
+``FrameLossRecovered``                 foe, cpr, demap            training update while locked and the
+                                                                  LLRs after the relock
+``PilotEvmRecovered``, ``Los*``,       demap                      the noise estimate and the LLRs after a
+``SaturatedInput``                                                restart and relock
 ``FormatChangeUnderTraffic``           adapt, cpr, demap, mon     every unit that takes the format
 ``FormatChangeOnTarget``               cpr, demap, mon            the switch of the LLR format
 ``PhaseCountUnderTraffic``             cpr                        the test-phase count
@@ -38,8 +43,8 @@ build meets the same rules in another, and only what that case changes at
 the unit's boundary (a skew, a swap, a slip, a format, a gap or a reset)
 adds to the check. Every case still checks the LLR port through the
 decoder model, its registers and the bound checkers, which run on every
-clock of every case. The pull-in, frequency-edge, loss-of-signal, recovery,
-reconfiguration and token cases replay no unit and record none.
+clock of every case. The pull-in, frequency-edge, reconfiguration and
+token cases replay no unit and record none.
 
 Formal proofs
 -------------

@@ -77,7 +77,7 @@ sign bit of an outer symbol saturates.
 
 After reset ``S`` is 16,384 and ``R`` is 16,384. They return to these
 values in every clock in which ``seq_state`` is neither DD nor LOCKED, as
-stated under Noise variance.
+stated under Restart.
 ``W`` is recomputed continuously from ``GAIN`` and ``R`` through three
 register stages, so a new ``R`` or ``GAIN`` is used from the fourth clock
 on.
@@ -123,7 +123,7 @@ pilots that were garbled while the sequencer was still in DD or LOCKED
 (a burst, a slip or a corrupted training) can leave ``S`` far too large,
 and the LLRs of the relocked stream would then round to zero. Until the
 first block after DD is entered ends, the LLRs are scaled by the initial
-``R``, which matches an error power of 16,384 (near 18 dB in 16QAM).
+``R``, which matches an error power of 16,384 (near 18 dB in either format).
 
 The clearing takes priority over the end of a block. A block that ends in
 a clock outside DD and LOCKED, because its last beat entered just before

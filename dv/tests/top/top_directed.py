@@ -390,7 +390,7 @@ class InterpolatorSlipOnBlockBoundary(Directed):
     CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=FORCED_PPM, **QUIET)
     SEED = SEED_TR_SLIP
     CLOCKS = 16 * 2048 * 3
-    PROBE_UNITS = ("tr", "mimo", "sync")
+    PROBE_UNITS = ("tr", "mimo", "sync", "demap")
 
     async def body(self):
         bench = self.bench
@@ -448,7 +448,7 @@ class LossOfSignal(Directed):
     """
 
     HOLD = 3000
-    PROBE = False
+    PROBE_UNITS = ("demap",)
     CAUSE = REGS["ZM_CAUSE_LOS"]
     STATUS_BIT = REGS["ZM_STATUS_LOS"]
 
@@ -523,6 +523,7 @@ class LossOfSignal(Directed):
         sent, ber = bench.decoder.compare(bench.link.optical.frames, first)
         bench.log(f"first output superframe after the relock is sent superframe {sent}, BER {ber:.2e}")
         assert sent is not None and ber <= 1e-4, "the first superframe after the relock does not start on symbol 0"
+        bench.check_boundaries()
 
 
 @pyuvm.test()

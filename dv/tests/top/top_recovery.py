@@ -151,7 +151,9 @@ class RecoveryTest(TopTest):
     CHANNEL = channel.ChannelConfig(snr_db=SNR_DB, **METRO)
     FORMAT = framing.QPSK
     CLOCKS = 16 * 2048 * 3
-    PROBE = False
+    # demap is replayed so that the LLRs after the relock are checked against its model
+    PROBE = True
+    PROBE_UNITS = ("demap",)
     CAUSE = None
     IRQ = None
     # superframes whose symbols are impaired
@@ -270,8 +272,7 @@ class FrameLossRecovered(RecoveryTest):
     CAUSE = CAUSE_FRAME
     IRQ = IRQ_FRAME_LOSS
     IMPAIRED = 4
-    PROBE = True
-    PROBE_UNITS = ("foe", "cpr")
+    PROBE_UNITS = ("foe", "cpr", "demap")
 
     async def configure(self):
         self.rng = np.random.default_rng(self.SEED + 10)
