@@ -138,9 +138,13 @@ otherwise, by the test or make target named beside it.
 | 16-sample deskew on the I or the Q lanes | lock after 2.79 superframes, every boundary bit-exact, 0 bit errors | `test_top_directed[DeskewIOnLanes]`, `[DeskewQOnLanes]` |
 | all-zero and saturated ADC input while locked | first restart LOS from LOCKED, 11 clocks after the first dead beat, with its interrupt; relock 3.30 superframes after the input returns, `llr_sof` on symbol 0, 0 bit errors | `test_top_directed[LosAllZero]`, `[SaturatedInput]` |
 | `adc_valid` held low while locked | first restart WATCHDOG, 4,099 clocks after the last beat; relock 2.79 superframes after the beats return | `test_top_directed[LosValidLow]` |
-| four corrupted trainings, reset settings (seed 6101) | restart FRAME from LOCKED, relock 3.01 superframes after it, `llr_sof` on symbol 0, 0 bit errors in the 1,999 beats before the first `llr_sof` and after it, foe and cpr equal to their models over 32,178 clocks | `test_top_recovery[FrameLossRecovered]` |
-| pilot amplitude burst for one superframe | restart EVM from LOCKED, relock 2.00 superframes after it, 0 bit errors | `test_top_recovery[PilotEvmRecovered]` |
+| four corrupted trainings, reset settings (seed 6101) | restart FRAME from LOCKED, relock 3.01 superframes after it, `llr_sof` on symbol 0, 0 bit errors in the 1,999 beats before the first `llr_sof` and after it, foe, cpr and demap equal to their models over 32,178 clocks | `test_top_recovery[FrameLossRecovered]` |
+| pilot amplitude burst for one superframe | restart EVM from LOCKED, relock 2.00 superframes after it, 0 bit errors, demap equal to its model over 25,842 clocks | `test_top_recovery[PilotEvmRecovered]` |
 | restart events meeting in one clock in LOCKED | all 21 pairs of LOS, watchdog, singularity, frame loss and the three loss-of-lock causes restart as the recovery table orders them | `test_ctl_seq[main]`, `[default]` |
+| zm_demap noise estimate at a restart (P=8, K=5, S above 1e6 from garbled pilots in LOCKED) | S and R read 16,384 in the first clock of FRAME, CMA or WAIT, a block ending after the restart is dropped, and the LLRs after the relock use the initial scale (the previous rule keeps S and R through FRAME and CMA) | `test_model_demap::test_restart_drops_the_estimate`, `test_block_ending_after_a_restart_is_dropped` |
+| zm_demap against its model through random restarts from LOCKED to FRAME, CMA or WAIT (8,000 clocks, each restart after 64 to 70 reference beats, S above 1e6 from random symbols) | equal at P=8 (11 restarts, 5,098 LLR beats, 17 changes of S a polarization) and at P=4 (5 restarts, 5,651 LLR beats); the previous RTL gives an LLR of 0 where the model gives 31 after its second relock | `test_model_rtl.py::test_unit_against_model[demap-main]`, `[demap-small]` |
+| LLRs after a relock, QPSK at 22 dB (`FrameLossRecovered`, `PilotEvmRecovered`) | `DEMAP_SIGMA` 9,024 / 6,841 and 9,344 / 10,131 before the restart and 16,384 from the second clock of FRAME; in the 1,999 resumed beats every sign LLR is +/-31 and none is 0 | probe records of `test_top_recovery` (`ZM_PROBE_DUMP`) |
+| restart cases at P=8 with demap replayed | `FrameLossRecovered`, `PilotEvmRecovered`, `LosAllZero`, `LosValidLow`, `SaturatedInput` and `InterpolatorSlipOnBlockBoundary` pass, zm_demap equal to its model in each (25,842 to 37,766 clocks) | `test_top_recovery`, `test_top_directed[LosAllZero]`, `[LosValidLow]`, `[SaturatedInput]`, `[InterpolatorSlipOnBlockBoundary]` |
 | zm_mon against its model with zero, low and saturated stretches and random training checks | every `MON_STATUS` bit equal on every clock, at P = 8 and 64 | `test_mon_against_model[8]`, `[64]` |
 | pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.19 / 15.79 dB and 15.5 / 16.2 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
 | raw and symbol capture, host, LOS, LOL, slip and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps; a half-turn phase step triggers a symbol record with cause SLIP that holds the step | `test_top_mon` |
