@@ -21,7 +21,7 @@ Port                                         Dir Width             Timing and me
 ``rst_n``                                    in  1                 active-low reset, asserted asynchronously, released after two clocks
 ``adc_valid``                                in  1                 beat qualifier, gaps are legal and lose no samples
 ``adc_xi`` .. ``adc_yq``                     in  2P x 8            T/2 samples, sample 0 (oldest) in the low bits, two's complement
-``synth_freq``                               out 16                signed frequency word, full scale +/-200 ppm
+``synth_freq``                               out 16                signed frequency word, full scale +/-200 ppm, acting on ``adc_*`` within 512 / P clocks of ``synth_valid``
 ``synth_valid``                              out 1                 one-clock update strobe for ``synth_freq``
 ``llr_valid``                                out 1                 LLR beat valid, high on every valid beat while LOCKED
 ``llr_sof``                                  out 1                 first beat of a superframe
@@ -131,7 +131,7 @@ Address Name                Access Reset          Contents
 0x0110  ``ING_POWER_X``     RO     live           ``ig_power_x``
 0x0114  ``ING_POWER_Y``     RO     live           ``ig_power_y``
 0x0118  ``ING_CLIP``        RO     live           ``ig_clip_y`` in 31:16, ``ig_clip_x`` in 15:0
-0x0140  ``TR_CTRL``         RW     unit           zm_tr control
+0x0140  ``TR_CTRL``         RW     unit, by P     zm_tr control
 0x0144  ``TR_STATUS``       RO     live           ``tr_status``
 0x0148  ``TR_SLIPS``        RO     live           ``tr_slip_count`` in 15:0
 0x014C  ``TR_FREQ``         RO     live           ``synth_freq``, sign extended

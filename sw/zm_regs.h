@@ -160,7 +160,8 @@
 #define ZM_REG_TR_STATUS 0x0144u
 #define ZM_REG_TR_SLIPS 0x0148u
 #define ZM_REG_TR_FREQ 0x014Cu
-#define ZM_RST_TR_CTRL 0x20103433u
+#define ZM_RST_TR_CTRL 0x20103633u
+#define ZM_RST_TR_CTRL_P64 0x20103613u
 
 /* equalizer and adaptation */
 #define ZM_REG_ADAPT_CTRL 0x0160u

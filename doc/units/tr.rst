@@ -246,6 +246,14 @@ then skips the next G = A + D + 3 blocks, which covers the entry delay A,
 the loop delay D and the 4 blocks the synthesizer may take to act, and
 measures again.
 
+At P = 16 and 64 the word path (see Synthesizer) is longer than these 4
+blocks, so a measurement that follows a correction starts before the
+correction has fully acted, and the same holds for the block that carries
+the phase preset. The aid then tends to use more of its ``AID_ROUNDS`` and
+hands over with a larger residual, which the PI loop pulls in. With the
+word path of the top level, P = 64 hands over after three measurements
+(block 146) in ``test_model_tr::test_loop_with_the_word_path``.
+
 The aid hands over after a measurement whose correction is small,
 ``|c| < AID_THR * 2^22`` (AID_THR is in units of 64 word steps, 0.39 ppm),
 or after ``AID_ROUNDS`` measurements (at least one). That last correction
@@ -304,19 +312,20 @@ samples per block) would leave an offset of 7.9 samples, at the edge of
 W = 8 at every P, and with the acquisition gears it would be several
 times larger. The term rec in step 3 feeds the offset itself into the
 synthesizer word, so the only equilibrium is t = 0 and the synthesizer
-carries the whole frequency offset. With the default RC = 4 the term has
-about a quarter of the weight of the integral term per sample of error,
-below the stability limit of one. The offset then decays with a time
-constant of about 130 blocks (33,000 symbols). Because the gains and
-the block are defined per 512 samples, these figures do not depend on P.
+carries the whole frequency offset. With the reset RC = 6 the term has
+about one sixteenth of the weight of the integral term per sample of
+error, well below the stability limit of one. The offset then decays with
+a time constant of about 520 blocks (133,000 symbols). Because the gains
+and the block are defined per 512 samples, these figures do not depend on
+P.
 With the aid the PI loop starts within a few ppm of the clock offset
 and with an offset of at most one sample (the preset). The largest
 offset was 0.81 samples over all the ``pull_in``, ``recentering`` and
 ``model_with_aid`` cases. Because the preset
 is moved into the word at the recentering rate of the acquisition gear,
-the word can swing by several tens of ppm for some 40 blocks after the
+the word can swing by a few tens of ppm for some 40 blocks after the
 handover while the phase is held. The recentering still applies after the handover and
-returns the offset to within 0.05 samples by block 820 (``recentering``).
+returns the offset to within 0.2 samples by block 820 (``recentering``).
 It is not applied while the integrator lies beyond a rail, because the
 word cannot take the offset over there and the term would only drive the
 integrator further out.
@@ -325,7 +334,13 @@ The recentering term stays below the stability limit while
 ``2^(RC - 2) * Kd > 1``, where Kd is the detector gain in eps per sample
 of timing error divided by 2^19 (about 1.0 at roll-off 0.2, and lower
 for a smaller roll-off). RC must therefore be at least 4, and 5 for
-roll-offs below 0.1. The damping stays the same when KI moves by two for
+roll-offs below 0.1. That limit leaves out the word path (see
+Synthesizer). In ``test_loop_with_the_word_path`` at P = 16, RC = 6 holds
+the timing phase within 0.14 samples of its final value after lock and
+brings the word within 5 ppm by block 213. The same run with RC = 4
+swings the phase by 0.35 samples and settles the word only at block 406.
+At P = 64 the same run never settles the word within 5 ppm with RC = 4,
+whether the gear is 1 or 2. RC = 6 is therefore the reset at every P. The damping stays the same when KI moves by two for
 every step of KP, and the default pair (KP 8, KI 14) gives a damping of
 about 0.8.
 
@@ -334,8 +349,31 @@ Synthesizer
 
 ``synth_freq`` is signed, and the word w raises the sampling frequency by
 w / 32768 x 200 ppm (full scale +/-200 ppm). It is loaded once per block
-while the loop runs, so the update rate is one word per 512 samples. The
-loop assumes that a new word acts on the ADC samples within 4 blocks.
+while the loop runs, so the update rate is one word per 512 samples.
+
+The loop is set for the word path of the top level. A word leaves zm_tr 21
+clocks after the last beat of its block, the synthesizer must act on the
+ADC samples within 512 / P clocks (two blocks) of ``synth_valid``, and a
+sample reaches ``cd_*`` 8L + 12 clocks after it enters ``adc_*`` (7
+clocks in zm_ingress and 8L + 5 in zm_cdeq, with L = log2(4P)). A word
+therefore acts on the detector sums within the following delays.
+
+=== ======================= ======================
+P   Word path (clocks)      Word path (blocks)
+=== ======================= ======================
+4   21 + 128 + 44 = 193     3.0
+8   21 + 64 + 52 = 137      4.3
+16  21 + 32 + 60 = 113      7.1
+64  21 + 8 + 76 = 105       26.3
+=== ======================= ======================
+
+At P = 64 the path holds 26 updates, so the integral and recentering
+paths through the synthesizer act much later than the proportional path
+into the interpolator. The P = 64 build therefore resets ``ACQ`` to 1,
+because with the acquisition gear of 2 the word rings there and does not
+settle within 5 ppm in ``test_loop_with_the_word_path`` run with ``ACQ`` = 2.
+The reset values are checked with this path in
+``test_model_tr::test_loop_with_the_word_path``.
 The word saturates at the ends of the range, and the integrator g runs on
 to twice the range (+/-400 ppm). Its part beyond the rail moves the offset
 by v per block, so the loop keeps its integral action and holds the phase
@@ -371,7 +409,8 @@ At P = 64 the delay D is 7 blocks (28 beats, 3,584 samples), because the
 pulls in from about +/-20 ppm only, and a wide acquisition gear makes it
 oscillate. The aid does not depend on the delay and hands over within
 its threshold (12.5 ppm by default), and the unit limits A to at most 2
-at P = 64, whatever ``ACQ`` holds.
+at P = 64, whatever ``ACQ`` holds. The reset ``ACQ`` of the P = 64 build
+is 1 (see Synthesizer).
 
 Elastic range
 ~~~~~~~~~~~~~
@@ -426,15 +465,15 @@ Bits   Field  Meaning
 Registers
 ---------
 
-``TR_CTRL`` (``0x0140``, reset ``0x2010_3433``)
+``TR_CTRL`` (``0x0140``, reset ``0x2010_3633``, or ``0x2010_3613`` in the P = 64 build)
 
 ====== ============== ====================================================
 Bits   Field          Meaning
 ====== ============== ====================================================
 0      ``TR_EN``      loop enabled
 1      ``AID``        frequency aid at loop start (reset 1)
-6:4    ``ACQ``        acquisition gear, gain shift while not locked (at most 2 is used at P = 64)
-11:8   ``RC``         recentering shift above KI
+6:4    ``ACQ``        acquisition gear, gain shift while not locked (reset 3, or 1 at P = 64, and at most 2 is used at P = 64)
+11:8   ``RC``         recentering shift above KI (reset 6)
 15:12  ``AID_ROUNDS`` most aid measurements before the handover (reset 3, 0 acts as 1)
 23:16  ``LOCK_THR``   lock threshold on rf, in units of 2048
 31:24  ``AID_THR``    handover threshold of the aid correction, in units of 64 word steps (reset 32, 12.5 ppm)
@@ -494,18 +533,19 @@ written before the update that reads it.
 
 The unit tests (``dv/tests/test_tr_unit.py``) drive a NumPy channel of
 QPSK on both polarizations at 20 dB whose sampling clock answers
-``synth_freq`` on the next beat. Each test prints its lock block, the
-aid handover block and the largest offset.
+``synth_freq`` on the next beat, with the reset ``TR_CTRL`` of the
+build's P unless a case says otherwise. Each test prints its lock block,
+the aid handover block and the largest offset.
 
 ============================ ===========================================================
 Test                         Check
 ============================ ===========================================================
 ``delay_and_reset``          with the loop stopped every output equals the input delayed by W + 2 samples, with bubbles, a reset in mid-traffic and a beat in the first clock after reset, at P = 4, 8, 16 and 64
-``pull_in``                  -200, -100, 0, +100 and +200 ppm at P = 4, 8, 16 and 64, for 200 blocks at P = 4 and 8 (lock by block 160) and for 240 and 300 blocks at P = 16 and 64 (lock by block 200): no slip, and the word within 5 ppm of the offset to the end
+``pull_in``                  -200, -100, 0, +100 and +200 ppm at P = 4, 8, 16 and 64, for 240 blocks at P = 4, 8 and 16 and 300 blocks at P = 64 (lock by block 200): no slip, and the word within 5 ppm of the offset to the end
 ``recentering``              +150 ppm at P = 16 and -150 ppm at P = 64 for 820 blocks: all pull-in bounds, including the offset after 800 blocks
 ``ramp``                     P = 8 and 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
 ``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: at least four slips, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, the median interval between slips is within 10 % of one symbol of drift at the residual 100 ppm (39 blocks), so the phase is held, and the model matches the RTL
-``model_with_aid``           -200 ppm at P = 8 for 220 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
+``model_with_aid``           -200 ppm at P = 8 for 260 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
 ``pull_in_without_aid``      +40 ppm at P = 8 with ``AID`` clear for 200 blocks, with the pull-in checks: the first update is a PI update, ``TR_STATUS.ROUNDS`` and ``TR_STATUS.AID`` stay at zero, and every output beat, word, lock and slip count equals the model
 ============================ ===========================================================
 
@@ -515,3 +555,10 @@ interpolator against Lagrange interpolation, the CORDIC angle against
 a word within 6 ppm of a clock offset of +120 or -170 ppm at P = 16, and
 that with a start phase of 0.9 to 1 sample (close to half a symbol) the
 phasor at the first PI update lies within 45 degrees of lock at P = 8.
+``test_loop_with_the_word_path`` closes the model loop over the same
+channel with every word delayed by the word path of its P (see
+Synthesizer), with the reset ``TR_CTRL``, a clock offset of +100 ppm and
+a start phase of 0.9 sample, for 440 blocks. It requires no slip, lock
+by block 200 and the word within 5 ppm by block 400, and at P = 4, 8 and
+16 a timing phase, averaged over 8 blocks, within 0.2 samples of its
+final value from the lock on.

@@ -30,7 +30,7 @@ class Stimulus:
         self.unit, self.p, self.ntaps, self.nphases = unit, p, ntaps, nphases
         self.rng = rng
         self.beat = 0
-        self.config = dict(chain.RESET_CONFIG)
+        self.config = chain.reset_config(p)
         self.config.update({"cm_pend_taps": ntaps, "cm_pend_nphase": nphases})
         self.config["seq_state"] = {"cpr": 8, "demap": 8, "foe": 5, "sync": 8, "mon": 8}.get(unit, 2)
         self.later = {}

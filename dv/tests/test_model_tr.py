@@ -1,9 +1,12 @@
 """tr model: Farrow interpolator against Lagrange interpolation, and the timing loop on a delayed signal."""
 
+from collections import deque
+
 import numpy as np
 import pytest
 
 from model_drive import bus_fields, run
+from zmdv import regs
 from zmdv.model import fxp, tr
 
 
@@ -141,7 +144,7 @@ def test_aid_presets_the_phase(start):
     model.update = update
     blocks = 2 * tr.AID_LEN + 30
     for _ in range(blocks * 256 // p):
-        rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": 0x2010_3433,
+        rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": 0x2010_3633,
                "seq_state": 2, "seq_clear": 0}
         rec.update(bus_fields("cd", channel.beat()))
         before = len(model.expect["synth"])
@@ -153,3 +156,83 @@ def test_aid_presets_the_phase(start):
     print(f"start {start:+.1f} samples: phasor at the first PI update {angle * 360 / 65536:+.1f} degrees, "
           f"offset {model.t / 65536:+.2f} samples")
     assert abs(angle) < 65536 // 8, "the first PI update is more than 45 degrees from lock"
+
+
+def word_path(p):
+    """Clocks from synth_valid to the first beat on cd_* sampled with the new word, at the top level."""
+    block = 256 // p
+    stages = fxp.clog2(4 * p)
+    return 2 * block + 8 * stages + 12
+
+
+def loop_with_word_path(p, offset_ppm, start, blocks):
+    """The model in closed loop with the unit channel, each word delayed by the top level's path."""
+    from tr.tr_unit_tb import Channel
+
+    block = 256 // p
+    channel = Channel(p, offset_ppm, seed=31 + p)
+    channel.time += start
+    origin = channel.time
+    model = tr.TrModel(p)
+    ctrl = regs.reset_value("TR_CTRL", p)
+    words = deque([None] * word_path(p))
+    phase = []
+    loaded = []
+    lock = handover = None
+    for beat in range(blocks * block):
+        # sampling phase of the beat against the nominal clock, plus the interpolator offset
+        drift = channel.time - origin - 2 * p * beat
+        rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": ctrl,
+               "seq_state": 2, "seq_clear": 0}
+        rec.update(bus_fields("cd", channel.beat()))
+        before = len(model.expect["synth"])
+        model.clock(rec)
+        phase.append(drift + model.current[0] / 65536)
+        word = None
+        if len(model.expect["synth"]) > before:
+            word = fxp.sfield(model.expect["synth"][-1]["freq"], 0, 16)
+            loaded.append(word * 200 / 32768)
+            if handover is None and not model.aid_active:
+                handover = len(loaded)
+            if lock is None and model.lock:
+                lock = len(loaded)
+        words.append(word)
+        late = words.popleft()
+        if late is not None:
+            channel.word = late
+        if (beat + 1) % (100 * block) == 0:
+            print(f"P={p} block {(beat + 1) // block}: word {channel.word * 200 / 32768:+.1f} ppm, "
+                  f"offset {model.t / 65536:+.2f}, lock {model.lock}", flush=True)
+    # phase per block, averaged over 8 blocks to leave out the jitter of single blocks
+    per_block = np.array(phase).reshape(blocks, block).mean(axis=1)
+    smooth = np.convolve(per_block, np.ones(8) / 8, mode="valid")
+    return {"words": np.array(loaded), "lock": lock, "handover": handover, "slips": model.slip_count,
+            "phase": smooth}
+
+
+# largest swing of the timing phase after lock, in samples, where the word path is at most 7 blocks
+SWING_MAX = 0.2
+
+
+# A clock offset and start phase where RC = 4 swings the phase by a third of a sample at P = 16:
+# the aid presets most of a sample and leaves a residual of some ppm for the PI loop. At P = 64
+# the aid hands over with a larger residual, so only the lock and the word are bounded there.
+@pytest.mark.parametrize("p", [4, 8, 16, 64])
+def test_loop_with_the_word_path(p):
+    offset_ppm = 100.0
+    blocks = 440
+    result = loop_with_word_path(p, offset_ppm, 0.9, blocks)
+    words = result["words"]
+    lock = result["lock"]
+    settle = next((n for n in range(len(words)) if np.all(np.abs(words[n:] + offset_ppm) < 5)), None)
+    # phase from the lock on against the phase of the last 100 blocks, modulo one symbol
+    final = np.mean(result["phase"][-100:])
+    swing = (result["phase"][lock:] - final + 1) % 2 - 1 if lock else np.array([np.inf])
+    print(f"P={p} {offset_ppm:+.0f} ppm, each word acting {word_path(p)} clocks after synth_valid: aid hands over at block "
+          f"{result['handover']}, lock at block {lock}, word within 5 ppm from block {settle}, slips "
+          f"{result['slips']}, phase after lock {swing.min():+.3f} to {swing.max():+.3f} samples")
+    assert result["slips"] == 0, f"{result['slips']} slips"
+    assert lock is not None and lock <= 200, f"no lock by block 200 (lock at {lock})"
+    assert settle is not None and settle <= 400, f"word within 5 ppm only from block {settle}"
+    if p <= 16:
+        assert np.max(np.abs(swing)) < SWING_MAX, "timing phase swings after lock"

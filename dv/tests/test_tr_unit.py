@@ -2,6 +2,7 @@
 
 import pytest
 
+from zmdv import regs
 from zmdv.sim import run
 
 TR = ("common/common.f", "tr/tr.f")
@@ -19,9 +20,9 @@ def test_tr_delay_and_reset(p):
     tr_run(p, "delay_and_reset")
 
 
-# blocks per pull-in case: enough for the 200-block lock bound where a block is cheap to
-# simulate, and 40 blocks past a lock by block 160 where it is not
-BLOCKS = {4: 200, 8: 200, 16: 240, 64: 300}
+# blocks per pull-in case: 40 blocks past the 200-block lock bound, and at P=64, where the aid
+# takes longer, 100 blocks past it
+BLOCKS = {4: 240, 8: 240, 16: 240, 64: 300}
 
 
 @pytest.mark.parametrize("offset", OFFSETS)
@@ -52,7 +53,7 @@ def test_tr_model_with_aid(p, offset):
 
 
 # TR_CTRL at its reset value with AID cleared, so the PI loop pulls in alone from the first update
-TR_CTRL_NO_AID = 0x2010_3431
+TR_CTRL_NO_AID = regs.reset_value("TR_CTRL", 8) & ~2
 
 
 @pytest.mark.parametrize("p, offset", [(8, 40)])

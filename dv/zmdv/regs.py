@@ -36,6 +36,12 @@ def load(p=8, files=("zm_params.vh", "zm_regs.vh")):
     return names
 
 
+def reset_value(name, p=8):
+    """Reset of register `name` in a build with P = p, where a build can have its own (ZM_RST_<name>_P<p>)."""
+    names = load(p)
+    return names.get(f"ZM_RST_{name}_P{p}", names[f"ZM_RST_{name}"])
+
+
 _DEFAULT = load()
 
 REG_ID = _DEFAULT["ZM_REG_ID"]

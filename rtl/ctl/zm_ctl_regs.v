@@ -220,6 +220,7 @@ module zm_ctl_regs #(
   localparam [ZM_NPH_W-1:0] NPH_MAX = NPHASES[ZM_NPH_W-1:0];
   localparam [31:0] BUILD_VALUE = (P << ZM_BUILD_P) | (NTAPS << ZM_BUILD_NTAPS) |
       (NPHASES << ZM_BUILD_NPHASES);
+  localparam [31:0] RST_TR_CTRL = (P == 64) ? ZM_RST_TR_CTRL_P64 : ZM_RST_TR_CTRL;
 
   // register state
   reg [CTRL_HELD_W-1:0] rg_ctrl_q;
@@ -630,7 +631,7 @@ module zm_ctl_regs #(
       rg_ing_dc_q <= ZM_RST_ING_DC;
       rg_ing_gsop_q <= ZM_RST_ING_GSOP;
       rg_ing_agc_q <= ZM_RST_ING_AGC;
-      rg_tr_ctrl_q <= ZM_RST_TR_CTRL;
+      rg_tr_ctrl_q <= RST_TR_CTRL;
       rg_adapt_ctrl_q <= ZM_RST_ADAPT_CTRL;
       rg_adapt_thr_q <= ZM_RST_ADAPT_THR;
       rg_sync_ctrl_q <= ZM_RST_SYNC_CTRL;

@@ -13,17 +13,19 @@ from zmdv.ctl_env import Env, log
 REGS_VH = Path(__file__).resolve().parents[3] / "rtl" / "include" / "zm_regs.vh"
 
 
-def unit_reset(name):
-    """Reset value that a unit section gives for its own control register."""
+def unit_reset(name, p):
+    """Reset value that a unit section gives for its own control register, in a build with P = p."""
     text = REGS_VH.read_text()
-    match = re.search(rf"localparam ZM_RST_{name}\s*=\s*32'h([0-9A-Fa-f_]+);", text)
-    assert match, f"no reset value for {name}"
-    return int(match.group(1).replace("_", ""), 16)
+    for key in (f"ZM_RST_{name}_P{p}", f"ZM_RST_{name}"):
+        match = re.search(rf"localparam {key}\s*=\s*32'h([0-9A-Fa-f_]+);", text)
+        if match:
+            return int(match.group(1).replace("_", ""), 16)
+    raise AssertionError(f"no reset value for {name}")
 
 
 def reset_value(reg, params):
     if reg.name in cm.UNIT_DEFINED_RESET:
-        return unit_reset(reg.name)
+        return unit_reset(reg.name, params["P"])
     return reg.reset_value(params)
 
 

@@ -32,7 +32,7 @@ class Traffic:
         self.noise = noise
         self.format = 0
         self.pending_format = 0
-        self.config = dict(chain.RESET_CONFIG)
+        self.config = chain.reset_config(p)
         self.config.update(cfg_mon_los=0x0040_0020, cfg_mon_watchdog=40, cfg_mon_lol=0x0002_3003,
                            cfg_mon_meas=0x0000_0000, cfg_mon_cap_ctrl=0, seq_state=8, cm_pend_format=0)
         self.freq = 0x0012_3456

@@ -7,13 +7,12 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from zmdv import boundary
+from zmdv import boundary, regs
 from zmdv.model import fxp
 from zmdv.sim import params_from_env
 
 SEQ_WAIT = 1
 SEQ_CMA = 2
-TR_CTRL = 0x2010_3433
 TR_GAIN = 0x0E08
 DELAY_SAMPLES = 10
 BUSES = ("xi", "xq", "yi", "yq")
@@ -70,14 +69,18 @@ class Channel:
         return np.clip(np.round(out), -2048, 2047).astype(np.int64)
 
 
-async def start(dut, seq_state, ctrl=TR_CTRL):
+def reset_ctrl():
+    return regs.reset_value("TR_CTRL", params_from_env()["P"])
+
+
+async def start(dut, seq_state, ctrl=None):
     cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
     dut.rst_n.value = 0
     dut.cd_valid.value = 0
     dut.cd_sb.value = 0
     dut.seq_clear.value = 0
     dut.seq_state.value = seq_state
-    dut.cfg_tr_ctrl.value = ctrl
+    dut.cfg_tr_ctrl.value = reset_ctrl() if ctrl is None else ctrl
     dut.cm_pend_tr_gain.value = TR_GAIN
     for bus in BUSES:
         getattr(dut, f"cd_{bus}").value = 0
@@ -149,11 +152,12 @@ def status_offset(status):
     return whole + (status & 255) / 256
 
 
-async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=TR_CTRL):
+async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=None):
     """Run the loop against the channel; return per-block words, lock block, slips and the offset trace."""
     p = params_from_env()["P"]
     block = 256 // p
     probe = boundary.Probe(dut, ["tr"], p).start() if check_model else None
+    ctrl = reset_ctrl() if ctrl is None else ctrl
     await start(dut, SEQ_CMA, ctrl)
     lock_block = None
     handover = None
@@ -214,7 +218,7 @@ async def pull_in(dut):
     offset_ppm = float(os.environ.get("TR_OFFSET_PPM", "200"))
     blocks = int(os.environ.get("TR_BLOCKS", "300"))
     check_model = os.environ.get("TR_CHECK_MODEL", "0") == "1"
-    ctrl = int(os.environ.get("TR_CTRL", str(TR_CTRL)), 0)
+    ctrl = int(os.environ.get("TR_CTRL", str(reset_ctrl())), 0)
     aid = (ctrl >> 1) & 1
     result = await closed_loop(dut, Channel(p, offset_ppm, seed=11 + p), blocks, check_model=check_model, ctrl=ctrl)
     ppm = result["words"]

@@ -36,7 +36,7 @@ RESET_CONFIG = {
     "cfg_ing_dc": 0x0000_0102,
     "cfg_ing_gsop": 0x0000_0801,
     "cfg_ing_agc": 0x0200_0081,
-    "cfg_tr_ctrl": 0x0010_0431,
+    "cfg_tr_ctrl": 0x2010_3633,
     "cfg_adapt_ctrl": 0x0000_0020,
     "cfg_sync_ctrl": 0x3003_0C00,
     "cfg_sync_seed_x": fxp.SEED_X,
@@ -57,6 +57,15 @@ RESET_CONFIG = {
     "cm_pend_foe_gain": 0x0C06,
     "cm_bank_lock": 0,
 }
+
+# registers whose reset differs in a build, by P
+RESET_CONFIG_BY_P = {64: {"cfg_tr_ctrl": 0x2010_3613}}
+
+
+def reset_config(p):
+    """Register and control inputs after reset in a build with P = p."""
+    return dict(RESET_CONFIG, **RESET_CONFIG_BY_P.get(p, {}))
+
 
 IDLE_WINDOWS = {f"{unit}_win_{name}": 0 for unit in ("cd", "ad", "mo") for name in ("req", "we", "addr", "wdata")}
 
@@ -88,7 +97,7 @@ class Chain:
 
     def __init__(self, p=8, ntaps=15, nphases=32, config=None, first="ingress", last="demap"):
         self.p, self.ntaps, self.nphases = p, ntaps, nphases
-        self.config = dict(RESET_CONFIG)
+        self.config = reset_config(p)
         self.config["cm_pend_taps"] = ntaps
         self.config["cm_pend_nphase"] = nphases
         self.config.update(config or {})
