@@ -8,7 +8,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from zmdv import boundary, channel, env, framing, regs
+from zmdv import boundary, channel, env, framing
 from zmdv.apb import ApbDriver
 from zmdv.synth import SynthModel
 
@@ -25,17 +25,6 @@ SETUP_CLOCKS = 8192
 # CD of each build, within the reach of its overlap-save filter
 CD_PS_NM = {4: 300.0, 8: 500.0, 16: 1000.0, 64: 2000.0}
 
-# TR_CTRL.RC of the builds that do not keep the reset value 4. At P=16 a new
-# synthesizer word reaches zm_tr about 7 loop blocks after its update,
-# because the ingress and cdeq pipelines add 61 clocks, and with RC = 4 the
-# timing phase then swings by up to a quarter of a sample for several
-# superframes. The fixed taps need the phase within about 0.05 samples of
-# the one they were computed for.
-TR_RECENTER = {16: 6}
-_FIELDS = regs.load()
-REG_TR_CTRL = _FIELDS["ZM_REG_TR_CTRL"]
-TR_CTRL_RC = _FIELDS["ZM_TR_CTRL_RC"]
-
 
 @pyuvm.test()
 class SmokeAcquire(TopTest):
@@ -51,14 +40,6 @@ class SmokeAcquire(TopTest):
 
     async def body(self):
         bench = self.bench
-
-        # slow the timing recentering where the synthesizer path is long
-        recenter = TR_RECENTER.get(self.P)
-        if recenter is not None:
-            value = await bench.apb.read_ok(REG_TR_CTRL)
-            value = value & ~(0xF << TR_CTRL_RC) | recenter << TR_CTRL_RC
-            await bench.apb.write_ok(REG_TR_CTRL, value)
-            bench.log(f"TR_CTRL 0x{value:08x} (RC {recenter})")
 
         await bench.acquire(frames=4)
         await bench.run_frames(RUN_FRAMES + 1.2)
