@@ -533,7 +533,8 @@ written before the update that reads it.
 
 The unit tests (``dv/tests/test_tr_unit.py``) drive a NumPy channel of
 QPSK on both polarizations at 20 dB whose sampling clock answers
-``synth_freq`` on the next beat, with the reset ``TR_CTRL`` of the
+``synth_freq`` on the next beat, or after the word path of the top level
+(see Synthesizer) in ``word_path``, with the reset ``TR_CTRL`` of the
 build's P unless a case says otherwise. Each test prints its lock block,
 the aid handover block and the largest offset.
 
@@ -546,6 +547,7 @@ Test                         Check
 ``ramp``                     P = 8 and 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
 ``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: at least four slips, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, the median interval between slips is within 10 % of one symbol of drift at the residual 100 ppm (39 blocks), so the phase is held, and the model matches the RTL
 ``model_with_aid``           -200 ppm at P = 8 for 260 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
+``word_path``                +100 ppm at P = 16 and 64 with every word delayed by the word path, for 440 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
 ``pull_in_without_aid``      +40 ppm at P = 8 with ``AID`` clear for 200 blocks, with the pull-in checks: the first update is a PI update, ``TR_STATUS.ROUNDS`` and ``TR_STATUS.AID`` stay at zero, and every output beat, word, lock and slip count equals the model
 ============================ ===========================================================
 

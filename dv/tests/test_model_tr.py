@@ -158,16 +158,9 @@ def test_aid_presets_the_phase(start):
     assert abs(angle) < 65536 // 8, "the first PI update is more than 45 degrees from lock"
 
 
-def word_path(p):
-    """Clocks from synth_valid to the first beat on cd_* sampled with the new word, at the top level."""
-    block = 256 // p
-    stages = fxp.clog2(4 * p)
-    return 2 * block + 8 * stages + 12
-
-
 def loop_with_word_path(p, offset_ppm, start, blocks):
     """The model in closed loop with the unit channel, each word delayed by the top level's path."""
-    from tr.tr_unit_tb import Channel
+    from tr.tr_unit_tb import Channel, word_path
 
     block = 256 // p
     channel = Channel(p, offset_ppm, seed=31 + p)
@@ -219,6 +212,8 @@ SWING_MAX = 0.2
 # the aid hands over with a larger residual, so only the lock and the word are bounded there.
 @pytest.mark.parametrize("p", [4, 8, 16, 64])
 def test_loop_with_the_word_path(p):
+    from tr.tr_unit_tb import word_path
+
     offset_ppm = 100.0
     blocks = 440
     result = loop_with_word_path(p, offset_ppm, 0.9, blocks)

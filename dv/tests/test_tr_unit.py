@@ -52,6 +52,13 @@ def test_tr_model_with_aid(p, offset):
     tr_run(p, "pull_in", seed=3000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=BLOCKS[p] + 20, TR_CHECK_MODEL=1)
 
 
+# every word acts on the channel as late as at the top level, after the synthesizer and the ingress
+# and cdeq pipelines
+@pytest.mark.parametrize("p", [16, 64])
+def test_tr_word_path(p):
+    tr_run(p, "pull_in", seed=5000, TR_OFFSET_PPM=100, TR_BLOCKS=440, TR_WORD_PATH=1, TR_CHECK_MODEL=1)
+
+
 # TR_CTRL at its reset value with AID cleared, so the PI loop pulls in alone from the first update
 TR_CTRL_NO_AID = regs.reset_value("TR_CTRL", 8) & ~2
 

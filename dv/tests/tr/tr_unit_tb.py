@@ -1,6 +1,7 @@
 """zm_tr unit testbench: delay, reset, pull-in, ramp and slips against NumPy and the model."""
 
 import os
+from collections import deque
 
 import cocotb
 import numpy as np
@@ -67,6 +68,12 @@ class Channel:
             out[2 * pol] = x.real
             out[2 * pol + 1] = x.imag
         return np.clip(np.round(out), -2048, 2047).astype(np.int64)
+
+
+def word_path(p):
+    """Clocks from synth_valid to the first beat on cd_* sampled with the new word, at the top level."""
+    stages = (4 * p).bit_length() - 1
+    return 2 * (256 // p) + 8 * stages + 12
 
 
 def reset_ctrl():
@@ -152,8 +159,11 @@ def status_offset(status):
     return whole + (status & 255) / 256
 
 
-async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=None):
-    """Run the loop against the channel; return per-block words, lock block, slips and the offset trace."""
+async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=None, word_delay=0):
+    """Run the loop against the channel; return per-block words, lock block, slips and the offset trace.
+
+    Each word reaches the channel word_delay clocks after its synth_valid.
+    """
     p = params_from_env()["P"]
     block = 256 // p
     probe = boundary.Probe(dut, ["tr"], p).start() if check_model else None
@@ -165,6 +175,7 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=N
     flagged = []
     offsets = []
     statuses = []
+    pending = deque([None] * word_delay)
     beat_out = 0
     for beat in range(blocks * block):
         if ramp is not None:
@@ -175,13 +186,18 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=N
         status = int(dut.tr_status.value.to_unsigned())
         offsets.append(status_offset(status))
         statuses.append(status)
+        word = None
         if dut.synth_valid.value:
-            channel.word = dut.synth_freq.value.to_signed()
-            words.append(channel.word)
+            word = dut.synth_freq.value.to_signed()
+            words.append(word)
             if handover is None and not (status >> 19) & 1:
                 handover = len(words)
             if lock_block is None and dut.tr_lock.value:
                 lock_block = len(words)
+        pending.append(word)
+        late = pending.popleft()
+        if late is not None:
+            channel.word = late
         if dut.tr_valid.value:
             if int(dut.tr_sb.value) & 2:
                 flagged.append(beat_out)
@@ -219,15 +235,17 @@ async def pull_in(dut):
     blocks = int(os.environ.get("TR_BLOCKS", "300"))
     check_model = os.environ.get("TR_CHECK_MODEL", "0") == "1"
     ctrl = int(os.environ.get("TR_CTRL", str(reset_ctrl())), 0)
+    word_delay = word_path(p) if os.environ.get("TR_WORD_PATH", "0") == "1" else 0
     aid = (ctrl >> 1) & 1
-    result = await closed_loop(dut, Channel(p, offset_ppm, seed=11 + p), blocks, check_model=check_model, ctrl=ctrl)
+    result = await closed_loop(dut, Channel(p, offset_ppm, seed=11 + p), blocks, check_model=check_model, ctrl=ctrl,
+                               word_delay=word_delay)
     ppm = result["words"]
     block = result["block"]
     after = result["offsets"][-block:]
     lock = result["lock"]
     settle = next((n for n in range(len(ppm)) if np.all(np.abs(ppm[n:] + offset_ppm) < 5)), None)
     peak = np.max(np.abs(result["offsets"]))
-    dut._log.info(f"P={p} {offset_ppm:+.0f} ppm: aid hands over at block {result['handover']}, lock at block {lock} "
+    dut._log.info(f"P={p} {offset_ppm:+.0f} ppm, word path {word_delay} clocks: aid hands over at block {result['handover']}, lock at block {lock} "
                   f"({None if lock is None else lock * 256} symbols), word within 5 ppm from block {settle}, "
                   f"final word {ppm[-1]:+.2f} ppm, largest offset {peak:.2f} samples, final offset {after[-1]:+.2f}, "
                   f"slips {result['count']}")
