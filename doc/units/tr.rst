@@ -314,10 +314,10 @@ times larger. The term rec in step 3 feeds the offset itself into the
 synthesizer word, so the only equilibrium is t = 0 and the synthesizer
 carries the whole frequency offset. With the reset RC = 6 the term has
 about one sixteenth of the weight of the integral term per sample of
-error, well below the stability limit of one. The offset then decays with
-a time constant of about 520 blocks (133,000 symbols). Because the gains
-and the block are defined per 512 samples, these figures do not depend on
-P.
+error, well below the stability limit of one. The offset then decays
+about four times more slowly than with RC = 4, with a time constant of
+several hundred blocks. Because the gains and the block are defined per
+512 samples, these figures do not depend on P.
 With the aid the PI loop starts within a few ppm of the clock offset
 and with an offset of at most one sample (the preset). The largest
 offset was 0.81 samples over all the ``pull_in``, ``recentering`` and
@@ -334,15 +334,17 @@ The recentering term stays below the stability limit while
 ``2^(RC - 2) * Kd > 1``, where Kd is the detector gain in eps per sample
 of timing error divided by 2^19 (about 1.0 at roll-off 0.2, and lower
 for a smaller roll-off). RC must therefore be at least 4, and 5 for
-roll-offs below 0.1. That limit leaves out the word path (see
-Synthesizer). In ``test_loop_with_the_word_path`` at P = 16, RC = 6 holds
-the timing phase within 0.14 samples of its final value after lock and
-brings the word within 5 ppm by block 213. The same run with RC = 4
-swings the phase by 0.35 samples and settles the word only at block 406.
-At P = 64 the same run never settles the word within 5 ppm with RC = 4,
-whether the gear is 1 or 2. RC = 6 is therefore the reset at every P. The damping stays the same when KI moves by two for
+roll-offs below 0.1. The damping stays the same when KI moves by two for
 every step of KP, and the default pair (KP 8, KI 14) gives a damping of
 about 0.8.
+
+The stability limit leaves out the word path (see Synthesizer). In
+``test_loop_with_the_word_path`` at P = 16, RC = 6 holds the timing phase
+within 0.14 samples of its final value after lock and brings the word
+within 5 ppm by block 213. The same run with RC = 4 swings the phase by
+0.35 samples and settles the word only at block 406. At P = 64 the same
+run never settles the word within 5 ppm with RC = 4, whether the gear is
+1 or 2. RC = 6 is therefore the reset at every P.
 
 Synthesizer
 -----------
@@ -356,7 +358,8 @@ clocks after the last beat of its block, the synthesizer must act on the
 ADC samples within 512 / P clocks (two blocks) of ``synth_valid``, and a
 sample reaches ``cd_*`` 8L + 12 clocks after it enters ``adc_*`` (7
 clocks in zm_ingress and 8L + 5 in zm_cdeq, with L = log2(4P)). A word
-therefore acts on the detector sums within the following delays.
+therefore acts on the detector sums within the following delays after the
+last beat of its block.
 
 === ======================= ======================
 P   Word path (clocks)      Word path (blocks)
@@ -369,11 +372,11 @@ P   Word path (clocks)      Word path (blocks)
 
 At P = 64 the path holds 26 updates, so the integral and recentering
 paths through the synthesizer act much later than the proportional path
-into the interpolator. The P = 64 build therefore resets ``ACQ`` to 1,
-because with the acquisition gear of 2 the word rings there and does not
-settle within 5 ppm in ``test_loop_with_the_word_path`` run with ``ACQ`` = 2.
-The reset values are checked with this path in
-``test_model_tr::test_loop_with_the_word_path``.
+into the interpolator. The P = 64 build therefore resets ``ACQ`` to 1.
+With a gear of 2 the word rings there and, in
+``test_model_tr::test_loop_with_the_word_path``, never settles within
+5 ppm. That test and the unit test ``word_path`` check the reset values
+over this path.
 The word saturates at the ends of the range, and the integrator g runs on
 to twice the range (+/-400 ppm). Its part beyond the rail moves the offset
 by v per block, so the loop keeps its integral action and holds the phase
