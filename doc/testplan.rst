@@ -77,9 +77,10 @@ ADC                8-bit rounding and clipping, 28 LSB rms per lane by default
 
 The synthesizer model applies a ``synth_freq`` word two timing-loop
 blocks (2 x 256/P clocks) after its ``synth_valid`` strobe, with full scale
-at +/-200 ppm, inside the four blocks that zm_tr allows. The ADC driver
-generates beats eight at a time, so a new setting can reach the samples
-up to eight beats later than that. The sampler computes the samples of
+at +/-200 ppm, which is the synthesizer's share of the word path that
+zm_tr is set for. The ADC driver generates beats eight at a time, so a
+new setting can reach the samples up to eight beats later than that, past
+that share (two more blocks at P=64). The sampler computes the samples of
 several such requests in one NumPy pass and serves a request from that
 pass only while its step, ADC mode, start time and noise draws still
 hold, so the samples are exactly those of a pass made at the request
