@@ -104,14 +104,15 @@ otherwise, by the test or make target named beside it.
 | cpr through test-phase counts 32, 16, 32, 16, 32 and both formats | 0 symbol errors | `test_cpr_main[commit_count_and_format]` |
 | cpr unit against its model through 12 quarter-turn steps of 50 degrees at 18 dB, QPSK (gradual turn across the window) | 512 beats equal to the model, 24 slips corrected | `test_cpr_main[slips_model]` |
 | cpr slip correction at the top level, 50 degree steps at symbol 16,330 and next to the pilots of blocks 0, 2, 100 and 254 (seed 5501) | 9 corrected slips for 5 steps, no restart, no wrong symbol more than 6 symbols from a step | `test_top_directed[QuarterTurnSlips]` |
-| timing pull-in from -200 / +200 ppm with the frequency aid | lock by block 100 / 100 at P=4, 98 / 98 at P=8, 98 / 98 at P=16, 123 / 120 at P=64, no slip, largest interpolator offset 0.81 samples | `test_tr_unit::test_tr_pull_in`, `test_tr_recentering` |
-| timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block | no slip, largest offset after lock 1.52 samples at P=8 and 1.90 at P=16 | `test_tr_unit::test_tr_ramp[8]`, `[16]` |
+| timing pull-in from -200 / +200 ppm with the frequency aid and the reset `TR_CTRL` of each P | lock by block 100 / 100 at P=4, 98 / 98 at P=8, 98 / 98 at P=16, 123 / 120 at P=64, no slip, largest interpolator offset 0.81 samples | `test_tr_unit::test_tr_pull_in`, `test_tr_recentering` |
+| timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block | no slip, largest offset after lock 2.38 samples at P=8 and 2.79 at P=16 | `test_tr_unit::test_tr_ramp[8]`, `[16]` |
+| timing loop model with each word delayed by the synthesizer path of the top level, +100 ppm, start phase 0.9 sample, reset `TR_CTRL` | no slip; lock by block 105 / 105 / 109 / 161 and word within 5 ppm by block 214 / 214 / 213 / 300 at P=4 / 8 / 16 / 64; timing phase after lock (8-block mean) within 0.16 / 0.14 / 0.14 / 0.37 samples of its final value | `test_model_tr::test_loop_with_the_word_path` |
+| timing loop unit with each word delayed by the synthesizer path of the top level, +100 ppm | lock at block 98 / 197, word within 5 ppm from block 113 / 293, largest offset 0.14 / 0.85 samples at P=16 / 64, no slip, every beat and word equal to the model | `test_tr_unit::test_tr_word_path[16]`, `[64]` |
 | sender clock 100 ppm beyond the synthesizer range (P=16) | a slip every 38 to 40 blocks against 39.1 expected, timing phase held | `test_tr_unit::test_tr_forced_slip` |
 | interpolator slip at the top level, sender at 230 ppm | one slip counted, flagged at tr and tagged at mimo, restart from LOCKED with cause SLIP, relock 1.65 superframes after the clock returns to 190 ppm, 0 bit errors | `test_top_directed[InterpolatorSlipOnBlockBoundary]` |
 | carrier offset of -0.24 Rs, the edge of the coarse estimator's range | locked, every boundary bit-exact | `test_top_directed[FrequencyEdgeDown]` |
-| fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102, 1103 | locked (1102 after 2.79 superframes), every unit boundary bit-exact, 0 bit errors, output SNR 17.67 / 17.69, 18.78 / 18.77 and 18.41 / 18.17 dB against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the float receiver | `test_top_acquire` |
-| fixed-tap acquisition from reset at 20 dB, 16QAM seed 1602 | lock after 2.79 superframes, 18.34 / 18.47 dB against 19.08 / 19.14 dB for the float receiver, BER 7.0e-5 within the white-noise bound | `test_top_acquire[Acquire16qam1602]` |
-| fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1603 | locked, every unit boundary bit-exact, bit errors within the white-noise bound, output SNR 18.42 / 18.57 and 18.54 / 18.48 dB against 19.12 / 19.20 and 19.18 / 19.04 dB | `test_top_acquire` |
+| fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102, 1103 | lock after 2.79 superframes, every unit boundary bit-exact, 0 bit errors, output SNR 19.44 / 19.39, 19.71 / 19.67 and 19.85 / 19.51 dB against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the float receiver | `test_top_acquire` |
+| fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1602, 1603 | lock after 2.79 superframes, every unit boundary bit-exact, BER 2.3e-5, 7.8e-6 and 0 within the white-noise bound, output SNR 19.36 / 19.49, 19.30 / 19.46 and 19.57 / 19.48 dB against 19.12 / 19.20, 19.08 / 19.14 and 19.18 / 19.04 dB | `test_top_acquire` |
 | token on the same beat at every unit, three commits with gaps | passes with the bound checker `zm_token_chk` | `test_top_token` |
 | blind acquisition from reset, QPSK at 20 dB | output SNR 19.61 / 19.51 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
 | blind acquisition, 16QAM at 22 dB | lock after 2.03 superframes, output SNR 21.26 / 21.04 dB, 0 bit errors; at every alignment offset 0 to 7, 20.82 to 21.27 dB, 0 bit errors | `test_top_blind[Blind16qam]`, `[AlignmentOffset0]` to `[AlignmentOffset7]` |
@@ -127,6 +128,7 @@ otherwise, by the test or make target named beside it.
 | zm_foe with random symbols in 7 of 8 lanes of three trainings while locked (P=8) | no training update, word held within 1e-4 Rs, lock kept, equal to the model (the same case on the previous design moves the word to +0.113, -0.012 and -0.419 Rs) | `test_foe_unit[corrupted_trainings_leave_the_word]` |
 | zm_foe fine loop with the pilot-difference frequency aid, no trainings | lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256 (P=64) | `test_foe_unit[aid_pulls_in_without_trainings]`, `test_foe_aid` |
 | fixed-tap smoke test on the small build (P=4, 300 ps/nm) | lock after 2.86 superframes, every boundary bit-exact, 0 bit errors | `test_top_smoke[small]` |
+| fixed-tap smoke test on the mid build (P=16, 7 taps, 1,000 ps/nm, seed 6416) on the reset settings | lock after 2.79 superframes, every unit boundary bit-exact, 0 bit errors over 2 output superframes, output SNR 19.54 / 19.33 dB against 19.42 / 19.12 dB for the float receiver | `test_top_smoke[mid]` |
 | blind acquisition within four superframes, 20 seeded 16QAM channels at 18 dB (random frequency offset, CD, DGD, polarization and clock offset) | 20 of 20 locked; LOCKED entered at 1.94 superframes (8206, 8213, 8214), 2.94 to 2.97 (15 seeds) and 3.94 (8200, 8211), taken from the sequencer state net | `make targets` (`test_top_acquisition_19_of_20`) |
 | float receiver on the accuracy channel, blind, RDE rings decided on the raw output power | 17.08 / 17.08 dB output SNR (seed 8101), 16.97 / 17.09 dB (seed 7001), tracking from 2.00 superframes | `test_channel::test_float_receiver_accuracy_channel`, `test_float_receiver_accuracy_channel_other_seed` |
 | sequencer state times on the accuracy channel (seed 8101) | CMA left at 1.11 superframes (`tr_lock`), FRAME with a Y row shift to 2.92, FOE to 3.10, CPR to 3.95, then a restart from DD | `test_top_accuracy` (state entries in its log) |
@@ -227,8 +229,6 @@ feature not yet built, with its reason.
   white-noise count at the float receiver's SNR rather than requiring
   zero, because a few symbol errors per superframe are expected from noise
   alone there. QPSK cases require zero bit errors.
-- With fixed taps, QPSK seeds 1101 and 1103 come out 1.0 to 1.6 dB below
-  the float model at 20 dB, and 16QAM seeds 1601 and 1603 about 0.6 dB.
 - `test_top_directed[FrequencyEdgeUp]` and `[FrequencySignChange]` are
   expected failures with fixed taps. At +0.24 Rs the signal reaches 0.74 Rs
   plus roll-off at two samples per symbol, where the cubic interpolator of
@@ -269,14 +269,31 @@ feature not yet built, with its reason.
 - With the reset `MON_LOL.EVM_MAX` (18.75 %) the sequencer cannot reach
   LOCKED below about 14.5 dB pilot SNR. The host must raise it for
   low-SNR links, as `test_top_mon[TrainingBer]` does.
-- `test_top_smoke[mid]` (P=16, 7 taps, seed 6416) is an expected failure.
-  It locks after 2.79 superframes and every boundary matches its model, but
-  the mimo output carries only 15.9 to 17.5 dB SNR per superframe even with
-  an ideal carrier recovery (20 dB channel), and foe and cpr lose nothing
-  after it. The cpr pilots run at 11 to 20 % RMS error per 64 pilots, reach
-  19.7 % around LOCKED against the 18.75 % limit, and the loss of lock
-  restarts the frame search. The loss upstream of zm_foe is not yet located
-  between zm_tr, the 7 fixed taps and the interpolator.
+- The timing loop is set for the synthesizer path of the top level. A
+  word acts on the detector 193, 137, 113 and 105 clocks after its block
+  at P = 4, 8, 16 and 64, which is 3.0, 4.3, 7.1 and 26.3 loop blocks
+  (21 clocks in zm_tr, 512 / P in the synthesizer and 8L + 12 in
+  zm_ingress and zm_cdeq). The reset `TR_CTRL.RC` is therefore 6 at every
+  P, and the P = 64 build resets `ACQ` to 1 (`TR_CTRL` 0x2010_3633, and
+  0x2010_3613 at P = 64). With the old reset (RC = 4) the timing phase
+  swung by up to 0.35 samples for several hundred blocks at P = 16 in the
+  model, and the word did not settle at P = 64. Most unit tests still
+  answer each word on the next beat. Only `test_tr_unit::test_tr_word_path`
+  (P = 16 and 64, RTL against the model),
+  `test_model_tr::test_loop_with_the_word_path` and the top-level runs
+  include the path. At P = 64 it leaves little margin: the unit locks at
+  block 197 against the bound of 200, and the phase swings by up to 0.37
+  samples after lock in the model test, because the aid's settling time (4
+  blocks for the word) is shorter than the path, so the aid takes three
+  measurements and hands over with a larger residual. Fixed taps need the
+  phase within about 0.05 samples, so the fixed-tap smoke test at P = 64
+  (`test_top_smoke_p64`) is at risk, and it was not run with the new
+  reset. The aid is left as it is.
+- The synthesizer model of the testbench applies a word two blocks after
+  its strobe, but the ADC driver makes beats eight at a time, so a word
+  can reach the samples up to eight beats later. At P = 64 that is two
+  blocks past the synthesizer's share of the word path that zm_tr is set
+  for. The unit tests of the word path do not include these eight beats.
 - `test_top_smoke_p64` has not run since the foe frequency aid went in:
   the P=64 top level takes 51 minutes to build on a quiet machine and
   over an hour on a loaded one. Its last run, before the aid and the
@@ -380,7 +397,7 @@ feature not yet built, with its reason.
 - The timing aid slows timing lock at P=4 to 16 (about 100 blocks from
   +/-200 ppm, against 17 without it); clear `TR_CTRL.AID` where the PI
   loop alone pulls in. After the handover the integral path can swing the
-  word by up to 80 ppm at P=64, at exactly +/-200 ppm the word sits at its
+  word by up to 80 ppm at P=64 (measured before the reset `RC` became 6), at exactly +/-200 ppm the word sits at its
   rail and cannot recentre, and far beyond the range (600 ppm) the loop
   can lose the timing phase without a slip flag.
 - The I/Q residual bounds of zm_ingress were widened from 0.2 dB and 0.02
