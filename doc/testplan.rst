@@ -336,15 +336,12 @@ seed, at a channel SNR of 20 dB.
 ============================== ==============================================================
 Test                           Result
 ============================== ==============================================================
-``AcquireQpsk1101``            pass, every boundary bit-exact, zero bit errors, 17.67/17.69 dB
-                               against 19.28/19.24 dB
-``AcquireQpsk1102``            pass, lock after 2.79 superframes, every boundary bit-exact,
-                               zero bit errors, 18.78/18.77 dB against 19.34/19.30 dB
-``AcquireQpsk1103``            pass, 18.41/18.17 dB against 19.41/19.35 dB
-``Acquire16qam1601``, ``1603`` pass, bit errors within the white-noise bound, 18.42/18.57 dB
-                               and 18.54/18.48 dB against 19.12/19.20 dB and 19.18/19.04 dB
-``Acquire16qam1602``           pass, lock after 2.79 superframes, 18.34/18.47 dB against
-                               19.08/19.14 dB, bit errors within the white-noise bound
+``AcquireQpsk1101`` to 1103    pass, lock after 2.79 superframes, every boundary bit-exact,
+                               zero bit errors, 19.44/19.39, 19.71/19.67 and 19.85/19.51 dB
+                               against 19.28/19.24, 19.34/19.30 and 19.41/19.35 dB
+``Acquire16qam1601`` to 1603   pass, lock after 2.79 superframes, bit errors within the
+                               white-noise bound, 19.36/19.49, 19.30/19.46 and 19.57/19.48 dB
+                               against 19.12/19.20, 19.08/19.14 and 19.18/19.04 dB
 blind tests                    every case passes; ``SopAfterDgd`` and ``SopBeforeDgd`` lock
                                after 3.05 superframes and reach 17.40/17.56 dB and
                                17.54/17.59 dB at 18 dB with 1 Mrad/s rotation
@@ -395,10 +392,9 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                CMA, relock 1.99 superframes after it, LLR stream on
                                ``llr_sof`` at symbol 0, zero bit errors
 ``SmokeAcquire`` at P=4        pass, CD 300 ps/nm, every boundary bit-exact, zero bit errors
-``SmokeAcquire`` at P=16       expected failure, lock after 2.79 superframes and every
-                               boundary bit-exact, but the mimo output carries only 15.9 to
-                               17.5 dB with an ideal carrier recovery, and the pilot-EVM loss
-                               of lock restarts the frame search
+``SmokeAcquire`` at P=16       pass on the reset settings, CD 1,000 ps/nm, lock after 2.79
+                               superframes, every boundary bit-exact, zero bit errors,
+                               19.54/19.33 dB against 19.42/19.12 dB
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
                                build takes 51 minutes and 4.4 GB, and the last run (before
                                the foe frequency aid) stayed in FOE for four superframes
