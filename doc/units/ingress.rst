@@ -196,8 +196,8 @@ unsigned denominator den and a signed numerator num:
 #. ``r = min(65535, floor(2^31 / dn))``, and r = 65535 when dn = 0.
 #. ``ratio(num, den) = (n16 * r) >>> 15``.
 
-The result is num / den with 14 fraction bits, within about 2^-14
-relative error while |num| <= 2 * den.
+The result is ``num / den`` with 14 fraction bits, within about 2^-14
+relative error while ``|num| <= 2 * den``.
 
 DC update
 ~~~~~~~~~

@@ -106,7 +106,7 @@ y1 = y[2i + 1] and y2 = y[2i + 2] (complex, 12-bit parts):
 
    e_i = Re{ y1 * conj(y0 - y2) } = y1r (y0r - y2r) + y1i (y0i - y2i)
 
-   r_i = |y0|^2 - |y1|^2
+   r_i = \|y0\|^2 - \|y1\|^2
 
 NT = min(P/2, 16) lanes are used, a subset that keeps the detector small
 at large P. e is the band-edge timing error in its time-domain (Gardner)
