@@ -12,16 +12,20 @@ SLIP_SEEDS = [8301, 8302, 8303, 8304]
 
 # Known issues: on the accuracy channel the receiver reaches DD just before
 # the four-superframe bound and restarts there on an uncorrectable slip.
+# The slip is real: from FOE entry the X output loses the polarization under
+# the SOP rotation, and its phase estimate slips at the low SNR that follows.
 ACCURACY_MISS = pytest.mark.xfail(
     reason="the accuracy channel leaves CMA at 1.11 superframes, needs a Y row shift in FRAME (FOE at 2.92), "
     "leaves CPR at 3.95 and restarts from DD with an uncorrectable slip (CAUSE 0x00010073), so no output SNR is "
-    "measured; the float model gives 17.08 / 17.08 dB",
+    "measured; from FOE entry the X pilot SNR at the cpr input falls from 13.9 to 9.6 dB under the 1 Mrad/s SOP "
+    "rotation, which after the FIR leaves CMA only the tracker follows; the float model gives 17.08 / 17.08 dB",
     strict=False,
 )
 SLIP_MISS = pytest.mark.xfail(
     reason="at 16 dB on the accuracy channel no seed reaches LOCKED within eight superframes: 8301, 8302 and 8304 "
     "restart from DD on an uncorrectable slip (CAUSE code 3) within 130 beats of each DD entry, and 8303 stays in DD "
-    "for 2.3 superframes and restarts",
+    "for 2.3 superframes and restarts; on 8301 the output SNR falls from FOE entry as on the accuracy channel "
+    "(X pilot SNR 12.9 to 7.1 dB through CPR)",
     strict=False,
 )
 # The 20 acquisition runs and the 10^6-symbol runs take far longer than the
