@@ -398,12 +398,15 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``AccuracyTarget``             expected failure: CMA ends at 1.11 superframes, FOE starts at
                                2.92 after a Y row shift in FRAME, and the sequencer restarts
                                from DD on an uncorrectable slip at 3.96 (float receiver
-                               17.08/17.08 dB)
+                               17.08/17.08 dB). The slip is real: from FOE entry the X
+                               output does not follow the SOP rotation, and its pilot SNR
+                               at the cpr input falls from 13.9 to 9.6 dB through CPR
 acquisition target             pass (``make targets``): 20 of 20 seeds enter LOCKED within
                                four superframes, the last two (8200 and 8211) at 3.94
 cycle-slip target              expected failure (``make targets``): at 16 dB no seed reaches
                                LOCKED within eight superframes, three restart from DD on
-                               uncorrectable slips
+                               uncorrectable slips (on 8301 the output SNR falls from FOE
+                               entry as on the accuracy channel)
 simulation speed               expected failure, ``make speed`` on a quiet machine: 1,052
                                beats per process second for the whole bench, 1,134 without
                                the boundary probes and 2,109 for the simulator alone. The
