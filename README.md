@@ -172,19 +172,37 @@ an expected failure, which still runs), a test left out of CI, or a
 feature not yet built, with its reason.
 
 - The accuracy target is not met (`test_top_accuracy`, expected failure).
-  The accuracy channel now leaves CMA at 1.11 superframes, when `tr_lock`
+  The accuracy channel leaves CMA at 1.11 superframes, when `tr_lock`
   rises, but it needs a Y row shift in FRAME, so FOE starts at 2.92
   superframes and CPR waits for the next training to lock (3.95). The
   sequencer then restarts from DD with an uncorrectable slip (CAUSE
-  0x00010073) before LOCKED, so no output SNR is measured. DD is left
-  after exactly 16 beats, its first exit evaluation, also with the FIR
-  update of zm_adapt frozen from RDE entry (a run outside the test suite),
-  so the slip is flagged before DD and held by zm_mon. The float model
-  gives 17.08 / 17.08 dB on this channel. zm_foe locks within a quarter
-  superframe and is not the cause. The bit-exact zm_adapt and zm_mimo
-  models track this channel beside the float receiver's carrier and timing
-  stages (`test_adapt_trajectory`), so the adaptation rules alone are not
-  the cause either.
+  0x00010073) before LOCKED, so no output SNR is measured. The slip is a
+  real half-turn error of the X phase estimate, pulsed 6 clocks into DD,
+  and the bit-exact zm_cpr and zm_mon models match the RTL on it. Its
+  cause lies upstream of zm_cpr. From FOE entry, when the FIR error of
+  zm_adapt changes from CMA to RDE, the X output does not follow the
+  1 Mrad/s SOP rotation, so its pilot SNR at the cpr input falls from
+  13.9 to 9.6 dB through CPR while Y stays at 15 to 17 dB. A float phase
+  search on the same recorded samples slips on X as well (37 quadrant
+  changes in 223 references, none on Y). With the FIR or the rotation
+  loop held from FOE entry X falls at the same rate, and with the tracker
+  held both outputs collapse, so from FOE entry only the tracker follows
+  the polarization, and too slowly at the reset `MU_TRK` of 8. The
+  bit-exact zm_adapt model matches the RTL through the same run. The float
+  receiver, with the same tracker step, loses 1.5 to 2 dB in its RDE span
+  on this channel. With `MU_TRK` 5 in the start-up commit (a run outside
+  the test suite) X holds 16 to 17 dB, LOCKED is entered at 3.94
+  superframes and the output SNR is 16.01 / 16.13 dB. That still misses
+  both bounds by about 0.7 dB, and a 64-pilot EVM block of 19.7 % then
+  restarts the sequencer at the reset `MON_LOL.EVM_MAX`. The float model
+  gives 17.08 / 17.08 dB on this channel.
+- zm_cpr locks after `CPR_CTRL.LOCK_REFS` (reset 2) agreeing reference
+  beats in a row. On the accuracy channel it locked on two chance
+  agreements of an X output whose references disagreed on five of the
+  seven before, because at a high quarter-turn error rate two agreements
+  in a row come within a few pilots. A larger count would keep CPR from
+  locking on such an output, but the sequencer would then time out in CPR,
+  so it was left at 2.
 - The float receiver's decision-directed FIR update is block-wise, once
   per 64-symbol block with one block of delay, against a 46-clock loop in
   hardware at P=8. Its RDE ring is decided on the raw output power between
@@ -193,14 +211,17 @@ feature not yet built, with its reason.
   failure, `make targets`). At 16 dB on the accuracy channel no seed
   reaches LOCKED within eight superframes: 8301, 8302 and 8304 restart
   from DD on an uncorrectable slip (CAUSE code 3) within 130 beats of each
-  DD entry, and 8303 stays in DD for 2.3 superframes and restarts. The slip
-  runs raise `MON_LOL.EVM_MAX` to 25 %, because at the reset 18.75 % seed
-  8302 locked at 3.15 superframes and then restarted 21 times on the pilot
-  EVM. The acquisition target is met (20 of 20), but 8200 and 8211 enter
-  LOCKED at 3.94 superframes, close to the bound. Both run from
-  `make targets`, outside CI, because 20 acquisitions and four
-  10^6-symbol runs do not fit the CI time. In `make test` they show as
-  skipped.
+  DD entry, and 8303 stays in DD for 2.3 superframes and restarts. On seed
+  8301 the cause is the one of the accuracy channel: the X pilot SNR at
+  the cpr input falls from 12.9 to 7.1 dB through CPR, and after the
+  restart at FRAME both outputs fall from 15.5 dB to 9 to 10 dB after the
+  next FOE entry. The other seeds were not analysed. The slip runs raise
+  `MON_LOL.EVM_MAX` to 25 %, because at the reset 18.75 % seed 8302 locked
+  at 3.15 superframes and then restarted 21 times on the pilot EVM. The
+  acquisition target is met (20 of 20), but 8200 and 8211 enter LOCKED at
+  3.94 superframes, close to the bound. Both run from `make targets`,
+  outside CI, because 20 acquisitions and four 10^6-symbol runs do not fit
+  the CI time. In `make test` they show as skipped.
 - The reconfiguration target is not met
   (`test_top_reconfig[RandomCommits]`, expected failure, `make targets`,
   outside CI because it runs 17 to 20 minutes). The 50 commits hold lock
