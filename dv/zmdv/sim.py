@@ -79,6 +79,18 @@ if CCACHE:
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 
 
+# The P=64 top level verilates the blocks in hier_blocks.vlt on their own, so
+# that each is compiled once for all its instances.
+HIER_CONFIG = Path(__file__).with_name("hier_blocks.vlt")
+
+
+def hier_args(toplevel, parameters):
+    """Verilator arguments of the hierarchical blocks of one build."""
+    if toplevel == "zm_top" and parameters.get("P", 0) >= 64:
+        return ["--hierarchical", str(HIER_CONFIG)]
+    return []
+
+
 class _Verilator(Verilator):
     """The cocotb Verilator runner, with make variables for the C++ compile."""
 
@@ -202,6 +214,8 @@ def build(
         "--public-depth",
         str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT)),
     ]
+    hier = hier_args(toplevel, parameters)
+    args += hier
     args += list(extra_args)
     if COVERAGE and coverage:
         args += COVERAGE_ARGS
@@ -210,7 +224,7 @@ def build(
                          + BUILD_TAG)
     build_dir.mkdir(parents=True, exist_ok=True)
     include_files = [f for d in includes for f in sorted(Path(d).glob("*.vh"))]
-    stamp = _stamp(sources + include_files + [toplevel, sorted(parameters.items()), args, sorted(make_vars.items())])
+    stamp = _stamp(sources + include_files + ([HIER_CONFIG] if hier else []) + [toplevel, sorted(parameters.items()), args, sorted(make_vars.items())])
     with open(build_dir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp_file = build_dir / ".stamp"
