@@ -333,11 +333,10 @@ class AdaptModel(UnitModel):
             known[:] = True
         elif tag.plt:
             known[0] = True
-        lanes = np.arange(self.lanes)
         errors = []
         for pol, (part, refs) in enumerate(zip(self.lanes_of(rec, "cp_pre"), (tag.ref_x, tag.ref_y))):
-            ref_i = np.array([(refs >> (2 * k)) & 1 for k in lanes])
-            ref_q = np.array([(refs >> (2 * k + 1)) & 1 for k in lanes])
+            ref_i = np.array([(refs >> (2 * k)) & 1 for k in range(self.lanes)])
+            ref_q = np.array([(refs >> (2 * k + 1)) & 1 for k in range(self.lanes)])
             phase = fxp.unpack(rec.get(f"cp_pre_phase_{'xy'[pol]}", 0), self.p, fxp.PHASE_W, signed=False)[: self.lanes]
             errors.append(dd_error(*part, fmt, known, ref_i, ref_q, nco + phase)[:2])
         shift = fxp.field(fields["mu"], MU_FIELD[MODE_DD], 4)
