@@ -143,7 +143,7 @@ reset                          asynchronous reset in mid-traffic, a transfer    
                                after reset, reset values, relock
 every build                    acquisition with fixed taps and two bit-exact     ``SmokeAcquire``                             written
                                superframes at P=4, 16 and 64 (P=64 from
-                               ``make test-p64``)
+                               ``make test-p64-top``)
 deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
 skew change under traffic      every beat deskewed with the skews of its own     ``test_ingress_skew_change`` (unit)          written
                                input clock, writes in the clock of a beat
@@ -383,9 +383,11 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                boundary bit-exact, but the mimo output carries only 15.9 to
                                17.5 dB with an ideal carrier recovery, and the pilot-EVM loss
                                of lock restarts the frame search
-``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
-                               build takes 51 minutes and 4.4 GB, and the last run (before
-                               the foe frequency aid) stayed in FOE for four superframes
+``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI, since
+                               the build takes 21 minutes. The timing loop runs away at 0 ppm
+                               (``synth_freq`` at +32,767 from FOE on, an interpolator slip
+                               every 70 to 90 clocks) and the chain stays in FOE. Every
+                               boundary matches its model
 ``AccuracyTarget``             expected failure: FOE starts at 3.88 superframes after a Y row
                                shift in FRAME, and no lock within four superframes (float
                                receiver 17.08/17.09 dB)

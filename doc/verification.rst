@@ -15,7 +15,7 @@ other cases replay the units that their feature drives.
 ====================================== ========================== =======================================
 Case                                   Units replayed             Feature at those boundaries
 ====================================== ========================== =======================================
-``SmokeAcquire`` at P = 4 and 16       all ten                    the only top-level run of its build
+``SmokeAcquire`` at P = 4, 16 and 64   all ten                    the only top-level run of its build
 ``AcquireQpsk1101``                    all ten                    the fixed-tap chain at P = 8
 ``GapsInTrainingPilotCommit``          all ten                    bubbles pass through every unit
 ``ResetMidTraffic``                    all ten                    every unit restarts from reset
@@ -40,6 +40,16 @@ adds to the check. Every case still checks the LLR port through the
 decoder model, its registers and the bound checkers, which run on every
 clock of every case. The pull-in, frequency-edge, loss-of-signal, recovery,
 reconfiguration and token cases replay no unit and record none.
+``SmokeAcquire`` also replays every unit when the chain misses its lock, so
+that a failed acquisition names the first unit that departs from its model.
+
+The P = 64 top level is the largest Verilator build. Verilator inlines every
+instance, so the C++ grows with the lanes, and the 64 correlator lanes of
+zm_sync alone would make a quarter of it. ``dv/zmdv/hier_blocks.vlt`` lists
+the blocks that are verilated once as hierarchical blocks and shared by all
+their instances. Verilator 5.052 inlines a hierarchical block with
+parameters again in its final run, so only ``zm_sync_lane``, which has
+none, is listed. The other builds are flat.
 
 Formal proofs
 -------------

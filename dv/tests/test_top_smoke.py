@@ -15,10 +15,12 @@ NO_OUTPUT_MID = pytest.mark.xfail(
     "output superframe is decoded",
     strict=False,
 )
-NOT_RUN_P64 = pytest.mark.xfail(
-    reason="the P=64 top level has not run since the foe frequency aid went in, because its build takes over "
-    "an hour on a loaded machine; the last run, before the aid and the polarization alignment (2,000 ps/nm, "
-    "seed 6464), stayed in FOE and did not lock within four superframes (STATUS 0x1184)",
+NO_LOCK_P64 = pytest.mark.xfail(
+    reason="at P=64 (seed 6464, 2,000 ps/nm) the timing loop runs away at 0 ppm: from its first update in CMA "
+    "synth_freq swings between -26,331 and +31,494 within 640 clocks, TR_LOCK holds for 180 clocks in FRAME, "
+    "and from FOE on the word sits at +32,767 and the interpolator slips every 70 to 90 clocks, so sync misses "
+    "every training and the sequencer stays in FOE (STATUS 0x1104); every unit boundary matches its model, so "
+    "the models do the same",
     strict=False,
 )
 
@@ -41,7 +43,7 @@ def test_top_recorder():
 
 
 @pytest.mark.p64top
-@NOT_RUN_P64
+@NO_LOCK_P64
 def test_top_smoke_p64():
     run("zm_top", "top.top_smoke", BUILDS["default"], "top_default", testcase="SmokeAcquire")
 

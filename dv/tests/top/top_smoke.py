@@ -5,6 +5,7 @@ import os
 import time
 
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
@@ -40,7 +41,12 @@ class SmokeAcquire(TopTest):
 
     async def body(self):
         bench = self.bench
-        await bench.acquire(frames=4)
+        try:
+            await bench.acquire(frames=4)
+        except AssertionError:
+            # name the first unit that departs from its model ahead of the missed lock
+            bench.check_boundaries()
+            raise
         await bench.run_frames(RUN_FRAMES + 1.2)
 
         # check the unit boundaries first, so a failure names the first unit that differs
@@ -56,7 +62,27 @@ class SmokeAcquire(TopTest):
             text = "no whole superframe" if snr is None else f"{snr[0]:.2f} / {snr[1]:.2f} dB"
             bench.log(f"SNR at {prefix}_* with an ideal carrier recovery: {text}")
         bench.check_decoder(min_frames=RUN_FRAMES, max_ber=MAX_BER)
+        check_training(bench)
         bench.report_snr()
+
+
+def check_training(bench):
+    """Hard decisions on the training symbols of every whole output superframe.
+
+    The training bits are the same in every superframe, so a match shows that
+    llr_sof marks symbol 0.
+    """
+    decoder = bench.decoder
+    whole = [k for k, f in enumerate(decoder.frames) if f["beats"] == bench.beats_per_frame]
+    for index in whole:
+        fmt = decoder.frames[index]["format"]
+        nbits = framing.bits_per_symbol(fmt)
+        sent = next(f for f in bench.link.optical.frames if f.fmt == fmt).bits[:, framing.TRN_POS]
+        hard = (decoder.frame_llrs(index)[:, framing.TRN_POS, :nbits] < 0).astype(np.uint8)
+        wrong = np.flatnonzero(np.any(hard != sent[:, :, :nbits], axis=(0, 2)))
+        assert wrong.size == 0, (
+            f"output superframe {index}: training symbols {wrong[:8].tolist()} wrong, llr_sof is not on symbol 0")
+    bench.log(f"training symbols right in {len(whole)} whole output superframes, llr_sof on symbol 0")
 
 
 def report_speed(name, beats, start, what):
