@@ -80,14 +80,17 @@ if CCACHE:
 
 
 # The P=64 top level verilates the blocks in hier_blocks.vlt on their own, so
-# that each is compiled once for all its instances.
+# that each is compiled once for all its instances. It also writes ten times
+# the default statements per C++ file, because every file loads the 300 MB
+# precompiled header of the model's root class, and with 500 files of 1 MB
+# that load takes about a fifth of the compile time.
 HIER_CONFIG = Path(__file__).with_name("hier_blocks.vlt")
 
 
 def hier_args(toplevel, parameters):
-    """Verilator arguments of the hierarchical blocks of one build."""
+    """Verilator arguments of the hierarchical blocks and file size of one build."""
     if toplevel == "zm_top" and parameters.get("P", 0) >= 64:
-        return ["--hierarchical", str(HIER_CONFIG)]
+        return ["--hierarchical", str(HIER_CONFIG), "--output-split", "200000"]
     return []
 
 
