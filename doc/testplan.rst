@@ -384,7 +384,7 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                17.5 dB with an ideal carrier recovery, and the pilot-EVM loss
                                of lock restarts the frame search
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI, since
-                               the build takes 21 minutes. The timing loop runs away at 0 ppm
+                               the build takes 930 s of CPU. The timing loop runs away at 0 ppm
                                (``synth_freq`` at +32,767 from FOE on, an interpolator slip
                                every 70 to 90 clocks) and the chain stays in FOE. Every
                                boundary matches its model

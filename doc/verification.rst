@@ -49,7 +49,9 @@ zm_sync alone would make a quarter of it. ``dv/zmdv/hier_blocks.vlt`` lists
 the blocks that are verilated once as hierarchical blocks and shared by all
 their instances. Verilator 5.052 inlines a hierarchical block with
 parameters again in its final run, so only ``zm_sync_lane``, which has
-none, is listed. The other builds are flat.
+none, is listed. The P = 64 top level also writes its C++ in files of ten
+times the default size, because each file loads the precompiled header of
+the whole model. The other builds are flat and keep the default.
 
 Formal proofs
 -------------
