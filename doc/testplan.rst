@@ -144,7 +144,7 @@ reset                          asynchronous reset in mid-traffic, a transfer    
                                after reset, reset values, relock
 every build                    acquisition with fixed taps and two bit-exact     ``SmokeAcquire``                             written
                                superframes at P=4, 16 and 64 (P=64 from
-                               ``make test-p64``)
+                               ``make test-p64-top``)
 deskew                         0 and 16 samples on every lane                    ``DeskewIOnLanes``, ``DeskewQOnLanes``       written
 skew change under traffic      every beat deskewed with the skews of its own     ``test_ingress_skew_change`` (unit)          written
                                input clock, writes in the clock of a beat
@@ -395,9 +395,11 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``SmokeAcquire`` at P=16       pass on the reset settings, CD 1,000 ps/nm, lock after 2.79
                                superframes, every boundary bit-exact, zero bit errors,
                                19.54/19.33 dB against 19.42/19.12 dB
-``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI: the
-                               build takes 51 minutes and 4.4 GB, and the last run (before
-                               the foe frequency aid) stayed in FOE for four superframes
+``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI, since
+                               the build takes 930 s of CPU. The timing loop runs away at 0 ppm
+                               (``synth_freq`` at +32,767 from FOE on, an interpolator slip
+                               every 70 to 90 clocks) and the chain stays in FOE. Every
+                               boundary matches its model
 ``AccuracyTarget``             expected failure: CMA ends at 1.11 superframes, FOE starts at
                                2.92 after a Y row shift in FRAME, and the sequencer restarts
                                from DD on an uncorrectable slip at 3.96 (float receiver
