@@ -24,19 +24,30 @@ Part                            Contents
 ``zmdv/apb.py``                 APB4 requester
 ``zmdv/env.py``                 ADC driver with gaps, decoder model, symbol monitor, pyuvm agents
 ``zmdv/boundary.py``            unit-boundary probe and comparison against ``zmdv/model``
-``zmdv/recorder.py``            recorder of the ``zm_top`` nets, bound into each top-level build
+``zmdv/recorder.py``            recorder of the ``zm_top`` nets, bound into each top-level build,
+                                and the harness that holds the ADC player
 ``zmdv/model/``                 bit-exact transaction model of every unit
-``tests/top/``                  cocotb test modules of ``zm_top``
+``tests/top/``                  cocotb test modules of ``zm_top`` and the ADC player
 ``tests/test_top_*.py``         pytest entries, one build per parameter set
 ``tests/test_channel.py``       checks of the channel, the transmitter and the float receiver
 =============================== ================================================================
 
 Each top-level test is a pyuvm ``uvm_test``. Its environment holds the ADC
 agent, the APB agent and the decoder monitor, and the bench object that
-they share is passed through the configuration database. The ADC driver
-writes the lanes in one coroutine per clock. Every other per-clock read
-goes through a recorder module that is bound into ``zm_top`` in each
-top-level build: it samples the probed nets, the LLR port, the cpr output
+they share is passed through the configuration database. Each top-level
+build wraps ``zm_top`` in a harness (``zm_top_tb``) with the same ports,
+and a player module in the harness drives the ADC ports. The ADC driver
+plans a beat or a gap for each clock and loads the plan into the player
+through VPI, a delay of the synthesizer model at a time (512/P clocks),
+so Python wakes once per load instead of on every clock. It plans no
+further ahead than the synthesizer words already read fix the sampling
+clock, and it plans again from the next clock when a test flushes the
+link, holds the lanes low or adds a gap. The bench reaches ``zm_top``
+through the harness by the same names. Note that a VPI read of an ADC port
+then shows the harness port, not the player, so a monitor reads the ports
+through ``env.adc_port``. Every other per-clock read goes through a
+recorder module that is bound into ``zm_top`` in each top-level build: it
+samples the probed nets, the LLR port, the cpr output
 and the synthesizer word on every falling edge and writes them to two binary
 files in the run folder. The bench drives its inputs after rising edges, so the
 records are the same as a VPI read in the read-only phase of every clock

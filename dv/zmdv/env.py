@@ -11,23 +11,42 @@ LLR_W = 6
 
 
 class GapPlan:
-    """Clocks with adc_valid low, by beat index: a random rate and forced windows."""
+    """Clocks with adc_valid low, by beat index: a random rate and forced windows.
+
+    The gap before each beat is drawn once and kept, so a driver that plans
+    ahead can plan the same beats again after a change and get the same gaps.
+    """
 
     def __init__(self, rate=0.0, seed=0):
         self.rate = rate
         self.rng = np.random.default_rng(seed)
         self.windows = {}
+        self.drawn = {}
+        self.changed = None
 
     def add(self, before_beat, clocks):
         """Hold adc_valid low for clocks clocks before beat before_beat."""
-        self.windows[before_beat] = self.windows.get(before_beat, 0) + clocks
+        if before_beat in self.drawn:
+            self.drawn[before_beat] += clocks
+        else:
+            self.windows[before_beat] = self.windows.get(before_beat, 0) + clocks
+        if self.changed is not None:
+            self.changed()
 
     def gap_before(self, beat):
-        extra = self.windows.pop(beat, 0)
-        if self.rate:
-            while self.rng.random() < self.rate:
-                extra += 1
+        extra = self.drawn.get(beat)
+        if extra is None:
+            extra = self.windows.pop(beat, 0)
+            if self.rate:
+                while self.rng.random() < self.rate:
+                    extra += 1
+            self.drawn[beat] = extra
         return extra
+
+    def forget(self, before_beat):
+        """Drop the drawn gaps of beats before before_beat, which are driven."""
+        for beat in [b for b in self.drawn if b < before_beat]:
+            del self.drawn[beat]
 
 
 class BenchStream:
@@ -82,18 +101,97 @@ class BenchStream:
         return [(clock, split(value)) for clock, value in taken]
 
 
-class AdcDriver:
-    """Drives adc_* from a Link once per clock and answers synth_freq through the synthesizer model.
+class _Monitors(list):
+    """The driver's monitor list, which tells the driver when a monitor is added."""
 
-    With the boundary recorder in the build, the driver only writes the lanes
-    on each clock; the synthesizer words, the LLR beats and the cpr output
-    come from the recorder's file in batches. A monitor added to monitors
-    is still sampled in the read-only phase of every clock, and the decoder
-    and symbol monitor are then sampled there too, as they are without the
-    recorder.
+    def __init__(self, added):
+        super().__init__()
+        self.added = added
+
+    def append(self, monitor):
+        super().append(monitor)
+        self.added()
+
+    def extend(self, monitors):
+        super().extend(monitors)
+        self.added()
+
+    def __iadd__(self, monitors):
+        self.extend(monitors)
+        return self
+
+
+class HarnessTop:
+    """zm_top in its bench harness, reached as if it were the top level.
+
+    A port name gives the port of the harness, which the bench writes, and
+    any other name the net or instance of zm_top, or else of the harness.
     """
 
-    def __init__(self, dut, link, p, gaps=None, decoder=None, chunk=None):
+    def __init__(self, harness, ports):
+        self.__dict__.update(_harness=harness, _top=getattr(harness, recorder.TOP_INSTANCE), _ports=set(ports))
+
+    def __getattr__(self, name):
+        harness = self.__dict__["_harness"]
+        if name.startswith("_"):
+            return getattr(harness, name)
+        if name in self.__dict__["_ports"]:
+            handle = getattr(harness, name)
+        else:
+            try:
+                handle = getattr(self.__dict__["_top"], name)
+            except AttributeError:
+                handle = getattr(harness, name)
+        self.__dict__[name] = handle
+        return handle
+
+
+def bench_top(dut):
+    """The handle through which the bench reaches zm_top: dut itself, or zm_top inside its harness."""
+    layout = recorder.layout_of_run()
+    if layout is None or isinstance(dut, HarnessTop) or dut._name != recorder.HARNESS:
+        return dut
+    return HarnessTop(dut, layout["ports"])
+
+
+def player_of(dut):
+    """The ADC player of a zm_top simulation, or None."""
+    if not isinstance(dut, HarnessTop):
+        return None
+    return getattr(dut, recorder.PLAYER_INSTANCE)
+
+
+def adc_port(dut, name):
+    """Handle that reads an ADC port (adc_valid, adc_xi and so on) as zm_top sees it.
+
+    The harness port holds what the bench last wrote, not what the player drives.
+    """
+    if isinstance(dut, HarnessTop):
+        return getattr(dut._top, name)
+    return getattr(dut, name)
+
+
+class AdcDriver:
+    """Drives adc_* from a Link and answers synth_freq through the synthesizer model.
+
+    With the boundary recorder and the ADC player in the build, the driver
+    plans the clocks ahead (a beat or a gap each) and loads them into the
+    player, waking once per synthesizer delay. It plans no further than the
+    synthesizer words it has read from the recorder's file fix the sampling
+    clock, so every beat is sampled at the offset in force on its own clock.
+    A change of the link through flush(), of hold_low or of the gap plan
+    plans the clocks not yet played again, from the next clock on.
+
+    The synthesizer words, the LLR beats and the cpr output come from the
+    recorder's file in batches. A monitor added to monitors is sampled in
+    the read-only phase of every clock, and the decoder and symbol monitor
+    are then sampled there too.
+
+    Without the recorder the driver writes the lanes and samples the
+    synthesizer word through VPI on every clock.
+    """
+
+    def __init__(self, dut, link, p, gaps=None, decoder=None, chunk=None, period_ns=2.5):
         self.dut = dut
         self.link = link
         self.p = p
@@ -101,24 +199,40 @@ class AdcDriver:
         self._decoder = decoder
         self.symbols = None
         self.synth = link.adc.synth
-        # Beats are generated a few at a time for speed. A synthesizer change
-        # therefore reaches the samples up to chunk beats after its delay.
-        delay = self.synth.delay if self.synth is not None else 8
-        self.chunk = chunk or max(1, min(8, delay // 2))
+        # Beats are generated a few at a time for speed. Without the player a
+        # synthesizer change therefore reaches the samples up to chunk beats
+        # after its delay.
+        self.delay = self.synth.delay if self.synth is not None else 8
+        self.chunk = chunk or max(1, min(8, self.delay // 2))
+        self.period_ps = round(period_ns * 1000)
         self.queue = []
-        self.beats = 0
-        self.clocks = 0
+        self._beats = 0
+        self._clocks = 0
         self.pending_gap = 0
-        self.enabled = True
-        self.record = []
-        self.keep_record = False
-        self.hold_low = False
-        self.monitors = []
+        self._enabled = True
+        self._hold_low = False
+        self._record = []
+        self._keep_record = False
+        self.monitors = _Monitors(self._monitor_added)
         self._task = None
+        self._watch_task = None
         self.stream = BenchStream(dut) if recorder.present(dut) is not None else None
+        self.player = player_of(dut) if self.stream is not None else None
         self.synth_clock = 0
         if self.synth is not None and self.stream is not None:
             self.synth.source = self.synth_catch_up
+
+        # planned clocks not yet played, from entry plan_first on: the beat
+        # (samples and sampling time) or None, and the planner state before it
+        self.plan = []
+        self.plan_first = 0
+        self.next_beat = 0
+        self.load_seq = 0
+        self.load_first = 0
+        self.playing = False
+        if self.player is not None:
+            self.gaps.changed = self._gaps_changed
+            self.capacity = len(self.player.load_data) // (4 * 16 * p + 1)
         self._zero()
 
     def _zero(self):
@@ -126,6 +240,53 @@ class AdcDriver:
         dut.adc_valid.value = 0
         for lane in channel.LANES:
             getattr(dut, f"adc_{lane}").value = 0
+
+    @property
+    def beats(self):
+        """ADC beats driven so far."""
+        if self.playing:
+            return self.player.beats._handle.get_signal_val_long()
+        return self._beats
+
+    @property
+    def clocks(self):
+        """Rising clock edges since the start of the driver."""
+        if self.playing:
+            return self.player.clocks._handle.get_signal_val_long()
+        return self._clocks
+
+    @property
+    def hold_low(self):
+        return self._hold_low
+
+    @hold_low.setter
+    def hold_low(self, value):
+        self._hold_low = value
+        self._replan(drop=False)
+
+    @property
+    def enabled(self):
+        return self._enabled
+
+    @enabled.setter
+    def enabled(self, value):
+        self._enabled = value
+        self._replan(drop=False)
+
+    @property
+    def keep_record(self):
+        return self._keep_record
+
+    @keep_record.setter
+    def keep_record(self, value):
+        self._sync()
+        self._keep_record = value
+
+    @property
+    def record(self):
+        """Driven beats since keep_record was set, as int8 arrays (4 x 2P)."""
+        self._sync()
+        return self._record
 
     @property
     def decoder(self):
@@ -145,16 +306,27 @@ class AdcDriver:
                 self._decoder.attach(self.stream, self)
             if self.symbols is not None:
                 self.symbols.attach(self.stream, self)
-        self._task = cocotb.start_soon(self._run())
+        if self.player is None:
+            self._task = cocotb.start_soon(self._run())
+            return
+        self.player.on.value = 1
+        self.playing = True
+        self._refill()
+        self._task = cocotb.start_soon(self._play())
+        self._monitor_added()
 
     def stop(self):
-        if self._task is not None:
-            self._task.cancel()
-            self._task = None
+        for task in (self._task, self._watch_task):
+            if task is not None:
+                task.cancel()
+        self._task = None
+        self._watch_task = None
 
     def flush(self):
         """Drop generated beats so that a change of the link applies from the next beat."""
-        if self.queue:
+        if self.playing:
+            self._replan(drop=True)
+        elif self.queue:
             self.link.adc.time -= len(self.queue) * 2 * self.p * self.link.adc.step()
             self.queue = []
 
@@ -175,6 +347,140 @@ class AdcDriver:
             else:
                 clock_synth(1, fields["synth_freq"])
         self.synth_clock = last
+
+    # planning for the player
+
+    def _generate(self, clock):
+        """Next beat of the link for the given clock, with the time it was sampled from."""
+        if not self.queue:
+            adc = self.link.adc
+            if self.synth is not None:
+                self.synth.ahead = clock - 1 - self.synth_clock
+            start = adc.time
+            try:
+                block = self.link.beats(self.p, self.chunk)
+            finally:
+                if self.synth is not None:
+                    self.synth.ahead = 0
+            spacing = (adc.time - start) / self.chunk
+            self.queue = [(block[k], start + k * spacing) for k in range(self.chunk - 1, -1, -1)]
+        return self.queue.pop()
+
+    def _plan_clock(self, clock):
+        """Plan the beat or gap of one clock."""
+        state = (self.next_beat, self.pending_gap)
+        drive = self._enabled and not self._hold_low
+        if drive and self.pending_gap == 0:
+            self.pending_gap = -1 - self.gaps.gap_before(self.next_beat)
+        if drive and self.pending_gap < -1:
+            self.pending_gap += 1
+            drive = False
+        beat = None
+        if drive:
+            self.pending_gap = 0
+            beat = self._generate(clock)
+            self.next_beat += 1
+        self.plan.append((beat, state))
+
+    def _sync(self):
+        """Move the clocks that the player has played out of the plan."""
+        if not self.playing:
+            return
+        done = self.player.played._handle.get_signal_val_long() - self.plan_first
+        if done <= 0:
+            return
+        if self._keep_record:
+            self._record += [beat[0] for beat, _ in self.plan[:done] if beat is not None]
+        del self.plan[:done]
+        self.plan_first += done
+        self.gaps.forget(self.plan[0][1][0] if self.plan else self.next_beat)
+
+    def _refill(self):
+        """Plan every clock whose sampling offset the recorded synthesizer words fix, and load them."""
+        self.synth_catch_up()
+        self._sync()
+        now = self.clocks
+        first = self.plan_first + len(self.plan)
+        # entry e plays on clock now + 1 + e - plan_first and needs the
+        # offset in force after the clock before it
+        last = self.plan_first + self.synth_clock + self.delay - now
+        for entry in range(first, last + 1):
+            self._plan_clock(now + 1 + entry - self.plan_first)
+        self._load(first)
+
+    def _replan(self, drop):
+        """Plan again from the next clock, with or without the generated beats."""
+        if not self.playing:
+            return
+        self._sync()
+        beats = [beat for beat, _ in self.plan if beat is not None]
+        if self.plan:
+            self.next_beat, self.pending_gap = self.plan[0][1]
+        if drop:
+            waiting = beats + self.queue[::-1]
+            if waiting:
+                self.link.adc.time = waiting[0][1]
+            self.queue = []
+        else:
+            self.queue += beats[::-1]
+        self.plan = []
+        self._refill()
+
+    def _gaps_changed(self):
+        self._replan(drop=False)
+
+    def _load(self, first):
+        """Write the planned clocks from entry first on into the player."""
+        player = self.player
+        if player.load_taken._handle.get_signal_val_long() != self.load_seq:
+            # the last load is not in the ring yet and is replaced by this one
+            first = min(first, self.load_first)
+        entries = self.plan[first - self.plan_first:]
+        if not entries:
+            return
+        assert len(entries) <= self.capacity, f"{len(entries)} clocks planned, the player holds {self.capacity}"
+        block = np.zeros((self.capacity, 4, 2 * self.p), dtype=np.int8)
+        valid = np.zeros((self.capacity, 1), dtype=np.uint8)
+        for index, (beat, _) in enumerate(entries):
+            if beat is not None:
+                block[index] = beat[0]
+                valid[index] = 1
+        # most significant sample of each lane first, last entry first
+        bits = np.unpackbits(block[:, :, ::-1].view(np.uint8), axis=2).reshape(self.capacity, -1)
+        rows = np.concatenate([valid, bits], axis=1)[::-1] + ord("0")
+        deposit = 0
+        player.load_data._handle.set_signal_val_binstr(deposit, rows.tobytes().decode())
+        player.load_first._handle.set_signal_val_int(deposit, first)
+        player.load_count._handle.set_signal_val_int(deposit, len(entries))
+        self.load_seq += 1
+        self.load_first = first
+        player.load_seq._handle.set_signal_val_int(deposit, self.load_seq)
+
+    async def _play(self):
+        # Wake in the last quarter of a clock, after the recorder has written
+        # the clock's synthesizer word, once per synthesizer delay.
+        await RisingEdge(self.dut.clk)
+        await Timer(self.period_ps * 3 // 4, unit="ps")
+        wait = Timer(max(1, self.delay - 1) * self.period_ps, unit="ps")
+        starved = self.player.starved._handle
+        while True:
+            self._refill()
+            assert starved.get_signal_val_long() == 0, "the ADC player ran out of planned clocks"
+            await wait
+
+    def _monitor_added(self):
+        if self.playing and self.monitors and self._watch_task is None:
+            self._watch_task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        edge = RisingEdge(self.dut.clk)
+        read_only = ReadOnly()
+        while True:
+            await edge
+            await read_only
+            self._sample_now()
+
+    # clock by clock through VPI
 
     def _next_beat(self):
         if not self.queue:
@@ -219,21 +525,21 @@ class AdcDriver:
         deposit = 0
         while True:
             await edge
-            self.clocks += 1
+            self._clocks += 1
 
             # drive the next beat or a gap
-            drive = self.enabled and not self.hold_low and rst_n.get_signal_val_long()
+            drive = self._enabled and not self._hold_low and rst_n.get_signal_val_long()
             if drive and self.pending_gap == 0:
-                self.pending_gap = -1 - self.gaps.gap_before(self.beats)
+                self.pending_gap = -1 - self.gaps.gap_before(self._beats)
             if drive and self.pending_gap < -1:
                 self.pending_gap += 1
                 drive = False
             if drive:
                 self.pending_gap = 0
                 words = self._next_beat()
-                self.beats += 1
-                if self.keep_record:
-                    self.record.append(words[4])
+                self._beats += 1
+                if self._keep_record:
+                    self._record.append(words[4])
                 await read_write
                 for handle, word in zip(lanes, words):
                     handle.set_signal_val_binstr(deposit, word)

@@ -39,6 +39,13 @@ BENCH_GROUPS = (
     ("synth_valid", ("synth_freq",)),
 )
 
+# bench harness around zm_top and its instances
+HARNESS = "zm_top_tb"
+PLAYER_INSTANCE = "u_zm_adc_player"
+TOP_INSTANCE = "u_zm_top"
+ADC_PORTS = ("adc_valid", "adc_xi", "adc_xq", "adc_yi", "adc_yq")
+_PORT = re.compile(r"^\s*(input|output)\s+wire\s*(\[[^\]]*\])?\s*(\w+)\s*,?\s*$")
+_PARAMETER = re.compile(r"^\s*parameter\s+(\w+)\s*=")
 _DECLARATION = re.compile(r"^\s*(?:input|output)?\s*(?:wire|reg)\s*(?:signed\s*)?(?:\[[^\]]*\]\s*)?(\w+)\s*[;,]?\s*$")
 
 
@@ -67,6 +74,7 @@ def spec(top_file, names, qualifier):
     bench = [(valid, list(payload)) for valid, payload in BENCH_GROUPS
              if valid in declared and all(n in declared for n in payload)]
     return {
+        "ports": [m.group(3) for m in map(_PORT.match, _header(top_file).split("\n")) if m],
         "control": control,
         "groups": [[valid, payload] for valid, payload in groups.items()],
         "bench": [[valid, payload] for valid, payload in bench],
@@ -182,13 +190,62 @@ def source(layout):
     return "\n".join(lines)
 
 
+def _header(top_file):
+    """Parameter and port declarations of zm_top."""
+    text = Path(top_file).read_text()
+    return text[text.index("module zm_top"): text.index(");") + 2]
+
+
+def harness_source(top_file):
+    """SystemVerilog text of the bench harness: zm_top with the ADC player in front of its ADC ports.
+
+    The harness copies the parameter and port declarations of zm_top, so
+    the bench writes and reads the same ports by the same names.
+    """
+    header = _header(top_file)
+    parameters = [m.group(1) for m in map(_PARAMETER.match, header.split("\n")) if m]
+    ports = [m.group(3) for m in map(_PORT.match, header.split("\n")) if m]
+    ranges = {m.group(3): m.group(2) or "" for m in map(_PORT.match, header.split("\n")) if m}
+    player = [f".port_{name[4:]}({name})" for name in ADC_PORTS]
+    player += [f".{name}(play_{name[4:]})" for name in ADC_PORTS]
+    top = [f".{name}(play_{name[4:]})" if name in ADC_PORTS else f".{name}({name})" for name in ports]
+    lines = [
+        "// Bench harness of zm_top",
+        "",
+        header.replace("module zm_top", f"module {HARNESS}", 1),
+        "",
+    ]
+    lines += [f"  wire {ranges[name]} play_{name[4:]};".replace("wire  ", "wire ") for name in ADC_PORTS]
+    lines += [
+        "",
+        "  zm_adc_player #(",
+        "      .P(P)",
+        f"  ) {PLAYER_INSTANCE} (",
+        "      .clk(clk),",
+        "      .rst_n(rst_n),",
+        "      " + ",\n      ".join(player),
+        "  );",
+        "",
+        "  zm_top #(",
+        "      " + ",\n      ".join(f".{name}({name})" for name in parameters),
+        f"  ) {TOP_INSTANCE} (",
+        "      " + ",\n      ".join(top),
+        "  );",
+        "",
+        "endmodule",
+        "",
+    ]
+    return "\n".join(lines)
+
+
 def write(folder, tag, top_file, names, qualifier):
-    """Write the recorder source and its layout for one build; return both paths."""
+    """Write the recorder source, its layout and the harness for one build; return the three paths."""
     folder = Path(folder)
     folder.mkdir(parents=True, exist_ok=True)
     layout = spec(top_file, names, qualifier)
-    paths = (folder / f"{MODULE}_{tag}.sv", folder / f"{MODULE}_{tag}.json")
-    for path, text in zip(paths, (source(layout), json.dumps(layout, indent=1))):
+    paths = (folder / f"{MODULE}_{tag}.sv", folder / f"{MODULE}_{tag}.json", folder / f"{HARNESS}_{tag}.sv")
+    texts = (source(layout), json.dumps(layout, indent=1), harness_source(top_file))
+    for path, text in zip(paths, texts):
         if not path.exists() or path.read_text() != text:
             # write through a temporary file, as parallel workers and the
             # threads of one worker (the acquisition target) build at once

@@ -12,6 +12,8 @@ from xml.etree import ElementTree
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import Verilator, get_runner
 
+from . import recorder
+
 ROOT = Path(__file__).resolve().parents[2]
 
 # A mutant run points these at its own copy of rtl/ and its own build folder.
@@ -96,15 +98,21 @@ PUBLIC_DEPTH = {"zm_top": 1, "zm_cdeq": 1}
 PUBLIC_DEPTH_UNIT = 2
 
 
-def recorder_files(toplevel, parameters):
-    """Boundary recorder source and layout of a zm_top build, or None.
+# The zm_top builds with the recorder run inside a harness that puts the
+# ADC player in front of the ADC ports.
+PLAYER = ROOT / "dv" / "tests" / "top" / "zm_adc_player.sv"
+HARNESS_CONFIG = ROOT / "dv" / "tests" / "top" / "zm_top_tb.vlt"
 
-    ZM_NO_RECORDER=1 builds zm_top without it, and the bench then reads the
-    nets through VPI on every clock.
+
+def recorder_files(toplevel, parameters):
+    """Boundary recorder source, its layout and the harness source of a zm_top build, or None.
+
+    ZM_NO_RECORDER=1 builds zm_top alone, and the bench then drives and
+    reads the nets through VPI on every clock.
     """
     if toplevel != "zm_top" or os.environ.get("ZM_NO_RECORDER") == "1":
         return None
-    from . import boundary, recorder
+    from . import boundary
 
     p, ntaps, nphases = (parameters.get(k, d) for k, d in (("P", 64), ("NTAPS", 15), ("NPHASES", 32)))
     names = boundary.unit_signals(list(boundary.MODELS), p, ntaps, nphases)
@@ -194,14 +202,18 @@ def build(
     sources, includes = design_files(filelists, sva)
     sources += [Path(s) for s in extra_sources]
     record = recorder_files(toplevel, parameters)
+    top = toplevel
+    configs = []
     if record is not None:
-        extra_sources = list(extra_sources) + [record[0]]
-        sources.append(record[0])
+        extra_sources = list(extra_sources) + [record[0], record[2], PLAYER]
+        sources += [record[0], record[2], PLAYER]
+        top = recorder.HARNESS
+        # The configuration file gives VPI the nets of zm_top, one level
+        # down. A public depth of 2 would open every unit as well.
+        configs = [HARNESS_CONFIG]
     includes += sorted({s.parent for s in sources})
-    args = VERILATOR_ARGS + [
-        "--public-depth",
-        str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT)),
-    ]
+    args = VERILATOR_ARGS + ["--public-depth", str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT))]
+    args += [str(config) for config in configs]
     args += list(extra_args)
     if COVERAGE and coverage:
         args += COVERAGE_ARGS
@@ -210,7 +222,7 @@ def build(
                          + BUILD_TAG)
     build_dir.mkdir(parents=True, exist_ok=True)
     include_files = [f for d in includes for f in sorted(Path(d).glob("*.vh"))]
-    stamp = _stamp(sources + include_files + [toplevel, sorted(parameters.items()), args, sorted(make_vars.items())])
+    stamp = _stamp(sources + configs + include_files + [toplevel, sorted(parameters.items()), args, sorted(make_vars.items())])
     with open(build_dir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp_file = build_dir / ".stamp"
@@ -223,7 +235,7 @@ def build(
         runner.make_vars = dict(make_vars, OBJCACHE=CCACHE) if CCACHE else make_vars
         try:
             runner.build(
-                hdl_toplevel=toplevel,
+                hdl_toplevel=top,
                 sources=sources,
                 includes=includes,
                 parameters=parameters,
@@ -280,15 +292,17 @@ def run(
     env["COCOTB_REWRITE_ASSERTION_FILES"] = os.environ.get(
         "COCOTB_REWRITE_ASSERTION_FILES", f"{ROOT / 'dv'}{os.sep}*.py")
     record = recorder_files(toplevel, parameters)
+    top = toplevel
     if record is not None:
         env["ZM_RECORDER"] = str(record[1])
+        top = recorder.HARNESS
     env.update(extra_env or {})
     started = time.time()
     children = resource.getrusage(resource.RUSAGE_CHILDREN)
     try:
         results = runner.test(
             test_module=test_module,
-            hdl_toplevel=toplevel,
+            hdl_toplevel=top,
             hdl_toplevel_lang="verilog",
             testcase=testcase,
             seed=seed,
@@ -308,17 +322,21 @@ def run(
         message = failure_messages(test_dir, started)
         raise AssertionError(f"{test_module}: {message}, see {test_dir}/sim.log") from exit_error
     finally:
-        report_time(f"{test_module} {tag}", started, children)
+        report_time(f"{test_module} {tag} in {build_dir.name}", started, children)
     count, failed = get_results(results)
     assert count > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {count} failed, see {test_dir}/sim.log"
 
 
 def report_time(what, started, children):
-    """Print the wall time and the CPU time of the simulator since a start."""
+    """Print the wall time and the CPU time of the simulator since a start, and add them to build/sim/times.txt."""
     now = resource.getrusage(resource.RUSAGE_CHILDREN)
     cpu = now.ru_utime + now.ru_stime - children.ru_utime - children.ru_stime
-    print(f"{what}: {time.time() - started:.0f} s wall, {cpu:.0f} s CPU", flush=True)
+    wall = time.time() - started
+    print(f"{what}: {wall:.0f} s wall, {cpu:.0f} s CPU", flush=True)
+    # one short line per write, which parallel workers append whole
+    with open(BUILD / "times.txt", "a") as log:
+        log.write(f"{what}\t{wall:.1f}\t{cpu:.1f}\n")
 
 
 def failure_messages(test_dir, since):

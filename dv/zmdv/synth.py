@@ -30,6 +30,8 @@ class SynthModel:
         self.history = []
         # called before the offset is read, to catch up with recorded clocks
         self.source = None
+        # clocks past the last one clocked at which ppm() answers
+        self.ahead = 0
 
     def clock(self, valid, word):
         self.pipe.append(word_to_ppm(word) if valid else None)
@@ -41,7 +43,19 @@ class SynthModel:
     def ppm(self):
         if self.source is not None:
             self.source()
+        if self.ahead:
+            return self.ppm_after(self.ahead)
         return self.current
+
+    def ppm_after(self, clocks):
+        """Offset in force after clocks more clocks, from the words already in the pipe."""
+        value = self.current
+        for index, arrived in enumerate(self.pipe):
+            if index >= clocks:
+                break
+            if arrived is not None:
+                value = max(-self.limit, min(self.limit, arrived))
+        return value
 
     def force(self, ppm):
         """Override the offset in force, for pull-in tests."""

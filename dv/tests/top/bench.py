@@ -52,6 +52,7 @@ class Bench:
 
     def __init__(self, dut, cfg, seed, fmt=framing.QPSK, gaps=None, probe_units=UNITS, name="run"):
         params = build_params()
+        dut = env.bench_top(dut)
         self.dut = dut
         self.name = name
         self.p = params["P"]
@@ -65,7 +66,7 @@ class Bench:
         self.gaps = gaps or env.GapPlan()
         self.beats_per_frame = framing.SF_LEN // self.p
         self.decoder = env.DecoderModel(dut, self.p, self.link)
-        self.adc = env.AdcDriver(dut, self.link, self.p, self.gaps, self.decoder)
+        self.adc = env.AdcDriver(dut, self.link, self.p, self.gaps, self.decoder, period_ns=CLOCK_NS)
         self.apb = None
         self.probe = None
         self.probe_units = [u for u in probe_units if u in boundary.MODELS]

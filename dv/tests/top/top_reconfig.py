@@ -7,7 +7,7 @@ import pyuvm
 from scipy import special
 from cocotb.triggers import ClockCycles
 
-from zmdv import boundary, channel, coeffs, framing, regs
+from zmdv import boundary, channel, coeffs, env, framing, regs
 
 from .bench import METRO, TopTest
 
@@ -63,7 +63,7 @@ class TokenMonitor:
             self._add(dut, unit, f"{unit}_valid", f"{unit}_sb")
         for unit in SYMBOL_UNITS:
             self._add(dut, unit, f"{unit}_valid", f"{unit}_tag")
-        self.adc_valid = dut.adc_valid
+        self.adc_valid = env.adc_port(dut, "adc_valid")
         self.cm_tok = self._handle(dut, "cm_tok")
         self.dm_tok = self._handle(dut, "dm_tok")
         self.bank_lock = self._handle(dut, "cm_bank_lock")

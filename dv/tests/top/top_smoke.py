@@ -170,12 +170,17 @@ class VpiReference:
     def __init__(self, bench):
         self.bench = bench
         dut = bench.dut
-        self.probe = boundary.Probe(dut, bench.probe_units, bench.p, bench.ntaps, bench.nphases, vpi=True).start()
+        self.probe = boundary.Probe(dut, bench.probe_units, bench.p, bench.ntaps, bench.nphases, vpi=True)
+        for name in self.probe.handles:
+            if name.startswith("adc_"):
+                self.probe.handles[name] = env.adc_port(dut, name)
+        self.probe.start()
         self.decoder = env.DecoderModel(dut, bench.p, bench.link)
         self.symbols = env.SymbolMonitor(dut, bench.p)
         self.synth = SynthModel(bench.synth.delay)
         self.adc = []
-        self.lanes = [getattr(dut, f"adc_{lane}") for lane in channel.LANES]
+        self.valid = env.adc_port(dut, "adc_valid")
+        self.lanes = [env.adc_port(dut, f"adc_{lane}") for lane in channel.LANES]
         cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -186,7 +191,7 @@ class VpiReference:
             self.synth.clock(int(dut.synth_valid.value), int(dut.synth_freq.value))
             self.decoder.sample()
             self.symbols.sample()
-            if int(dut.adc_valid.value):
+            if int(self.valid.value):
                 self.adc.append([int(lane.value) for lane in self.lanes])
 
     def compare(self):
