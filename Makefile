@@ -28,13 +28,16 @@ lint-slang-%:
 	@echo "lint: slang $*"
 	@slang --quiet --top $(TOP) -F rtl/build_$*.f
 
-elab:
-	@mkdir -p $(BUILD_DIR)/elab
-	@set -e; for b in main small; do \
-	  echo "elab: yosys $$b"; \
-	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/build_$$b.f --top $(TOP); script syn/elab_check.ys"; \
-	done
+# one rule per build, so make -j elab reads them side by side
+ELAB_BUILDS := main small
+
+elab: $(foreach b,$(ELAB_BUILDS),elab-$(b))
 	@echo "elab: passed"
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab: yosys $*"
+	@yosys -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -F rtl/build_$*.f --top $(TOP); script syn/elab_check.ys"
 
 test:
 	$(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -q -m "not p64 and not p64top" -k "not SpeedNoProbe and not SpeedSimulator" $(PYTEST_ARGS) dv/tests

@@ -53,18 +53,10 @@ def test_top_smoke_p64():
 SPEED_TARGET = 2000
 
 
-SPEED_MISS = pytest.mark.xfail(
-    reason="the whole bench runs at about 1,050 beats per process second at P=8 on a quiet machine, "
-    "below the budget, against 2,100 for the simulator alone; the ADC driver, the channel and the "
-    "bench streams take the rest",
-    strict=False,
-)
-
-
 @pytest.mark.speed
 @pytest.mark.parametrize(
     "testcase",
-    [pytest.param("SpeedFull", marks=SPEED_MISS), "SpeedNoProbe", "SpeedSimulator"],
+    ["SpeedFull", "SpeedNoProbe", "SpeedSimulator"],
 )
 def test_top_speed(testcase, tmp_path):
     path = tmp_path / "speed.txt"
