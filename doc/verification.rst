@@ -662,3 +662,37 @@ Excluded                    Reason
 ``rtl/common/macros``       simulation models of the platform's RAM macros,
                             replaced by the macros themselves in a layout
 =========================== =====================================================
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs every CI step on a clean clone and sizes its parallelism
+from ``nproc``. The test step gets one pytest worker per core. The other
+steps keep few cores busy for most of their run, so they start in the
+background beside it and fill the cores that it leaves idle while builds
+compile and its last cases run. Coverage runs last, because it reads the
+results of both test runs.
+
+=========== ======================================= ==========================================
+Step        Command                                 Parallelism
+=========== ======================================= ==========================================
+test        ``ZM_COVERAGE=1 make test``             ``nproc`` workers
+test-p64    ``ZM_COVERAGE=1 make test-p64``         2 workers from 8 cores up, else 1
+lint        ``make -j <nproc> lint``                one rule per tool and build
+elab        ``make -j 2 elab``                      one rule per build
+formal      ``make formal``                         one proof at a time
+mutants     ``make mutants JOBS=<nproc/2>``         half the cores, at least one job
+coverage    ``make coverage``                       after every other step
+=========== ======================================= ==========================================
+
+The test step hands out the first case of each long build first, longest
+build first, then the cases that need no build, then the longest cases
+(``dv/tests/conftest.py``), so no long case is left to run alone at the
+end. Tests that ask for the same top level, parameters and arguments share
+one Verilator build, and ccache (in ``build/ccache``) compiles the
+Verilator run-time library once per set of flags.
+
+Every simulator build and run appends its wall and CPU time to
+``build/sim/times.txt``. At the end ``.ci/run`` prints the wall time of
+every step and the CPU time of all steps together. The CPU time divided by
+the cores of a smaller machine is a lower bound of its wall time there.
