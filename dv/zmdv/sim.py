@@ -92,10 +92,13 @@ class _Verilator(Verilator):
         return commands
 
 
-# Module depth whose nets the benches read. The zm_top and zm_cdeq benches
-# read the top nets only.
-PUBLIC_DEPTH = {"zm_top": 1, "zm_cdeq": 1}
-PUBLIC_DEPTH_UNIT = 2
+# Module depth whose nets the benches read: the nets of the top module,
+# and one level down for the ingress and sync benches. Each level more
+# gives VPI the nets of the blocks below and keeps Verilator from
+# optimizing them, and at depth 2 the P=16 phase search alone is 465 MB of
+# C++ (95 MB at depth 1).
+PUBLIC_DEPTH = {"zm_ingress": 2, "zm_sync": 2}
+PUBLIC_DEPTH_DEFAULT = 1
 
 
 # The zm_top builds with the recorder run inside a harness that puts the
@@ -212,7 +215,7 @@ def build(
         # down. A public depth of 2 would open every unit as well.
         configs = [HARNESS_CONFIG]
     includes += sorted({s.parent for s in sources})
-    args = VERILATOR_ARGS + ["--public-depth", str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_UNIT))]
+    args = VERILATOR_ARGS + ["--public-depth", str(PUBLIC_DEPTH.get(toplevel, PUBLIC_DEPTH_DEFAULT))]
     args += [str(config) for config in configs]
     args += list(extra_args)
     if COVERAGE and coverage:
