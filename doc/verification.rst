@@ -639,7 +639,10 @@ twice. ``make coverage`` then merges every ``coverage.dat`` under
 ``build/sim`` with ``verilator_coverage``, counts the lines and branches of
 the ``.v`` files under ``rtl/`` per unit, and lists each line, branch and
 cover property that no run reached in ``build/coverage/missed.txt``. A
-point counts as hit when any build at any P reached it.
+point counts as hit when any build at any P reached it. The P=16
+builds of zm_cpr and zm_top carry no counters in zm_cpr, to keep the C++
+of its phase search small. The same lines are counted in the P=4 and P=8
+builds.
 
 The target is 90 % of the lines and of the branches, and every cover
 property hit. ``make coverage`` fails below it, and also when no coverage

@@ -57,16 +57,17 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 # C++ optimization of the generated model's per-clock code, which Verilator's
 # make file compiles with -Os. Unit builds use -O1, because the phase search
 # and the transforms unroll into very large functions on which -Os takes
-# most of the build time. The P=4 to 16 top levels use -O2, because dozens
-# of long runs share each of them, and the P=64 top level uses -O1, because
-# compile time and memory outweigh its few thousand simulated clocks.
+# most of the build time. The P=8 top level uses -O2, because dozens of long
+# runs share it. The other top levels use -O1, because each has one run in
+# CI (P=4 and 16) or few thousand simulated clocks (P=64), so compile time
+# and memory outweigh simulation speed.
 CXX_OPT = {"OPT_FAST": "-O1", "OPT_GLOBAL": "-O1"}
 CXX_OPT_TOP = {"OPT_FAST": "-O2", "OPT_GLOBAL": "-O2"}
 
 
 def cxx_options(toplevel, parameters):
     """Make variables that set the C++ optimization of one build."""
-    if toplevel == "zm_top" and parameters.get("P", 0) < 64:
+    if toplevel == "zm_top" and parameters.get("P", 0) == 8:
         return dict(CXX_OPT_TOP)
     return dict(CXX_OPT)
 
@@ -105,6 +106,11 @@ PUBLIC_DEPTH_DEFAULT = 1
 # ADC player in front of the ADC ports.
 PLAYER = ROOT / "dv" / "tests" / "top" / "zm_adc_player.sv"
 HARNESS_CONFIG = ROOT / "dv" / "tests" / "top" / "zm_top_tb.vlt"
+
+# The P=16 top level leaves out the coverage counters of zm_cpr, to keep the
+# C++ of its phase search small. The same lines are counted in the P=4 and
+# P=8 builds, as for the P=16 zm_cpr build.
+CPR_COVERAGE_OFF = ROOT / "dv" / "coverage" / "cpr_off.vlt"
 
 
 def recorder_files(toplevel, parameters):
@@ -220,6 +226,9 @@ def build(
     args += list(extra_args)
     if COVERAGE and coverage:
         args += COVERAGE_ARGS
+        if toplevel == "zm_top" and parameters.get("P") == 16:
+            configs.append(CPR_COVERAGE_OFF)
+            args.append(str(CPR_COVERAGE_OFF))
     make_vars = cxx_options(toplevel, parameters)
     build_dir = BUILD / (build_name(toplevel, parameters, filelists, extra_sources, args + sorted(make_vars.items()), sva)
                          + BUILD_TAG)
