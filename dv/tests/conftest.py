@@ -3,8 +3,8 @@
 # A worker that needs a build another worker is compiling waits on its lock,
 # so the first case of each long build goes out first, longest build first.
 BUILDS = (
-    "test_top_acquire.py::test_top_acquire[AcquireQpsk1101]",
     "test_top_smoke.py::test_top_smoke[mid]",
+    "test_top_acquire.py::test_top_acquire[AcquireQpsk1101]",
     "test_top_smoke.py::test_top_smoke[small]",
     "test_cpr.py::test_cpr_range[slips_corrected-mid]",
     "test_cpr.py::test_cpr_main[slips_without_correction]",
@@ -47,6 +47,8 @@ LONG = (
     "test_top_directed.py::test_top_directed[QuarterTurnSlips]",
     "test_top_directed.py::test_top_directed[InterpolatorSlipOnBlockBoundary]",
     "test_top_",
+    "test_foe_unit.py::test_foe_aid[default]",
+    "test_adapt_trajectory.py::",
     "test_cpr.py::test_cpr_range[steady_tracking-mid]",
     "test_adapt_unit.py::",
 )
