@@ -4,7 +4,7 @@ import time
 
 import pytest
 
-from zmdv.sim import BUILDS, run
+from zmdv.sim import BUILDS, COVERAGE, run
 
 # Known issues, kept in the suite until the chain matches its unit models.
 NO_OUTPUT_MID = pytest.mark.xfail(
@@ -52,11 +52,18 @@ def test_top_smoke_p64():
 # the time goes.
 SPEED_TARGET = 2000
 
+SLOWED_BY_COVERAGE = pytest.mark.xfail(
+    COVERAGE,
+    reason="with ZM_COVERAGE=1 (CI) the coverage counters slow the simulator, and the whole bench measured "
+    "1,707 beats per process second beside seven other workers; make speed measures the bench without them",
+    strict=False,
+)
+
 
 @pytest.mark.speed
 @pytest.mark.parametrize(
     "testcase",
-    ["SpeedFull", "SpeedNoProbe", "SpeedSimulator"],
+    [pytest.param("SpeedFull", marks=SLOWED_BY_COVERAGE), "SpeedNoProbe", "SpeedSimulator"],
 )
 def test_top_speed(testcase, tmp_path):
     path = tmp_path / "speed.txt"
