@@ -4,7 +4,7 @@ import time
 
 import pytest
 
-from zmdv.sim import BUILDS, run
+from zmdv.sim import BUILDS, COVERAGE, run
 
 # Known issue, kept in the suite until the chain locks at P=64.
 NO_LOCK_P64 = pytest.mark.xfail(
@@ -43,11 +43,10 @@ def test_top_smoke_p64():
 # the time goes.
 SPEED_TARGET = 2000
 
-
-SPEED_MISS = pytest.mark.xfail(
-    reason="the whole bench runs at about 1,050 beats per process second at P=8 on a quiet machine, "
-    "below the budget, against 2,100 for the simulator alone; the ADC driver, the channel and the "
-    "bench streams take the rest",
+SLOWED_BY_COVERAGE = pytest.mark.xfail(
+    COVERAGE,
+    reason="with ZM_COVERAGE=1 (CI) the coverage counters slow the simulator, and the whole bench measured "
+    "1,707 beats per process second beside seven other workers; make speed measures the bench without them",
     strict=False,
 )
 
@@ -55,7 +54,7 @@ SPEED_MISS = pytest.mark.xfail(
 @pytest.mark.speed
 @pytest.mark.parametrize(
     "testcase",
-    [pytest.param("SpeedFull", marks=SPEED_MISS), "SpeedNoProbe", "SpeedSimulator"],
+    [pytest.param("SpeedFull", marks=SLOWED_BY_COVERAGE), "SpeedNoProbe", "SpeedSimulator"],
 )
 def test_top_speed(testcase, tmp_path):
     path = tmp_path / "speed.txt"
