@@ -50,7 +50,6 @@ module zm_cpr_window #(
   reg [NPHASES-1:0] wn_mask_s1;
   reg [NPHASES-1:0] wn_mask_s2;
   wire [NPH_W-1:0] wn_centre_nphase;
-  wire [31:0] wn_half_wide;
   integer stage;
   integer slot;
 
@@ -62,8 +61,6 @@ module zm_cpr_window #(
       wn_half_q <= (wn_half == 4'd0) ? 4'd1 : wn_half;
     end
   end
-
-  assign wn_half_wide = {28'd0, wn_half_q};
 
   // follow the beat through the prefix sum
   always @(posedge clk or negedge rst_n) begin
@@ -204,11 +201,20 @@ module zm_cpr_window #(
           reg [SUM_W-1:0] wn_high_s1;
           reg [SUM_W-1:0] wn_low_s1;
           reg [SUM_W-1:0] wn_window_q;
+          integer half;
 
           // pick the window ends for this lane
+          // Each half-length is a constant slice, so the pick is a 15-way
+          // word mux and not a shifter over the whole span.
           always @(posedge clk) begin
-            wn_high_s1 <= wn_span[(CENTRE+lane+wn_half_wide)*SUM_W+:SUM_W];
-            wn_low_s1  <= wn_span[(CENTRE+lane-wn_half_wide-1)*SUM_W+:SUM_W];
+            wn_high_s1 <= wn_span[(CENTRE+lane+1)*SUM_W+:SUM_W];
+            wn_low_s1  <= wn_span[(CENTRE+lane-2)*SUM_W+:SUM_W];
+            for (half = 2; half <= HALF_MAX; half = half + 1) begin
+              if (wn_half_q == half[3:0]) begin
+                wn_high_s1 <= wn_span[(CENTRE+lane+half)*SUM_W+:SUM_W];
+                wn_low_s1  <= wn_span[(CENTRE+lane-half-1)*SUM_W+:SUM_W];
+              end
+            end
           end
 
           // difference of the cumulative sums
