@@ -83,10 +83,17 @@ for top in $tops; do
     echo "synth: $build $top failed, see $out/yosys.log" >&2
     exit 1
   }
+  # The small build is synthesized only for the gate-level check
+  if [ "$build" = small ]; then
+    echo "synth: $build $top netlist ($(($(date +%s) - start)) s in yosys)"
+    continue
+  fi
   echo "synth: $build $top sta ($(($(date +%s) - start)) s in yosys)"
   ZM_TOP=$top ZM_OUT=$out sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
     echo "synth: $build $top timing failed, see $out/sta.log" >&2
     exit 1
   }
 done
-python3 "$root/syn/report.py" "$out_root"
+if [ "$build" != small ]; then
+  python3 "$root/syn/report.py" "$out_root"
+fi

@@ -99,9 +99,15 @@ if {$hier} {
 }
 
 # Coarse synthesis, each distinct module once
-synth -top $top -run :fine -noabc
+# Skip resource sharing, because its SAT search stalled the synthesis of
+# zm_adapt
+synth -top $top -run :fine -noabc -noshare
 
 # Refuse a memory over 4,096 bits that is not a macro
+# Two arrays stay in flops on purpose. A delay line is a shift register, and
+# the adapt regressor history is written and read in every clock while the
+# RAM wrapper has one port.
+set flop_arrays {*dl_pipe_q *hs_mem_q}
 memory_collect
 set too_big 0
 foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
@@ -114,8 +120,17 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
   set bits [expr {[rtlil::get_param -uint $module $cell WIDTH] * [rtlil::get_param -uint $module $cell SIZE]}]
   set writes [rtlil::get_param -uint $module $cell WR_PORTS]
   puts "synth: memory $path has $bits bits and $writes write ports"
+  set kept 0
+  foreach pattern $flop_arrays {
+    if {[string match $pattern $path]} {
+      set kept 1
+    }
+  }
   # A read-only table (a case statement turned ROM) becomes logic, not a RAM.
-  if {$writes > 0 && $bits > 4096} {
+  if {$writes > 0 && $bits > 4096 && $kept} {
+    puts "synth: memory $path is kept in flops"
+  } elseif {$writes > 0 && $bits > 4096} {
+    puts "synth: memory $path is over 4,096 bits and not a macro"
     set too_big 1
   }
 }
@@ -129,7 +144,14 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-set abc_args [list -constr $out/abc.constr -D 2500]
+# Map with one choice pass and delay-driven sizing. The default abc script
+# starts with &fraig and scorr, which did not finish on the multiplier
+# arrays of zm_ingress in 95 minutes.
+set script [open $out/abc.script w]
+puts $script "strash; &get -n; &dch -f; &nf -D 2500; &put"
+puts $script "buffer -c; topo; stime -c; upsize -c -D 2500; dnsize -c -D 2500; stime -p"
+close $script
+set abc_args [list -script $out/abc.script -constr $out/abc.constr]
 foreach lib $libs {
   lappend abc_args -liberty $lib
 }
