@@ -18,6 +18,12 @@ UNITS = [
 RESET_CYCLES = 8
 RUN_CYCLES = 32
 
+# Modules replaced by a source of X on every output. Unknown inputs can only
+# make more outputs unknown, so a pass holds for the real module too. The
+# four mimo filter lanes are 1.9 million cells, more than Icarus can hold
+# on the shared machine.
+X_SOURCES = {"zm_mimo": ("zm_mimo_lane_",)}
+
 # Outputs that carry control rather than data
 CONTROL = re.compile(r"(valid|sof|tok|tag|regs|state|status|cause|irq|pready|pslverr|lock|los|slip|req|err|flag|busy|done|clear)")
 
@@ -38,9 +44,46 @@ def ports(netlist, top):
     return found
 
 
+def x_sources(text, top, prefixes):
+    """The netlist with each module named by a prefix emptied to X outputs, and unused modules dropped."""
+    modules = {}
+    for chunk in text.split("endmodule\n"):
+        match = re.search(r"^module (\S+)\(", chunk, re.M)
+        if match:
+            modules[match.group(1)] = chunk[match.start():]
+    for name in list(modules):
+        if name.startswith(prefixes):
+            body = modules[name]
+            header = body[:body.index(";\n") + 2]
+            lines = [header]
+            for match in re.finditer(r"^\s*(input|output)\s+(\[\d+:\d+\]\s+)?(\S+);", body, re.M):
+                lines.append(match.group(0).strip("\n"))
+                if match.group(1) == "output":
+                    lines.append(f"  assign {match.group(3)} = 'bx;")
+            modules[name] = "\n".join(lines) + "\n"
+
+    # Keep the modules that the top still reaches
+    kept, pending = set(), [top]
+    while pending:
+        name = pending.pop()
+        if name in kept or name not in modules:
+            continue
+        kept.add(name)
+        pending += re.findall(r"^\s+(\S+)\s+\S+\s*\(", modules[name], re.M)
+    return "".join(modules[name] + "endmodule\n" for name in modules if name in kept)
+
+
+def qualifier(name, outputs):
+    """The valid that qualifies a tag output, or None when the output is always defined."""
+    if name.endswith("_tag") and name[:-len("tag")] + "valid" in outputs:
+        return name[:-len("tag")] + "valid"
+    return None
+
+
 def bench(top, port_list):
     """A testbench that holds reset from X, releases it and checks the control outputs."""
     names = {name for _, _, name in port_list}
+    outputs = {name for direction, _, name in port_list if direction == "output"}
     control = [(width, name) for direction, width, name in port_list
                if direction == "output" and (width == 1 or CONTROL.search(name))]
     lines = ["`timescale 1ns/10ps", "module zm_gates_tb;", "  reg clk = 1'b0;", "  reg rst_n = 1'b0;"]
@@ -59,7 +102,10 @@ def bench(top, port_list):
     lines.append("  task check;")
     lines.append("    begin")
     for width, name in control:
-        lines.append(f"      if (^{name} === 1'bx) begin")
+        # A tag, like the payload it travels with, is defined only while its valid is high
+        valid = qualifier(name, outputs)
+        condition = f"^{name} === 1'bx" if valid is None else f"{valid} === 1'b1 && ^{name} === 1'bx"
+        lines.append(f"      if ({condition}) begin")
         lines.append(f"        if (errors < 20) $display(\"xcheck: {top} {name} unknown at cycle %0d: %b\", cycle, {name});")
         lines.append("        errors = errors + 1;")
         lines.append("      end")
@@ -97,12 +143,23 @@ def bench(top, port_list):
 def run(top, netlist, folder):
     """Build and run one unit's bench; True when every control output is known."""
     folder.mkdir(parents=True, exist_ok=True)
-    text, control = bench(top, ports(netlist, top))
+    port_list = ports(netlist, top)
+    text, control = bench(top, port_list)
     if not control:
         print(f"xcheck: {top} has no control output", flush=True)
         return False
+    outputs = {name for direction, _, name in port_list if direction == "output"}
+    for _, name in control:
+        valid = qualifier(name, outputs)
+        if valid is not None:
+            print(f"xcheck: {top} {name} is checked while {valid} is high", flush=True)
     tb = folder / "tb.v"
     tb.write_text(text)
+    if top in X_SOURCES:
+        print(f"xcheck: {top} modules {' '.join(X_SOURCES[top])}* drive X on every output", flush=True)
+        reduced = folder / "netlist.v"
+        reduced.write_text(x_sources(netlist.read_text(), top, X_SOURCES[top]))
+        netlist = reduced
     models = sorted(CELLS.glob("*RVT*.v")) + [CELLS / "empty.v"]
     macros = sorted((ROOT / "rtl" / "common" / "macros").glob("fakeram7_*.v"))
     binary = folder / "sim.vvp"
