@@ -35,10 +35,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.60
+export PLACE_DENSITY ?= 0.50
 export TNS_END_PERCENT = 100
 
 # Capture banks of zm_mon
