@@ -24,6 +24,9 @@ RUN_CYCLES = 32
 # on the shared machine.
 X_SOURCES = {"zm_mimo": ("zm_mimo_lane_",)}
 
+# Tags that their unit specification leaves undefined while the valid is low
+QUALIFIED = {"cp_tag": "cp_valid", "cp_pre_tag": "cp_pre_valid", "fo_tag": "fo_valid"}
+
 # Outputs that carry control rather than data
 CONTROL = re.compile(r"(valid|sof|tok|tag|regs|state|status|cause|irq|pready|pslverr|lock|los|slip|req|err|flag|busy|done|clear)")
 
@@ -75,9 +78,8 @@ def x_sources(text, top, prefixes):
 
 def qualifier(name, outputs):
     """The valid that qualifies a tag output, or None when the output is always defined."""
-    if name.endswith("_tag") and name[:-len("tag")] + "valid" in outputs:
-        return name[:-len("tag")] + "valid"
-    return None
+    valid = QUALIFIED.get(name)
+    return valid if valid in outputs else None
 
 
 def bench(top, port_list):
@@ -102,7 +104,6 @@ def bench(top, port_list):
     lines.append("  task check;")
     lines.append("    begin")
     for width, name in control:
-        # A tag, like the payload it travels with, is defined only while its valid is high
         valid = qualifier(name, outputs)
         condition = f"^{name} === 1'bx" if valid is None else f"{valid} === 1'b1 && ^{name} === 1'bx"
         lines.append(f"      if ({condition}) begin")
