@@ -71,7 +71,7 @@ of flags.
 | `make coverage` | line, branch and cover-property coverage of the runs of `ZM_COVERAGE=1 make test` |
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, unit by unit |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit at the small build's parameters, with a sign-off check of routing, router DRC and setup and hold slack at WC and BC (outside CI) |
-| `make gates` | units of the small build synthesized and simulated from unknown values in Icarus with the ASAP7 cell models, every control output known after reset (outside CI) |
+| `make gates` | units of the small build synthesized (not timed) and simulated from unknown values in Icarus with the ASAP7 cell models, every control output known after reset (outside CI) |
 | `.ci/run` | installs the Python packages and ccache, starts test-p64, lint, elab and formal in the background, runs `make test` on `nproc` workers with coverage on, then coverage and mutants on `nproc` jobs, and prints the wall time of every step |
 
 The test command is `make test`. Builds and test runs go to `build/`.
@@ -153,17 +153,30 @@ otherwise, by the test or make target named beside it.
 | training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 21 errors in 2,048 training bits (1.03e-2) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
 | 50 random commits at 22 dB after blind acquisition (seed 4101; format 19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains 25, test phases 19) | no loss of lock, every commit applied on its programmed superframe, every unit boundary bit-exact over 115,952 clocks (zm_adapt: 111,511 tap, 111,511 tracker and 111,504 rotation loads); 2 symbol errors in 51 whole output superframes, both 16QAM and 570 symbols or more from any commit, at 20.4 to 20.9 dB output SNR (target not met) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | commit of the tracker step `MU_TRK` from 8 to 6 alone, 16QAM at 22 dB (seed 4201) | lock held, spread of the tracker and rotation gains 0.1 % before and 0.5 % after, output SNR 20.7 to 21.2 dB, 0 symbol errors in 5 output superframes | `test_top_reconfig[TrackerStepUnder16qam]` |
-| synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator); zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
-| synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps; zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
+| synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator), measured before the training coherence test; zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391 cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002 endpoints failing; zm_sync 609,847 cells, 87,989 um2, +1,207 ps (correlator threshold to limit compare), 0 of 80,735 endpoints failing; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
+| synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps (before the estimate reset at a restart); zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
+| synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,977 cells, 1,085 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 179,858 cells, 25,875 um2; zm_foe 103,187 cells, 14,201 um2; zm_demap 39,788 cells, 5,256 um2; zm_mon 22,790 cells, 8,779 um2 with two fakeram7_256x256; zm_sync 319,341 cells, 46,447 um2; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 586,553 cells, 82,533 um2; zm_mimo 2,383,760 cells, 308,151 um2 (4 lanes x 479,550) | `make gates GATES_UNITS=<unit>` |
+| layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 13,418 cells, 1,497.5 um2, 14,457 nets all routed, 0 router DRC violations; WC setup +188.9 ps, hold +6.6 ps; BC setup +966.9 ps, hold -3.0 ps (fails, see known issues) | `make pnr PNR_UNITS=zm_ctl` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.3 % of lines (4,813 of 4,849), 98.9 % of branches (5,569 of 5,630), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, quiet machine | 1,052 beats per process second (1,134 without the boundary probes, 2,109 for the simulator alone) | `make speed` |
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
 | two-clock resets of each unit from two random initial states, at power-on and in mid-traffic with a control access in the first clock after | every output equal across the two states on every clock after reset and every unit equal to its model from the first clock after reset, for all eleven units | `test_reset_units` |
 | two-clock reset of zm_top in mid-traffic from a random state, APB read in the first clock after it | `pready` held through the synchronizer, ID read without PSLVERR, `irq`, `llr_valid` and `llr_sof` low and known, every `synth_valid` strobe equal to the model, relock 2.16 superframes after the host restarts acquisition, 0 bit errors, every unit bit-exact | `test_top_reset` |
-| gate-level reset from unknown values, small build, zm_ctl, zm_sync, zm_foe, zm_demap, zm_tr and zm_mon | every control output known for 32 clocks after reset, and the zm_ctl APB read of register 0 answers with known data | `make gates` |
+| gate-level reset from unknown values, small build, ten units (all but zm_adapt) | every control output known for 32 clocks after reset (the cpr and foe tags only while their valid is high), and the zm_ctl APB read of register 0 answers with known data; in zm_mimo the four filter lanes drive X on every output | `make gates` |
 | mutant rows of foe, sync and cpr (06, 10, 12, 26, 27, 30) | all six killed, 35 to 382 s a row with two jobs on a loaded machine | `python3 dv/mutants/run.py --jobs 2 --ids 06 10 12 26 27 30` |
 | P=64 top-level Verilator build | 51 minutes wall on a loaded 8-core machine, 3,094 s CPU, peak 4.4 GB | `make test-p64-top` |
+
+### Layout
+
+`make pnr` lays units out one at a time at the small build's parameters,
+because the whole block is far past what the flow routes in a run. The
+table lists what has been laid out so far.
+
+| Part | Parameters | Why it stands for the whole | Result (`make pnr PNR_UNITS=<unit>`) |
+|---|---|---|---|
+| zm_ctl | P=4 | the same registers, commit engine and sequencer at every P (6,757 cells synthesized at P=64 against 6,786 at P=8) | routed, 0 DRC, WC +188.9 / +6.6 ps, BC +966.9 / -3.0 ps setup / hold: fails on BC hold |
+| zm_mon | P=4, two fakeram7_256x256 | the capture banks are the only macros of the block | stops in clock tree synthesis on hold repair |
 
 ## Known issues
 
@@ -347,39 +360,67 @@ feature not yet built, with its reason.
   budget. The 64-beat regressor history is flops (138 kbit at P=64),
   because it needs a write and a read every clock and the RAM wrapper has
   one port.
-- `make synth` has results for zm_ctl, zm_demap, zm_mon, zm_foe and
-  zm_cdeq on the main build, zm_mimo's area, and zm_ctl at P=64. The
-  others did not finish on a shared machine: zm_ingress (ABC mapping
-  unfinished after 95 minutes), zm_tr and zm_sync (stopped before ABC),
-  zm_adapt (stopped in the `share` pass), zm_cpr (flat it ran out of
-  memory at about 17 GB, and hierarchical its window module alone went
-  past 7 GB), and zm_mimo's timing (OpenSTA on its 3.0 million-cell
-  netlist went past 7 GB). No failing path is known in the units
-  synthesized, so nothing was pipelined from a synthesis result. The
-  whole main build does not finish coarse synthesis within 48 minutes,
-  so synthesis runs unit by unit. zm_mimo at 3.0 million cells for P=8
-  (313,165 per lane) is out of proportion and has not been restructured.
-  Paths at risk, by reading: the cpr slicer stage, the mimo sum
-  tree, the adapt stages above, the foe polarization-alignment compare,
-  and the zm_mon 56-bit add and the 128:1 capture read mux at P=64.
+  The synthesis script keeps the regressor history, and every delay line,
+  in flops by name and refuses any other writable array over 4,096 bits
+  that is not a macro.
+- `make synth` has results for zm_ctl, zm_demap, zm_mon, zm_foe, zm_ingress,
+  zm_tr, zm_sync and zm_cdeq on the main build, zm_mimo's area, and zm_ctl
+  at P=64. The zm_ingress, zm_tr and zm_sync figures come from the current
+  mapping script,
+  which runs abc with one choice pass and delay-driven sizing and leaves
+  out resource sharing. The other figures were measured before that
+  change. With the default abc script, which starts with `&fraig` and
+  `scorr`, zm_ingress did not finish mapping in 95 minutes on the main
+  build, and `&fraig` alone ran for more than six minutes on its P=4 abc
+  input, which the current script maps in about two minutes. zm_adapt does not
+  synthesize at P=4: flat, the
+  mapping went past 10 GB, and module by module every module before
+  `zm_adapt_grad` mapped but that one went past 6 GB in `techmap`, after
+  `memory_map` had expanded its block-sum arrays (written in a loop over
+  every coefficient, 192 and 12 write ports at P=4). zm_mimo's timing was
+  not measured (OpenSTA on its netlist went past 7 GB at P=8 and past 5.8
+  GB at P=4). No failing path is known in the units synthesized, so
+  nothing was pipelined from a synthesis result. The whole main build does
+  not finish coarse synthesis within 48 minutes, so synthesis runs unit by
+  unit. zm_mimo at 3.0 million cells for P=8 (313,165 per lane) and 2.4
+  million for P=4 with 25 taps (479,550 per lane) is out of proportion and
+  has not been restructured. Paths at risk, by reading: the cpr slicer
+  stage, the mimo sum tree, the adapt stages above, the foe
+  polarization-alignment compare, and the zm_mon 56-bit add and the 128:1
+  capture read mux at P=64.
 - `make pnr` has not passed for any unit. It lays the block out unit by
   unit at the small build's parameters (P=4, 25 taps, 16 test phases) from
   `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, at 2.5 ns with a 500 ps
   maximum and a 50 ps (inputs) or 0 ps (outputs) minimum delay on every
-  port. zm_ctl (13,299 cells, 1,491 um2) reached detailed routing with
-  273.6 / 7.4 ps of WC setup / hold slack and 953.3 / 1.0 ps at BC after
-  global routing, and its router still had 644 violations after its third
-  iteration when the run was stopped on the shared machine. zm_mon (24,854
-  cells and two fakeram7_256x256) and the other units have not been laid
-  out, and the units past 40,000 cells at P=4 (zm_sync 311,469 cells, zm_tr
-  177,226, zm_foe 102,119) need their repeated module set up as the unit of
-  layout.
-- `make gates` checks the reset from unknown values of six of the eleven
-  units' P=4 netlists (zm_ctl, zm_sync, zm_foe, zm_demap, zm_tr, zm_mon).
-  The P=4 synthesis of zm_ingress, zm_cpr, zm_mimo, zm_adapt and zm_cdeq
-  did not finish on the shared machine, and the top-level test on the
-  synthesized netlist is not built (the six checked units alone come to
-  about 660,000 cells).
+  port. At 30 % core utilization and 0.50 placement density zm_ctl routes
+  with no overflow in global routing and no violation after the fifth
+  router iteration (4,298, 856, 633, 9, 0), and meets setup at both
+  corners, but misses hold at BC by 3.0 ps on one register-to-register path
+  (`u_regs.rg_sh_taps_q[4]` to `u_regs.cm_pend_taps[4]`). Hold is repaired
+  after global routing with no margin, and the 50 ps clock uncertainty
+  applies to hold too. The run took about two hours on the shared machine.
+  A run with a 20 ps hold repair margin (`HOLD_SLACK_MARGIN = 20`) stopped
+  in clock tree synthesis, where hold repair reached the flow's buffer
+  limit (2,495 buffers) with `u_seq.sq_coarse_q` still at -134 ps. The
+  cause has not been found. zm_mon, run on its own, stops in the same
+  step: clock tree synthesis balances the register tree against the clock
+  pins of its two fakeram7_256x256, 2,822 endpoints then miss hold by up
+  to 357 ps (`u_ber.br_sym_s1`, `u_dead.dd_x_s1`), and hold repair reaches
+  the buffer limit after 6,133 buffers. The 50 ps minimum input delay is
+  counted from the ideal clock at the port and does not model the clock
+  latency of the driving unit, so the input constraint, not the RTL, is
+  the likely cause. The units
+  past 40,000 cells at P=4 (all but zm_ctl, zm_demap and zm_mon) need their
+  repeated module set up as the unit of layout.
+- `make gates` checks the reset from unknown values of ten of the eleven
+  units' P=4 netlists. zm_adapt has no P=4 netlist (see the synthesis
+  paragraph). The zm_mimo check replaces its four filter lanes (1.9
+  million cells, more than Icarus holds on the shared machine) by modules
+  that drive X on every output, which can only add unknown values, so its
+  pass holds for the real lanes. The tags of zm_cpr and zm_foe are
+  checked only while their valid is high, because their specifications
+  leave them undefined otherwise. The top-level test on the synthesized netlist is not built:
+  the ten checked units alone come to about 4.2 million cells at P=4.
 - The zm_sync correlation sums are direct form, 32,256 adders of 13 to
   17 bits at P=64 (33,156 with the window energies, which now come from
   running sums), because the references come from run-time seed
