@@ -8,11 +8,11 @@ from zmdv.sim import BUILDS, COVERAGE, run
 
 # Known issue, kept in the suite until the chain locks at P=64.
 NO_LOCK_P64 = pytest.mark.xfail(
-    reason="at P=64 (seed 6464, 2,000 ps/nm) the timing loop runs away at 0 ppm: from its first update in CMA "
-    "synth_freq swings between -26,331 and +31,494 within 640 clocks, TR_LOCK holds for 180 clocks in FRAME, "
-    "and from FOE on the word sits at +32,767 and the interpolator slips every 70 to 90 clocks, so sync misses "
-    "every training and the sequencer stays in FOE (STATUS 0x1104); every unit boundary matches its model, so "
-    "the models do the same",
+    reason="at P=64 (seed 6464, 2,000 ps/nm, fixed taps) the chain reaches LOCKED within about 780 beats "
+    "with the P=64 reset TR_CTRL (RC 6, ACQ 1), but restarts from LOCKED on the pilot EVM (CAUSE 0x00010085) "
+    "before a whole output superframe; the timing phase still swings after the aid hands over, because the "
+    "synthesizer path is 26 loop blocks at P=64, and fixed taps need the phase within about 0.05 samples; "
+    "every unit boundary matches its model",
     strict=False,
 )
 
