@@ -8,7 +8,7 @@ from zmdv.sim import BUILDS, COVERAGE, run
 
 # Known issue, kept in the suite until the chain locks at P=64.
 NO_LOCK_P64 = pytest.mark.xfail(
-    reason="at P=64 (seed 6464, 2,000 ps/nm, fixed taps) the chain reaches LOCKED within about 780 beats "
+    reason="at P=64 (seed 6464, 2,000 ps/nm, fixed taps) the chain reaches LOCKED between beats 780 and 1,040 (3.0 to 4.1 superframes) "
     "with the P=64 reset TR_CTRL (RC 6, ACQ 1), but restarts from LOCKED on the pilot EVM (CAUSE 0x00010085) "
     "before a whole output superframe; the timing phase still swings after the aid hands over, because the "
     "synthesizer path is 26 loop blocks at P=64, and fixed taps need the phase within about 0.05 samples; "
