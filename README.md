@@ -165,7 +165,8 @@ otherwise, by the test or make target named beside it.
 | two-clock reset of zm_top in mid-traffic from a random state, APB read in the first clock after it | `pready` held through the synchronizer, ID read without PSLVERR, `irq`, `llr_valid` and `llr_sof` low and known, every `synth_valid` strobe equal to the model, relock 2.16 superframes after the host restarts acquisition, 0 bit errors, every unit bit-exact | `test_top_reset` |
 | gate-level reset from unknown values, small build, ten units (all but zm_adapt) | every control output known for 32 clocks after reset (the cpr and foe tags only while their valid is high), and the zm_ctl APB read of register 0 answers with known data; in zm_mimo the four filter lanes drive X on every output | `make gates` |
 | mutant rows of foe, sync and cpr (06, 10, 12, 26, 27, 30) | all six killed, 35 to 382 s a row with two jobs on a loaded machine | `python3 dv/mutants/run.py --jobs 2 --ids 06 10 12 26 27 30` |
-| P=64 top-level Verilator build | 51 minutes wall on a loaded 8-core machine, 3,094 s CPU, peak 4.4 GB | `make test-p64-top` |
+| P=64 top-level Verilator build, three compile jobs, loaded 8-core machine | flat, default file size: 594 MB of C++ in 779 files, 1,291 s wall, 1,684 s CPU, peak 4.3 GB (load average 28 to 40); with `zm_sync_lane` verilated once as a hierarchical block: 464 MB in 569 files plus a 1.4 MB library for the 64 correlator lanes, 1,245 s wall, 1,530 s CPU, peak 3.3 GB (load 23 to 29), and again 621 s wall, 1,168 s CPU (load 13 to 22); as built now, hierarchical and ten times the default file size: 463 MB in 74 files, 597 s wall, 929 s CPU, peak 3.3 GB (load 10 to 18) | `make test-p64-top` (its first run builds) |
+| fixed-tap smoke test on the default build (P=64, 2,000 ps/nm, seed 6464), reset `TR_CTRL` of P=64, simulation and replay of all ten boundaries | LOCKED between beats 780 and 1,040 (3.0 to 4.1 superframes), then a restart from LOCKED on the pilot EVM (CAUSE 0x00010085) before a whole output superframe; every boundary bit-exact against its model over 3,906 clocks (expected failure) | `make test-p64-top` (`test_top_smoke_p64`) |
 
 ### Layout
 
@@ -328,11 +329,25 @@ feature not yet built, with its reason.
   can reach the samples up to eight beats later. At P = 64 that is two
   blocks past the synthesizer's share of the word path that zm_tr is set
   for. The unit tests of the word path do not include these eight beats.
-- `test_top_smoke_p64` has not run since the foe frequency aid went in:
-  the P=64 top level takes 51 minutes to build on a quiet machine and
-  over an hour on a loaded one. Its last run, before the aid and the
-  polarization alignment, stayed in FOE (STATUS 0x1184). It runs from
-  `make test-p64-top`, outside CI, because of its build time.
+- `test_top_smoke_p64` (P=64, seed 6464, 2,000 ps/nm, fixed taps) is an
+  expected failure. With the P=64 reset `TR_CTRL` (RC 6, ACQ 1) the chain
+  reaches LOCKED after 3.0 to 4.1 superframes and then restarts on the
+  pilot EVM before a whole output superframe is decoded. With the earlier
+  reset (RC 4, ACQ 2) the timing loop ran away at 0 ppm: the word swung
+  between -26,331 and +31,494 within 640 clocks of its first update and
+  then stayed at +32,767 while the interpolator slipped every 70 to 90
+  clocks, so the sequencer stayed in FOE. Every unit boundary matches its
+  model in both runs. The synthesizer path is 26 loop blocks at P=64, and
+  the timing phase still swings after the aid hands over (see the
+  timing-loop paragraph above), which fixed taps do not follow.
+- The P=64 top level stays outside CI (`make test-p64-top`). Its build
+  takes 929 s of CPU (597 s wall on three jobs, of which 269 s is
+  the verilation on one core) and the smoke run about 60 s, past ten
+  minutes of one core. Verilator inlines every instance, so the C++ grows
+  with the lanes. Only blocks without parameters can be verilated
+  hierarchically in Verilator 5.052 (a block with parameters is inlined
+  again in the final run), and of the large repeated blocks only
+  `zm_sync_lane` has none.
 - When the SNR is too low for the foe lock count to fill, the frequency
   aid stays on and the frequency word jitters by about 1e-4 Rs at P=16.
 - The whole bench runs at 1,052 beats per process second at P=8 on a
