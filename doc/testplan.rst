@@ -369,8 +369,12 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                first with LOS 11 clocks after the first all-zero or saturated
                                beat and with WATCHDOG after 4,099 clocks without a beat, and
                                relock 3.30, 2.79 and 3.30 superframes after the input returns);
-                               ``FrequencyEdgeUp`` and ``FrequencySignChange`` are expected
-                               failures, each with its cause. Their blind variants pass:
+                               ``FrequencyEdgeUp`` passes (lock after 2.79 superframes, cpr
+                               pilots at 10.7 to 15.3 % RMS error per 64 pilots after lock,
+                               zero bit errors); ``FrequencySignChange`` is an expected
+                               failure: the turn to -0.24 Rs restarts with cause SLIP and the
+                               fixed-tap chain does not relock within four superframes. The
+                               blind variants of both pass:
                                ``FrequencyEdgeUpBlind`` locks after 3.05 superframes with no
                                restart, cpr pilots after lock at a gain of 0.976 to 1.012 and
                                8.8 to 11.8 % RMS error per 64 pilots, 19.71/19.67 dB at 20 dB,

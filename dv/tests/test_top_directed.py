@@ -27,14 +27,12 @@ TESTS = [
 
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
-    "FrequencyEdgeUp": (
-        "at +0.24 Rs the signal reaches 0.74 Rs plus roll-off at two samples per symbol, where the cubic "
-        "interpolator of tr attenuates it by an amount that depends on the timing phase, and the fixed taps "
-        "(adaptation off) do not undo it; the pilots leave cpr with a gain of 0.89 to 0.94 and 15 to 21 % RMS "
-        "error per 32 pilots against the 18.75 % EVM limit, so the sequencer restarts with cause EVM about "
-        "1.25 superframes after lock; every boundary matches its model and the foe word is within 1e-6 Rs"
+    "FrequencySignChange": (
+        "locks at +0.24 Rs after 2.79 superframes with fixed taps, but the turn to -0.24 Rs restarts the "
+        "sequencer from LOCKED with cause SLIP (0x00010083) and the chain does not relock within four "
+        "superframes (it stays in FOE); the cause was not traced, and the blind variant relocks after the same "
+        "turn in 1.65 superframes"
     ),
-    "FrequencySignChange": "locks at +0.24 Rs first, which fails as FrequencyEdgeUp does",
 }
 
 

@@ -122,7 +122,7 @@ otherwise, by the test or make target named beside it.
 | zm_adapt tracker and rotation loop latency | 10 clocks (tracker) and 17 clocks (rotation) at every P, asserted on every load; the matrix form is asserted on every clock | `a_trk_loop`, `a_rot_loop`, `a_trk_form`, `a_rot_form` of `zm_adapt_sva` in every simulation |
 | bit-exact zm_mimo and zm_adapt models beside the float receiver on the accuracy channel (seed 8101, five superframes, float carrier stage and timing) | tracker and rotation keep unit gain and no common phase (largest departure 0.000), output gains within 0.34 dB and tap energy within 0.50 dB of the float from one superframe after tracking, output SNR 16.71 / 16.95 dB against 16.73 / 16.96 dB | `test_adapt_trajectory` |
 | 16QAM data windows against the frame threshold (0.75) | 0.52 at most on any pair, 1.00 on the training | `test_top_acquire[Acquire16qam1602]` records replayed through the sync model |
-| carrier offset of +0.24 Rs with fixed taps (seed 5301) | lock after 2.79 superframes, every boundary bit-exact, foe word within 1e-6 Rs of the offset, cpr pilots at a gain of 0.89 to 0.94 and 15 to 21 % RMS error, restart with cause EVM about 1.25 superframes after lock (expected failure) | `test_top_directed[FrequencyEdgeUp]` |
+| carrier offset of +0.24 Rs with fixed taps (seed 5301), reset `TR_CTRL` with RC 6 | lock after 2.79 superframes, no restart, foe and cpr equal to their models, cpr pilots at 10.7 to 15.3 % RMS error per 64 pilots after lock, 0 bit errors | `test_top_directed[FrequencyEdgeUp]` |
 | carrier offset of +0.24 Rs acquired blind (seed 5301) | lock after 3.05 superframes, no restart, cpr pilots after lock at a gain of 0.976 to 1.012 and 8.8 to 11.8 % RMS error per 64 pilots, output SNR 19.71 / 19.67 dB at 20 dB, 0 bit errors, foe and cpr equal to their models | `test_top_directed[FrequencyEdgeUpBlind]` |
 | blind lock at +0.24 Rs, then the offset turns to -0.24 Rs between superframes (seed 5303) | one restart with cause SLIP from LOCKED, relock 1.65 superframes later, 0 bit errors after it, output SNR 19.40 / 19.35 dB | `test_top_directed[FrequencySignChangeBlind]` |
 | zm_foe with random symbols in 7 of 8 lanes of three trainings while locked (P=8) | no training update, word held within 1e-4 Rs, lock kept, equal to the model (the same case on the previous design moves the word to +0.113, -0.012 and -0.419 Rs) | `test_foe_unit[corrupted_trainings_leave_the_word]` |
@@ -264,23 +264,22 @@ feature not yet built, with its reason.
   white-noise count at the float receiver's SNR rather than requiring
   zero, because a few symbol errors per superframe are expected from noise
   alone there. QPSK cases require zero bit errors.
-- `test_top_directed[FrequencyEdgeUp]` and `[FrequencySignChange]` are
-  expected failures with fixed taps. At +0.24 Rs the signal reaches 0.74 Rs
-  plus roll-off at two samples per symbol, where the cubic interpolator of
-  zm_tr attenuates it by an amount that depends on the timing phase, and
-  the fixed taps of these cases (adaptation off) do not undo it. The cpr
-  pilots leave at a gain of 0.89 to 0.94 and 15 to 21 % RMS error per 32
-  pilots, so the EVM cause of zm_mon (18.75 %) restarts the sequencer about
-  1.25 superframes after lock. Every boundary matches its model. With the
-  adaptation on, the equalizer takes up the attenuation:
+- `test_top_directed[FrequencySignChange]` is an expected failure. With
+  fixed taps (adaptation off) it locks at +0.24 Rs after 2.79 superframes,
+  but the turn to -0.24 Rs restarts the sequencer from LOCKED with cause
+  SLIP (0x00010083) and the chain does not relock within four superframes
+  (it stays in FOE). The cause was not traced. At the band edge the cubic
+  interpolator of zm_tr attenuates the signal by an amount that depends on
+  the timing phase, and fixed taps do not undo it: before the reset `RC`
+  became 6, `FrequencyEdgeUp` failed the same way on the pilot EVM
+  (15 to 21 % RMS error per 32 pilots), and it passes now at 10.7 to
+  15.3 %. With the adaptation on, the equalizer takes up the attenuation:
   `FrequencyEdgeUpBlind` and `FrequencySignChangeBlind` pass on the same
-  seeds. The interpolator itself is unchanged, so a link at the edge of
-  the range needs the adaptation. In `FrequencySignChangeBlind` a turn
-  from +0.24 to -0.24 Rs between superframes costs one restart (cause
-  SLIP) and 1.65 superframes. By the foe specification the training update
-  reaches the NCO 32 beats after the training, so cpr sees the symbols in
-  between at a residual of 0.48 Rs. This was read from the specification,
-  not traced in the run.
+  seeds, and in the latter the turn from +0.24 to -0.24 Rs costs one
+  restart (cause SLIP) and 1.65 superframes. By the foe specification the
+  training update reaches the NCO 32 beats after the training, so cpr sees
+  the symbols in between at a residual of 0.48 Rs. This was read from the
+  specification, not traced in the run.
 - The cpr slip correction searches the whole hold at a reference (one
   subtract and one compare per held symbol, then a scan for the last symbol
   on the anchor side of the midpoint, 72 symbols at P=8 and 128 at P=64) in
