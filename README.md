@@ -72,9 +72,10 @@ of flags.
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, unit by unit |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit at the small build's parameters, with a sign-off check of routing, router DRC and setup and hold slack at WC and BC (outside CI) |
 | `make gates` | units of the small build synthesized (not timed) and simulated from unknown values in Icarus with the ASAP7 cell models, every control output known after reset (outside CI) |
-| `.ci/run` | installs the Python packages and ccache, starts test-p64, lint, elab and formal in the background, runs `make test` on `nproc` workers with coverage on, then coverage and mutants on `nproc` jobs, and prints the wall time of every step |
+| `.ci/run` | installs the Python packages and ccache, starts test-p64, lint, elab (both builds side by side), formal and the mutants (on half the cores) in the background, runs `make test` on `nproc` workers with coverage on, then coverage, and prints the wall time of every step and the CPU time of all steps together |
 
 The test command is `make test`. Builds and test runs go to `build/`.
+Each simulator build and run adds its wall and CPU time to `build/sim/times.txt`.
 
 | Build | P | NTAPS | NPHASES | File list |
 |---|---|---|---|---|
@@ -159,7 +160,8 @@ otherwise, by the test or make target named beside it.
 | layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 13,418 cells, 1,497.5 um2, 14,457 nets all routed, 0 router DRC violations; WC setup +188.9 ps, hold +6.6 ps; BC setup +966.9 ps, hold -3.0 ps (fails, see known issues) | `make pnr PNR_UNITS=zm_ctl` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.3 % of lines (4,813 of 4,849), 98.9 % of branches (5,569 of 5,630), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
-| simulation speed of the whole P=8 bench, quiet machine | 1,052 beats per process second (1,134 without the boundary probes, 2,109 for the simulator alone) | `make speed` |
+| simulation speed of the whole P=8 bench, whose ADC lanes come from a player module loaded once per synthesizer delay | 3,177 to 3,228 beats per process second in three runs (3,202 to 3,353 without the boundary probes, 4,149 to 4,350 for the simulator alone), against 2,691 to 2,766 for the bench that wrote the lanes from Python on every clock, run alternately on the same machine | `make speed` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 1,224 s wall (test step 1,221 s for 388 cases, test-p64 539 s, lint 805 s, elab 426 s, formal 368 s and mutants 207 s beside it, coverage 3 s); 9,094 s of CPU in all steps, so at least 4,547 s of wall time on two cores | `.ci/run` |
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
 | two-clock resets of each unit from two random initial states, at power-on and in mid-traffic with a control access in the first clock after | every output equal across the two states on every clock after reset and every unit equal to its model from the first clock after reset, for all eleven units | `test_reset_units` |
 | two-clock reset of zm_top in mid-traffic from a random state, APB read in the first clock after it | `pready` held through the synchronizer, ID read without PSLVERR, `irq`, `llr_valid` and `llr_sof` low and known, every `synth_valid` strobe equal to the model, relock 2.16 superframes after the host restarts acquisition, 0 bit errors, every unit bit-exact | `test_top_reset` |
@@ -349,14 +351,10 @@ feature not yet built, with its reason.
   `zm_sync_lane` has none.
 - When the SNR is too low for the foe lock count to fill, the frequency
   aid stays on and the frequency word jitters by about 1e-4 Rs at P=16.
-- The whole bench runs at 1,052 beats per process second at P=8 on a
-  quiet machine, against a budget of 2,000 (`test_top_speed[SpeedFull]`,
-  expected failure, last measured before the current bench changes). The
-  simulator alone reaches 2,109. A top-level case that replays all ten
-  unit models spends about two thirds of its CPU in the replay, so only
-  the cases listed under top-level checks in `doc/verification.rst`
-  replay every unit. Of the rest of the bench time, the cocotb wake-up of
-  the ADC driver on every clock takes about half.
+- `test_top_speed[SpeedFull]` is an expected failure in CI only. With the
+  coverage counters on and seven other workers beside it, the whole bench
+  measured 1,707 beats per process second, below the budget of 2,000.
+  `make speed` measures the bench without coverage (3,177 to 3,228).
 - The recorder samples on the falling edge, so an input changed in the
   first half of a clock (the asynchronous reset in
   `test_top_traffic[ResetMidTraffic]`) shows in that clock's record.
@@ -454,17 +452,18 @@ feature not yet built, with its reason.
   `zm_commit_stage` with each unit's stated latency), not the unit RTL;
   the bound checker `zm_token_chk` checks the same property on the real
   chain in every top-level simulation.
-- CI misses its time aim. `.ci/run` on a clean clone with an empty HOME
-  took 3,014 s (50 minutes) on 8 cores: the test step 2,519 s (373
-  cases), with test-p64 (679 s), lint (812 s), elab (655 s) and formal
-  (341 s) beside it, then coverage 6 s and mutants 488 s (31 rows killed).
-  An earlier run of the same steps took 2,508 s, so the figure varies by
-  about a fifth. The aim is 30 minutes. Projected from the CPU times of
-  the cases and builds, a 2-core machine would need about 2 hours 40
-  minutes, past the 120-minute CI limit. Most of the time is the 58
-  Verilator builds (the P=16 zm_cpr build alone has 620 C++ files) and the
-  longest top-level cases (the P=16 and P=4 smoke tests, about 1,170 and
-  970 s).
+- CI meets its time aim on 8 cores: `.ci/run` on a clean clone with an
+  empty HOME took 1,224 s (20 minutes), while a P=64 top-level build and
+  run of `make test-p64-top` shared the machine for its first half. The
+  2-core figure is a projection from the 9,094 s of CPU that `.ci/run`
+  adds up over its steps: at least 4,547 s (76 minutes) if both cores are
+  kept busy, inside the 120-minute limit but not measured on a 2-core
+  machine. The P=16 smoke test, whose build takes most of its time, is the
+  longest case. No test was moved out of CI.
+- `zm_tr` unit builds keep a VPI depth of 2. At depth 1 the random start
+  values change, and two pull-in seeds (`test_tr_recentering[16-150]` and
+  `[64--150]`) then fail a bound checker at time zero, as described for
+  `test_reset_units` above.
 - Linting the P=64 build takes about 400 s of CPU and 3.5 GB.
 - At P=64 the capture macros are used at half depth, because the platform
   has no shallower macro. The SNR, EVM and BER windows are powers of two
