@@ -427,13 +427,12 @@ cycle-slip target              expected failure (``make targets``): at 16 dB no 
                                LOCKED within eight superframes, three restart from DD on
                                uncorrectable slips (on 8301 the output SNR falls from FOE
                                entry as on the accuracy channel)
-simulation speed               expected failure, ``make speed`` on a quiet machine: 1,052
-                               beats per process second for the whole bench, 1,134 without
-                               the boundary probes and 2,109 for the simulator alone. The
-                               bench with text records gave 817 for the whole bench in a
-                               run at the same time on the same build. With a load average
-                               near 40 on 8 cores the figures fall to 633, 625 and 948
-                               (525 for the bench with text records)
+simulation speed               pass in ``make speed``: 3,177 to 3,228 beats per process second
+                               for the whole bench with the ADC player, 3,202 to 3,353 without
+                               the boundary probes and 4,149 to 4,350 for the simulator alone.
+                               In CI, with coverage counters and seven other workers, the
+                               whole bench measured 1,707, so ``SpeedFull`` is an expected
+                               failure there only
 ============================== ==============================================================
 
 Known limits
