@@ -286,8 +286,9 @@ feature not yet built, with its reason.
   subtract and one compare per held symbol, then a scan for the last symbol
   on the anchor side of the midpoint, 72 symbols at P=8 and 128 at P=64) in
   the clock the reference beat enters, because the correction must reach
-  the beat that leaves in that clock. zm_cpr has not been synthesized, so
-  this path is at risk by reading.
+  the beat that leaves in that clock. zm_cpr has been synthesized only at
+  P=4 for the gate-level check, which is not timed, so this path is at
+  risk by reading.
 - The interpolator slip of `test_top_directed[InterpolatorSlipOnBlockBoundary]`
   lands on the first beat of a timing block (512 samples), but its place
   in the frame is not chosen by the test. After the timing aid hands
@@ -323,8 +324,8 @@ feature not yet built, with its reason.
   blocks for the word) is shorter than the path, so the aid takes three
   measurements and hands over with a larger residual. Fixed taps need the
   phase within about 0.05 samples, so the fixed-tap smoke test at P = 64
-  (`test_top_smoke_p64`) is at risk, and it was not run with the new
-  reset. The aid is left as it is.
+  (`test_top_smoke_p64`) still fails on the pilot EVM after lock (see
+  below). The aid is left as it is.
 - The synthesizer model of the testbench applies a word two blocks after
   its strobe, but the ADC driver makes beats eight at a time, so a word
   can reach the samples up to eight beats later. At P = 64 that is two
