@@ -161,7 +161,7 @@ otherwise, by the test or make target named beside it.
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.3 % of lines (4,813 of 4,849), 98.9 % of branches (5,569 of 5,630), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, whose ADC lanes come from a player module loaded once per synthesizer delay | 3,177 to 3,228 beats per process second in three runs (3,202 to 3,353 without the boundary probes, 4,149 to 4,350 for the simulator alone), against 2,691 to 2,766 for the bench that wrote the lanes from Python on every clock, run alternately on the same machine | `make speed` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | 1,224 s wall (test step 1,221 s for 388 cases, test-p64 539 s, lint 805 s, elab 426 s, formal 368 s and mutants 207 s beside it, coverage 3 s); 9,094 s of CPU in all steps, so at least 4,547 s of wall time on two cores | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, quiet machine | 1,097 s wall (test step 1,094 s for 388 cases, with test-p64 468 s, lint 708 s, elab 359 s, formal 317 s and mutants 198 s beside it, coverage 3 s); 8,624 s of CPU in all steps, so at least 4,312 s of wall time on two cores | `.ci/run` |
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
 | two-clock resets of each unit from two random initial states, at power-on and in mid-traffic with a control access in the first clock after | every output equal across the two states on every clock after reset and every unit equal to its model from the first clock after reset, for all eleven units | `test_reset_units` |
 | two-clock reset of zm_top in mid-traffic from a random state, APB read in the first clock after it | `pready` held through the synchronizer, ID read without PSLVERR, `irq`, `llr_valid` and `llr_sof` low and known, every `synth_valid` strobe equal to the model, relock 2.16 superframes after the host restarts acquisition, 0 bit errors, every unit bit-exact | `test_top_reset` |
@@ -454,13 +454,12 @@ feature not yet built, with its reason.
   the bound checker `zm_token_chk` checks the same property on the real
   chain in every top-level simulation.
 - CI meets its time aim on 8 cores: `.ci/run` on a clean clone with an
-  empty HOME took 1,224 s (20 minutes), while a P=64 top-level build and
-  run of `make test-p64-top` shared the machine for its first half. The
-  2-core figure is a projection from the 9,094 s of CPU that `.ci/run`
-  adds up over its steps: at least 4,547 s (76 minutes) if both cores are
-  kept busy, inside the 120-minute limit but not measured on a 2-core
-  machine. The P=16 smoke test, whose build takes most of its time, is the
-  longest case. No test was moved out of CI.
+  empty HOME took 1,097 s (18 minutes) on a quiet machine. The 2-core
+  figure is a projection from the 8,624 s of CPU that `.ci/run` adds up
+  over its steps: at least 4,312 s (72 minutes) if both cores are kept
+  busy, inside the 120-minute limit but not measured on a 2-core machine.
+  The P=16 smoke test, whose build takes most of its time, is the longest
+  case. No test was moved out of CI.
 - `zm_tr` unit builds keep a VPI depth of 2. At depth 1 the random start
   values change, and two pull-in seeds (`test_tr_recentering[16-150]` and
   `[64--150]`) then fail a bound checker at time zero, as described for
