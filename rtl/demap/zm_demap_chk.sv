@@ -22,9 +22,9 @@ module zm_demap_chk #(
     input logic [15:0] recip_y
 );
 
+  `include "zm_params.vh"
+
   localparam int LAT = 4;
-  localparam logic [3:0] SEQ_DD = 4'd7;
-  localparam logic [3:0] SEQ_LOCKED = 4'd8;
   localparam logic [23:0] SIGMA_INIT = 24'd16384;
   localparam logic [15:0] RECIP_INIT = 16'd16384;
 
@@ -46,7 +46,7 @@ module zm_demap_chk #(
   // output beats follow locked input beats at the stated latency
   a_valid_locked :
   assert property (@(posedge clk) disable iff (!rst_n) (history == 3'(LAT)) |-> llr_valid == $past(
-      cp_valid && seq_state == SEQ_LOCKED, LAT
+      cp_valid && seq_state == ZM_SEQ_LOCKED, LAT
   ));
 
   a_sof :
@@ -71,7 +71,7 @@ module zm_demap_chk #(
   // every clock outside DD and LOCKED returns the estimate to its initial value
   a_estimate_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_state != SEQ_DD && seq_state != SEQ_LOCKED |=>
+      seq_state != ZM_SEQ_DD && seq_state != ZM_SEQ_LOCKED |=>
       sigma_x == SIGMA_INIT && sigma_y == SIGMA_INIT && recip_x == RECIP_INIT && recip_y == RECIP_INIT);
 
 endmodule
