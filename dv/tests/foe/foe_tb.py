@@ -85,6 +85,14 @@ def symbol_of(bits, m):
     return complex(724 if bits[2 * m] == 0 else -724, 724 if bits[2 * m + 1] == 0 else -724)
 
 
+def check_against_model(dut, probe, label=""):
+    """Compare every recorded clock with the bit-exact model and return the summary."""
+    mismatch, summary = boundary.check("foe", probe.records, P)
+    dut._log.info("%sfoe against its model: %s, %s", label, mismatch or "match", summary)
+    assert mismatch is None, str(mismatch)
+    return summary
+
+
 async def reset(dut, state):
     cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
     dut.rst_n.value = 0
@@ -240,9 +248,7 @@ async def edge_and_sign_change(dut):
     probe.stop()
 
     # compare every clock with the bit-exact model, across trainings and pilots
-    mismatch, summary = boundary.check("foe", probe.records, P)
-    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
-    assert mismatch is None, str(mismatch)
+    summary = check_against_model(dut, probe)
     assert summary["freq"] > 4, "too few frequency updates compared"
     assert abs(words[1][0] - 0.24) < 2e-4, words
     assert words[1][1] == 1
@@ -259,9 +265,7 @@ async def corrupted_trainings_leave_the_word(dut):
     trace = []
     words = await run_channel(dut, [0.05] * 4, 4, 0.0005, rng, lock_trace=trace, corrupt=(1, 2, 3))
     probe.stop()
-    mismatch, summary = boundary.check("foe", probe.records, P)
-    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
-    assert mismatch is None, str(mismatch)
+    check_against_model(dut, probe)
     for sf in range(1, 4):
         assert abs(words[sf][0] - 0.05) < 1e-4, f"word moved after corrupted training {sf}: {words}"
     assert all(trace[BEATS_SF:]), f"fo_lock dropped during the corrupted trainings: {words}"
@@ -277,9 +281,7 @@ async def lock_on_steady_phase(dut):
     rng = random.Random(11)
     words = await run_channel(dut, [0.01, 0.01], 2, 0.0, rng, token=True)
     probe.stop()
-    mismatch, summary = boundary.check("foe", probe.records, P)
-    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
-    assert mismatch is None, str(mismatch)
+    check_against_model(dut, probe)
     assert words[1][1] == 1, f"no lock on a steady pilot error: {words}"
 
 
@@ -289,9 +291,7 @@ async def lock_with_turned_y(dut, y_turn, seed):
     rng = random.Random(seed)
     words = await run_channel(dut, [0.05, 0.05], 2, 0.0005, rng, y_turn=y_turn)
     probe.stop()
-    mismatch, summary = boundary.check("foe", probe.records, P)
-    dut._log.info("Y at %.2f turn: foe against its model: %s, %s", y_turn, mismatch or "match", summary)
-    assert mismatch is None, str(mismatch)
+    check_against_model(dut, probe, f"Y at {y_turn:.2f} turn: ")
     assert words[1][1] == 1, f"no lock with Y at {y_turn} turn from X: {words}"
 
 
@@ -315,9 +315,7 @@ async def lock_holds_through_noisy_pilots(dut):
     trace = []
     words = await run_channel(dut, [0.05, 0.05, 0.05], 3, 0.0005, rng, noise=160, lock_trace=trace)
     probe.stop()
-    mismatch, summary = boundary.check("foe", probe.records, P)
-    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
-    assert mismatch is None, str(mismatch)
+    check_against_model(dut, probe)
     first = trace.index(1) if 1 in trace else None
     assert first is not None and first < BEATS_SF, f"no lock in the first superframe: {words}"
     drops = sum(1 for a, b in zip(trace[first:], trace[first + 1:]) if a and not b)
@@ -335,9 +333,7 @@ async def aid_pulls_in_without_trainings(dut):
     trace = []
     words = await run_channel(dut, [0.05, 0.05], 2, 0.002, rng, lock_trace=trace)
     probe.stop()
-    mismatch, summary = boundary.check("foe", probe.records, P)
-    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
-    assert mismatch is None, str(mismatch)
+    summary = check_against_model(dut, probe)
     assert summary["freq"] > 20, "too few frequency updates compared"
     first = trace.index(1) if 1 in trace else None
     dut._log.info("P=%d: locked at beat %s of %d per superframe", P, first, BEATS_SF)
@@ -355,9 +351,7 @@ async def first_training_symbol_unpaired(dut):
     probe.stop()
 
     # both sums are zero here, so a first symbol paired with anything shows in the word
-    mismatch, summary = boundary.check("foe", probe.records, P)
-    dut._log.info("foe against its model: %s, %s", mismatch or "match", summary)
-    assert mismatch is None, str(mismatch)
+    summary = check_against_model(dut, probe)
     assert summary["freq"] > 3, "too few frequency updates compared"
 
 
