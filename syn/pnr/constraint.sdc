@@ -2,14 +2,21 @@
 
 set clock_period 2500
 set input_max 500
-set input_min 50
+set input_min 100
 set output_max 500
 set output_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold uncertainty leaves out the cycle-to-cycle jitter, which a check
+# between flops on the same edge does not see.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Ports between units
+# The minimum input delay stands for the driving unit's own clock
+# insertion delay (about 95 ps at BC for a unit of zm_ctl's size), so an
+# input is not padded against an ideal launch edge that no flop has.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
