@@ -46,7 +46,8 @@ test:
 test-p64:
 	$(PYTHON) -m pytest -n $(P64_JOBS) -q -m p64 $(PYTEST_ARGS) dv/tests
 
-# the P=64 top-level smoke test, whose build does not fit the CI time
+# the P=64 top-level smoke test, run once by CI beside the test step because
+# its build alone takes about 930 s of CPU
 test-p64-top:
 	$(PYTHON) -m pytest -q -m p64top $(PYTEST_ARGS) dv/tests
 
