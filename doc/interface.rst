@@ -135,6 +135,7 @@ Address Name                Access Reset          Contents
 0x0144  ``TR_STATUS``       RO     live           ``tr_status``
 0x0148  ``TR_SLIPS``        RO     live           ``tr_slip_count`` in 15:0
 0x014C  ``TR_FREQ``         RO     live           ``synth_freq``, sign extended
+0x0150  ``TR_PATH``         RW     unit, by P     zm_tr word path to the detector
 0x0160  ``ADAPT_CTRL``      RW     unit           zm_adapt control
 0x0164  ``ADAPT_STATUS``    RO     live           ``ad_status``
 0x0168  ``ADAPT_THR``       RW     0x019A_0400    zm_adapt convergence thresholds

@@ -162,6 +162,11 @@
 #define ZM_REG_TR_FREQ 0x014Cu
 #define ZM_RST_TR_CTRL 0x20103633u
 #define ZM_RST_TR_CTRL_P64 0x20103613u
+#define ZM_REG_TR_PATH 0x0150u
+#define ZM_RST_TR_PATH 0x00000074u
+#define ZM_RST_TR_PATH_P4 0x000000ACu
+#define ZM_RST_TR_PATH_P16 0x0000005Cu
+#define ZM_RST_TR_PATH_P64 0x00000054u
 
 /* equalizer and adaptation */
 #define ZM_REG_ADAPT_CTRL 0x0160u
@@ -433,6 +438,8 @@
 #define ZM_TR_CTRL_AID 1
 #define ZM_TR_CTRL_AID_ROUNDS 12
 #define ZM_TR_CTRL_AID_THR 24
+#define ZM_TR_PATH_CLOCKS 0
+#define ZM_TR_PATH_CLOCKS_W 10
 #define ZM_TR_ST_SLIP 18
 #define ZM_TR_ST_AID 19
 #define ZM_TR_ST_AID_ROUNDS 24

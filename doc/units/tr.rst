@@ -7,7 +7,10 @@ its time-domain form measures the timing error on the interpolated
 samples. A PI loop steers the interpolator phase with its proportional
 path and the sampling synthesizer with its integral path, and a slow
 third path from the interpolator offset into the synthesizer word brings
-the offset back to zero. When the loop starts, a frequency aid first
+the offset back to zero. The synthesizer acts on the samples long after
+a word leaves the unit, so the unit adds the phase that its words in flight
+have yet to produce to the interpolator offset, and the loop sees every
+word act almost as early as the offset. When the loop starts, a frequency aid first
 measures the clock offset from the rotation of the band-edge phasor and
 loads the synthesizer word directly. It then presets the offset from the
 phasor angle, and the PI loop takes over close to lock in both frequency
@@ -38,6 +41,7 @@ Port                Dir   Width    Meaning
 ``cd_sb``           in    8        sample-domain sideband
 ``cm_pend_tr_gain`` in    16       pending loop gains, taken on the token beat
 ``cfg_tr_ctrl``     in    32       ``TR_CTRL`` register
+``cfg_tr_path``     in    32       ``TR_PATH`` register
 ``seq_state``       in    4        sequencer state
 ``seq_clear``       in    1        sequencer restart pulse
 ``tr_valid``        out   1        output beat valid
@@ -139,6 +143,7 @@ Loop update
 -----------
 
 The loop state is the offset t (signed, 16 fraction bits), the
+word-path compensation C (signed, in the units of t), the
 integrator g (signed 34 bits), the frequency accumulator f (signed 32
 bits, the synthesizer word with 16 fraction bits), the offset rate v, the
 filtered band-edge level rf, the lock flag and a gear count A. f is always
@@ -148,12 +153,13 @@ using the state before the update:
 
 #. ``kp = max(KP - A, 0)`` and ``ki = max(KI - 2A, 0)``, with KP and KI
    the committed shifts in effect for the last beat of the block.
-#. ``step = clamp(eps >>> kp, -32768, 32768) - v``.
+#. ``step = clamp(eps >>> kp, -32768, 32768) - v + d``, where d is the
+   change of the compensation (see Word path compensation).
 #. ``s = g - ((eps * 2^18) >>> ki) - rec``, where the recentering term
-   ``rec = (t * 2^23) >>> (ki + RC)`` while g = f and rec = 0 while g
+   ``rec = ((t - C) * 2^23) >>> (ki + RC)`` while g = f and rec = 0 while g
    lies beyond a rail.
 #. ``g' = clamp(s, -2^32, 2^32 - 1)`` and ``f' = clamp(s, -2^31, 2^31 - 1)``.
-#. ``t' = t + step``.
+#. ``t' = t + step`` and ``C' = C + d``.
 
 #. If ``t' >= (W + 1) * 65536``, t' is reduced by 2 * 65536 and the update
    is a slip. If ``t' < -W * 65536``, t' is increased by 2 * 65536 and the
@@ -168,10 +174,10 @@ pipeline when the loop stops is dropped, with its word, lock and slip
 results (see Sequencer states and control).
 
 While the aid entry of the update is active (see Frequency aid below),
-steps 2 and 3 are replaced by ``step = p - v`` and ``s = g - c``, where c
+steps 2 and 3 are replaced by ``step = p - v + d`` and ``s = g - c``, where c
 is the correction and p the phase preset carried by the entry (both zero
-on most blocks). The offset therefore moves only by the rate and the one
-preset, and the recentering term is not applied.
+on most blocks). The loop offset t - C therefore moves only by the rate and
+the one preset, and the recentering term is not applied.
 
 The offset used by the interpolator for every beat of block b + D is the
 t' of the update at the end of block b, where D is given in the table
@@ -246,13 +252,13 @@ then skips the next G = A + D + 3 blocks, which covers the entry delay A,
 the loop delay D and the 4 blocks the synthesizer may take to act, and
 measures again.
 
-At P = 16 and 64 the word path (see Synthesizer) is longer than these 4
-blocks, so a measurement that follows a correction starts before the
-correction has fully acted, and the same holds for the block that carries
-the phase preset. The aid then tends to use more of its ``AID_ROUNDS`` and
-hands over with a larger residual, which the PI loop pulls in. With the
-word path of the top level, P = 64 hands over after three measurements
-(block 146) in ``test_model_tr::test_loop_with_the_word_path``.
+The word path (see Synthesizer) is longer than these 4 blocks at P = 16
+and 64. The aid still finds the correction acted on time, because the
+compensation moves the offset as the word would have moved the phase (see
+Word path compensation). If ``TR_PATH`` is shorter than the real path, a
+measurement that follows a correction starts before the correction has
+fully acted. The aid then tends to use more of its ``AID_ROUNDS`` and hands
+over with a larger residual, which the PI loop pulls in.
 
 The aid hands over after a measurement whose correction is small,
 ``|c| < AID_THR * 2^22`` (AID_THR is in units of 64 word steps, 0.39 ppm),
@@ -338,13 +344,12 @@ roll-offs below 0.1. The damping stays the same when KI moves by two for
 every step of KP, and the default pair (KP 8, KI 14) gives a damping of
 about 0.8.
 
-The stability limit leaves out the word path (see Synthesizer). In
-``test_loop_with_the_word_path`` at P = 16, RC = 6 holds the timing phase
-within 0.14 samples of its final value after lock and brings the word
-within 5 ppm by block 213. The same run with RC = 4 swings the phase by
-0.35 samples and settles the word only at block 406. At P = 64 the same
-run never settles the word within 5 ppm with RC = 4, whether the gear is
-1 or 2. RC = 6 is therefore the reset at every P.
+The stability limit leaves out the word path (see Synthesizer). Without
+the compensation, ``test_loop_with_the_word_path`` at P = 16 with RC = 4
+swings the phase by 0.35 samples and settles the word only at block 406,
+and at P = 64 it never settles the word within 5 ppm, whether the gear is
+1 or 2. RC = 6 brought the swing at P = 16 to 0.14 samples. RC = 6 is
+the reset at every P.
 
 Synthesizer
 -----------
@@ -353,30 +358,80 @@ Synthesizer
 w / 32768 x 200 ppm (full scale +/-200 ppm). It is loaded once per block
 while the loop runs, so the update rate is one word per 512 samples.
 
-The loop is set for the word path of the top level. A word leaves zm_tr 21
-clocks after the last beat of its block, the synthesizer must act on the
-ADC samples within 512 / P clocks (two blocks) of ``synth_valid``, and a
-sample reaches ``cd_*`` 8L + 12 clocks after it enters ``adc_*`` (7
-clocks in zm_ingress and 8L + 5 in zm_cdeq, with L = log2(4P)). A word
-therefore acts on the detector sums within the following delays after the
-last beat of its block.
+A word leaves zm_tr 21 clocks after the last beat of its block. At the top
+level the synthesizer must act on the ADC samples within 512 / P clocks
+(two blocks) of ``synth_valid``, and a sample reaches ``cd_*`` 8L + 12
+clocks after it enters ``adc_*`` (7 clocks in zm_ingress and 8L + 5 in
+zm_cdeq, with L = log2(4P)). A word therefore acts on the detector sums
+within the following delays after the last beat of its block. The middle
+term of the sum is the reset of ``TR_PATH.CLOCKS``.
 
-=== ======================= ======================
-P   Word path (clocks)      Word path (blocks)
-=== ======================= ======================
-4   21 + 128 + 44 = 193     3.0
-8   21 + 64 + 52 = 137      4.3
-16  21 + 32 + 60 = 113      7.1
-64  21 + 8 + 76 = 105       26.3
-=== ======================= ======================
+=== ========================== ================== ====
+P   Word path (clocks)         Word path (blocks) M
+=== ========================== ================== ====
+4   21 + 172 = 193             3.0                2
+8   21 + 116 = 137             4.3                3
+16  21 + 92 = 113              7.1                5
+64  21 + 84 = 105              26.3               20
+=== ========================== ================== ====
 
-At P = 64 the path holds 26 updates, so the integral and recentering
-paths through the synthesizer act much later than the proportional path
-into the interpolator. The P = 64 build therefore resets ``ACQ`` to 1.
-With a gear of 2 the word rings there and, in
-``test_model_tr::test_loop_with_the_word_path``, never settles within
-5 ppm. That test and the unit test ``word_path`` check the reset values
-over this path.
+At P = 64 the path holds 26 updates against the 7 of the interpolator
+offset. Without compensation the integral and recentering paths through
+the synthesizer act much later than the proportional path, and the timing
+phase swings by up to 0.37 samples after lock. That is more than a fixed
+equalizer follows.
+
+Word path compensation
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every word that has left the unit but not yet reached the detector will
+still move the sampling phase, and the unit knows each of these words. It
+therefore moves the offset by the phase that a word would have added had
+it acted as early as the offset, and takes that phase out again as the
+word reaches the detector. The loop then sees a word act one block after
+the step of the same update, at every P, and the aid, the gains and the
+recentering keep the settings that suit the short path.
+
+One word step moves the sampling phase by 512 x 200e-6 / 32768 samples per
+block, which is 0.2048 units of t. For every update j the unit keeps
+
+   q_j = (w_j * 13422) >>> 16
+
+where w_j is the signed word ``synth_freq`` of update j. The window holds
+the words of the M updates before the current one, and the update at the
+end of block u uses
+
+   d = q_(u-1-M) - q_(u-1)
+
+with q_j = 0 for every update before the loop started and d = 0 when
+M = 0. C is therefore always -(q_(u-M) + ... + q_(u-1)), and t - C is the
+offset that the PI loop itself has built up. M is the number of blocks by
+which the path exceeds the interpolator delay D, rounded, and limited to
+the 32 words that the window holds:
+
+   M = min(max(floor((CLOCKS + 20 + B / 2) / B) + 1 - D, 0), 32)
+
+where CLOCKS is ``TR_PATH.CLOCKS``, the number of clocks from
+``synth_valid`` to the first beat on ``cd_*`` sampled with the new word.
+With CLOCKS = 0, M is zero at every P and the loop runs without
+compensation. At P = 64 the limit of 32 words is reached at 130 clocks.
+``TR_PATH`` is taken when the loop starts, because the window refers to
+the words of the run.
+
+The compensation is exact only when CLOCKS matches the path. The path is
+counted in clocks, and gaps in ``cd_valid`` make the blocks longer than B
+clocks, so the compensation then covers more words than are still in
+flight. An error of k blocks in the path acts like k blocks of loop delay
+on the synthesizer path, so a channel that answers each word on the next
+beat must be run with CLOCKS at 0.
+
+While the word carries a clock offset, C holds -M q(w), so the offset in
+use sits away from zero by up to 2.05 samples at P = 64 and 200 ppm
+(M = 20). This is inside the elastic range (see Elastic range).
+
+Beyond the range
+~~~~~~~~~~~~~~~~
+
 The word saturates at the ends of the range, and the integrator g runs on
 to twice the range (+/-400 ppm). Its part beyond the rail moves the offset
 by v per block, so the loop keeps its integral action and holds the phase
@@ -413,7 +468,7 @@ pulls in from about +/-20 ppm only, and a wide acquisition gear makes it
 oscillate. The aid does not depend on the delay and hands over within
 its threshold (12.5 ppm by default), and the unit limits A to at most 2
 at P = 64, whatever ``ACQ`` holds. The reset ``ACQ`` of the P = 64 build
-is 1 (see Synthesizer).
+is 1.
 
 Elastic range
 ~~~~~~~~~~~~~
@@ -423,13 +478,12 @@ by the preset (at most one sample) until the aid has handed over, so its
 excursion is set by the preset, by the residual that the PI loop still
 pulls in (at most the handover threshold plus the spread of one
 measurement, a few ppm) and by later drift, not by the initial clock
-offset. At P = 64,
-where the loop is slowest, the pull-in from +150 ppm peaks at 0.64
-samples in ``test_tr_unit::test_tr_model_with_aid``. Without the aid, the PI loop in
-its wide gear would hold about 26 samples while it carries 200 ppm at
-P = 64 (kp/ki times the step), far outside any practical range. W = 8 therefore keeps a margin
-of more than 7 samples at P = 64 for frequency steps and drift after
-lock. The range is not reduced below 8 because W + 2 is the fixed delay
+offset. The word path compensation adds up to M times 0.1024 samples
+while the word carries 200 ppm (2.05 samples at P = 64). Without the aid,
+the PI loop in its wide gear would hold about 26 samples while it carries
+200 ppm at P = 64 (kp/ki times the step), far outside any practical
+range. W = 8 therefore keeps a margin of more than 5 samples at P = 64
+for frequency steps and drift after lock. The range is not reduced below 8 because W + 2 is the fixed delay
 of the interpolator and 2W + 3 samples the size of its history, both
 part of the unit latency that the other units rely on.
 
@@ -439,7 +493,7 @@ Sequencer states and control
 The loop runs while ``TR_EN`` is set and ``seq_state`` is CMA or any
 later state. In IDLE and WAIT, while ``TR_EN`` is clear, and in the clock
 of ``seq_clear``, the loop state is held at its reset values: t = 0,
-f = 0, rf = 0, the lock flag and count clear, A = ACQ, the block counter
+C = 0 with every word of the window zero, f = 0, rf = 0, the lock flag and count clear, A = ACQ, the block counter
 at the start of a block and no update pending. ``synth_freq`` is then
 zero. When the loop stops with a word other than zero, ``synth_valid``
 is high for one clock as the word returns to zero.
@@ -485,6 +539,17 @@ Bits   Field          Meaning
 A change of ``ACQ``, ``RC`` or ``LOCK_THR`` applies at the next loop
 update. The aid fields are taken when the loop starts.
 
+``TR_PATH`` (``0x0150``, reset by P)
+
+====== ============== ====================================================
+Bits   Field          Meaning
+====== ============== ====================================================
+9:0    ``CLOCKS``     clocks from ``synth_valid`` to the first beat on ``cd_*`` taken with the new word (reset 172, 116, 92 and 84 at P = 4, 8, 16 and 64)
+====== ============== ====================================================
+
+``CLOCKS`` is taken when the loop starts. Bits 31:10 are stored and not
+used.
+
 ``TR_STATUS`` (``0x0144``, read only)
 
 ====== =========== =====================================================
@@ -527,8 +592,11 @@ stream, that the token and lane pass unchanged and the slip bit comes
 only from a slip, that the slip count steps by one per slip, that the
 offset stays inside the elastic range, that every ring slot is written
 before the block that reads it, and that ``synth_freq`` changes only
-with ``synth_valid``. For the aid it asserts that an aid update holds the
-offset while the rate is zero, apart from the preset, that the preset is
+with ``synth_valid``. For the word path it asserts that after every
+update C equals the negated sum of the M newest words of the window, and
+that M stays within 32 and does not change during a run. For the aid it
+asserts that an aid update holds the loop offset t - C while the rate is
+zero, apart from the preset, that the preset is
 made at most once per run, that the loop is never locked while the aid runs, that the
 handover is final until the loop restarts, that the number of
 measurements stays within ``AID_ROUNDS``, and that every aid entry is
@@ -536,9 +604,9 @@ written before the update that reads it.
 
 The unit tests (``dv/tests/test_tr_unit.py``) drive a NumPy channel of
 QPSK on both polarizations at 20 dB whose sampling clock answers
-``synth_freq`` on the next beat, or after the word path of the top level
-(see Synthesizer) in ``word_path``, with the reset ``TR_CTRL`` of the
-build's P unless a case says otherwise. Each test prints its lock block,
+``synth_freq`` on the next beat with ``TR_PATH`` at 0, or after a word
+path in ``word_path`` with ``TR_PATH`` set to it, with the reset
+``TR_CTRL`` of the build's P unless a case says otherwise. Each test prints its lock block,
 the aid handover block and the largest offset.
 
 ============================ ===========================================================
@@ -550,7 +618,7 @@ Test                         Check
 ``ramp``                     P = 8 and 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
 ``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: at least four slips, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, the median interval between slips is within 10 % of one symbol of drift at the residual 100 ppm (39 blocks), so the phase is held, and the model matches the RTL
 ``model_with_aid``           -200 ppm at P = 8 for 260 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
-``word_path``                +100 ppm at P = 16 and 64 with every word delayed by the word path, for 440 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
+``word_path``                +100 ppm and a start phase of 0.9 sample, with every word delayed by the word path of the top level at P = 16 and 64 (``TR_PATH`` at its reset) and by 400 clocks at P = 8, for 440 blocks, with the pull-in checks: the timing phase after lock (8-block mean) within 0.1 sample of its final value, and every output beat, word, lock and slip count equal to the model
 ``pull_in_without_aid``      +40 ppm at P = 8 with ``AID`` clear for 200 blocks, with the pull-in checks: the first update is a PI update, ``TR_STATUS.ROUNDS`` and ``TR_STATUS.AID`` stay at zero, and every output beat, word, lock and slip count equals the model
 ============================ ===========================================================
 
@@ -562,8 +630,9 @@ that with a start phase of 0.9 to 1 sample (close to half a symbol) the
 phasor at the first PI update lies within 45 degrees of lock at P = 8.
 ``test_loop_with_the_word_path`` closes the model loop over the same
 channel with every word delayed by the word path of its P (see
-Synthesizer), with the reset ``TR_CTRL``, a clock offset of +100 ppm and
-a start phase of 0.9 sample, for 440 blocks. It requires no slip, lock
-by block 200 and the word within 5 ppm by block 400, and at P = 4, 8 and
-16 a timing phase, averaged over 8 blocks, within 0.2 samples of its
-final value from the lock on.
+Synthesizer), with the reset ``TR_CTRL`` and ``TR_PATH``, a clock offset
+of +100 ppm and a start phase of 0.9 sample, for 440 blocks. It requires no
+slip, lock by block 200, the word within 5 ppm by block 400 and a timing
+phase, averaged over 8 blocks, within 0.15 samples of its final value
+from the lock on. ``test_loop_with_a_long_word_path`` does the same at
+P = 8 with a path of 400 clocks, and requires 0.1 sample.

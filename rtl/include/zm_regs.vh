@@ -164,6 +164,13 @@ localparam ZM_RST_TR_CTRL = 32'h2010_3633;
 // The P = 64 build resets ACQ to 1, because its synthesizer path is 26 loop
 // blocks long and a wider acquisition gear makes the loop ring.
 localparam ZM_RST_TR_CTRL_P64 = 32'h2010_3613;
+localparam ZM_REG_TR_PATH = 16'h0150;
+// Each build resets TR_PATH to its own top-level word path: two blocks in the
+// synthesizer and 8 log2(4P) + 12 clocks through zm_ingress and zm_cdeq.
+localparam ZM_RST_TR_PATH = 32'h0000_0074;
+localparam ZM_RST_TR_PATH_P4 = 32'h0000_00AC;
+localparam ZM_RST_TR_PATH_P16 = 32'h0000_005C;
+localparam ZM_RST_TR_PATH_P64 = 32'h0000_0054;
 
 // equalizer and adaptation
 localparam ZM_REG_ADAPT_CTRL = 16'h0160;
@@ -435,6 +442,8 @@ localparam ZM_TR_CTRL_LOCK_THR = 16;
 localparam ZM_TR_CTRL_AID = 1;
 localparam ZM_TR_CTRL_AID_ROUNDS = 12;
 localparam ZM_TR_CTRL_AID_THR = 24;
+localparam ZM_TR_PATH_CLOCKS = 0;
+localparam ZM_TR_PATH_CLOCKS_W = 10;
 localparam ZM_TR_ST_SLIP = 18;
 localparam ZM_TR_ST_AID = 19;
 localparam ZM_TR_ST_AID_ROUNDS = 24;
