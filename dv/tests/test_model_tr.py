@@ -48,7 +48,7 @@ def records_for(p, x, y, seq_state=2):
         lanes = slice(beat * 2 * p, (beat + 1) * 2 * p)
         data = np.stack([np.round(v[lanes]) for v in (x.real, x.imag, y.real, y.imag)]).astype(np.int64)
         rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": 0x0010_0431,
-               "seq_state": seq_state, "seq_clear": 0}
+               "cfg_tr_path": 0, "seq_state": seq_state, "seq_clear": 0}
         rec.update(bus_fields("cd", np.clip(data, -2048, 2047)))
         records.append(rec)
     return records
@@ -108,7 +108,7 @@ def test_aid_measures_the_clock_offset(offset_ppm):
     blocks = tr.AID_LEN + tr.AID_AHEAD[p] + 1
     for _ in range(blocks * 256 // p):
         rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": ctrl,
-               "seq_state": 2, "seq_clear": 0}
+               "cfg_tr_path": 0, "seq_state": 2, "seq_clear": 0}
         rec.update(bus_fields("cd", channel.beat()))
         model.clock(rec)
     model.flush()
@@ -145,7 +145,7 @@ def test_aid_presets_the_phase(start):
     blocks = 2 * tr.AID_LEN + 30
     for _ in range(blocks * 256 // p):
         rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": 0x2010_3633,
-               "seq_state": 2, "seq_clear": 0}
+               "cfg_tr_path": 0, "seq_state": 2, "seq_clear": 0}
         rec.update(bus_fields("cd", channel.beat()))
         before = len(model.expect["synth"])
         model.clock(rec)
@@ -158,17 +158,22 @@ def test_aid_presets_the_phase(start):
     assert abs(angle) < 65536 // 8, "the first PI update is more than 45 degrees from lock"
 
 
-def loop_with_word_path(p, offset_ppm, start, blocks):
-    """The model in closed loop with the unit channel, each word delayed by the top level's path."""
+def loop_with_word_path(p, offset_ppm, start, blocks, path=None, clocks=None, seed=None):
+    """The model in closed loop with the unit channel, each word delayed by `path` clocks.
+
+    The path is the top level's unless given, and TR_PATH holds `clocks`, its reset unless given.
+    """
     from tr.tr_unit_tb import Channel, word_path
 
     block = 256 // p
-    channel = Channel(p, offset_ppm, seed=31 + p)
+    channel = Channel(p, offset_ppm, seed=31 + p if seed is None else seed)
     channel.time += start
     origin = channel.time
     model = tr.TrModel(p)
     ctrl = regs.reset_value("TR_CTRL", p)
-    words = deque([None] * word_path(p))
+    path = word_path(p) if path is None else path
+    clocks = regs.reset_value("TR_PATH", p) if clocks is None else clocks
+    words = deque([None] * path)
     phase = []
     loaded = []
     lock = handover = None
@@ -176,7 +181,7 @@ def loop_with_word_path(p, offset_ppm, start, blocks):
         # sampling phase of the beat against the nominal clock, plus the interpolator offset
         drift = channel.time - origin - 2 * p * beat
         rec = {"cd_valid": 1, "cd_sb": 0, "cm_pend_tr_gain": tr.RST_GAIN, "cfg_tr_ctrl": ctrl,
-               "seq_state": 2, "seq_clear": 0}
+               "cfg_tr_path": clocks, "seq_state": 2, "seq_clear": 0}
         rec.update(bus_fields("cd", channel.beat()))
         before = len(model.expect["synth"])
         model.clock(rec)
@@ -203,31 +208,40 @@ def loop_with_word_path(p, offset_ppm, start, blocks):
             "phase": smooth}
 
 
-# largest swing of the timing phase after lock, in samples, where the word path is at most 7 blocks
-SWING_MAX = 0.2
+# largest swing of the timing phase after lock, in samples, with the word path of the top level
+SWING_MAX = 0.15
 
 
-# A clock offset and start phase where RC = 4 swings the phase by a third of a sample at P = 16:
-# the aid presets most of a sample and leaves a residual of some ppm for the PI loop. At P = 64
-# the aid hands over with a larger residual, so only the lock and the word are bounded there.
-@pytest.mark.parametrize("p", [4, 8, 16, 64])
-def test_loop_with_the_word_path(p):
-    from tr.tr_unit_tb import word_path
-
-    offset_ppm = 100.0
-    blocks = 440
-    result = loop_with_word_path(p, offset_ppm, 0.9, blocks)
+def check_word_path_run(p, offset_ppm, result, path, swing_max):
     words = result["words"]
     lock = result["lock"]
     settle = next((n for n in range(len(words)) if np.all(np.abs(words[n:] + offset_ppm) < 5)), None)
     # phase from the lock on against the phase of the last 100 blocks, modulo one symbol
     final = np.mean(result["phase"][-100:])
     swing = (result["phase"][lock:] - final + 1) % 2 - 1 if lock else np.array([np.inf])
-    print(f"P={p} {offset_ppm:+.0f} ppm, each word acting {word_path(p)} clocks after synth_valid: aid hands over at block "
+    print(f"P={p} {offset_ppm:+.0f} ppm, each word acting {path} clocks after synth_valid: aid hands over at block "
           f"{result['handover']}, lock at block {lock}, word within 5 ppm from block {settle}, slips "
           f"{result['slips']}, phase after lock {swing.min():+.3f} to {swing.max():+.3f} samples")
     assert result["slips"] == 0, f"{result['slips']} slips"
     assert lock is not None and lock <= 200, f"no lock by block 200 (lock at {lock})"
     assert settle is not None and settle <= 400, f"word within 5 ppm only from block {settle}"
-    if p <= 16:
-        assert np.max(np.abs(swing)) < SWING_MAX, "timing phase swings after lock"
+    assert np.max(np.abs(swing)) < swing_max, "timing phase swings after lock"
+
+
+# A clock offset and start phase where RC = 4 swings the phase by a third of a sample at P = 16
+# without the compensation: the aid presets most of a sample and leaves a residual of some ppm for
+# the PI loop.
+@pytest.mark.parametrize("p", [4, 8, 16, 64])
+def test_loop_with_the_word_path(p):
+    from tr.tr_unit_tb import word_path
+
+    assert regs.reset_value("TR_PATH", p) == word_path(p), "TR_PATH reset differs from the top-level word path"
+    result = loop_with_word_path(p, 100.0, 0.9, 440)
+    check_word_path_run(p, 100.0, result, word_path(p), SWING_MAX)
+
+
+# A word path of 13 blocks at P = 8, as a slower synthesizer would give, with TR_PATH set to it.
+# Without the compensation the phase swings by 0.22 samples after lock.
+def test_loop_with_a_long_word_path():
+    result = loop_with_word_path(8, 100.0, 0.9, 440, path=400, clocks=400)
+    check_word_path_run(8, 100.0, result, 400, 0.1)

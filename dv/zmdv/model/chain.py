@@ -37,6 +37,7 @@ RESET_CONFIG = {
     "cfg_ing_gsop": 0x0000_0801,
     "cfg_ing_agc": 0x0200_0081,
     "cfg_tr_ctrl": 0x2010_3633,
+    "cfg_tr_path": 0x0000_0074,
     "cfg_adapt_ctrl": 0x0000_0020,
     "cfg_sync_ctrl": 0x3003_0C00,
     "cfg_sync_seed_x": fxp.SEED_X,
@@ -59,7 +60,11 @@ RESET_CONFIG = {
 }
 
 # registers whose reset differs in a build, by P
-RESET_CONFIG_BY_P = {64: {"cfg_tr_ctrl": 0x2010_3613}}
+RESET_CONFIG_BY_P = {
+    4: {"cfg_tr_path": 0x0000_00AC},
+    16: {"cfg_tr_path": 0x0000_005C},
+    64: {"cfg_tr_ctrl": 0x2010_3613, "cfg_tr_path": 0x0000_0054},
+}
 
 
 def reset_config(p):

@@ -34,6 +34,10 @@ F_MAX = (1 << 31) - 1
 G_MAX = (1 << 32) - 1
 RATE_SHIFT = 18
 
+# word path compensation: offset units per block and word step (0.2048 in 2^-16), window depth
+WORD_PHASE = 13422
+PATH_WORDS = 32
+
 
 def farrow(a, b, c, d, mu):
     """Cubic Lagrange interpolation at fraction mu / 256 between b and c."""
@@ -48,6 +52,17 @@ def farrow(a, b, c, d, mu):
 
 def clamp(value, low, high):
     return max(low, min(high, int(value)))
+
+
+def path_words(p, clocks):
+    """Words M of the compensation window for a word path of `clocks` from synth_valid to cd_*."""
+    block = 256 // p
+    return clamp((clocks + 20 + block // 2) // block + 1 - DELAY[p], 0, PATH_WORDS)
+
+
+def word_phase(word):
+    """Offset units per block by which one word moves the sampling phase."""
+    return (word * WORD_PHASE) >> 16
 
 
 def phasor_angle(level, err):
@@ -118,7 +133,7 @@ class TrModel(UnitModel):
     NAME = "tr"
     INPUTS = (
         "cd_valid", "cd_xi", "cd_xq", "cd_yi", "cd_yq", "cd_sb",
-        "cm_pend_tr_gain", "cfg_tr_ctrl", "seq_state", "seq_clear",
+        "cm_pend_tr_gain", "cfg_tr_ctrl", "cfg_tr_path", "seq_state", "seq_clear",
     )
     OUTPUTS = {
         "stream": ("tr_valid", ("tr_xi", "tr_xq", "tr_yi", "tr_yq", "tr_sb")),
@@ -157,6 +172,9 @@ class TrModel(UnitModel):
             self.emit("synth", {"freq": 0})
         self.word = 0
         self.t = 0
+        self.comp = 0
+        self.window = 0
+        self.phases = deque([0] * (PATH_WORDS + 1), maxlen=PATH_WORDS + 1)
         self.f = 0
         self.g = 0
         self.rate = 0
@@ -219,6 +237,10 @@ class TrModel(UnitModel):
         ki = max(fxp.field(gain, 8, 5) - 2 * self.gear, 0)
         rc = fxp.field(ctrl, 8, 4)
 
+        # compensation change: the newest word enters the window and the oldest leaves it
+        m = self.window
+        d = self.phases[-1 - m] - self.phases[-1] if m else 0
+
         # aid entry of an earlier block, or the start entry
         self.aid_entries.append(self.aid.block(rho, eps))
         if self.block_index >= self.aid_ahead:
@@ -227,11 +249,11 @@ class TrModel(UnitModel):
             active, load, phase, value = (self.aid.enabled, False, False, 0)
         self.aid_active = active
         if active:
-            step = (value if phase else 0) - self.rate
+            step = (value if phase else 0) - self.rate + d
             total = self.g + (value if load else 0)
         else:
-            step = clamp(eps >> kp, -32768, 32768) - self.rate
-            recenter = (self.t << 23) >> (ki + rc) if self.g == self.f else 0
+            step = clamp(eps >> kp, -32768, 32768) - self.rate + d
+            recenter = ((self.t - self.comp) << 23) >> (ki + rc) if self.g == self.f else 0
             total = self.g - ((eps << 18) >> ki) - recenter
         g = clamp(total, -G_MAX - 1, G_MAX)
         f = clamp(total, -F_MAX - 1, F_MAX)
@@ -245,6 +267,8 @@ class TrModel(UnitModel):
             slip = True
         self.rf = self.rf + ((rho - self.rf) >> 4)
         self.f, self.g, self.t = f, g, t
+        self.comp += d
+        self.phases.append(word_phase(f >> 16))
         self.rate = (g - f) >> RATE_SHIFT
         self.pending.append((self.time + UPDATE_LATENCY, (f >> 16) & 0xFFFF))
         self.offsets.append((t, slip))
@@ -283,6 +307,7 @@ class TrModel(UnitModel):
             self.stop_loop(announce=False)
             self.gear = self.acq(ctrl)
             self.aid = FrequencyAid(self.p, ctrl)
+            self.window = path_words(self.p, fxp.field(rec["cfg_tr_path"], 0, 10))
         self.running = run
         self.load_words(self.time)
 
