@@ -56,6 +56,10 @@ lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_farrow.v" -match "*'m?_s?'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr.v" -match "*'tr_entry_t'*"
 // tr: the preset flag of the update stage is read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_preset_u2'*"
+// tr: TR_PATH holds CLOCKS in bits 9:0 only
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr.v" -match "*'cfg_tr_path'*"
+// tr: the word phase is bits 29:16 of its product, which never reaches the upper bits
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_phase_product'*"
 // tr: the detector uses the first lanes of each beat only
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_ted.v" -match "*'comp_?'*"
 // tr: the loop terms are clamped in a wide word and then fit the state width

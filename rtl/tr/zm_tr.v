@@ -13,6 +13,7 @@ module zm_tr #(
     input  wire [       7:0] cd_sb,
     input  wire [      15:0] cm_pend_tr_gain,
     input  wire [      31:0] cfg_tr_ctrl,
+    input  wire [      31:0] cfg_tr_path,
     input  wire [       3:0] seq_state,
     input  wire              seq_clear,
     output wire              tr_valid,
@@ -69,20 +70,23 @@ module zm_tr #(
   assign tr_lock_thr = cfg_tr_ctrl[ZM_TR_CTRL_LOCK_THR+:8];
   assign tr_run = tr_enable && (seq_state >= ZM_SEQ_CMA) && (seq_state <= ZM_SEQ_LOCKED) && !seq_clear;
 
-  // take the aid fields as the loop starts
+  // take the aid fields and the word path as the loop starts
   reg tr_run_q;
   reg tr_aid_enable_q;
   reg [3:0] tr_aid_rounds_q;
   reg [7:0] tr_aid_thr_q;
+  reg [ZM_TR_PATH_CLOCKS_W-1:0] tr_path_q;
   wire tr_start;
   wire tr_aid_enable;
   wire [3:0] tr_aid_rounds_max;
   wire [7:0] tr_aid_thr;
+  wire [ZM_TR_PATH_CLOCKS_W-1:0] tr_path_clocks;
 
   assign tr_start = tr_run && !tr_run_q;
   assign tr_aid_enable = tr_start ? cfg_tr_ctrl[ZM_TR_CTRL_AID] : tr_aid_enable_q;
   assign tr_aid_rounds_max = tr_start ? cfg_tr_ctrl[ZM_TR_CTRL_AID_ROUNDS+:4] : tr_aid_rounds_q;
   assign tr_aid_thr = tr_start ? cfg_tr_ctrl[ZM_TR_CTRL_AID_THR+:8] : tr_aid_thr_q;
+  assign tr_path_clocks = tr_start ? cfg_tr_path[ZM_TR_PATH_CLOCKS+:ZM_TR_PATH_CLOCKS_W] : tr_path_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,11 +94,13 @@ module zm_tr #(
       tr_aid_enable_q <= 1'b0;
       tr_aid_rounds_q <= 4'd0;
       tr_aid_thr_q <= 8'd0;
+      tr_path_q <= {ZM_TR_PATH_CLOCKS_W{1'b0}};
     end else begin
       tr_run_q <= tr_run;
       tr_aid_enable_q <= tr_aid_enable;
       tr_aid_rounds_q <= tr_aid_rounds_max;
       tr_aid_thr_q <= tr_aid_thr;
+      tr_path_q <= tr_path_clocks;
     end
   end
 
@@ -394,6 +400,7 @@ module zm_tr #(
       .lp_aid_enable    (tr_aid_enable),
       .lp_aid_rounds_max(tr_aid_rounds_max),
       .lp_aid_threshold (tr_aid_thr),
+      .lp_path_clocks   (tr_path_q),
       .lp_ring          (tr_ring),
       .lp_word          (tr_word),
       .lp_word_load     (tr_word_load),

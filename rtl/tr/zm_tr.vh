@@ -49,6 +49,14 @@ localparam ZM_TR_AID_THR_SHIFT = 22;
 localparam ZM_TR_AID_DELTA_W = 40;
 localparam ZM_TR_AID_ENTRY_W = ZM_TR_AID_DELTA_W + 3;
 
+// word path compensation
+localparam ZM_TR_WORD_LAT = 21;
+localparam ZM_TR_PATH_WORDS = 32;
+localparam ZM_TR_PATH_PTR_W = 5;
+localparam ZM_TR_PATH_M_W = 6;
+localparam ZM_TR_PHASE_W = 14;
+localparam ZM_TR_WORD_PHASE = 13422;
+
 // lock and gear
 localparam ZM_TR_ACQ_MAX = (ZM_TR_DELAY > 3) ? 2 : 7;
 localparam ZM_TR_LOCK_BLOCKS = 16;

@@ -7,7 +7,9 @@ module zm_tr_chk #(
     parameter int RANGE = 8,
     parameter int AID_SLOTS = 2,
     parameter int AID_SLOT_W = 1,
-    parameter int AID_AHEAD = 1
+    parameter int AID_AHEAD = 1,
+    parameter int PATH_WORDS = 32,
+    parameter int PHASE_W = 14
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -37,7 +39,12 @@ module zm_tr_chk #(
     input logic                         ai_valid_a4,
     input logic        [AID_SLOT_W-1:0] ai_slot_a4,
     input logic        [           3:0] ai_rounds,
-    input logic        [           3:0] ai_rounds_max
+    input logic        [           3:0] ai_rounds_max,
+    input logic                         lp_updated_q,
+    input logic signed [          21:0] lp_comp_q,
+    input logic        [           5:0] lp_path_words_q,
+    input logic        [           4:0] lp_path_ptr_q,
+    input logic signed [   PHASE_W-1:0] lp_path_line_q [PATH_WORDS]
 );
 
   localparam int LAT = 12;
@@ -121,11 +128,14 @@ module zm_tr_chk #(
       synth_freq
   ) |-> synth_valid);
 
-  // the aid holds the offset, apart from the rate and one preset, and never runs in lock
+  // the aid holds the loop offset, apart from the rate and one preset, and never runs in lock
+  logic signed [21:0] own_offset;
+  assign own_offset = lp_t_q - lp_comp_q;
+
   a_aid_holds_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_run && lp_done_u2 && lp_aid_u2 && !lp_preset_u2 && lp_rate_q == 34'sd0 |=> lp_t_q == $past(
-      lp_t_q
+      tr_run && lp_done_u2 && lp_aid_u2 && !lp_preset_u2 && lp_rate_q == 34'sd0 |=> own_offset == $past(
+      own_offset
   ));
 
   logic preset_seen_q;
@@ -175,6 +185,44 @@ module zm_tr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lp_done_u1 && ai_valid_a4 |-> lp_aid_slot_q != ai_slot_a4);
 
+  // the compensation is always the negated phase of the words in the window
+  function automatic logic signed [21:0] window_sum(input logic [5:0] words, input logic [4:0] next);
+    logic signed [21:0] sum;
+    sum = '0;
+    for (int age = 1; age <= PATH_WORDS; age++) begin
+      if (age <= int'(words)) sum += 22'(lp_path_line_q[5'(int'(next) - age)]);
+    end
+    return sum;
+  endfunction
+
+  a_path_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_run && lp_updated_q |-> lp_comp_q == -window_sum(
+      lp_path_words_q, lp_path_ptr_q
+  ));
+
+  a_path_words_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(lp_path_words_q) <= PATH_WORDS);
+
+  // the window length holds for the whole run
+  logic path_seen_q;
+  logic [5:0] path_words_seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_seen_q <= 1'b0;
+      path_words_seen_q <= '0;
+    end else if (!tr_run) begin
+      path_seen_q <= 1'b0;
+    end else if (lp_updated_q) begin
+      path_seen_q <= 1'b1;
+      path_words_seen_q <= lp_path_words_q;
+    end
+  end
+
+  a_path_words_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_run && lp_updated_q && path_seen_q |-> lp_path_words_q == path_words_seen_q);
+
 endmodule
 
 bind zm_tr zm_tr_chk #(
@@ -184,7 +232,9 @@ bind zm_tr zm_tr_chk #(
     .RANGE     (ZM_TR_RANGE),
     .AID_SLOTS (ZM_TR_AID_SLOTS),
     .AID_SLOT_W(ZM_TR_AID_SLOT_W),
-    .AID_AHEAD (ZM_TR_AID_AHEAD)
+    .AID_AHEAD (ZM_TR_AID_AHEAD),
+    .PATH_WORDS(ZM_TR_PATH_WORDS),
+    .PHASE_W   (ZM_TR_PHASE_W)
 ) u_tr_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -214,5 +264,10 @@ bind zm_tr zm_tr_chk #(
     .ai_valid_a4    (u_loop.u_aid.ai_valid_a4),
     .ai_slot_a4     (u_loop.u_aid.ai_slot_a4),
     .ai_rounds      (u_loop.u_aid.ai_rounds),
-    .ai_rounds_max  (u_loop.u_aid.ai_rounds_max)
+    .ai_rounds_max  (u_loop.u_aid.ai_rounds_max),
+    .lp_updated_q   (u_loop.lp_updated_q),
+    .lp_comp_q      (u_loop.lp_comp_q),
+    .lp_path_words_q(u_loop.lp_path_words_q),
+    .lp_path_ptr_q  (u_loop.lp_path_ptr_q),
+    .lp_path_line_q (u_loop.lp_path_line_q)
 );

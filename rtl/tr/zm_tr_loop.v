@@ -22,6 +22,7 @@ module zm_tr_loop #(
     input  wire                            lp_aid_enable,
     input  wire        [              3:0] lp_aid_rounds_max,
     input  wire        [              7:0] lp_aid_threshold,
+    input  wire        [              9:0] lp_path_clocks,
     output wire        [DELAY*ENTRY_W-1:0] lp_ring,
     output reg signed  [             15:0] lp_word,
     output reg                             lp_word_load,
@@ -55,6 +56,19 @@ module zm_tr_loop #(
   localparam [AID_SLOT_W-1:0] AID_SLOT_LAST = AID_SLOT_LAST_INT[AID_SLOT_W-1:0];
   localparam [AID_SLOT_W-1:0] AID_SLOT_FIRST = 1;
   localparam [COUNT_W-1:0] AID_AHEAD = AID_AHEAD_INT[COUNT_W-1:0];
+  localparam PATH_M_W = ZM_TR_PATH_M_W;
+  localparam PATH_PTR_W = ZM_TR_PATH_PTR_W;
+  localparam PHASE_W = ZM_TR_PHASE_W;
+  localparam PRODUCT_W = 16 + 17;
+  localparam DRIFT_W = ZM_TR_G_W + 2;
+  localparam integer PATH_ROUND_INT = ZM_TR_WORD_LAT - 1 + ZM_TR_BLOCK / 2;
+  localparam integer PATH_BLOCKS_W = ZM_TR_PATH_CLOCKS_W + 1;
+  localparam integer PATH_SKIP_INT = DELAY - 1;
+  localparam integer PATH_WORDS_INT = ZM_TR_PATH_WORDS;
+  localparam [PATH_BLOCKS_W-1:0] PATH_ROUND = PATH_ROUND_INT[PATH_BLOCKS_W-1:0];
+  localparam [PATH_BLOCKS_W-1:0] PATH_SKIP = PATH_SKIP_INT[PATH_BLOCKS_W-1:0];
+  localparam [PATH_BLOCKS_W-1:0] PATH_WORDS = PATH_WORDS_INT[PATH_BLOCKS_W-1:0];
+  localparam signed [16:0] WORD_PHASE = ZM_TR_WORD_PHASE;
 
   // block sums
   reg signed [ZM_TR_SUM_W-1:0] lp_err_acc_q;
@@ -93,18 +107,41 @@ module zm_tr_loop #(
   reg lp_fresh_q;
   reg [ENTRY_W-1:0] lp_ring_q[0:DELAY-1];
 
+  // word path compensation
+  reg [PATH_BLOCKS_W-1:0] lp_path_blocks_q;
+  reg [PATH_M_W-1:0] lp_path_words_q;
+  reg lp_updated_q;
+  reg lp_path_c1;
+  reg signed [PHASE_W-1:0] lp_phase_new_c1;
+  reg signed [PHASE_W-1:0] lp_phase_old_c1;
+  reg [PATH_PTR_W-1:0] lp_path_ptr_q;
+  reg signed [PHASE_W-1:0] lp_path_line_q[0:ZM_TR_PATH_WORDS-1];
+  reg signed [PHASE_W:0] lp_comp_step_q;
+  reg signed [DRIFT_W-1:0] lp_drift_q;
+  reg signed [PHASE_W:0] lp_comp_u2;
+  reg signed [ZM_TR_T_W-1:0] lp_comp_q;
+  reg signed [ZM_TR_T_W-1:0] lp_own_q;
+  wire signed [PRODUCT_W-1:0] lp_phase_product;
+  wire [PATH_PTR_W-1:0] lp_path_old_slot;
+  wire [PATH_BLOCKS_W-1:0] lp_path_rounded;
+  wire [PATH_BLOCKS_W-1:0] lp_path_excess;
+  wire signed [PHASE_W:0] lp_comp_next;
+  wire signed [DRIFT_W-1:0] lp_comp_next_wide;
+  wire signed [DRIFT_W-1:0] lp_rate_drift;
+  wire signed [WIDE_W-1:0] lp_drift_wide;
+  wire signed [WIDE_W-1:0] lp_own_wide;
+  integer word;
+
   wire [4:0] lp_kp_gain;
   wire [4:0] lp_ki_gain;
   wire [SHIFT_W-1:0] lp_kp_geared;
   wire [SHIFT_W-1:0] lp_ki_geared;
   wire signed [WIDE_W-1:0] lp_eps_wide;
-  wire signed [WIDE_W-1:0] lp_t_wide;
   wire signed [WIDE_W-1:0] lp_step_raw;
   wire signed [WIDE_W-1:0] lp_f_sum;
   wire signed [WIDE_W-1:0] lp_f_clamped;
   wire signed [ZM_TR_G_W-1:0] lp_g_clamped;
   wire signed [WIDE_W-1:0] lp_step_clamped;
-  wire signed [WIDE_W-1:0] lp_rate_wide;
   reg lp_beyond_q;
   wire signed [ZM_TR_G_W-1:0] lp_excess;
   wire signed [ZM_TR_T_W-1:0] lp_t_sum;
@@ -225,12 +262,96 @@ module zm_tr_loop #(
     end
   end
 
+  // Size the compensation window from the path. The path is held for the whole run,
+  // so the window length is static while the loop runs.
+  assign lp_path_rounded = ({1'b0, lp_path_clocks} + PATH_ROUND) >> ZM_TR_BLOCK_W;
+  assign lp_path_excess  = lp_path_blocks_q - PATH_SKIP;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_path_blocks_q <= {PATH_BLOCKS_W{1'b0}};
+      lp_path_words_q  <= {PATH_M_W{1'b0}};
+    end else begin
+      lp_path_blocks_q <= lp_path_rounded;
+      if (lp_path_blocks_q <= PATH_SKIP) begin
+        lp_path_words_q <= {PATH_M_W{1'b0}};
+      end else if (lp_path_excess >= PATH_WORDS) begin
+        lp_path_words_q <= PATH_WORDS[PATH_M_W-1:0];
+      end else begin
+        lp_path_words_q <= lp_path_excess[PATH_M_W-1:0];
+      end
+    end
+  end
+
+  // phase of the newest word and of the word that leaves the window
+  assign lp_phase_product = lp_word * WORD_PHASE;
+  assign lp_path_old_slot = lp_path_ptr_q - lp_path_words_q[PATH_PTR_W-1:0];
+  assign lp_comp_next = {lp_phase_old_c1[PHASE_W-1], lp_phase_old_c1} - {lp_phase_new_c1[PHASE_W-1], lp_phase_new_c1};
+  assign lp_comp_next_wide = {{(DRIFT_W - PHASE_W - 1) {lp_comp_next[PHASE_W]}}, lp_comp_next};
+  assign lp_rate_drift = {{(DRIFT_W - ZM_TR_G_W) {lp_rate_q[ZM_TR_G_W-1]}}, lp_rate_q};
+
+  // The two stages end three clocks after the update, inside the shortest block of four
+  // clocks (P = 64), so the next update always finds the change of this one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_updated_q <= 1'b0;
+      lp_path_c1 <= 1'b0;
+      lp_phase_new_c1 <= {PHASE_W{1'b0}};
+      lp_phase_old_c1 <= {PHASE_W{1'b0}};
+      lp_path_ptr_q <= {PATH_PTR_W{1'b0}};
+      lp_comp_step_q <= {(PHASE_W + 1) {1'b0}};
+      lp_drift_q <= {DRIFT_W{1'b0}};
+      for (word = 0; word < ZM_TR_PATH_WORDS; word = word + 1) begin
+        lp_path_line_q[word] <= {PHASE_W{1'b0}};
+      end
+    end else if (!lp_run) begin
+      lp_updated_q <= 1'b0;
+      lp_path_c1 <= 1'b0;
+      lp_phase_new_c1 <= {PHASE_W{1'b0}};
+      lp_phase_old_c1 <= {PHASE_W{1'b0}};
+      lp_path_ptr_q <= {PATH_PTR_W{1'b0}};
+      lp_comp_step_q <= {(PHASE_W + 1) {1'b0}};
+      lp_drift_q <= {DRIFT_W{1'b0}};
+      for (word = 0; word < ZM_TR_PATH_WORDS; word = word + 1) begin
+        lp_path_line_q[word] <= {PHASE_W{1'b0}};
+      end
+    end else begin
+      lp_updated_q <= lp_done_u2;
+      lp_path_c1   <= lp_updated_q;
+
+      // An empty window reads the newest word back, so the compensation does not move.
+      if (lp_updated_q) begin
+        lp_phase_new_c1 <= lp_phase_product[16+:PHASE_W];
+        lp_phase_old_c1 <= (lp_path_words_q == {PATH_M_W{1'b0}}) ? lp_phase_product[16+:PHASE_W] :
+            lp_path_line_q[lp_path_old_slot];
+      end
+
+      // Fold the rate into the change, which holds until the next update because the
+      // rate moves only with the integrator.
+      if (lp_path_c1) begin
+        lp_path_line_q[lp_path_ptr_q] <= lp_phase_new_c1;
+        lp_path_ptr_q <= lp_path_ptr_q + 1'b1;
+        lp_comp_step_q <= lp_comp_next;
+        lp_drift_q <= lp_comp_next_wide - lp_rate_drift;
+      end
+    end
+  end
+
+  // offset built up by the loop itself
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_own_q <= {ZM_TR_T_W{1'b0}};
+    end else begin
+      lp_own_q <= lp_t_q - lp_comp_q;
+    end
+  end
+
   // form the proportional, integral and recentering terms
   assign lp_eps_wide = {{(WIDE_W - ZM_TR_SUM_W) {lp_eps_u1[ZM_TR_SUM_W-1]}}, lp_eps_u1};
-  assign lp_t_wide = {{(WIDE_W - ZM_TR_T_W) {lp_t_q[ZM_TR_T_W-1]}}, lp_t_q};
   assign lp_step_raw = lp_eps_wide >>> lp_kp_u1;
   assign lp_step_clamped = (lp_step_raw > STEP_MAX) ? STEP_MAX : (lp_step_raw < -STEP_MAX) ? -STEP_MAX : lp_step_raw;
-  assign lp_rate_wide = {{(WIDE_W - ZM_TR_G_W) {lp_rate_q[ZM_TR_G_W-1]}}, lp_rate_q};
+  assign lp_drift_wide = {{(WIDE_W - DRIFT_W) {lp_drift_q[DRIFT_W-1]}}, lp_drift_q};
+  assign lp_own_wide = {{(WIDE_W - ZM_TR_T_W) {lp_own_q[ZM_TR_T_W-1]}}, lp_own_q};
   assign lp_excess = lp_g_q - {{(ZM_TR_G_W - ZM_TR_F_W) {lp_f_q[ZM_TR_F_W-1]}}, lp_f_q};
 
   always @(posedge clk or negedge rst_n) begin
@@ -239,6 +360,7 @@ module zm_tr_loop #(
       lp_int_u2 <= {WIDE_W{1'b0}};
       lp_rec_u2 <= {WIDE_W{1'b0}};
       lp_rf_step_u2 <= {ZM_TR_SUM_W{1'b0}};
+      lp_comp_u2 <= {(PHASE_W + 1) {1'b0}};
       lp_aid_u2 <= 1'b0;
       lp_preset_u2 <= 1'b0;
       lp_done_u2 <= 1'b0;
@@ -247,15 +369,16 @@ module zm_tr_loop #(
       lp_done_u2   <= lp_run && lp_done_u1;
       lp_aid_u2    <= lp_aid_entry_active;
       lp_preset_u2 <= lp_aid_entry_active && lp_aid_entry_preset;
+      lp_comp_u2   <= lp_comp_step_q;
 
-      // While the aid runs the offset moves only by the rate and its one phase preset, and the word only by
-      // its corrections.
+      // While the aid runs the loop offset moves only by the rate and its one phase preset, and the word
+      // only by its corrections.
       if (lp_aid_entry_active) begin
-        lp_step_u2 <= (lp_aid_entry_preset ? lp_aid_delta_wide : {WIDE_W{1'b0}}) - lp_rate_wide;
+        lp_step_u2 <= (lp_aid_entry_preset ? lp_aid_delta_wide : {WIDE_W{1'b0}}) + lp_drift_wide;
         lp_int_u2  <= lp_aid_entry_load ? lp_aid_delta_wide : {WIDE_W{1'b0}};
         lp_rec_u2  <= {WIDE_W{1'b0}};
       end else begin
-        lp_step_u2 <= lp_step_clamped - lp_rate_wide;
+        lp_step_u2 <= lp_step_clamped + lp_drift_wide;
         lp_int_u2  <= (lp_eps_wide <<< 18) >>> lp_ki_u1;
 
         // Recentre only while the integrator lies inside the word range. Beyond a rail the word cannot take
@@ -263,7 +386,7 @@ module zm_tr_loop #(
         if (lp_beyond_q) begin
           lp_rec_u2 <= {WIDE_W{1'b0}};
         end else begin
-          lp_rec_u2 <= (lp_t_wide <<< 23) >>> (lp_ki_u1 + {2'b00, lp_recenter});
+          lp_rec_u2 <= (lp_own_wide <<< 23) >>> (lp_ki_u1 + {2'b00, lp_recenter});
         end
       end
       lp_rf_step_u2 <= (lp_rho_u1 - lp_rf_q) >>> 4;
@@ -304,6 +427,7 @@ module zm_tr_loop #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lp_t_q <= {ZM_TR_T_W{1'b0}};
+      lp_comp_q <= {ZM_TR_T_W{1'b0}};
       lp_f_q <= {ZM_TR_F_W{1'b0}};
       lp_g_q <= {ZM_TR_G_W{1'b0}};
       lp_rf_q <= {ZM_TR_SUM_W{1'b0}};
@@ -321,6 +445,7 @@ module zm_tr_loop #(
       end
     end else if (!lp_run) begin
       lp_t_q <= {ZM_TR_T_W{1'b0}};
+      lp_comp_q <= {ZM_TR_T_W{1'b0}};
       lp_f_q <= {ZM_TR_F_W{1'b0}};
       lp_g_q <= {ZM_TR_G_W{1'b0}};
       lp_rf_q <= {ZM_TR_SUM_W{1'b0}};
@@ -347,6 +472,7 @@ module zm_tr_loop #(
 
       if (lp_done_u2) begin
         lp_t_q <= lp_t_next;
+        lp_comp_q <= lp_comp_q + {{(ZM_TR_T_W - PHASE_W - 1) {lp_comp_u2[PHASE_W]}}, lp_comp_u2};
         lp_f_q <= lp_f_clamped[ZM_TR_F_W-1:0];
         lp_g_q <= lp_g_clamped;
         lp_rf_q <= lp_rf_next;

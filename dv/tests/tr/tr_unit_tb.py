@@ -16,6 +16,8 @@ SEQ_WAIT = 1
 SEQ_CMA = 2
 TR_GAIN = 0x0E08
 DELAY_SAMPLES = 10
+# largest timing phase swing after lock with a word path
+PHASE_SWING_MAX = 0.1
 BUSES = ("xi", "xq", "yi", "yq")
 
 
@@ -80,7 +82,7 @@ def reset_ctrl():
     return regs.reset_value("TR_CTRL", params_from_env()["P"])
 
 
-async def start(dut, seq_state, ctrl=None):
+async def start(dut, seq_state, ctrl=None, path=0):
     cocotb.start_soon(Clock(dut.clk, 2500, unit="ps").start())
     dut.rst_n.value = 0
     dut.cd_valid.value = 0
@@ -88,6 +90,7 @@ async def start(dut, seq_state, ctrl=None):
     dut.seq_clear.value = 0
     dut.seq_state.value = seq_state
     dut.cfg_tr_ctrl.value = reset_ctrl() if ctrl is None else ctrl
+    dut.cfg_tr_path.value = path
     dut.cm_pend_tr_gain.value = TR_GAIN
     for bus in BUSES:
         getattr(dut, f"cd_{bus}").value = 0
@@ -162,13 +165,15 @@ def status_offset(status):
 async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=None, word_delay=0):
     """Run the loop against the channel; return per-block words, lock block, slips and the offset trace.
 
-    Each word reaches the channel word_delay clocks after its synth_valid.
+    Each word reaches the channel word_delay clocks after its synth_valid, and TR_PATH holds that delay.
     """
     p = params_from_env()["P"]
     block = 256 // p
     probe = boundary.Probe(dut, ["tr"], p).start() if check_model else None
     ctrl = reset_ctrl() if ctrl is None else ctrl
-    await start(dut, SEQ_CMA, ctrl)
+    await start(dut, SEQ_CMA, ctrl, word_delay)
+    origin = channel.time
+    drifts = []
     lock_block = None
     handover = None
     words = []
@@ -181,6 +186,7 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=N
         if ramp is not None:
             channel.offset = ramp(beat / block) * 1e-6
         dut.cd_valid.value = 1
+        drifts.append(channel.time - origin - 2 * p * beat)
         drive(dut, channel.beat())
         await ReadOnly()
         status = int(dut.tr_status.value.to_unsigned())
@@ -215,7 +221,11 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=N
         dut._log.info(f"model against RTL: events compared {summary}")
         assert mismatch is None, str(mismatch)
         assert summary.get("synth", 0) > 0 and summary.get("stream", 0) > 0, "nothing was compared"
+    # sampling phase of each beat plus the offset in use, which TR_STATUS shows one clock later
+    phase = np.array(drifts[:-1]) + np.array(offsets[1:])
+    per_block = phase[: (len(phase) // block) * block].reshape(-1, block).mean(axis=1)
     return {
+        "phase": np.convolve(per_block, np.ones(8) / 8, mode="valid"),
         "words": np.array(words) * 200 / 32768,
         "lock": lock_block,
         "handover": handover,
@@ -235,20 +245,28 @@ async def pull_in(dut):
     blocks = int(os.environ.get("TR_BLOCKS", "300"))
     check_model = os.environ.get("TR_CHECK_MODEL", "0") == "1"
     ctrl = int(os.environ.get("TR_CTRL", str(reset_ctrl())), 0)
-    word_delay = word_path(p) if os.environ.get("TR_WORD_PATH", "0") == "1" else 0
+    # TR_WORD_PATH is 1 for the path of the top level, or a path in clocks
+    word_delay = int(os.environ.get("TR_WORD_PATH", "0"))
+    if word_delay == 1:
+        word_delay = word_path(p)
+        assert regs.reset_value("TR_PATH", p) == word_delay, "TR_PATH reset differs from the top-level word path"
     aid = (ctrl >> 1) & 1
-    result = await closed_loop(dut, Channel(p, offset_ppm, seed=11 + p), blocks, check_model=check_model, ctrl=ctrl,
-                               word_delay=word_delay)
+    channel = Channel(p, offset_ppm, seed=11 + p)
+    channel.time += float(os.environ.get("TR_START", "0"))
+    result = await closed_loop(dut, channel, blocks, check_model=check_model, ctrl=ctrl, word_delay=word_delay)
     ppm = result["words"]
     block = result["block"]
     after = result["offsets"][-block:]
     lock = result["lock"]
     settle = next((n for n in range(len(ppm)) if np.all(np.abs(ppm[n:] + offset_ppm) < 5)), None)
     peak = np.max(np.abs(result["offsets"]))
+    # phase from the lock on against the phase of the last 100 blocks, modulo one symbol
+    phase = result["phase"]
+    swing = np.abs((phase[lock:] - np.mean(phase[-100:]) + 1) % 2 - 1).max() if lock else np.inf
     dut._log.info(f"P={p} {offset_ppm:+.0f} ppm, word path {word_delay} clocks: aid hands over at block {result['handover']}, lock at block {lock} "
                   f"({None if lock is None else lock * 256} symbols), word within 5 ppm from block {settle}, "
                   f"final word {ppm[-1]:+.2f} ppm, largest offset {peak:.2f} samples, final offset {after[-1]:+.2f}, "
-                  f"slips {result['count']}")
+                  f"phase after lock within {swing:.3f} samples, slips {result['count']}")
     # a short run needs 40 blocks after the lock to show that no slip follows it
     last_lock = min(200, blocks - 40)
     assert lock is not None and lock <= last_lock, f"no lock by block {last_lock} (lock at {lock})"
@@ -256,6 +274,8 @@ async def pull_in(dut):
     assert settle is not None and settle <= 400
     if blocks >= 800:
         assert abs(after[-1]) <= 1.0, f"offset {after[-1]:+.2f} samples after {blocks} blocks"
+    if word_delay:
+        assert swing < PHASE_SWING_MAX, f"timing phase swings by {swing:.3f} samples after lock"
 
     # check that a disabled aid makes no update and counts no measurement
     if not aid:
