@@ -52,6 +52,7 @@ module zm_top #(
   wire [31:0] cfg_ing_gsop;
   wire [31:0] cfg_ing_agc;
   wire [31:0] cfg_tr_ctrl;
+  wire [31:0] cfg_tr_path;
   wire [31:0] cfg_adapt_ctrl;
   wire [31:0] cfg_adapt_thr;
   wire [31:0] cfg_sync_ctrl;
@@ -272,6 +273,7 @@ module zm_top #(
       .cfg_ing_gsop(cfg_ing_gsop),
       .cfg_ing_agc(cfg_ing_agc),
       .cfg_tr_ctrl(cfg_tr_ctrl),
+      .cfg_tr_path(cfg_tr_path),
       .cfg_adapt_ctrl(cfg_adapt_ctrl),
       .cfg_adapt_thr(cfg_adapt_thr),
       .cfg_sync_ctrl(cfg_sync_ctrl),
@@ -433,6 +435,7 @@ module zm_top #(
       .cd_sb(cd_sb),
       .cm_pend_tr_gain(cm_pend_tr_gain),
       .cfg_tr_ctrl(cfg_tr_ctrl),
+      .cfg_tr_path(cfg_tr_path),
       .seq_state(seq_state),
       .seq_clear(seq_clear),
       .tr_valid(tr_valid),

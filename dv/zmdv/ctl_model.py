@@ -200,6 +200,7 @@ REGS = [
     Reg("TR_STATUS", 0x0144, "RO"),
     Reg("TR_SLIPS", 0x0148, "RO"),
     Reg("TR_FREQ", 0x014C, "RO"),
+    Reg("TR_PATH", 0x0150, "RW", None),
     Reg("ADAPT_CTRL", 0x0160, "RW", None),
     Reg("ADAPT_STATUS", 0x0164, "RO"),
     Reg("ADAPT_THR", 0x0168, "RW", 0x019A0400),
@@ -238,7 +239,7 @@ BY_ADDR = {reg.addr: reg for reg in REGS}
 
 # unit configuration registers, whose reset values the unit sections define
 UNIT_DEFINED_RESET = (
-    "ING_SKEW", "ING_DC", "ING_GSOP", "ING_AGC", "TR_CTRL", "ADAPT_CTRL", "SYNC_CTRL",
+    "ING_SKEW", "ING_DC", "ING_GSOP", "ING_AGC", "TR_CTRL", "TR_PATH", "ADAPT_CTRL", "SYNC_CTRL",
     "FOE_CTRL", "CPR_CTRL", "DEMAP_CTRL", "MON_LOS", "MON_WATCHDOG", "MON_LOL", "MON_MEAS",
     "MON_CAP_CTRL",
 )

@@ -24,6 +24,7 @@ module zm_ctl #(
     cfg_ing_gsop,
     cfg_ing_agc,
     cfg_tr_ctrl,
+    cfg_tr_path,
     cfg_adapt_ctrl,
     cfg_adapt_thr,
     cfg_sync_ctrl,
@@ -139,6 +140,7 @@ module zm_ctl #(
   output wire [31:0] cfg_ing_gsop;
   output wire [31:0] cfg_ing_agc;
   output wire [31:0] cfg_tr_ctrl;
+  output wire [31:0] cfg_tr_path;
   output wire [31:0] cfg_adapt_ctrl;
   output wire [31:0] cfg_adapt_thr;
   output wire [31:0] cfg_sync_ctrl;
@@ -405,6 +407,7 @@ module zm_ctl #(
       .cfg_ing_gsop(cfg_ing_gsop),
       .cfg_ing_agc(cfg_ing_agc),
       .cfg_tr_ctrl(cfg_tr_ctrl),
+      .cfg_tr_path(cfg_tr_path),
       .cfg_adapt_ctrl(cfg_adapt_ctrl),
       .cfg_adapt_thr(cfg_adapt_thr),
       .cfg_sync_ctrl(cfg_sync_ctrl),

@@ -78,6 +78,7 @@ module zm_ctl_regs #(
     cfg_ing_gsop,
     cfg_ing_agc,
     cfg_tr_ctrl,
+    cfg_tr_path,
     cfg_adapt_ctrl,
     cfg_adapt_thr,
     cfg_sync_ctrl,
@@ -189,6 +190,7 @@ module zm_ctl_regs #(
   output wire [31:0] cfg_ing_gsop;
   output wire [31:0] cfg_ing_agc;
   output wire [31:0] cfg_tr_ctrl;
+  output wire [31:0] cfg_tr_path;
   output wire [31:0] cfg_adapt_ctrl;
   output wire [31:0] cfg_adapt_thr;
   output wire [31:0] cfg_sync_ctrl;
@@ -221,6 +223,8 @@ module zm_ctl_regs #(
   localparam [31:0] BUILD_VALUE = (P << ZM_BUILD_P) | (NTAPS << ZM_BUILD_NTAPS) |
       (NPHASES << ZM_BUILD_NPHASES);
   localparam [31:0] RST_TR_CTRL = (P == 64) ? ZM_RST_TR_CTRL_P64 : ZM_RST_TR_CTRL;
+  localparam [31:0] RST_TR_PATH = (P == 64) ? ZM_RST_TR_PATH_P64 : (P == 16) ? ZM_RST_TR_PATH_P16 :
+      (P == 4) ? ZM_RST_TR_PATH_P4 : ZM_RST_TR_PATH;
 
   // register state
   reg [CTRL_HELD_W-1:0] rg_ctrl_q;
@@ -239,6 +243,7 @@ module zm_ctl_regs #(
   reg [31:0] rg_ing_gsop_q;
   reg [31:0] rg_ing_agc_q;
   reg [31:0] rg_tr_ctrl_q;
+  reg [31:0] rg_tr_path_q;
   reg [31:0] rg_adapt_ctrl_q;
   reg [31:0] rg_adapt_thr_q;
   reg [31:0] rg_sync_ctrl_q;
@@ -464,6 +469,10 @@ module zm_ctl_regs #(
       ZM_REG_TR_STATUS: rg_old = tr_status;
       ZM_REG_TR_SLIPS: rg_old = {16'd0, tr_slip_count};
       ZM_REG_TR_FREQ: rg_old = {{16{synth_freq[15]}}, synth_freq};
+      ZM_REG_TR_PATH: begin
+        rg_old = rg_tr_path_q;
+        rg_writable = 1'b1;
+      end
       ZM_REG_ADAPT_CTRL: begin
         rg_old = rg_adapt_ctrl_q;
         rg_writable = 1'b1;
@@ -632,6 +641,7 @@ module zm_ctl_regs #(
       rg_ing_gsop_q <= ZM_RST_ING_GSOP;
       rg_ing_agc_q <= ZM_RST_ING_AGC;
       rg_tr_ctrl_q <= RST_TR_CTRL;
+      rg_tr_path_q <= RST_TR_PATH;
       rg_adapt_ctrl_q <= ZM_RST_ADAPT_CTRL;
       rg_adapt_thr_q <= ZM_RST_ADAPT_THR;
       rg_sync_ctrl_q <= ZM_RST_SYNC_CTRL;
@@ -652,6 +662,7 @@ module zm_ctl_regs #(
         ZM_REG_ING_GSOP: rg_ing_gsop_q <= rg_merged;
         ZM_REG_ING_AGC: rg_ing_agc_q <= rg_merged;
         ZM_REG_TR_CTRL: rg_tr_ctrl_q <= rg_merged;
+        ZM_REG_TR_PATH: rg_tr_path_q <= rg_merged;
         ZM_REG_ADAPT_CTRL: rg_adapt_ctrl_q <= rg_merged;
         ZM_REG_ADAPT_THR: rg_adapt_thr_q <= rg_merged;
         ZM_REG_SYNC_CTRL: rg_sync_ctrl_q <= rg_merged;
@@ -802,6 +813,7 @@ module zm_ctl_regs #(
   assign cfg_ing_gsop = rg_ing_gsop_q;
   assign cfg_ing_agc = rg_ing_agc_q;
   assign cfg_tr_ctrl = rg_tr_ctrl_q;
+  assign cfg_tr_path = rg_tr_path_q;
   assign cfg_adapt_ctrl = rg_adapt_ctrl_q;
   assign cfg_adapt_thr = rg_adapt_thr_q;
   assign cfg_sync_ctrl = rg_sync_ctrl_q;
