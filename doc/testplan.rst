@@ -88,8 +88,8 @@ ADC                8-bit rounding and clipping, 28 LSB rms per lane by default
 
 The synthesizer model applies a ``synth_freq`` word two timing-loop
 blocks (2 x 256/P clocks) after its ``synth_valid`` strobe, with full scale
-at +/-200 ppm, which is the synthesizer's share of the word path that
-zm_tr is set for. The ADC driver generates beats eight at a time, so a
+at +/-200 ppm, which is the synthesizer's share of the word path in the
+reset ``TR_PATH``. The ADC driver generates beats eight at a time, so a
 new setting can reach the samples up to eight beats later than that, past
 that share (two more blocks at P=64). The sampler computes the samples of
 several such requests in one NumPy pass and serves a request from that
@@ -411,10 +411,11 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                superframes, every boundary bit-exact, zero bit errors,
                                19.54/19.33 dB against 19.42/19.12 dB
 ``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI, since
-                               the build takes 930 s of CPU. The timing loop runs away at 0 ppm
-                               (``synth_freq`` at +32,767 from FOE on, an interpolator slip
-                               every 70 to 90 clocks) and the chain stays in FOE. Every
-                               boundary matches its model
+                               the build takes 900 s of CPU. LOCKED about 3.5 superframes
+                               after the sequencer starts, then a restart on the pilot EVM,
+                               because the first EVM block of zm_mon in DD takes five pilots
+                               that left cpr before its quadrant correction. Every boundary
+                               matches its model
 ``AccuracyTarget``             expected failure: CMA ends at 1.11 superframes, FOE starts at
                                2.92 after a Y row shift in FRAME, and the sequencer restarts
                                from DD on an uncorrectable slip at 3.96 (float receiver

@@ -8,11 +8,11 @@ from zmdv.sim import BUILDS, COVERAGE, run
 
 # Known issue, kept in the suite until the chain locks at P=64.
 NO_LOCK_P64 = pytest.mark.xfail(
-    reason="at P=64 (seed 6464, 2,000 ps/nm, fixed taps) the chain reaches LOCKED between beats 780 and 1,040 (3.0 to 4.1 superframes) "
-    "with the P=64 reset TR_CTRL (RC 6, ACQ 1), but restarts from LOCKED on the pilot EVM (CAUSE 0x00010085) "
-    "before a whole output superframe; the timing phase still swings after the aid hands over, because the "
-    "synthesizer path is 26 loop blocks at P=64, and fixed taps need the phase within about 0.05 samples; "
-    "every unit boundary matches its model",
+    reason="at P=64 (seed 6464, 2,000 ps/nm, fixed taps) the chain enters LOCKED about 3.5 superframes after the sequencer "
+    "starts and restarts from it 51 clocks later on the pilot EVM (CAUSE 0x00010085): the first EVM block of zm_mon "
+    "in DD holds the terms of five pilots that left zm_cpr in CPR before its quadrant correction (errors of 1,340 to "
+    "2,060 against the limit of 192 RMS), because at P=64 every beat carries a pilot and the 8-clock term pipeline "
+    "still held them when DD was entered; the timing loop holds its phase after lock and every unit boundary matches its model",
     strict=False,
 )
 
