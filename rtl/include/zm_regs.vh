@@ -161,8 +161,8 @@ localparam ZM_REG_TR_STATUS = 16'h0144;
 localparam ZM_REG_TR_SLIPS = 16'h0148;
 localparam ZM_REG_TR_FREQ = 16'h014C;
 localparam ZM_RST_TR_CTRL = 32'h2010_3633;
-// The P = 64 build resets ACQ to 1, because its synthesizer path is 26 loop
-// blocks long and a wider acquisition gear makes the loop ring.
+// The P = 64 build resets ACQ to 1, because its loop delay is 7 blocks and a
+// wider acquisition gear makes the loop ring.
 localparam ZM_RST_TR_CTRL_P64 = 32'h2010_3613;
 localparam ZM_REG_TR_PATH = 16'h0150;
 // Each build resets TR_PATH to its own top-level word path: two blocks in the
