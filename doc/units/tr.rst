@@ -618,7 +618,7 @@ Test                         Check
 ``ramp``                     P = 8 and 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
 ``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: at least four slips, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, the median interval between slips is within 10 % of one symbol of drift at the residual 100 ppm (39 blocks), so the phase is held, and the model matches the RTL
 ``model_with_aid``           -200 ppm at P = 8 for 260 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
-``word_path``                +100 ppm and a start phase of 0.9 sample, with every word delayed by the word path of the top level at P = 16 and 64 (``TR_PATH`` at its reset) and by 400 clocks at P = 8, for 440 blocks, with the pull-in checks: the timing phase after lock (8-block mean) within 0.1 sample of its final value, and every output beat, word, lock and slip count equal to the model
+``word_path``                the channel, clock offset (+100 ppm) and start phase (0.9 sample) of the model cases over the word path, with every word delayed by the word path of the top level at P = 16 and 64 (``TR_PATH`` at its reset) and by 400 clocks at P = 8, for 440 blocks, with the pull-in checks: the timing phase after lock (8-block mean) within 0.1 sample of its final value, and every output beat, word, lock and slip count equal to the model
 ``pull_in_without_aid``      +40 ppm at P = 8 with ``AID`` clear for 200 blocks, with the pull-in checks: the first update is a PI update, ``TR_STATUS.ROUNDS`` and ``TR_STATUS.AID`` stay at zero, and every output beat, word, lock and slip count equals the model
 ============================ ===========================================================
 

@@ -53,11 +53,13 @@ def test_tr_model_with_aid(p, offset):
 
 
 # Every word acts on the channel as late as at the top level, after the synthesizer and the ingress
-# and cdeq pipelines, or at P = 8 after a 400-clock path, and TR_PATH holds that path. The start
-# phase of 0.9 sample leaves the PI loop a residual to pull in after the aid.
+# and cdeq pipelines, or at P = 8 after a 400-clock path, and TR_PATH holds that path. The channel
+# and the start phase of 0.9 sample are those of the model cases over the word path, where the
+# loop without compensation swings by 0.14 to 0.37 samples after lock.
 @pytest.mark.parametrize("p, path", [(8, 400), (16, 1), (64, 1)])
 def test_tr_word_path(p, path):
-    tr_run(p, "pull_in", seed=5000, TR_OFFSET_PPM=100, TR_BLOCKS=440, TR_WORD_PATH=path, TR_START=0.9, TR_CHECK_MODEL=1)
+    tr_run(p, "pull_in", seed=5000, TR_OFFSET_PPM=100, TR_BLOCKS=440, TR_WORD_PATH=path, TR_START=0.9, TR_SEED=31 + p,
+           TR_CHECK_MODEL=1)
 
 
 # TR_CTRL at its reset value with AID cleared, so the PI loop pulls in alone from the first update

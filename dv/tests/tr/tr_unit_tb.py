@@ -251,7 +251,7 @@ async def pull_in(dut):
         word_delay = word_path(p)
         assert regs.reset_value("TR_PATH", p) == word_delay, "TR_PATH reset differs from the top-level word path"
     aid = (ctrl >> 1) & 1
-    channel = Channel(p, offset_ppm, seed=11 + p)
+    channel = Channel(p, offset_ppm, seed=int(os.environ.get("TR_SEED", str(11 + p))))
     channel.time += float(os.environ.get("TR_START", "0"))
     result = await closed_loop(dut, channel, blocks, check_model=check_model, ctrl=ctrl, word_delay=word_delay)
     ppm = result["words"]
