@@ -26,14 +26,7 @@ TESTS = [
 
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {
-    "FrequencySignChange": (
-        "locks at +0.24 Rs after 2.79 superframes with fixed taps, but the turn to -0.24 Rs restarts the "
-        "sequencer from LOCKED with cause SLIP (0x00010083) and the chain does not relock within four "
-        "superframes (it stays in FOE); the cause was not traced, and the blind variant relocks after the same "
-        "turn in 1.65 superframes"
-    ),
-}
+KNOWN = {}
 
 
 def cases():

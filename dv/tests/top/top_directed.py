@@ -1,10 +1,12 @@
 """Directed top-level cases: deskew, pull-in, offsets, swap, slips, LOS and AGC recovery."""
 
+import dataclasses
+
 import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from zmdv import channel, framing, regs
+from zmdv import channel, coeffs, framing, regs
 
 from .bench import TopTest
 from .top_blind import MODE_DECISION, adapt_state, blind_acquire
@@ -180,25 +182,107 @@ class FrequencyEdgeDown(FrequencyEdge):
     SEED = SEED_FO_EDGE_DOWN
 
 
+def two_sided_taps(cfg, p, ntaps, cd_gain, parity=0, half_span=32):
+    """Tap window words of one MMSE equalizer for the channel at +f and at -f Rs.
+
+    Taps computed for one sign pass only the band that the offset moved the
+    signal to. Taken at +0.24 Rs they leave 2.3 dB SINR once the offset
+    turns to -0.24 Rs, and the set over both signs leaves 18.0 dB at either.
+    """
+    centre = (ntaps - 1) // 2
+    nsym = ntaps + 2 * half_span
+    k0 = nsym // 2
+    noise = 2.0 / 10.0 ** (cfg.snr_db / 10.0)
+    gram = np.zeros((2 * ntaps, 2 * ntaps), dtype=complex)
+    cross = np.zeros((2, 2 * ntaps), dtype=complex)
+
+    # add the regressor rows of each sign into one normal equation
+    for offset in (cfg.freq_offset, -cfg.freq_offset):
+        response = coeffs.effective_response(dataclasses.replace(cfg, freq_offset=offset), p, half_span)
+        rows = np.zeros((2 * ntaps, 2 * nsym), dtype=complex)
+        for inp in range(2):
+            for n in range(ntaps):
+                for k in range(nsym):
+                    m = 2 * k0 + centre + parity - n - 2 * k + half_span
+                    if 0 <= m < response.shape[2]:
+                        rows[inp * ntaps + n, [k, nsym + k]] = response[inp, :, m]
+        gram += rows @ rows.conj().T + noise * np.eye(2 * ntaps)
+        cross += rows[:, [k0, nsym + k0]].T
+
+    # scale and pack as the single-channel tap set
+    scale = 1024.0 / (regs.AGC_TARGET_RMS * np.sqrt(2.0) * cd_gain)
+    words = {}
+    for out in range(2):
+        weights = np.linalg.solve(gram, cross[out]).conj()
+        for col in range(2):
+            re, im = coeffs.quantize(weights[col * ntaps:(col + 1) * ntaps] * scale, 16384, 16)
+            for n, word in enumerate(coeffs.pack_iq(re, im, 16, 16)):
+                words[(2 * out + col) * 32 + n] = word
+    return words
+
+
+async def acquire_two_sided(bench, frames):
+    """Acquire as Bench.acquire does, with fixed taps that serve both signs of the offset."""
+    await bench.check_id()
+    await bench.park()
+    active = (await bench.apb.read_ok(regs.REG_SH_CD_BANK + regs.ACTIVE_OFFSET)) & 1
+    gain = await bench.load_cd_bank(1 - active)
+    await bench.commit({regs.REG_SH_CD_BANK: 1 - active, regs.REG_SH_FORMAT: bench.fmt}, ahead=2)
+    words = two_sided_taps(bench.cfg, bench.p, bench.ntaps, gain)
+    for index, word in sorted(words.items()):
+        await bench.apb.write_ok(regs.WIN_TAP_BASE + 4 * index, word)
+    await bench.apb.write_ok(regs.WIN_TAP_BASE + 4 * regs.TAP_PUSH_INDEX, regs.TAP_PUSH_TAPS)
+    bench.log(f"fixed taps for +/-{bench.cfg.freq_offset} Rs written and pushed ({len(words)} words)")
+    await bench.enable(adapt=False)
+    return await bench.wait_lock(frames)
+
+
 @pyuvm.test()
 class FrequencySignChange(Directed):
-    """Lock at +0.24 Rs, then the offset turns to -0.24 Rs between superframes and the receiver locks again."""
+    """Lock at +0.24 Rs with fixed taps for either sign, then the offset turns to -0.24 Rs between
+    superframes; the turn costs one restart with cause SLIP, and the receiver locks again without a host write.
+    """
 
     CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=0.24, **QUIET)
     SEED = SEED_FO_SIGN
     CLOCKS = 16 * 2048 * 3
-    PROBE = False
+    PROBE_UNITS = ("mimo", "sync", "foe", "cpr", "demap")
 
     async def body(self):
         bench = self.bench
-        await self.lock_and_check()
+        monitor = RecoveryMonitor(bench.dut, bench.decoder)
+        bench.adc.monitors.append(monitor)
+        await acquire_two_sided(bench, LOCK_BOUND)
+        await bench.run_frames(WHOLE_FRAME_RUN)
+        bench.check_decoder(min_frames=1, max_ber=1e-4)
+        before = await bench.apb.read_ok(regs.REG_CAUSE)
+        since = bench.decoder.clock
+
+        # turn the offset from the next superframe the channel generates
         bench.cfg.freq_offset = -0.24
-        bench.log(f"offset changed to -0.24 Rs from sent superframe {len(bench.link.optical.frames)}")
+        change = len(bench.link.optical.frames)
+        bench.log(f"offset changed to -0.24 Rs from sent superframe {change}, CAUSE 0x{before:08x}")
         await bench.run_frames(1)
-        await bench.wait_lock(frames=4)
-        await bench.run_frames(2.2)
+        await bench.wait_lock(frames=LOCK_BOUND)
+        first = len(bench.decoder.frames)
+        await bench.run_frames(WHOLE_FRAME_RUN)
+
+        # check the restarts, the frames after the relock and every replayed boundary
         cause = await bench.apb.read_ok(regs.REG_CAUSE)
-        bench.log(f"cause after the sign change: 0x{cause:08x}")
+        restarts = (cause >> CAUSE_COUNT_SHIFT) - (before >> CAUSE_COUNT_SHIFT)
+        path = [(c - since, state_name(s)) for c, s in monitor.changes if c >= since]
+        bench.log(f"after the sign change: CAUSE 0x{cause:08x}, {restarts} restarts, "
+                  f"FOE_FREQ 0x{await bench.apb.read_ok(REGS['ZM_REG_FOE_FREQ']):08x}")
+        bench.log(f"states after the sign change (clock offset, state): {path}")
+        relock = [c for c, s in path if s == "LOCKED"]
+        if path and relock:
+            bench.log(f"LOCKED {(relock[-1] - path[0][0]) / bench.beats_per_frame:.2f} superframes after the restart")
+        for prefix in ("fo", "cp"):
+            pilot_trajectory(bench, prefix)
+        assert restarts == 1, f"{restarts} restarts after the sign change, expected one"
+        assert cause & regs.CAUSE_CODE_MASK == REGS["ZM_CAUSE_SLIP"], f"restart cause 0x{cause:08x}, expected SLIP"
+        check_frames_from(bench, first, change, max_ber=1e-4)
+        bench.check_boundaries()
 
 
 async def check_decision_directed(bench):
