@@ -9,16 +9,16 @@ from zmdv.sim import BUILDS, run
 
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
+ACCURACY_SEEDS = [8101, 8102, 8103, 8104, 7001]
 
-# Known issues: on the accuracy channel the receiver reaches DD just before
-# the four-superframe bound and restarts there on an uncorrectable slip.
-# The slip is real: from FOE entry the X output loses the polarization under
-# the SOP rotation, and its phase estimate slips at the low SNR that follows.
+# Known issues: with the reset step sizes the accuracy channel is still in CPR at the four-superframe
+# bound, because from FOE entry the X output does not follow the SOP rotation, and its phase estimate
+# slips. The tracker step MU_TRK at 6 in the start-up commit (test_top_accuracy_tracker_step) locks it.
 ACCURACY_MISS = pytest.mark.xfail(
-    reason="the accuracy channel leaves CMA at 1.11 superframes, needs a Y row shift in FRAME (FOE at 2.92), "
-    "leaves CPR at 3.95 and restarts from DD with an uncorrectable slip (CAUSE 0x00010073), so no output SNR is "
-    "measured; from FOE entry the X pilot SNR at the cpr input falls from 13.9 to 9.6 dB under the 1 Mrad/s SOP "
-    "rotation, which after the FIR leaves CMA only the tracker follows; the float model gives 17.08 / 17.08 dB",
+    reason="with the reset SH_MU (0x8686) the accuracy channel (seed 8101) leaves CMA at 0.01 superframes, FRAME "
+    "at 1.10 (Y row shift), FOE at 2.92 and is still in CPR (from 3.09) after four superframes, so no output SNR is "
+    "measured; run on, it restarts from DD with an uncorrectable slip at 4.32 and 6.29 superframes and locks at 7.94 "
+    "(a run outside the suite); with MU_TRK 6 it locks at 3.94 and meets the target (test_top_accuracy_tracker_step)",
     strict=False,
 )
 SLIP_MISS = pytest.mark.xfail(
@@ -37,6 +37,16 @@ LONG = pytest.mark.skipif(os.environ.get("ZM_RUN_TARGETS") != "1",
 @ACCURACY_MISS
 def test_top_accuracy():
     run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase="AccuracyTarget")
+
+
+def test_top_accuracy_tracker_step():
+    run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase="AccuracyTrackerStep")
+
+
+@LONG
+@pytest.mark.parametrize("seed", ACCURACY_SEEDS)
+def test_top_accuracy_seeds(seed):
+    run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase=f"AccuracySeed{seed}")
 
 
 def acquire_seed(seed):
