@@ -113,14 +113,14 @@ Address Name                Access Reset          Contents
 0x0060  ``SH_FORMAT``       RW     0              shadow modulation format
 0x0064  ``SH_CD_BANK``      RW     0              shadow CD coefficient bank
 0x0068  ``SH_TAPS``         RW     NTAPS          shadow active tap count
-0x006C  ``SH_MU``           RW     0x8686         shadow adaptation step sizes
+0x006C  ``SH_MU``           RW     0x6686         shadow adaptation step sizes
 0x0070  ``SH_TR_GAIN``      RW     0x0E08         shadow timing loop gains
 0x0074  ``SH_FOE_GAIN``     RW     0x0C06         shadow fine frequency loop gains
 0x0078  ``SH_NPHASE``       RW     NPHASES        shadow test-phase count
 0x0080  ``ACT_FORMAT``      RO     0              active modulation format
 0x0084  ``ACT_CD_BANK``     RO     0              active CD coefficient bank
 0x0088  ``ACT_TAPS``        RO     NTAPS          active tap count
-0x008C  ``ACT_MU``          RO     0x8686         active step sizes
+0x008C  ``ACT_MU``          RO     0x6686         active step sizes
 0x0090  ``ACT_TR_GAIN``     RO     0x0E08         active timing loop gains
 0x0094  ``ACT_FOE_GAIN``    RO     0x0C06         active fine frequency loop gains
 0x0098  ``ACT_NPHASE``      RO     NPHASES        active test-phase count

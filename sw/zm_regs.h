@@ -113,7 +113,7 @@
 #define ZM_NPH_W 7
 #define ZM_RST_FORMAT 0u
 #define ZM_RST_CD_BANK 0u
-#define ZM_RST_MU 0x8686u
+#define ZM_RST_MU 0x6686u
 #define ZM_RST_TR_GAIN 0x0E08u
 #define ZM_RST_FOE_GAIN 0x0C06u
 

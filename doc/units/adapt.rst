@@ -490,6 +490,14 @@ P = 8. A larger shift leaves too much crosstalk at 1 Mrad/s, and a smaller
 one loses more to the delay of the loop than it gains in speed. The SOP
 cases of ``test_top_blind`` run with this reset value.
 
+The reset tracker shift is 6. From FOE entry the FIR error of 16QAM
+changes from CMA to RDE, and until the decision error takes over only the
+tracker follows the polarization rotation. With a shift of 8 it follows a
+1 Mrad/s rotation too slowly, the X phase estimate of zm_cpr slips by half
+a turn, and the sequencer restarts from DD. A shift of 4 or 5 costs output
+SNR in tracking. The accuracy cases of the test plan run with this reset
+value.
+
 Suspension
 ~~~~~~~~~~
 

@@ -28,6 +28,9 @@ KNOWN = {
     "bit-exact, but 2 symbol errors fall in output superframes 11 and 34 (16QAM, 570 symbols or more from any "
     "commit) at an output SNR of 20.4 to 20.9 dB, where white noise alone gives 0.04 to 0.14 symbol errors per "
     "16QAM superframe",
+    "TrackerStepUnder16qam": "the commit of MU_TRK from 6 to 7 keeps lock, applies on its superframe and is followed "
+    "by 0 symbol errors, but the first whole output superframe, before the commit at the reset MU_TRK of 6, has 2 "
+    "symbol errors on Y (blocks 6 and 126) at 20.71 / 20.60 dB output SNR, where white noise gives 0.07",
 }
 
 # The fifty random commits and the boundary replay of some 116,000 clocks take

@@ -25,8 +25,10 @@ class RxConfig:
     tr_window: float = 4.0
     tr_enable: bool = True
     taps: np.ndarray = None
-    # The blind steps follow the reset step-size shifts of zm_adapt (CMA 6, RDE 8, tracker 8). The FIR
-    # steps are halved because the hardware regressors carry half the unit power.
+    # The blind steps follow the CMA and RDE shifts of zm_adapt (6 and 8) and a tracker shift of 8. The
+    # reset tracker shift of 6 raises the float output SNR of the accuracy channel by 0.05 dB at most on
+    # its five seeds, so the bound keeps the slower step. The FIR steps are halved because the hardware
+    # regressors carry half the unit power.
     cma_mu: float = 2.0**-7
     rde_mu: float = 2.0**-9
     dd_mu: float = 0.08

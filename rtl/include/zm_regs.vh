@@ -113,7 +113,7 @@ localparam ZM_GAIN_W = 16;
 localparam ZM_NPH_W = 7;
 localparam ZM_RST_FORMAT = 1'b0;
 localparam ZM_RST_CD_BANK = 1'b0;
-localparam ZM_RST_MU = 16'h8_6_8_6;
+localparam ZM_RST_MU = 16'h6_6_8_6;
 localparam ZM_RST_TR_GAIN = 16'h0E_08;
 localparam ZM_RST_FOE_GAIN = 16'h0C_06;
 

@@ -975,7 +975,7 @@ TRACKER_WORDS = range(256, 264)
 
 @pyuvm.test()
 class TrackerStepUnder16qam(RandomCommits):
-    """16QAM at 22 dB after blind acquisition, then one commit of MU_TRK from 8 to 6 with no other change.
+    """16QAM at 22 dB after blind acquisition, then one commit of MU_TRK from its reset 6 to 7 alone.
 
     The test reads the tracker and rotation matrices through the tap window
     for a superframe before and after the commit and logs the spread of the
@@ -987,7 +987,7 @@ class TrackerStepUnder16qam(RandomCommits):
     PROBE = False
     RUN_FRAMES = 3
     CLOCKS = 14 * 2048 * 3
-    TRK_SHIFT = 6
+    TRK_SHIFT = 7
 
     async def matrix_gains(self, frames):
         """Diagonal of (tracker x rotation) read every 64 clocks for the given number of superframes."""
@@ -1013,8 +1013,8 @@ class TrackerStepUnder16qam(RandomCommits):
         locked_from = self.watch.changes[-1][0]
         assert self.watch.last == SEQ_LOCKED, "not LOCKED after acquisition"
         before = await self.matrix_gains(1)
-        bench.log("diagonal of tracker x rotation at MU_TRK 8: mean {}, std {}, min {}, max {}".format(
-            *(np.round(v, 3) for v in before)))
+        bench.log("diagonal of tracker x rotation at MU_TRK {}: mean {}, std {}, min {}, max {}".format(
+            (RST_MU >> MU_TRK_LSB) & 0xF, *(np.round(v, 3) for v in before)))
 
         # commit the tracker step alone on the next superframe the channel has not sent
         mu = (RST_MU & ~(0xF << MU_TRK_LSB)) | (self.TRK_SHIFT << MU_TRK_LSB)
@@ -1048,5 +1048,5 @@ class TrackerStepUnder16qam(RandomCommits):
             failures.append(f"output: {error}")
         else:
             if errors:
-                failures.append(f"{sum(errors.values())} symbol errors after the MU_TRK commit")
+                failures.append(f"{sum(errors.values())} symbol errors by output superframe {errors}")
         assert not failures, "; ".join(failures)

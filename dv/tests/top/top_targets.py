@@ -15,8 +15,8 @@ from .top_blind import adapt_state, blind_acquire
 from .trace import StateTimes, state_name
 
 SEED_ACCURACY = 8101
-# the accuracy channel on further seeds, run with the tracker step of AccuracyTrackerStep
-SEEDS_ACCURACY_SPREAD = (8101, 8102, 8103, 8104, 7001)
+# the accuracy channel on further seeds
+SEEDS_ACCURACY_SPREAD = (8102, 8103, 8104, 7001)
 SEEDS_ACQUISITION = tuple(8200 + k for k in range(20))
 SEEDS_SLIPS = (8301, 8302, 8303, 8304)
 SLIP_SYMBOLS = 1_000_000
@@ -26,9 +26,6 @@ SLIP_ACQUIRE_FRAMES = 8
 # so the slip runs raise MON_LOL.EVM_MAX to 25 %, as a host would for a link near that limit.
 SLIP_MON_LOL = 0x0006_4003
 
-# SH_MU with the tracker shift MU_TRK at 6 and the CMA, RDE and DD shifts at their reset values
-TRACKER_STEP_MU = 0x6686
-REG_SH_MU = regs._DEFAULT["ZM_REG_SH_MU"]
 # The STATUS poll of wait_lock runs every 256 clocks, so it may see LOCKED up to an eighth of a superframe
 # after the state net does. The poll waits that much longer, and the state net decides the bound.
 LOCK_POLL_SLACK = 0.25
@@ -53,8 +50,7 @@ class AccuracyTarget(TopTest):
     SEED = SEED_ACCURACY
     FORMAT = framing.QAM16
     CLOCKS = 12 * 2048 * 3
-    PROBE_UNITS = ("foe",)
-    MU = None
+    PROBE_UNITS = ("mimo", "adapt", "foe", "cpr", "demap")
     LOCK_FRAMES = 4
 
     async def body(self):
@@ -62,10 +58,6 @@ class AccuracyTarget(TopTest):
         tracer = cocotb.start_soon(trace_states(bench))
         times = StateTimes(bench)
         try:
-            # write the step sizes that the start-up commit carries
-            if self.MU is not None:
-                await bench.apb.write_ok(REG_SH_MU, self.MU)
-                bench.log(f"SH_MU 0x{self.MU:04x} written for the start-up commit")
             await blind_acquire(bench, frames=self.LOCK_FRAMES + LOCK_POLL_SLACK)
             await bench.run_frames(2.2)
         finally:
@@ -85,22 +77,13 @@ class AccuracyTarget(TopTest):
         assert np.all(dut_snr >= bench.cfg.snr_db - 1.2), "more than 1.2 dB below the channel SNR"
 
 
-@pyuvm.test()
-class AccuracyTrackerStep(AccuracyTarget):
-    """The accuracy channel with the tracker step MU_TRK at 6 in the start-up commit, as a host sets it for a
-    link with a fast polarization rotation."""
-
-    MU = TRACKER_STEP_MU
-    PROBE_UNITS = ("mimo", "adapt", "foe", "cpr", "demap")
-
-
 class AccuracySpread(AccuracyTarget):
-    """The accuracy channel on one of several seeds with the tracker step of AccuracyTrackerStep.
+    """The accuracy channel on another seed.
 
     The accuracy target sets no acquisition time, so lock may take eight superframes, as in the slip runs.
     """
 
-    MU = TRACKER_STEP_MU
+    PROBE_UNITS = ("foe",)
     LOCK_FRAMES = 8
 
 

@@ -26,7 +26,7 @@ OP_PUSH = {
 }
 
 # reset values and fields of the committed and configured words
-RST_MU = 0x8A86
+RST_MU = 0x6686
 RST_FORMAT = 0
 RST_ADAPT_CTRL = 0x100F0020
 RST_ADAPT_THR = 0x019A0400

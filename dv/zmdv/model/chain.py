@@ -52,7 +52,7 @@ RESET_CONFIG = {
     "seq_reseed": 0,
     "cm_pend_format": 0,
     "cm_pend_cd_bank": 0,
-    "cm_pend_mu": 0x8686,
+    "cm_pend_mu": 0x6686,
     "cm_pend_tr_gain": 0x0E08,
     "cm_pend_foe_gain": 0x0C06,
     "cm_bank_lock": 0,
