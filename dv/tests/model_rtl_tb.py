@@ -19,6 +19,8 @@ from zmdv.model import chain, frame, fxp
 from zmdv.sim import params_from_env
 
 CLOCKS = int(os.environ.get("ZM_MODEL_CLOCKS", "600"))
+# registers the units run with, the reset values but with CTRL.ADAPT_EN set so that zm_adapt owns the taps
+UNIT_CONFIG = {"cfg_ctrl": 0x0000_0003}
 # clocks from a regressor export to its beat at the mimo output, the foe output and the cpr output before the hold
 ADAPT_LEAD = {"mi": 12, "fo": 20, "cp_pre": 42}
 
@@ -76,7 +78,7 @@ class Stimulus:
         self.rng = rng
         self.beat = 0
         self.config = chain.reset_config(p)
-        self.config.update({"cm_pend_taps": ntaps, "cm_pend_nphase": nphases})
+        self.config.update(UNIT_CONFIG, cm_pend_taps=ntaps, cm_pend_nphase=nphases)
         self.config["seq_state"] = {"cpr": 8, "demap": 8, "foe": 5, "sync": 8, "mon": 8}.get(unit, 2)
         self.later = {}
         self.restart = Restarts(rng) if unit == "demap" else None
