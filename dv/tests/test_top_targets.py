@@ -11,13 +11,12 @@ ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 ACCURACY_SEEDS = [8102, 8103, 8104, 7001]
 
-SLIP_MISS = pytest.mark.xfail(
-    reason="at 16 dB on the accuracy channel no seed reaches LOCKED within eight superframes: 8301, 8302 and 8304 "
-    "restart from DD on an uncorrectable slip (CAUSE code 3) within 130 beats of each DD entry, and 8303 stays in DD "
-    "for 2.3 superframes and restarts; on 8301 the output SNR falls from FOE entry as on the accuracy channel "
-    "(X pilot SNR 12.9 to 7.1 dB through CPR)",
-    strict=False,
-)
+# Known issue: one of the four slip seeds restarts after its first lock, so the run ends short of 10^6 symbols.
+SLIP_MISS = {
+    8304: "LOCKED at 4.06 superframes, then a restart from LOCKED on the pilot EVM (CAUSE 0x00010085) at 4.29 and "
+    "LOCKED again at 6.04, held to the end, but the run ends with 59 whole output superframes of the 61 that "
+    "10^6 symbols need, so the slip check does not run",
+}
 # The 20 acquisition runs and the 10^6-symbol runs take far longer than the
 # CI budget, so they run from their own make target (make targets).
 LONG = pytest.mark.skipif(os.environ.get("ZM_RUN_TARGETS") != "1",
@@ -54,8 +53,13 @@ def test_top_acquisition_19_of_20():
     assert len(missed) <= 1
 
 
+def slip_cases():
+    for seed in SLIP_SEEDS:
+        marks = [pytest.mark.xfail(reason=SLIP_MISS[seed], strict=False)] if seed in SLIP_MISS else []
+        yield pytest.param(seed, marks=marks, id=str(seed))
+
+
 @LONG
-@SLIP_MISS
-@pytest.mark.parametrize("seed", SLIP_SEEDS)
+@pytest.mark.parametrize("seed", list(slip_cases()))
 def test_top_cycle_slips(seed):
     run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase=f"CycleSlipsSeed{seed}")
