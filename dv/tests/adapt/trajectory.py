@@ -13,7 +13,9 @@ from zmdv.synth import SynthModel
 INPUT_SCALE = 1024 / np.sqrt(2.0)
 OUTPUT_ONE = 1024.0
 ACC_ONE = float(1 << 22)
-RESET_MU = 0x8686
+RESET_MU = 0x6686
+# the float tracker and rotation steps that match the tracker shift of RESET_MU
+FLOAT_TRK_MU = 2.0 ** -((RESET_MU >> 12) & 0xF)
 CTRL_ADAPT = 0x3
 
 # each decision beat waits this many beats at least, so the carrier stage can start in the past
@@ -224,7 +226,8 @@ def snr_of(link, cfg, recovered, start, stop, skip_frames=1):
 def run(channel_cfg, seed, fmt, frames, log=print):
     """Float receiver and bit-exact equalizer on the same timing recovery output; sampled trajectories."""
     link = channel.Link(channel_cfg, seed, fmt, SynthModel(0))
-    cfg = float_rx.RxConfig(p=8, fmt=fmt, cd_ps_nm=channel_cfg.cd_ps_nm, cd_band=coeffs.signal_band(channel_cfg))
+    cfg = float_rx.RxConfig(p=8, fmt=fmt, cd_ps_nm=channel_cfg.cd_ps_nm, cd_band=coeffs.signal_band(channel_cfg),
+                            trk_mu=FLOAT_TRK_MU, rot_mu=FLOAT_TRK_MU)
     beats = frames * framing.SF_LEN // cfg.p
     receiver = float_rx.BlindReceiver(link, cfg, beats)
     model = ModelEqualizer(cfg, beats)
