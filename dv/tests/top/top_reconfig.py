@@ -666,7 +666,9 @@ SEQ_LOCKED = regs.SEQ_LOCKED
 REG_SH = {name: _NAMES[f"ZM_REG_SH_{name.upper()}"] for name in
           ("format", "cd_bank", "taps", "mu", "tr_gain", "foe_gain", "nphase")}
 REG_ACT = {name: _NAMES[f"ZM_REG_ACT_{name.upper()}"] for name in REG_SH}
-# Shift ranges drawn for the loops, the reset shift of each plus or minus two.
+# Shift ranges drawn for the loops, each within two of its reset shift, except that the DD and tracker shifts
+# are drawn only at their reset value or slower (DD 8 to 12, tracker 6 to 10), because DD shifts of 4 and 5 and
+# a tracker shift of 4 lose lock in 16QAM at 22 dB.
 MU_RANGES = ((4, 8), (6, 10), (8, 12), (6, 10))
 TR_GAIN_RANGES = ((6, 10), (12, 16))
 FOE_GAIN_RANGES = ((4, 8), (10, 14))
@@ -725,7 +727,7 @@ class RandomCommits(ReconfigTest):
     Every commit targets the first superframe that the channel has not sent
     yet, so a format change is scheduled at the transmitter on the same
     superframe. The field values are drawn from the legal range of each field,
-    the loop shifts from the reset shift plus or minus two.
+    the loop shifts from the ranges above.
     """
 
     CHANNEL = channel.ChannelConfig(snr_db=RANDOM_SNR_DB, **METRO)
