@@ -494,9 +494,11 @@ The reset tracker shift is 6. From FOE entry the FIR error of 16QAM
 changes from CMA to RDE, and until the decision error takes over only the
 tracker follows the polarization rotation. With a shift of 8 it follows a
 1 Mrad/s rotation too slowly, the X phase estimate of zm_cpr slips by half
-a turn, and the sequencer restarts from DD. A shift of 4 or 5 costs output
-SNR in tracking. The accuracy cases of the test plan run with this reset
-value.
+a turn, and the sequencer restarts from DD. A smaller shift makes the
+tracker follow the noise of its CMA gradient. In 16QAM at 22 dB a shift of
+5 costs about 1.5 dB of output SNR, and a shift of 4, like a DD shift of 4
+or 5, loses lock, although the register accepts these values. The
+accuracy cases of the test plan run with the reset value.
 
 Suspension
 ~~~~~~~~~~
