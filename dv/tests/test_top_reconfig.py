@@ -26,8 +26,8 @@ TESTS = [
 KNOWN = {
     "RandomCommits": "the 50 commits hold lock, apply on their programmed superframes and leave every boundary "
     "bit-exact, but 3 symbol errors fall in output superframes 8, 11 and 34 (16QAM, 570 symbols or more from any "
-    "commit) at an output SNR of 20.6 to 21.0 dB, where white noise alone gives 0.03 to 0.06 symbol errors per "
-    "16QAM superframe and 1.36 over the run",
+    "commit) at an output SNR of 20.6 to 21.0 dB, where white noise alone gives 0.03 to 0.06 symbol errors in each "
+    "of those superframes and 1.36 over the 19 whole 16QAM superframes",
     "TrackerStepUnder16qam": "the commit of MU_TRK from 6 to 7 keeps lock, applies on its superframe and is followed "
     "by 0 symbol errors, but the first whole output superframe, before the commit at the reset MU_TRK of 6, has 2 "
     "symbol errors on Y (blocks 6 and 126) at 20.71 / 20.60 dB output SNR, where white noise gives 0.07",

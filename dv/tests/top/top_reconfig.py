@@ -904,8 +904,14 @@ class RandomCommits(ReconfigTest):
         seen_total = 0
         tail_total = np.zeros(2)
         tail_expected = np.zeros(2)
+
+        # explain only the superframes that left whole as LLRs, so none from before the first lock
+        whole = set()
+        for index, frame in enumerate(bench.decoder.frames):
+            if frame["beats"] == bench.beats_per_frame:
+                whole.add(bench.decoder.compare(bench.link.optical.frames, index)[0])
         for frame in bench.link.optical.frames:
-            if frame.fmt != framing.QAM16:
+            if frame.fmt != framing.QAM16 or frame.index not in whole:
                 continue
             received = (frame.index + self.offset) & 0xFFFF
             if received not in starts:
