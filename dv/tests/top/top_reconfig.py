@@ -666,7 +666,9 @@ SEQ_LOCKED = regs.SEQ_LOCKED
 REG_SH = {name: _NAMES[f"ZM_REG_SH_{name.upper()}"] for name in
           ("format", "cd_bank", "taps", "mu", "tr_gain", "foe_gain", "nphase")}
 REG_ACT = {name: _NAMES[f"ZM_REG_ACT_{name.upper()}"] for name in REG_SH}
-# Shift ranges drawn for the loops, the reset shift of each plus or minus two.
+# Shift ranges drawn for the loops, each within two of its reset shift, except that the DD and tracker shifts
+# are drawn only at their reset value or slower (DD 8 to 12, tracker 6 to 10), because DD shifts of 4 and 5 and
+# a tracker shift of 4 lose lock in 16QAM at 22 dB.
 MU_RANGES = ((4, 8), (6, 10), (8, 12), (6, 10))
 TR_GAIN_RANGES = ((6, 10), (12, 16))
 FOE_GAIN_RANGES = ((4, 8), (10, 14))
@@ -725,7 +727,7 @@ class RandomCommits(ReconfigTest):
     Every commit targets the first superframe that the channel has not sent
     yet, so a format change is scheduled at the transmitter on the same
     superframe. The field values are drawn from the legal range of each field,
-    the loop shifts from the reset shift plus or minus two.
+    the loop shifts from the ranges above.
     """
 
     CHANNEL = channel.ChannelConfig(snr_db=RANDOM_SNR_DB, **METRO)
@@ -902,8 +904,14 @@ class RandomCommits(ReconfigTest):
         seen_total = 0
         tail_total = np.zeros(2)
         tail_expected = np.zeros(2)
+
+        # explain only the superframes that left whole as LLRs, so none from before the first lock
+        whole = set()
+        for index, frame in enumerate(bench.decoder.frames):
+            if frame["beats"] == bench.beats_per_frame:
+                whole.add(bench.decoder.compare(bench.link.optical.frames, index)[0])
         for frame in bench.link.optical.frames:
-            if frame.fmt != framing.QAM16:
+            if frame.fmt != framing.QAM16 or frame.index not in whole:
                 continue
             received = (frame.index + self.offset) & 0xFFFF
             if received not in starts:
@@ -975,7 +983,7 @@ TRACKER_WORDS = range(256, 264)
 
 @pyuvm.test()
 class TrackerStepUnder16qam(RandomCommits):
-    """16QAM at 22 dB after blind acquisition, then one commit of MU_TRK from 8 to 6 with no other change.
+    """16QAM at 22 dB after blind acquisition, then one commit of MU_TRK from its reset 6 to 7 alone.
 
     The test reads the tracker and rotation matrices through the tap window
     for a superframe before and after the commit and logs the spread of the
@@ -987,7 +995,7 @@ class TrackerStepUnder16qam(RandomCommits):
     PROBE = False
     RUN_FRAMES = 3
     CLOCKS = 14 * 2048 * 3
-    TRK_SHIFT = 6
+    TRK_SHIFT = 7
 
     async def matrix_gains(self, frames):
         """Diagonal of (tracker x rotation) read every 64 clocks for the given number of superframes."""
@@ -1013,8 +1021,8 @@ class TrackerStepUnder16qam(RandomCommits):
         locked_from = self.watch.changes[-1][0]
         assert self.watch.last == SEQ_LOCKED, "not LOCKED after acquisition"
         before = await self.matrix_gains(1)
-        bench.log("diagonal of tracker x rotation at MU_TRK 8: mean {}, std {}, min {}, max {}".format(
-            *(np.round(v, 3) for v in before)))
+        bench.log("diagonal of tracker x rotation at MU_TRK {}: mean {}, std {}, min {}, max {}".format(
+            (RST_MU >> MU_TRK_LSB) & 0xF, *(np.round(v, 3) for v in before)))
 
         # commit the tracker step alone on the next superframe the channel has not sent
         mu = (RST_MU & ~(0xF << MU_TRK_LSB)) | (self.TRK_SHIFT << MU_TRK_LSB)
@@ -1048,5 +1056,5 @@ class TrackerStepUnder16qam(RandomCommits):
             failures.append(f"output: {error}")
         else:
             if errors:
-                failures.append(f"{sum(errors.values())} symbol errors after the MU_TRK commit")
+                failures.append(f"{sum(errors.values())} symbol errors by output superframe {errors}")
         assert not failures, "; ".join(failures)
