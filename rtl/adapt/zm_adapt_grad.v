@@ -56,22 +56,19 @@ module zm_adapt_grad #(
   localparam [16:0] CMA_FLOOR = 17'd891;
 
   reg [STAGES-1:0] gr_valid_q;
-  reg [1:0] gr_mode_q[0:STAGES-1];
-  reg [3:0] gr_mu_q[0:STAGES-1];
-  reg gr_floor_q[0:STAGES-1];
+  reg [2*STAGES-1:0] gr_mode_q;
+  reg [4*STAGES-1:0] gr_mu_q;
+  reg [STAGES-1:0] gr_floor_q;
 
   reg [4:0] gr_fill_q;
   reg [1:0] gr_blk_mode_q;
-  reg signed [BLK_W-1:0] gr_acc_re_q[0:COEFS-1];
-  reg signed [BLK_W-1:0] gr_acc_im_q[0:COEFS-1];
-  reg signed [BLK_W-1:0] gr_delta_re_q[0:COEFS-1];
-  reg signed [BLK_W-1:0] gr_delta_im_q[0:COEFS-1];
   reg [PW_W-1:0] gr_pw_acc_q;
+  reg [TERMS*SQ_W-1:0] gr_sq_s1;
 
-  wire signed [LANE_W-1:0] gr_lane_re[0:COEFS-1];
-  wire signed [LANE_W-1:0] gr_lane_im[0:COEFS-1];
+  wire [1:0] gr_mode_s4;
+  wire [3:0] gr_mu_s4;
+  wire gr_floor_s4;
   wire [PW_LANE_W-1:0] gr_pw_lane;
-  wire [TERMS*SQ_W-1:0] gr_sq_s1;
 
   wire [2:0] gr_b;
   wire gr_take;
@@ -86,7 +83,6 @@ module zm_adapt_grad #(
   wire gr_below;
 
   // beat sideband follows the products
-  integer stage;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gr_valid_q <= {STAGES{1'b0}};
@@ -96,15 +92,14 @@ module zm_adapt_grad #(
   end
 
   always @(posedge clk) begin
-    gr_mode_q[0] <= gr_mode;
-    gr_mu_q[0] <= gr_mu;
-    gr_floor_q[0] <= gr_floor;
-    for (stage = 1; stage < STAGES; stage = stage + 1) begin
-      gr_mode_q[stage] <= gr_mode_q[stage-1];
-      gr_mu_q[stage] <= gr_mu_q[stage-1];
-      gr_floor_q[stage] <= gr_floor_q[stage-1];
-    end
+    gr_mode_q  <= {gr_mode_q[2*STAGES-3:0], gr_mode};
+    gr_mu_q    <= {gr_mu_q[4*STAGES-5:0], gr_mu};
+    gr_floor_q <= {gr_floor_q[STAGES-2:0], gr_floor};
   end
+
+  assign gr_mode_s4  = gr_mode_q[2*STAGES-1-:2];
+  assign gr_mu_s4    = gr_mu_q[4*STAGES-1-:4];
+  assign gr_floor_s4 = gr_floor_q[STAGES-1];
 
   // e conj(r) per lane, filter and tap, summed over the lanes
   genvar filter;
@@ -118,6 +113,14 @@ module zm_adapt_grad #(
         wire [NADAPT*LANE_W-1:0] comb_im;
         wire signed [LANE_W-1:0] tree_re;
         wire signed [LANE_W-1:0] tree_im;
+        wire signed [LANE_W-1:0] lane_re;
+        wire signed [LANE_W-1:0] lane_im;
+        wire signed [BLK_W-1:0] sum_re;
+        wire signed [BLK_W-1:0] sum_im;
+        reg signed [BLK_W-1:0] acc_re_q;
+        reg signed [BLK_W-1:0] acc_im_q;
+        reg signed [BLK_W-1:0] delta_re_q;
+        reg signed [BLK_W-1:0] delta_im_q;
 
         for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
           localparam integer SLOT = (lane * NTAPS + tap) * SW;
@@ -168,27 +171,35 @@ module zm_adapt_grad #(
         ) u_pad (
             .clk   (clk),
             .dl_in ({tree_im, tree_re}),
-            .dl_out({gr_lane_im[COEF], gr_lane_re[COEF]})
+            .dl_out({lane_im, lane_re})
         );
 
-        assign gr_delta_re[COEF*BLK_W+:BLK_W] = gr_delta_re_q[COEF];
-        assign gr_delta_im[COEF*BLK_W+:BLK_W] = gr_delta_im_q[COEF];
+        // block sum and the rounded step, written on every taken beat
+        assign sum_re = (gr_first ? {BLK_W{1'b0}} : acc_re_q) + widen(lane_re);
+        assign sum_im = (gr_first ? {BLK_W{1'b0}} : acc_im_q) + widen(lane_im);
+
+        always @(posedge clk) begin
+          if (gr_take) begin
+            acc_re_q   <= sum_re;
+            acc_im_q   <= sum_im;
+            delta_re_q <= step(sum_re, gr_shift);
+            delta_im_q <= step(sum_im, gr_shift);
+          end
+        end
+
+        assign gr_delta_re[COEF*BLK_W+:BLK_W] = delta_re_q;
+        assign gr_delta_im[COEF*BLK_W+:BLK_W] = delta_im_q;
       end
     end
 
     // error power of the beat
     for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_power
-      reg [SQ_W-1:0] sq_s1[0:3];
       always @(posedge clk) begin
-        sq_s1[0] <= square(gr_fx_re[lane*SW+:SW]);
-        sq_s1[1] <= square(gr_fx_im[lane*SW+:SW]);
-        sq_s1[2] <= square(gr_fy_re[lane*SW+:SW]);
-        sq_s1[3] <= square(gr_fy_im[lane*SW+:SW]);
+        gr_sq_s1[(4*lane+0)*SQ_W+:SQ_W] <= square(gr_fx_re[lane*SW+:SW]);
+        gr_sq_s1[(4*lane+1)*SQ_W+:SQ_W] <= square(gr_fx_im[lane*SW+:SW]);
+        gr_sq_s1[(4*lane+2)*SQ_W+:SQ_W] <= square(gr_fy_re[lane*SW+:SW]);
+        gr_sq_s1[(4*lane+3)*SQ_W+:SQ_W] <= square(gr_fy_im[lane*SW+:SW]);
       end
-      assign gr_sq_s1[(4*lane+0)*SQ_W+:SQ_W] = sq_s1[0];
-      assign gr_sq_s1[(4*lane+1)*SQ_W+:SQ_W] = sq_s1[1];
-      assign gr_sq_s1[(4*lane+2)*SQ_W+:SQ_W] = sq_s1[2];
-      assign gr_sq_s1[(4*lane+3)*SQ_W+:SQ_W] = sq_s1[3];
     end
   endgenerate
 
@@ -215,20 +226,19 @@ module zm_adapt_grad #(
   // block bookkeeping
   assign gr_b = (gr_block > MAX_BLOCK) ? MAX_BLOCK[2:0] : gr_block;
   assign gr_take = gr_valid_q[STAGES-1] && !gr_clear;
-  assign gr_first = (gr_fill_q == 5'd0) || (gr_mode_q[STAGES-1] != gr_blk_mode_q);
+  assign gr_first = (gr_fill_q == 5'd0) || (gr_mode_s4 != gr_blk_mode_q);
   assign gr_fill_next = (gr_first ? 5'd0 : gr_fill_q) + 5'd1;
   assign gr_last = gr_fill_next >= (5'd1 << gr_b);
-  assign gr_shift = {1'b0, gr_mu_q[STAGES-1]} + LANE_BITS[4:0] + {2'b00, gr_b} - 5'd2;
+  assign gr_shift = {1'b0, gr_mu_s4} + LANE_BITS[4:0] + {2'b00, gr_b} - 5'd2;
   assign gr_pw_sum = (gr_first ? {PW_W{1'b0}} : gr_pw_acc_q) + {{(PW_W - PW_LANE_W) {1'b0}}, gr_pw_lane};
   assign gr_pw_scaled = gr_pw_sum >> (LANE_BITS[4:0] + {2'b00, gr_b} + 5'd9);
   assign gr_pw_clipped = (gr_pw_scaled > 65535) ? 16'hFFFF : gr_pw_scaled[15:0];
   // Raise the threshold of a 16QAM CMA error by its noiseless floor, because that floor alone is
   // close to the reset THR and the blocks would rarely stay below it under noise.
-  assign gr_threshold = (gr_mode_q[STAGES-1] == 2'd3) ? {1'b0, gr_dd_thr} :
-      {1'b0, gr_thr} + (gr_floor_q[STAGES-1] ? CMA_FLOOR : 17'd0);
+  assign gr_threshold = (gr_mode_s4 == 2'd3) ? {1'b0, gr_dd_thr} :
+      {1'b0, gr_thr} + (gr_floor_s4 ? CMA_FLOOR : 17'd0);
   assign gr_below = {1'b0, gr_pw_clipped} < gr_threshold;
 
-  integer coef;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gr_fill_q <= 5'd0;
@@ -244,40 +254,20 @@ module zm_adapt_grad #(
         gr_fill_q <= 5'd0;
         gr_count  <= 8'd0;
       end else if (gr_take) begin
-        gr_blk_mode_q <= gr_mode_q[STAGES-1];
+        gr_blk_mode_q <= gr_mode_s4;
         gr_pw_acc_q <= gr_pw_sum;
         gr_fill_q <= gr_last ? 5'd0 : gr_fill_next;
         if (gr_last) begin
-          gr_end_mode <= gr_mode_q[STAGES-1];
+          gr_end_mode <= gr_mode_s4;
           gr_power <= gr_pw_clipped;
           if (!gr_below) begin
             gr_count <= 8'd0;
-          end else if (gr_mode_q[STAGES-1] != gr_end_mode) begin
+          end else if (gr_mode_s4 != gr_end_mode) begin
             gr_count <= 8'd1;
           end else if (gr_count != 8'hFF) begin
             gr_count <= gr_count + 8'd1;
           end
         end
-      end
-    end
-  end
-
-  // block sums and the rounded step at the last beat
-  always @(posedge clk) begin
-    for (coef = 0; coef < COEFS; coef = coef + 1) begin
-      if (gr_take) begin
-        gr_acc_re_q[coef] <= (gr_first ? {BLK_W{1'b0}} : gr_acc_re_q[coef]) + widen(
-            gr_lane_re[coef]
-        );
-        gr_acc_im_q[coef] <= (gr_first ? {BLK_W{1'b0}} : gr_acc_im_q[coef]) + widen(
-            gr_lane_im[coef]
-        );
-        gr_delta_re_q[coef] <= step(
-            (gr_first ? {BLK_W{1'b0}} : gr_acc_re_q[coef]) + widen(gr_lane_re[coef]), gr_shift
-        );
-        gr_delta_im_q[coef] <= step(
-            (gr_first ? {BLK_W{1'b0}} : gr_acc_im_q[coef]) + widen(gr_lane_im[coef]), gr_shift
-        );
       end
     end
   end
