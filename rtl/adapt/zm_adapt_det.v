@@ -34,12 +34,21 @@ module zm_adapt_det #(
   localparam MAG_LIVE = 6;
   localparam PARTS = 8;
 
+  // parts of the responses
+  localparam XX_RE = 0;
+  localparam XX_IM = 1;
+  localparam XY_RE = 2;
+  localparam XY_IM = 3;
+  localparam YX_RE = 4;
+  localparam YX_IM = 5;
+  localparam YY_RE = 6;
+  localparam YY_IM = 7;
+
   // summed responses, one per filter and part (xx re, xx im, xy re, ...)
-  reg signed [S1_W-1:0] dt_sum_s1[0:PARTS*GROUPS_1-1];
-  reg signed [S2_W-1:0] dt_sum_s2[0:PARTS*GROUPS_2-1];
-  reg signed [S3_W-1:0] dt_sum_s3[0:PARTS-1];
-  reg signed [TAP_W-1:0] dt_resp_s4[0:PARTS-1];
-  reg signed [PROD_W-1:0] dt_prod_s5[0:PARTS-1];
+  wire [PARTS*GROUPS_1*S1_W-1:0] dt_sum_s1;
+  wire [PARTS*GROUPS_2*S2_W-1:0] dt_sum_s2;
+  wire [PARTS*TAP_W-1:0] dt_resp_s4;
+  reg [8*PROD_W-1:0] dt_prod_s5;
   reg signed [DET_W-1:0] dt_det_re_s6;
   reg signed [DET_W-1:0] dt_det_im_s6;
   reg signed [TAP_W-1:0] dt_det_re_s7;
@@ -68,84 +77,97 @@ module zm_adapt_det #(
     end
   endgenerate
 
-  integer index;
-  integer group;
-
   // add the active taps of each filter
-  always @(posedge clk) begin
-    for (index = 0; index < PARTS; index = index + 1) begin
-      for (group = 0; group < GROUPS_1; group = group + 1) begin
-        dt_sum_s1[index*GROUPS_1+group] <=
-            (dt_term[index*SLOTS+FAN*group] + dt_term[index*SLOTS+FAN*group+1]) +
-            (dt_term[index*SLOTS+FAN*group+2] + dt_term[index*SLOTS+FAN*group+3]);
+  genvar index;
+  genvar group;
+  generate
+    for (index = 0; index < PARTS; index = index + 1) begin : g_sum
+      reg signed [ S3_W-1:0] sum_s3;
+      reg signed [TAP_W-1:0] resp_s4;
+
+      for (group = 0; group < GROUPS_1; group = group + 1) begin : g_s1
+        reg signed [S1_W-1:0] sum_s1;
+        always @(posedge clk) begin
+          sum_s1 <= (dt_term[index*SLOTS+FAN*group] + dt_term[index*SLOTS+FAN*group+1]) +
+              (dt_term[index*SLOTS+FAN*group+2] + dt_term[index*SLOTS+FAN*group+3]);
+        end
+        assign dt_sum_s1[(index*GROUPS_1+group)*S1_W+:S1_W] = sum_s1;
       end
-      for (group = 0; group < GROUPS_2; group = group + 1) begin
-        dt_sum_s2[index*GROUPS_2+group] <= (widen1(dt_sum_s1[index*GROUPS_1+FAN*group]) +
-                                            widen1(dt_sum_s1[index*GROUPS_1+FAN*group+1])) +
-            (widen1(dt_sum_s1[index*GROUPS_1+FAN*group+2]) +
-             widen1(dt_sum_s1[index*GROUPS_1+FAN*group+3]));
+
+      for (group = 0; group < GROUPS_2; group = group + 1) begin : g_s2
+        localparam integer FIRST = index * GROUPS_1 + FAN * group;
+        reg signed [S2_W-1:0] sum_s2;
+        always @(posedge clk) begin
+          sum_s2 <= (widen1(dt_sum_s1[FIRST*S1_W+:S1_W]) + widen1(dt_sum_s1[(FIRST+1)*S1_W+:S1_W]))
+              + (widen1(dt_sum_s1[(FIRST+2)*S1_W+:S1_W]) + widen1(dt_sum_s1[(FIRST+3)*S1_W+:S1_W]));
+        end
+        assign dt_sum_s2[(index*GROUPS_2+group)*S2_W+:S2_W] = sum_s2;
       end
-      dt_sum_s3[index] <= (widen2(
-          dt_sum_s2[index*GROUPS_2]
-      ) + widen2(
-          dt_sum_s2[index*GROUPS_2+1]
-      )) + (widen2(
-          dt_sum_s2[index*GROUPS_2+2]
-      ) + widen2(
-          dt_sum_s2[index*GROUPS_2+3]
-      ));
-      dt_resp_s4[index] <= clip(dt_sum_s3[index] >>> SUM_SHIFT);
+
+      always @(posedge clk) begin
+        sum_s3 <= (widen2(
+            dt_sum_s2[(index*GROUPS_2)*S2_W+:S2_W]
+        ) + widen2(
+            dt_sum_s2[(index*GROUPS_2+1)*S2_W+:S2_W]
+        )) + (widen2(
+            dt_sum_s2[(index*GROUPS_2+2)*S2_W+:S2_W]
+        ) + widen2(
+            dt_sum_s2[(index*GROUPS_2+3)*S2_W+:S2_W]
+        ));
+        resp_s4 <= clip(sum_s3 >>> SUM_SHIFT);
+      end
+      assign dt_resp_s4[index*TAP_W+:TAP_W] = resp_s4;
     end
-  end
+  endgenerate
 
   // responses as a 2x2 matrix for the rotation update
   genvar element;
   generate
     for (element = 0; element < 4; element = element + 1) begin : g_gain
-      assign dt_gain_re[element*TAP_W+:TAP_W] = dt_resp_s4[2*element];
-      assign dt_gain_im[element*TAP_W+:TAP_W] = dt_resp_s4[2*element+1];
+      assign dt_gain_re[element*TAP_W+:TAP_W] = dt_resp_s4[(2*element)*TAP_W+:TAP_W];
+      assign dt_gain_im[element*TAP_W+:TAP_W] = dt_resp_s4[(2*element+1)*TAP_W+:TAP_W];
     end
   endgenerate
 
   // determinant gxx gyy - gxy gyx
-  localparam XX_RE = 0;
-  localparam XX_IM = 1;
-  localparam XY_RE = 2;
-  localparam XY_IM = 3;
-  localparam YX_RE = 4;
-  localparam YX_IM = 5;
-  localparam YY_RE = 6;
-  localparam YY_IM = 7;
+  wire signed [TAP_W-1:0] dt_xx_re_s4 = dt_resp_s4[XX_RE*TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] dt_xx_im_s4 = dt_resp_s4[XX_IM*TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] dt_xy_re_s4 = dt_resp_s4[XY_RE*TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] dt_xy_im_s4 = dt_resp_s4[XY_IM*TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] dt_yx_re_s4 = dt_resp_s4[YX_RE*TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] dt_yx_im_s4 = dt_resp_s4[YX_IM*TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] dt_yy_re_s4 = dt_resp_s4[YY_RE*TAP_W+:TAP_W];
+  wire signed [TAP_W-1:0] dt_yy_im_s4 = dt_resp_s4[YY_IM*TAP_W+:TAP_W];
 
   always @(posedge clk) begin
-    dt_prod_s5[0] <= dt_resp_s4[XX_RE] * dt_resp_s4[YY_RE];
-    dt_prod_s5[1] <= dt_resp_s4[XX_IM] * dt_resp_s4[YY_IM];
-    dt_prod_s5[2] <= dt_resp_s4[XX_RE] * dt_resp_s4[YY_IM];
-    dt_prod_s5[3] <= dt_resp_s4[XX_IM] * dt_resp_s4[YY_RE];
-    dt_prod_s5[4] <= dt_resp_s4[XY_RE] * dt_resp_s4[YX_RE];
-    dt_prod_s5[5] <= dt_resp_s4[XY_IM] * dt_resp_s4[YX_IM];
-    dt_prod_s5[6] <= dt_resp_s4[XY_RE] * dt_resp_s4[YX_IM];
-    dt_prod_s5[7] <= dt_resp_s4[XY_IM] * dt_resp_s4[YX_RE];
+    dt_prod_s5[0*PROD_W+:PROD_W] <= dt_xx_re_s4 * dt_yy_re_s4;
+    dt_prod_s5[1*PROD_W+:PROD_W] <= dt_xx_im_s4 * dt_yy_im_s4;
+    dt_prod_s5[2*PROD_W+:PROD_W] <= dt_xx_re_s4 * dt_yy_im_s4;
+    dt_prod_s5[3*PROD_W+:PROD_W] <= dt_xx_im_s4 * dt_yy_re_s4;
+    dt_prod_s5[4*PROD_W+:PROD_W] <= dt_xy_re_s4 * dt_yx_re_s4;
+    dt_prod_s5[5*PROD_W+:PROD_W] <= dt_xy_im_s4 * dt_yx_im_s4;
+    dt_prod_s5[6*PROD_W+:PROD_W] <= dt_xy_re_s4 * dt_yx_im_s4;
+    dt_prod_s5[7*PROD_W+:PROD_W] <= dt_xy_im_s4 * dt_yx_re_s4;
   end
 
   always @(posedge clk) begin
     dt_det_re_s6 <= (widen_prod(
-        dt_prod_s5[0]
+        dt_prod_s5[0*PROD_W+:PROD_W]
     ) - widen_prod(
-        dt_prod_s5[1]
+        dt_prod_s5[1*PROD_W+:PROD_W]
     )) - (widen_prod(
-        dt_prod_s5[4]
+        dt_prod_s5[4*PROD_W+:PROD_W]
     ) - widen_prod(
-        dt_prod_s5[5]
+        dt_prod_s5[5*PROD_W+:PROD_W]
     ));
     dt_det_im_s6 <= (widen_prod(
-        dt_prod_s5[2]
+        dt_prod_s5[2*PROD_W+:PROD_W]
     ) + widen_prod(
-        dt_prod_s5[3]
+        dt_prod_s5[3*PROD_W+:PROD_W]
     )) - (widen_prod(
-        dt_prod_s5[6]
+        dt_prod_s5[6*PROD_W+:PROD_W]
     ) + widen_prod(
-        dt_prod_s5[7]
+        dt_prod_s5[7*PROD_W+:PROD_W]
     ));
     dt_det_re_s7 <= clip_det(dt_det_re_s6 >>> DET_SHIFT);
     dt_det_im_s7 <= clip_det(dt_det_im_s6 >>> DET_SHIFT);
