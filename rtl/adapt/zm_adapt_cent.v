@@ -39,8 +39,9 @@ module zm_adapt_cent #(
     for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
       localparam integer DISTANCE = tap - CENTRE;
       localparam signed [M_W-1:0] OFFSET = DISTANCE[M_W-1:0];
-      reg [SQ_W-1:0] sq_s1[0:7];
-      reg [E_W-1:0] half_s2[0:1];
+      reg [8*SQ_W-1:0] sq_s1;
+      reg [E_W-1:0] low_s2;
+      reg [E_W-1:0] high_s2;
       reg [E_W-1:0] energy_s3;
       reg signed [M_W-1:0] weighted_s4;
       reg [E_W-1:0] energy_s4;
@@ -51,17 +52,17 @@ module zm_adapt_cent #(
         wire signed [TOP_W-1:0] top = (part % 2 == 0) ? ct_taps_re[SLOT+8+:TOP_W] : ct_taps_im[SLOT+8+:TOP_W];
         wire signed [SQ_W-1:0] product = top * top;
         always @(posedge clk) begin
-          sq_s1[part] <= product;
+          sq_s1[part*SQ_W+:SQ_W] <= product;
         end
       end
 
       // energy of the tap position
       always @(posedge clk) begin
-        half_s2[0]  <= (widen(sq_s1[0]) + widen(sq_s1[1])) + (widen(sq_s1[2]) + widen(sq_s1[3]));
-        half_s2[1]  <= (widen(sq_s1[4]) + widen(sq_s1[5])) + (widen(sq_s1[6]) + widen(sq_s1[7]));
-        energy_s3   <= half_s2[0] + half_s2[1];
+        low_s2 <= quad_sum(sq_s1[0+:4*SQ_W]);
+        high_s2 <= quad_sum(sq_s1[4*SQ_W+:4*SQ_W]);
+        energy_s3 <= low_s2 + high_s2;
         weighted_s4 <= OFFSET * $signed({{(M_W - E_W) {1'b0}}, energy_s3});
-        energy_s4   <= energy_s3;
+        energy_s4 <= energy_s3;
       end
 
       assign ct_weighted[tap*M_W+:M_W] = weighted_s4;
@@ -119,6 +120,14 @@ module zm_adapt_cent #(
       ct_early <= (ct_moment <= -$signed({ct_energy[M_W-2:0], 1'b0})) && (ct_energy != 0);
     end
   end
+
+  function [E_W-1:0] quad_sum;
+    input [4*SQ_W-1:0] squares;
+    begin
+      quad_sum = (widen(squares[0+:SQ_W]) + widen(squares[SQ_W+:SQ_W])) +
+          (widen(squares[2*SQ_W+:SQ_W]) + widen(squares[3*SQ_W+:SQ_W]));
+    end
+  endfunction
 
   function [E_W-1:0] widen;
     input [SQ_W-1:0] value;
