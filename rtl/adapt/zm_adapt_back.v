@@ -43,25 +43,26 @@ module zm_adapt_back #(
       wire signed [SW-1:0] eyr = bk_ey_re[lane*SW+:SW];
       wire signed [SW-1:0] eyi = bk_ey_im[lane*SW+:SW];
       for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
-        reg signed [PROD_W-1:0] p_s1[0:7];
+        reg signed [PROD_W-1:0] xrr_s1, xii_s1, yrr_s1, yii_s1;
+        reg signed [PROD_W-1:0] xri_s1, xir_s1, yri_s1, yir_s1;
         reg signed [SUM_W-1:0] re_s2, im_s2;
 
         // products
         always @(posedge clk) begin
-          p_s1[0] <= m_re[pol] * exr;
-          p_s1[1] <= m_im[pol] * exi;
-          p_s1[2] <= m_re[2+pol] * eyr;
-          p_s1[3] <= m_im[2+pol] * eyi;
-          p_s1[4] <= m_re[pol] * exi;
-          p_s1[5] <= m_im[pol] * exr;
-          p_s1[6] <= m_re[2+pol] * eyi;
-          p_s1[7] <= m_im[2+pol] * eyr;
+          xrr_s1 <= m_re[pol] * exr;
+          xii_s1 <= m_im[pol] * exi;
+          yrr_s1 <= m_re[2+pol] * eyr;
+          yii_s1 <= m_im[2+pol] * eyi;
+          xri_s1 <= m_re[pol] * exi;
+          xir_s1 <= m_im[pol] * exr;
+          yri_s1 <= m_re[2+pol] * eyi;
+          yir_s1 <= m_im[2+pol] * eyr;
         end
 
         // sums of four
         always @(posedge clk) begin
-          re_s2 <= (widen(p_s1[0]) + widen(p_s1[1])) + (widen(p_s1[2]) + widen(p_s1[3]));
-          im_s2 <= (widen(p_s1[4]) - widen(p_s1[5])) + (widen(p_s1[6]) - widen(p_s1[7]));
+          re_s2 <= (widen(xrr_s1) + widen(xii_s1)) + (widen(yrr_s1) + widen(yii_s1));
+          im_s2 <= (widen(xri_s1) - widen(xir_s1)) + (widen(yri_s1) - widen(yir_s1));
         end
 
         // round to the symbol scale
