@@ -19,29 +19,33 @@ module zm_adapt_norm (
   localparam signed [N_W-1:0] EPS_ONE = {{(N_W - 17) {1'b0}}, 17'h1_0000};
   localparam [N_W-1:0] UNIT = {{(N_W - 1) {1'b0}}, 1'b1};
 
-  reg signed [SQ_W-1:0] nm_sq_s1[0:3];
+  reg [4*SQ_W-1:0] nm_sq_s1;
   reg [4*W-1:0] nm_view_s1;
   reg [4*W-1:0] nm_view_s2;
   reg [4*W-1:0] nm_view_s3;
   reg signed [N_W-1:0] nm_norm_s2;
   reg signed [W-1:0] nm_eps_s3;
-  reg signed [PROD_W-1:0] nm_prod_s4[0:3];
+  reg [4*PROD_W-1:0] nm_prod_s4;
 
   wire [4*W-1:0] nm_view = {nm_b, nm_a};
-  wire signed [N_W-1:0] nm_sq_a_s1 = widen(nm_sq_s1[0]);
-  wire signed [N_W-1:0] nm_sq_b_s1 = widen(nm_sq_s1[1]);
-  wire signed [N_W-1:0] nm_sq_c_s1 = widen(nm_sq_s1[2]);
-  wire signed [N_W-1:0] nm_sq_d_s1 = widen(nm_sq_s1[3]);
+  wire signed [N_W-1:0] nm_sq_a_s1 = widen(nm_sq_s1[0*SQ_W+:SQ_W]);
+  wire signed [N_W-1:0] nm_sq_b_s1 = widen(nm_sq_s1[1*SQ_W+:SQ_W]);
+  wire signed [N_W-1:0] nm_sq_c_s1 = widen(nm_sq_s1[2*SQ_W+:SQ_W]);
+  wire signed [N_W-1:0] nm_sq_d_s1 = widen(nm_sq_s1[3*SQ_W+:SQ_W]);
   wire signed [N_W-1:0] nm_norm_round_s2;
   wire signed [N_W-1:0] nm_eps_s2;
 
-  integer part;
-
   // squares of the four parts
-  always @(posedge clk) begin
-    for (part = 0; part < 4; part = part + 1) begin
-      nm_sq_s1[part] <= $signed(nm_view[part*W+:W]) * $signed(nm_view[part*W+:W]);
+  genvar part;
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_square
+      always @(posedge clk) begin
+        nm_sq_s1[part*SQ_W+:SQ_W] <= $signed(nm_view[part*W+:W]) * $signed(nm_view[part*W+:W]);
+      end
     end
+  endgenerate
+
+  always @(posedge clk) begin
     nm_view_s1 <= nm_view;
   end
 
@@ -61,18 +65,20 @@ module zm_adapt_norm (
   end
 
   // correction products
-  always @(posedge clk) begin
-    for (part = 0; part < 4; part = part + 1) begin
-      nm_prod_s4[part] <= nm_eps_s3 * $signed(nm_view_s3[part*W+:W]);
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_product
+      always @(posedge clk) begin
+        nm_prod_s4[part*PROD_W+:PROD_W] <= nm_eps_s3 * $signed(nm_view_s3[part*W+:W]);
+      end
     end
-  end
+  endgenerate
 
   // one sixteenth of the first-order step
   always @(posedge clk) begin
-    nm_corr_a[0+:CORR_W] <= corr(nm_prod_s4[0]);
-    nm_corr_a[CORR_W+:CORR_W] <= corr(nm_prod_s4[1]);
-    nm_corr_b[0+:CORR_W] <= corr(nm_prod_s4[2]);
-    nm_corr_b[CORR_W+:CORR_W] <= corr(nm_prod_s4[3]);
+    nm_corr_a[0+:CORR_W] <= corr(nm_prod_s4[0*PROD_W+:PROD_W]);
+    nm_corr_a[CORR_W+:CORR_W] <= corr(nm_prod_s4[1*PROD_W+:PROD_W]);
+    nm_corr_b[0+:CORR_W] <= corr(nm_prod_s4[2*PROD_W+:PROD_W]);
+    nm_corr_b[CORR_W+:CORR_W] <= corr(nm_prod_s4[3*PROD_W+:PROD_W]);
   end
 
   function signed [N_W-1:0] widen;
