@@ -42,10 +42,11 @@ module zm_adapt_trk #(
   localparam B_IM = 3;
 
   reg [LAT-1:0] tk_valid_q;
-  reg [3:0] tk_mu_q[0:LAT-2];
+  reg [4*(LAT-1)-1:0] tk_mu_q;
   reg signed [W-1:0] tk_q_re_s4;
   reg signed [W-1:0] tk_q_im_s4;
-  reg signed [PROD_W-1:0] tk_prod_s5[0:7];
+  reg signed [PROD_W-1:0] tk_qr_br_s5, tk_qi_bi_s5, tk_qr_bi_s5, tk_qi_br_s5;
+  reg signed [PROD_W-1:0] tk_qr_ar_s5, tk_qi_ai_s5, tk_qi_ar_s5, tk_qr_ai_s5;
   reg [NADAPT*Z_W-1:0] tk_z_re_s1;
   reg [NADAPT*Z_W-1:0] tk_z_im_s1;
 
@@ -58,7 +59,6 @@ module zm_adapt_trk #(
   wire [3:0] tk_up_s5;
   wire [4:0] tk_shift_s5;
 
-  integer stage;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tk_valid_q <= {LAT{1'b0}};
@@ -68,10 +68,7 @@ module zm_adapt_trk #(
   end
 
   always @(posedge clk) begin
-    tk_mu_q[0] <= tk_mu;
-    for (stage = 1; stage < LAT - 1; stage = stage + 1) begin
-      tk_mu_q[stage] <= tk_mu_q[stage-1];
-    end
+    tk_mu_q <= {tk_mu_q[4*(LAT-2)-1:0], tk_mu};
   end
 
   assign tk_step_valid = tk_valid_q[LAT-1];
@@ -133,23 +130,23 @@ module zm_adapt_trk #(
   wire signed [W-1:0] bi = tk_b[W+:W];
 
   always @(posedge clk) begin
-    tk_prod_s5[0] <= tk_q_re_s4 * br;
-    tk_prod_s5[1] <= tk_q_im_s4 * bi;
-    tk_prod_s5[2] <= tk_q_re_s4 * bi;
-    tk_prod_s5[3] <= tk_q_im_s4 * br;
-    tk_prod_s5[4] <= tk_q_re_s4 * ar;
-    tk_prod_s5[5] <= tk_q_im_s4 * ai;
-    tk_prod_s5[6] <= tk_q_im_s4 * ar;
-    tk_prod_s5[7] <= tk_q_re_s4 * ai;
+    tk_qr_br_s5 <= tk_q_re_s4 * br;
+    tk_qi_bi_s5 <= tk_q_im_s4 * bi;
+    tk_qr_bi_s5 <= tk_q_re_s4 * bi;
+    tk_qi_br_s5 <= tk_q_im_s4 * br;
+    tk_qr_ar_s5 <= tk_q_re_s4 * ar;
+    tk_qi_ai_s5 <= tk_q_im_s4 * ai;
+    tk_qi_ar_s5 <= tk_q_im_s4 * ar;
+    tk_qr_ai_s5 <= tk_q_re_s4 * ai;
   end
 
-  assign tk_v_s5[A_RE] = -(widen(tk_prod_s5[0]) + widen(tk_prod_s5[1]));
-  assign tk_v_s5[A_IM] = widen(tk_prod_s5[2]) - widen(tk_prod_s5[3]);
-  assign tk_v_s5[B_RE] = widen(tk_prod_s5[4]) + widen(tk_prod_s5[5]);
-  assign tk_v_s5[B_IM] = widen(tk_prod_s5[6]) - widen(tk_prod_s5[7]);
+  assign tk_v_s5[A_RE] = -(widen(tk_qr_br_s5) + widen(tk_qi_bi_s5));
+  assign tk_v_s5[A_IM] = widen(tk_qr_bi_s5) - widen(tk_qi_br_s5);
+  assign tk_v_s5[B_RE] = widen(tk_qr_ar_s5) + widen(tk_qi_ai_s5);
+  assign tk_v_s5[B_IM] = widen(tk_qi_ar_s5) - widen(tk_qr_ai_s5);
 
   // scale by the step size, rounding half to even in the write
-  assign tk_shift_s5   = {1'b0, tk_mu_q[LAT-2]} + MU_BASE[4:0];
+  assign tk_shift_s5   = {1'b0, tk_mu_q[4*(LAT-1)-1-:4]} + MU_BASE[4:0];
 
   genvar part;
   generate
