@@ -51,14 +51,13 @@ module zm_adapt_rot #(
   localparam D_IM = 3;
 
   reg [LAT-1:0] rt_valid_q;
-  reg [3:0] rt_mu_q[0:LAT-2];
+  reg [4*(LAT-1)-1:0] rt_mu_q;
 
   wire [4*16-1:0] rt_s_re;
   wire [4*16-1:0] rt_s_im;
   wire [4*MM_W-1:0] rt_k_re;
   wire [4*MM_W-1:0] rt_k_im;
 
-  integer stage;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rt_valid_q <= {LAT{1'b0}};
@@ -68,10 +67,7 @@ module zm_adapt_rot #(
   end
 
   always @(posedge clk) begin
-    rt_mu_q[0] <= rt_mu;
-    for (stage = 1; stage < LAT - 1; stage = stage + 1) begin
-      rt_mu_q[stage] <= rt_mu_q[stage-1];
-    end
+    rt_mu_q <= {rt_mu_q[4*(LAT-2)-1:0], rt_mu};
   end
 
   assign rt_step_valid = rt_valid_q[LAT-1];
@@ -85,16 +81,12 @@ module zm_adapt_rot #(
     for (entry = 0; entry < 4; entry = entry + 1) begin : g_entry
       localparam integer ROW = entry / 2;
       localparam integer COL = entry % 2;
-      reg signed [PROD_W-1:0] rr_s1[0:2*PAIRS-1];
-      reg signed [PROD_W-1:0] ii_s1[0:2*PAIRS-1];
-      reg signed [PROD_W-1:0] ir_s1[0:2*PAIRS-1];
-      reg signed [PROD_W-1:0] ri_s1[0:2*PAIRS-1];
       wire signed [SUM_W-1:0] lane_re_s1[0:2*PAIRS-1];
       wire signed [SUM_W-1:0] lane_im_s1[0:2*PAIRS-1];
-      reg signed [SUM_W-1:0] pair_re_s2[0:4*GROUPS-1];
-      reg signed [SUM_W-1:0] pair_im_s2[0:4*GROUPS-1];
-      reg signed [SUM_W-1:0] group_re_s3[0:1];
-      reg signed [SUM_W-1:0] group_im_s3[0:1];
+      wire signed [SUM_W-1:0] pair_re_s2[0:4*GROUPS-1];
+      wire signed [SUM_W-1:0] pair_im_s2[0:4*GROUPS-1];
+      wire signed [SUM_W-1:0] group_re_s3[0:1];
+      wire signed [SUM_W-1:0] group_im_s3[0:1];
       reg signed [W-1:0] s_re_s4;
       reg signed [W-1:0] s_im_s4;
 
@@ -105,53 +97,52 @@ module zm_adapt_rot #(
           wire signed [SW-1:0] ei = (ROW == 0) ? rt_ex_im[lane*SW+:SW] : rt_ey_im[lane*SW+:SW];
           wire signed [SW-1:0] ur = (COL == 0) ? rt_ux_re[lane*SW+:SW] : rt_uy_re[lane*SW+:SW];
           wire signed [SW-1:0] ui = (COL == 0) ? rt_ux_im[lane*SW+:SW] : rt_uy_im[lane*SW+:SW];
+          reg signed [PROD_W-1:0] rr_s1, ii_s1, ir_s1, ri_s1;
           always @(posedge clk) begin
-            rr_s1[lane] <= er * ur;
-            ii_s1[lane] <= ei * ui;
-            ir_s1[lane] <= ei * ur;
-            ri_s1[lane] <= er * ui;
+            rr_s1 <= er * ur;
+            ii_s1 <= ei * ui;
+            ir_s1 <= ei * ur;
+            ri_s1 <= er * ui;
           end
+          assign lane_re_s1[lane] = widen(rr_s1) + widen(ii_s1);
+          assign lane_im_s1[lane] = widen(ir_s1) - widen(ri_s1);
         end else begin : g_pad
-          always @(posedge clk) begin
-            rr_s1[lane] <= {PROD_W{1'b0}};
-            ii_s1[lane] <= {PROD_W{1'b0}};
-            ir_s1[lane] <= {PROD_W{1'b0}};
-            ri_s1[lane] <= {PROD_W{1'b0}};
-          end
+          assign lane_re_s1[lane] = {SUM_W{1'b0}};
+          assign lane_im_s1[lane] = {SUM_W{1'b0}};
         end
-        assign lane_re_s1[lane] = widen(rr_s1[lane]) + widen(ii_s1[lane]);
-        assign lane_im_s1[lane] = widen(ir_s1[lane]) - widen(ri_s1[lane]);
       end
 
       // combine the parts of two lanes
       for (pair = 0; pair < 4 * GROUPS; pair = pair + 1) begin : g_pair
         if (pair < PAIRS) begin : g_used
+          reg signed [SUM_W-1:0] re_s2, im_s2;
           always @(posedge clk) begin
-            pair_re_s2[pair] <= lane_re_s1[2*pair] + lane_re_s1[2*pair+1];
-            pair_im_s2[pair] <= lane_im_s1[2*pair] + lane_im_s1[2*pair+1];
+            re_s2 <= lane_re_s1[2*pair] + lane_re_s1[2*pair+1];
+            im_s2 <= lane_im_s1[2*pair] + lane_im_s1[2*pair+1];
           end
+          assign pair_re_s2[pair] = re_s2;
+          assign pair_im_s2[pair] = im_s2;
         end else begin : g_pad
-          always @(posedge clk) begin
-            pair_re_s2[pair] <= {SUM_W{1'b0}};
-            pair_im_s2[pair] <= {SUM_W{1'b0}};
-          end
+          assign pair_re_s2[pair] = {SUM_W{1'b0}};
+          assign pair_im_s2[pair] = {SUM_W{1'b0}};
         end
       end
 
       // sums of four pairs
       for (group = 0; group < 2; group = group + 1) begin : g_group
         if (group < GROUPS) begin : g_used
+          reg signed [SUM_W-1:0] re_s3, im_s3;
           always @(posedge clk) begin
-            group_re_s3[group] <= (pair_re_s2[4*group] + pair_re_s2[4*group+1]) +
+            re_s3 <= (pair_re_s2[4*group] + pair_re_s2[4*group+1]) +
                 (pair_re_s2[4*group+2] + pair_re_s2[4*group+3]);
-            group_im_s3[group] <= (pair_im_s2[4*group] + pair_im_s2[4*group+1]) +
+            im_s3 <= (pair_im_s2[4*group] + pair_im_s2[4*group+1]) +
                 (pair_im_s2[4*group+2] + pair_im_s2[4*group+3]);
           end
+          assign group_re_s3[group] = re_s3;
+          assign group_im_s3[group] = im_s3;
         end else begin : g_pad
-          always @(posedge clk) begin
-            group_re_s3[group] <= {SUM_W{1'b0}};
-            group_im_s3[group] <= {SUM_W{1'b0}};
-          end
+          assign group_re_s3[group] = {SUM_W{1'b0}};
+          assign group_im_s3[group] = {SUM_W{1'b0}};
         end
       end
 
@@ -199,41 +190,42 @@ module zm_adapt_rot #(
   wire signed [W-1:0] dr = rt_d[0+:W];
   wire signed [W-1:0] di = rt_d[W+:W];
 
-  reg signed [MP_W-1:0] rt_prod_s8[0:11];
-  reg signed [V_W-1:0] rt_v_s9[0:3];
+  reg [12*MP_W-1:0] rt_prod_s8;
+  reg [4*V_W-1:0] rt_v_s9;
   wire signed [V_W-1:0] rt_term_s8[0:11];
 
   genvar term;
   generate
     for (term = 0; term < 12; term = term + 1) begin : g_term
-      assign rt_term_s8[term] = {{(V_W - MP_W) {rt_prod_s8[term][MP_W-1]}}, rt_prod_s8[term]};
+      wire [MP_W-1:0] product = rt_prod_s8[term*MP_W+:MP_W];
+      assign rt_term_s8[term] = {{(V_W - MP_W) {product[MP_W-1]}}, product};
     end
   endgenerate
 
   always @(posedge clk) begin
-    rt_prod_s8[0]  <= rt_p2_s7 * ci;
-    rt_prod_s8[1]  <= rt_q2_re_s7 * dr;
-    rt_prod_s8[2]  <= rt_q2_im_s7 * di;
-    rt_prod_s8[3]  <= rt_p2_s7 * cr;
-    rt_prod_s8[4]  <= rt_q2_im_s7 * dr;
-    rt_prod_s8[5]  <= rt_q2_re_s7 * di;
-    rt_prod_s8[6]  <= rt_p2_s7 * di;
-    rt_prod_s8[7]  <= rt_q2_re_s7 * cr;
-    rt_prod_s8[8]  <= rt_q2_im_s7 * ci;
-    rt_prod_s8[9]  <= rt_p2_s7 * dr;
-    rt_prod_s8[10] <= rt_q2_im_s7 * cr;
-    rt_prod_s8[11] <= rt_q2_re_s7 * ci;
+    rt_prod_s8[0*MP_W+:MP_W]  <= rt_p2_s7 * ci;
+    rt_prod_s8[1*MP_W+:MP_W]  <= rt_q2_re_s7 * dr;
+    rt_prod_s8[2*MP_W+:MP_W]  <= rt_q2_im_s7 * di;
+    rt_prod_s8[3*MP_W+:MP_W]  <= rt_p2_s7 * cr;
+    rt_prod_s8[4*MP_W+:MP_W]  <= rt_q2_im_s7 * dr;
+    rt_prod_s8[5*MP_W+:MP_W]  <= rt_q2_re_s7 * di;
+    rt_prod_s8[6*MP_W+:MP_W]  <= rt_p2_s7 * di;
+    rt_prod_s8[7*MP_W+:MP_W]  <= rt_q2_re_s7 * cr;
+    rt_prod_s8[8*MP_W+:MP_W]  <= rt_q2_im_s7 * ci;
+    rt_prod_s8[9*MP_W+:MP_W]  <= rt_p2_s7 * dr;
+    rt_prod_s8[10*MP_W+:MP_W] <= rt_q2_im_s7 * cr;
+    rt_prod_s8[11*MP_W+:MP_W] <= rt_q2_re_s7 * ci;
   end
 
   always @(posedge clk) begin
-    rt_v_s9[C_RE] <= -rt_term_s8[0] - (rt_term_s8[1] + rt_term_s8[2]);
-    rt_v_s9[C_IM] <= rt_term_s8[3] - (rt_term_s8[4] - rt_term_s8[5]);
-    rt_v_s9[D_RE] <= -rt_term_s8[6] + (rt_term_s8[7] + rt_term_s8[8]);
-    rt_v_s9[D_IM] <= rt_term_s8[9] + (rt_term_s8[10] - rt_term_s8[11]);
+    rt_v_s9[C_RE*V_W+:V_W] <= -rt_term_s8[0] - (rt_term_s8[1] + rt_term_s8[2]);
+    rt_v_s9[C_IM*V_W+:V_W] <= rt_term_s8[3] - (rt_term_s8[4] - rt_term_s8[5]);
+    rt_v_s9[D_RE*V_W+:V_W] <= -rt_term_s8[6] + (rt_term_s8[7] + rt_term_s8[8]);
+    rt_v_s9[D_IM*V_W+:V_W] <= rt_term_s8[9] + (rt_term_s8[10] - rt_term_s8[11]);
   end
 
   // scale by the step size, rounding half to even in the write
-  wire [4:0] rt_shift_s9 = {1'b0, rt_mu_q[LAT-2]} + MU_BASE[4:0];
+  wire [4:0] rt_shift_s9 = {1'b0, rt_mu_q[4*(LAT-1)-1-:4]} + MU_BASE[4:0];
   wire [4*V_W-1:0] rt_floor_s9;
   wire [3:0] rt_up_s9;
 
@@ -243,7 +235,7 @@ module zm_adapt_rot #(
       zm_adapt_round #(
           .W(V_W)
       ) u_round (
-          .rn_value(rt_v_s9[part]),
+          .rn_value(rt_v_s9[part*V_W+:V_W]),
           .rn_shift(rt_shift_s9),
           .rn_floor(rt_floor_s9[part*V_W+:V_W]),
           .rn_up   (rt_up_s9[part])
