@@ -557,12 +557,11 @@ module zm_adapt #(
   );
 
   reg [BACK_LAT-1:0] ad_src_valid_q;
-  reg [1:0] ad_src_mode_q[0:BACK_LAT-1];
-  reg [3:0] ad_src_mu_q[0:BACK_LAT-1];
-  reg ad_src_floor_q[0:BACK_LAT-1];
-  reg [PTR_W-1:0] ad_src_ptr_q[0:BACK_LAT-2];
+  reg [2*BACK_LAT-1:0] ad_src_mode_q;
+  reg [4*BACK_LAT-1:0] ad_src_mu_q;
+  reg [BACK_LAT-1:0] ad_src_floor_q;
+  reg [PTR_W*(BACK_LAT-1)-1:0] ad_src_ptr_q;
 
-  integer stage;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ad_src_valid_q <= {BACK_LAT{1'b0}};
@@ -572,18 +571,10 @@ module zm_adapt #(
   end
 
   always @(posedge clk) begin
-    ad_src_mode_q[0] <= ad_src_mode;
-    ad_src_mu_q[0] <= ad_src_mu;
-    ad_src_floor_q[0] <= ad_src_floor;
-    ad_src_ptr_q[0] <= ad_src_ptr;
-    for (stage = 1; stage < BACK_LAT; stage = stage + 1) begin
-      ad_src_mode_q[stage] <= ad_src_mode_q[stage-1];
-      ad_src_mu_q[stage] <= ad_src_mu_q[stage-1];
-      ad_src_floor_q[stage] <= ad_src_floor_q[stage-1];
-    end
-    for (stage = 1; stage < BACK_LAT - 1; stage = stage + 1) begin
-      ad_src_ptr_q[stage] <= ad_src_ptr_q[stage-1];
-    end
+    ad_src_mode_q  <= {ad_src_mode_q[2*(BACK_LAT-1)-1:0], ad_src_mode};
+    ad_src_mu_q    <= {ad_src_mu_q[4*(BACK_LAT-1)-1:0], ad_src_mu};
+    ad_src_floor_q <= {ad_src_floor_q[BACK_LAT-2:0], ad_src_floor};
+    ad_src_ptr_q   <= {ad_src_ptr_q[PTR_W*(BACK_LAT-2)-1:0], ad_src_ptr};
   end
 
   // regressors of the beat whose error is ready
@@ -604,7 +595,7 @@ module zm_adapt #(
       .hs_xq    (mi_reg_xq),
       .hs_yi    (mi_reg_yi),
       .hs_yq    (mi_reg_yq),
-      .hs_rd_ptr(ad_src_ptr_q[BACK_LAT-2]),
+      .hs_rd_ptr(ad_src_ptr_q[PTR_W*(BACK_LAT-1)-1-:PTR_W]),
       .hs_rd_xi (ad_rd_xi),
       .hs_rd_xq (ad_rd_xq),
       .hs_rd_yi (ad_rd_yi),
@@ -627,8 +618,8 @@ module zm_adapt #(
       .clk        (clk),
       .rst_n      (rst_n),
       .gr_valid   (ad_src_valid_q[BACK_LAT-1]),
-      .gr_mode    (ad_src_mode_q[BACK_LAT-1]),
-      .gr_mu      (ad_src_mu_q[BACK_LAT-1]),
+      .gr_mode    (ad_src_mode_q[2*BACK_LAT-1-:2]),
+      .gr_mu      (ad_src_mu_q[4*BACK_LAT-1-:4]),
       .gr_floor   (ad_src_floor_q[BACK_LAT-1]),
       .gr_fx_re   (ad_fx_re),
       .gr_fx_im   (ad_fx_im),
