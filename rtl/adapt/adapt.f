@@ -5,6 +5,7 @@ zm_adapt_blind.v
 zm_adapt_dd.v
 zm_adapt_back.v
 zm_adapt_hist.v
+zm_adapt_grad_coef.v
 zm_adapt_grad.v
 zm_adapt_round.v
 zm_adapt_norm.v

@@ -35,14 +35,11 @@ module zm_adapt_grad #(
 
   localparam SW = 12;
   localparam FILTERS = 4;
-  localparam COEFS = FILTERS * NTAPS;
   localparam PROD_W = 2 * SW;
   localparam COMB_W = PROD_W + 1;
   localparam LANE_BITS = (NADAPT > 1) ? $clog2(NADAPT) : 0;
   localparam LANE_W = COMB_W + LANE_BITS;
   localparam BLK_W = LANE_W + 4;
-  localparam TREE_LAT = (((NADAPT > 1) ? $clog2(NADAPT) : 1) + 1) / 2;
-  localparam TREE_PAD = 2 - TREE_LAT;
   localparam TERMS = 4 * NADAPT;
   localparam SQ_W = PROD_W;
   localparam PW_LANE_W = SQ_W + $clog2(TERMS);
@@ -101,7 +98,7 @@ module zm_adapt_grad #(
   assign gr_mu_s4    = gr_mu_q[4*STAGES-1-:4];
   assign gr_floor_s4 = gr_floor_q[STAGES-1];
 
-  // e conj(r) per lane, filter and tap, summed over the lanes
+  // one block sum per filter and tap
   genvar filter;
   genvar tap;
   genvar lane;
@@ -109,86 +106,29 @@ module zm_adapt_grad #(
     for (filter = 0; filter < FILTERS; filter = filter + 1) begin : g_filter
       for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
         localparam integer COEF = filter * NTAPS + tap;
-        wire [NADAPT*LANE_W-1:0] comb_re;
-        wire [NADAPT*LANE_W-1:0] comb_im;
-        wire signed [LANE_W-1:0] tree_re;
-        wire signed [LANE_W-1:0] tree_im;
-        wire signed [LANE_W-1:0] lane_re;
-        wire signed [LANE_W-1:0] lane_im;
-        wire signed [BLK_W-1:0] sum_re;
-        wire signed [BLK_W-1:0] sum_im;
-        reg signed [BLK_W-1:0] acc_re_q;
-        reg signed [BLK_W-1:0] acc_im_q;
-        reg signed [BLK_W-1:0] delta_re_q;
-        reg signed [BLK_W-1:0] delta_im_q;
+        wire [NADAPT*SW-1:0] reg_re;
+        wire [NADAPT*SW-1:0] reg_im;
 
         for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
           localparam integer SLOT = (lane * NTAPS + tap) * SW;
-          wire signed [SW-1:0] er = (filter < 2) ? gr_fx_re[lane*SW+:SW] : gr_fy_re[lane*SW+:SW];
-          wire signed [SW-1:0] ei = (filter < 2) ? gr_fx_im[lane*SW+:SW] : gr_fy_im[lane*SW+:SW];
-          wire signed [SW-1:0] rr = (filter % 2 == 0) ? gr_rx_re[SLOT+:SW] : gr_ry_re[SLOT+:SW];
-          wire signed [SW-1:0] ri = (filter % 2 == 0) ? gr_rx_im[SLOT+:SW] : gr_ry_im[SLOT+:SW];
-          reg signed [PROD_W-1:0] rr_s1, ii_s1, ir_s1, ri_s1;
-          reg signed [COMB_W-1:0] re_s2, im_s2;
-
-          always @(posedge clk) begin
-            rr_s1 <= er * rr;
-            ii_s1 <= ei * ri;
-            ir_s1 <= ei * rr;
-            ri_s1 <= er * ri;
-          end
-
-          always @(posedge clk) begin
-            re_s2 <= {rr_s1[PROD_W-1], rr_s1} + {ii_s1[PROD_W-1], ii_s1};
-            im_s2 <= {ir_s1[PROD_W-1], ir_s1} - {ri_s1[PROD_W-1], ri_s1};
-          end
-
-          assign comb_re[lane*LANE_W+:LANE_W] = {{LANE_BITS{re_s2[COMB_W-1]}}, re_s2};
-          assign comb_im[lane*LANE_W+:LANE_W] = {{LANE_BITS{im_s2[COMB_W-1]}}, im_s2};
+          assign reg_re[lane*SW+:SW] = (filter % 2 == 0) ? gr_rx_re[SLOT+:SW] : gr_ry_re[SLOT+:SW];
+          assign reg_im[lane*SW+:SW] = (filter % 2 == 0) ? gr_rx_im[SLOT+:SW] : gr_ry_im[SLOT+:SW];
         end
 
-        zm_sum_tree #(
-            .N    (NADAPT),
-            .IN_W (LANE_W),
-            .OUT_W(LANE_W)
-        ) u_tree_re (
-            .clk     (clk),
-            .tree_in (comb_re),
-            .tree_sum(tree_re)
+        zm_adapt_grad_coef #(
+            .NADAPT(NADAPT)
+        ) u_coef (
+            .clk        (clk),
+            .gc_take    (gr_take),
+            .gc_first   (gr_first),
+            .gc_shift   (gr_shift),
+            .gc_err_re  ((filter < 2) ? gr_fx_re : gr_fy_re),
+            .gc_err_im  ((filter < 2) ? gr_fx_im : gr_fy_im),
+            .gc_reg_re  (reg_re),
+            .gc_reg_im  (reg_im),
+            .gc_delta_re(gr_delta_re[COEF*BLK_W+:BLK_W]),
+            .gc_delta_im(gr_delta_im[COEF*BLK_W+:BLK_W])
         );
-        zm_sum_tree #(
-            .N    (NADAPT),
-            .IN_W (LANE_W),
-            .OUT_W(LANE_W)
-        ) u_tree_im (
-            .clk     (clk),
-            .tree_in (comb_im),
-            .tree_sum(tree_im)
-        );
-        zm_delay #(
-            .WIDTH(2 * LANE_W),
-            .DEPTH(TREE_PAD)
-        ) u_pad (
-            .clk   (clk),
-            .dl_in ({tree_im, tree_re}),
-            .dl_out({lane_im, lane_re})
-        );
-
-        // block sum and the rounded step, written on every taken beat
-        assign sum_re = (gr_first ? {BLK_W{1'b0}} : acc_re_q) + widen(lane_re);
-        assign sum_im = (gr_first ? {BLK_W{1'b0}} : acc_im_q) + widen(lane_im);
-
-        always @(posedge clk) begin
-          if (gr_take) begin
-            acc_re_q   <= sum_re;
-            acc_im_q   <= sum_im;
-            delta_re_q <= step(sum_re, gr_shift);
-            delta_im_q <= step(sum_im, gr_shift);
-          end
-        end
-
-        assign gr_delta_re[COEF*BLK_W+:BLK_W] = delta_re_q;
-        assign gr_delta_im[COEF*BLK_W+:BLK_W] = delta_im_q;
       end
     end
 
@@ -271,23 +211,6 @@ module zm_adapt_grad #(
       end
     end
   end
-
-  function signed [BLK_W-1:0] widen;
-    input signed [LANE_W-1:0] value;
-    begin
-      widen = {{(BLK_W - LANE_W) {value[LANE_W-1]}}, value};
-    end
-  endfunction
-
-  function signed [BLK_W-1:0] step;
-    input signed [BLK_W-1:0] value;
-    input [4:0] shift;
-    reg signed [BLK_W-1:0] half;
-    begin
-      half = (shift == 5'd0) ? {BLK_W{1'b0}} : ((value >>> (shift - 5'd1)) & {{(BLK_W - 1) {1'b0}}, 1'b1});
-      step = (value >>> shift) + half;
-    end
-  endfunction
 
   function [SQ_W-1:0] square;
     input signed [SW-1:0] value;
