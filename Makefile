@@ -96,7 +96,7 @@ targets:
 # synthesized module by module
 SYNTH_BUILDS ?= main default
 SYNTH_UNITS ?=
-SYNTH_HIER ?= zm_cpr zm_cdeq zm_mimo
+SYNTH_HIER ?= zm_cpr zm_cdeq zm_mimo zm_adapt
 synth:
 	@set -e; for b in $(SYNTH_BUILDS); do SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh $$b $(SYNTH_UNITS); done
 

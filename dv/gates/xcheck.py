@@ -21,8 +21,14 @@ RUN_CYCLES = 32
 # Modules replaced by a source of X on every output. Unknown inputs can only
 # make more outputs unknown, so a pass holds for the real module too. The
 # four mimo filter lanes are 1.9 million cells, more than Icarus can hold
-# on the shared machine.
-X_SOURCES = {"zm_mimo": ("zm_mimo_lane_",)}
+# on the shared machine. zm_adapt is 2.9 million cells, of which the FIR
+# block sums, the regressor history, the error back-rotation and the
+# tracker and rotation steps (datapath without reset) are 2.4 million.
+X_SOURCES = {
+    "zm_mimo": ("zm_mimo_lane_",),
+    "zm_adapt": ("zm_adapt_grad_coef_", "zm_adapt_hist_", "zm_adapt_back_", "zm_adapt_matmul_",
+                 "zm_adapt_norm_", "zm_adapt_rot_", "zm_adapt_trk_"),
+}
 
 # Tags that their unit specification leaves undefined while the valid is low
 QUALIFIED = {"cp_tag": "cp_valid", "cp_pre_tag": "cp_pre_valid", "fo_tag": "fo_valid"}
