@@ -34,6 +34,42 @@ for name in 64x256 128x64 256x32 256x256 2048x39; do
 done
 export ZM_MACRO_LIBS=$macros
 
+# Time a unit kept module by module in parts, because OpenSTA runs out of
+# memory on the whole zm_adapt netlist. Each module below the top is timed
+# with its own submodules, and the top with its submodules left empty, so a
+# path through the top's own logic from one submodule to another is cut at
+# the submodule ports.
+sta_parts() {
+  part_top=$1
+  part_out=$2
+  children=$(awk -v top="$part_top" '/^module /{name=$2; sub(/\(.*/, "", name)} name == top && /^  [a-z]/{print $1}' \
+    "$part_out/netlist.v" | grep -Fx -f "$part_out/modules.txt" | sort -u)
+  awk -v top="$part_top" '
+    /^module /{name=$2; sub(/\(.*/, "", name); head=1}
+    name == top {print; next}
+    head {print; if (/\);$/) head=0; next}
+    /^  (input|output) /{print}
+    /^endmodule/{print}' "$part_out/netlist.v" > "$part_out/netlist_top.v"
+  rm -f "$part_out/endpoints.txt" "$part_out/failing.txt" "$part_out/worst.txt" "$part_out/tns.txt"
+  for part in $part_top $children; do
+    mkdir -p "$part_out/parts/$part"
+    if [ "$part" = "$part_top" ]; then
+      ln -sf "$part_out/netlist_top.v" "$part_out/parts/$part/netlist.v"
+    else
+      ln -sf "$part_out/netlist.v" "$part_out/parts/$part/netlist.v"
+    fi
+    echo "synth: $build $part_top sta of $part"
+    ZM_TOP=$part ZM_OUT=$part_out/parts/$part sta -no_init -exit "$root/syn/sta.tcl" \
+      > "$part_out/parts/$part/sta.log" 2>&1 || {
+      echo "synth: $build $part_top timing of $part failed, see $part_out/parts/$part/sta.log" >&2
+      exit 1
+    }
+    for report in endpoints failing worst tns; do
+      cat "$part_out/parts/$part/$report.txt" >> "$part_out/$report.txt"
+    done
+  done
+}
+
 # Pick the tops and their parameters
 case $build in
   main)
@@ -89,10 +125,15 @@ for top in $tops; do
     continue
   fi
   echo "synth: $build $top sta ($(($(date +%s) - start)) s in yosys)"
-  ZM_TOP=$top ZM_OUT=$out sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
-    echo "synth: $build $top timing failed, see $out/sta.log" >&2
-    exit 1
-  }
+  case "$top $leaves" in
+    "zm_adapt "?*) sta_parts "$top" "$out" ;;
+    *)
+      ZM_TOP=$top ZM_OUT=$out sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
+        echo "synth: $build $top timing failed, see $out/sta.log" >&2
+        exit 1
+      }
+      ;;
+  esac
 done
 if [ "$build" != small ]; then
   python3 "$root/syn/report.py" "$out_root"
