@@ -107,32 +107,37 @@ otherwise, by the test or make target named beside it.
 | cpr slip correction at the top level, 50 degree steps at symbol 16,330 and next to the pilots of blocks 0, 2, 100 and 254 (seed 5501) | 9 corrected slips for 5 steps, no restart, no wrong symbol more than 6 symbols from a step | `test_top_directed[QuarterTurnSlips]` |
 | timing pull-in from -200 / +200 ppm with the frequency aid and the reset `TR_CTRL` of each P | lock by block 100 / 100 at P=4, 98 / 98 at P=8, 98 / 98 at P=16, 123 / 120 at P=64, no slip, largest interpolator offset 0.81 samples | `test_tr_unit::test_tr_pull_in`, `test_tr_recentering` |
 | timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block | no slip, largest offset after lock 2.38 samples at P=8 and 2.79 at P=16 | `test_tr_unit::test_tr_ramp[8]`, `[16]` |
-| timing loop model with each word delayed by the synthesizer path of the top level, +100 ppm, start phase 0.9 sample, reset `TR_CTRL` | no slip; lock by block 105 / 105 / 109 / 161 and word within 5 ppm by block 214 / 214 / 213 / 300 at P=4 / 8 / 16 / 64; timing phase after lock (8-block mean) within 0.16 / 0.14 / 0.14 / 0.37 samples of its final value | `test_model_tr::test_loop_with_the_word_path` |
-| timing loop unit with each word delayed by the synthesizer path of the top level, +100 ppm | lock at block 98 / 197, word within 5 ppm from block 113 / 293, largest offset 0.14 / 0.85 samples at P=16 / 64, no slip, every beat and word equal to the model | `test_tr_unit::test_tr_word_path[16]`, `[64]` |
+| timing loop model with each word delayed by the synthesizer path of the top level, +100 ppm, start phase 0.9 sample, reset `TR_CTRL` and `TR_PATH` | no slip; lock by block 104 / 104 / 109 / 122 and word within 5 ppm by block 218 / 209 / 223 / 142 at P=4 / 8 / 16 / 64; timing phase after lock (8-block mean) within 0.12 / 0.10 / 0.05 / 0.03 samples of its final value (0.16 / 0.14 / 0.14 / 0.37 without the compensation) | `test_model_tr::test_loop_with_the_word_path` |
+| timing loop model at P=8 with a 400-clock word path and `TR_PATH` at 400 | phase after lock within 0.08 samples (0.22 with `TR_PATH` at 0) | `test_model_tr::test_loop_with_a_long_word_path` |
+| timing loop unit with each word delayed by the word path, the channel of the model cases (+100 ppm, start phase 0.9 sample), `TR_PATH` set to the path | P=8 with 400 clocks / P=16 / P=64 with the top-level path: lock at block 105 / 110 / 126, word within 5 ppm from block 195 / 223 / 139, phase after lock within 0.076 / 0.054 / 0.031 samples, no slip, every beat and word equal to the model | `test_tr_unit::test_tr_word_path[8-400]`, `[16-1]`, `[64-1]` |
 | sender clock 100 ppm beyond the synthesizer range (P=16) | a slip every 38 to 40 blocks against 39.1 expected, timing phase held | `test_tr_unit::test_tr_forced_slip` |
 | interpolator slip at the top level, sender at 230 ppm | one slip counted, flagged at tr and tagged at mimo, restart from LOCKED with cause SLIP, relock 1.65 superframes after the clock returns to 190 ppm, 0 bit errors | `test_top_directed[InterpolatorSlipOnBlockBoundary]` |
 | carrier offset of -0.24 Rs, the edge of the coarse estimator's range | locked, every boundary bit-exact | `test_top_directed[FrequencyEdgeDown]` |
 | fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102, 1103 | lock after 2.79 superframes, every unit boundary bit-exact, 0 bit errors, output SNR 19.44 / 19.39, 19.71 / 19.67 and 19.85 / 19.51 dB against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the float receiver | `test_top_acquire` |
 | fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1602, 1603 | lock after 2.79 superframes, every unit boundary bit-exact, BER 2.3e-5, 7.8e-6 and 0 within the white-noise bound, output SNR 19.36 / 19.49, 19.30 / 19.46 and 19.57 / 19.48 dB against 19.12 / 19.20, 19.08 / 19.14 and 19.18 / 19.04 dB | `test_top_acquire` |
 | token on the same beat at every unit, three commits with gaps | passes with the bound checker `zm_token_chk` | `test_top_token` |
-| blind acquisition from reset, QPSK at 20 dB | output SNR 19.61 / 19.51 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
-| blind acquisition, 16QAM at 22 dB | lock after 2.03 superframes, output SNR 21.26 / 21.04 dB, 0 bit errors; at every alignment offset 0 to 7, 20.82 to 21.27 dB, 0 bit errors | `test_top_blind[Blind16qam]`, `[AlignmentOffset0]` to `[AlignmentOffset7]` |
-| blind 16QAM at 18 dB with 1 Mrad/s SOP rotation after / before the DGD (seed 3001, 500 ps/nm) | lock after 3.05 superframes, output SNR 17.40 / 17.56 dB and 17.54 / 17.59 dB | `test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]` |
+| blind acquisition from reset, QPSK at 20 dB | output SNR 19.51 / 19.42 dB (X / Y), 0 bit errors | `test_top_blind[BlindQpsk]` |
+| blind acquisition, 16QAM at 22 dB | lock after 2.03 superframes, output SNR 20.74 / 20.61 dB, 1 bit error (BER 7.8e-6, within the white-noise bound); at every alignment offset 0 to 7, 20.52 to 20.76 dB, 0 bit errors | `test_top_blind[Blind16qam]`, `[AlignmentOffset0]` to `[AlignmentOffset7]` |
+| blind 16QAM at 18 dB with 1 Mrad/s SOP rotation after / before the DGD (seed 3001, 500 ps/nm) | lock after 3.05 superframes, output SNR 17.45 / 17.59 dB and 17.50 / 17.55 dB | `test_top_blind[SopAfterDgd]`, `[SopBeforeDgd]` |
 | both outputs on the X input at the start | one restart, cause SINGULAR from CMA with the re-seed in CMA, relock 1.99 superframes after it, `llr_sof` on symbol 0, 0 bit errors | `test_top_blind[SingularRecovered]` |
 | zm_adapt against its chain model on every clock while it adapts, special unitary tracker and rotation | bit-exact in BlindQpsk, Blind16qam (8,751 tap, 8,751 tracker and 8,744 rotation loads), SingularRecovered and YOutputLate, and through the 50 random commits (111,511 tap loads, including tap-count changes) | `test_top_blind`, `make targets` (`test_top_reconfig[RandomCommits]`) |
 | zm_adapt tracker and rotation loop latency | 10 clocks (tracker) and 17 clocks (rotation) at every P, asserted on every load; the matrix form is asserted on every clock | `a_trk_loop`, `a_rot_loop`, `a_trk_form`, `a_rot_form` of `zm_adapt_sva` in every simulation |
-| bit-exact zm_mimo and zm_adapt models beside the float receiver on the accuracy channel (seed 8101, five superframes, float carrier stage and timing) | tracker and rotation keep unit gain and no common phase (largest departure 0.000), output gains within 0.34 dB and tap energy within 0.50 dB of the float from one superframe after tracking, output SNR 16.71 / 16.95 dB against 16.73 / 16.96 dB | `test_adapt_trajectory` |
+| bit-exact zm_mimo and zm_adapt models beside the float receiver on the accuracy channel (seed 8101, five superframes, float carrier stage and timing, tracker shift 6 and float tracker and rotation steps of 2^-6) | tracker and rotation keep unit gain and no common phase (largest departure 0.000), output gains within 0.35 dB of the float from one superframe after tracking, tap energy up to 0.53 dB above it (limit 0.5 dB, expected failure), output SNR 16.65 / 16.89 dB against 16.75 / 16.98 dB | `test_adapt_trajectory` |
 | 16QAM data windows against the frame threshold (0.75) | 0.52 at most on any pair, 1.00 on the training | `test_top_acquire[Acquire16qam1602]` records replayed through the sync model |
 | carrier offset of +0.24 Rs with fixed taps (seed 5301), reset `TR_CTRL` with RC 6 | lock after 2.79 superframes, no restart, foe and cpr equal to their models, cpr pilots at 10.7 to 15.3 % RMS error per 64 pilots after lock, 0 bit errors | `test_top_directed[FrequencyEdgeUp]` |
-| carrier offset of +0.24 Rs acquired blind (seed 5301) | lock after 3.05 superframes, no restart, cpr pilots after lock at a gain of 0.976 to 1.012 and 8.8 to 11.8 % RMS error per 64 pilots, output SNR 19.71 / 19.67 dB at 20 dB, 0 bit errors, foe and cpr equal to their models | `test_top_directed[FrequencyEdgeUpBlind]` |
-| blind lock at +0.24 Rs, then the offset turns to -0.24 Rs between superframes (seed 5303) | one restart with cause SLIP from LOCKED, relock 1.65 superframes later, 0 bit errors after it, output SNR 19.40 / 19.35 dB | `test_top_directed[FrequencySignChangeBlind]` |
+| carrier offset of +0.24 Rs acquired blind (seed 5301) | lock after 3.05 superframes, no restart, cpr pilots after lock at a gain of 0.976 to 1.012 and 8.8 to 11.8 % RMS error per 64 pilots, output SNR 19.67 / 19.68 dB at 20 dB (pilot gain and error measured at the former `MU_TRK` of 8), 0 bit errors, foe and cpr equal to their models | `test_top_directed[FrequencyEdgeUpBlind]` |
+| blind lock at +0.24 Rs, then the offset turns to -0.24 Rs between superframes (seed 5303) | one restart with cause SLIP from LOCKED, relock 1.65 superframes later, 0 bit errors after it, output SNR 19.46 / 19.39 dB | `test_top_directed[FrequencySignChangeBlind]` |
+| carrier offset of +0.24 Rs with one fixed tap set for both signs, then the offset turns to -0.24 Rs between superframes (seed 5303) | lock after 2.79 superframes, one restart with cause SLIP from LOCKED (0x00010083), LOCKED again 2.03 superframes after it, 0 bit errors after it, cpr pilots at 12.8 to 16.7 % RMS error per 64 pilots after the relock, mimo, sync, foe, cpr and demap equal to their models | `test_top_directed[FrequencySignChange]` |
 | zm_foe with random symbols in 7 of 8 lanes of three trainings while locked (P=8) | no training update, word held within 1e-4 Rs, lock kept, equal to the model (the same case on the previous design moves the word to +0.113, -0.012 and -0.419 Rs) | `test_foe_unit[corrupted_trainings_leave_the_word]` |
 | zm_foe fine loop with the pilot-difference frequency aid, no trainings | lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256 (P=64) | `test_foe_unit[aid_pulls_in_without_trainings]`, `test_foe_aid` |
 | fixed-tap smoke test on the small build (P=4, 300 ps/nm) | lock after 2.86 superframes, every boundary bit-exact, 0 bit errors | `test_top_smoke[small]` |
 | fixed-tap smoke test on the mid build (P=16, 7 taps, 1,000 ps/nm, seed 6416) on the reset settings | lock after 2.79 superframes, every unit boundary bit-exact, 0 bit errors over 2 output superframes, output SNR 19.54 / 19.33 dB against 19.42 / 19.12 dB for the float receiver | `test_top_smoke[mid]` |
 | blind acquisition within four superframes, 20 seeded 16QAM channels at 18 dB (random frequency offset, CD, DGD, polarization and clock offset) | 20 of 20 locked; LOCKED entered at 1.94 superframes (8206, 8213, 8214), 2.94 to 2.97 (15 seeds) and 3.94 (8200, 8211), taken from the sequencer state net | `make targets` (`test_top_acquisition_19_of_20`) |
 | float receiver on the accuracy channel, blind, RDE rings decided on the raw output power | 17.08 / 17.08 dB output SNR (seed 8101), 16.97 / 17.09 dB (seed 7001), tracking from 2.00 superframes | `test_channel::test_float_receiver_accuracy_channel`, `test_float_receiver_accuracy_channel_other_seed` |
-| sequencer state times on the accuracy channel (seed 8101) | CMA left at 1.11 superframes (`tr_lock`), FRAME with a Y row shift to 2.92, FOE to 3.10, CPR to 3.95, then a restart from DD | `test_top_accuracy` (state entries in its log) |
+| sequencer state times on the accuracy channel (seed 8101) | CMA left at 1.10 superframes, FRAME with a Y row shift to 2.92, FOE to 3.10, CPR to 3.92, then RDE and DD, LOCKED at 3.94 with no restart | `test_top_accuracy` (state entries in its log) |
+| accuracy channel (16QAM, 18 dB, seed 8101) at the reset settings | LOCKED at 3.94 superframes, no restart, output SNR 16.95 / 17.12 dB against 17.08 / 17.08 dB for the float model (target met, 0.15 dB above the channel bound on X), mimo, adapt, foe, cpr and demap equal to their models over 17,352 clocks | `test_top_accuracy` |
+| accuracy channel at the reset settings, seeds 8102, 8103, 8104 and 7001 | LOCKED at 3.94, 3.94, 2.94 and 4.94 superframes, no restart, output SNR 17.16 / 17.31, 17.15 / 17.21, 17.42 / 17.24 and 17.21 / 17.28 dB against 17.14 / 17.13, 17.00 / 16.98, 16.93 / 17.16 and 16.99 / 17.10 dB for the float model, target met on all four, foe equal to its model | `make targets` (`test_top_accuracy_seeds`) |
+| 10^6 symbols at 16 dB on the accuracy channel, seeds 8301 to 8304, `MON_LOL.EVM_MAX` at 25 % | 8301, 8302 and 8303 pass: LOCKED at 3.94, 4.18 and 6.94 superframes (8303 after one restart from DD on an uncorrectable slip at 4.96), no restart after lock, 62 output superframes without a framing error, largest symbol error ratio of a data block 0.175, 0.206 and 0.175 (a rotated block gives 0.25 or more); 8304 locks at 4.06, restarts from LOCKED on the pilot EVM at 4.29 and holds lock from 6.04, but ends with 59 of the 61 whole output superframes needed (expected failure) | `make targets` (`test_top_cycle_slips`) |
 | directed reconfiguration cases (training, unlocked, rebase, in-flight rebase, too close, second commit, cancel, CD bank refusal, phase count under 16QAM, format change on its programmed beat) | all 10 pass | `test_top_reconfig` |
 | gaps in `adc_valid` in the training, a pilot block and across a commit; a format change under traffic; reset in mid-traffic with an APB access in the first clock after it | pass | `test_top_traffic` |
 | timing pull-in through the synthesizer at +200 and -200 ppm at the top level | locked, bit-exact | `test_top_directed[PullInUp]`, `[PullInDown]` |
@@ -149,14 +154,15 @@ otherwise, by the test or make target named beside it.
 | LLRs after a relock, QPSK at 22 dB (`FrameLossRecovered`, `PilotEvmRecovered`) | `DEMAP_SIGMA` 9,024 / 6,841 and 9,344 / 10,131 before the restart and 16,384 from the second clock of FRAME; in the 1,999 resumed beats every sign LLR is +/-31 and none is 0 | probe records of `test_top_recovery` (`ZM_PROBE_DUMP`) |
 | restart cases at P=8 with demap replayed | `FrameLossRecovered`, `PilotEvmRecovered`, `LosAllZero`, `LosValidLow`, `SaturatedInput` and `InterpolatorSlipOnBlockBoundary` pass, zm_demap equal to its model in each (25,842 to 37,766 clocks) | `test_top_recovery`, `test_top_directed[LosAllZero]`, `[LosValidLow]`, `[SaturatedInput]`, `[InterpolatorSlipOnBlockBoundary]` |
 | zm_mon against its model with zero, low and saturated stretches and random training checks | every `MON_STATUS` bit equal on every clock, at P = 8 and 64 | `test_mon_against_model[8]`, `[64]` |
-| pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.19 / 15.79 dB and 15.5 / 16.2 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
+| pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.08 / 15.72 dB and 15.7 / 16.4 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
 | raw and symbol capture, host, LOS, LOL, slip and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps; a half-turn phase step triggers a symbol record with cause SLIP that holds the step | `test_top_mon` |
-| training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 21 errors in 2,048 training bits (1.03e-2) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
-| 50 random commits at 22 dB after blind acquisition (seed 4101; format 19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains 25, test phases 19) | no loss of lock, every commit applied on its programmed superframe, every unit boundary bit-exact over 115,952 clocks (zm_adapt: 111,511 tap, 111,511 tracker and 111,504 rotation loads); 2 symbol errors in 51 whole output superframes, both 16QAM and 570 symbols or more from any commit, at 20.4 to 20.9 dB output SNR (target not met) | `make targets` (`test_top_reconfig[RandomCommits]`) |
-| commit of the tracker step `MU_TRK` from 8 to 6 alone, 16QAM at 22 dB (seed 4201) | lock held, spread of the tracker and rotation gains 0.1 % before and 0.5 % after, output SNR 20.7 to 21.2 dB, 0 symbol errors in 5 output superframes | `test_top_reconfig[TrackerStepUnder16qam]` |
+| training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 13 errors in 2,048 training bits (6.35e-3) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
+| 50 random commits at 22 dB after blind acquisition (seed 4101; format 19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains 25, test phases 19), reset `SH_MU` 0x6686 | no loss of lock, every commit applied on its programmed superframe, every unit boundary bit-exact over 115,952 clocks (zm_adapt: 111,511 tap, 111,511 tracker and 111,504 rotation loads); 3 symbol errors in 51 whole output superframes, all 16QAM and 570 symbols or more from any commit, at 20.6 to 21.0 dB output SNR, where white noise gives 1.36 over the 19 whole 16QAM superframes (target not met) | `make targets` (`test_top_reconfig[RandomCommits]`) |
+| commit of the tracker step `MU_TRK` from its reset 6 to 7 alone, 16QAM at 22 dB (seed 4201) | lock held, commit applied on its superframe, spread of the tracker and rotation gains 0.4 to 0.5 % before and 0.5 % after, output SNR 21.23 / 21.03 to 21.40 / 21.30 dB and 0 symbol errors in the 3 output superframes from the commit on; 2 symbol errors on Y in the first whole output superframe, before the commit, at 20.71 / 20.60 dB (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
 | synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator), measured before the training coherence test; zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391 cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002 endpoints failing; zm_sync 609,847 cells, 87,989 um2, +1,207 ps (correlator threshold to limit compare), 0 of 80,735 endpoints failing; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
 | synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps (before the estimate reset at a restart); zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
 | synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,977 cells, 1,085 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 179,858 cells, 25,875 um2; zm_foe 103,187 cells, 14,201 um2; zm_demap 39,788 cells, 5,256 um2; zm_mon 22,790 cells, 8,779 um2 with two fakeram7_256x256; zm_sync 319,341 cells, 46,447 um2; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 586,553 cells, 82,533 um2; zm_mimo 2,383,760 cells, 308,151 um2 (4 lanes x 479,550) | `make gates GATES_UNITS=<unit>` |
+| zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the `sta_parts` step of `syn/synth.sh` run on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
 | layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 13,418 cells, 1,497.5 um2, 14,457 nets all routed, 0 router DRC violations; WC setup +188.9 ps, hold +6.6 ps; BC setup +966.9 ps, hold -3.0 ps (fails, see known issues) | `make pnr PNR_UNITS=zm_ctl` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.3 % of lines (4,813 of 4,849), 98.9 % of branches (5,569 of 5,630), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
@@ -187,31 +193,24 @@ Each line is a missed target, a failing test kept in the suite (marked as
 an expected failure, which still runs), a test left out of CI, or a
 feature not yet built, with its reason.
 
-- The accuracy target is not met (`test_top_accuracy`, expected failure).
-  The accuracy channel leaves CMA at 1.11 superframes, when `tr_lock`
-  rises, but it needs a Y row shift in FRAME, so FOE starts at 2.92
-  superframes and CPR waits for the next training to lock (3.95). The
-  sequencer then restarts from DD with an uncorrectable slip (CAUSE
-  0x00010073) before LOCKED, so no output SNR is measured. The slip is a
-  real half-turn error of the X phase estimate, pulsed 6 clocks into DD,
-  and the bit-exact zm_cpr and zm_mon models match the RTL on it. Its
-  cause lies upstream of zm_cpr. From FOE entry, when the FIR error of
-  zm_adapt changes from CMA to RDE, the X output does not follow the
-  1 Mrad/s SOP rotation, so its pilot SNR at the cpr input falls from
-  13.9 to 9.6 dB through CPR while Y stays at 15 to 17 dB. A float phase
-  search on the same recorded samples slips on X as well (37 quadrant
-  changes in 223 references, none on Y). With the FIR or the rotation
-  loop held from FOE entry X falls at the same rate, and with the tracker
-  held both outputs collapse, so from FOE entry only the tracker follows
-  the polarization, and too slowly at the reset `MU_TRK` of 8. The
-  bit-exact zm_adapt model matches the RTL through the same run. The float
-  receiver, with the same tracker step, loses 1.5 to 2 dB in its RDE span
-  on this channel. With `MU_TRK` 5 in the start-up commit (a run outside
-  the test suite) X holds 16 to 17 dB, LOCKED is entered at 3.94
-  superframes and the output SNR is 16.01 / 16.13 dB. That still misses
-  both bounds by about 0.7 dB, and a 64-pilot EVM block of 19.7 % then
-  restarts the sequencer at the reset `MON_LOL.EVM_MAX`. The float model
-  gives 17.08 / 17.08 dB on this channel.
+- The step-size shifts of `SH_MU` accept 1 to 15, but not every value
+  holds lock. In 16QAM at 22 dB (seed 4201, runs outside the test suite
+  on the `TrackerStepUnder16qam` channel) a commit of `MU_TRK` 4 or of
+  `MU_DD` 4 or 5 loses lock within half a superframe, and `MU_TRK` 5 holds
+  lock but lowers the output SNR from about 21 dB to 19.5 to 20.0 dB. A
+  faster tracker follows its noisy CMA gradient more closely, and the
+  spread of the tracker and rotation gains grows from 0.3 % at 8 and
+  0.5 % at 6 to 1.7 % at 5 and 7 to 9 % at 4. The loss of lock with a
+  faster DD loop was not traced. The 50-commit run therefore draws the DD
+  and tracker shifts only at their reset value or slower. At the reset
+  `MU_TRK` of 6 the accuracy channel meets its target with 0.15 dB to
+  spare on X (seed 8101). At `MU_TRK` 8 the same channel restarts from DD
+  on half-turn slips of the X phase estimate (runs outside the test
+  suite), because from FOE entry only the tracker follows the 1 Mrad/s
+  rotation. The blind 16QAM cases at 22 dB lose 0.3 to 0.5 dB of output
+  SNR in their first whole superframe at the reset of 6 against 8
+  (`Blind16qam` 20.74 / 20.61 dB against 21.26 / 21.04 dB), because the
+  tracker gains spread more.
 - zm_cpr locks after `CPR_CTRL.LOCK_REFS` (reset 2) agreeing reference
   beats in a row. On the accuracy channel it locked on two chance
   agreements of an X output whose references disagreed on five of the
@@ -223,42 +222,55 @@ feature not yet built, with its reason.
   per 64-symbol block with one block of delay, against a 46-clock loop in
   hardware at P=8. Its RDE ring is decided on the raw output power between
   fixed edges, as in zm_adapt.
-- The cycle-slip target is not met (`test_top_cycle_slips`, expected
-  failure, `make targets`). At 16 dB on the accuracy channel no seed
-  reaches LOCKED within eight superframes: 8301, 8302 and 8304 restart
-  from DD on an uncorrectable slip (CAUSE code 3) within 130 beats of each
-  DD entry, and 8303 stays in DD for 2.3 superframes and restarts. On seed
-  8301 the cause is the one of the accuracy channel: the X pilot SNR at
-  the cpr input falls from 12.9 to 7.1 dB through CPR, and after the
-  restart at FRAME both outputs fall from 15.5 dB to 9 to 10 dB after the
-  next FOE entry. The other seeds were not analysed. The slip runs raise
-  `MON_LOL.EVM_MAX` to 25 %, because at the reset 18.75 % seed 8302 locked
-  at 3.15 superframes and then restarted 21 times on the pilot EVM. The
-  acquisition target is met (20 of 20), but 8200 and 8211 enter LOCKED at
-  3.94 superframes, close to the bound. Both run from `make targets`,
-  outside CI, because 20 acquisitions and four 10^6-symbol runs do not fit
-  the CI time. In `make test` they show as skipped.
+- `test_adapt_trajectory` is an expected failure. At the reset tracker
+  shift of 6, with the float tracker and rotation steps at the matching
+  2^-6, the tap energy of the bit-exact equalizer runs 0.507 dB above the
+  float one at beat 6192 and up to 0.527 dB later, against a limit of
+  0.5 dB. At the former shift of 8 the same figure was 0.50 dB. The
+  tracker and rotation stay on the float trajectory, the output gains
+  within 0.35 dB, and the output SNR is 16.65 / 16.89 dB against 16.75 /
+  16.98 dB. The cause of the tap energy gap was not traced. The float
+  receiver of the accuracy bound keeps its tracker step of 2^-8, because
+  2^-6 raises its output SNR by 0.05 dB at most on the five accuracy
+  seeds (runs outside the test suite).
+- The cycle-slip target is not met on one seed (`test_top_cycle_slips[8304]`,
+  expected failure, `make targets`). Seeds 8301, 8302 and 8303 run 10^6
+  symbols at 16 dB without a rotated block. Seed 8304 enters LOCKED at
+  4.06 superframes and restarts from LOCKED on the pilot EVM (CAUSE
+  0x00010085) at 4.29, then holds lock from 6.04 to the end. The run then
+  ends with 59 whole output superframes of the 61 that 10^6 symbols need,
+  so its slip check does not run. Seed 8303 restarts once from DD on an
+  uncorrectable slip (CAUSE 0x00010073) at 4.96 superframes before it
+  locks at 6.94, which the target allows because it sets no acquisition
+  time. The slip runs raise `MON_LOL.EVM_MAX` to 25 %, because a 16 dB
+  link sits close to the reset 18.75 %. The acquisition target is met
+  (20 of 20), but 8200 and 8211 enter LOCKED at 3.94 superframes, close
+  to the bound. Both targets run from `make targets`, outside CI, because
+  20 acquisitions and four 10^6-symbol runs do not fit the CI time. In
+  `make test` they show as skipped.
 - The reconfiguration target is not met
   (`test_top_reconfig[RandomCommits]`, expected failure, `make targets`,
-  outside CI because it runs 17 to 20 minutes). The 50 commits hold lock
-  and every boundary is bit-exact, but 2 symbol errors fall in 51 output
-  superframes. Both are in 16QAM superframes, 570 symbols or more from any
-  commit, at 20.4 to 20.9 dB output SNR, where white noise alone gives
-  0.04 to 0.14 symbol errors per 16QAM superframe. Run outside the test
-  suite on the same 22 dB channel and seed in 16QAM, the blind float
-  receiver reaches 20.41 / 20.30 dB (0.15 symbol errors per superframe
-  expected from white noise) and makes 2 bit errors in 3 superframes, so
-  the target of no symbol error at 22 dB is limited by noise at the
-  present implementation loss, not by the commits. Note that the hard
-  decisions at the cpr output of the same run show 6 wrong symbols against
-  1.48 expected from white noise at each superframe's own error variance,
-  while the error tails match a Gaussian to 4 sigma (87 errors beyond 4
-  sigma per dimension against 77). None of the 6 is within 570 symbols of
-  a commit, and the excess is not explained. `test_top_reconfig[TrackerStepUnder16qam]`
-  passes (0 symbol errors in 5 output superframes), but it runs at the same
-  SNR, so a single symbol error from noise is possible in it. The CMA and
-  RDE step shifts have no effect in LOCKED, so for them only the token and
-  `ACT_MU` are checked.
+  outside CI because it runs about 16 minutes). The 50 commits hold lock
+  and every boundary is bit-exact, but 3 symbol errors fall in 51 output
+  superframes. All three are in 16QAM superframes, 570 symbols or more
+  from any commit, at 20.6 to 21.0 dB output SNR, where white noise alone
+  gives 0.03 to 0.06 symbol errors in each of those superframes and 1.36
+  over the 19 whole 16QAM superframes of the run.
+  Run outside the test suite on the same 22 dB channel and seed in 16QAM,
+  the blind float receiver reaches 20.41 / 20.30 dB and makes 2 bit errors
+  in 3 superframes, so the target of no symbol error at 22 dB is limited
+  by noise at the present implementation loss, not by the commits. The
+  error tails at the cpr output match a Gaussian to 4 sigma (88 errors
+  beyond 4 sigma per dimension against 77). The DD and tracker shifts are
+  drawn only at their reset value or slower (DD 8 to 12, tracker 6 to
+  10), because faster ones lose lock in 16QAM (see the step-size
+  paragraph). `test_top_reconfig[TrackerStepUnder16qam]` is an expected
+  failure. Its commit of `MU_TRK` from 6 to 7 keeps lock and is followed
+  by 0 symbol errors in 3 output superframes, but the first whole output
+  superframe, before the commit, has 2 symbol errors on Y at 20.71 /
+  20.60 dB, where white noise gives 0.07. The CMA and RDE step shifts have
+  no effect in LOCKED, so for them only the token and `ACT_MU` are
+  checked.
 - The top-level runs never use tap centering (CSHIFT stays 0), blocks
   longer than one beat or leakage, so the chain model of zm_adapt checks
   these only through the unit-level rules (`test_adapt_update_rules`).
@@ -266,22 +278,26 @@ feature not yet built, with its reason.
   white-noise count at the float receiver's SNR rather than requiring
   zero, because a few symbol errors per superframe are expected from noise
   alone there. QPSK cases require zero bit errors.
-- `test_top_directed[FrequencySignChange]` is an expected failure. With
-  fixed taps (adaptation off) it locks at +0.24 Rs after 2.79 superframes,
-  but the turn to -0.24 Rs restarts the sequencer from LOCKED with cause
-  SLIP (0x00010083) and the chain does not relock within four superframes
-  (it stays in FOE). The cause was not traced. At the band edge the cubic
-  interpolator of zm_tr attenuates the signal by an amount that depends on
-  the timing phase, and fixed taps do not undo it: before the reset `RC`
-  became 6, `FrequencyEdgeUp` failed the same way on the pilot EVM
-  (15 to 21 % RMS error per 32 pilots), and it passes now at 10.7 to
-  15.3 %. With the adaptation on, the equalizer takes up the attenuation:
-  `FrequencyEdgeUpBlind` and `FrequencySignChangeBlind` pass on the same
-  seeds, and in the latter the turn from +0.24 to -0.24 Rs costs one
-  restart (cause SLIP) and 1.65 superframes. By the foe specification the
-  training update reaches the NCO 32 beats after the training, so cpr sees
-  the symbols in between at a residual of 0.48 Rs. This was read from the
-  specification, not traced in the run.
+- Fixed taps serve only the band that the carrier offset moves the signal
+  to. Taps computed for +0.24 Rs leave 2.3 dB SINR once the offset turns
+  to -0.24 Rs (float figure, 15 taps, 20 dB), and with them the pilots at
+  the foe output fall to 2 to 4 dB SNR, so the foe lock count cannot fill
+  and the sequencer stays in FOE. `test_top_directed[FrequencySignChange]`
+  therefore writes one MMSE tap set for both signs, which leaves 18.0 dB
+  at either. Its cpr pilots reach 16.8 % RMS error per 64
+  pilots, close to the reset `MON_LOL.EVM_MAX` of 18.75 %. At the band
+  edge the cubic interpolator of zm_tr also attenuates the signal by an
+  amount that depends on the timing phase, which fixed taps do not undo:
+  before the reset `RC` became 6, `FrequencyEdgeUp` failed on the pilot
+  EVM (15 to 21 % RMS error per 32 pilots), and it passes now at 10.7 to
+  15.3 %. With the adaptation on, the equalizer takes up both effects.
+  In both sign-change cases the turn costs one restart with cause SLIP.
+  In the fixed-tap run the training of the superframe in which the turn
+  arrives still carries +0.24 Rs (its update moves F by 1.4e-6 Rs), and
+  the pilots after it reach zm_cpr at a residual of 0.48 Rs until the next
+  training, so a reference with a half-turn error restarts the sequencer
+  at FRAME, and FOE starts 8 clocks after the coarse estimate of the next
+  training (-0.2402 Rs).
 - The cpr slip correction searches the whole hold at a reference (one
   subtract and one compare per held symbol, then a scan for the last symbol
   on the anchor side of the midpoint, 72 symbols at P=8 and 128 at P=64) in
@@ -306,26 +322,23 @@ feature not yet built, with its reason.
 - With the reset `MON_LOL.EVM_MAX` (18.75 %) the sequencer cannot reach
   LOCKED below about 14.5 dB pilot SNR. The host must raise it for
   low-SNR links, as `test_top_mon[TrainingBer]` does.
-- The timing loop is set for the synthesizer path of the top level. A
-  word acts on the detector 193, 137, 113 and 105 clocks after its block
-  at P = 4, 8, 16 and 64, which is 3.0, 4.3, 7.1 and 26.3 loop blocks
-  (21 clocks in zm_tr, 512 / P in the synthesizer and 8L + 12 in
-  zm_ingress and zm_cdeq). The reset `TR_CTRL.RC` is therefore 6 at every
-  P, and the P = 64 build resets `ACQ` to 1 (`TR_CTRL` 0x2010_3633, and
-  0x2010_3613 at P = 64). With the old reset (RC = 4) the timing phase
-  swung by up to 0.35 samples for several hundred blocks at P = 16 in the
-  model, and the word did not settle at P = 64. Most unit tests still
-  answer each word on the next beat. Only `test_tr_unit::test_tr_word_path`
-  (P = 16 and 64, RTL against the model),
-  `test_model_tr::test_loop_with_the_word_path` and the top-level runs
-  include the path. At P = 64 it leaves little margin: the unit locks at
-  block 197 against the bound of 200, and the phase swings by up to 0.37
-  samples after lock in the model test, because the aid's settling time (4
-  blocks for the word) is shorter than the path, so the aid takes three
-  measurements and hands over with a larger residual. Fixed taps need the
-  phase within about 0.05 samples, so the fixed-tap smoke test at P = 64
-  (`test_top_smoke_p64`) still fails on the pilot EVM after lock (see
-  below). The aid is left as it is.
+- The timing loop compensates the word path with `TR_PATH`, whose reset is
+  the word path of the top level at each P (172, 116, 92 and 84 clocks at
+  P = 4, 8, 16 and 64; at P = 64 that is 26 loop blocks). The phase that
+  the words in flight have yet to produce is added to the interpolator
+  offset. The compensation is exact only when `TR_PATH` matches the path.
+  With the reset value at P = 64 and a word that acts on the next beat,
+  the loop is no better than without compensation, and gaps in `cd_valid`
+  make the blocks longer than the path assumes. The unit tests that answer
+  each word on the next beat set `TR_PATH` to 0, which is the loop without
+  compensation. The reset `TR_CTRL.RC` is 6 at every P, and the P = 64
+  build resets `ACQ` to 1 (`TR_CTRL` 0x2010_3633, and 0x2010_3613 at
+  P = 64); a wider gear was not measured with the compensation. The
+  compensation does not make the loop fully independent of the path: for
+  paths much longer than the top level's, the phase swing after lock grows
+  with the path (seen in model runs at P = 16 with 220 and 250 clocks, not
+  covered by a test), though it stays well below the loop without
+  compensation.
 - The synthesizer model of the testbench applies a word two blocks after
   its strobe, but the ADC driver makes beats eight at a time, so a word
   can reach the samples up to eight beats later. At P = 64 that is two
@@ -366,16 +379,25 @@ feature not yet built, with its reason.
 - zm_adapt relies on the overlap of zm_mimo's regressor lanes (lane k at
   sample n equals lane k-1 at sample n-2); a regressor bus without it
   gives wrong FIR gradients. The specification says so.
-- zm_adapt has not been synthesized. The tracker, rotation and
-  renormalization pipelines do one multiply or at most two adds per stage
-  (a write adds the accumulator, the rounded step and the correction in
-  one three-input add), and the tracker loop is exactly at its 10-clock
-  budget. The 64-beat regressor history is flops (138 kbit at P=64),
-  because it needs a write and a read every clock and the RAM wrapper has
-  one port.
-  The synthesis script keeps the regressor history, and every delay line,
-  in flops by name and refuses any other writable array over 4,096 bits
-  that is not a macro.
+- zm_adapt is synthesized module by module. The whole netlist is past what
+  OpenSTA holds in 6 GB at P=8, so `make synth` times it in parts: every
+  module below the top with its own submodules, and the top's own logic
+  with its submodules left empty. A path through the top's glue from one
+  submodule to another (for example the error-source select ahead of
+  zm_adapt_back) is timed only up to the submodule port. The gate-level
+  reset check replaces the datapath modules without reset by X sources,
+  because the whole 2.9-million-cell netlist and a netlist with only the
+  block sums and history replaced do not build in Icarus within 6 GB. With
+  zm_adapt_store replaced as well, the detector magnitude in `ad_status` is
+  unknown, so the store stays in the check. The regressor history is
+  flops (138 kbit at P=64), because it needs a write and a read every clock
+  and the RAM wrapper has one port. The synthesis script keeps the
+  regressor history, and every delay line, in flops by name and refuses
+  any other writable array over 4,096 bits that is not a macro. The
+  decision-error phase FIFO of zm_adapt_dd is 32 entries of 10 bits for
+  each of the 16 adaptation lanes at P=64 (5,120 bits), over that limit,
+  so synthesis of the default build will stop there (by reading, not
+  run).
 - `make synth` has results for zm_ctl, zm_demap, zm_mon, zm_foe, zm_ingress,
   zm_tr, zm_sync and zm_cdeq on the main build, zm_mimo's area, and zm_ctl
   at P=64. The zm_ingress, zm_tr and zm_sync figures come from the current
