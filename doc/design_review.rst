@@ -102,9 +102,8 @@ First review
      - The tracker update is built in zm_adapt, and the assertion
        ``a_trk_loop`` of ``zm_adapt_sva`` checks its 10-clock loop on every
        update. The tracker follows the CMA error in every mode.
-       ``test_top_accuracy`` (expected failure: locks after 4.06
-       superframes, then the tracker diverges and the output SNR falls
-       to 1.6 / -4.1 dB). ``test_top_blind[SopAfterDgd]`` and
+       ``test_top_accuracy`` passes at the reset ``MU_TRK`` of 6 (LOCKED
+       at 3.94 superframes, 16.95 / 17.12 dB). ``test_top_blind[SopAfterDgd]`` and
        ``[SopBeforeDgd]`` follow a 1 Mrad/s rotation at P=8. The P=64 accuracy run is
        not yet written.
    * - R9

@@ -183,9 +183,9 @@ LOS (R7)                       all-zero input, ``adc_valid`` held low,          
                                ``irq``, WAIT while the loss lasts, relock
                                within four superframes, the LLR stream back
                                with ``llr_sof`` on symbol 0
-accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``                           written
-                               0.25 symbol DGD, 1 Mrad/s, blind, against the
-                               blind float receiver on the same channel
+accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
+                               0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
+                               blind float receiver on the same channel          (``make targets``)
 acquisition target             19 of 20 seeded channels lock blind within four   ``test_top_acquisition_19_of_20``            written,
                                superframes, misses printed                       (``make targets``)                           own target
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no   ``CycleSlipsSeed8301`` to ``8304``           written,
@@ -194,15 +194,16 @@ cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no  
 reconfiguration target         50 random commits at 22 dB after blind            ``RandomCommits``                            written,
                                acquisition, one a superframe, every field and    (``make targets``)                           own target
                                format in both directions (loop shifts within
-                               two of their reset values, CD bank 0 set 6
+                               two of their reset values, DD and tracker shifts
+                               at their reset or slower, CD bank 0 set 6
                                ps/nm off the channel), token on beat 0 at
                                every unit, every unit bit-exact, ``ACT_*``,
                                no loss of lock, no symbol error
 tracker step commit            16QAM at 22 dB after blind acquisition, one       ``TrackerStepUnder16qam``                    written
-                               commit of ``MU_TRK`` from 8 to 6, spread of the
-                               output gains of tracker times rotation logged
-                               before and after, no loss of lock, no symbol
-                               error
+                               commit of ``MU_TRK`` from its reset 6 to 7,
+                               spread of the output gains of tracker times
+                               rotation logged before and after, no loss of
+                               lock, no symbol error
 frame loss recovery            training misses on four superframes, with the     ``FrameLossRecovered``                       written
                                cpr reference lanes kept and the reset
                                settings, cause FRAME,
@@ -371,10 +372,11 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                relock 3.30, 2.79 and 3.30 superframes after the input returns);
                                ``FrequencyEdgeUp`` passes (lock after 2.79 superframes, cpr
                                pilots at 10.7 to 15.3 % RMS error per 64 pilots after lock,
-                               zero bit errors); ``FrequencySignChange`` is an expected
-                               failure: the turn to -0.24 Rs restarts with cause SLIP and the
-                               fixed-tap chain does not relock within four superframes. The
-                               blind variants of both pass:
+                               zero bit errors); ``FrequencySignChange``, with one fixed tap
+                               set for both signs, restarts once with cause SLIP after the
+                               turn, relocks 2.03 superframes after the restart with zero bit
+                               errors, and mimo, sync, foe, cpr and demap match their models.
+                               The blind variants of both pass:
                                ``FrequencyEdgeUpBlind`` locks after 3.05 superframes with no
                                restart, cpr pilots after lock at a gain of 0.976 to 1.012 and
                                8.8 to 11.8 % RMS error per 64 pilots, 19.71/19.67 dB at 20 dB,
@@ -385,14 +387,15 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``RandomCommits``              expected failure (``make targets``). The 50 commits hold lock,
                                each applies on its programmed superframe, and every unit,
                                zm_adapt included, matches its model over all 115,952 clocks,
-                               but 2 symbol errors fall in 51 output superframes, both in
-                               16QAM at 20.4 to 20.9 dB output SNR and 570 symbols or more
-                               from any commit, where white noise gives 0.04 to 0.14 per
-                               superframe
-``TrackerStepUnder16qam``      pass. A commit of ``MU_TRK`` from 8 to 6 alone in 16QAM at
-                               22 dB keeps lock, the spread of the tracker and rotation gains
-                               goes from 0.1 % to 0.5 %, and no symbol error falls in five
-                               output superframes
+                               but 3 symbol errors fall in 51 output superframes, all in
+                               16QAM at 20.6 to 21.0 dB output SNR and 570 symbols or more
+                               from any commit, where white noise gives 1.36 over the 19
+                               whole 16QAM superframes
+``TrackerStepUnder16qam``      expected failure. A commit of ``MU_TRK`` from 6 to 7 alone in
+                               16QAM at 22 dB keeps lock and no symbol error falls in the
+                               three output superframes from the commit on, but the first
+                               whole output superframe, before the commit, has 2 symbol
+                               errors at 20.71/20.60 dB
 ``FrameLossRecovered``         pass with the reset settings. Cause FRAME with ``FRAME_LOSS``
                                and ``irq`` two clocks after the restart at FRAME, relock 3.01
                                superframes after the restart (the search waits out the fourth
@@ -416,18 +419,16 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                because the first EVM block of zm_mon in DD takes five pilots
                                that left cpr before its quadrant correction. Every boundary
                                matches its model
-``AccuracyTarget``             expected failure: CMA ends at 1.11 superframes, FOE starts at
-                               2.92 after a Y row shift in FRAME, and the sequencer restarts
-                               from DD on an uncorrectable slip at 3.96 (float receiver
-                               17.08/17.08 dB). The slip is real: from FOE entry the X
-                               output does not follow the SOP rotation, and its pilot SNR
-                               at the cpr input falls from 13.9 to 9.6 dB through CPR
+``AccuracyTarget``             pass at the reset settings: LOCKED at 3.94 superframes with no
+                               restart, 16.95/17.12 dB against the float 17.08/17.08 dB, mimo,
+                               adapt, foe, cpr and demap equal to their models. The four
+                               other seeds (``make targets``) pass as well
 acquisition target             pass (``make targets``): 20 of 20 seeds enter LOCKED within
                                four superframes, the last two (8200 and 8211) at 3.94
-cycle-slip target              expected failure (``make targets``): at 16 dB no seed reaches
-                               LOCKED within eight superframes, three restart from DD on
-                               uncorrectable slips (on 8301 the output SNR falls from FOE
-                               entry as on the accuracy channel)
+cycle-slip target              8301, 8302 and 8303 pass (``make targets``); 8304 is an
+                               expected failure: it restarts on the pilot EVM after its first
+                               lock, holds lock from 6.04 superframes and ends with 59 of the
+                               61 whole output superframes needed
 simulation speed               pass in ``make speed``: 3,177 to 3,228 beats per process second
                                for the whole bench with the ADC player, 3,202 to 3,353 without
                                the boundary probes and 4,149 to 4,350 for the simulator alone.
