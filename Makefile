@@ -121,8 +121,13 @@ pnr:
 	done
 
 # Reset from X of each unit's small-build netlist in Icarus with the ASAP7
-# cell models; GATES_UNITS picks the units (all when empty)
+# cell models, then the small build's top-level smoke test with each
+# netlist in place of its unit's RTL; GATES_UNITS picks the units (all when
+# empty) and GATES_TOP_UNITS those of the top-level test. The larger
+# netlists need more memory in Verilator than the shared machine has.
 GATES_UNITS ?=
+GATES_TOP_UNITS ?= zm_ctl zm_demap zm_mon zm_foe zm_tr
 gates:
 	SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh small $(GATES_UNITS)
 	$(PYTHON) dv/gates/xcheck.py $(GATES_UNITS)
+	$(PYTHON) dv/gates/top.py --each $(GATES_TOP_UNITS)
