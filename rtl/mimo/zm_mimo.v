@@ -60,7 +60,7 @@ module zm_mimo #(
   localparam TRK_LAT = 5;
   localparam TAIL_LAT = FIR_LAT + TRK_LAT;
   localparam SHIFT_W = ZM_LANE_W;
-  localparam MASK_LAT = ZM_CMUL_LAT;
+  localparam MASK_LAT = 1;
 
   // reset values of the taps and matrices
   localparam [MAT_W-1:0] IDENTITY_RE = {
@@ -226,7 +226,7 @@ module zm_mimo #(
             .fl_y_im    (mi_tap_yq_s6),
             .fl_taps_re (mi_taps_re_q),
             .fl_taps_im (mi_taps_im_q),
-            .fl_mask_s3 (mi_mask_slices[MASK_LAT*NTAPS+:NTAPS]),
+            .fl_mask_s1 (mi_mask_slices[MASK_LAT*NTAPS+:NTAPS]),
             .fl_out_x_re(mi_fir_xi_s13[lane*ZM_SW+:ZM_SW]),
             .fl_out_x_im(mi_fir_xq_s13[lane*ZM_SW+:ZM_SW]),
             .fl_out_y_re(mi_fir_yi_s13[lane*ZM_SW+:ZM_SW]),

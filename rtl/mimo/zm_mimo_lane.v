@@ -10,124 +10,191 @@ module zm_mimo_lane #(
     input  wire [  NTAPS*12-1:0] fl_y_im,
     input  wire [4*NTAPS*16-1:0] fl_taps_re,
     input  wire [4*NTAPS*16-1:0] fl_taps_im,
-    input  wire [     NTAPS-1:0] fl_mask_s3,
-    output reg  [          11:0] fl_out_x_re,
-    output reg  [          11:0] fl_out_x_im,
-    output reg  [          11:0] fl_out_y_re,
-    output reg  [          11:0] fl_out_y_im
+    input  wire [     NTAPS-1:0] fl_mask_s1,
+    output wire [          11:0] fl_out_x_re,
+    output wire [          11:0] fl_out_x_im,
+    output wire [          11:0] fl_out_y_re,
+    output wire [          11:0] fl_out_y_im
 );
 
   localparam SAMPLE_W = 12;
   localparam TAP_W = 16;
   localparam TAP_SHIFT = 14;
-  localparam PROD_W = SAMPLE_W + TAP_W;
-  localparam TERMS = 2 * NTAPS;
-  localparam SUM_W = PROD_W + 6;
+  localparam TERM_W = SAMPLE_W + TAP_W + 2;
+  localparam SUM_W = TERM_W + 6;
+  localparam OUT_W = 4 * SAMPLE_W;
   localparam signed [SUM_W-1:0] OUT_MAX = (1 <<< (SAMPLE_W - 1)) - 1;
   localparam signed [SUM_W-1:0] OUT_MIN = -(1 <<< (SAMPLE_W - 1));
   localparam FILTER_XX = 0;
   localparam FILTER_XY = 1;
+  localparam FILTER_YX = 2;
+  localparam FILTER_YY = 3;
+  localparam [3:0] REAL_SIGNS = 4'b1010;
+  localparam [3:0] IMAG_SIGNS = 4'b0000;
 
-  wire [TERMS*PROD_W-1:0] fl_terms_x_re_s3;
-  wire [TERMS*PROD_W-1:0] fl_terms_x_im_s3;
-  wire [TERMS*PROD_W-1:0] fl_terms_y_re_s3;
-  wire [TERMS*PROD_W-1:0] fl_terms_y_im_s3;
-  wire signed [SUM_W-1:0] fl_sum_x_re_s6;
-  wire signed [SUM_W-1:0] fl_sum_x_im_s6;
-  wire signed [SUM_W-1:0] fl_sum_y_re_s6;
-  wire signed [SUM_W-1:0] fl_sum_y_im_s6;
+  wire        [NTAPS*TERM_W-1:0] fl_terms_x_re_s1;
+  wire        [NTAPS*TERM_W-1:0] fl_terms_x_im_s1;
+  wire        [NTAPS*TERM_W-1:0] fl_terms_y_re_s1;
+  wire        [NTAPS*TERM_W-1:0] fl_terms_y_im_s1;
+  wire signed [       SUM_W-1:0] fl_sum_x_re_s4;
+  wire signed [       SUM_W-1:0] fl_sum_x_im_s4;
+  wire signed [       SUM_W-1:0] fl_sum_y_re_s4;
+  wire signed [       SUM_W-1:0] fl_sum_y_im_s4;
+  reg         [       OUT_W-1:0] fl_out_s5;
+  reg         [       OUT_W-1:0] fl_out_s6;
+  reg         [       OUT_W-1:0] fl_out_s7;
 
-  // exact products, inactive taps forced to zero
+  // one exact four-product term per tap and output part
   genvar tap;
-  genvar filter;
   generate
-    for (filter = 0; filter < 4; filter = filter + 1) begin : g_filter
-      for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
-        wire [PROD_W-1:0] fl_prod_re_s3;
-        wire [PROD_W-1:0] fl_prod_im_s3;
-        wire [PROD_W-1:0] fl_term_re_s3;
-        wire [PROD_W-1:0] fl_term_im_s3;
-        localparam TERM = (filter % 2) * NTAPS + tap;
+    for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
+      wire        [4*SAMPLE_W-1:0] fl_samples;
+      wire        [     TAP_W-1:0] fl_xx_re;
+      wire        [     TAP_W-1:0] fl_xx_im;
+      wire        [     TAP_W-1:0] fl_xy_re;
+      wire        [     TAP_W-1:0] fl_xy_im;
+      wire        [     TAP_W-1:0] fl_yx_re;
+      wire        [     TAP_W-1:0] fl_yx_im;
+      wire        [     TAP_W-1:0] fl_yy_re;
+      wire        [     TAP_W-1:0] fl_yy_im;
+      wire signed [    TERM_W-1:0] fl_x_re_s1;
+      wire signed [    TERM_W-1:0] fl_x_im_s1;
+      wire signed [    TERM_W-1:0] fl_y_re_s1;
+      wire signed [    TERM_W-1:0] fl_y_im_s1;
 
-        zm_cmul #(
-            .A_W  (SAMPLE_W),
-            .B_W  (TAP_W),
-            .OUT_W(PROD_W),
-            .SHIFT(0)
-        ) u_cmul (
-            .clk(clk),
-            .a_re((filter % 2 == 0) ? fl_x_re[tap*SAMPLE_W+:SAMPLE_W] :
-                                      fl_y_re[tap*SAMPLE_W+:SAMPLE_W]),
-            .a_im((filter % 2 == 0) ? fl_x_im[tap*SAMPLE_W+:SAMPLE_W] :
-                                      fl_y_im[tap*SAMPLE_W+:SAMPLE_W]),
-            .b_re(fl_taps_re[(filter*NTAPS+tap)*TAP_W+:TAP_W]),
-            .b_im(fl_taps_im[(filter*NTAPS+tap)*TAP_W+:TAP_W]),
-            .p_re(fl_prod_re_s3),
-            .p_im(fl_prod_im_s3)
-        );
+      assign fl_samples = {
+        fl_y_im[tap*SAMPLE_W+:SAMPLE_W],
+        fl_y_re[tap*SAMPLE_W+:SAMPLE_W],
+        fl_x_im[tap*SAMPLE_W+:SAMPLE_W],
+        fl_x_re[tap*SAMPLE_W+:SAMPLE_W]
+      };
+      assign fl_xx_re = fl_taps_re[(FILTER_XX*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_xx_im = fl_taps_im[(FILTER_XX*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_xy_re = fl_taps_re[(FILTER_XY*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_xy_im = fl_taps_im[(FILTER_XY*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_yx_re = fl_taps_re[(FILTER_YX*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_yx_im = fl_taps_im[(FILTER_YX*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_yy_re = fl_taps_re[(FILTER_YY*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_yy_im = fl_taps_im[(FILTER_YY*NTAPS+tap)*TAP_W+:TAP_W];
 
-        assign fl_term_re_s3 = fl_mask_s3[tap] ? fl_prod_re_s3 : {PROD_W{1'b0}};
-        assign fl_term_im_s3 = fl_mask_s3[tap] ? fl_prod_im_s3 : {PROD_W{1'b0}};
+      // X: hxx x + hxy y
+      zm_mimo_dot #(
+          .A_W   (SAMPLE_W),
+          .B_W   (TAP_W),
+          .OUT_W (TERM_W),
+          .NEGATE(REAL_SIGNS)
+      ) u_x_re (
+          .clk      (clk),
+          .dt_a     (fl_samples),
+          .dt_b     ({fl_xy_im, fl_xy_re, fl_xx_im, fl_xx_re}),
+          .dt_sum_s1(fl_x_re_s1)
+      );
 
-        if (filter == FILTER_XX || filter == FILTER_XY) begin : g_to_x
-          assign fl_terms_x_re_s3[TERM*PROD_W+:PROD_W] = fl_term_re_s3;
-          assign fl_terms_x_im_s3[TERM*PROD_W+:PROD_W] = fl_term_im_s3;
-        end else begin : g_to_y
-          assign fl_terms_y_re_s3[TERM*PROD_W+:PROD_W] = fl_term_re_s3;
-          assign fl_terms_y_im_s3[TERM*PROD_W+:PROD_W] = fl_term_im_s3;
-        end
-      end
+      zm_mimo_dot #(
+          .A_W   (SAMPLE_W),
+          .B_W   (TAP_W),
+          .OUT_W (TERM_W),
+          .NEGATE(IMAG_SIGNS)
+      ) u_x_im (
+          .clk      (clk),
+          .dt_a     (fl_samples),
+          .dt_b     ({fl_xy_re, fl_xy_im, fl_xx_re, fl_xx_im}),
+          .dt_sum_s1(fl_x_im_s1)
+      );
+
+      // Y: hyx x + hyy y
+      zm_mimo_dot #(
+          .A_W   (SAMPLE_W),
+          .B_W   (TAP_W),
+          .OUT_W (TERM_W),
+          .NEGATE(REAL_SIGNS)
+      ) u_y_re (
+          .clk      (clk),
+          .dt_a     (fl_samples),
+          .dt_b     ({fl_yy_im, fl_yy_re, fl_yx_im, fl_yx_re}),
+          .dt_sum_s1(fl_y_re_s1)
+      );
+
+      zm_mimo_dot #(
+          .A_W   (SAMPLE_W),
+          .B_W   (TAP_W),
+          .OUT_W (TERM_W),
+          .NEGATE(IMAG_SIGNS)
+      ) u_y_im (
+          .clk      (clk),
+          .dt_a     (fl_samples),
+          .dt_b     ({fl_yy_re, fl_yy_im, fl_yx_re, fl_yx_im}),
+          .dt_sum_s1(fl_y_im_s1)
+      );
+
+      // drop inactive taps
+      assign fl_terms_x_re_s1[tap*TERM_W+:TERM_W] = fl_mask_s1[tap] ? fl_x_re_s1 : {TERM_W{1'b0}};
+      assign fl_terms_x_im_s1[tap*TERM_W+:TERM_W] = fl_mask_s1[tap] ? fl_x_im_s1 : {TERM_W{1'b0}};
+      assign fl_terms_y_re_s1[tap*TERM_W+:TERM_W] = fl_mask_s1[tap] ? fl_y_re_s1 : {TERM_W{1'b0}};
+      assign fl_terms_y_im_s1[tap*TERM_W+:TERM_W] = fl_mask_s1[tap] ? fl_y_im_s1 : {TERM_W{1'b0}};
     end
   endgenerate
 
   // sum each output part with the rounding constant
   zm_mimo_sum #(
-      .N    (TERMS),
-      .IN_W (PROD_W),
+      .N    (NTAPS),
+      .IN_W (TERM_W),
       .ROUND(1 << (TAP_SHIFT - 1))
   ) u_sum_x_re (
       .clk   (clk),
-      .sm_in (fl_terms_x_re_s3),
-      .sm_out(fl_sum_x_re_s6)
+      .sm_in (fl_terms_x_re_s1),
+      .sm_out(fl_sum_x_re_s4)
   );
 
   zm_mimo_sum #(
-      .N    (TERMS),
-      .IN_W (PROD_W),
+      .N    (NTAPS),
+      .IN_W (TERM_W),
       .ROUND(1 << (TAP_SHIFT - 1))
   ) u_sum_x_im (
       .clk   (clk),
-      .sm_in (fl_terms_x_im_s3),
-      .sm_out(fl_sum_x_im_s6)
+      .sm_in (fl_terms_x_im_s1),
+      .sm_out(fl_sum_x_im_s4)
   );
 
   zm_mimo_sum #(
-      .N    (TERMS),
-      .IN_W (PROD_W),
+      .N    (NTAPS),
+      .IN_W (TERM_W),
       .ROUND(1 << (TAP_SHIFT - 1))
   ) u_sum_y_re (
       .clk   (clk),
-      .sm_in (fl_terms_y_re_s3),
-      .sm_out(fl_sum_y_re_s6)
+      .sm_in (fl_terms_y_re_s1),
+      .sm_out(fl_sum_y_re_s4)
   );
 
   zm_mimo_sum #(
-      .N    (TERMS),
-      .IN_W (PROD_W),
+      .N    (NTAPS),
+      .IN_W (TERM_W),
       .ROUND(1 << (TAP_SHIFT - 1))
   ) u_sum_y_im (
       .clk   (clk),
-      .sm_in (fl_terms_y_im_s3),
-      .sm_out(fl_sum_y_im_s6)
+      .sm_in (fl_terms_y_im_s1),
+      .sm_out(fl_sum_y_im_s4)
   );
 
   // drop the tap scale and saturate
+  // The two clocks after the saturation keep the lane at seven clocks,
+  // the FIR latency of the unit, and sit on the 12-bit outputs where they
+  // cost the fewest flops.
   always @(posedge clk) begin
-    fl_out_x_re <= saturate(fl_sum_x_re_s6 >>> TAP_SHIFT);
-    fl_out_x_im <= saturate(fl_sum_x_im_s6 >>> TAP_SHIFT);
-    fl_out_y_re <= saturate(fl_sum_y_re_s6 >>> TAP_SHIFT);
-    fl_out_y_im <= saturate(fl_sum_y_im_s6 >>> TAP_SHIFT);
+    fl_out_s5 <= {
+      saturate(fl_sum_y_im_s4 >>> TAP_SHIFT),
+      saturate(fl_sum_y_re_s4 >>> TAP_SHIFT),
+      saturate(fl_sum_x_im_s4 >>> TAP_SHIFT),
+      saturate(fl_sum_x_re_s4 >>> TAP_SHIFT)
+    };
+    fl_out_s6 <= fl_out_s5;
+    fl_out_s7 <= fl_out_s6;
   end
+
+  assign fl_out_x_re = fl_out_s7[0*SAMPLE_W+:SAMPLE_W];
+  assign fl_out_x_im = fl_out_s7[1*SAMPLE_W+:SAMPLE_W];
+  assign fl_out_y_re = fl_out_s7[2*SAMPLE_W+:SAMPLE_W];
+  assign fl_out_y_im = fl_out_s7[3*SAMPLE_W+:SAMPLE_W];
 
   function [SAMPLE_W-1:0] saturate;
     input signed [SUM_W-1:0] value;

@@ -8,73 +8,117 @@ module zm_mimo_mat (
     input  wire [11:0] mt_x_im,
     input  wire [11:0] mt_y_re,
     input  wire [11:0] mt_y_im,
-    output reg  [11:0] mt_out_x_re,
-    output reg  [11:0] mt_out_x_im,
-    output reg  [11:0] mt_out_y_re,
-    output reg  [11:0] mt_out_y_im
+    output wire [11:0] mt_out_x_re,
+    output wire [11:0] mt_out_x_im,
+    output wire [11:0] mt_out_y_re,
+    output wire [11:0] mt_out_y_im
 );
 
   localparam SAMPLE_W = 12;
   localparam COEF_W = 16;
   localparam COEF_SHIFT = 14;
-  localparam PROD_W = SAMPLE_W + COEF_W;
-  localparam SUM_W = PROD_W + 1;
-  localparam signed [SUM_W-1:0] ROUND = 1 <<< (COEF_SHIFT - 1);
+  localparam SUM_W = SAMPLE_W + COEF_W + 2;
+  localparam OUT_W = 4 * SAMPLE_W;
+  localparam ROUND = 1 << (COEF_SHIFT - 1);
   localparam signed [SUM_W-1:0] OUT_MAX = (1 <<< (SAMPLE_W - 1)) - 1;
   localparam signed [SUM_W-1:0] OUT_MIN = -(1 <<< (SAMPLE_W - 1));
+  localparam [3:0] REAL_SIGNS = 4'b1010;
+  localparam [3:0] IMAG_SIGNS = 4'b0000;
 
-  wire signed [PROD_W-1:0] mt_prod_re_s3[0:3];
-  wire signed [PROD_W-1:0] mt_prod_im_s3[0:3];
-  reg signed [SUM_W-1:0] mt_sum_x_re_s4;
-  reg signed [SUM_W-1:0] mt_sum_x_im_s4;
-  reg signed [SUM_W-1:0] mt_sum_y_re_s4;
-  reg signed [SUM_W-1:0] mt_sum_y_im_s4;
-  wire signed [SUM_W-1:0] mt_shift_x_re_s4;
-  wire signed [SUM_W-1:0] mt_shift_x_im_s4;
-  wire signed [SUM_W-1:0] mt_shift_y_re_s4;
-  wire signed [SUM_W-1:0] mt_shift_y_im_s4;
+  wire        [4*SAMPLE_W-1:0] mt_samples;
+  wire        [    COEF_W-1:0] mt_re          [0:3];
+  wire        [    COEF_W-1:0] mt_im          [0:3];
+  wire signed [     SUM_W-1:0] mt_sum_x_re_s1;
+  wire signed [     SUM_W-1:0] mt_sum_x_im_s1;
+  wire signed [     SUM_W-1:0] mt_sum_y_re_s1;
+  wire signed [     SUM_W-1:0] mt_sum_y_im_s1;
+  reg         [     OUT_W-1:0] mt_out_s2;
+  reg         [     OUT_W-1:0] mt_out_s3;
+  reg         [     OUT_W-1:0] mt_out_s4;
+  reg         [     OUT_W-1:0] mt_out_s5;
 
-  // exact products m00 x, m01 y, m10 x, m11 y
+  assign mt_samples = {mt_y_im, mt_y_re, mt_x_im, mt_x_re};
+
   genvar element;
   generate
-    for (element = 0; element < 4; element = element + 1) begin : g_prod
-      zm_cmul #(
-          .A_W  (SAMPLE_W),
-          .B_W  (COEF_W),
-          .OUT_W(PROD_W),
-          .SHIFT(0)
-      ) u_cmul (
-          .clk (clk),
-          .a_re((element % 2 == 0) ? mt_x_re : mt_y_re),
-          .a_im((element % 2 == 0) ? mt_x_im : mt_y_im),
-          .b_re(mt_mat_re[element*COEF_W+:COEF_W]),
-          .b_im(mt_mat_im[element*COEF_W+:COEF_W]),
-          .p_re(mt_prod_re_s3[element]),
-          .p_im(mt_prod_im_s3[element])
-      );
+    for (element = 0; element < 4; element = element + 1) begin : g_element
+      assign mt_re[element] = mt_mat_re[element*COEF_W+:COEF_W];
+      assign mt_im[element] = mt_mat_im[element*COEF_W+:COEF_W];
     end
   endgenerate
 
-  // add the row pairs with the rounding constant
+  // exact row sums m00 x + m01 y and m10 x + m11 y, rounding constant included
+  zm_mimo_dot #(
+      .A_W   (SAMPLE_W),
+      .B_W   (COEF_W),
+      .OUT_W (SUM_W),
+      .NEGATE(REAL_SIGNS),
+      .ADD   (ROUND)
+  ) u_x_re (
+      .clk      (clk),
+      .dt_a     (mt_samples),
+      .dt_b     ({mt_im[1], mt_re[1], mt_im[0], mt_re[0]}),
+      .dt_sum_s1(mt_sum_x_re_s1)
+  );
+
+  zm_mimo_dot #(
+      .A_W   (SAMPLE_W),
+      .B_W   (COEF_W),
+      .OUT_W (SUM_W),
+      .NEGATE(IMAG_SIGNS),
+      .ADD   (ROUND)
+  ) u_x_im (
+      .clk      (clk),
+      .dt_a     (mt_samples),
+      .dt_b     ({mt_re[1], mt_im[1], mt_re[0], mt_im[0]}),
+      .dt_sum_s1(mt_sum_x_im_s1)
+  );
+
+  zm_mimo_dot #(
+      .A_W   (SAMPLE_W),
+      .B_W   (COEF_W),
+      .OUT_W (SUM_W),
+      .NEGATE(REAL_SIGNS),
+      .ADD   (ROUND)
+  ) u_y_re (
+      .clk      (clk),
+      .dt_a     (mt_samples),
+      .dt_b     ({mt_im[3], mt_re[3], mt_im[2], mt_re[2]}),
+      .dt_sum_s1(mt_sum_y_re_s1)
+  );
+
+  zm_mimo_dot #(
+      .A_W   (SAMPLE_W),
+      .B_W   (COEF_W),
+      .OUT_W (SUM_W),
+      .NEGATE(IMAG_SIGNS),
+      .ADD   (ROUND)
+  ) u_y_im (
+      .clk      (clk),
+      .dt_a     (mt_samples),
+      .dt_b     ({mt_re[3], mt_im[3], mt_re[2], mt_im[2]}),
+      .dt_sum_s1(mt_sum_y_im_s1)
+  );
+
+  // drop the coefficient scale and saturate
+  // The three clocks after the saturation keep the matrix at five clocks,
+  // the latency of the rotation and tracker stages of the unit.
   always @(posedge clk) begin
-    mt_sum_x_re_s4 <= mt_prod_re_s3[0] + mt_prod_re_s3[1] + ROUND;
-    mt_sum_x_im_s4 <= mt_prod_im_s3[0] + mt_prod_im_s3[1] + ROUND;
-    mt_sum_y_re_s4 <= mt_prod_re_s3[2] + mt_prod_re_s3[3] + ROUND;
-    mt_sum_y_im_s4 <= mt_prod_im_s3[2] + mt_prod_im_s3[3] + ROUND;
+    mt_out_s2 <= {
+      saturate(mt_sum_y_im_s1 >>> COEF_SHIFT),
+      saturate(mt_sum_y_re_s1 >>> COEF_SHIFT),
+      saturate(mt_sum_x_im_s1 >>> COEF_SHIFT),
+      saturate(mt_sum_x_re_s1 >>> COEF_SHIFT)
+    };
+    mt_out_s3 <= mt_out_s2;
+    mt_out_s4 <= mt_out_s3;
+    mt_out_s5 <= mt_out_s4;
   end
 
-  assign mt_shift_x_re_s4 = mt_sum_x_re_s4 >>> COEF_SHIFT;
-  assign mt_shift_x_im_s4 = mt_sum_x_im_s4 >>> COEF_SHIFT;
-  assign mt_shift_y_re_s4 = mt_sum_y_re_s4 >>> COEF_SHIFT;
-  assign mt_shift_y_im_s4 = mt_sum_y_im_s4 >>> COEF_SHIFT;
-
-  // saturate to the sample width
-  always @(posedge clk) begin
-    mt_out_x_re <= saturate(mt_shift_x_re_s4);
-    mt_out_x_im <= saturate(mt_shift_x_im_s4);
-    mt_out_y_re <= saturate(mt_shift_y_re_s4);
-    mt_out_y_im <= saturate(mt_shift_y_im_s4);
-  end
+  assign mt_out_x_re = mt_out_s5[0*SAMPLE_W+:SAMPLE_W];
+  assign mt_out_x_im = mt_out_s5[1*SAMPLE_W+:SAMPLE_W];
+  assign mt_out_y_re = mt_out_s5[2*SAMPLE_W+:SAMPLE_W];
+  assign mt_out_y_im = mt_out_s5[3*SAMPLE_W+:SAMPLE_W];
 
   function [SAMPLE_W-1:0] saturate;
     input signed [SUM_W-1:0] value;
