@@ -46,7 +46,54 @@ def rand_taps(rng, ntaps):
     return rows
 
 
-async def run_traffic(dut, seed, clocks, resets=()):
+EXTREME_SAMPLES = (-2048, -2048, 2047, 0, -1)
+EXTREME_COEFS = (-32768, -32768, 32767, 32765, 0, 1, -1)
+
+
+def corner_sets(ntaps):
+    """Matrices and taps whose products reach the ends of the exact range.
+
+    With x = y = -2048 - 2048j, hxx[C] = -32768 - 32768j gives an imaginary
+    product of exactly 2^27, and hxy[C] = 32765 + 32767j brings the sum to
+    8192, which rounds to 1. The rotation matrix with every element at
+    -32768 - 32768j gives an imaginary row sum of 2^28.
+    """
+    c = (ntaps - 1) // 2
+    taps = [[(0, 0)] * ntaps for _ in range(4)]
+    taps[0][c] = (-32768, -32768)
+    taps[1][c] = (32765, 32767)
+    taps[2][c] = (32765, 32767)
+    taps[3][c] = (-32768, -32768)
+    corner_mat = [(-32768, -32768)] * 4
+    return taps, corner_mat
+
+
+def corner_input(rng, t, p, ntaps):
+    """Directed corner phases, then random values drawn from the range ends."""
+    taps, corner_mat = corner_sets(ntaps)
+    inp = {"valid": True, "sb": 0, "shift_req": False, "shift": 0, "pend_taps": ntaps,
+           "rot": None, "taps": None, "taps_mark": False, "trk": None}
+    if t < 120:
+        inp["x"] = [(-2048, -2048)] * (2 * p)
+        inp["y"] = [(-2048, -2048)] * (2 * p)
+        inp["taps"] = taps if t == 0 else None
+        inp["rot"] = corner_mat if t == 60 else None
+        inp["trk"] = corner_mat if t == 90 else None
+        return inp
+    inp["valid"] = rng.random() < 0.8
+    inp["x"] = [(rng.choice(EXTREME_SAMPLES), rng.choice(EXTREME_SAMPLES)) for _ in range(2 * p)]
+    inp["y"] = [(rng.choice(EXTREME_SAMPLES), rng.choice(EXTREME_SAMPLES)) for _ in range(2 * p)]
+    if rng.random() < 0.1:
+        inp["taps"] = [[(rng.choice(EXTREME_COEFS), rng.choice(EXTREME_COEFS)) if rng.random() < 0.3 else (0, 0)
+                        for _ in range(ntaps)] for _ in range(4)]
+    if rng.random() < 0.05:
+        inp["rot"] = [(rng.choice(EXTREME_COEFS), rng.choice(EXTREME_COEFS)) for _ in range(4)]
+    if rng.random() < 0.05:
+        inp["trk"] = [(rng.choice(EXTREME_COEFS), rng.choice(EXTREME_COEFS)) for _ in range(4)]
+    return inp
+
+
+async def run_traffic(dut, seed, clocks, resets=(), corners=False):
     params = params_from_env()
     p, ntaps = params["P"], params["NTAPS"]
     nadapt = min(p, 16)
@@ -69,30 +116,34 @@ async def run_traffic(dut, seed, clocks, resets=()):
     # the first clock after reset carries a beat
     dut.rst_n.value = 1
     pend_taps = ntaps
-    checked = marks = tokens = moved = 0
+    checked = marks = tokens = moved = corner_hits = 0
     last_token_clock = -1000
     for t in range(clocks):
-        valid = t == 0 or rng.random() < 0.75
-        amp = 2047 if rng.random() < 0.05 else 600
-        xs = [rand_c(rng, amp) for _ in range(2 * p)]
-        ys = [rand_c(rng, amp) for _ in range(2 * p)]
-        sb = 0
-        if valid and t - last_token_clock > 60 and rng.random() < 0.1:
-            lane = rng.randrange(p) if rng.random() < 0.8 else model.shift
-            sb = 1 | (lane << 2)
-            last_token_clock = t
-        if valid and rng.random() < 0.05:
-            sb |= 2
-        inp = {"valid": valid, "x": xs, "y": ys, "sb": sb}
-        inp["shift_req"] = rng.random() < 0.03
-        inp["shift"] = rng.randrange(p)
-        if t - last_token_clock == 30 and rng.random() < 0.5:
-            pend_taps = rng.choice([1, 3, 5, ntaps, ntaps - 2, 31, 6])
-        inp["pend_taps"] = pend_taps
-        inp["rot"] = rand_mat(rng) if rng.random() < 0.02 else None
-        inp["taps"] = rand_taps(rng, ntaps) if rng.random() < 0.03 else None
-        inp["taps_mark"] = inp["taps"] is not None and rng.random() < 0.5
-        inp["trk"] = rand_mat(rng) if rng.random() < 0.02 else None
+        if corners:
+            inp = corner_input(rng, t, p, ntaps)
+        else:
+            valid = t == 0 or rng.random() < 0.75
+            amp = 2047 if rng.random() < 0.05 else 600
+            xs = [rand_c(rng, amp) for _ in range(2 * p)]
+            ys = [rand_c(rng, amp) for _ in range(2 * p)]
+            sb = 0
+            if valid and t - last_token_clock > 60 and rng.random() < 0.1:
+                lane = rng.randrange(p) if rng.random() < 0.8 else model.shift
+                sb = 1 | (lane << 2)
+                last_token_clock = t
+            if valid and rng.random() < 0.05:
+                sb |= 2
+            inp = {"valid": valid, "x": xs, "y": ys, "sb": sb}
+            inp["shift_req"] = rng.random() < 0.03
+            inp["shift"] = rng.randrange(p)
+            if t - last_token_clock == 30 and rng.random() < 0.5:
+                pend_taps = rng.choice([1, 3, 5, ntaps, ntaps - 2, 31, 6])
+            inp["pend_taps"] = pend_taps
+            inp["rot"] = rand_mat(rng) if rng.random() < 0.02 else None
+            inp["taps"] = rand_taps(rng, ntaps) if rng.random() < 0.03 else None
+            inp["taps_mark"] = inp["taps"] is not None and rng.random() < 0.5
+            inp["trk"] = rand_mat(rng) if rng.random() < 0.02 else None
+        valid, xs, ys, sb, pend_taps = inp["valid"], inp["x"], inp["y"], inp["sb"], inp["pend_taps"]
         # drive
         dut.tr_valid.value = int(valid)
         dut.tr_xi.value = pack([v[0] for v in xs], SW)
@@ -136,6 +187,7 @@ async def run_traffic(dut, seed, clocks, resets=()):
                 want = (out[k][0][0], out[k][0][1], out[k][1][0], out[k][1][1])
                 seen = (got[0][k], got[1][k], got[2][k], got[3][k])
                 assert seen == want, f"clock {t} beat {beat['n']} lane {k}: {seen} expected {want}"
+                corner_hits += corners and beat["t"] < 60 and want[1] == 1
             tag = int(dut.mi_tag.value)
             want_tag = int(beat["tok"]) | int(beat["slip"]) << 1 | int(beat["mark"]) << 2 | int(beat["moved"]) << 6
             assert tag == want_tag, f"clock {t} beat {beat['n']}: tag {tag:#x} expected {want_tag:#x}"
@@ -145,8 +197,12 @@ async def run_traffic(dut, seed, clocks, resets=()):
             tokens += beat["tok"]
             moved += beat["moved"]
         await FallingEdge(dut.clk)
-    dut._log.info(f"seed {seed}: {checked} output beats matched, {tokens} tokens ({moved} moved), {marks} marks")
-    assert checked > clocks // 2 and tokens > 3 and marks > 3
+    dut._log.info(f"seed {seed}: {checked} output beats matched, {tokens} tokens ({moved} moved), {marks} marks, "
+                  f"{corner_hits} lanes on the rounded 2^27 product")
+    if corners:
+        assert checked > clocks // 2 and corner_hits > 0
+    else:
+        assert checked > clocks // 2 and tokens > 3 and marks > 3
 
 
 @cocotb.test()
@@ -154,6 +210,13 @@ async def random_traffic(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for seed in range(int(os.environ.get("ZM_MIMO_SEEDS", "2"))):
         await run_traffic(dut, seed, int(os.environ.get("ZM_MIMO_CLOCKS", "1500")))
+
+
+@cocotb.test()
+async def extreme_values(dut):
+    """Samples and coefficients at the ends of their ranges, where every product must stay exact."""
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await run_traffic(dut, 7, 600, corners=True)
 
 
 @cocotb.test()
