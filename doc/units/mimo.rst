@@ -228,6 +228,39 @@ The tracker matrix is used seven clocks after the taps for the same beat,
 and the taps six clocks after the rotation matrix. zm_adapt delays its loads by the same amounts, so a push of all
 three sets applies to whole beats.
 
+Datapath
+--------
+
+Every output part of a matrix or of one FIR tap is a sum of four real
+products. For the X in-phase part of tap n, for example, it is
+``hxx[n].re x'.re - hxx[n].im x'.im + hxy[n].re y'.re - hxy[n].im y'.im``.
+The unit forms each such sum in one stage (``zm_mimo_dot``): the samples
+are recoded into radix-4 Booth digits, and the 24 partial-product rows of
+the four products are added in one compressor tree with a single
+carry-propagate adder. The result is exact at 30 bits, so no product is
+rounded or saturated on its own, as the number formats above require.
+
+Each FIR lane (``zm_mimo_lane``) takes seven clocks, counted from the FIR
+stage at u + 6:
+
+===== ===================================================================
+Clock Lane stage
+===== ===================================================================
+0     four-product sums of every tap and output part
+1     inactive taps forced to zero, first two adds of the tree, with the
+      rounding constant as one more term
+2     next two adds of the tree
+3     last two adds of the tree
+4     shift by 14 and saturation to 12 bits
+5, 6  12-bit result delayed
+7     result at the tracker (u + 13)
+===== ===================================================================
+
+The rotation and tracker matrices use the same four-product sum with the
+rounding constant included, saturate in the next clock and then delay the
+12-bit results, so that each keeps its five clocks. The delays sit on the
+12-bit results because they cost the fewest flops there.
+
 Token
 -----
 
