@@ -1,4 +1,5 @@
 +incdir+../include
+zm_mimo_recode.v
 zm_mimo_dot.v
 zm_mimo_mat.v
 zm_mimo_sum.v

@@ -55,6 +55,10 @@ module zm_mimo #(
   localparam WINDOW_SAMPLES = 2 * P - 1 + 2 * CENTRE;
   localparam MAT_W = 4 * ZM_TAP_W;
   localparam SET_W = 4 * NTAPS * ZM_TAP_W;
+  localparam TRIPLE_W = ZM_TAP_W + 2;
+  localparam MAT3_W = 4 * TRIPLE_W;
+  localparam SET3_W = 4 * NTAPS * TRIPLE_W;
+  localparam [TRIPLE_W-1:0] TAP_THREE = 3 * ZM_TAP_ONE;
   localparam ROT_LAT = 5;
   localparam FIR_LAT = 7;
   localparam TRK_LAT = 5;
@@ -68,6 +72,17 @@ module zm_mimo #(
   };
   localparam [SET_W-1:0] UNIT_TAP = {{SET_W - ZM_TAP_W{1'b0}}, ZM_TAP_ONE[ZM_TAP_W-1:0]} << (CENTRE * ZM_TAP_W);
   localparam [SET_W-1:0] UNIT_TAPS_RE = UNIT_TAP | (UNIT_TAP << (3 * NTAPS * ZM_TAP_W));
+  localparam [MAT3_W-1:0] IDENTITY3_RE = {TAP_THREE, {2 * TRIPLE_W{1'b0}}, TAP_THREE};
+  localparam [SET3_W-1:0] UNIT_TAP3 = {{SET3_W - TRIPLE_W{1'b0}}, TAP_THREE} << (CENTRE * TRIPLE_W);
+  localparam [SET3_W-1:0] UNIT_TAPS3_RE = UNIT_TAP3 | (UNIT_TAP3 << (3 * NTAPS * TRIPLE_W));
+
+  // triples of the loaded coefficients
+  wire [SET3_W-1:0] mi_ad_taps3_re;
+  wire [SET3_W-1:0] mi_ad_taps3_im;
+  wire [MAT3_W-1:0] mi_ad_rot3_re;
+  wire [MAT3_W-1:0] mi_ad_rot3_im;
+  wire [MAT3_W-1:0] mi_ad_trk3_re;
+  wire [MAT3_W-1:0] mi_ad_trk3_im;
 
   // rotation pipeline sideband
   reg [ROT_LAT-1:0] mi_rot_valid_q;
@@ -111,6 +126,33 @@ module zm_mimo #(
     end
   endgenerate
 
+  // triple every coefficient as it is loaded, for the radix-8 multiples
+  genvar element;
+  generate
+    for (element = 0; element < 4 * NTAPS; element = element + 1) begin : g_taps3
+      assign mi_ad_taps3_re[element*TRIPLE_W+:TRIPLE_W] = triple(
+          ad_taps_re[element*ZM_TAP_W+:ZM_TAP_W]
+      );
+      assign mi_ad_taps3_im[element*TRIPLE_W+:TRIPLE_W] = triple(
+          ad_taps_im[element*ZM_TAP_W+:ZM_TAP_W]
+      );
+    end
+    for (element = 0; element < 4; element = element + 1) begin : g_mat3
+      assign mi_ad_rot3_re[element*TRIPLE_W+:TRIPLE_W] = triple(
+          ad_rot_re[element*ZM_TAP_W+:ZM_TAP_W]
+      );
+      assign mi_ad_rot3_im[element*TRIPLE_W+:TRIPLE_W] = triple(
+          ad_rot_im[element*ZM_TAP_W+:ZM_TAP_W]
+      );
+      assign mi_ad_trk3_re[element*TRIPLE_W+:TRIPLE_W] = triple(
+          ad_trk_re[element*ZM_TAP_W+:ZM_TAP_W]
+      );
+      assign mi_ad_trk3_im[element*TRIPLE_W+:TRIPLE_W] = triple(
+          ad_trk_im[element*ZM_TAP_W+:ZM_TAP_W]
+      );
+    end
+  endgenerate
+
   // delay the beat qualifiers through the rotation stage
   integer stage;
   always @(posedge clk or negedge rst_n) begin
@@ -138,29 +180,47 @@ module zm_mimo #(
       reg [SET_W-1:0] mi_taps_im_q;
       reg [MAT_W-1:0] mi_trk_re_q;
       reg [MAT_W-1:0] mi_trk_im_q;
+      reg [MAT3_W-1:0] mi_rot3_re_q;
+      reg [MAT3_W-1:0] mi_rot3_im_q;
+      reg [SET3_W-1:0] mi_taps3_re_q;
+      reg [SET3_W-1:0] mi_taps3_im_q;
+      reg [MAT3_W-1:0] mi_trk3_re_q;
+      reg [MAT3_W-1:0] mi_trk3_im_q;
       wire [NTAPS*(MASK_LAT+1)-1:0] mi_mask_slices;
 
       // group copies of the broadcast sets
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          mi_rot_re_q  <= IDENTITY_RE;
-          mi_rot_im_q  <= {MAT_W{1'b0}};
-          mi_taps_re_q <= UNIT_TAPS_RE;
-          mi_taps_im_q <= {SET_W{1'b0}};
-          mi_trk_re_q  <= IDENTITY_RE;
-          mi_trk_im_q  <= {MAT_W{1'b0}};
+          mi_rot_re_q   <= IDENTITY_RE;
+          mi_rot_im_q   <= {MAT_W{1'b0}};
+          mi_taps_re_q  <= UNIT_TAPS_RE;
+          mi_taps_im_q  <= {SET_W{1'b0}};
+          mi_trk_re_q   <= IDENTITY_RE;
+          mi_trk_im_q   <= {MAT_W{1'b0}};
+          mi_rot3_re_q  <= IDENTITY3_RE;
+          mi_rot3_im_q  <= {MAT3_W{1'b0}};
+          mi_taps3_re_q <= UNIT_TAPS3_RE;
+          mi_taps3_im_q <= {SET3_W{1'b0}};
+          mi_trk3_re_q  <= IDENTITY3_RE;
+          mi_trk3_im_q  <= {MAT3_W{1'b0}};
         end else begin
           if (ad_rot_load) begin
-            mi_rot_re_q <= ad_rot_re;
-            mi_rot_im_q <= ad_rot_im;
+            mi_rot_re_q  <= ad_rot_re;
+            mi_rot_im_q  <= ad_rot_im;
+            mi_rot3_re_q <= mi_ad_rot3_re;
+            mi_rot3_im_q <= mi_ad_rot3_im;
           end
           if (ad_taps_load) begin
-            mi_taps_re_q <= ad_taps_re;
-            mi_taps_im_q <= ad_taps_im;
+            mi_taps_re_q  <= ad_taps_re;
+            mi_taps_im_q  <= ad_taps_im;
+            mi_taps3_re_q <= mi_ad_taps3_re;
+            mi_taps3_im_q <= mi_ad_taps3_im;
           end
           if (ad_trk_load) begin
-            mi_trk_re_q <= ad_trk_re;
-            mi_trk_im_q <= ad_trk_im;
+            mi_trk_re_q  <= ad_trk_re;
+            mi_trk_im_q  <= ad_trk_im;
+            mi_trk3_re_q <= mi_ad_trk3_re;
+            mi_trk3_im_q <= mi_ad_trk3_im;
           end
         end
       end
@@ -187,6 +247,8 @@ module zm_mimo #(
             .clk        (clk),
             .mt_mat_re  (mi_rot_re_q),
             .mt_mat_im  (mi_rot_im_q),
+            .mt_mat3_re (mi_rot3_re_q),
+            .mt_mat3_im (mi_rot3_im_q),
             .mt_x_re    (tr_xi[lane*ZM_SW+:ZM_SW]),
             .mt_x_im    (tr_xq[lane*ZM_SW+:ZM_SW]),
             .mt_y_re    (tr_yi[lane*ZM_SW+:ZM_SW]),
@@ -226,6 +288,8 @@ module zm_mimo #(
             .fl_y_im    (mi_tap_yq_s6),
             .fl_taps_re (mi_taps_re_q),
             .fl_taps_im (mi_taps_im_q),
+            .fl_taps3_re(mi_taps3_re_q),
+            .fl_taps3_im(mi_taps3_im_q),
             .fl_mask_s1 (mi_mask_slices[MASK_LAT*NTAPS+:NTAPS]),
             .fl_out_x_re(mi_fir_xi_s13[lane*ZM_SW+:ZM_SW]),
             .fl_out_x_im(mi_fir_xq_s13[lane*ZM_SW+:ZM_SW]),
@@ -237,6 +301,8 @@ module zm_mimo #(
             .clk        (clk),
             .mt_mat_re  (mi_trk_re_q),
             .mt_mat_im  (mi_trk_im_q),
+            .mt_mat3_re (mi_trk3_re_q),
+            .mt_mat3_im (mi_trk3_im_q),
             .mt_x_re    (mi_fir_xi_s13[lane*ZM_SW+:ZM_SW]),
             .mt_x_im    (mi_fir_xq_s13[lane*ZM_SW+:ZM_SW]),
             .mt_y_re    (mi_fir_yi_s13[lane*ZM_SW+:ZM_SW]),
@@ -344,5 +410,12 @@ module zm_mimo #(
       end
     end
   endgenerate
+
+  function [TRIPLE_W-1:0] triple;
+    input [ZM_TAP_W-1:0] value;
+    begin
+      triple = {{2{value[ZM_TAP_W-1]}}, value} + {value[ZM_TAP_W-1], value, 1'b0};
+    end
+  endfunction
 
 endmodule

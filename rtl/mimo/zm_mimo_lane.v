@@ -10,6 +10,8 @@ module zm_mimo_lane #(
     input  wire [  NTAPS*12-1:0] fl_y_im,
     input  wire [4*NTAPS*16-1:0] fl_taps_re,
     input  wire [4*NTAPS*16-1:0] fl_taps_im,
+    input  wire [4*NTAPS*18-1:0] fl_taps3_re,
+    input  wire [4*NTAPS*18-1:0] fl_taps3_im,
     input  wire [     NTAPS-1:0] fl_mask_s1,
     output wire [          11:0] fl_out_x_re,
     output wire [          11:0] fl_out_x_im,
@@ -19,6 +21,8 @@ module zm_mimo_lane #(
 
   localparam SAMPLE_W = 12;
   localparam TAP_W = 16;
+  localparam TRIPLE_W = TAP_W + 2;
+  localparam DIGITS_W = 5 * SAMPLE_W / 3;
   localparam TAP_SHIFT = 14;
   localparam TERM_W = SAMPLE_W + TAP_W + 2;
   localparam SUM_W = TERM_W + 6;
@@ -48,7 +52,7 @@ module zm_mimo_lane #(
   genvar tap;
   generate
     for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
-      wire        [4*SAMPLE_W-1:0] fl_samples;
+      wire        [4*DIGITS_W-1:0] fl_digits;
       wire        [     TAP_W-1:0] fl_xx_re;
       wire        [     TAP_W-1:0] fl_xx_im;
       wire        [     TAP_W-1:0] fl_xy_re;
@@ -57,25 +61,64 @@ module zm_mimo_lane #(
       wire        [     TAP_W-1:0] fl_yx_im;
       wire        [     TAP_W-1:0] fl_yy_re;
       wire        [     TAP_W-1:0] fl_yy_im;
+      wire        [  TRIPLE_W-1:0] fl_xx3_re;
+      wire        [  TRIPLE_W-1:0] fl_xx3_im;
+      wire        [  TRIPLE_W-1:0] fl_xy3_re;
+      wire        [  TRIPLE_W-1:0] fl_xy3_im;
+      wire        [  TRIPLE_W-1:0] fl_yx3_re;
+      wire        [  TRIPLE_W-1:0] fl_yx3_im;
+      wire        [  TRIPLE_W-1:0] fl_yy3_re;
+      wire        [  TRIPLE_W-1:0] fl_yy3_im;
       wire signed [    TERM_W-1:0] fl_x_re_s1;
       wire signed [    TERM_W-1:0] fl_x_im_s1;
       wire signed [    TERM_W-1:0] fl_y_re_s1;
       wire signed [    TERM_W-1:0] fl_y_im_s1;
 
-      assign fl_samples = {
-        fl_y_im[tap*SAMPLE_W+:SAMPLE_W],
-        fl_y_re[tap*SAMPLE_W+:SAMPLE_W],
-        fl_x_im[tap*SAMPLE_W+:SAMPLE_W],
-        fl_x_re[tap*SAMPLE_W+:SAMPLE_W]
-      };
-      assign fl_xx_re = fl_taps_re[(FILTER_XX*NTAPS+tap)*TAP_W+:TAP_W];
-      assign fl_xx_im = fl_taps_im[(FILTER_XX*NTAPS+tap)*TAP_W+:TAP_W];
-      assign fl_xy_re = fl_taps_re[(FILTER_XY*NTAPS+tap)*TAP_W+:TAP_W];
-      assign fl_xy_im = fl_taps_im[(FILTER_XY*NTAPS+tap)*TAP_W+:TAP_W];
-      assign fl_yx_re = fl_taps_re[(FILTER_YX*NTAPS+tap)*TAP_W+:TAP_W];
-      assign fl_yx_im = fl_taps_im[(FILTER_YX*NTAPS+tap)*TAP_W+:TAP_W];
-      assign fl_yy_re = fl_taps_re[(FILTER_YY*NTAPS+tap)*TAP_W+:TAP_W];
-      assign fl_yy_im = fl_taps_im[(FILTER_YY*NTAPS+tap)*TAP_W+:TAP_W];
+      // recode each sample once for its four sums
+      zm_mimo_recode #(
+          .A_W(SAMPLE_W)
+      ) u_recode_x_re (
+          .rc_sample(fl_x_re[tap*SAMPLE_W+:SAMPLE_W]),
+          .rc_digits(fl_digits[0*DIGITS_W+:DIGITS_W])
+      );
+
+      zm_mimo_recode #(
+          .A_W(SAMPLE_W)
+      ) u_recode_x_im (
+          .rc_sample(fl_x_im[tap*SAMPLE_W+:SAMPLE_W]),
+          .rc_digits(fl_digits[1*DIGITS_W+:DIGITS_W])
+      );
+
+      zm_mimo_recode #(
+          .A_W(SAMPLE_W)
+      ) u_recode_y_re (
+          .rc_sample(fl_y_re[tap*SAMPLE_W+:SAMPLE_W]),
+          .rc_digits(fl_digits[2*DIGITS_W+:DIGITS_W])
+      );
+
+      zm_mimo_recode #(
+          .A_W(SAMPLE_W)
+      ) u_recode_y_im (
+          .rc_sample(fl_y_im[tap*SAMPLE_W+:SAMPLE_W]),
+          .rc_digits(fl_digits[3*DIGITS_W+:DIGITS_W])
+      );
+
+      assign fl_xx_re  = fl_taps_re[(FILTER_XX*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_xx_im  = fl_taps_im[(FILTER_XX*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_xy_re  = fl_taps_re[(FILTER_XY*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_xy_im  = fl_taps_im[(FILTER_XY*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_yx_re  = fl_taps_re[(FILTER_YX*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_yx_im  = fl_taps_im[(FILTER_YX*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_yy_re  = fl_taps_re[(FILTER_YY*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_yy_im  = fl_taps_im[(FILTER_YY*NTAPS+tap)*TAP_W+:TAP_W];
+      assign fl_xx3_re = fl_taps3_re[(FILTER_XX*NTAPS+tap)*TRIPLE_W+:TRIPLE_W];
+      assign fl_xx3_im = fl_taps3_im[(FILTER_XX*NTAPS+tap)*TRIPLE_W+:TRIPLE_W];
+      assign fl_xy3_re = fl_taps3_re[(FILTER_XY*NTAPS+tap)*TRIPLE_W+:TRIPLE_W];
+      assign fl_xy3_im = fl_taps3_im[(FILTER_XY*NTAPS+tap)*TRIPLE_W+:TRIPLE_W];
+      assign fl_yx3_re = fl_taps3_re[(FILTER_YX*NTAPS+tap)*TRIPLE_W+:TRIPLE_W];
+      assign fl_yx3_im = fl_taps3_im[(FILTER_YX*NTAPS+tap)*TRIPLE_W+:TRIPLE_W];
+      assign fl_yy3_re = fl_taps3_re[(FILTER_YY*NTAPS+tap)*TRIPLE_W+:TRIPLE_W];
+      assign fl_yy3_im = fl_taps3_im[(FILTER_YY*NTAPS+tap)*TRIPLE_W+:TRIPLE_W];
 
       // X: hxx x + hxy y
       zm_mimo_dot #(
@@ -85,8 +128,9 @@ module zm_mimo_lane #(
           .NEGATE(REAL_SIGNS)
       ) u_x_re (
           .clk      (clk),
-          .dt_a     (fl_samples),
+          .dt_digits(fl_digits),
           .dt_b     ({fl_xy_im, fl_xy_re, fl_xx_im, fl_xx_re}),
+          .dt_b3    ({fl_xy3_im, fl_xy3_re, fl_xx3_im, fl_xx3_re}),
           .dt_sum_s1(fl_x_re_s1)
       );
 
@@ -97,8 +141,9 @@ module zm_mimo_lane #(
           .NEGATE(IMAG_SIGNS)
       ) u_x_im (
           .clk      (clk),
-          .dt_a     (fl_samples),
+          .dt_digits(fl_digits),
           .dt_b     ({fl_xy_re, fl_xy_im, fl_xx_re, fl_xx_im}),
+          .dt_b3    ({fl_xy3_re, fl_xy3_im, fl_xx3_re, fl_xx3_im}),
           .dt_sum_s1(fl_x_im_s1)
       );
 
@@ -110,8 +155,9 @@ module zm_mimo_lane #(
           .NEGATE(REAL_SIGNS)
       ) u_y_re (
           .clk      (clk),
-          .dt_a     (fl_samples),
+          .dt_digits(fl_digits),
           .dt_b     ({fl_yy_im, fl_yy_re, fl_yx_im, fl_yx_re}),
+          .dt_b3    ({fl_yy3_im, fl_yy3_re, fl_yx3_im, fl_yx3_re}),
           .dt_sum_s1(fl_y_re_s1)
       );
 
@@ -122,8 +168,9 @@ module zm_mimo_lane #(
           .NEGATE(IMAG_SIGNS)
       ) u_y_im (
           .clk      (clk),
-          .dt_a     (fl_samples),
+          .dt_digits(fl_digits),
           .dt_b     ({fl_yy_re, fl_yy_im, fl_yx_re, fl_yx_im}),
+          .dt_b3    ({fl_yy3_re, fl_yy3_im, fl_yx3_re, fl_yx3_im}),
           .dt_sum_s1(fl_y_im_s1)
       );
 
