@@ -234,11 +234,15 @@ Datapath
 Every output part of a matrix or of one FIR tap is a sum of four real
 products. For the X in-phase part of tap n, for example, it is
 ``hxx[n].re x'.re - hxx[n].im x'.im + hxy[n].re y'.re - hxy[n].im y'.im``.
-The unit forms each such sum in one stage (``zm_mimo_dot``): the samples
-are recoded into radix-4 Booth digits, and the 24 partial-product rows of
-the four products are added in one compressor tree with a single
-carry-propagate adder. The result is exact at 30 bits, so no product is
-rounded or saturated on its own, as the number formats above require.
+The unit forms each such sum in one stage (``zm_mimo_dot``). Each sample
+is recoded once into four radix-8 Booth digits (``zm_mimo_recode``). A
+digit selects 0, 1, 2, 3 or 4 times the coefficient, with its sign, and
+the 16 rows of the four products are added in one compressor tree with a
+single carry-propagate adder. The result is exact at 30 bits, so no
+product is rounded or saturated on its own, as the number formats above
+require. Three times every tap and matrix element is formed when the set
+is loaded and is held beside it, so that no adder sits ahead of the
+products.
 
 Each FIR lane (``zm_mimo_lane``) takes seven clocks, counted from the FIR
 stage at u + 6:
