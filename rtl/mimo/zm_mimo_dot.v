@@ -31,12 +31,12 @@ module zm_mimo_dot #(
   localparam integer ROW_OFFSET = ((1 << (3 * DIGITS)) - 1) / 7;
   localparam integer BIAS_VALUE = ADD - TERMS * ROW_OFFSET * (1 << (ROW_W - 1));
   localparam [OUT_W-1:0] BIAS = BIAS_VALUE[OUT_W-1:0];
+  localparam [ROW_W-1:0] SIGN_FLIP = {1'b1, {ROW_W - 1{1'b0}}};
 
   reg     [ DIGIT_W-1:0] dt_digit;
   reg     [     B_W-1:0] dt_mult;
   reg     [TRIPLE_W-1:0] dt_triple;
   reg     [   ROW_W-1:0] dt_row;
-  reg     [   OUT_W-1:0] dt_carry;
   reg     [   OUT_W-1:0] dt_acc;
   reg                    dt_neg;
   integer                term;
@@ -57,13 +57,11 @@ module zm_mimo_dot #(
             ({ROW_W{dt_digit[SEL_TWO]}} & {{2{dt_mult[B_W-1]}}, dt_mult, 1'b0}) |
             ({ROW_W{dt_digit[SEL_THREE]}} & {dt_triple[TRIPLE_W-1], dt_triple}) |
             ({ROW_W{dt_digit[SEL_FOUR]}} & {dt_mult[B_W-1], dt_mult, 2'b00});
-        dt_row = dt_row ^ {ROW_W{dt_neg}};
-        dt_row[ROW_W-1] = ~dt_row[ROW_W-1];
+        dt_row = dt_row ^ {ROW_W{dt_neg}} ^ SIGN_FLIP;
 
         // add the row and the carry-in that completes the negation
-        dt_carry = {OUT_W{1'b0}};
-        dt_carry[3*digit] = dt_neg;
-        dt_acc = dt_acc + ({{(OUT_W - ROW_W) {1'b0}}, dt_row} << (3 * digit)) + dt_carry;
+        dt_acc = dt_acc + ({{(OUT_W - ROW_W) {1'b0}}, dt_row} << (3 * digit)) +
+            ({{(OUT_W - 1) {1'b0}}, dt_neg} << (3 * digit));
       end
     end
   end

@@ -4,7 +4,7 @@ module zm_mimo_recode #(
     parameter A_W = 12
 ) (
     input  wire [    A_W-1:0] rc_sample,
-    output reg  [5*A_W/3-1:0] rc_digits
+    output wire [5*A_W/3-1:0] rc_digits
 );
 
   localparam DIGITS = A_W / 3;
@@ -15,25 +15,28 @@ module zm_mimo_recode #(
   localparam SEL_FOUR = 3;
   localparam SEL_NEG = 4;
 
-  reg     [A_W:0] rc_bits;
-  reg     [  3:0] rc_window;
-  integer         digit;
+  wire [A_W:0] rc_bits;
 
-  // digit j is -4 b[3j+2] + 2 b[3j+1] + b[3j] + b[3j-1], one-hot magnitude and sign
-  always @* begin
-    rc_bits   = {rc_sample, 1'b0};
-    rc_digits = {DIGIT_W * DIGITS{1'b0}};
-    for (digit = 0; digit < DIGITS; digit = digit + 1) begin
-      rc_window = rc_bits[3*digit+:4];
-      rc_digits[digit*DIGIT_W+SEL_NEG] = rc_window[3];
-      case (rc_window)
-        4'b0001, 4'b0010, 4'b1101, 4'b1110: rc_digits[digit*DIGIT_W+SEL_ONE] = 1'b1;
-        4'b0011, 4'b0100, 4'b1011, 4'b1100: rc_digits[digit*DIGIT_W+SEL_TWO] = 1'b1;
-        4'b0101, 4'b0110, 4'b1001, 4'b1010: rc_digits[digit*DIGIT_W+SEL_THREE] = 1'b1;
-        4'b0111, 4'b1000: rc_digits[digit*DIGIT_W+SEL_FOUR] = 1'b1;
-        default: ;
-      endcase
+  assign rc_bits = {rc_sample, 1'b0};
+
+  // digit j is -4 b[3j+2] + 2 b[3j+1] + b[3j] + b[3j-1], as sign and one-hot magnitude
+  genvar digit;
+  generate
+    for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_digit
+      wire [3:0] rc_window;
+      wire [2:0] rc_value;
+      wire [2:0] rc_magnitude;
+
+      assign rc_window = rc_bits[3*digit+:4];
+      assign rc_value = {rc_window[2], 1'b0} + {2'b00, rc_window[1]} + {2'b00, rc_window[0]};
+      assign rc_magnitude = rc_window[3] ? 3'd4 - rc_value : rc_value;
+
+      assign rc_digits[digit*DIGIT_W+SEL_NEG] = rc_window[3];
+      assign rc_digits[digit*DIGIT_W+SEL_ONE] = rc_magnitude == 3'd1;
+      assign rc_digits[digit*DIGIT_W+SEL_TWO] = rc_magnitude == 3'd2;
+      assign rc_digits[digit*DIGIT_W+SEL_THREE] = rc_magnitude == 3'd3;
+      assign rc_digits[digit*DIGIT_W+SEL_FOUR] = rc_magnitude == 3'd4;
     end
-  end
+  endgenerate
 
 endmodule
