@@ -46,7 +46,8 @@ test:
 test-p64:
 	$(PYTHON) -m pytest -n $(P64_JOBS) -q -m p64 $(PYTEST_ARGS) dv/tests
 
-# the P=64 top-level smoke test, whose build does not fit the CI time
+# the P=64 top-level smoke test, run once by CI beside the test step because
+# its build alone takes about 930 s of CPU
 test-p64-top:
 	$(PYTHON) -m pytest -q -m p64top $(PYTEST_ARGS) dv/tests
 
@@ -96,7 +97,7 @@ targets:
 # synthesized module by module
 SYNTH_BUILDS ?= main default
 SYNTH_UNITS ?=
-SYNTH_HIER ?= zm_cpr zm_cdeq zm_mimo
+SYNTH_HIER ?= zm_cpr zm_cdeq zm_mimo zm_adapt
 synth:
 	@set -e; for b in $(SYNTH_BUILDS); do SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh $$b $(SYNTH_UNITS); done
 

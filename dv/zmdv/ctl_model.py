@@ -178,14 +178,14 @@ REGS = [
     Reg("SH_FORMAT", 0x0060, "RW", 0, held=0x1, check=_bit_ok),
     Reg("SH_CD_BANK", 0x0064, "RW", 0, held=0x1, check=_bit_ok),
     Reg("SH_TAPS", 0x0068, "RW", lambda p: p["NTAPS"], held=0x1F, check=_taps_ok),
-    Reg("SH_MU", 0x006C, "RW", 0x8686, held=0xFFFF, check=_mu_ok),
+    Reg("SH_MU", 0x006C, "RW", 0x6686, held=0xFFFF, check=_mu_ok),
     Reg("SH_TR_GAIN", 0x0070, "RW", 0x0E08, held=0x1F1F, check=_gain_ok),
     Reg("SH_FOE_GAIN", 0x0074, "RW", 0x0C06, held=0x1F1F, check=_gain_ok),
     Reg("SH_NPHASE", 0x0078, "RW", lambda p: p["NPHASES"], held=0x7F, check=_nphase_ok),
     Reg("ACT_FORMAT", 0x0080, "RC", 0),
     Reg("ACT_CD_BANK", 0x0084, "RC", 0),
     Reg("ACT_TAPS", 0x0088, "RC", lambda p: p["NTAPS"]),
-    Reg("ACT_MU", 0x008C, "RC", 0x8686),
+    Reg("ACT_MU", 0x008C, "RC", 0x6686),
     Reg("ACT_TR_GAIN", 0x0090, "RC", 0x0E08),
     Reg("ACT_FOE_GAIN", 0x0094, "RC", 0x0C06),
     Reg("ACT_NPHASE", 0x0098, "RC", lambda p: p["NPHASES"]),
@@ -200,6 +200,7 @@ REGS = [
     Reg("TR_STATUS", 0x0144, "RO"),
     Reg("TR_SLIPS", 0x0148, "RO"),
     Reg("TR_FREQ", 0x014C, "RO"),
+    Reg("TR_PATH", 0x0150, "RW", None),
     Reg("ADAPT_CTRL", 0x0160, "RW", None),
     Reg("ADAPT_STATUS", 0x0164, "RO"),
     Reg("ADAPT_THR", 0x0168, "RW", 0x019A0400),
@@ -238,7 +239,7 @@ BY_ADDR = {reg.addr: reg for reg in REGS}
 
 # unit configuration registers, whose reset values the unit sections define
 UNIT_DEFINED_RESET = (
-    "ING_SKEW", "ING_DC", "ING_GSOP", "ING_AGC", "TR_CTRL", "ADAPT_CTRL", "SYNC_CTRL",
+    "ING_SKEW", "ING_DC", "ING_GSOP", "ING_AGC", "TR_CTRL", "TR_PATH", "ADAPT_CTRL", "SYNC_CTRL",
     "FOE_CTRL", "CPR_CTRL", "DEMAP_CTRL", "MON_LOS", "MON_WATCHDOG", "MON_LOL", "MON_MEAS",
     "MON_CAP_CTRL",
 )

@@ -31,18 +31,19 @@ INPUT = {"ingress": "adc", "cdeq": "ig", "tr": "cd", "mimo": "tr", "sync": "mi",
          "demap": "cp"}
 
 RESET_CONFIG = {
-    "cfg_ctrl": 0x0000_0003,
+    "cfg_ctrl": 0x0000_0001,
     "cfg_ing_skew": 0,
     "cfg_ing_dc": 0x0000_0102,
     "cfg_ing_gsop": 0x0000_0801,
     "cfg_ing_agc": 0x0200_0081,
     "cfg_tr_ctrl": 0x2010_3633,
-    "cfg_adapt_ctrl": 0x0000_0020,
+    "cfg_tr_path": 0x0000_0074,
+    "cfg_adapt_ctrl": 0x100F_0020,
     "cfg_sync_ctrl": 0x3003_0C00,
     "cfg_sync_seed_x": fxp.SEED_X,
     "cfg_sync_seed_y": fxp.SEED_Y,
     "cfg_foe_ctrl": 0x0020_4001,
-    "cfg_cpr_ctrl": 0x0000_0204,
+    "cfg_cpr_ctrl": 0x0000_0208,
     "cfg_demap_ctrl": 0x0000_0608,
     "cfg_mon_los": 0x0040_0020,
     "cfg_mon_watchdog": 0x0000_1000,
@@ -52,14 +53,18 @@ RESET_CONFIG = {
     "seq_reseed": 0,
     "cm_pend_format": 0,
     "cm_pend_cd_bank": 0,
-    "cm_pend_mu": 0x8686,
+    "cm_pend_mu": 0x6686,
     "cm_pend_tr_gain": 0x0E08,
     "cm_pend_foe_gain": 0x0C06,
     "cm_bank_lock": 0,
 }
 
 # registers whose reset differs in a build, by P
-RESET_CONFIG_BY_P = {64: {"cfg_tr_ctrl": 0x2010_3613}}
+RESET_CONFIG_BY_P = {
+    4: {"cfg_tr_path": 0x0000_00AC},
+    16: {"cfg_tr_path": 0x0000_005C},
+    64: {"cfg_tr_ctrl": 0x2010_3613, "cfg_tr_path": 0x0000_0054},
+}
 
 
 def reset_config(p):
