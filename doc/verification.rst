@@ -201,7 +201,7 @@ Unit      Latency (clocks)  Held beats  Commit stage (taken at, LAT)
 ingress   7                 0           none
 cdeq      8L + 5            0           input, 4L - 1
 tr        12                0           input, 12 + TED_LAT
-mimo      18                D           FIR stage (clock 6), 3
+mimo      18                D           FIR stage (clock 6), 1
 adapt     (mimo output)     0           mimo output, 0
 sync      1                 0           none
 foe       7                 0           input, 16

@@ -33,7 +33,7 @@ module zm_token_chain_fv #(
   localparam TR_NT = (P / 2 < 16) ? P / 2 : 16;
   localparam CD_SEL_LAT = 4 * CD_L - 1;
   localparam TR_FLAG_LAT = 12 + 3 + ($clog2(2 * TR_NT) + 1) / 2;
-  localparam MI_MASK_LAT = 3;
+  localparam MI_MASK_LAT = 1;
   localparam MI_MASK_TAP = 6;
   localparam FO_GAIN_LAT = 16;
 
