@@ -47,7 +47,7 @@ test-p64:
 	$(PYTHON) -m pytest -n $(P64_JOBS) -q -m p64 $(PYTEST_ARGS) dv/tests
 
 # the P=64 top-level smoke test, run once by CI beside the test step because
-# its build alone takes about 930 s of CPU
+# its build alone takes about 1,200 s of CPU
 test-p64-top:
 	$(PYTHON) -m pytest -q -m p64top $(PYTEST_ARGS) dv/tests
 
