@@ -92,13 +92,16 @@ targets:
 .PHONY: synth
 
 # Synthesize and time every unit at the slow corner; SYNTH_BUILDS picks the
-# builds, SYNTH_UNITS the units (all when empty) and SYNTH_HIER the units
-# synthesized module by module
+# builds, SYNTH_UNITS the units (all when empty), SYNTH_HIER the units
+# synthesized module by module and SYNTH_SPLIT those of them timed in parts
 SYNTH_BUILDS ?= main default
 SYNTH_UNITS ?=
 SYNTH_HIER ?= zm_cpr zm_cdeq zm_mimo
+SYNTH_SPLIT ?=
 synth:
-	@set -e; for b in $(SYNTH_BUILDS); do SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh $$b $(SYNTH_UNITS); done
+	@set -e; for b in $(SYNTH_BUILDS); do \
+	  SYNTH_HIER="$(SYNTH_HIER)" SYNTH_SPLIT="$(SYNTH_SPLIT)" syn/synth.sh $$b $(SYNTH_UNITS); \
+	done
 
 .PHONY: pnr gates
 

@@ -533,13 +533,33 @@ zm_cdeq at P = 8 does not fit in 7 GB during techmap. The units named in
 their hierarchy. The shared leaves (``zm_sincos``, ``zm_cmul``,
 ``zm_delay`` and the cdeq butterflies) are folded into the modules that
 use them, so that a twiddle or a table phase still reduces its multiplier
-to a constant one. Identical copies of a module (the X and Y distance
-units of cpr, the 64 window prefix sums, the X and Y transforms of cdeq)
-are then merged, so each distinct module is mapped once, and the modules
-are mapped to cells one at a time to bound the memory. The area report
-counts every module once per instance, and OpenSTA times the hierarchical
-netlist as a whole, so paths between submodules are timed. A flat unit's
-count likewise includes every instance of its submodules.
+to a constant one. Identical copies of a module (the lanes of one cpr test
+phase, the cpr window phases, the X and Y transforms of cdeq) are then
+merged, so each distinct module is mapped once, and the modules are mapped
+to cells one at a time to bound the memory. The area report counts every
+module once per instance, and OpenSTA times the hierarchical netlist as a
+whole, so paths between submodules are timed. A flat unit's count likewise
+includes every instance of its submodules.
+
+An array of more than 4,096 bits that is written only at constant
+addresses (a pipeline stage written in a loop over its lanes) is a
+register bank and stays in flops. Any other writable array of that size
+stops the run unless it is a delay line or the adapt regressor history.
+
+OpenSTA on the whole netlist of zm_cpr at P = 8 (2.3 million cells)
+passed 6 GB before its first report, so a unit of that size is not timed
+whole. A unit named in both ``SYNTH_HIER`` and ``SYNTH_SPLIT`` is timed
+in parts instead. The first part is the unit
+with every module that has more than one instance reduced to its ports.
+Each such module is then timed once, with the same rule applied below it.
+At the pins of a reduced module, paths start and end with zero delay, as
+at the unit's ports. A path through those pins is thus timed in pieces,
+each against the whole period, and the sum of the pieces is not checked.
+Modules with one instance, such as the cpr hold, stay inside their parent,
+so the slip correction loop between zm_cpr and its hold is timed whole.
+``build/syn/report.txt`` lists each part with its instance count, its own
+cells and area and its worst slack, and counts the endpoints of a part
+once.
 
 The main build is synthesized unit by unit, not under zm_top, because a
 whole-design run had not left coarse synthesis after 48 minutes on the

@@ -30,6 +30,36 @@ def endpoints(path):
     return slacks
 
 
+def instances(path, top):
+    """Instance count of every module under top, with its own cells and area."""
+    modules = json.loads(path.read_text())["modules"]
+    counts = {top: 1}
+    order = [top]
+    for name in order:
+        below = modules["\\" + name].get("num_submodules_by_type", {})
+        for child, entry in below.items():
+            if child not in counts:
+                order.append(child)
+                counts[child] = 0
+            counts[child] += counts[name] * int(entry["count"])
+    return [(name, counts[name], int(modules["\\" + name]["num_cells"]["local_count"]),
+             float(modules["\\" + name]["num_cells"]["local_area"])) for name in order]
+
+
+def timing(unit):
+    """Endpoint slacks and failing paths of a unit, timed whole or in parts."""
+    if not (unit / "sta").is_dir():
+        return endpoints(unit / "endpoints.txt"), failing(unit / "failing.txt"), {}
+    slacks, paths, worst = [], [], {}
+    for folder in sorted((unit / "sta").iterdir()):
+        module_slacks = endpoints(folder / "endpoints.txt")
+        slacks += module_slacks
+        worst[folder.name] = (min(module_slacks), sum(1 for slack in module_slacks if slack < 0))
+        paths += [(f"{folder.name}: {start}", end, slack)
+                  for start, end, slack in failing(folder / "failing.txt")]
+    return slacks, paths, worst
+
+
 def failing(path):
     """Start, end and slack of each reported failing path."""
     paths, start, end = [], None, None
@@ -44,6 +74,11 @@ def failing(path):
 
 
 def main():
+    # Name the modules that a unit timed in parts times on their own
+    if len(sys.argv) == 4 and sys.argv[1] == "--repeated":
+        modules = instances(Path(sys.argv[2]), sys.argv[3])
+        print(" ".join(name for name, count, *_ in modules if count > 1))
+        return
     root = Path(sys.argv[1]) if len(sys.argv) > 1 else Path("build/syn")
     lines, problems = [], []
     for build in ("main", "default"):
@@ -53,24 +88,35 @@ def main():
         lines.append(f"== {build}")
         lines.append(f"{'unit':12s} {'cells':>9s} {'area um2':>10s} {'reg um2':>9s} "
                      f"{'WNS ps':>8s} {'failing':>8s} {'endpoints':>9s}")
-        rows = []
+        rows, details = [], []
         for unit in sorted(folder.iterdir()):
             try:
                 cells, total, registers = area(unit / "area.json")
-                slacks = endpoints(unit / "endpoints.txt")
+                slacks, paths, worst = timing(unit)
+                modules = instances(unit / "area.json", unit.name) if worst else []
             except (OSError, ValueError, KeyError) as error:
                 problems.append(f"{build} {unit.name}: {error}")
                 continue
             bad = sum(1 for slack in slacks if slack < 0)
             rows.append((unit.name, cells, total, registers, min(slacks), bad, len(slacks)))
-        for name, cells, total, registers, worst, bad, count in rows:
+            details.append((unit.name, paths, worst, modules))
+        for name, cells, total, registers, low, bad, count in rows:
             lines.append(f"{name:12s} {cells:9d} {total:10.1f} {registers:9.1f} "
-                         f"{worst:8.0f} {bad:8d} {count:9d}")
+                         f"{low:8.0f} {bad:8d} {count:9d}")
         if rows:
             lines.append(f"{'total':12s} {sum(r[1] for r in rows):9d} {sum(r[2] for r in rows):10.1f} "
                          f"{sum(r[3] for r in rows):9.1f}")
-        for name, *_ in rows:
-            for start, end, slack in failing(folder / name / "failing.txt"):
+        for name, paths, worst, modules in details:
+            # A unit timed in parts lists each part once (a module timed in
+            # its parent is not listed), and its endpoints above are counted
+            # once per part, not per instance
+            for module, count, cells, total in modules:
+                if module not in worst:
+                    continue
+                low, bad = worst[module]
+                lines.append(f"  module {name} {module:28s} x{count:<4d} {cells:8d} cells "
+                             f"{total:9.1f} um2 own, WNS {low:6.0f} ps, {bad} failing")
+            for start, end, slack in paths:
                 lines.append(f"  fail {name} {slack:7.0f} ps  {start} -> {end}")
         lines.append("")
     for problem in problems:

@@ -6,7 +6,10 @@
 #        syn/synth.sh small [unit...]    small build (P=4), for the gate-level check
 #
 # A unit named in SYNTH_HIER keeps its own modules and synthesizes each
-# distinct one once, with the shared leaves folded into them.
+# distinct one once, with the shared leaves folded into them. A unit named
+# in SYNTH_HIER and SYNTH_SPLIT is timed in parts: the unit with every
+# module that has more than one instance reduced to its ports, whose pins
+# are then timed as ports, and each such module once in the same way.
 set -eu
 
 build=${1:-main}
@@ -65,6 +68,10 @@ for top in $tops; do
   case " ${SYNTH_HIER:-} " in
     *" $top "*) leaves="zm_sincos zm_cmul zm_delay zm_cdeq_dif_bfly zm_cdeq_dit_bfly" ;;
   esac
+  split=""
+  case " ${SYNTH_SPLIT:-} " in
+    *" $top "*) [ -n "$leaves" ] && split=1 ;;
+  esac
 
   # Keep only the parameters that this top declares
   top_params=""
@@ -89,10 +96,32 @@ for top in $tops; do
     continue
   fi
   echo "synth: $build $top sta ($(($(date +%s) - start)) s in yosys)"
-  ZM_TOP=$top ZM_OUT=$out sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
-    echo "synth: $build $top timing failed, see $out/sta.log" >&2
-    exit 1
-  }
+  rm -rf "$out/sta"
+  if [ -z "$split" ]; then
+    ZM_TOP=$top ZM_OUT=$out sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
+      echo "synth: $build $top timing failed, see $out/sta.log" >&2
+      exit 1
+    }
+    continue
+  fi
+
+  # Time the unit with every repeated module reduced to its ports, then
+  # each repeated module once with the same rule below it
+  repeated=$(python3 "$root/syn/report.py" --repeated "$out/area.json" "$top")
+  for part in $top $repeated; do
+    mkdir -p "$out/sta/$part"
+    echo "synth: $build $top sta of $part"
+    awk -v part="$part" -v cut=" $repeated " '
+      /^module / { name = $2; sub(/\(.*/, "", name); full = (name == part || index(cut, " " name " ") == 0); header = 1 }
+      full || header || /^ *(input|output|inout) / || /^endmodule/ { print }
+      header && /;/ { header = 0 }
+    ' "$out/netlist.v" > "$out/sta/$part/netlist.v"
+    ZM_TOP=$part ZM_OUT=$out/sta/$part ZM_NETLIST=$out/sta/$part/netlist.v ZM_STUBS="$repeated" \
+      sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta/$part/sta.log" 2>&1 || {
+      echo "synth: $build $top timing of $part failed, see $out/sta/$part/sta.log" >&2
+      exit 1
+    }
+  done
 done
 if [ "$build" != small ]; then
   python3 "$root/syn/report.py" "$out_root"

@@ -110,6 +110,11 @@ synth -top $top -run :fine -noabc -noshare
 set flop_arrays {*dl_pipe_q *hs_mem_q}
 memory_collect
 set too_big 0
+
+# An array written only at constant addresses is a register bank (a
+# pipeline stage written in a loop over its lanes), not a RAM
+set addressed [split [string trim [tee -q -s result.string select -list \
+  t:\$mem_v2 %ci:+\$mem_v2\[WR_ADDR\] t:\$mem_v2 %d %co:+\$mem_v2\[WR_ADDR\] t:\$mem_v2 %i]] "\n"]
 foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if {$path eq ""} {
     continue
@@ -129,6 +134,8 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
   # A read-only table (a case statement turned ROM) becomes logic, not a RAM.
   if {$writes > 0 && $bits > 4096 && $kept} {
     puts "synth: memory $path is kept in flops"
+  } elseif {$writes > 0 && $bits > 4096 && [lsearch -exact $addressed $path] < 0} {
+    puts "synth: memory $path is written at constant addresses and kept in flops"
   } elseif {$writes > 0 && $bits > 4096} {
     puts "synth: memory $path is over 4,096 bits and not a macro"
     set too_big 1
