@@ -15,11 +15,14 @@ foreach lib $macros {
   read_liberty -lib $lib
   lappend blackboxes --blackboxed-module [file rootname [file tail $lib]]
 }
+# Raise the loop unroll limit of the reader, because the training store of
+# zm_foe unrolls 2 x P x 32 writes (4,096 at P = 64)
 set hier [expr {[info exists ::env(ZM_HIER)] && $::env(ZM_HIER) ne ""}]
+set reader [list -F rtl/zm.f --top $top --unroll-limit 65536 {*}$blackboxes {*}$::env(ZM_PARAMS)]
 if {$hier} {
-  read_slang -F rtl/zm.f --keep-hierarchy --top $top {*}$blackboxes {*}$::env(ZM_PARAMS)
+  read_slang {*}$reader --keep-hierarchy
 } else {
-  read_slang -F rtl/zm.f --top $top {*}$blackboxes {*}$::env(ZM_PARAMS)
+  read_slang {*}$reader
 }
 hierarchy -check -top $top
 
