@@ -30,6 +30,7 @@ module zm_foe_trn #(
   localparam FLAG_LAT = SUM_LAT + 4;
   localparam LANE_BITS = $clog2(P);
   localparam TRN_IDX_W = 7;
+  localparam [TRN_IDX_W-1:0] LANES = P[TRN_IDX_W-1:0];
   localparam LAG_W = $clog2(ZM_FOE_LAG);
   localparam COMBINE_W = ZM_FOE_ANG_W + LAG_W + 2;
   localparam FINE_SHIFT = ZM_FOE_ANG_TO_PH - LAG_W;
@@ -79,6 +80,7 @@ module zm_foe_trn #(
   reg [ZM_FOE_Q_W-1:0] tn_far_qi[0:1][0:P-1];
   reg [ZM_FOE_Q_W-1:0] tn_far_qq[0:1][0:P-1];
   reg [TRN_IDX_W-1:0] tn_index;
+  reg [TRN_IDX_W-1:0] tn_store_lane[0:ZM_FOE_LAG-1];
 
   // products, differentials and beat sums, lag 1 first
   reg [ZM_FOE_PROD_W-1:0] tn_prod_t2[0:1][0:1][0:3][0:P-1];
@@ -235,16 +237,23 @@ module zm_foe_trn #(
     end
   end
 
+  // find the lane that carries each stored position
+  always @(*) begin
+    for (index = 0; index < ZM_FOE_LAG; index = index + 1) begin
+      tn_store_lane[index] = index[TRN_IDX_W-1:0] - tn_base_t1;
+    end
+  end
+
   // keep the first symbols of the training
+  // Each position selects its lane, so that it has one write and not one
+  // compare and write per lane (4,096 at P = 64, too many for synthesis).
   always @(posedge clk) begin
     if (tn_take_t1) begin
       for (pol = 0; pol < 2; pol = pol + 1) begin
-        for (lane = 0; lane < P; lane = lane + 1) begin
-          for (index = 0; index < ZM_FOE_LAG; index = index + 1) begin
-            if (tn_base_t1 + lane[TRN_IDX_W-1:0] == index[TRN_IDX_W-1:0]) begin
-              tn_early_qi[pol][index] <= tn_qi_t1[pol][lane];
-              tn_early_qq[pol][index] <= tn_qq_t1[pol][lane];
-            end
+        for (index = 0; index < ZM_FOE_LAG; index = index + 1) begin
+          if (tn_store_lane[index] < LANES) begin
+            tn_early_qi[pol][index] <= tn_qi_t1[pol][tn_store_lane[index][LANE_BITS-1:0]];
+            tn_early_qq[pol][index] <= tn_qq_t1[pol][tn_store_lane[index][LANE_BITS-1:0]];
           end
         end
       end
