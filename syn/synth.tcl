@@ -15,8 +15,8 @@ foreach lib $macros {
   read_liberty -lib $lib
   lappend blackboxes --blackboxed-module [file rootname [file tail $lib]]
 }
-# Raise the loop unroll limit of the reader, because the training store of
-# zm_foe unrolls 2 x P x 32 writes (4,096 at P = 64)
+# Raise the loop unroll limit of the reader above its default of 4,000,
+# which a loop nest over the lanes of the P = 64 build can pass
 set hier [expr {[info exists ::env(ZM_HIER)] && $::env(ZM_HIER) ne ""}]
 set reader [list -F rtl/zm.f --top $top --unroll-limit 65536 {*}$blackboxes {*}$::env(ZM_PARAMS)]
 if {$hier} {
