@@ -62,17 +62,17 @@ of flags.
 | `make lint` | Verilator `-Wall` and slang on the four builds |
 | `make test` | every unit and top-level test that fits CI (`python3 -m pytest -n <cores> dv/tests`) |
 | `make test-p64` | the P=64 cdeq cases, on their own build (`P64_JOBS` workers, 2 by default) |
-| `make test-p64-top` | the P=64 top-level smoke test (outside CI) |
+| `make test-p64-top` | the P=64 top-level smoke test (CI runs it once, after lint) |
 | `make targets` | the acquisition (20 seeds), cycle-slip and 50-commit reconfiguration targets (outside CI) |
 | `make speed` | simulated beats per second of the P=8 top level |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant table's rows of the units listed in `dv/mutants/joined.txt` |
 | `make coverage` | line, branch and cover-property coverage of the runs of `ZM_COVERAGE=1 make test` |
-| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, unit by unit |
+| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, unit by unit; `SYNTH_HIER` maps a unit module by module and `SYNTH_SPLIT` times it in parts (see the verification document, Synthesis and timing) |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit at the small build's parameters, with a sign-off check of routing, router DRC and setup and hold slack at WC and BC (outside CI) |
-| `make gates` | units of the small build synthesized (not timed) and simulated from unknown values in Icarus with the ASAP7 cell models, every control output known after reset (outside CI) |
-| `.ci/run` | installs the Python packages and ccache, starts test-p64, lint, elab (both builds side by side), formal and the mutants (on half the cores) in the background, runs `make test` on `nproc` workers with coverage on, then coverage, and prints the wall time of every step and the CPU time of all steps together |
+| `make gates` | units of the small build synthesized (not timed) and simulated from unknown values in Icarus with the ASAP7 cell models, every control output known after reset; then the small build's top-level smoke test with each netlist of `GATES_TOP_UNITS` in place of its unit's RTL, in Verilator (outside CI) |
+| `.ci/run` | installs the Python packages and ccache, starts test-p64, lint (then the P=64 top level), elab (both builds side by side), formal and the mutants (on half the cores) in the background, runs `make test` on `nproc` workers with coverage on, then coverage, and prints the wall time of every step and the CPU time of all steps together |
 
 The test command is `make test`. Builds and test runs go to `build/`.
 Each simulator build and run adds its wall and CPU time to `build/sim/times.txt`.
@@ -159,9 +159,12 @@ otherwise, by the test or make target named beside it.
 | training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 13 errors in 2,048 training bits (6.35e-3) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
 | 50 random commits at 22 dB after blind acquisition (seed 4101; format 19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains 25, test phases 19), reset `SH_MU` 0x6686 | no loss of lock, every commit applied on its programmed superframe, every unit boundary bit-exact over 115,952 clocks (zm_adapt: 111,511 tap, 111,511 tracker and 111,504 rotation loads); 3 symbol errors in 51 whole output superframes, all 16QAM and 570 symbols or more from any commit, at 20.6 to 21.0 dB output SNR, where white noise gives 1.36 over the 19 whole 16QAM superframes (target not met) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | commit of the tracker step `MU_TRK` from its reset 6 to 7 alone, 16QAM at 22 dB (seed 4201) | lock held, commit applied on its superframe, spread of the tracker and rotation gains 0.4 to 0.5 % before and 0.5 % after, output SNR 21.23 / 21.03 to 21.40 / 21.30 dB and 0 symbol errors in the 3 output superframes from the commit on; 2 symbol errors on Y in the first whole output superframe, before the commit, at 20.71 / 20.60 dB (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
-| synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 164,104 cells, 22,262 um2, +556 ps (atan stage of the coarse estimator), measured before the training coherence test; zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391 cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002 endpoints failing; zm_sync 609,847 cells, 87,989 um2, +1,207 ps (correlator threshold to limit compare), 0 of 80,735 endpoints failing; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
-| synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 70,484 cells, 9,310 um2, +874 ps (before the estimate reset at a restart); zm_ctl 8,337 cells, +899 ps; zm_mimo 3,010,004 cells, 387,795 um2 (8 lanes x 313,165), area only | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
-| synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,977 cells, 1,085 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 179,858 cells, 25,875 um2; zm_foe 103,187 cells, 14,201 um2; zm_demap 39,788 cells, 5,256 um2; zm_mon 22,790 cells, 8,779 um2 with two fakeram7_256x256; zm_sync 319,341 cells, 46,447 um2; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 586,553 cells, 82,533 um2; zm_mimo 2,383,760 cells, 308,151 um2 (4 lanes x 479,550) | `make gates GATES_UNITS=<unit>` |
+| synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 169,941 cells, 23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054 endpoints failing; zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391 cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002 endpoints failing; zm_sync 609,847 cells, 87,989 um2, +1,207 ps (correlator threshold to limit compare), 0 of 80,735 endpoints failing; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
+| synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 76,603 cells, 9,898 um2, +1,270 ps (format to the reference-power error), 0 of 5,187 endpoints failing; zm_ctl 8,337 cells, +899 ps; zm_mimo 1,490,208 cells, 198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of 43,269 endpoints failing; zm_adapt 3,317,683 cells, 438,093 um2 (60 x zm_adapt_grad_coef at 32,264 cells), +550 ps (`gr_block` through the step shift of zm_adapt_grad into the 60 block sums, 767 ps of it the unbuffered net between the modules), 0 of 236,141 endpoints failing, timed in parts | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
+| synthesis of zm_cpr at the slow corner, 2.5 ns, module by module, timed in parts (main build) | 2,265,981 cells, 314,642 um2 (82,101 um2 registers); worst slack +977 ps on the slip correction (training tag through the midpoint search to the quarter counts of the hold), 0 endpoints failing; distance lanes +1,498 ps, window phases and their prefix sums +1,708 ps, phase decision +1,559 ps | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr` |
+| synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow corner, 2.5 ns | 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums, 145,260 cells; 316,389 cells with the former multipliers), +1,084 ps, 0 of 2,776 endpoints failing; the 64 lanes at P=64 come to about 10.1 million cells and 1.32 mm2 by instance count | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_mimo_lane SYNTH_HIER=zm_mimo_lane` |
+| zm_mimo with samples at -2048 and taps and matrix elements at -32768, where a product reaches 2^27 and a matrix row sum 2^28 | every output beat and regressor equal to the exact reference on the main and small builds (the former lane clipped the product and the former matrix wrapped the sum) | `test_mimo_unit` (`extreme_values`) |
+| synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,977 cells, 1,085 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 179,858 cells, 25,875 um2; zm_foe 103,187 cells, 14,201 um2; zm_demap 39,788 cells, 5,256 um2; zm_mon 22,790 cells, 8,779 um2 with two fakeram7_256x256; zm_sync 319,341 cells, 46,447 um2; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 586,553 cells, 82,533 um2; zm_mimo 1,184,324 cells, 157,927 um2 (4 lanes x 253,355) | `make gates GATES_UNITS=<unit>` |
 | zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the `sta_parts` step of `syn/synth.sh` run on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
 | layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 13,418 cells, 1,497.5 um2, 14,457 nets all routed, 0 router DRC violations; WC setup +188.9 ps, hold +6.6 ps; BC setup +966.9 ps, hold -3.0 ps (fails, see known issues) | `make pnr PNR_UNITS=zm_ctl` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.3 % of lines (4,813 of 4,849), 98.9 % of branches (5,569 of 5,630), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
@@ -171,10 +174,34 @@ otherwise, by the test or make target named beside it.
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
 | two-clock resets of each unit from two random initial states, at power-on and in mid-traffic with a control access in the first clock after | every output equal across the two states on every clock after reset and every unit equal to its model from the first clock after reset, for all eleven units | `test_reset_units` |
 | two-clock reset of zm_top in mid-traffic from a random state, APB read in the first clock after it | `pready` held through the synchronizer, ID read without PSLVERR, `irq`, `llr_valid` and `llr_sof` low and known, every `synth_valid` strobe equal to the model, relock 2.16 superframes after the host restarts acquisition, 0 bit errors, every unit bit-exact | `test_top_reset` |
-| gate-level reset from unknown values, small build, ten units (all but zm_adapt) | every control output known for 32 clocks after reset (the cpr and foe tags only while their valid is high), and the zm_ctl APB read of register 0 answers with known data; in zm_mimo the four filter lanes drive X on every output | `make gates` |
+| gate-level reset from unknown values, small build, all eleven units | every control output known for 32 clocks after reset (the cpr and foe tags only while their valid is high), and the zm_ctl APB read of register 0 answers with known data; in zm_mimo the four filter lanes, and in zm_adapt the modules without reset (zm_adapt_grad_coef, _hist, _back, _matmul, _norm, _rot and _trk), drive X on every output | `make gates`, `make gates GATES_UNITS=zm_adapt` |
+| small-build top-level smoke test with one unit's netlist in place of its RTL, cell models from the liberty functions, Verilator | zm_ctl, zm_demap, zm_mon, zm_foe and zm_tr each pass: lock from reset, every unit boundary and the LLRs equal to the models, 0 bit errors (on the RTL before the word-path compensation, the zm_adapt and zm_mimo restructuring and the zm_mon EVM term rule) | `make gates` (`dv/gates/top.py`) |
 | mutant rows of foe, sync and cpr (06, 10, 12, 26, 27, 30) | all six killed, 35 to 382 s a row with two jobs on a loaded machine | `python3 dv/mutants/run.py --jobs 2 --ids 06 10 12 26 27 30` |
 | P=64 top-level Verilator build, three compile jobs, loaded 8-core machine | flat, default file size: 594 MB of C++ in 779 files, 1,291 s wall, 1,684 s CPU, peak 4.3 GB (load average 28 to 40); with `zm_sync_lane` verilated once as a hierarchical block: 464 MB in 569 files plus a 1.4 MB library for the 64 correlator lanes, 1,245 s wall, 1,530 s CPU, peak 3.3 GB (load 23 to 29), and again 621 s wall, 1,168 s CPU (load 13 to 22); as built now, hierarchical and ten times the default file size: 463 MB in 74 files, 597 s wall, 929 s CPU, peak 3.3 GB (load 10 to 18) | `make test-p64-top` (its first run builds) |
 | fixed-tap smoke test on the default build (P=64, 2,000 ps/nm, seed 6464), reset `TR_CTRL` of P=64, simulation and replay of all ten boundaries | LOCKED between beats 780 and 1,040 (3.0 to 4.1 superframes), then a restart from LOCKED on the pilot EVM (CAUSE 0x00010085) before a whole output superframe; every boundary bit-exact against its model over 3,906 clocks (expected failure) | `make test-p64-top` (`test_top_smoke_p64`) |
+
+### Synthesis of the default build
+
+The default build (P=64) is synthesized module by module and timed in
+parts at the slow corner against 2.5 ns, before placement, with
+`make synth SYNTH_BUILDS=default SYNTH_UNITS=<unit> SYNTH_HIER=<unit> SYNTH_SPLIT=<unit>`.
+Each distinct module is mapped once and its area counted once per
+instance. zm_mimo and zm_adapt were not run at P=64.
+
+| Unit | Cells | Area (um2) | Worst slack | Worst path |
+|---|---|---|---|---|
+| zm_ctl | 8,851 | 1,186 | +1,068 ps | APB address to the commit target |
+| zm_ingress | 1,623,635 | 204,367 | +915 ps | polarization stage, coefficient to product |
+| zm_cdeq | not mapped | | | `zm_cdeq_coef` (512 complex multipliers) ran out of 7 GB in `techmap` |
+| zm_tr | not mapped | | | `zm_tr_farrow` ran out of 7 GB in `techmap` |
+| zm_sync | 5,009,191 | 716,406 | +1,369 ps | correlator lane, threshold to limit |
+| zm_foe | not mapped | | | coarse synthesis not finished (see the known issues) |
+| zm_cpr | 17,474,896 | 2,364,245 | +494 ps | slip correction, training tag to the quarter count of the leaving beat |
+| zm_demap | 563,758 | 72,505 | +1,111 ps | LLR product stage |
+| zm_mon | 224,352 | 56,614 (24,278 in 16 capture macros) | +1,294 ps | pilot SNR sum |
+
+No endpoint fails in any unit that was timed. The 64 zm_mimo lanes come
+to about 10.1 million cells by instance count from the P=8 lane.
 
 ### Layout
 
@@ -302,9 +329,10 @@ feature not yet built, with its reason.
   subtract and one compare per held symbol, then a scan for the last symbol
   on the anchor side of the midpoint, 72 symbols at P=8 and 128 at P=64) in
   the clock the reference beat enters, because the correction must reach
-  the beat that leaves in that clock. zm_cpr has been synthesized only at
-  P=4 for the gate-level check, which is not timed, so this path is at
-  risk by reading.
+  the beat that leaves in that clock. The path meets 2.5 ns before
+  placement, with +977 ps at P=8 and +494 ps at P=64, so it has not been
+  pipelined. At P=64 it is the worst path of zm_cpr and leaves about a
+  fifth of the clock for wires.
 - The interpolator slip of `test_top_directed[InterpolatorSlipOnBlockBoundary]`
   lands on the first beat of a timing block (512 samples), but its place
   in the frame is not chosen by the test. After the timing aid hands
@@ -398,31 +426,46 @@ feature not yet built, with its reason.
   each of the 16 adaptation lanes at P=64 (5,120 bits), over that limit,
   so synthesis of the default build will stop there (by reading, not
   run).
-- `make synth` has results for zm_ctl, zm_demap, zm_mon, zm_foe, zm_ingress,
-  zm_tr, zm_sync and zm_cdeq on the main build, zm_mimo's area, and zm_ctl
-  at P=64. The zm_ingress, zm_tr and zm_sync figures come from the current
-  mapping script,
+- `make synth` has results for every unit of the main build, and for
+  zm_ctl, zm_ingress, zm_sync, zm_cpr, zm_demap and zm_mon at P=64 (see
+  the table of the default build). The main-build figures of zm_ctl,
+  zm_mon and zm_cdeq were measured before the current mapping script,
   which runs abc with one choice pass and delay-driven sizing and leaves
-  out resource sharing. The other figures were measured before that
-  change. With the default abc script, which starts with `&fraig` and
-  `scorr`, zm_ingress did not finish mapping in 95 minutes on the main
-  build, and `&fraig` alone ran for more than six minutes on its P=4 abc
-  input, which the current script maps in about two minutes. zm_adapt does not
-  synthesize at P=4: flat, the
-  mapping went past 10 GB, and module by module every module before
-  `zm_adapt_grad` mapped but that one went past 6 GB in `techmap`, after
-  `memory_map` had expanded its block-sum arrays (written in a loop over
-  every coefficient, 192 and 12 write ports at P=4). zm_mimo's timing was
-  not measured (OpenSTA on its netlist went past 7 GB at P=8 and past 5.8
-  GB at P=4). No failing path is known in the units synthesized, so
-  nothing was pipelined from a synthesis result. The whole main build does
-  not finish coarse synthesis within 48 minutes, so synthesis runs unit by
-  unit. zm_mimo at 3.0 million cells for P=8 (313,165 per lane) and 2.4
-  million for P=4 with 25 taps (479,550 per lane) is out of proportion and
-  has not been restructured. Paths at risk, by reading: the cpr slicer
-  stage, the mimo sum tree, the adapt stages above, the foe
-  polarization-alignment compare, and the zm_mon 56-bit add and the 128:1
-  capture read mux at P=64.
+  out resource sharing. The others come from it. With the default abc
+  script, which starts with `&fraig` and `scorr`, zm_ingress did not
+  finish mapping in 95 minutes on the main build, and `&fraig` alone ran
+  for more than six minutes on its P=4 abc input, which the current script
+  maps in about two minutes. At P=64, zm_tr does not map within 7 GB,
+  because `zm_tr_farrow` holds the interpolator of every lane in one
+  module. zm_cdeq runs out of 7 GB while mapping `zm_cdeq_coef`, which
+  holds the 2 x 256 coefficient multipliers in one module. zm_foe has not
+  left coarse synthesis at P=64. Yosys's check of `zm_foe_trn` ran out of
+  7 GB after 36 minutes while the training store compared every lane with
+  each of the 32 stored positions (4,096 conditional writes). The store
+  now selects one lane per position, and a second run was still in the
+  same check after 24 minutes, at 2.3 GB, when it was stopped. zm_mimo and
+  zm_adapt were not synthesized at P=64. zm_mimo meets 2.5 ns at P=8 with
+  +236 ps. Its worst path runs from a group copy of the rotation matrix
+  through one inverter that drives all 16 rotation matrices of the group
+  (739 ps before layout buffering). On its own netlist a FIR lane has
+  +1,084 ps (P=8, 15 taps) and +1,042 ps (P=4, 25 taps), and +753 ps
+  inside the unit, where each window sample fans out to the lanes. No
+  failing path is known in the units synthesized, so nothing was
+  pipelined from a synthesis result. Every figure is before placement.
+  The whole main build does not finish coarse synthesis within 48
+  minutes, so synthesis runs unit by unit. A unit too large for OpenSTA
+  (zm_cpr at P=8 and every unit at P=64) is timed in parts, so a path
+  through the pins of a module with more than one instance is timed in
+  two pieces, each against the whole clock, and their sum is not
+  checked.
+- zm_mimo forms its products as radix-8 Booth rows, which synthesize to
+  half the cells of the former multipliers but give Verilator more to do,
+  because it flattens every lane. `verilator --lint-only` of zm_mimo alone
+  at P=64 takes 3.8 GB and 123 s (546 MB and 21 s with the former
+  multipliers). The lint of the whole default build takes 350 s of CPU and
+  6.8 GB, and the P=64 top-level build 1,213 s of CPU, 10.7 minutes wall
+  on four compile jobs and 6.7 GB (3.3 GB before), so CI starts the P=64
+  top level only when lint has ended.
 - `make pnr` has not passed for any unit. It lays the block out unit by
   unit at the small build's parameters (P=4, 25 taps, 16 test phases) from
   `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, at 2.5 ns with a 500 ps
@@ -447,21 +490,30 @@ feature not yet built, with its reason.
   the likely cause. The units
   past 40,000 cells at P=4 (all but zm_ctl, zm_demap and zm_mon) need their
   repeated module set up as the unit of layout.
-- `make gates` checks the reset from unknown values of ten of the eleven
-  units' P=4 netlists. zm_adapt has no P=4 netlist (see the synthesis
-  paragraph). The zm_mimo check replaces its four filter lanes (1.9
-  million cells, more than Icarus holds on the shared machine) by modules
-  that drive X on every output, which can only add unknown values, so its
-  pass holds for the real lanes. The tags of zm_cpr and zm_foe are
-  checked only while their valid is high, because their specifications
-  leave them undefined otherwise. The top-level test on the synthesized netlist is not built:
-  the ten checked units alone come to about 4.2 million cells at P=4.
+- `make gates` checks the reset from unknown values of all eleven units'
+  P=4 netlists. The zm_mimo check replaces its four filter lanes by
+  modules that drive X on every output, and the zm_adapt check does the
+  same for its modules without reset, which can only add unknown values,
+  so the passes hold for the real modules. Their own gates are not
+  simulated there. The tags of zm_cpr and zm_foe are checked only while
+  their valid is high, because their specifications leave them undefined
+  otherwise. The top-level test runs on one unit's netlist at a time
+  (zm_ctl, zm_demap, zm_mon, zm_foe and zm_tr), with the rest of the top
+  level in RTL. The netlists of zm_ingress, zm_cdeq, zm_sync, zm_cpr,
+  zm_mimo and zm_adapt are not run in it, and neither is the whole top
+  level as one netlist, because their verilation needs more memory than
+  the shared machine had free (zm_ingress passed 5.5 GB and was
+  stopped). The runs that passed were made on the RTL before the zm_tr
+  word-path compensation, the zm_adapt and zm_mimo restructuring and the
+  zm_mon EVM term rule, and have not been repeated since.
 - The zm_sync correlation sums are direct form, 32,256 adders of 13 to
   17 bits at P=64 (33,156 with the window energies, which now come from
   running sums), because the references come from run-time seed
-  registers. A two-stage search would cut this by about eight, but it
-  changes the detection rule. The Y row shift corrects offsets of one or
-  two symbols only.
+  registers. At P=64 the correlator is 4,988,083 cells and 712,417 um2,
+  99 % of zm_sync, and its 64 lanes with their sums 4,562,304 cells. It
+  has not been restructured. A two-stage search would cut this by about
+  eight, but it changes the detection rule. The Y row shift corrects
+  offsets of one or two symbols only.
 - Mutants of every unit run in CI. Rows 08, 09, 11 and 25 are settled by
   eqy proofs of equivalence (each row names its command,
   `python3 dv/mutants/run.py --equiv --ids NN`, which CI lists but does
