@@ -124,6 +124,10 @@ frame check, the held results and the EVM block are cleared.
   block sum per polarization, exactly as zm_demap forms it (reference
   levels +/-972 in 16QAM and +/-724 in QPSK, error saturated to 12 bits).
   Training beats do not count, because the training check judges them.
+  A pilot counts only if ``seq_state`` was DD or LOCKED in the clock in
+  which its beat is at the unit input. Its term reaches the block N clocks
+  later (see Timing), so the first block after DD is entered holds no
+  pilot from CPR, where zm_cpr can still be resolving the quadrant.
   A block is ``2^MON_LOL.EVM_SHIFT`` pilots. At the end of a block the
   mean ``M = sum >> EVM_SHIFT`` of each polarization is compared with
   ``16 * EVM_MAX^2``, and the result is over when either mean is greater.
