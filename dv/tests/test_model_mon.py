@@ -190,6 +190,43 @@ def test_pilot_evm_block():
     assert [e["lol"] for e in model.expect["lol"]] == [0, 1]
 
 
+def turned_pilot_record(beat, rng, turn, state):
+    """A pilot beat with lane 0 at its QPSK corner, X and Y turned by the given quarter turns."""
+    tag = frame.frame_tag(P, 0, beat, 0x5D2C47, 0x1B6E93)
+    data = rng.integers(-40, 41, (4, P))
+    for pol, ref, quarters in ((0, tag.ref_x, turn[0]), (1, tag.ref_y, turn[1])):
+        value = complex(-724 if ref & 1 else 724, -724 if ref >> 1 & 1 else 724) * 1j ** quarters
+        data[2 * pol, 0] += round(value.real)
+        data[2 * pol + 1, 0] += round(value.imag)
+    return idle(cp_valid=1, cp_tag=tag.encode(P), seq_state=state, **bus_fields("cp", data))
+
+
+def pilot_run(turns):
+    """Back-to-back pilot beats, each given as (quarter turns of X and Y, sequencer state)."""
+    rng = np.random.default_rng(5)
+    beats = range(8, 8 + 8 * len(turns), 8)
+    records = [turned_pilot_record(beat, rng, turn, state) for beat, (turn, state) in zip(beats, turns)]
+    return statuses(records + [idle()] * 20)
+
+
+def test_pilots_before_dd_not_in_evm():
+    """Pilots turned in CPR, right up to DD, stay out of the first EVM block, as at P=64 where every beat is a pilot."""
+    # turned X by 90 degrees and Y by 180 in CPR, correct from DD on: two blocks of 64 pass
+    turns = [((1, 2), 5)] * 40 + [((0, 0), 7)] * 64 + [((0, 0), 8)] * 64
+    model, status = pilot_run(turns)
+    assert not any(bit(status, mon.ST_LOL_EVM)), "pilots from CPR reached an EVM block"
+    assert [e["lol"] for e in model.expect["lol"]] == [0]
+    print("no EVM cause over", len(status), "clocks")
+
+    # the same pilots turned after DD was entered end the lock in the first block
+    turns = [((1, 2), 5)] * 40 + [((0, 0), 7)] * 20 + [((1, 2), 7)] * 5 + [((0, 0), 7)] * 64
+    _, status = pilot_run(turns)
+    first = rises(bit(status, mon.ST_LOL_EVM))
+    print("EVM cause rises at", first)
+    # the 64th DD pilot enters in clock 40 + 63
+    assert first == [40 + 63 + mon.term_latency(P) + 1]
+
+
 # Pilot SNR, training BER, frequency split and capture. Expected values are
 # formed here from the specification's formulas, not from the model's helpers.
 

@@ -383,9 +383,9 @@ class MonModel(UnitModel):
         self.evm_shift = min(fxp.field(lol, 16, 4), EVM_SHIFT_MAX)
         self.evm_thresh = 16 * evm_max * evm_max
 
-    def pilot_term(self, beat, tag, fmt):
-        """Queue the EVM term of a pilot beat for the clock in which the unit forms it."""
-        if tag.plt:
+    def pilot_term(self, rec, beat, tag, fmt):
+        """Queue the EVM term of a pilot beat that arrives in DD or LOCKED for the clock in which the unit forms it."""
+        if tag.plt and rec["seq_state"] in LOL_STATES:
             terms = [reference_term(beat.data, tag, pol, self.p, fmt) for pol in range(2)]
             self.terms.append((self.time + term_latency(self.p), terms))
 
@@ -609,7 +609,7 @@ class MonModel(UnitModel):
             beat = self.symbol_beat(rec, "cp", "cp_tag")
             tag = frame.Tag.decode(beat.side, self.p)
             fmt = self.commit.beat(tag.token, {"format": rec["cm_pend_format"]})["format"]
-            self.pilot_term(beat, tag, fmt)
+            self.pilot_term(rec, beat, tag, fmt)
             self.measure(rec, beat, tag, fmt, t)
         self.loss_of_lock(rec, tag)
         self.frequency(rec, t)
