@@ -73,6 +73,7 @@ module zm_mon #(
   localparam COARSE_LAT = 9;
   localparam CHECK_WAIT = 16;
   localparam WAIT_W = 5;
+  localparam TERM_LAT = 5 + (ZM_LANE_W + 1) / 2;
 
   // signal causes
   reg mo_los_low_q;
@@ -108,6 +109,8 @@ module zm_mon #(
   reg [THRESH_W-1:0] mo_evm_thresh_q;
   wire [ZM_FMT_W-1:0] mo_format_s0;
   reg mo_valid_s1;
+  reg mo_lol_state_s1;
+  wire mo_ref_valid_s1;
   reg [ZM_FMT_W-1:0] mo_format_s1;
   reg [4*ZM_SYM_BUS-1:0] mo_sym_s1;
   reg mo_plt_s1;
@@ -234,10 +237,12 @@ module zm_mon #(
   // register the cpr output beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mo_valid_s1  <= 1'b0;
+      mo_valid_s1 <= 1'b0;
+      mo_lol_state_s1 <= 1'b0;
       mo_format_s1 <= ZM_RST_FORMAT;
     end else begin
-      mo_valid_s1  <= cp_valid;
+      mo_valid_s1 <= cp_valid;
+      mo_lol_state_s1 <= mo_lol_state;
       mo_format_s1 <= mo_format_s0;
     end
   end
@@ -251,12 +256,16 @@ module zm_mon #(
 
   // Feed the pilots alone. The training check of zm_sync judges the
   // training, so a corrupted training is a frame miss and not pilot EVM.
+  // The state of the input clock rides on the valid, because a pilot from
+  // CPR can still be off by a quadrant when its term reaches a DD block.
+  assign mo_ref_valid_s1 = mo_valid_s1 && mo_lol_state_s1;
+
   zm_refpow #(
       .P(P)
   ) u_refpow (
       .clk(clk),
       .rst_n(rst_n),
-      .rp_valid(mo_valid_s1),
+      .rp_valid(mo_ref_valid_s1),
       .rp_xi(mo_sym_s1[0*ZM_SYM_BUS+:ZM_SYM_BUS]),
       .rp_xq(mo_sym_s1[1*ZM_SYM_BUS+:ZM_SYM_BUS]),
       .rp_yi(mo_sym_s1[2*ZM_SYM_BUS+:ZM_SYM_BUS]),

@@ -1,6 +1,8 @@
 // Monitor checker
 
-module zm_mon_chk (
+module zm_mon_chk #(
+    parameter TERM_LAT = 8
+) (
     input logic clk,
     input logic rst_n,
     input logic adc_valid,
@@ -10,6 +12,9 @@ module zm_mon_chk (
     input logic doubt,
     input logic lol_slip,
     input logic lol_evm,
+    input logic lol_state,
+    input logic pilot,
+    input logic term_valid,
     input logic mo_win_req,
     input logic mo_win_ack,
     input logic mo_win_err,
@@ -53,9 +58,21 @@ module zm_mon_chk (
   a_evm_not_in_doubt :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(lol_evm) |-> $past(!doubt));
 
+  // an EVM term belongs to a pilot that arrived in DD or LOCKED, and every such pilot gives one
+  logic lol_pilot;
+  assign lol_pilot = pilot && lol_state;
+
+  a_term_from_lol_state :
+  assert property (@(posedge clk) disable iff (!rst_n) term_valid |-> $past(lol_pilot, TERM_LAT));
+
+  a_lol_pilot_term :
+  assert property (@(posedge clk) disable iff (!rst_n) lol_pilot |-> ##TERM_LAT term_valid);
+
 endmodule
 
-bind zm_mon zm_mon_chk u_mon_chk (
+bind zm_mon zm_mon_chk #(
+    .TERM_LAT(TERM_LAT)
+) u_mon_chk (
     .clk(clk),
     .rst_n(rst_n),
     .adc_valid(adc_valid),
@@ -65,6 +82,9 @@ bind zm_mon zm_mon_chk u_mon_chk (
     .doubt(mo_doubt),
     .lol_slip(mo_lol_slip_q),
     .lol_evm(mo_lol_evm_q),
+    .lol_state(mo_lol_state),
+    .pilot(cp_valid && cp_tag[ZM_TAG_PLT]),
+    .term_valid(mo_term_valid),
     .mo_win_req(mo_win_req),
     .mo_win_ack(mo_win_ack),
     .mo_win_err(mo_win_err),
