@@ -356,6 +356,66 @@ async def snr_and_ber_16qam(dut):
     await measure(dut, fmt=1, noise=170.0)
 
 
+def turned_pilots(bench, plan):
+    """Pilot beats back to back, lane 0 at its QPSK corner turned by the quarter turns of X and Y in the plan."""
+    p = bench.p
+    rng = random.Random(45)
+    beats = [(fxp.TRN_LEN + fxp.BLK_LEN * k) // p for k in range(len(plan))]
+
+    def make(index):
+        tag = frame.frame_tag(p, 0, beats[index], SEED_X, SEED_Y)
+        lanes = [[rng.randrange(-1000, 1001) for _ in range(p)] for _ in range(4)]
+        for pol, ref, quarters in ((0, tag.ref_x, plan[index][0]), (1, tag.ref_y, plan[index][1])):
+            value = complex(-724 if ref & 1 else 724, -724 if ref >> 1 & 1 else 724) * 1j ** quarters
+            lanes[2 * pol][0] = round(value.real) + rng.randrange(-40, 41)
+            lanes[2 * pol + 1][0] = round(value.imag) + rng.randrange(-40, 41)
+        return lanes, tag
+
+    return make
+
+
+async def pilot_states(bench, plan, states):
+    """Drive one pilot per clock in the given sequencer states, then idle, and return MON_STATUS by clock."""
+    dut = bench.dut
+    bench.sym_beat = 0
+    make = turned_pilots(bench, plan)
+    status = {}
+    first = bench.clock
+    for state in states:
+        dut.seq_state.value = state
+        await bench.step(0.0, 1.0, symbols_fn=make)
+        status[bench.clock] = int(dut.mo_status.value)
+    for _ in range(20):
+        await bench.step()
+        status[bench.clock] = int(dut.mo_status.value)
+    return first, status
+
+
+@cocotb.test()
+async def pilots_before_dd(dut):
+    """Pilots turned in CPR up to the clock before DD stay out of the first EVM block."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    p = bench.p
+    latency = 5 + (max(1, (p - 1).bit_length()) + 1) // 2
+    dut.cfg_mon_lol.value = 0x0006_3003
+
+    # turned X by 90 degrees and Y by 180 in CPR, correct from DD on
+    plan = [(1, 2)] * 40 + [(0, 0)] * 128
+    _, status = await pilot_states(bench, plan, [5] * 40 + [7] * 64 + [8] * 64)
+    lol = [clock for clock, word in status.items() if word >> 4 & 1 or word >> 6 & 1]
+    assert not lol, f"loss of lock in clocks {lol[:5]} from pilots before DD"
+    log(dut, f"P={p}: 40 turned pilots in CPR, 128 in DD and LOCKED, no EVM cause")
+
+    # five turned pilots inside the first DD block set the cause when it ends
+    plan = [(1, 2)] * 40 + [(0, 0)] * 20 + [(1, 2)] * 5 + [(0, 0)] * 64
+    first, status = await pilot_states(bench, plan, [5] * 40 + [7] * 89)
+    rise = min(clock for clock, word in status.items() if word >> 6 & 1)
+    want = first + 40 + 63 + latency + 1
+    assert rise == want, f"LOL_EVM rose in clock {rise}, expected {want}"
+    log(dut, f"P={p}: five turned pilots in DD set LOL_EVM {rise - first - 103} clocks after the block's last pilot")
+
+
 @cocotb.test()
 async def reset_mid_capture(dut):
     """A reset in POST empties the capture, and a read right after it is refused."""
