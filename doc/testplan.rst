@@ -410,12 +410,11 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``SmokeAcquire`` at P=16       pass on the reset settings, CD 1,000 ps/nm, lock after 2.79
                                superframes, every boundary bit-exact, zero bit errors,
                                19.54/19.33 dB against 19.42/19.12 dB
-``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI, since
-                               the build takes 900 s of CPU. LOCKED about 3.5 superframes
-                               after the sequencer starts, then a restart on the pilot EVM,
-                               because the first EVM block of zm_mon in DD takes five pilots
-                               that left cpr before its quadrant correction. Every boundary
-                               matches its model
+``SmokeAcquire`` at P=64       pass, from ``make test-p64-top`` outside CI, since the build
+                               takes 870 s of CPU. LOCKED 3.49 superframes after the
+                               sequencer starts and held to the end, every boundary
+                               bit-exact, zero bit errors in three output superframes,
+                               18.53/18.44 dB against 17.68/17.72 dB
 ``AccuracyTarget``             expected failure: CMA ends at 1.11 superframes, FOE starts at
                                2.92 after a Y row shift in FRAME, and the sequencer restarts
                                from DD on an uncorrectable slip at 3.96 (float receiver

@@ -6,17 +6,6 @@ import pytest
 
 from zmdv.sim import BUILDS, COVERAGE, run
 
-# Known issue, kept in the suite until the chain locks at P=64.
-NO_LOCK_P64 = pytest.mark.xfail(
-    reason="at P=64 (seed 6464, 2,000 ps/nm, fixed taps) the chain enters LOCKED about 3.5 superframes after the sequencer "
-    "starts and restarts from it 51 clocks later on the pilot EVM (CAUSE 0x00010085): the first EVM block of zm_mon "
-    "in DD holds the terms of five pilots that left zm_cpr in CPR before its quadrant correction (errors of 1,340 to "
-    "2,060 against the limit of 192 RMS), because at P=64 every beat carries a pilot and the 8-clock term pipeline "
-    "still held them when DD was entered; the timing loop holds its phase after lock and every unit boundary matches its model",
-    strict=False,
-)
-
-
 @pytest.mark.parametrize("build", ["small", "mid"])
 def test_top_smoke(build):
     start = time.time()
@@ -32,7 +21,6 @@ def test_top_recorder():
 
 
 @pytest.mark.p64top
-@NO_LOCK_P64
 def test_top_smoke_p64():
     run("zm_top", "top.top_smoke", BUILDS["default"], "top_default", testcase="SmokeAcquire")
 
