@@ -255,6 +255,10 @@ dead input and held results    dead beats (zero, low, saturated, with gaps),    
                                slips and EVM results held during a training      ``test_mon_against_model``
                                check and while misses count, every
                                ``MON_STATUS`` bit clock for clock
+EVM block at DD entry          one pilot per clock, turned in CPR up to DD and   ``pilots_before_dd`` (mon unit),             written
+                               correct after it, gives no EVM cause. Five        ``test_model_mon``
+                               turned pilots inside the first DD block set
+                               ``LOL_EVM`` when the block ends
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps
                                against the bit-exact model, load clocks, CMA
