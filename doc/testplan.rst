@@ -256,6 +256,10 @@ dead input and held results    dead beats (zero, low, saturated, with gaps),    
                                slips and EVM results held during a training      ``test_mon_against_model``
                                check and while misses count, every
                                ``MON_STATUS`` bit clock for clock
+EVM block at DD entry          one pilot per clock, turned in CPR up to DD and   ``pilots_before_dd`` (mon unit),             written
+                               correct after it, gives no EVM cause. Five        ``test_model_mon``
+                               turned pilots inside the first DD block set
+                               ``LOL_EVM`` when the block ends
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps
                                against the bit-exact model, load clocks, CMA
@@ -413,12 +417,10 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``SmokeAcquire`` at P=16       pass on the reset settings, CD 1,000 ps/nm, lock after 2.79
                                superframes, every boundary bit-exact, zero bit errors,
                                19.54/19.33 dB against 19.42/19.12 dB
-``SmokeAcquire`` at P=64       expected failure, from ``make test-p64-top`` outside CI, since
-                               the build takes 900 s of CPU. LOCKED about 3.5 superframes
-                               after the sequencer starts, then a restart on the pilot EVM,
-                               because the first EVM block of zm_mon in DD takes five pilots
-                               that left cpr before its quadrant correction. Every boundary
-                               matches its model
+``SmokeAcquire`` at P=64       pass, from ``make test-p64-top``, which CI runs once after lint.
+                               LOCKED 3.49 superframes after the sequencer starts and held
+                               to the end, every boundary bit-exact, zero bit errors in three
+                               output superframes, 18.53/18.44 dB against 17.68/17.72 dB
 ``AccuracyTarget``             pass at the reset settings: LOCKED at 3.94 superframes with no
                                restart, 16.95/17.12 dB against the float 17.08/17.08 dB, mimo,
                                adapt, foe, cpr and demap equal to their models. The four
