@@ -28,7 +28,9 @@ ADC  ---->| ingress |-->| cdeq |-->| tr |-->| mimo |-->| sync |-->| foe |-->| cp
   (zm_cdeq).
 - Timing recovery with a cubic Farrow interpolator, a Godard detector, a PI
   loop that steers the sampling synthesizer, a frequency-acquisition aid
-  from the band-edge phasor's angle and a recentering term (zm_tr).
+  from the band-edge phasor's angle, a recentering term, and a
+  compensation of the synthesizer word path with its length in `TR_PATH`
+  (zm_tr).
 - 2x2 T/2-spaced butterfly FIR with a rotation stage ahead of it and a
   polarization tracker after it, frame alignment at its input (zm_mimo).
 - Blind and decision-directed adaptation in zm_adapt: CMA, radius-directed
@@ -42,7 +44,9 @@ ADC  ---->| ingress |-->| cdeq |-->| tr |-->| mimo |-->| sync |-->| foe |-->| cp
 - Monitoring (zm_mon): LOS, watchdog and LOL, pilot SNR, EVM and MSE per
   polarization, a training-symbol BER estimate, the coarse and fine
   frequency readout, and a 4,096-entry capture buffer of raw ADC samples
-  or cpr output symbols, written one whole beat per clock.
+  or cpr output symbols, written one whole beat per clock. The
+  loss-of-lock EVM block counts only pilots that reach the unit in DD or
+  LOCKED.
 - Hitless reconfiguration: shadow, pending and active banks, one commit on a
   programmed superframe with a token that travels with the data (zm_ctl).
 - Acquisition sequencer with per-state timeouts and automatic recovery.
@@ -177,8 +181,9 @@ otherwise, by the test or make target named beside it.
 | gate-level reset from unknown values, small build, all eleven units | every control output known for 32 clocks after reset (the cpr and foe tags only while their valid is high), and the zm_ctl APB read of register 0 answers with known data; in zm_mimo the four filter lanes, and in zm_adapt the modules without reset (zm_adapt_grad_coef, _hist, _back, _matmul, _norm, _rot and _trk), drive X on every output | `make gates`, `make gates GATES_UNITS=zm_adapt` |
 | small-build top-level smoke test with one unit's netlist in place of its RTL, cell models from the liberty functions, Verilator | zm_ctl, zm_demap, zm_mon, zm_foe and zm_tr each pass: lock from reset, every unit boundary and the LLRs equal to the models, 0 bit errors (on the RTL before the word-path compensation, the zm_adapt and zm_mimo restructuring and the zm_mon EVM term rule) | `make gates` (`dv/gates/top.py`) |
 | mutant rows of foe, sync and cpr (06, 10, 12, 26, 27, 30) | all six killed, 35 to 382 s a row with two jobs on a loaded machine | `python3 dv/mutants/run.py --jobs 2 --ids 06 10 12 26 27 30` |
-| P=64 top-level Verilator build, three compile jobs, loaded 8-core machine | flat, default file size: 594 MB of C++ in 779 files, 1,291 s wall, 1,684 s CPU, peak 4.3 GB (load average 28 to 40); with `zm_sync_lane` verilated once as a hierarchical block: 464 MB in 569 files plus a 1.4 MB library for the 64 correlator lanes, 1,245 s wall, 1,530 s CPU, peak 3.3 GB (load 23 to 29), and again 621 s wall, 1,168 s CPU (load 13 to 22); as built now, hierarchical and ten times the default file size: 463 MB in 74 files, 597 s wall, 929 s CPU, peak 3.3 GB (load 10 to 18) | `make test-p64-top` (its first run builds) |
-| fixed-tap smoke test on the default build (P=64, 2,000 ps/nm, seed 6464), reset `TR_CTRL` of P=64, simulation and replay of all ten boundaries | LOCKED between beats 780 and 1,040 (3.0 to 4.1 superframes), then a restart from LOCKED on the pilot EVM (CAUSE 0x00010085) before a whole output superframe; every boundary bit-exact against its model over 3,906 clocks (expected failure) | `make test-p64-top` (`test_top_smoke_p64`) |
+| P=64 top-level Verilator build, three compile jobs, loaded 8-core machine | flat, default file size: 594 MB of C++ in 779 files, 1,291 s wall, 1,684 s CPU, peak 4.3 GB (load average 28 to 40); with `zm_sync_lane` verilated once as a hierarchical block: 464 MB in 569 files plus a 1.4 MB library for the 64 correlator lanes, 1,245 s wall, 1,530 s CPU, peak 3.3 GB (load 23 to 29), and again 621 s wall, 1,168 s CPU (load 13 to 22); hierarchical and ten times the default file size: 463 MB in 74 files, 597 s wall, 929 s CPU, peak 3.3 GB (load 10 to 18); as built now, with the Booth rows of zm_mimo: 641 s wall for build and run, 1,213 s CPU, peak 6.7 GB | `make test-p64-top` (its first run builds) |
+| fixed-tap smoke test on the default build (P=64, 2,000 ps/nm, seed 6464, QPSK at 20 dB), reset `TR_CTRL` and `TR_PATH` of P=64, simulation and replay of all ten boundaries | LOCKED 3.49 superframes after the sequencer starts (clock 3,755 against 2,862 in the probe records; the bench polls once a superframe and reads it at 4.06) and held to the end of the 4,926-clock run, output SNR 18.53 / 18.44 dB (float model 17.68 / 17.72 dB), 0 bit errors in three output superframes, every boundary bit-exact against its model | `make test-p64-top` (`test_top_smoke_p64`), state clocks from its probe records (`ZM_PROBE_DUMP`) |
+| zm_mon EVM block with 40 pilots turned by 90 degrees (X) and 180 degrees (Y) in CPR, then 128 correct pilots in DD and LOCKED, one pilot per clock | no EVM cause and no `mo_lol`; five turned pilots inside the first DD block set `LOL_EVM` N + 1 clocks after the block's last pilot (7 / 8 / 8 at P = 4 / 8 / 16) | `test_mon_unit` (`pilots_before_dd`), `test_model_mon::test_pilots_before_dd_not_in_evm` |
 
 ### Synthesis of the default build
 
@@ -372,25 +377,12 @@ feature not yet built, with its reason.
   can reach the samples up to eight beats later. At P = 64 that is two
   blocks past the synthesizer's share of the word path that zm_tr is set
   for. The unit tests of the word path do not include these eight beats.
-- `test_top_smoke_p64` (P=64, seed 6464, 2,000 ps/nm, fixed taps) is an
-  expected failure. With the P=64 reset `TR_CTRL` (RC 6, ACQ 1) the chain
-  reaches LOCKED after 3.0 to 4.1 superframes and then restarts on the
-  pilot EVM before a whole output superframe is decoded. With the earlier
-  reset (RC 4, ACQ 2) the timing loop ran away at 0 ppm: the word swung
-  between -26,331 and +31,494 within 640 clocks of its first update and
-  then stayed at +32,767 while the interpolator slipped every 70 to 90
-  clocks, so the sequencer stayed in FOE. Every unit boundary matches its
-  model in both runs. The synthesizer path is 26 loop blocks at P=64, and
-  the timing phase still swings after the aid hands over (see the
-  timing-loop paragraph above), which fixed taps do not follow.
-- The P=64 top level stays outside CI (`make test-p64-top`). Its build
-  takes 929 s of CPU (597 s wall on three jobs, of which 269 s is
-  the verilation on one core) and the smoke run about 60 s, past ten
-  minutes of one core. Verilator inlines every instance, so the C++ grows
-  with the lanes. Only blocks without parameters can be verilated
-  hierarchically in Verilator 5.052 (a block with parameters is inlined
-  again in the final run), and of the large repeated blocks only
-  `zm_sync_lane` has none.
+- The P=64 top level runs once in CI (`make test-p64-top`, started when
+  lint ends), without coverage. Its build takes about 1,200 s of CPU and
+  6.7 GB. Verilator inlines every instance, so the C++ grows with the
+  lanes. Only blocks without parameters can be verilated hierarchically in
+  Verilator 5.052 (a block with parameters is inlined again in the final
+  run), and of the large repeated blocks only `zm_sync_lane` has none.
 - When the SNR is too low for the foe lock count to fill, the frequency
   aid stays on and the frequency word jitters by about 1e-4 Rs at P=16.
 - `test_top_speed[SpeedFull]` is an expected failure in CI only. With the
@@ -538,7 +530,7 @@ feature not yet built, with its reason.
   values change, and two pull-in seeds (`test_tr_recentering[16-150]` and
   `[64--150]`) then fail a bound checker at time zero, as described for
   `test_reset_units` above.
-- Linting the P=64 build takes about 400 s of CPU and 3.5 GB.
+- Linting the P=64 build takes about 350 s of CPU and 6.8 GB.
 - At P=64 the capture macros are used at half depth, because the platform
   has no shallower macro. The SNR, EVM and BER windows are powers of two
   superframes. The 16QAM training BER estimate reads about two thirds of
