@@ -588,9 +588,13 @@ The constraints are those of a unit inside zm_top.
 ============== ============= =====================================================
 Port           Delay         Reason
 ============== ============= =====================================================
-``clk``        2,500 ps      the 400 MHz clock, with 50 ps of uncertainty
+``clk``        2,500 ps      the 400 MHz clock, with 50 ps of setup and 20 ps of
+                             hold uncertainty (cycle jitter does not apply to a
+                             check between flops on the same edge)
 inputs         max 500 ps,   driven from a register of another unit through a
-               min 50 ps     ``BUFx2`` driver
+               min 100 ps    ``BUFx2`` driver; the minimum stands for the
+                             driving unit's own clock insertion delay (about
+                             95 ps at BC for a unit of zm_ctl's size)
 outputs        max 500 ps,   captured by a register of another unit, with a
                min 0 ps      2 fF load
 ``rst_n``      as an input   the output of the reset synchronizer of zm_top
@@ -609,24 +613,28 @@ unrouted, if the router's last count of DRC violations is not zero, if
 any slack is negative, or if the report or a line of it is missing or
 cannot be parsed.
 
-No layout has passed yet. The zm_ctl run below had not finished detailed
-routing (644 router violations after its third of up to 64 iterations),
-so its figures are those after global routing, with parasitics estimated
-from the global routes. zm_mon and the other units have not been laid out.
+The zm_ctl layout passes. zm_mon stops in clock tree synthesis, where
+hold repair reaches the flow's buffer limit (6,130 buffers) with 1,355
+endpoints below zero at first and -117 ps left. Its register tree is
+balanced against the clock pins of the two capture macros, so its
+registers see a larger insertion delay than the 100 ps that the minimum
+input delay assumes, and the paths from the symbol inputs to their first
+registers (``u_ber.br_sym_s1``, ``u_dead.dd_x_s1``) need the difference
+in hold buffers. A constraint that takes the input launch from the
+clock arrival at a register of the unit (``set_input_delay
+-reference_pin``) would model the balanced top-level tree, but it has not
+been tried.
 
 ============ ======== ========== ============ ============ ============ ============
 Unit         Cells    Area       WC setup     WC hold      BC setup     BC hold
 ============ ======== ========== ============ ============ ============ ============
-zm_ctl       13,299   1,491      273.6        7.4          953.3        1.0
+zm_ctl       12,017   1,396.2    165.2        11.4         967.3        15.2
 ============ ======== ========== ============ ============ ============ ============
 
-Areas are in square micrometres and slacks in picoseconds. The cell count
-includes the 1,456 hold buffers that clock tree synthesis added. The
-clock tree delays the clock at the registers by 148 to 173 ps, which is
-more than the 50 ps minimum input delay, so every path from an input to a
-register needs buffers to meet hold. The zm_ctl
-layout holds at every P, because P enters zm_ctl only as a constant of
-the build register.
+Areas are in square micrometres and slacks in picoseconds, from
+``make pnr PNR_UNITS=zm_ctl``. The zm_ctl layout routes 13,055 nets with
+no router DRC violation. The zm_ctl layout holds at every P, because P
+enters zm_ctl only as a constant of the build register.
 
 Gate-level reset check
 ----------------------
@@ -646,8 +654,14 @@ unit has an APB port, the testbench then reads register 0 and checks that
 ``GATES_UNITS`` picks the units. A missing netlist, a build error or any
 unknown value fails the check.
 
-The last run checked six units. Synthesis of the other five at P = 4
-had not finished on the shared machine, so they have not been checked.
+The table lists the units of the runs whose logs were kept. zm_ingress,
+zm_cdeq, zm_cpr and zm_mimo passed the same check in a later run whose
+per-unit counts were not kept. In zm_mimo the four filter lanes, and in
+zm_adapt the modules without reset (``zm_adapt_grad_coef``, ``_hist``,
+``_back``, ``_matmul``, ``_norm``, ``_rot`` and ``_trk``), are replaced by
+modules that drive X on every output, because their netlists do not build
+in Icarus within the memory of the shared machine. Unknown inputs can only
+make more outputs unknown, so a pass holds for the real modules.
 
 ============ ========== ================ ==================================
 Unit         Cells      Control outputs  Result
@@ -659,12 +673,47 @@ zm_demap     37,652     4                every output known
 zm_tr        177,226    6                every output known
 zm_mon       24,854     7                every output known, with two
                                          ``fakeram7_256x256`` models
+zm_adapt     2,926,223  11               every output known, with the
+                                         modules above driving X
 ============ ========== ================ ==================================
 
 The netlists are those of ``syn/synth.sh``, not of the flow, and the
-check covers reset only. The top-level test on the synthesized netlist
-(``test_top_smoke[small]`` on a flattened netlist in Verilator) is not
-built.
+check covers reset only.
+
+Gate-level smoke test
+---------------------
+
+``make gates`` then runs the small build's top-level smoke test
+(``SmokeAcquire``: QPSK at 20 dB, 300 ps/nm, fixed taps, lock from reset,
+every unit boundary and the LLRs against the models, zero bit errors) with
+one unit's netlist in place of its RTL, once for each unit in
+``GATES_TOP_UNITS``. ``dv/gates/top.py`` gives the netlist's top module
+the parameters of the RTL unit (with a check that they are the small
+build's), renames its other modules, and drops the unit's bound checkers.
+The simulator is Verilator, the simulator of the RTL benches. The cell
+models are written by Yosys from
+the liberty functions of the flow platform, because the flow's own
+Verilog models build their flops from UDPs, which Verilator updates in the
+active region, so that one flop can pass a new value to the next in the
+same edge. The netlists carry no delays.
+
+============ ========== ==============================================
+Unit         Netlist    Result
+============ ========== ==============================================
+zm_ctl       1.0 MB     pass
+zm_demap     4.6 MB     pass
+zm_mon       2.7 MB     pass, with the RAM macro models
+zm_foe       13 MB      pass
+zm_tr        22 MB      pass
+============ ========== ==============================================
+
+The netlists of zm_ingress (24 MB), zm_cdeq (44 MB), zm_sync (46 MB),
+zm_cpr (78 MB), zm_mimo and zm_adapt are not run. The verilation of the
+zm_ingress top level passed 5.5 GB and was stopped to keep the shared
+machine's memory for other work, and the larger ones would need more.
+The whole top level as one netlist has not been run for the same reason.
+These runs were made on the RTL before the zm_tr word-path compensation,
+the zm_adapt and zm_mimo restructuring and the zm_mon EVM term rule.
 
 Coverage
 --------
