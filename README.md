@@ -170,7 +170,7 @@ otherwise, by the test or make target named beside it.
 | zm_mimo with samples at -2048 and taps and matrix elements at -32768, where a product reaches 2^27 and a matrix row sum 2^28 | every output beat and regressor equal to the exact reference on the main and small builds (the former lane clipped the product and the former matrix wrapped the sum) | `test_mimo_unit` (`extreme_values`) |
 | synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,977 cells, 1,085 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 179,858 cells, 25,875 um2; zm_foe 103,187 cells, 14,201 um2; zm_demap 39,788 cells, 5,256 um2; zm_mon 22,790 cells, 8,779 um2 with two fakeram7_256x256; zm_sync 319,341 cells, 46,447 um2; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 586,553 cells, 82,533 um2; zm_mimo 1,184,324 cells, 157,927 um2 (4 lanes x 253,355) | `make gates GATES_UNITS=<unit>` |
 | zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the `sta_parts` step of `syn/synth.sh` run on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
-| layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 13,418 cells, 1,497.5 um2, 14,457 nets all routed, 0 router DRC violations; WC setup +188.9 ps, hold +6.6 ps; BC setup +966.9 ps, hold -3.0 ps (fails, see known issues) | `make pnr PNR_UNITS=zm_ctl` |
+| layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 12,017 cells, 1,396.2 um2, 13,055 nets all routed, 0 router DRC violations; WC setup +165.2 ps, hold +11.4 ps; BC setup +967.3 ps, hold +15.2 ps (passes) | `make pnr PNR_UNITS=zm_ctl` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.3 % of lines (4,813 of 4,849), 98.9 % of branches (5,569 of 5,630), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, whose ADC lanes come from a player module loaded once per synthesizer delay | 3,177 to 3,228 beats per process second in three runs (3,202 to 3,353 without the boundary probes, 4,149 to 4,350 for the simulator alone), against 2,691 to 2,766 for the bench that wrote the lanes from Python on every clock, run alternately on the same machine | `make speed` |
@@ -216,8 +216,8 @@ table lists what has been laid out so far.
 
 | Part | Parameters | Why it stands for the whole | Result (`make pnr PNR_UNITS=<unit>`) |
 |---|---|---|---|
-| zm_ctl | P=4 | the same registers, commit engine and sequencer at every P (6,757 cells synthesized at P=64 against 6,786 at P=8) | routed, 0 DRC, WC +188.9 / +6.6 ps, BC +966.9 / -3.0 ps setup / hold: fails on BC hold |
-| zm_mon | P=4, two fakeram7_256x256 | the capture banks are the only macros of the block | stops in clock tree synthesis on hold repair |
+| zm_ctl | P=4 | the same registers, commit engine and sequencer at every P (6,757 cells synthesized at P=64 against 6,786 at P=8) | passes: routed, 0 DRC, WC +165.2 / +11.4 ps, BC +967.3 / +15.2 ps setup / hold |
+| zm_mon | P=4, two fakeram7_256x256 | the capture banks are the only macros of the block | stops in clock tree synthesis on hold repair (two attempts, see known issues) |
 
 ## Known issues
 
@@ -458,30 +458,28 @@ feature not yet built, with its reason.
   6.8 GB, and the P=64 top-level build 1,213 s of CPU, 10.7 minutes wall
   on four compile jobs and 6.7 GB (3.3 GB before), so CI starts the P=64
   top level only when lint has ended.
-- `make pnr` has not passed for any unit. It lays the block out unit by
-  unit at the small build's parameters (P=4, 25 taps, 16 test phases) from
-  `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, at 2.5 ns with a 500 ps
-  maximum and a 50 ps (inputs) or 0 ps (outputs) minimum delay on every
-  port. At 30 % core utilization and 0.50 placement density zm_ctl routes
-  with no overflow in global routing and no violation after the fifth
-  router iteration (4,298, 856, 633, 9, 0), and meets setup at both
-  corners, but misses hold at BC by 3.0 ps on one register-to-register path
-  (`u_regs.rg_sh_taps_q[4]` to `u_regs.cm_pend_taps[4]`). Hold is repaired
-  after global routing with no margin, and the 50 ps clock uncertainty
-  applies to hold too. The run took about two hours on the shared machine.
-  A run with a 20 ps hold repair margin (`HOLD_SLACK_MARGIN = 20`) stopped
-  in clock tree synthesis, where hold repair reached the flow's buffer
-  limit (2,495 buffers) with `u_seq.sq_coarse_q` still at -134 ps. The
-  cause has not been found. zm_mon, run on its own, stops in the same
-  step: clock tree synthesis balances the register tree against the clock
-  pins of its two fakeram7_256x256, 2,822 endpoints then miss hold by up
-  to 357 ps (`u_ber.br_sym_s1`, `u_dead.dd_x_s1`), and hold repair reaches
-  the buffer limit after 6,133 buffers. The 50 ps minimum input delay is
-  counted from the ideal clock at the port and does not model the clock
-  latency of the driving unit, so the input constraint, not the RTL, is
-  the likely cause. The units
-  past 40,000 cells at P=4 (all but zm_ctl, zm_demap and zm_mon) need their
-  repeated module set up as the unit of layout.
+- `make pnr` passes for zm_ctl only. It lays the block out unit by unit
+  at the small build's parameters (P=4, 25 taps, 16 test phases) from
+  `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, at 2.5 ns with a
+  500 ps maximum and a 100 ps (inputs) or 0 ps (outputs) minimum delay on
+  every port, 50 ps of setup and 20 ps of hold clock uncertainty. The
+  100 ps minimum input delay stands for the clock insertion delay of the
+  driving unit. With 50 ps measured from the ideal clock (the earlier
+  constraint), zm_ctl missed BC hold by 3.0 ps after its routing, and a
+  run with a 20 ps hold repair margin stopped in clock tree synthesis at
+  the flow's buffer limit. zm_mon stops in clock tree synthesis with both
+  constraints (two attempts): its register tree is balanced against the
+  clock pins of its two fakeram7_256x256, hold repair starts from 1,355
+  endpoints below zero (-277 ps at `u_ber.br_sym_s1`, the first register
+  of the symbol inputs) and reaches the buffer limit after 6,130 buffers
+  with -117 ps left. Its registers see a larger insertion delay than the
+  100 ps the constraint assumes. An input constraint taken from the clock
+  arrival at a register of the unit (`set_input_delay -reference_pin`)
+  would model the balanced top-level tree, and has not been tried. The
+  units past 40,000 cells at P=4 (all but zm_ctl, zm_demap and zm_mon)
+  have not been laid out; their repeated module (a mimo lane, a cpr
+  phase slice, an FFT stage) still has to be set up as the unit of
+  layout.
 - `make gates` checks the reset from unknown values of all eleven units'
   P=4 netlists. The zm_mimo check replaces its four filter lanes by
   modules that drive X on every output, and the zm_adapt check does the
