@@ -765,17 +765,19 @@ background beside it and fill the cores that it leaves idle while builds
 compile and its last cases run. Coverage runs last, because it reads the
 results of both test runs.
 
-=========== ======================================= ==========================================
-Step        Command                                 Parallelism
-=========== ======================================= ==========================================
-test        ``ZM_COVERAGE=1 make test``             ``nproc`` workers
-test-p64    ``ZM_COVERAGE=1 make test-p64``         2 workers from 8 cores up, else 1
-lint        ``make -j <nproc> lint``                one rule per tool and build
-elab        ``make -j 2 elab``                      one rule per build
-formal      ``make formal``                         one proof at a time
-mutants     ``make mutants JOBS=<nproc/2>``         half the cores, at least one job
-coverage    ``make coverage``                       after every other step
-=========== ======================================= ==========================================
+============ ======================================= ==========================================
+Step         Command                                 Parallelism
+============ ======================================= ==========================================
+test         ``ZM_COVERAGE=1 make test``             ``nproc`` workers
+test-p64     ``ZM_COVERAGE=1 make test-p64``         2 workers from 8 cores up, else 1
+lint         ``make -j <nproc> lint``                one rule per tool and build
+test-p64-top ``make test-p64-top``                   one case, its build on four compile jobs,
+                                                     started when lint ends (both peak near 7 GB)
+elab         ``make -j 2 elab``                      one rule per build
+formal       ``make formal``                         one proof at a time
+mutants      ``make mutants JOBS=<nproc/2>``         half the cores, at least one job
+coverage     ``make coverage``                       after every other step
+============ ======================================= ==========================================
 
 The test step hands out the first case of each long build first, longest
 build first, then the cases that need no build, then the longest cases
