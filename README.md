@@ -158,9 +158,9 @@ otherwise, by the test or make target named beside it.
 | LLRs after a relock, QPSK at 22 dB (`FrameLossRecovered`, `PilotEvmRecovered`) | `DEMAP_SIGMA` 9,024 / 6,841 and 9,344 / 10,131 before the restart and 16,384 from the second clock of FRAME; in the 1,999 resumed beats every sign LLR is +/-31 and none is 0 | probe records of `test_top_recovery` (`ZM_PROBE_DUMP`) |
 | restart cases at P=8 with demap replayed | `FrameLossRecovered`, `PilotEvmRecovered`, `LosAllZero`, `LosValidLow`, `SaturatedInput` and `InterpolatorSlipOnBlockBoundary` pass, zm_demap equal to its model in each (25,842 to 37,766 clocks) | `test_top_recovery`, `test_top_directed[LosAllZero]`, `[LosValidLow]`, `[SaturatedInput]`, `[InterpolatorSlipOnBlockBoundary]` |
 | zm_mon against its model with zero, low and saturated stretches and random training checks | every `MON_STATUS` bit equal on every clock, at P = 8 and 64 | `test_mon_against_model[8]`, `[64]` |
-| pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.08 / 15.72 dB and 15.7 / 16.4 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
+| pilot SNR and EVM at 16 dB, QPSK (seed 9201) | 16.09 / 15.67 dB and 15.7 / 16.5 %, float receiver 16.06 / 15.13 dB | `test_top_mon[PilotSnrEvm]` |
 | raw and symbol capture, host, LOS, LOL, slip and commit triggers | records equal to the driven ADC beats and to the cpr output, across random gaps; a half-turn phase step triggers a symbol record with cause SLIP that holds the step | `test_top_mon` |
-| training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 13 errors in 2,048 training bits (6.35e-3) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
+| training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 12 errors in 2,048 training bits (5.86e-3) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
 | 50 random commits at 22 dB after blind acquisition (seed 4101; format 19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains 25, test phases 19), reset `SH_MU` 0x6686 | no loss of lock, every commit applied on its programmed superframe, every unit boundary bit-exact over 115,952 clocks (zm_adapt: 111,511 tap, 111,511 tracker and 111,504 rotation loads); 3 symbol errors in 51 whole output superframes, all 16QAM and 570 symbols or more from any commit, at 20.6 to 21.0 dB output SNR, where white noise gives 1.36 over the 19 whole 16QAM superframes (target not met) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | commit of the tracker step `MU_TRK` from its reset 6 to 7 alone, 16QAM at 22 dB (seed 4201) | lock held, commit applied on its superframe, spread of the tracker and rotation gains 0.4 to 0.5 % before and 0.5 % after, output SNR 21.23 / 21.03 to 21.40 / 21.30 dB and 0 symbol errors in the 3 output superframes from the commit on; 2 symbol errors on Y in the first whole output superframe, before the commit, at 20.71 / 20.60 dB (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
 | synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 169,941 cells, 23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054 endpoints failing; zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391 cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002 endpoints failing; zm_sync 609,847 cells, 87,989 um2, +1,207 ps (correlator threshold to limit compare), 0 of 80,735 endpoints failing; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
@@ -171,10 +171,10 @@ otherwise, by the test or make target named beside it.
 | synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,977 cells, 1,085 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 179,858 cells, 25,875 um2; zm_foe 103,187 cells, 14,201 um2; zm_demap 39,788 cells, 5,256 um2; zm_mon 22,790 cells, 8,779 um2 with two fakeram7_256x256; zm_sync 319,341 cells, 46,447 um2; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 586,553 cells, 82,533 um2; zm_mimo 1,184,324 cells, 157,927 um2 (4 lanes x 253,355) | `make gates GATES_UNITS=<unit>` |
 | zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the `sta_parts` step of `syn/synth.sh` run on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
 | layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 12,017 cells, 1,396.2 um2, 13,055 nets all routed, 0 router DRC violations; WC setup +165.2 ps, hold +11.4 ps; BC setup +967.3 ps, hold +15.2 ps (passes) | `make pnr PNR_UNITS=zm_ctl` |
-| line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.3 % of lines (4,813 of 4,849), 98.9 % of branches (5,569 of 5,630), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
+| line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,938 of 4,977), 98.9 % of branches (5,718 of 5,783), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, whose ADC lanes come from a player module loaded once per synthesizer delay | 3,177 to 3,228 beats per process second in three runs (3,202 to 3,353 without the boundary probes, 4,149 to 4,350 for the simulator alone), against 2,691 to 2,766 for the bench that wrote the lanes from Python on every clock, run alternately on the same machine | `make speed` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores, quiet machine | 1,097 s wall (test step 1,094 s for 388 cases, with test-p64 468 s, lint 708 s, elab 359 s, formal 317 s and mutants 198 s beside it, coverage 3 s); 8,624 s of CPU in all steps, so at least 4,312 s of wall time on two cores | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | 1,436 s wall (test step 1,021 s for 395 cases; beside it test-p64 398 s, lint 680 s and then the P=64 top level until 1,427 s, elab 350 s, formal 243 s, mutants 169 s; coverage 9 s); 8,993 s of CPU in all steps, so at least 4,496 s of wall time on two cores | `.ci/run` |
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
 | two-clock resets of each unit from two random initial states, at power-on and in mid-traffic with a control access in the first clock after | every output equal across the two states on every clock after reset and every unit equal to its model from the first clock after reset, for all eleven units | `test_reset_units` |
 | two-clock reset of zm_top in mid-traffic from a random state, APB read in the first clock after it | `pready` held through the synchronizer, ID read without PSLVERR, `irq`, `llr_valid` and `llr_sof` low and known, every `synth_valid` strobe equal to the model, relock 2.16 superframes after the host restarts acquisition, 0 bit errors, every unit bit-exact | `test_top_reset` |
@@ -387,8 +387,9 @@ feature not yet built, with its reason.
   aid stays on and the frequency word jitters by about 1e-4 Rs at P=16.
 - `test_top_speed[SpeedFull]` is an expected failure in CI only. With the
   coverage counters on and seven other workers beside it, the whole bench
-  measured 1,707 beats per process second, below the budget of 2,000.
-  `make speed` measures the bench without coverage (3,177 to 3,228).
+  measured 1,707 beats per process second in an earlier CI run, below the
+  budget of 2,000, and passed in the last one. `make speed` measures the
+  bench without coverage (3,177 to 3,228).
 - The recorder samples on the falling edge, so an input changed in the
   first half of a clock (the asynchronous reset in
   `test_top_traffic[ResetMidTraffic]`) shows in that clock's record.
@@ -517,13 +518,16 @@ feature not yet built, with its reason.
   `zm_commit_stage` with each unit's stated latency), not the unit RTL;
   the bound checker `zm_token_chk` checks the same property on the real
   chain in every top-level simulation.
-- CI meets its time aim on 8 cores: `.ci/run` on a clean clone with an
-  empty HOME took 1,097 s (18 minutes) on a quiet machine. The 2-core
-  figure is a projection from the 8,624 s of CPU that `.ci/run` adds up
-  over its steps: at least 4,312 s (72 minutes) if both cores are kept
-  busy, inside the 120-minute limit but not measured on a 2-core machine.
-  The P=16 smoke test, whose build takes most of its time, is the longest
-  case. No test was moved out of CI.
+- CI meets the half-hour aim on 8 cores but is far from ten minutes:
+  `.ci/run` on a clean clone with an empty HOME took 1,436 s (24
+  minutes). The P=64 top level, started after lint, is the last step to
+  end. An earlier run of the same steps beside a layout took 1,810 s, with
+  the machine's 23 GB near full (the default-build lint peaks at 7.8 GB
+  and the P=64 top-level build at 6.7 GB). The 2-core figure is a
+  projection from the 8,993 s of CPU that `.ci/run` adds up over its
+  steps: at least 4,496 s (75 minutes) if both cores are kept busy, inside
+  the 120-minute limit but not measured on a 2-core machine. No test was
+  moved out of CI.
 - `zm_tr` unit builds keep a VPI depth of 2. At depth 1 the random start
   values change, and two pull-in seeds (`test_tr_recentering[16-150]` and
   `[64--150]`) then fail a bound checker at time zero, as described for
