@@ -45,8 +45,7 @@ module zm_mimo_lane #(
   wire signed [       SUM_W-1:0] fl_sum_y_re_s4;
   wire signed [       SUM_W-1:0] fl_sum_y_im_s4;
   reg         [       OUT_W-1:0] fl_out_s5;
-  reg         [       OUT_W-1:0] fl_out_s6;
-  reg         [       OUT_W-1:0] fl_out_s7;
+  wire        [       OUT_W-1:0] fl_out_s7;
 
   // one exact four-product term per tap and output part
   genvar tap;
@@ -234,9 +233,16 @@ module zm_mimo_lane #(
       saturate(fl_sum_x_im_s4 >>> TAP_SHIFT),
       saturate(fl_sum_x_re_s4 >>> TAP_SHIFT)
     };
-    fl_out_s6 <= fl_out_s5;
-    fl_out_s7 <= fl_out_s6;
   end
+
+  zm_delay #(
+      .WIDTH(OUT_W),
+      .DEPTH(2)
+  ) u_out_pad (
+      .clk   (clk),
+      .dl_in (fl_out_s5),
+      .dl_out(fl_out_s7)
+  );
 
   assign fl_out_x_re = fl_out_s7[0*SAMPLE_W+:SAMPLE_W];
   assign fl_out_x_im = fl_out_s7[1*SAMPLE_W+:SAMPLE_W];

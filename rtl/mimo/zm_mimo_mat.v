@@ -39,9 +39,7 @@ module zm_mimo_mat (
   wire signed [     SUM_W-1:0] mt_sum_y_re_s1;
   wire signed [     SUM_W-1:0] mt_sum_y_im_s1;
   reg         [     OUT_W-1:0] mt_out_s2;
-  reg         [     OUT_W-1:0] mt_out_s3;
-  reg         [     OUT_W-1:0] mt_out_s4;
-  reg         [     OUT_W-1:0] mt_out_s5;
+  wire        [     OUT_W-1:0] mt_out_s5;
 
   // recode each sample once for the four sums
   zm_mimo_recode #(
@@ -149,10 +147,16 @@ module zm_mimo_mat (
       saturate(mt_sum_x_im_s1 >>> COEF_SHIFT),
       saturate(mt_sum_x_re_s1 >>> COEF_SHIFT)
     };
-    mt_out_s3 <= mt_out_s2;
-    mt_out_s4 <= mt_out_s3;
-    mt_out_s5 <= mt_out_s4;
   end
+
+  zm_delay #(
+      .WIDTH(OUT_W),
+      .DEPTH(3)
+  ) u_out_pad (
+      .clk   (clk),
+      .dl_in (mt_out_s2),
+      .dl_out(mt_out_s5)
+  );
 
   assign mt_out_x_re = mt_out_s5[0*SAMPLE_W+:SAMPLE_W];
   assign mt_out_x_im = mt_out_s5[1*SAMPLE_W+:SAMPLE_W];
