@@ -3,7 +3,6 @@
 
 import argparse
 import gzip
-import os
 import re
 import subprocess
 import sys
@@ -14,17 +13,12 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
+from xcheck import FLOW_HOME, UNITS  # noqa: E402
 from zmdv.sim import BUILDS, RTL, run  # noqa: E402
 
-FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
 LIBERTY = FLOW_HOME / "platforms" / "asap7" / "lib" / "NLDM"
 CELL_LIBS = ["AO_RVT_TT_nldm_211120.lib.gz", "INVBUF_RVT_TT_nldm_220122.lib.gz", "OA_RVT_TT_nldm_211120.lib.gz",
              "SIMPLE_RVT_TT_nldm_211120.lib.gz", "SEQ_RVT_TT_nldm_220123.lib"]
-UNIT_LISTS = {
-    "zm_ctl": "ctl", "zm_ingress": "ingress", "zm_cdeq": "cdeq", "zm_tr": "tr",
-    "zm_mimo": "mimo", "zm_adapt": "adapt", "zm_sync": "sync", "zm_foe": "foe",
-    "zm_cpr": "cpr", "zm_demap": "demap", "zm_mon": "mon",
-}
 BUILD = BUILDS["small"]
 
 # The netlist leaves some cell outputs open.
@@ -57,9 +51,14 @@ def cell_models(folder):
     return models
 
 
+def unit_folder(unit):
+    """Folder of a unit under rtl/, its name without the zm_ prefix."""
+    return unit.removeprefix("zm_")
+
+
 def rtl_parameters(unit):
     """Names of the parameters that the unit's RTL declares."""
-    text = (RTL / UNIT_LISTS[unit] / f"{unit}.v").read_text()
+    text = (RTL / unit_folder(unit) / f"{unit}.v").read_text()
     header = text[:text.index(");")]
     return re.findall(r"parameter\s+(?:integer\s+)?(\w+)\s*=", header)
 
@@ -99,7 +98,7 @@ def gate_module(netlist, unit, folder):
 def file_lists(gates, folder):
     """zm.f and zm_sva.f of the top level with the RTL and checkers of some units replaced by their netlists."""
     models = [cell_models(ROOT / "build" / "gates" / "cells")]
-    replaced = {UNIT_LISTS[unit] for unit in gates}
+    replaced = {unit_folder(unit) for unit in gates}
     for name in ("zm.f", "zm_sva.f"):
         lines = []
         for line in (RTL / name).read_text().split("\n"):
@@ -147,7 +146,7 @@ def check(units, netlists):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("units", nargs="*", default=list(UNIT_LISTS))
+    parser.add_argument("units", nargs="*", default=UNITS)
     parser.add_argument("--each", action="store_true", help="one top level for each unit instead of one for all")
     parser.add_argument("--netlists", type=Path, default=ROOT / "build" / "syn" / "small")
     args = parser.parse_args()
