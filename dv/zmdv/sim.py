@@ -283,8 +283,29 @@ def build(
             raise
         finally:
             report_time(f"build of {build_dir.name}", started, children)
+        drop_intermediates(build_dir)
         stamp_file.write_text(stamp)
     return build_dir
+
+
+# Files of a finished Verilator build that only the C++ compile reads. A
+# build of a unit leaves about ten times its simulator's size in them (the
+# P=8 cpr build 560 MB for a 46 MB simulator), and ccache keeps the objects
+# for a rebuild, so they are removed.
+INTERMEDIATE_SUFFIXES = (".o", ".a", ".gch", ".cpp", ".h", ".d")
+
+
+def drop_intermediates(build_dir):
+    """Remove the C++ sources, objects and headers of a finished build, keeping the simulator."""
+    removed = 0
+    for folder, subfolders, files in os.walk(build_dir):
+        subfolders[:] = [d for d in subfolders if not d.startswith("run_")]
+        for file in files:
+            if file.endswith(INTERMEDIATE_SUFFIXES):
+                path = Path(folder) / file
+                removed += path.stat().st_size
+                path.unlink()
+    print(f"build folder {build_dir.name}: {removed / 1e6:.0f} MB of intermediate files removed", flush=True)
 
 
 def run(
