@@ -770,9 +770,11 @@ Step         Command                                 Parallelism
 ============ ======================================= ==========================================
 test         ``ZM_COVERAGE=1 make test``             ``nproc`` workers
 test-p64     ``ZM_COVERAGE=1 make test-p64``         2 workers from 8 cores up, else 1
-lint         ``make -j <nproc> lint``                one rule per tool and build
+lint         ``make -j <nproc> lint``                one rule per tool and build, the default
+                                                     build last, once 10 GB are available
 test-p64-top ``make test-p64-top``                   one case, its build on four compile jobs,
-                                                     started when lint ends (both peak near 7 GB)
+                                                     started when lint ends and 10 GB are
+                                                     available (both verilations peak near 8 GB)
 elab         ``make -j 2 elab``                      one rule per build
 formal       ``make formal``                         one proof at a time
 mutants      ``make mutants JOBS=<nproc/2>``         half the cores, at least one job
@@ -783,8 +785,18 @@ The test step hands out the first case of each long build first, longest
 build first, then the cases that need no build, then the longest cases
 (``dv/tests/conftest.py``), so no long case is left to run alone at the
 end. Tests that ask for the same top level, parameters and arguments share
-one Verilator build, and ccache (in ``build/ccache``) compiles the
-Verilator run-time library once per set of flags.
+one Verilator build, and ccache (in ``build/ccache``, held to 2 GB)
+compiles the Verilator run-time library once per set of flags. A finished
+build keeps its simulator and drops its C++ sources, objects and
+precompiled headers, which are about ten times the simulator's size.
+
+Memory and disk set the limits of the parallel steps as much as the cores
+do. With the default build's lint beside the first builds of the test
+step, an 8-core machine with 24 GB once ran out of memory, so the two
+verilations that peak near 8 GB wait until 10 GB are available (for at
+most 900 s). ``.ci/run`` prints the free disk space at its start, the
+largest memory in use on the machine during the run, and the size of
+``build/`` at its end.
 
 Every simulator build and run appends its wall and CPU time to
 ``build/sim/times.txt``. At the end ``.ci/run`` prints the wall time of

@@ -76,10 +76,12 @@ def cxx_options(toplevel, parameters):
 # Verilator run-time files (about 50 s of CPU), and a mutant build repeats
 # most of its unit's files, so the cache in build/ccache serves them after
 # the first build of each set of flags. It changes no object, so it is left
-# out of the build folder name and stamp.
+# out of the build folder name and stamp. The cache is held to 2 GB, which
+# keeps every object of one CI run.
 CCACHE = shutil.which("ccache")
 if CCACHE:
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_MAXSIZE", "2G")
 
 
 # The P=64 top level verilates the blocks in hier_blocks.vlt on their own, so
