@@ -768,7 +768,8 @@ results of both test runs.
 ============ ======================================= ==========================================
 Step         Command                                 Parallelism
 ============ ======================================= ==========================================
-test         ``ZM_COVERAGE=1 make test``             ``nproc`` workers
+test         ``ZM_COVERAGE=1 make test``             ``nproc`` workers, two compile jobs a
+                                                     build from 4 cores up (``ZM_BUILD_JOBS``)
 test-p64     ``ZM_COVERAGE=1 make test-p64``         2 workers from 8 cores up, else 1
 lint         ``make -j <nproc> lint``                one rule per tool and build, the default
                                                      build last, once 10 GB are available

@@ -10,6 +10,7 @@ from pathlib import Path
 from xml.etree import ElementTree
 
 from cocotb_tools.check_results import get_results
+from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.runner import Verilator, get_runner
 
 from . import recorder
@@ -82,6 +83,13 @@ CCACHE = shutil.which("ccache")
 if CCACHE:
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     os.environ.setdefault("CCACHE_MAXSIZE", "2G")
+
+
+# Cap the C++ compile jobs of one build where many builds run side by side
+# (ZM_BUILD_JOBS, set by CI), so that the pytest workers' builds together
+# stay within the machine's memory.
+if os.environ.get("ZM_BUILD_JOBS"):
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ["ZM_BUILD_JOBS"])
 
 
 # The P=64 top level verilates the blocks in hier_blocks.vlt on their own, so
