@@ -470,7 +470,7 @@ ports. Four of them are proved equivalent with eqy, and two are waived.
   the first beat after a clear. Its magnitude enters both running sums
   whose difference is a window energy, so it cancels, and the correlator
   discards the first ``HIST_BEATS + 1`` beats after a clear, so the
-  differential itself is never in a window that is evaluated. The
+  differential and its code are never in a window that is evaluated. The
   equivalence rests on this reasoning only. An SBY miter of zm_sync at
   P = 4 timed out while it converted the design, and no eqy proof was
   tried, because the running sums of the two versions differ by a

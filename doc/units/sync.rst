@@ -138,57 +138,103 @@ carries the references of the seed registers' reset values.
 Correlation
 -----------
 
-For output S, reference R and candidate position n0 (the stream position
-of training symbol 0), the correlation is
+The search runs on a coarse copy of the differentials, and the full
+precision sum is formed only for the candidates that the search picks.
+
+Each differential is cut to one of eight codes by its angle. With
+``hi = max(|dr|, |di|)`` and ``lo = min(|dr|, |di|)``:
 
 ::
 
+   2 lo <  hi, |dr| > |di|   c = (3 sgn(dr), 0)
+   2 lo <  hi, |dr| < |di|   c = (0, 3 sgn(di))
+   2 lo >= hi                c = (2 sgn(dr), 2 sgn(di))
+
+where ``sgn`` is -1 for a negative part and +1 otherwise, zero included.
+The codes lie on the axes and the diagonals, all with ``mag(c) = 3``, and
+a quarter turn maps the set onto itself. A quarter-turn rotation of a
+differential therefore rotates its code the same way, except on the
+decision edges.
+
+For output S, reference R and candidate position n0 (the stream position
+of training symbol 0), the unit forms
+
+::
+
+   Q_SR(n0) = sum over k = 1..63 of rot(c_S[n0+k], u_R[k])
    C_SR(n0) = sum over k = 1..63 of rot(d_S[n0+k], u_R[k])
    A_S(n0)  = sum over k = 1..63 of mag(d_S[n0+k])
 
 where ``rot(z, u)`` multiplies by ``(-j)^u``: u = 1 maps (r, i) to (i, -r),
-u = 2 to (-r, -i) and u = 3 to (-i, r). The sums are exact (C fits 17 bits
-signed and A 16 bits unsigned). Every candidate position is evaluated, P
-per beat, for the four pairs XX, YY, XY and YX (output first, reference
-second). A candidate is complete when symbol ``n0 + 63`` has arrived, so
-the P candidates of a beat are those whose last symbol lies in that beat.
+u = 2 to (-r, -i) and u = 3 to (-i, r). The sums are exact. Each part of
+Q lies in -189 to 189, C fits 17 bits signed and A 16 bits unsigned.
+Every candidate position is evaluated, P per beat, for the four pairs
+XX, YY, XY and YX (output first, reference second). A candidate is
+complete when symbol ``n0 + 63`` has arrived, so the P candidates of a
+beat are those whose last symbol lies in that beat.
 
 A candidate passes the threshold when
 
 ::
 
-   mag(C_SR(n0)) * 4096 > THRESH * A_S(n0)
+   mag(Q_SR(n0)) * 4096 > THRESH * 189
 
-The comparison is strict, so an all-zero input never passes. A candidate
-must also have ``A_S(n0) >= 256``. A signal of a few LSB (the DC that the
-chain leaves on an all-zero ADC input) gives differentials of 0 and -1
-from the floor of the shift, and a window with only a few of them reaches
-a ratio of 1 on any reference. On the training ``A`` is several thousand. The ratio
-``mag(C)/A`` is close to 1 on the training at any frequency offset and
-small elsewhere. On 16QAM data it is highest where a few outer symbols
-dominate a window. With the 16QAM equalizer output of
-``test_top_acquire[Acquire16qam1602]`` (20 dB) replayed through the model,
-the best data window of each pair scores 0.43 (XX), 0.51 (YY), 0.48 (XY)
-and 0.52 (YX) over five superframes, against 1.00 on every training. The
-reset threshold of 0.75 keeps a margin of about 0.2 on both sides. A
-threshold of 0.5 is too low for 16QAM, because those data windows pass it.
+and ``A_S(n0) >= 256``. The ratio ``mag(Q)/189`` is 1 when all 63 codes
+agree after the reference steps are taken out. On the training every
+differential carries the same carrier turn ``2*pi*f*T``, so the codes
+agree at any frequency offset, and the ratio drops to about 0.9 only when
+the turn sits on a decision edge (22.5 degrees from an axis) and noise
+splits the codes between two neighbours. The comparison is strict, so an
+all-zero input never passes.
 
-The correlation sums are formed in direct form: for every candidate lane,
-each of the eight parts (four pairs, real and imaginary) has its own
-pipelined tree of 63 terms. The rotations are sign changes and swaps, so
-the trees hold all of the adders. Each tree level is sized to its own
-growth (13, 15 and 17 bits). The energies are not summed per lane. The
-unit keeps a running sum ``R[n]`` of ``mag(d[n])`` per output, modulo
-2^16, formed per beat by a parallel prefix (two levels per clock) and the
-sum of the earlier beats, and
+The energy rule keeps out signals of a few LSB. The DC that the chain
+leaves on an all-zero ADC input gives differentials of 0 and -1 from the
+floor of the shift, whose codes repeat, and A stays far below 256 for
+them. On the training A is several thousand. A constant input that is
+large enough to pass the energy rule (a saturated one) gives one code
+throughout, and its ratio is set by the balance of the reference steps.
+It is 0.14 for the reset X seed and 0.19 for the reset Y seed, on every
+code.
+
+The threshold margins below were measured with the model. On the
+training they are the smallest ratio at the true position, and on data
+the largest ratio of any other window, over all four pairs.
+
+========================================================= ============ ============
+Signal                                                    Training     Data windows
+========================================================= ============ ============
+QPSK at 20 dB, offset 0, 1/16, 1/8 and +/-0.24 Rs          1.00         0.48 at most
+QPSK at 10 dB, same offsets                                0.89 at least 0.48 at most
+QPSK at 8 dB, same offsets                                 0.75 at least 0.48 at most
+16QAM at 20 dB, offset 0.05 Rs                             1.00         0.48 at most
+========================================================= ============ ============
+
+The 16QAM rows of the table treat every code alike, so a few outer
+symbols cannot dominate a window as they do in the full precision sum.
+The reset threshold of 0.75 keeps a margin of about 0.14 above the
+training at 10 dB and 0.27 above the data.
+
+The codes are formed once per symbol. The coarse sums are formed in
+direct form: for every candidate lane, each of the eight parts (four
+pairs, real and imaginary) has its own pipelined tree of 63 three-bit
+terms, with levels of 5, 7 and 9 bits. The rotations are swaps and sign
+changes of the codes. The energies are not summed per lane. The unit
+keeps a running sum ``R[n]`` of ``mag(d[n])`` per output, modulo 2^16,
+formed per beat by a parallel prefix (two levels per clock) and the sum
+of the earlier beats, and
 
 ::
 
    A_S(n0) = (R[n0 + 63] - R[n0]) mod 2^16
 
-which is exact because no energy reaches 2^16. The references are taken
-from the seed registers at run time, so the correlation trees cannot share
-terms between lanes or pairs.
+which is exact because no energy reaches 2^16.
+
+For each pair and beat, the passing candidate with the largest
+``mag(Q)`` is chosen, the lowest lane on a tie. Its ``C`` is then formed
+from a delayed copy of the differentials by one full precision tree per
+pair and part, eight in all. The references are taken from the seed
+registers at run time, so the trees cannot share terms between lanes or
+pairs.
 
 Search and peak choice
 ----------------------
@@ -224,18 +270,19 @@ ORDER (8)   one clock, order a Y row shift or the alignment
 The first beat with any passing candidate opens the hold window, which is
 that beat and the next ``H = ceil(68 / P)`` valid beats (17, 9, 5 and 2
 beats at P = 4, 8, 16 and 64). For each of the four pairs the unit keeps
-the passing candidate with the largest ``mag(C)`` in the window. A tie
-goes to the earlier position. At the end of the window the winner is the
-pair with the largest kept ``mag(C)``, ties going to the order XX, YY, XY,
-YX.
+the passing candidate with the largest ``mag(Q)`` in the window, together
+with its ``C``. A tie goes to the earlier position. At the end of the
+window the winner is the pair with the largest kept ``mag(Q)``, ties going
+to the order XX, YY, XY, YX. On a clean training both outputs score the
+same, so XX or XY wins.
 
 The winner gives:
 
 * ``swap``: the winner is XY or YX.
 * ``n0``: the position of training symbol 0.
-* ``sy_corr_re`` and ``sy_corr_im``: the winner's ``C``. This is the sum
-  with the matching reference, so its angle is ``2*pi*f*T`` whatever the
-  swap.
+* ``sy_corr_re`` and ``sy_corr_im``: the winner's full precision ``C``.
+  This is the sum with the matching reference, so its angle is
+  ``2*pi*f*T`` whatever the swap.
 
 Y alignment
 ~~~~~~~~~~~
@@ -374,8 +421,8 @@ Latency
 Path                                                          Clocks
 ============================================================= ======
 ``mi_*`` to ``sy_*`` (tag stage)                              1
-beat at ``mi_*`` to the threshold test of its lanes           11
-last beat of the hold window at ``mi_*`` to ``sy_corr_valid`` 17
+beat at ``mi_*`` to the threshold test of its lanes           10
+last beat of the hold window at ``mi_*`` to ``sy_corr_valid`` 20
 rebase beat at ``mi_*`` to ``sy_rebase``                      1
 last training beat at ``cp_*`` to the check result            7
 ============================================================= ======

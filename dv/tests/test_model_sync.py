@@ -74,7 +74,7 @@ def drive(p, symbols, beats, seq=3, respond=True, settle=16):
 def test_detect_and_rebase(p, offset, freq):
     rng = np.random.default_rng(offset)
     symbols = superframes(p, 2, offset, freq, rng)
-    beats = (offset + fxp.SF_LEN + 3 * fxp.TRN_LEN) // p + 20
+    beats = (offset + fxp.SF_LEN + 3 * fxp.TRN_LEN) // p + 24
     model = drive(p, symbols, beats)
     assert len(model.expect["corr"]) == 1, "exactly one detection"
     corr = model.expect["corr"][0]
@@ -163,3 +163,64 @@ def test_training_check(rotation):
         model.clock(rec)
     assert model.expect["check"] == [{"ok": 1, "miss": 0}]
     assert model.expect["quad"] == [{"quad_x": rotation, "quad_y": rotation}]
+
+
+@pytest.mark.parametrize("dr, di, code", [
+    (63, 0, (3, 0)), (-63, 5, (-3, 0)), (0, -40, (0, -3)),
+    (21, 10, (3, 0)), (20, 10, (2, 2)), (-10, 21, (0, 3)), (-10, -20, (-2, -2)),
+    (40, -38, (2, -2)), (0, 0, (2, 2)), (0, -1, (0, -3)), (-1, 0, (-3, 0)),
+])
+def test_differential_codes(dr, di, code):
+    # 2 lo < hi picks an axis, so (20, 10) sits on the diagonal side of the edge
+    code_r, code_i = sync.codes(np.array([dr]), np.array([di]))
+    assert (int(code_r[0]), int(code_i[0])) == code
+
+
+def test_codes_turn_with_the_differential():
+    # a quarter turn of a differential off the decision edges turns its code alike
+    rng = np.random.default_rng(8)
+    dr, di = rng.integers(-512, 513, (2, 4000))
+    off_edge = (2 * np.minimum(abs(dr), abs(di)) != np.maximum(abs(dr), abs(di))) & (dr != 0) & (di != 0)
+    code_r, code_i = sync.codes(dr, di)
+    for step in range(4):
+        rr, ri = sync.rotate_quarter(dr, di, step)
+        turned_r, turned_i = sync.codes(rr, ri)
+        want_r, want_i = sync.rotate_quarter(code_r, code_i, step)
+        assert np.array_equal(turned_r[off_edge], want_r[off_edge])
+        assert np.array_equal(turned_i[off_edge], want_i[off_edge])
+    assert np.all(sync.mag(code_r, code_i) == sync.CODE_MAG)
+
+
+def exact_sum(i, q, first, seed):
+    """C of the window whose training symbol 0 is at `first`, from the symbols and the LFSR."""
+    signs, _ = frame.reference_signs(seed)
+    quad = [{(0, 0): 0, (1, 0): 1, (1, 1): 2, (0, 1): 3}[(int(s[0]), int(s[1]))] for s in signs[:64]]
+    total = 0j
+    for k in range(1, 64):
+        n = first + k
+        a, b = complex(i[n] >> 4, q[n] >> 4), complex(i[n - 1] >> 4, q[n - 1] >> 4)
+        prod = a * b.conjugate()
+        d = complex(int(prod.real) >> 6, int(prod.imag) >> 6)
+        total += d * (-1j) ** ((quad[k] - quad[k - 1]) % 4)
+    return total
+
+
+def test_winner_by_coarse_statistic():
+    # Both outputs carry a clean training at the same position, X at 40 % of
+    # the Y level. Their coarse sums tie, so XX wins by the pair order though
+    # YY has the larger full precision sum, and the reported sum is that of XX.
+    p = 8
+    offset = 3 * fxp.SF_LEN // 4 + 5
+    rng = np.random.default_rng(12)
+    symbols = superframes(p, 2, offset, 0.07, rng, noise=4.0)
+    symbols[:2] = np.round(symbols[:2] * 0.4).astype(np.int64)
+    model = drive(p, symbols, (offset + 3 * fxp.TRN_LEN) // p + 30)
+    assert len(model.expect["corr"]) == 1, "exactly one detection"
+    corr = model.expect["corr"][0]
+    seen = complex(fxp.sfield(corr["corr_re"], 0, 32), fxp.sfield(corr["corr_im"], 0, 32))
+    c_xx = exact_sum(symbols[0], symbols[1], offset, fxp.SEED_X)
+    c_yy = exact_sum(symbols[2], symbols[3], offset, fxp.SEED_Y)
+    print(f"C of XX {c_xx}, of YY {c_yy}, reported {seen}")
+    assert abs(c_yy) > 2 * abs(c_xx)
+    assert seen == c_xx
+    assert not model.expect["swap"] and model.expect["shift"][0]["shift"] == offset % p

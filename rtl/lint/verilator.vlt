@@ -19,7 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*cfg_sync_seed_*"
 // sync: the peak lane index is six bits wide for every P, only the lane bits of the build are used
 lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*sy_cr_lane*"
 // sync: the energy sums are never negative, so their sign bit is not read
-lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync_lane.v" -match "*ln_a?_s4*"
 // adapt: only the adaptation lanes of the mimo output and the cpr pre-hold streams are read, all lanes when P is 16 or less
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_x?'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_y?'*"

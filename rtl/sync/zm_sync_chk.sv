@@ -2,7 +2,8 @@
 
 module zm_sync_chk #(
     parameter int P = 64,
-    parameter int TAG_W = 36 + 4 * 64
+    parameter int TAG_W = 36 + 4 * 64,
+    parameter int MAG_W = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +21,17 @@ module zm_sync_chk #(
     input logic sy_frame_ok,
     input logic sy_frame_miss,
     input logic sy_quad_valid,
-    input logic [3:0] sy_state
+    input logic [3:0] sy_state,
+    input logic [3:0] sy_kept,
+    input logic [1:0] sy_win,
+    input logic [MAG_W-1:0] sy_kept_mag0,
+    input logic [MAG_W-1:0] sy_kept_mag1,
+    input logic [MAG_W-1:0] sy_kept_mag2,
+    input logic [MAG_W-1:0] sy_kept_mag3,
+    input logic sy_cr_valid,
+    input logic [3:0] sy_cr_found,
+    input logic [4*MAG_W-1:0] sy_cr_mag,
+    input logic [4*6-1:0] sy_cr_lane
 );
 
   `include "zm_params.vh"
@@ -28,10 +39,22 @@ module zm_sync_chk #(
   localparam int BEAT_W = $clog2(ZM_BEATS_SF);
   localparam logic [3:0] FOUND = 4'd6;
   localparam logic [3:0] ALIGN = 4'd4;
+  localparam logic [3:0] HOLD = 4'd2;
+  localparam logic [3:0] ORDER = 4'd8;
+  // 63 agreeing codes on a diagonal give 189 + 189 / 2
+  localparam int QMAG_MAX = 283;
 
+  logic [3:0][MAG_W-1:0] kept_mag;
+  logic [3:0] earlier;
   logic [BEAT_W-1:0] last_beat_q;
   logic seen_q;
   wire [BEAT_W-1:0] beat = sy_tag[ZM_TAG_BEAT+:BEAT_W];
+
+  assign kept_mag[0] = sy_kept_mag0;
+  assign kept_mag[1] = sy_kept_mag1;
+  assign kept_mag[2] = sy_kept_mag2;
+  assign kept_mag[3] = sy_kept_mag3;
+  assign earlier = (4'd1 << sy_win) - 4'd1;
 
   // remember the last tagged beat
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,11 +132,38 @@ module zm_sync_chk #(
   a_quad_with_ok :
   assert property (@(posedge clk) disable iff (!rst_n) sy_quad_valid |-> sy_frame_ok);
 
+  // a per-beat peak lies in the beat and within the reach of the codes
+  for (genvar pair = 0; pair < 4; pair++) begin : g_pair
+    a_peak_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sy_cr_valid && sy_cr_found[pair] |-> 32'(sy_cr_lane[pair*6+:6]) < P);
+    a_peak_mag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sy_cr_valid && sy_cr_found[pair] |-> 32'(sy_cr_mag[pair*MAG_W+:MAG_W]) <= QMAG_MAX);
+
+    // a kept peak is only replaced by a larger one within the hold window
+    a_kept_grows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(sy_state) == HOLD && sy_state inside {HOLD, 4'd7} && $past(sy_kept[pair]) |->
+        sy_kept[pair] && kept_mag[pair] >= $past(kept_mag[pair]));
+
+    // The winner has the largest kept magnitude, and a pair earlier in the
+    // order only loses to a strictly larger one.
+    a_winner_largest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sy_state == ORDER && sy_kept[pair] |->
+        earlier[pair] ? kept_mag[pair] < kept_mag[sy_win] : kept_mag[pair] <= kept_mag[sy_win]);
+  end
+
+  a_winner_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) sy_state == ORDER |-> sy_kept[sy_win]);
+
 endmodule
 
 bind zm_sync zm_sync_chk #(
     .P(P),
-    .TAG_W(ZM_TAG_W)
+    .TAG_W(ZM_TAG_W),
+    .MAG_W(ZM_SYNC_MAG_W)
 ) u_zm_sync_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -131,5 +181,15 @@ bind zm_sync zm_sync_chk #(
     .sy_frame_ok(sy_frame_ok),
     .sy_frame_miss(sy_frame_miss),
     .sy_quad_valid(sy_quad_valid),
-    .sy_state(sy_state)
+    .sy_state(sy_state),
+    .sy_kept(sy_kept),
+    .sy_win(sy_win),
+    .sy_kept_mag0(sy_kept_mag[0]),
+    .sy_kept_mag1(sy_kept_mag[1]),
+    .sy_kept_mag2(sy_kept_mag[2]),
+    .sy_kept_mag3(sy_kept_mag[3]),
+    .sy_cr_valid(sy_cr_valid),
+    .sy_cr_found(sy_cr_found),
+    .sy_cr_mag(sy_cr_mag),
+    .sy_cr_lane(sy_cr_lane)
 );

@@ -34,9 +34,15 @@ module zm_sync_corr #(
   localparam WIN = (HIST_BEATS + 1) * P;
   localparam LANE_IDX_W = 6;
   localparam FRONT_LAT = 4;
-  localparam LANE_LAT = 7;
+  localparam LANE_LAT = 6;
   localparam PEAK_LAT = 3;
-  localparam OUT_LAT = FRONT_LAT + LANE_LAT + PEAK_LAT;
+  localparam EXACT_LAT = 4;
+  localparam PICK_LAT = FRONT_LAT + LANE_LAT + PEAK_LAT;
+  localparam OUT_LAT = PICK_LAT + EXACT_LAT;
+  localparam SPAN = ZM_SYNC_TERMS - 1 + P;
+  localparam SPAN_FIRST = HIST_BEATS * P - (ZM_SYNC_TERMS - 1);
+  localparam SPAN_DELAY = PICK_LAT - FRONT_LAT;
+  localparam LIMIT_DELAY = LANE_LAT - 1;
   localparam WARM_W = 5;
   localparam [WARM_W-1:0] WARM_BEATS = HIST_BEATS[WARM_W-1:0];
   localparam A_W = ZM_SYNC_C_W - 1;
@@ -93,12 +99,17 @@ module zm_sync_corr #(
   reg [P*ZM_SYNC_D_W-1:0] cr_d_re_c4[0:1];
   reg [P*ZM_SYNC_D_W-1:0] cr_d_im_c4[0:1];
   reg [P*ZM_SYNC_DMAG_W-1:0] cr_dmag_c4[0:1];
+  reg [ZM_SYNC_D_W-1:0] cr_hi_c3[0:1][0:P-1];
+  reg [ZM_SYNC_D_W-1:0] cr_lo_c3[0:1][0:P-1];
+  reg [P*ZM_SYNC_CODE_W-1:0] cr_code_c4[0:1];
 
   // history of earlier beats, oldest first
   reg [HIST_BEATS*P*ZM_SYNC_D_W-1:0] cr_hist_re[0:1];
   reg [HIST_BEATS*P*ZM_SYNC_D_W-1:0] cr_hist_im[0:1];
   wire [WIN*ZM_SYNC_D_W-1:0] cr_win_re[0:1];
   wire [WIN*ZM_SYNC_D_W-1:0] cr_win_im[0:1];
+  reg [HIST_BEATS*P*ZM_SYNC_CODE_W-1:0] cr_hist_code[0:1];
+  wire [WIN*ZM_SYNC_CODE_W-1:0] cr_win_code[0:1];
   reg [WARM_W-1:0] cr_warm;
 
   // running sums of the magnitudes, modulo 2^A_W
@@ -114,6 +125,9 @@ module zm_sync_corr #(
   wire [ZM_SYNC_TRN_BITS-1:0] cr_ref[0:1];
   reg [ZM_SYNC_TERMS*2-1:0] cr_step[0:1];
 
+  // threshold scaled by the coarse norm
+  reg [ZM_SYNC_LIMIT_W-1:0] cr_limit_pipe[0:LIMIT_DELAY-1];
+
   // valid and beat beside the lanes
   reg [OUT_LAT-FRONT_LAT-1:0] cr_valid_pipe;
   reg [BEAT_W-1:0] cr_beat_pipe[0:OUT_LAT-1];
@@ -121,8 +135,16 @@ module zm_sync_corr #(
   // lane outputs
   wire [ZM_SYNC_PAIRS-1:0] cr_lane_pass[0:P-1];
   wire [ZM_SYNC_PAIRS*ZM_SYNC_MAG_W-1:0] cr_lane_mag[0:P-1];
-  wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] cr_lane_re[0:P-1];
-  wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] cr_lane_im[0:P-1];
+
+  // per-beat peaks and the differentials of their windows
+  wire [ZM_SYNC_PAIRS-1:0] cr_pick_found;
+  wire [ZM_SYNC_PAIRS*ZM_SYNC_MAG_W-1:0] cr_pick_mag;
+  wire [ZM_SYNC_PAIRS*LANE_IDX_W-1:0] cr_pick_lane;
+  reg [SPAN*ZM_SYNC_D_W-1:0] cr_span_re[0:1][0:SPAN_DELAY-1];
+  reg [SPAN*ZM_SYNC_D_W-1:0] cr_span_im[0:1][0:SPAN_DELAY-1];
+  reg [ZM_SYNC_PAIRS-1:0] cr_found_pipe[0:EXACT_LAT-1];
+  reg [ZM_SYNC_PAIRS*ZM_SYNC_MAG_W-1:0] cr_mag_pipe[0:EXACT_LAT-1];
+  reg [ZM_SYNC_PAIRS*LANE_IDX_W-1:0] cr_lane_pipe[0:EXACT_LAT-1];
 
   integer pol;
   integer lane;
@@ -251,10 +273,13 @@ module zm_sync_corr #(
         cr_abs_im_c3[pol][lane] = cr_d_im_c3[pol][lane][ZM_SYNC_D_W-1] ?
             -cr_d_im_c3[pol][lane] : cr_d_im_c3[pol][lane];
         if (cr_abs_re_c3[pol][lane] >= cr_abs_im_c3[pol][lane]) begin
-          cr_mag_c3[pol][lane] = cr_abs_re_c3[pol][lane] + (cr_abs_im_c3[pol][lane] >> 1);
+          cr_hi_c3[pol][lane] = cr_abs_re_c3[pol][lane];
+          cr_lo_c3[pol][lane] = cr_abs_im_c3[pol][lane];
         end else begin
-          cr_mag_c3[pol][lane] = cr_abs_im_c3[pol][lane] + (cr_abs_re_c3[pol][lane] >> 1);
+          cr_hi_c3[pol][lane] = cr_abs_im_c3[pol][lane];
+          cr_lo_c3[pol][lane] = cr_abs_re_c3[pol][lane];
         end
+        cr_mag_c3[pol][lane] = cr_hi_c3[pol][lane] + (cr_lo_c3[pol][lane] >> 1);
       end
     end
   end
@@ -267,6 +292,12 @@ module zm_sync_corr #(
           cr_d_im_c4[pol][lane*ZM_SYNC_D_W+:ZM_SYNC_D_W] <= cr_d_im_c3[pol][lane];
           cr_dmag_c4[pol][lane*ZM_SYNC_DMAG_W+:ZM_SYNC_DMAG_W] <=
               cr_mag_c3[pol][lane][ZM_SYNC_DMAG_W-1:0];
+          cr_code_c4[pol][lane*ZM_SYNC_CODE_W+ZM_SYNC_CODE_AXIS] <=
+              {cr_lo_c3[pol][lane], 1'b0} < {1'b0, cr_hi_c3[pol][lane]};
+          cr_code_c4[pol][lane*ZM_SYNC_CODE_W+ZM_SYNC_CODE_REAL] <=
+              cr_abs_re_c3[pol][lane] > cr_abs_im_c3[pol][lane];
+          cr_code_c4[pol][lane*ZM_SYNC_CODE_W+ZM_SYNC_CODE_SR] <= cr_d_re_c3[pol][lane][ZM_SYNC_D_W-1];
+          cr_code_c4[pol][lane*ZM_SYNC_CODE_W+ZM_SYNC_CODE_SI] <= cr_d_im_c3[pol][lane][ZM_SYNC_D_W-1];
         end
       end
     end
@@ -299,6 +330,9 @@ module zm_sync_corr #(
               cr_hist_im[gh] <= {
                 cr_d_im_c4[gh], cr_hist_im[gh][HIST_BEATS*P*ZM_SYNC_D_W-1:P*ZM_SYNC_D_W]
               };
+              cr_hist_code[gh] <= {
+                cr_code_c4[gh], cr_hist_code[gh][HIST_BEATS*P*ZM_SYNC_CODE_W-1:P*ZM_SYNC_CODE_W]
+              };
             end
           end
         end
@@ -308,6 +342,7 @@ module zm_sync_corr #(
             if (cr_valid_c4) begin
               cr_hist_re[gh] <= cr_d_re_c4[gh];
               cr_hist_im[gh] <= cr_d_im_c4[gh];
+              cr_hist_code[gh] <= cr_code_c4[gh];
             end
           end
         end
@@ -331,6 +366,7 @@ module zm_sync_corr #(
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_win
       assign cr_win_re[gp] = {cr_d_re_c4[gp], cr_hist_re[gp]};
       assign cr_win_im[gp] = {cr_d_im_c4[gp], cr_hist_im[gp]};
+      assign cr_win_code[gp] = {cr_code_c4[gp], cr_hist_code[gp]};
     end
   endgenerate
 
@@ -491,6 +527,16 @@ module zm_sync_corr #(
   assign cr_out_valid = cr_valid_pipe[OUT_LAT-FRONT_LAT-1];
   assign cr_out_beat  = cr_beat_pipe[OUT_LAT-2];
 
+  // scale the threshold by the norm of 63 agreeing codes
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      cr_limit_pipe[0] <= cr_thresh * ZM_SYNC_QNORM[7:0];
+      for (step = 1; step < LIMIT_DELAY; step = step + 1) begin
+        cr_limit_pipe[step] <= cr_limit_pipe[step-1];
+      end
+    end
+  end
+
   // evaluate every candidate lane
   generate
     for (gl = 0; gl < P; gl = gl + 1) begin : g_lane
@@ -498,19 +544,15 @@ module zm_sync_corr #(
       zm_sync_lane u_lane (
           .clk(clk),
           .ln_enable(cr_enable),
-          .ln_dx_re(cr_win_re[0][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
-          .ln_dx_im(cr_win_im[0][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
-          .ln_dy_re(cr_win_re[1][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
-          .ln_dy_im(cr_win_im[1][FIRST*ZM_SYNC_D_W+:ZM_SYNC_TERMS*ZM_SYNC_D_W]),
+          .ln_cx(cr_win_code[0][FIRST*ZM_SYNC_CODE_W+:ZM_SYNC_TERMS*ZM_SYNC_CODE_W]),
+          .ln_cy(cr_win_code[1][FIRST*ZM_SYNC_CODE_W+:ZM_SYNC_TERMS*ZM_SYNC_CODE_W]),
           .ln_ax(cr_a_c9[0][gl*A_W+:A_W]),
           .ln_ay(cr_a_c9[1][gl*A_W+:A_W]),
           .ln_ux(cr_step[0]),
           .ln_uy(cr_step[1]),
-          .ln_thresh(cr_thresh),
+          .ln_limit(cr_limit_pipe[LIMIT_DELAY-1]),
           .ln_pass(cr_lane_pass[gl]),
-          .ln_mag(cr_lane_mag[gl]),
-          .ln_c_re(cr_lane_re[gl]),
-          .ln_c_im(cr_lane_im[gl])
+          .ln_mag(cr_lane_mag[gl])
       );
     end
   endgenerate
@@ -520,20 +562,14 @@ module zm_sync_corr #(
     for (gp = 0; gp < ZM_SYNC_PAIRS; gp = gp + 1) begin : g_peak
       reg [63:0] cr_pk_pass;
       reg [64*ZM_SYNC_MAG_W-1:0] cr_pk_mag;
-      reg [64*ZM_SYNC_C_W-1:0] cr_pk_re;
-      reg [64*ZM_SYNC_C_W-1:0] cr_pk_im;
       integer pk_lane;
       always @(*) begin
         cr_pk_pass = 64'd0;
         cr_pk_mag  = {64 * ZM_SYNC_MAG_W{1'b0}};
-        cr_pk_re   = {64 * ZM_SYNC_C_W{1'b0}};
-        cr_pk_im   = {64 * ZM_SYNC_C_W{1'b0}};
         for (pk_lane = 0; pk_lane < P; pk_lane = pk_lane + 1) begin
           cr_pk_pass[pk_lane] = cr_lane_pass[pk_lane][gp];
           cr_pk_mag[pk_lane*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W] =
               cr_lane_mag[pk_lane][gp*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W];
-          cr_pk_re[pk_lane*ZM_SYNC_C_W+:ZM_SYNC_C_W] = cr_lane_re[pk_lane][gp*ZM_SYNC_C_W+:ZM_SYNC_C_W];
-          cr_pk_im[pk_lane*ZM_SYNC_C_W+:ZM_SYNC_C_W] = cr_lane_im[pk_lane][gp*ZM_SYNC_C_W+:ZM_SYNC_C_W];
         end
       end
       zm_sync_peak u_peak (
@@ -541,15 +577,64 @@ module zm_sync_corr #(
           .pk_enable(cr_enable),
           .pk_pass(cr_pk_pass),
           .pk_mag(cr_pk_mag),
-          .pk_c_re(cr_pk_re),
-          .pk_c_im(cr_pk_im),
-          .pk_found(cr_found[gp]),
-          .pk_best_mag(cr_mag[gp*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W]),
-          .pk_best_lane(cr_lane[gp*LANE_IDX_W+:LANE_IDX_W]),
-          .pk_best_re(cr_c_re[gp*ZM_SYNC_C_W+:ZM_SYNC_C_W]),
-          .pk_best_im(cr_c_im[gp*ZM_SYNC_C_W+:ZM_SYNC_C_W])
+          .pk_found(cr_pick_found[gp]),
+          .pk_best_mag(cr_pick_mag[gp*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W]),
+          .pk_best_lane(cr_pick_lane[gp*LANE_IDX_W+:LANE_IDX_W])
       );
     end
   endgenerate
+
+  // Delay the differentials that the lanes of a beat read until the peaks
+  // of that beat are known.
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
+        cr_span_re[pol][0] <= cr_win_re[pol][SPAN_FIRST*ZM_SYNC_D_W+:SPAN*ZM_SYNC_D_W];
+        cr_span_im[pol][0] <= cr_win_im[pol][SPAN_FIRST*ZM_SYNC_D_W+:SPAN*ZM_SYNC_D_W];
+        for (step = 1; step < SPAN_DELAY; step = step + 1) begin
+          cr_span_re[pol][step] <= cr_span_re[pol][step-1];
+          cr_span_im[pol][step] <= cr_span_im[pol][step-1];
+        end
+      end
+    end
+  end
+
+  // form the full precision sum of each peak
+  generate
+    for (gp = 0; gp < ZM_SYNC_PAIRS; gp = gp + 1) begin : g_exact
+      localparam OUT_Y = (gp == ZM_SYNC_YY) || (gp == ZM_SYNC_YX);
+      localparam REF_Y = (gp == ZM_SYNC_YY) || (gp == ZM_SYNC_XY);
+      zm_sync_exact #(
+          .P(P)
+      ) u_exact (
+          .clk(clk),
+          .ex_enable(cr_enable),
+          .ex_span_re(cr_span_re[OUT_Y][SPAN_DELAY-1]),
+          .ex_span_im(cr_span_im[OUT_Y][SPAN_DELAY-1]),
+          .ex_lane(cr_pick_lane[gp*LANE_IDX_W+:LANE_IDX_W]),
+          .ex_step(cr_step[REF_Y]),
+          .ex_c_re(cr_c_re[gp*ZM_SYNC_C_W+:ZM_SYNC_C_W]),
+          .ex_c_im(cr_c_im[gp*ZM_SYNC_C_W+:ZM_SYNC_C_W])
+      );
+    end
+  endgenerate
+
+  // carry the peaks beside their sums
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      cr_found_pipe[0] <= cr_pick_found;
+      cr_mag_pipe[0]   <= cr_pick_mag;
+      cr_lane_pipe[0]  <= cr_pick_lane;
+      for (step = 1; step < EXACT_LAT; step = step + 1) begin
+        cr_found_pipe[step] <= cr_found_pipe[step-1];
+        cr_mag_pipe[step]   <= cr_mag_pipe[step-1];
+        cr_lane_pipe[step]  <= cr_lane_pipe[step-1];
+      end
+    end
+  end
+
+  assign cr_found = cr_found_pipe[EXACT_LAT-1];
+  assign cr_mag   = cr_mag_pipe[EXACT_LAT-1];
+  assign cr_lane  = cr_lane_pipe[EXACT_LAT-1];
 
 endmodule

@@ -8,9 +8,22 @@ localparam ZM_SYNC_PROD_W = 2 * ZM_SYNC_Q_W;
 localparam ZM_SYNC_D_W = 11;
 localparam ZM_SYNC_DMAG_W = 10;
 localparam ZM_SYNC_C_W = 17;
-localparam ZM_SYNC_MAG_W = 16;
 localparam ZM_SYNC_TERMS = 63;
 localparam ZM_SYNC_A_MIN = 256;
+
+// differential codes {axis, real axis, real sign, imaginary sign}
+localparam ZM_SYNC_CODE_W = 4;
+localparam ZM_SYNC_CODE_AXIS = 3;
+localparam ZM_SYNC_CODE_REAL = 2;
+localparam ZM_SYNC_CODE_SR = 1;
+localparam ZM_SYNC_CODE_SI = 0;
+localparam ZM_SYNC_LEAF_W = 3;
+localparam ZM_SYNC_QSUM_W = 9;
+localparam ZM_SYNC_MAG_W = 9;
+
+// 63 agreeing codes of magnitude 3
+localparam ZM_SYNC_QNORM = 189;
+localparam ZM_SYNC_LIMIT_W = 21;
 
 // output and reference pairs
 localparam ZM_SYNC_PAIRS = 4;

@@ -5,20 +5,16 @@ module zm_sync_peak (
     pk_enable,
     pk_pass,
     pk_mag,
-    pk_c_re,
-    pk_c_im,
     pk_found,
     pk_best_mag,
-    pk_best_lane,
-    pk_best_re,
-    pk_best_im
+    pk_best_lane
 );
 
   `include "zm_sync_defs.vh"
 
   localparam LANES = 64;
   localparam LANE_IDX_W = 6;
-  localparam ITEM_W = 1 + ZM_SYNC_MAG_W + LANE_IDX_W + 2 * ZM_SYNC_C_W;
+  localparam ITEM_W = 1 + ZM_SYNC_MAG_W + LANE_IDX_W;
   localparam L1 = 16;
   localparam L2 = 4;
 
@@ -26,13 +22,9 @@ module zm_sync_peak (
   input wire pk_enable;
   input wire [LANES-1:0] pk_pass;
   input wire [LANES*ZM_SYNC_MAG_W-1:0] pk_mag;
-  input wire [LANES*ZM_SYNC_C_W-1:0] pk_c_re;
-  input wire [LANES*ZM_SYNC_C_W-1:0] pk_c_im;
   output wire pk_found;
   output wire [ZM_SYNC_MAG_W-1:0] pk_best_mag;
   output wire [LANE_IDX_W-1:0] pk_best_lane;
-  output wire [ZM_SYNC_C_W-1:0] pk_best_re;
-  output wire [ZM_SYNC_C_W-1:0] pk_best_im;
 
   reg [ITEM_W-1:0] pk_item_s0[0:LANES-1];
   reg [ITEM_W-1:0] pk_item_s1[0:L1-1];
@@ -56,16 +48,10 @@ module zm_sync_peak (
     end
   endfunction
 
-  // pack pass, magnitude, lane and sum
+  // pack pass, magnitude and lane
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      pk_item_s0[lane] = {
-        pk_pass[lane],
-        pk_mag[lane*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W],
-        lane[LANE_IDX_W-1:0],
-        pk_c_re[lane*ZM_SYNC_C_W+:ZM_SYNC_C_W],
-        pk_c_im[lane*ZM_SYNC_C_W+:ZM_SYNC_C_W]
-      };
+      pk_item_s0[lane] = {pk_pass[lane], pk_mag[lane*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W], lane[LANE_IDX_W-1:0]};
     end
   end
 
@@ -96,8 +82,6 @@ module zm_sync_peak (
 
   assign pk_found = pk_item_s3[ITEM_W-1];
   assign pk_best_mag = pk_item_s3[ITEM_W-2-:ZM_SYNC_MAG_W];
-  assign pk_best_lane = pk_item_s3[2*ZM_SYNC_C_W+:LANE_IDX_W];
-  assign pk_best_re = pk_item_s3[ZM_SYNC_C_W+:ZM_SYNC_C_W];
-  assign pk_best_im = pk_item_s3[0+:ZM_SYNC_C_W];
+  assign pk_best_lane = pk_item_s3[0+:LANE_IDX_W];
 
 endmodule

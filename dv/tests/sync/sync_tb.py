@@ -558,3 +558,35 @@ async def window_energy(dut):
     assert (int(dut.sy_status.value) >> 8) & 0xF == 1, "the search did not stay in SEARCH"
     dut._log.info("%d window energies equal their sums, largest %d", checked,
                   max(sum(row[k - 62:k + 1]) for row in mags for k in range(62, len(row))))
+
+
+def exact_sum(out, first, ref):
+    """Full precision sum of a window from the packed symbols, as the spec defines it."""
+    bits = BITS[ref]
+    quad = [{(0, 0): 0, (1, 0): 1, (1, 1): 2, (0, 1): 3}[(bits[2 * k], bits[2 * k + 1])] for k in range(64)]
+    total = 0j
+    for k in range(1, 64):
+        now, before = out[first + k], out[first + k - 1]
+        a = complex(int(round(now.real)) >> 4, int(round(now.imag)) >> 4)
+        b = complex(int(round(before.real)) >> 4, int(round(before.imag)) >> 4)
+        prod = a * b.conjugate()
+        total += complex(int(prod.real) >> 6, int(prod.imag) >> 6) * (-1j) ** ((quad[k] - quad[k - 1]) % 4)
+    return total
+
+
+@cocotb.test()
+async def coarse_tie_goes_to_xx(dut):
+    """Equal coarse sums on both outputs pick XX, though YY is louder, and report the XX sum."""
+    await reset(dut, seq_state=2)
+    rng = random.Random(34)
+    pos = 30 * P + 5
+    stream = Stream(rng, 120 * P, pos, pos, freq=0.07, noise=3)
+    stream.x = [v * 0.4 for v in stream.x]
+    mimo = await replay_search(dut, stream, (pos + 64) // P + 2 * HOLD + 30, 2, 34)
+    corr = mimo.first("sy_corr_valid")
+    c_xx = exact_sum(stream.x, pos, "x")
+    c_yy = exact_sum(stream.y, pos, "y")
+    dut._log.info("C of XX %s, of YY %s, reported %s", c_xx, c_yy, corr[2])
+    assert abs(c_yy) > 2 * abs(c_xx)
+    assert complex(*corr[2]) == c_xx, f"reported {corr[2]}, XX sum {c_xx}"
+    assert mimo.first("sy_swap_req") is None and mimo.first("sy_shift_req")[2] == pos % P

@@ -1,4 +1,4 @@
-"""zm_sync model: correlator and search, flywheel tag stage, training check."""
+"""zm_sync model: coarse correlator and search, flywheel tag stage, training check."""
 
 from collections import deque
 
@@ -15,10 +15,13 @@ ALIGN_LIMIT = 256
 SETTLE_BEATS = 64
 # clocks from the mi beat that ends the hold window to its threshold test
 # (the last clock of HOLD) and to the first clock of SETTLE or ALIGN
-TEST_CLOCKS = 14
-ORDER_CLOCKS = 17
+TEST_CLOCKS = 17
+ORDER_CLOCKS = 20
 # smallest A_S(n0) that can pass the threshold
 A_MIN = 256
+# mag() of every differential code, and of 63 codes that agree
+CODE_MAG = 3
+CODE_NORM = CODE_MAG * (fxp.TRN_LEN - 1)
 
 
 def quadrant(sign_i, sign_q):
@@ -31,6 +34,18 @@ def quadrant(sign_i, sign_q):
 def mag(re, im):
     a, b = np.abs(re), np.abs(im)
     return np.maximum(a, b) + (np.minimum(a, b) >> 1)
+
+
+def codes(dr, di):
+    """Differential codes: (+-3, 0) or (0, +-3) near an axis, (+-2, +-2) near a diagonal."""
+    dr, di = np.asarray(dr), np.asarray(di)
+    ar, ai = np.abs(dr), np.abs(di)
+    axis = 2 * np.minimum(ar, ai) < np.maximum(ar, ai)
+    sr = np.where(dr < 0, -1, 1)
+    si = np.where(di < 0, -1, 1)
+    code_r = np.where(axis, np.where(ar > ai, 3 * sr, 0), 2 * sr)
+    code_i = np.where(axis, np.where(ar > ai, 0, 3 * si), 2 * si)
+    return code_r, code_i
 
 
 def reference_steps(seed):
@@ -120,7 +135,7 @@ class SyncModel(UnitModel):
         return np.stack([dr, di], axis=1)
 
     def correlate(self, d, ctrl, seeds):
-        """Correlations of the P candidates of this beat for the four pairs."""
+        """Coarse and full precision sums of the P candidates of this beat for the four pairs."""
         history = np.concatenate([self.diff, d], axis=2)
         self.diff = history[:, :, -(fxp.TRN_LEN - 1):]
         thresh = fxp.field(ctrl, 0, 12)
@@ -130,22 +145,23 @@ class SyncModel(UnitModel):
             steps = reference_steps(seeds[0 if name[1] == "X" else 1])[1:]
             re = history[out, 0][self.cand_index]
             im = history[out, 1][self.cand_index]
-            rr, ri = rotate_quarter(re, im, steps[None, :])
-            c_re = rr.sum(axis=1)
-            c_im = ri.sum(axis=1)
             amp = mag(re, im).sum(axis=1)
-            c_mag = mag(c_re, c_im)
-            passed = (c_mag * 4096 > thresh * amp) & (amp >= A_MIN)
-            results[name] = (c_re, c_im, c_mag, passed)
+            code_r, code_i = codes(re, im)
+            qr, qi = rotate_quarter(code_r, code_i, steps[None, :])
+            q_mag = mag(qr.sum(axis=1), qi.sum(axis=1))
+            passed = (q_mag * 4096 > thresh * CODE_NORM) & (amp >= A_MIN)
+            rr, ri = rotate_quarter(re, im, steps[None, :])
+            results[name] = (rr.sum(axis=1), ri.sum(axis=1), q_mag, passed)
         return results
 
     def keep_peaks(self, results, first_position):
+        """Keep, per pair, the passing candidate with the largest coarse magnitude, the earlier on a tie."""
         for name in PAIRS:
-            c_re, c_im, c_mag, passed = results[name]
+            c_re, c_im, q_mag, passed = results[name]
             for k in np.nonzero(passed)[0]:
                 best = self.peaks.get(name)
-                if best is None or c_mag[k] > best[2]:
-                    self.peaks[name] = (int(c_re[k]), int(c_im[k]), int(c_mag[k]), first_position + int(k))
+                if best is None or q_mag[k] > best[2]:
+                    self.peaks[name] = (int(c_re[k]), int(c_im[k]), int(q_mag[k]), first_position + int(k))
 
     def beat_of(self, position):
         """(counter index, shift, lane) of the beat that holds a stream position."""
