@@ -161,6 +161,9 @@ skew change under traffic      every beat deskewed with the skews of its own    
                                input clock, writes in the clock of a beat
 false frame detection          no 16QAM data window reaches the threshold, the   ``Acquire16qam1602`` (frame found on the     written
                                frame is found on the training                    training), ``test_model_sync``
+coarse frame search            codes on both sides of each decision edge, a      ``test_model_sync``, ``test_sync_unit``      written
+                               quarter turn of the codes, a tie of the coarse    (``coarse_tie_goes_to_xx``)
+                               sums won by XX with the full precision sum of XX
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
                                superframes, with fixed taps and acquired blind   ``FrequencySignChange``,

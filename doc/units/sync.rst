@@ -182,10 +182,10 @@ A candidate passes the threshold when
 and ``A_S(n0) >= 256``. The ratio ``mag(Q)/189`` is 1 when all 63 codes
 agree after the reference steps are taken out. On the training every
 differential carries the same carrier turn ``2*pi*f*T``, so the codes
-agree at any frequency offset, and the ratio drops to about 0.9 only when
-the turn sits on a decision edge (22.5 degrees from an axis) and noise
-splits the codes between two neighbours. The comparison is strict, so an
-all-zero input never passes.
+agree at any frequency offset, and only noise that moves a code to a
+neighbour lowers the ratio. On a turn near a decision edge the codes
+split between two neighbours, and ``mag()`` of their sum still comes to
+about 189. The comparison is strict, so an all-zero input never passes.
 
 The energy rule keeps out signals of a few LSB. The DC that the chain
 leaves on an all-zero ADC input gives differentials of 0 and -1 from the
@@ -196,23 +196,29 @@ throughout, and its ratio is set by the balance of the reference steps.
 It is 0.14 for the reset X seed and 0.19 for the reset Y seed, on every
 code.
 
-The threshold margins below were measured with the model. On the
-training they are the smallest ratio at the true position, and on data
-the largest ratio of any other window, over all four pairs.
+The threshold margins were measured with the model on ten superframes
+per row, at offsets of 0, 1/16, 1/8, +0.24 and -0.24 Rs. The training
+column gives the smallest ratio at the true position, and the data
+column the largest ratio of any other window, over all four pairs.
 
-========================================================= ============ ============
-Signal                                                    Training     Data windows
-========================================================= ============ ============
-QPSK at 20 dB, offset 0, 1/16, 1/8 and +/-0.24 Rs          1.00         0.48 at most
-QPSK at 10 dB, same offsets                                0.89 at least 0.48 at most
-QPSK at 8 dB, same offsets                                 0.75 at least 0.48 at most
-16QAM at 20 dB, offset 0.05 Rs                             1.00         0.48 at most
-========================================================= ============ ============
+=========================================== ============= ============
+Signal                                      Training      Data windows
+=========================================== ============= ============
+QPSK at 20 dB                               1.00          0.51
+QPSK at 10 dB                               0.88          0.51
+QPSK at 8 dB                                0.86          0.49
+16QAM at 20 dB (0.05 and +/-0.24 Rs)        1.00          0.48
+=========================================== ============= ============
 
-The 16QAM rows of the table treat every code alike, so a few outer
-symbols cannot dominate a window as they do in the full precision sum.
-The reset threshold of 0.75 keeps a margin of about 0.14 above the
-training at 10 dB and 0.27 above the data.
+With the 16QAM equalizer output of ``test_top_acquire[Acquire16qam1602]``
+(20 dB) replayed through the model, the best data window of each pair
+scores 0.52 (XX), 0.44 (YY), 0.45 (XY) and 0.48 (YX) over seven
+superframes, against 1.00 on every training after the equalizer has
+converged. Every code counts alike, so a few outer 16QAM symbols cannot
+dominate a window as they do in the full precision sum. The reset
+threshold of 0.75 keeps a margin of about 0.13 below the training at
+10 dB and 0.23 above the data. A threshold of 0.5 would pass the best
+16QAM data window.
 
 The codes are formed once per symbol. The coarse sums are formed in
 direct form: for every candidate lane, each of the eight parts (four

@@ -56,7 +56,7 @@ module zm_sync_lane (
   integer pair;
   integer term;
 
-  // value of one code part: 0, +-2 or +-3
+  // give the value of one code part: 0, +-2 or +-3
   function [ZM_SYNC_LEAF_W-1:0] leaf;
     input axis;
     input major;
