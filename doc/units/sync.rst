@@ -196,25 +196,28 @@ throughout, and its ratio is set by the balance of the reference steps.
 It is 0.14 for the reset X seed and 0.19 for the reset Y seed, on every
 code.
 
-The threshold margins were measured with the model on ten superframes
-per row, at offsets of 0, 1/16, 1/8, +0.24 and -0.24 Rs. The training
-column gives the smallest ratio at the true position, and the data
-column the largest ratio of any other window, over all four pairs.
+The threshold margins are measured on the model by
+``test_model_sync`` (``test_threshold_margins``), on ten superframes per
+offset, at offsets of 0, 1/16, 1/8, +0.24 and -0.24 Rs for QPSK. The
+training column gives the smallest ratio at the true position, and the
+data column the largest ratio of any other window, over all four pairs.
 
 =========================================== ============= ============
 Signal                                      Training      Data windows
 =========================================== ============= ============
 QPSK at 20 dB                               1.00          0.51
-QPSK at 10 dB                               0.88          0.51
-QPSK at 8 dB                                0.86          0.49
-16QAM at 20 dB (0.05 and +/-0.24 Rs)        1.00          0.48
+QPSK at 10 dB                               0.89          0.50
+QPSK at 8 dB                                0.84          0.50
+16QAM at 20 dB, 0.05 and +/-0.24 Rs         1.00          0.48
 =========================================== ============= ============
 
-With the 16QAM equalizer output of ``test_top_acquire[Acquire16qam1602]``
-(20 dB) replayed through the model, the best data window of each pair
+The probe records of the top-level cases (``ZM_PROBE_DUMP``) were
+replayed with ``python3 -m zmdv.sync_margins``. With the 16QAM equalizer
+output of ``test_top_acquire[Acquire16qam1602]`` (20 dB), the best data
+window of each pair
 scores 0.52 (XX), 0.44 (YY), 0.45 (XY) and 0.48 (YX) over seven
 superframes, against 1.00 on every training after the equalizer has
-converged. Over the replayed equalizer output of all six
+converged. Over the equalizer output of all six
 ``test_top_acquire`` cases, ``test_top_blind[Blind16qam]``,
 ``test_top_directed[SwappedPolarization]`` and
 ``test_top_directed[FrequencySignChange]``, no data window exceeds 0.53
@@ -222,7 +225,7 @@ converged. Over the replayed equalizer output of all six
 after the offset turns from +0.24 to -0.24 Rs scores 0.95. Every code
 counts alike, so a few outer 16QAM symbols cannot dominate a window as
 they do in the full precision sum. The reset threshold of 0.75 keeps a
-margin of about 0.13 below the training at 10 dB and 0.22 above the
+margin of about 0.14 below the training at 10 dB and 0.22 above the
 data. A threshold of 0.5 would pass the best data windows.
 
 The codes are formed once per symbol. The coarse sums are formed in

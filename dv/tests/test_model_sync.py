@@ -224,3 +224,45 @@ def test_winner_by_coarse_statistic():
     assert abs(c_yy) > 2 * abs(c_xx)
     assert seen == c_xx
     assert not model.expect["swap"] and model.expect["shift"][0]["shift"] == offset % p
+
+
+def window_ratios(symbols, out, seed):
+    """mag(Q)/189 of every window of one output against one reference."""
+    q = symbols[2 * out: 2 * out + 2] >> 4
+    prev = np.concatenate([np.zeros((2, 1), dtype=np.int64), q[:, :-1]], axis=1)
+    dr = (q[0] * prev[0] + q[1] * prev[1]) >> 6
+    di = (q[1] * prev[0] - q[0] * prev[1]) >> 6
+    index = np.arange(1, dr.size - 64)[:, None] + np.arange(1, fxp.TRN_LEN)[None, :]
+    code_r, code_i = sync.codes(dr[index], di[index])
+    rot_r, rot_i = sync.rotate_quarter(code_r, code_i, sync.reference_steps(seed)[1:][None, :])
+    return sync.mag(rot_r.sum(axis=1), rot_i.sum(axis=1)) / sync.CODE_NORM
+
+
+@pytest.mark.parametrize("snr_db, qam, freqs, floor", [
+    (20.0, False, (0.0, 1 / 16, 1 / 8, 0.24, -0.24), 0.95),
+    (10.0, False, (0.0, 1 / 16, 1 / 8, 0.24, -0.24), 0.85),
+    (8.0, False, (0.0, 1 / 16, 1 / 8, 0.24, -0.24), 0.8),
+    (20.0, True, (0.05, 0.24, -0.24), 0.95),
+])
+def test_threshold_margins(snr_db, qam, freqs, floor):
+    # The reset threshold of 0.75 must stay 0.1 below every training at
+    # 10 dB and more, and 0.2 above every other window, on ten superframes
+    # per offset.
+    sigma = 724 / np.sqrt(10 ** (snr_db / 10))
+    rng = np.random.default_rng(0)
+    training, data = 9.0, 0.0
+    for freq in freqs:
+        for trial in range(10):
+            offset = 300 + 7 * trial
+            symbols = superframes(8, 1, offset, freq, rng, noise=sigma, qam=qam)
+            for out, own in ((0, fxp.SEED_X), (1, fxp.SEED_Y)):
+                for seed in (fxp.SEED_X, fxp.SEED_Y):
+                    ratio = window_ratios(symbols, out, seed)
+                    first = offset - 1
+                    if seed == own:
+                        training = min(training, ratio[first])
+                    away = np.abs(np.arange(ratio.size) - first) > fxp.TRN_LEN - 1
+                    data = max(data, ratio[away].max())
+    print(f"{'16QAM' if qam else 'QPSK'} at {snr_db} dB: training {training:.3f} at least, data {data:.3f} at most")
+    assert training > floor
+    assert data < 0.55
