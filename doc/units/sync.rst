@@ -211,22 +211,21 @@ QPSK at 8 dB                                0.84          0.50
 16QAM at 20 dB, 0.05 and +/-0.24 Rs         1.00          0.48
 =========================================== ============= ============
 
-The probe records of the top-level cases (``ZM_PROBE_DUMP``) were
-replayed with ``python3 -m zmdv.sync_margins``. With the 16QAM equalizer
-output of ``test_top_acquire[Acquire16qam1602]`` (20 dB), the best data
-window of each pair
-scores 0.52 (XX), 0.44 (YY), 0.45 (XY) and 0.48 (YX) over seven
+The probe records of the top-level cases (``ZM_PROBE_DUMP``) were replayed
+with ``python3 -m zmdv.sync_margins``. With the 16QAM equalizer output of
+``test_top_acquire[Acquire16qam1602]`` (20 dB), the best data window of
+each pair scores 0.52 (XX), 0.44 (YY), 0.45 (XY) and 0.48 (YX) over seven
 superframes, against 1.00 on every training after the equalizer has
-converged. Over the equalizer output of all six
-``test_top_acquire`` cases, ``test_top_blind[Blind16qam]``,
+converged. Over the equalizer output of all six ``test_top_acquire``
+cases, ``test_top_blind[Blind16qam]``,
 ``test_top_directed[SwappedPolarization]`` and
 ``test_top_directed[FrequencySignChange]``, no data window exceeds 0.53
 (``AcquireQpsk1101``, XX). In ``FrequencySignChange`` the first training
 after the offset turns from +0.24 to -0.24 Rs scores 0.95. Every code
 counts alike, so a few outer 16QAM symbols cannot dominate a window as
 they do in the full precision sum. The reset threshold of 0.75 keeps a
-margin of about 0.14 below the training at 10 dB and 0.22 above the
-data. A threshold of 0.5 would pass the best data windows.
+margin of about 0.14 below the training at 10 dB and 0.22 above the data.
+A threshold of 0.5 would pass the best data windows.
 
 The codes are formed once per symbol. The coarse sums are formed in
 direct form: for every candidate lane, each of the eight parts (four
