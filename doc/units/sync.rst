@@ -243,11 +243,14 @@ of the earlier beats, and
 which is exact because no energy reaches 2^16.
 
 For each pair and beat, the passing candidate with the largest
-``mag(Q)`` is chosen, the lowest lane on a tie. Its ``C`` is then formed
-from a delayed copy of the differentials by one full precision tree per
-pair and part, eight in all. The references are taken from the seed
-registers at run time, so the trees cannot share terms between lanes or
-pairs.
+``mag(Q)`` is its peak, the lowest lane on a tie. Of the four peaks of a
+beat, the one with the largest ``mag(Q)`` gets its ``C``, the earlier pair
+in the order XX, YY, XY, YX on a tie. The sum is formed from a delayed
+copy of the differentials by one full precision tree per part. A pair
+whose peak scored below another pair in the same beat cannot win the hold
+window (see below), so the winner always has its ``C``. The references
+are taken from the seed registers at run time, so the trees cannot share
+terms between lanes or pairs.
 
 Search and peak choice
 ----------------------
@@ -435,7 +438,7 @@ Path                                                          Clocks
 ============================================================= ======
 ``mi_*`` to ``sy_*`` (tag stage)                              1
 beat at ``mi_*`` to the threshold test of its lanes           10
-last beat of the hold window at ``mi_*`` to ``sy_corr_valid`` 20
+last beat of the hold window at ``mi_*`` to ``sy_corr_valid`` 21
 rebase beat at ``mi_*`` to ``sy_rebase``                      1
 last training beat at ``cp_*`` to the check result            7
 ============================================================= ======

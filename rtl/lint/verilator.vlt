@@ -18,7 +18,8 @@ lint_off -rule UNUSEDPARAM -file "*foe/zm_foe*"
 lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*cfg_sync_seed_*"
 // sync: the peak lane index is six bits wide for every P, only the lane bits of the build are used
 lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*sy_cr_lane*"
-// sync: the energy sums are never negative, so their sign bit is not read
+// sync: only the bound checker reads whether a kept peak has its full precision sum
+lint_off -rule UNUSEDSIGNAL -file "*sync/zm_sync.v" -match "*sy_kept_sum*"
 // adapt: only the adaptation lanes of the mimo output and the cpr pre-hold streams are read, all lanes when P is 16 or less
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_x?'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'mi_y?'*"

@@ -142,6 +142,7 @@ module zm_sync #(
   reg [ZM_SYNC_POS_W-1:0] sy_kept_pos[0:ZM_SYNC_PAIRS-1];
   reg [ZM_SYNC_C_W-1:0] sy_kept_re[0:ZM_SYNC_PAIRS-1];
   reg [ZM_SYNC_C_W-1:0] sy_kept_im[0:ZM_SYNC_PAIRS-1];
+  reg [ZM_SYNC_PAIRS-1:0] sy_kept_sum;
   wire [ZM_SYNC_POS_W-1:0] sy_cand_pos[0:ZM_SYNC_PAIRS-1];
   wire [ZM_SYNC_PAIRS-1:0] sy_better;
   reg [1:0] sy_win;
@@ -169,8 +170,9 @@ module zm_sync #(
   wire [ZM_SYNC_PAIRS-1:0] sy_cr_found;
   wire [ZM_SYNC_PAIRS*ZM_SYNC_MAG_W-1:0] sy_cr_mag;
   wire [ZM_SYNC_PAIRS*LANE_IDX_W-1:0] sy_cr_lane;
-  wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] sy_cr_re;
-  wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] sy_cr_im;
+  wire [1:0] sy_cr_sum_pair;
+  wire [ZM_SYNC_C_W-1:0] sy_cr_re;
+  wire [ZM_SYNC_C_W-1:0] sy_cr_im;
 
   integer pair;
 
@@ -308,6 +310,7 @@ module zm_sync #(
       .cr_found(sy_cr_found),
       .cr_mag(sy_cr_mag),
       .cr_lane(sy_cr_lane),
+      .cr_sum_pair(sy_cr_sum_pair),
       .cr_c_re(sy_cr_re),
       .cr_c_im(sy_cr_im)
   );
@@ -360,6 +363,7 @@ module zm_sync #(
       sy_found_q <= 1'b0;
       sy_wait <= {ZM_SYNC_WAIT_W{1'b0}};
       sy_kept <= {ZM_SYNC_PAIRS{1'b0}};
+      sy_kept_sum <= {ZM_SYNC_PAIRS{1'b0}};
       for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
         sy_kept_mag[pair] <= {ZM_SYNC_MAG_W{1'b0}};
         sy_kept_pos[pair] <= {ZM_SYNC_POS_W{1'b0}};
@@ -411,8 +415,11 @@ module zm_sync #(
                   sy_kept[pair] <= 1'b1;
                   sy_kept_mag[pair] <= sy_cr_mag[pair*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W];
                   sy_kept_pos[pair] <= sy_cand_pos[pair];
-                  sy_kept_re[pair] <= sy_cr_re[pair*ZM_SYNC_C_W+:ZM_SYNC_C_W];
-                  sy_kept_im[pair] <= sy_cr_im[pair*ZM_SYNC_C_W+:ZM_SYNC_C_W];
+                  sy_kept_sum[pair] <= sy_cr_sum_pair == pair[1:0];
+                  if (sy_cr_sum_pair == pair[1:0]) begin
+                    sy_kept_re[pair] <= sy_cr_re;
+                    sy_kept_im[pair] <= sy_cr_im;
+                  end
                 end
               end
               if (sy_state == ZM_SYNC_SEARCH) begin

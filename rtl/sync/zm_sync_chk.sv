@@ -23,6 +23,7 @@ module zm_sync_chk #(
     input logic sy_quad_valid,
     input logic [3:0] sy_state,
     input logic [3:0] sy_kept,
+    input logic [3:0] sy_kept_sum,
     input logic [1:0] sy_win,
     input logic [MAG_W-1:0] sy_kept_mag0,
     input logic [MAG_W-1:0] sy_kept_mag1,
@@ -158,6 +159,11 @@ module zm_sync_chk #(
   a_winner_kept :
   assert property (@(posedge clk) disable iff (!rst_n) sy_state == ORDER |-> sy_kept[sy_win]);
 
+  // the full precision sum is formed only for the best pair of each beat,
+  // which the winner always was when its peak was kept
+  a_winner_has_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) sy_state == ORDER |-> sy_kept_sum[sy_win]);
+
 endmodule
 
 bind zm_sync zm_sync_chk #(
@@ -183,6 +189,7 @@ bind zm_sync zm_sync_chk #(
     .sy_quad_valid(sy_quad_valid),
     .sy_state(sy_state),
     .sy_kept(sy_kept),
+    .sy_kept_sum(sy_kept_sum),
     .sy_win(sy_win),
     .sy_kept_mag0(sy_kept_mag[0]),
     .sy_kept_mag1(sy_kept_mag[1]),

@@ -21,6 +21,7 @@ module zm_sync_corr #(
     cr_found,
     cr_mag,
     cr_lane,
+    cr_sum_pair,
     cr_c_re,
     cr_c_im
 );
@@ -36,7 +37,7 @@ module zm_sync_corr #(
   localparam FRONT_LAT = 4;
   localparam LANE_LAT = 6;
   localparam PEAK_LAT = 3;
-  localparam EXACT_LAT = 4;
+  localparam EXACT_LAT = 5;
   localparam PICK_LAT = FRONT_LAT + LANE_LAT + PEAK_LAT;
   localparam OUT_LAT = PICK_LAT + EXACT_LAT;
   localparam SPAN = ZM_SYNC_TERMS - 1 + P;
@@ -69,8 +70,9 @@ module zm_sync_corr #(
   output wire [ZM_SYNC_PAIRS-1:0] cr_found;
   output wire [ZM_SYNC_PAIRS*ZM_SYNC_MAG_W-1:0] cr_mag;
   output wire [ZM_SYNC_PAIRS*LANE_IDX_W-1:0] cr_lane;
-  output wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] cr_c_re;
-  output wire [ZM_SYNC_PAIRS*ZM_SYNC_C_W-1:0] cr_c_im;
+  output wire [1:0] cr_sum_pair;
+  output wire [ZM_SYNC_C_W-1:0] cr_c_re;
+  output wire [ZM_SYNC_C_W-1:0] cr_c_im;
 
   wire cr_flush;
 
@@ -145,6 +147,18 @@ module zm_sync_corr #(
   reg [ZM_SYNC_PAIRS-1:0] cr_found_pipe[0:EXACT_LAT-1];
   reg [ZM_SYNC_PAIRS*ZM_SYNC_MAG_W-1:0] cr_mag_pipe[0:EXACT_LAT-1];
   reg [ZM_SYNC_PAIRS*LANE_IDX_W-1:0] cr_lane_pipe[0:EXACT_LAT-1];
+
+  // best pair of the beat and its window
+  wire [1:0] cr_best_low;
+  wire [1:0] cr_best_high;
+  wire [1:0] cr_best;
+  wire cr_best_out_y;
+  wire cr_best_ref_y;
+  reg [1:0] cr_best_pair_pipe[0:EXACT_LAT-1];
+  reg [LANE_IDX_W-1:0] cr_ex_lane;
+  reg [SPAN*ZM_SYNC_D_W-1:0] cr_ex_span_re;
+  reg [SPAN*ZM_SYNC_D_W-1:0] cr_ex_span_im;
+  reg [ZM_SYNC_TERMS*2-1:0] cr_ex_step;
 
   integer pol;
   integer lane;
@@ -543,7 +557,6 @@ module zm_sync_corr #(
       localparam FIRST = HIST_BEATS * P + gl - (ZM_SYNC_TERMS - 1);
       zm_sync_lane u_lane (
           .clk(clk),
-          .ln_enable(cr_enable),
           .ln_cx(cr_win_code[0][FIRST*ZM_SYNC_CODE_W+:ZM_SYNC_TERMS*ZM_SYNC_CODE_W]),
           .ln_cy(cr_win_code[1][FIRST*ZM_SYNC_CODE_W+:ZM_SYNC_TERMS*ZM_SYNC_CODE_W]),
           .ln_ax(cr_a_c9[0][gl*A_W+:A_W]),
@@ -585,50 +598,79 @@ module zm_sync_corr #(
   endgenerate
 
   // Delay the differentials that the lanes of a beat read until the peaks
-  // of that beat are known.
+  // of that beat are known. The line runs in every clock, because its input
+  // holds while the correlator is held and no valid beat is in flight then.
   always @(posedge clk) begin
-    if (cr_enable) begin
-      for (pol = 0; pol < 2; pol = pol + 1) begin
-        cr_span_re[pol][0] <= cr_win_re[pol][SPAN_FIRST*ZM_SYNC_D_W+:SPAN*ZM_SYNC_D_W];
-        cr_span_im[pol][0] <= cr_win_im[pol][SPAN_FIRST*ZM_SYNC_D_W+:SPAN*ZM_SYNC_D_W];
-        for (step = 1; step < SPAN_DELAY; step = step + 1) begin
-          cr_span_re[pol][step] <= cr_span_re[pol][step-1];
-          cr_span_im[pol][step] <= cr_span_im[pol][step-1];
-        end
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      cr_span_re[pol][0] <= cr_win_re[pol][SPAN_FIRST*ZM_SYNC_D_W+:SPAN*ZM_SYNC_D_W];
+      cr_span_im[pol][0] <= cr_win_im[pol][SPAN_FIRST*ZM_SYNC_D_W+:SPAN*ZM_SYNC_D_W];
+      for (step = 1; step < SPAN_DELAY; step = step + 1) begin
+        cr_span_re[pol][step] <= cr_span_re[pol][step-1];
+        cr_span_im[pol][step] <= cr_span_im[pol][step-1];
       end
     end
   end
 
-  // form the full precision sum of each peak
-  generate
-    for (gp = 0; gp < ZM_SYNC_PAIRS; gp = gp + 1) begin : g_exact
-      localparam OUT_Y = (gp == ZM_SYNC_YY) || (gp == ZM_SYNC_YX);
-      localparam REF_Y = (gp == ZM_SYNC_YY) || (gp == ZM_SYNC_XY);
-      zm_sync_exact #(
-          .P(P)
-      ) u_exact (
-          .clk(clk),
-          .ex_enable(cr_enable),
-          .ex_span_re(cr_span_re[OUT_Y][SPAN_DELAY-1]),
-          .ex_span_im(cr_span_im[OUT_Y][SPAN_DELAY-1]),
-          .ex_lane(cr_pick_lane[gp*LANE_IDX_W+:LANE_IDX_W]),
-          .ex_step(cr_step[REF_Y]),
-          .ex_c_re(cr_c_re[gp*ZM_SYNC_C_W+:ZM_SYNC_C_W]),
-          .ex_c_im(cr_c_im[gp*ZM_SYNC_C_W+:ZM_SYNC_C_W])
-      );
+  // Pick the pair with the largest peak, the earlier pair on a tie. Only
+  // this pair gets its full precision sum, because a pair that scores
+  // lower in the beat of its kept peak can never win the hold window.
+  function [1:0] pick_pair;
+    input [1:0] early;
+    input [1:0] late;
+    input [ZM_SYNC_PAIRS-1:0] found;
+    input [ZM_SYNC_PAIRS*ZM_SYNC_MAG_W-1:0] mag;
+    begin
+      if (found[late] && (!found[early] ||
+          mag[late*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W] > mag[early*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W])) begin
+        pick_pair = late;
+      end else begin
+        pick_pair = early;
+      end
     end
-  endgenerate
+  endfunction
 
-  // carry the peaks beside their sums
+  assign cr_best_low = pick_pair(ZM_SYNC_XX[1:0], ZM_SYNC_YY[1:0], cr_pick_found, cr_pick_mag);
+  assign cr_best_high = pick_pair(ZM_SYNC_XY[1:0], ZM_SYNC_YX[1:0], cr_pick_found, cr_pick_mag);
+  assign cr_best = pick_pair(cr_best_low, cr_best_high, cr_pick_found, cr_pick_mag);
+  assign cr_best_out_y = (cr_best == ZM_SYNC_YY[1:0]) || (cr_best == ZM_SYNC_YX[1:0]);
+  assign cr_best_ref_y = (cr_best == ZM_SYNC_YY[1:0]) || (cr_best == ZM_SYNC_XY[1:0]);
+
+  // take the window, lane and reference of the best pair
+  always @(posedge clk) begin
+    if (cr_enable) begin
+      cr_ex_span_re <= cr_span_re[cr_best_out_y][SPAN_DELAY-1];
+      cr_ex_span_im <= cr_span_im[cr_best_out_y][SPAN_DELAY-1];
+      cr_ex_lane <= cr_pick_lane[cr_best*LANE_IDX_W+:LANE_IDX_W];
+      cr_ex_step <= cr_step[cr_best_ref_y];
+    end
+  end
+
+  // form the full precision sum of the best peak
+  zm_sync_exact #(
+      .P(P)
+  ) u_exact (
+      .clk(clk),
+      .ex_enable(cr_enable),
+      .ex_span_re(cr_ex_span_re),
+      .ex_span_im(cr_ex_span_im),
+      .ex_lane(cr_ex_lane),
+      .ex_step(cr_ex_step),
+      .ex_c_re(cr_c_re),
+      .ex_c_im(cr_c_im)
+  );
+
+  // carry the peaks beside their sum
   always @(posedge clk) begin
     if (cr_enable) begin
       cr_found_pipe[0] <= cr_pick_found;
-      cr_mag_pipe[0]   <= cr_pick_mag;
-      cr_lane_pipe[0]  <= cr_pick_lane;
+      cr_mag_pipe[0] <= cr_pick_mag;
+      cr_lane_pipe[0] <= cr_pick_lane;
+      cr_best_pair_pipe[0] <= cr_best;
       for (step = 1; step < EXACT_LAT; step = step + 1) begin
         cr_found_pipe[step] <= cr_found_pipe[step-1];
-        cr_mag_pipe[step]   <= cr_mag_pipe[step-1];
-        cr_lane_pipe[step]  <= cr_lane_pipe[step-1];
+        cr_mag_pipe[step] <= cr_mag_pipe[step-1];
+        cr_lane_pipe[step] <= cr_lane_pipe[step-1];
+        cr_best_pair_pipe[step] <= cr_best_pair_pipe[step-1];
       end
     end
   end
@@ -636,5 +678,6 @@ module zm_sync_corr #(
   assign cr_found = cr_found_pipe[EXACT_LAT-1];
   assign cr_mag   = cr_mag_pipe[EXACT_LAT-1];
   assign cr_lane  = cr_lane_pipe[EXACT_LAT-1];
+  assign cr_sum_pair = cr_best_pair_pipe[EXACT_LAT-1];
 
 endmodule

@@ -2,7 +2,6 @@
 
 module zm_sync_lane (
     clk,
-    ln_enable,
     ln_cx,
     ln_cy,
     ln_ax,
@@ -22,7 +21,6 @@ module zm_sync_lane (
   localparam A_W = ZM_SYNC_C_W - 1;
 
   input wire clk;
-  input wire ln_enable;
   input wire [CODE_BUS-1:0] ln_cx;
   input wire [CODE_BUS-1:0] ln_cy;
   input wire [A_W-1:0] ln_ax;
@@ -118,7 +116,8 @@ module zm_sync_lane (
     end
   end
 
-  // sum the window of each pair
+  // Sum the window of each pair. The lane runs in every clock, because its
+  // inputs hold while the correlator is held and no valid beat is in flight.
   genvar gp;
   generate
     for (gp = 0; gp < ZM_SYNC_PAIRS; gp = gp + 1) begin : g_pair
@@ -127,7 +126,7 @@ module zm_sync_lane (
           .OUT_W(ZM_SYNC_QSUM_W)
       ) u_sum_re (
           .clk(clk),
-          .sum_enable(ln_enable),
+          .sum_enable(1'b1),
           .sum_in(ln_leaf_re_s0[gp]),
           .sum_out(ln_q_re_s3[gp])
       );
@@ -136,7 +135,7 @@ module zm_sync_lane (
           .OUT_W(ZM_SYNC_QSUM_W)
       ) u_sum_im (
           .clk(clk),
-          .sum_enable(ln_enable),
+          .sum_enable(1'b1),
           .sum_in(ln_leaf_im_s0[gp]),
           .sum_out(ln_q_im_s3[gp])
       );
@@ -152,23 +151,19 @@ module zm_sync_lane (
   end
 
   always @(posedge clk) begin
-    if (ln_enable) begin
-      for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
-        ln_abs_re_s4[pair] <= ln_abs_re_s3[pair];
-        ln_abs_im_s4[pair] <= ln_abs_im_s3[pair];
-      end
+    for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
+      ln_abs_re_s4[pair] <= ln_abs_re_s3[pair];
+      ln_abs_im_s4[pair] <= ln_abs_im_s3[pair];
     end
   end
 
   // approximate the magnitude of each sum
   always @(posedge clk) begin
-    if (ln_enable) begin
-      for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
-        if (ln_abs_re_s4[pair] >= ln_abs_im_s4[pair]) begin
-          ln_mag_s5[pair] <= ln_abs_re_s4[pair] + (ln_abs_im_s4[pair] >> 1);
-        end else begin
-          ln_mag_s5[pair] <= ln_abs_im_s4[pair] + (ln_abs_re_s4[pair] >> 1);
-        end
+    for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
+      if (ln_abs_re_s4[pair] >= ln_abs_im_s4[pair]) begin
+        ln_mag_s5[pair] <= ln_abs_re_s4[pair] + (ln_abs_im_s4[pair] >> 1);
+      end else begin
+        ln_mag_s5[pair] <= ln_abs_im_s4[pair] + (ln_abs_re_s4[pair] >> 1);
       end
     end
   end
@@ -181,15 +176,13 @@ module zm_sync_lane (
   end
 
   always @(posedge clk) begin
-    if (ln_enable) begin
-      for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
-        if (pair == ZM_SYNC_XX || pair == ZM_SYNC_XY) begin
-          ln_pass[pair] <= ln_loud_x && ({ln_mag_s5[pair], {ZM_SYNC_TH_W{1'b0}}} > ln_limit);
-        end else begin
-          ln_pass[pair] <= ln_loud_y && ({ln_mag_s5[pair], {ZM_SYNC_TH_W{1'b0}}} > ln_limit);
-        end
-        ln_mag[pair*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W] <= ln_mag_s5[pair];
+    for (pair = 0; pair < ZM_SYNC_PAIRS; pair = pair + 1) begin
+      if (pair == ZM_SYNC_XX || pair == ZM_SYNC_XY) begin
+        ln_pass[pair] <= ln_loud_x && ({ln_mag_s5[pair], {ZM_SYNC_TH_W{1'b0}}} > ln_limit);
+      end else begin
+        ln_pass[pair] <= ln_loud_y && ({ln_mag_s5[pair], {ZM_SYNC_TH_W{1'b0}}} > ln_limit);
       end
+      ln_mag[pair*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W] <= ln_mag_s5[pair];
     end
   end
 

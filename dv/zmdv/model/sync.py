@@ -15,8 +15,8 @@ ALIGN_LIMIT = 256
 SETTLE_BEATS = 64
 # clocks from the mi beat that ends the hold window to its threshold test
 # (the last clock of HOLD) and to the first clock of SETTLE or ALIGN
-TEST_CLOCKS = 17
-ORDER_CLOCKS = 20
+TEST_CLOCKS = 18
+ORDER_CLOCKS = 21
 # smallest A_S(n0) that can pass the threshold
 A_MIN = 256
 # mag() of every differential code, and of 63 codes that agree
@@ -155,13 +155,27 @@ class SyncModel(UnitModel):
         return results
 
     def keep_peaks(self, results, first_position):
-        """Keep, per pair, the passing candidate with the largest coarse magnitude, the earlier on a tie."""
+        """Keep, per pair, the passing candidate with the largest coarse magnitude, the earlier on a tie.
+
+        The full precision sum comes only with the best pair of the beat
+        (the earlier pair on a tie), so a kept peak without it has None.
+        """
+        order = {name: k for k, name in enumerate(PAIRS)}
+        beat_peaks = {}
         for name in PAIRS:
-            c_re, c_im, q_mag, passed = results[name]
-            for k in np.nonzero(passed)[0]:
-                best = self.peaks.get(name)
-                if best is None or q_mag[k] > best[2]:
-                    self.peaks[name] = (int(c_re[k]), int(c_im[k]), int(q_mag[k]), first_position + int(k))
+            q_mag, passed = results[name][2], results[name][3]
+            if passed.any():
+                lane = int(np.argmax(np.where(passed, q_mag, -1)))
+                beat_peaks[name] = (int(q_mag[lane]), lane)
+        if not beat_peaks:
+            return
+        best = max(beat_peaks, key=lambda name: (beat_peaks[name][0], -order[name]))
+        for name, (q_mag, lane) in beat_peaks.items():
+            kept = self.peaks.get(name)
+            if kept is None or q_mag > kept[2]:
+                c_re, c_im = results[name][0][lane], results[name][1][lane]
+                total = (int(c_re), int(c_im)) if name == best else None
+                self.peaks[name] = (total, q_mag, first_position + lane)
 
     def beat_of(self, position):
         """(counter index, shift, lane) of the beat that holds a stream position."""
@@ -180,17 +194,19 @@ class SyncModel(UnitModel):
         self.test_time = self.time + TEST_CLOCKS
         self.order_time = self.time + ORDER_CLOCKS
         order = {name: k for k, name in enumerate(PAIRS)}
-        winner = max(self.peaks, key=lambda name: (self.peaks[name][2], -order[name]))
+        winner = max(self.peaks, key=lambda name: (self.peaks[name][1], -order[name]))
         partner = {"XX": "YY", "YY": "XX", "XY": "YX", "YX": "XY"}[winner]
         if partner in self.peaks and fxp.field(ctrl, 16, 1):
-            pos = {name[0]: self.peaks[name][3] for name in (winner, partner)}
+            pos = {name[0]: self.peaks[name][2] for name in (winner, partner)}
             yshift = (pos["Y"] - pos["X"]) % fxp.SF_LEN
             if yshift >= fxp.SF_LEN // 2:
                 yshift -= fxp.SF_LEN
             if 1 <= abs(yshift) <= 2:
                 self.decision = {"yshift": yshift & 7}
                 return
-        c_re, c_im, _, n0 = self.peaks[winner]
+        total, _, n0 = self.peaks[winner]
+        assert total is not None, "the winner of a hold window has no full precision sum"
+        c_re, c_im = total
         index, shift, lane = self.beat_of(n0)
         self.decision = {
             "corr_re": c_re & 0xFFFFFFFF,
