@@ -286,11 +286,11 @@ ORDER (8)   one clock, order a Y row shift or the alignment
 The first beat with any passing candidate opens the hold window, which is
 that beat and the next ``H = ceil(68 / P)`` valid beats (17, 9, 5 and 2
 beats at P = 4, 8, 16 and 64). For each of the four pairs the unit keeps
-the passing candidate with the largest ``mag(Q)`` in the window, together
-with its ``C``. A tie goes to the earlier position. At the end of the
-window the winner is the pair with the largest kept ``mag(Q)``, ties going
-to the order XX, YY, XY, YX. On a clean training both outputs score the
-same, so XX or XY wins.
+the passing candidate with the largest ``mag(Q)`` in the window, and its
+``C`` if it was the best pair of its beat. A tie goes to the earlier
+position. At the end of the window the winner is the pair with the largest
+kept ``mag(Q)``, ties going to the order XX, YY, XY, YX. On a clean
+training both outputs score the same, so XX or XY wins.
 
 The winner gives:
 
