@@ -127,7 +127,8 @@ otherwise, by the test or make target named beside it.
 | zm_adapt against its chain model on every clock while it adapts, special unitary tracker and rotation | bit-exact in BlindQpsk, Blind16qam (8,751 tap, 8,751 tracker and 8,744 rotation loads), SingularRecovered and YOutputLate, and through the 50 random commits (111,511 tap loads, including tap-count changes) | `test_top_blind`, `make targets` (`test_top_reconfig[RandomCommits]`) |
 | zm_adapt tracker and rotation loop latency | 10 clocks (tracker) and 17 clocks (rotation) at every P, asserted on every load; the matrix form is asserted on every clock | `a_trk_loop`, `a_rot_loop`, `a_trk_form`, `a_rot_form` of `zm_adapt_sva` in every simulation |
 | bit-exact zm_mimo and zm_adapt models beside the float receiver on the accuracy channel (seed 8101, five superframes, float carrier stage and timing, tracker shift 6 and float tracker and rotation steps of 2^-6) | tracker and rotation keep unit gain and no common phase (largest departure 0.000), output gains within 0.35 dB of the float from one superframe after tracking, tap energy up to 0.53 dB above it (limit 0.5 dB, expected failure), output SNR 16.65 / 16.89 dB against 16.75 / 16.98 dB | `test_adapt_trajectory` |
-| 16QAM data windows against the frame threshold (0.75) | 0.52 at most on any pair, 1.00 on the training | `test_top_acquire[Acquire16qam1602]` records replayed through the sync model |
+| coarse search ratio against the frame threshold (0.75) on the equalizer output of the six `test_top_acquire` cases, `Blind16qam`, `SwappedPolarization` and `FrequencySignChange` | 0.53 at most on any data window (0.52 in `Acquire16qam1602`), 1.00 on every training after the equalizer converges, 0.95 on the first training after the turn from +0.24 to -0.24 Rs | probe records (`ZM_PROBE_DUMP`) replayed with `python3 -m zmdv.sync_margins` |
+| coarse search ratio in the sync model, QPSK at 20, 10 and 8 dB and 16QAM at 20 dB, offsets up to +/-0.24 Rs | training 1.00, 0.89, 0.84 and 1.00; data windows 0.51, 0.50, 0.50 and 0.48; a saturated constant input 0.14 (X seed) and 0.19 (Y seed) | `test_model_sync::test_threshold_margins` |
 | carrier offset of +0.24 Rs with fixed taps (seed 5301), reset `TR_CTRL` with RC 6 | lock after 2.79 superframes, no restart, foe and cpr equal to their models, cpr pilots at 10.7 to 15.3 % RMS error per 64 pilots after lock, 0 bit errors | `test_top_directed[FrequencyEdgeUp]` |
 | carrier offset of +0.24 Rs acquired blind (seed 5301) | lock after 3.05 superframes, no restart, cpr pilots after lock at a gain of 0.976 to 1.012 and 8.8 to 11.8 % RMS error per 64 pilots, output SNR 19.67 / 19.68 dB at 20 dB (pilot gain and error measured at the former `MU_TRK` of 8), 0 bit errors, foe and cpr equal to their models | `test_top_directed[FrequencyEdgeUpBlind]` |
 | blind lock at +0.24 Rs, then the offset turns to -0.24 Rs between superframes (seed 5303) | one restart with cause SLIP from LOCKED, relock 1.65 superframes later, 0 bit errors after it, output SNR 19.46 / 19.39 dB | `test_top_directed[FrequencySignChangeBlind]` |
@@ -163,7 +164,7 @@ otherwise, by the test or make target named beside it.
 | training BER estimate, QPSK at 8 dB after acquiring at 10 dB (`MON_LOL.EVM_MAX` at 50 %) | 12 errors in 2,048 training bits (5.86e-3) against a counted data BER of 9.1e-3, inside the 99.9 % interval | `test_top_mon[TrainingBer]` |
 | 50 random commits at 22 dB after blind acquisition (seed 4101; format 19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains 25, test phases 19), reset `SH_MU` 0x6686 | no loss of lock, every commit applied on its programmed superframe, every unit boundary bit-exact over 115,952 clocks (zm_adapt: 111,511 tap, 111,511 tracker and 111,504 rotation loads); 3 symbol errors in 51 whole output superframes, all 16QAM and 570 symbols or more from any commit, at 20.6 to 21.0 dB output SNR, where white noise gives 1.36 over the 19 whole 16QAM superframes (target not met) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | commit of the tracker step `MU_TRK` from its reset 6 to 7 alone, 16QAM at 22 dB (seed 4201) | lock held, commit applied on its superframe, spread of the tracker and rotation gains 0.4 to 0.5 % before and 0.5 % after, output SNR 21.23 / 21.03 to 21.40 / 21.30 dB and 0 symbol errors in the 3 output superframes from the commit on; 2 symbol errors on Y in the first whole output superframe, before the commit, at 20.71 / 20.60 dB (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
-| synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 169,941 cells, 23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054 endpoints failing; zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391 cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002 endpoints failing; zm_sync 609,847 cells, 87,989 um2, +1,207 ps (correlator threshold to limit compare), 0 of 80,735 endpoints failing; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
+| synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 169,941 cells, 23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054 endpoints failing; zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391 cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002 endpoints failing; zm_sync 247,179 cells, 40,496 um2, +1,175 ps (flywheel beat counter to superframe count), 0 of 52,370 endpoints failing; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
 | synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing; zm_demap 76,603 cells, 9,898 um2, +1,270 ps (format to the reference-power error), 0 of 5,187 endpoints failing; zm_ctl 8,337 cells, +899 ps; zm_mimo 1,490,208 cells, 198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of 43,269 endpoints failing; zm_adapt 3,317,683 cells, 438,093 um2 (60 x zm_adapt_grad_coef at 32,264 cells), +550 ps (`gr_block` through the step shift of zm_adapt_grad into the 60 block sums, 767 ps of it the unbuffered net between the modules), 0 of 236,141 endpoints failing, timed in parts | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
 | synthesis of zm_cpr at the slow corner, 2.5 ns, module by module, timed in parts (main build) | 2,265,981 cells, 314,642 um2 (82,101 um2 registers); worst slack +977 ps on the slip correction (training tag through the midpoint search to the quarter counts of the hold), 0 endpoints failing; distance lanes +1,498 ps, window phases and their prefix sums +1,708 ps, phase decision +1,559 ps | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr` |
 | synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow corner, 2.5 ns | 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums, 145,260 cells; 316,389 cells with the former multipliers), +1,084 ps, 0 of 2,776 endpoints failing; the 64 lanes at P=64 come to about 10.1 million cells and 1.32 mm2 by instance count | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_mimo_lane SYNTH_HIER=zm_mimo_lane` |
@@ -181,7 +182,7 @@ otherwise, by the test or make target named beside it.
 | gate-level reset from unknown values, small build, all eleven units | every control output known for 32 clocks after reset (the cpr and foe tags only while their valid is high), and the zm_ctl APB read of register 0 answers with known data; in zm_mimo the four filter lanes, and in zm_adapt the modules without reset (zm_adapt_grad_coef, _hist, _back, _matmul, _norm, _rot and _trk), drive X on every output | `make gates`, `make gates GATES_UNITS=zm_adapt` |
 | small-build top-level smoke test with one unit's netlist in place of its RTL, cell models from the liberty functions, Verilator | zm_ctl, zm_demap, zm_mon, zm_foe and zm_tr each pass: lock from reset, every unit boundary and the LLRs equal to the models, 0 bit errors (on the RTL before the word-path compensation, the zm_adapt and zm_mimo restructuring and the zm_mon EVM term rule) | `make gates` (`dv/gates/top.py`) |
 | mutant rows of foe, sync and cpr (06, 10, 12, 26, 27, 30) | all six killed, 35 to 382 s a row with two jobs on a loaded machine | `python3 dv/mutants/run.py --jobs 2 --ids 06 10 12 26 27 30` |
-| P=64 top-level Verilator build, three compile jobs, loaded 8-core machine | flat, default file size: 594 MB of C++ in 779 files, 1,291 s wall, 1,684 s CPU, peak 4.3 GB (load average 28 to 40); with `zm_sync_lane` verilated once as a hierarchical block: 464 MB in 569 files plus a 1.4 MB library for the 64 correlator lanes, 1,245 s wall, 1,530 s CPU, peak 3.3 GB (load 23 to 29), and again 621 s wall, 1,168 s CPU (load 13 to 22); hierarchical and ten times the default file size: 463 MB in 74 files, 597 s wall, 929 s CPU, peak 3.3 GB (load 10 to 18); as built now, with the Booth rows of zm_mimo: 641 s wall for build and run, 1,213 s CPU, peak 6.7 GB | `make test-p64-top` (its first run builds) |
+| P=64 top-level Verilator build, three compile jobs, loaded 8-core machine | flat, default file size: 594 MB of C++ in 779 files, 1,291 s wall, 1,684 s CPU, peak 4.3 GB (load average 28 to 40); with `zm_sync_lane` verilated once as a hierarchical block: 464 MB in 569 files plus a 1.4 MB library for the 64 correlator lanes, 1,245 s wall, 1,530 s CPU, peak 3.3 GB (load 23 to 29), and again 621 s wall, 1,168 s CPU (load 13 to 22); hierarchical and ten times the default file size: 463 MB in 74 files, 597 s wall, 929 s CPU, peak 3.3 GB (load 10 to 18); as built now, with the Booth rows of zm_mimo: 641 s wall for build and run, 1,213 s CPU, peak 6.7 GB; with the coarse sync search: 922 s wall, 1,731 s CPU on a loaded machine, peak not measured | `make test-p64-top` (its first run builds) |
 | fixed-tap smoke test on the default build (P=64, 2,000 ps/nm, seed 6464, QPSK at 20 dB), reset `TR_CTRL` and `TR_PATH` of P=64, simulation and replay of all ten boundaries | LOCKED 3.49 superframes after the sequencer starts (clock 3,755 against 2,862 in the probe records; the bench polls once a superframe and reads it at 4.06) and held to the end of the 4,926-clock run, output SNR 18.53 / 18.44 dB (float model 17.68 / 17.72 dB), 0 bit errors in three output superframes, every boundary bit-exact against its model | `make test-p64-top` (`test_top_smoke_p64`), state clocks from its probe records (`ZM_PROBE_DUMP`) |
 | zm_mon EVM block with 40 pilots turned by 90 degrees (X) and 180 degrees (Y) in CPR, then 128 correct pilots in DD and LOCKED, one pilot per clock | no EVM cause and no `mo_lol`; five turned pilots inside the first DD block set `LOL_EVM` N + 1 clocks after the block's last pilot (7 / 8 / 8 at P = 4 / 8 / 16) | `test_mon_unit` (`pilots_before_dd`), `test_model_mon::test_pilots_before_dd_not_in_evm` |
 
@@ -199,7 +200,7 @@ instance. zm_mimo and zm_adapt were not run at P=64.
 | zm_ingress | 1,623,635 | 204,367 | +915 ps | polarization stage, coefficient to product |
 | zm_cdeq | not mapped | | | `zm_cdeq_coef` (512 complex multipliers) ran out of 7 GB in `techmap` |
 | zm_tr | not mapped | | | `zm_tr_farrow` ran out of 7 GB in `techmap` |
-| zm_sync | 5,009,191 | 716,406 | +1,369 ps | correlator lane, threshold to limit |
+| zm_sync | 1,502,697 | 209,012 | +1,207 ps | full-precision sum, chosen lane to the rotated term |
 | zm_foe | not mapped | | | coarse synthesis not finished (see the known issues) |
 | zm_cpr | 17,474,896 | 2,364,245 | +494 ps | slip correction, training tag to the quarter count of the leaving beat |
 | zm_demap | 563,758 | 72,505 | +1,111 ps | LLR product stage |
@@ -497,14 +498,15 @@ feature not yet built, with its reason.
   stopped). The runs that passed were made on the RTL before the zm_tr
   word-path compensation, the zm_adapt and zm_mimo restructuring and the
   zm_mon EVM term rule, and have not been repeated since.
-- The zm_sync correlation sums are direct form, 32,256 adders of 13 to
-  17 bits at P=64 (33,156 with the window energies, which now come from
-  running sums), because the references come from run-time seed
-  registers. At P=64 the correlator is 4,988,083 cells and 712,417 um2,
-  99 % of zm_sync, and its 64 lanes with their sums 4,562,304 cells. It
-  has not been restructured. A two-stage search would cut this by about
-  eight, but it changes the detection rule. The Y row shift corrects
-  offsets of one or two symbols only.
+- zm_sync searches on three-bit differential codes (8 trees of 63 terms
+  per candidate lane, 32,256 adders of 5 to 9 bits at P=64) and forms the
+  full-precision sum only for the best pair peak of each beat. Against the
+  full-precision ratio of the former search, the coarse ratio is about
+  0.1 lower on the training at 10 dB (0.89) and reaches 0.53 on data
+  windows, so the training clears the threshold by 0.14 at 10 dB and the
+  data windows stay 0.22 below it. At
+  P=64 the 64 lanes are still 951,360 cells and the correlator 99 % of
+  zm_sync. The Y row shift corrects offsets of one or two symbols only.
 - Mutants of every unit run in CI. Rows 08, 09, 11 and 25 are settled by
   eqy proofs of equivalence (each row names its command,
   `python3 dv/mutants/run.py --equiv --ids NN`, which CI lists but does
