@@ -3,6 +3,7 @@
 
 import argparse
 import gzip
+import hashlib
 import re
 import subprocess
 import sys
@@ -13,8 +14,10 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
+import cocotb_tools.runner as runner  # noqa: E402
 from xcheck import FLOW_HOME, UNITS  # noqa: E402
-from zmdv.sim import BUILDS, RTL, run  # noqa: E402
+from zmdv.sim import BUILDS, CCACHE, CXX_OPT, RTL, run  # noqa: E402
+from zmdv.sim import VERILATOR_ARGS as SIM_ARGS  # noqa: E402
 
 LIBERTY = FLOW_HOME / "platforms" / "asap7" / "lib" / "NLDM"
 CELL_LIBS = ["AO_RVT_TT_nldm_211120.lib.gz", "INVBUF_RVT_TT_nldm_220122.lib.gz", "OA_RVT_TT_nldm_211120.lib.gz",
@@ -25,30 +28,53 @@ BUILD = BUILDS["small"]
 VERILATOR_ARGS = ["-Wno-PINMISSING", "-Wno-UNOPTFLAT", "--timescale-override", "1ns/1ps"]
 
 
-def cell_models(folder):
-    """Verilog models of the ASAP7 cells written by Yosys from the liberty functions.
-
-    The flow's own cell models build their flops from UDPs, which Verilator
-    updates in the active region, so a flop can pass a new value to the next
-    one in the same edge. The liberty-derived flops use nonblocking writes.
-    """
-    models = folder / "asap7_cells.v"
-    if models.exists():
-        return models
+def liberty_files(folder):
+    """The typical-corner liberty files of the cells, unpacked into a folder."""
     folder.mkdir(parents=True, exist_ok=True)
-    commands = []
+    files = []
     for name in CELL_LIBS:
         source = LIBERTY / f"asap7sc7p5t_{name}"
         target = folder / source.name.removesuffix(".gz")
-        if source.suffix == ".gz":
-            target.write_bytes(gzip.decompress(source.read_bytes()))
-        else:
-            target.write_bytes(source.read_bytes())
-        commands.append(f"read_liberty -ignore_miss_func {target}")
-    commands.append(f"write_verilog -noattr {models}.tmp")
-    subprocess.run(["yosys", "-q", "-p", "; ".join(commands)], check=True)
-    Path(f"{models}.tmp").rename(models)
-    return models
+        if not target.exists():
+            data = source.read_bytes()
+            Path(f"{target}.tmp").write_bytes(gzip.decompress(data) if source.suffix == ".gz" else data)
+            Path(f"{target}.tmp").rename(target)
+        files.append(target)
+    return files
+
+
+def expand_cells(netlist, unit, folder):
+    """The netlist with each cell replaced by its liberty function.
+
+    The flow's own cell models build their flops from UDPs, which Verilator
+    updates in the active region, so a flop can pass a new value to the next
+    one in the same edge. The liberty functions give flops with nonblocking
+    writes. Expanding them here rather than in Verilator keeps its build
+    small, because Verilator spends far more memory on a cell instance than
+    on the gates inside it. The netlist's own modules are kept.
+    """
+    target = folder / f"{unit}_cells.v"
+    if target.exists() and target.stat().st_mtime > netlist.stat().st_mtime:
+        return target
+    commands = [f"read_liberty -ignore_miss_func {path}" for path in liberty_files(ROOT / "build" / "gates" / "cells")]
+    commands += [
+        f"read_verilog {netlist}",
+        f"hierarchy -top {unit}",
+        "setattr -mod -set keep_hierarchy 1 *",
+        "setattr -mod -unset keep_hierarchy *_ASAP7_75t_R",
+        "flatten",
+        # Fold the tie cells into the set and reset pins, share the reset
+        # inverters that this leaves, and drop the unused inverted flop of
+        # each flop cell, which would otherwise double the flops
+        "opt_expr",
+        "opt_merge",
+        "opt_dff -nodffe -nosdff",
+        "opt_clean -purge",
+        f"write_verilog -noattr {target}.tmp",
+    ]
+    subprocess.run(["yosys", "-q", "-l", str(folder / f"{unit}_cells.log"), "-p", "; ".join(commands)], check=True)
+    Path(f"{target}.tmp").rename(target)
+    return target
 
 
 def unit_folder(unit):
@@ -64,41 +90,48 @@ def rtl_parameters(unit):
 
 
 def gate_module(netlist, unit, folder):
-    """The unit's netlist with the RTL's parameters on its top and its other modules renamed."""
+    """The unit's netlist under zm_gl_ names, and a wrapper with the RTL unit's name and parameters around it."""
     text = netlist.read_text()
-    inner = [name for name in re.findall(r"^module (\w+)\s*\(", text, re.M) if name != unit]
+    modules = re.findall(r"^module (\w+)\s*\(", text, re.M)
+    if unit not in modules:
+        raise ValueError(f"no module {unit} in {netlist}")
 
-    # Rename the kept submodules, which would clash with RTL modules of the same name
-    for name in inner:
+    # Rename every module of the netlist, which would clash with the RTL modules of the same name
+    for name in modules:
         text = re.sub(rf"^module {name}\s*\(", f"module zm_gl_{name}(", text, flags=re.M)
         text = re.sub(rf"^(\s+){name}(\s+\S+\s*\()", rf"\1zm_gl_{name}\2", text, flags=re.M)
+
+    # Copy the ports of the netlist's top
+    start = text.index(f"module zm_gl_{unit}(")
+    body = text[start:text.index("endmodule", start)]
+    ports = re.findall(r"^\s*(input|output)\s+(\[\d+:\d+\]\s+)?(\S+);", body, re.M)
+    if not ports:
+        raise ValueError(f"no ports of {unit} in {netlist}")
 
     # Take the parameters of the RTL instance and refuse any other build
     names = rtl_parameters(unit)
     values = {name: BUILD[name] for name in names if name in BUILD}
-    missing = [name for name in names if name not in BUILD]
-    header = ", ".join(f"parameter {name} = {value}" for name, value in values.items())
-    header += "".join(f", parameter {name} = 0" for name in missing)
-    if header.startswith(", "):
-        header = header[2:]
-    if header:
-        text, count = re.subn(rf"^module {unit}\s*\(", f"module {unit} #({header}) (", text, count=1, flags=re.M)
-        if count != 1:
-            raise ValueError(f"no module {unit} in {netlist}")
+    header = [f"parameter {name} = {values.get(name, 0)}" for name in names]
+    lines = [f"module {unit}" + (f" #({', '.join(header)})" if header else "") + " ("]
+    lines.append(",\n".join(f"  {direction} {width}{name}" for direction, width, name in ports))
+    lines.append(");")
+    if values:
         checks = " || ".join(f"{name} != {value}" for name, value in values.items())
-        guard = (f"\n  initial if ({checks}) $fatal(1, \"{unit}: netlist of the small build only\");\n"
-                 if checks else "\n")
-        end = text.index(";", text.index(f"module {unit} #(")) + 1
-        text = text[:end] + guard + text[end:]
-    path = folder / f"{unit}_gates.v"
-    path.write_text(text)
-    return path
+        lines.append(f"  initial if ({checks}) $fatal(1, \"{unit}: netlist of the small build only\");")
+    lines.append(f"  zm_gl_{unit} u_gates (")
+    lines.append(",\n".join(f"    .{name}({name})" for _, _, name in ports))
+    lines.append("  );")
+    lines.append("endmodule")
+    wrapper = folder / f"{unit}_wrapper.v"
+    wrapper.write_text("\n".join(lines) + "\n")
+    renamed = folder / f"{unit}_gates.v"
+    renamed.write_text(text)
+    return wrapper, renamed
 
 
-def file_lists(gates, folder):
-    """zm.f and zm_sva.f of the top level with the RTL and checkers of some units replaced by their netlists."""
-    models = [cell_models(ROOT / "build" / "gates" / "cells")]
-    replaced = {unit_folder(unit) for unit in gates}
+def file_lists(units, sources, folder):
+    """zm.f and zm_sva.f of the top level with the RTL and checkers of some units replaced by other sources."""
+    replaced = {unit_folder(unit) for unit in units}
     for name in ("zm.f", "zm_sva.f"):
         lines = []
         for line in (RTL / name).read_text().split("\n"):
@@ -114,29 +147,130 @@ def file_lists(gates, folder):
             else:
                 lines.append(str((RTL / line).resolve()))
         if name == "zm.f":
-            lines += [str(path) for path in gates.values()] + [str(model) for model in models]
+            lines += [str(path) for path in sources]
         (folder / name).write_text("\n".join(lines) + "\n")
     return folder / "zm.f"
 
 
-def check(units, netlists):
+def split_modules(text):
+    """Each module of a netlist by name, with the names of the netlist modules that it instantiates."""
+    modules = {}
+    for chunk in text.split("endmodule\n"):
+        match = re.search(r"^module (\w+)\s*\(", chunk, re.M)
+        if match:
+            body = chunk[match.start():] + "endmodule\n"
+            modules[match.group(1)] = (body, re.findall(r"^\s+(zm_gl_\w+)\s+\S+\s*\(", body, re.M))
+    return modules
+
+
+def compile_library(name, sources, folder, jobs):
+    """Verilate and compile one module with its sources into a library; its wrapper module and archive.
+
+    The folder is named after the sources' digest, so a changed netlist
+    gives a new library and a new top-level build.
+    """
+    digest = hashlib.sha256(b"".join(path.read_bytes() for path in sources)).hexdigest()[:8]
+    target = folder / f"lib_{name}_{digest}"
+    wrapper, archive = target / f"{name}.sv", target / f"lib{name}.a"
+    if wrapper.exists() and archive.exists():
+        return wrapper, archive
+    command = ["verilator", "--cc", "--lib-create", name, "--top-module", name, "-Mdir", str(target)]
+    command += SIM_ARGS + VERILATOR_ARGS + [str(path) for path in sources]
+
+    # Compile after Verilator has ended, because with --build it keeps its
+    # memory through the compile
+    compile_command = ["make", "-j", str(jobs), "-C", str(target), "-f", f"V{name}.mk"]
+    compile_command += [f"{key}={value}" for key, value in CXX_OPT.items()]
+    if CCACHE:
+        compile_command.append(f"OBJCACHE={CCACHE}")
+    print(f"gates-top: verilating {name} on its own in {target}", flush=True)
+    started = time.time()
+    log = folder / f"{name}.log"
+    with open(log, "w") as output:
+        for step in (command, compile_command):
+            if subprocess.run(step, stdout=output, stderr=subprocess.STDOUT).returncode != 0:
+                raise RuntimeError(f"{name} did not build, see {log}")
+    if not archive.exists():
+        raise RuntimeError(f"{name} did not build, see {log}")
+    print(f"gates-top: {name} built in {time.time() - started:.0f} s", flush=True)
+    return wrapper, archive
+
+
+def library(unit, netlist, folder, jobs):
+    """Libraries of a unit's netlist; the wrapper module of its top and every archive in link order.
+
+    The top-level build links the libraries and never holds the netlist, so
+    the Verilator runs do not add up. A netlist module with more than one
+    instance gets a library of its own, built once and linked by the
+    modules above it, as Verilator's hierarchical blocks are. Verilator's
+    own hierarchical mode is not used, because its first run holds the
+    whole netlist while it waits for the blocks.
+    """
+    modules = split_modules(netlist.read_text())
+    counts = {}
+    for _, children in modules.values():
+        for child in children:
+            counts[child] = counts.get(child, 0) + 1
+    repeated = {name for name, count in counts.items() if count > 1 and name in modules}
+    if repeated:
+        print(f"gates-top: {' '.join(sorted(repeated))} built once as libraries", flush=True)
+
+    # Build the repeated modules bottom up, then the top
+    built = {}
+    order = []
+
+    def build(name):
+        if name in built:
+            return built[name][0]
+        kept, wrappers, pending = [], [], [name]
+        while pending:
+            module = pending.pop()
+            if module in kept:
+                continue
+            kept.append(module)
+            for child in modules[module][1]:
+                if child in repeated and child != name:
+                    wrapper = build(child)
+                    if wrapper not in wrappers:
+                        wrappers.append(wrapper)
+                elif child in modules:
+                    pending.append(child)
+        source = folder / f"{name}_part.v"
+        source.write_text("".join(modules[module][0] for module in kept))
+        built[name] = compile_library(name, wrappers + [source], folder, jobs)
+        order.append(name)
+        return built[name][0]
+
+    top = build(f"zm_gl_{unit}")
+    archives = [built[name][1] for name in reversed(order)]
+    return top, archives
+
+
+def check(units, netlists, jobs):
     """Build the top level with the units' netlists and run the smoke test on it."""
     label = "_".join(unit[3:] for unit in units)
     folder = ROOT / "build" / "gates" / "top" / label
     folder.mkdir(parents=True, exist_ok=True)
-    gates = {}
+    sources, extra_args = [], list(VERILATOR_ARGS)
     for unit in units:
         netlist = netlists / unit / "netlist.v"
         if not netlist.exists():
             print(f"gates-top: {unit} has no netlist at {netlist}", flush=True)
             return False
-        gates[unit] = gate_module(netlist, unit, folder)
-    filelist = file_lists(gates, folder)
+        wrapper, renamed = gate_module(expand_cells(netlist, unit, folder), unit, folder)
+        try:
+            library_wrapper, archives = library(unit, renamed, folder, jobs)
+        except RuntimeError as error:
+            print(f"gates-top: {unit} FAILED: {error}", flush=True)
+            return False
+        sources += [wrapper, library_wrapper]
+        extra_args += [str(archive) for archive in archives]
+    filelist = file_lists(units, sources, folder)
     print(f"gates-top: netlists of {' '.join(units)} in the P=4 top level, smoke test with fixed taps", flush=True)
     started = time.time()
     try:
         run("zm_top", "top.top_smoke", BUILD, f"gates_{label}", filelists=(str(filelist),),
-            testcase="SmokeAcquire", extra_args=VERILATOR_ARGS, coverage=False)
+            testcase="SmokeAcquire", extra_args=extra_args, coverage=False)
     except AssertionError as error:
         print(f"gates-top: {' '.join(units)} FAILED after {time.time() - started:.0f} s: {error}", flush=True)
         return False
@@ -149,9 +283,14 @@ def main():
     parser.add_argument("units", nargs="*", default=UNITS)
     parser.add_argument("--each", action="store_true", help="one top level for each unit instead of one for all")
     parser.add_argument("--netlists", type=Path, default=ROOT / "build" / "syn" / "small")
+    parser.add_argument("--jobs", type=int, default=2, help="C++ compile jobs of the Verilator build")
     args = parser.parse_args()
+
+    # Compile with fewer jobs than the runner's four, because every job of a
+    # netlist build can take more than a gigabyte
+    runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
     groups = [[unit] for unit in args.units] if args.each else [args.units]
-    failed = [" ".join(group) for group in groups if not check(group, args.netlists)]
+    failed = [" ".join(group) for group in groups if not check(group, args.netlists, args.jobs)]
     if failed:
         sys.exit(f"gates-top: failed: {', '.join(failed)}")
     print(f"gates-top: passed, {len(groups)} top-level runs", flush=True)
