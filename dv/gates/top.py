@@ -237,7 +237,11 @@ def library(unit, netlist, folder, jobs):
                     pending.append(child)
         source = folder / f"{name}_part.v"
         source.write_text("".join(modules[module][0] for module in kept))
-        built[name] = compile_library(name, wrappers + [source], folder, jobs)
+
+        # Add the simulation models of the RAM macros that the modules use
+        macros = sorted(set(re.findall(r"^\s+(fakeram7_\w+)\s", source.read_text(), re.M)))
+        models = [RTL / "common" / "macros" / f"{macro}.v" for macro in macros]
+        built[name] = compile_library(name, wrappers + models + [source], folder, jobs)
         order.append(name)
         return built[name][0]
 
