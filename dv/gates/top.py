@@ -53,8 +53,9 @@ def expand_cells(netlist, unit, folder):
     small, because Verilator spends far more memory on a cell instance than
     on the gates inside it. The netlist's own modules are kept.
     """
-    target = folder / f"{unit}_cells.v"
-    if target.exists() and target.stat().st_mtime > netlist.stat().st_mtime:
+    digest = hashlib.sha256(netlist.read_bytes()).hexdigest()[:8]
+    target = folder / f"{unit}_cells_{digest}.v"
+    if target.exists():
         return target
     commands = [f"read_liberty -ignore_miss_func {path}" for path in liberty_files(ROOT / "build" / "gates" / "cells")]
     commands += [
