@@ -126,11 +126,13 @@ pnr:
 # Reset from X of each unit's small-build netlist in Icarus with the ASAP7
 # cell models, then the small build's top-level smoke test with each
 # netlist in place of its unit's RTL; GATES_UNITS picks the units (all when
-# empty) and GATES_TOP_UNITS those of the top-level test. The larger
-# netlists need more memory in Verilator than the shared machine has.
+# empty), GATES_TOP_UNITS those of the top-level test and GATES_JOBS the
+# compile jobs of its builds. zm_adapt is left out of the top-level test
+# (see the verification document, Gate-level smoke test).
 GATES_UNITS ?=
-GATES_TOP_UNITS ?= zm_ctl zm_demap zm_mon zm_foe zm_tr
+GATES_TOP_UNITS ?= zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_sync zm_foe zm_cpr zm_demap zm_mon
+GATES_JOBS ?= 2
 gates:
 	SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh small $(GATES_UNITS)
 	$(PYTHON) dv/gates/xcheck.py $(GATES_UNITS)
-	$(PYTHON) dv/gates/top.py --each $(GATES_TOP_UNITS)
+	$(PYTHON) dv/gates/top.py --each --jobs $(GATES_JOBS) $(GATES_TOP_UNITS)
