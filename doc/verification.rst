@@ -650,34 +650,43 @@ testbench per unit that holds every input at zero, asserts ``rst_n`` for
 control output must be known. A control output is a one-bit output or one
 whose name contains valid, sof, tok, tag, regs, state, status, cause,
 irq, pready, pslverr, lock, los, slip, req, err, flag, busy, done or
-clear. Where the
-unit has an APB port, the testbench then reads register 0 and checks that
-``pready`` rises, ``pslverr`` is low and ``prdata`` is known.
-``GATES_UNITS`` picks the units. A missing netlist, a build error or any
-unknown value fails the check.
+clear. Where the unit has an APB port, the testbench then reads register 0
+and checks that ``pready`` rises, ``pslverr`` is low and ``prdata`` is
+known. ``GATES_UNITS`` picks the units. A missing netlist, a build error or
+any unknown value fails the check.
 
-The table lists the units of the runs whose logs were kept. zm_ingress,
-zm_cdeq, zm_cpr and zm_mimo passed the same check in a later run whose
-per-unit counts were not kept. In zm_mimo the four filter lanes, and in
-zm_adapt the modules without reset (``zm_adapt_grad_coef``, ``_hist``,
-``_back``, ``_matmul``, ``_norm``, ``_rot`` and ``_trk``), are replaced by
-modules that drive X on every output, because their netlists do not build
-in Icarus within the memory of the shared machine. Unknown inputs can only
-make more outputs unknown, so a pass holds for the real modules.
+In zm_mimo the four filter lanes, and in zm_adapt the modules without
+reset (``zm_adapt_grad_coef``, ``_hist``, ``_back``, ``_matmul``,
+``_norm``, ``_rot`` and ``_trk``), are replaced by modules that drive X on
+every output. Unknown inputs can only make more outputs unknown, so a pass
+holds for the real modules. Icarus takes about 11 kB per cell (1.21 GB for
+zm_foe, 2.09 GB for zm_tr), so the whole zm_mimo netlist, with four lanes
+of 253,331 cells, would need about 13 GB and zm_adapt about 33 GB.
 
-============ ========== ================ ==================================
-Unit         Cells      Control outputs  Result
-============ ========== ================ ==================================
-zm_ctl       7,714      18               every output known, APB read
-zm_sync      311,469    12               every output known
-zm_foe       102,119    5                every output known
-zm_demap     37,652     4                every output known
-zm_tr        177,226    6                every output known
-zm_mon       24,854     7                every output known, with two
-                                         ``fakeram7_256x256`` models
-zm_adapt     2,926,223  11               every output known, with the
-                                         modules above driving X
-============ ========== ================ ==================================
+The table lists the runs on the present RTL. Peak memory is that of
+Icarus.
+
+============ ========== ================ ======== ==================================
+Unit         Cells      Control outputs  Peak     Result
+============ ========== ================ ======== ==================================
+zm_ctl       7,844      18               0.5 GB   every output known, APB read
+zm_ingress   205,903    2                2.3 GB   every output known
+zm_cdeq      342,342    3                3.6 GB   every output known
+zm_tr        183,488    6                2.1 GB   every output known
+zm_mimo      1,184,229  3                1.9 GB   every output known, with the
+                                                  lanes driving X
+zm_adapt     2,926,223  11               4.5 GB   every output known, with the
+                                                  modules above driving X
+zm_foe       105,804    5                1.2 GB   every output known
+zm_demap     39,586     4                0.5 GB   every output known
+zm_mon       22,731     7                0.5 GB   every output known, with two
+                                                  ``fakeram7_256x256`` models
+============ ========== ================ ======== ==================================
+
+zm_ctl, zm_demap and zm_mon ran in one call, which peaked at 0.5 GB.
+zm_cpr (638,440 cells) was not run on the present RTL, because it would
+need about 7 GB in Icarus. zm_sync was not run, because its netlist was
+not synthesized from the present RTL.
 
 The netlists are those of ``syn/synth.sh``, not of the flow, and the
 check covers reset only.
@@ -689,33 +698,77 @@ Gate-level smoke test
 (``SmokeAcquire``: QPSK at 20 dB, 300 ps/nm, fixed taps, lock from reset,
 every unit boundary and the LLRs against the models, zero bit errors) with
 one unit's netlist in place of its RTL, once for each unit in
-``GATES_TOP_UNITS``. ``dv/gates/top.py`` gives the netlist's top module
-the parameters of the RTL unit (with a check that they are the small
-build's), renames its other modules, and drops the unit's bound checkers.
-The simulator is Verilator, the simulator of the RTL benches. The cell
-models are written by Yosys from
-the liberty functions of the flow platform, because the flow's own
-Verilog models build their flops from UDPs, which Verilator updates in the
+``GATES_TOP_UNITS``. The simulator is Verilator, the simulator of the RTL
+benches. ``dv/gates/top.py`` prepares each netlist as follows:
+
+1. Yosys replaces every cell by the function of its liberty file
+   (typical corner) and keeps the netlist's own modules. It then
+   propagates the constants of the tie cells, which removes the unused
+   set or reset pin of each flop, merges identical gates and drops the
+   unused inverted flop that the liberty function gives each flop cell.
+   These steps keep the function of every output.
+2. The netlist's modules are renamed with the prefix ``zm_gl_``, and a
+   wrapper with the unit's name and the RTL's parameters (with a check
+   that they are the small build's) instantiates the netlist's top.
+3. Verilator builds the netlist on its own into a library
+   (``--lib-create``), and the top-level build links it in place of the
+   unit's RTL and bound checkers. A netlist module with more than one
+   instance gets a library of its own, built once and linked by the
+   modules above it. The simulation models of the RAM macros are built
+   into the library of the module that uses them.
+
+The liberty functions are used instead of the flow's Verilog models,
+because those build their flops from UDPs, which Verilator updates in the
 active region, so that one flop can pass a new value to the next in the
-same edge. The netlists carry no delays.
+same edge. The cells are expanded before Verilator reads the netlist,
+because Verilator takes far more memory for a cell instance than for the
+gates inside it. For the zm_tr netlist alone it took 2.7 GB with the cells
+expanded, against more than 4.5 GB (stopped unfinished) with cell
+instances. The separate libraries keep Verilator from holding a netlist
+and the RTL of the top level at once. Verilator's own hierarchical mode is
+not used, because its first run holds the whole netlist while the blocks
+are built. The netlists carry no delays.
 
-============ ========== ==============================================
-Unit         Netlist    Result
-============ ========== ==============================================
-zm_ctl       1.0 MB     pass
-zm_demap     4.6 MB     pass
-zm_mon       2.7 MB     pass, with the RAM macro models
-zm_foe       13 MB      pass
-zm_tr        22 MB      pass
-============ ========== ==============================================
+The table lists the runs on the present RTL. Peak memory is the summed
+resident size of the run's processes, sampled every second. The C++ is
+compiled at ``-O1`` with two jobs. You can set more with ``GATES_JOBS``,
+but note that each job can take more than a gigabyte.
 
-The netlists of zm_ingress (24 MB), zm_cdeq (44 MB), zm_sync (46 MB),
-zm_cpr (78 MB), zm_mimo and zm_adapt are not run. The verilation of the
-zm_ingress top level passed 5.5 GB and was stopped to keep the shared
-machine's memory for other work, and the larger ones would need more.
-The whole top level as one netlist has not been run for the same reason.
-These runs were made on the RTL before the zm_tr word-path compensation,
-the zm_adapt and zm_mimo restructuring and the zm_mon EVM term rule.
+============ ========== ======= ========= ============= ========== ====== ======== ======
+Unit         Cells      Netlist Libraries Library build Top build  Run    Peak     Result
+============ ========== ======= ========= ============= ========== ====== ======== ======
+zm_ctl       7,844      1.0 MB  1         17 s          122 s      159 s  0.9 GB   pass
+zm_demap     39,586     4.5 MB  1         78 s          106 s      177 s  0.9 GB   pass
+zm_mon       22,731     2.6 MB  1         46 s          125 s      173 s  0.9 GB   pass
+zm_foe       105,804    13 MB   1         199 s         127 s      186 s  1.7 GB   pass
+zm_tr        183,488    22 MB   1         334 s         119 s      163 s  2.7 GB   pass
+zm_ingress   205,903    24 MB   1         439 s         126 s      183 s  3.2 GB   pass
+zm_cdeq      342,342    30 MB   3         472 s         108 s      190 s  3.2 GB   pass
+zm_cpr       638,440    13 MB   22        254 s         99 s       172 s  1.3 GB   pass
+zm_mimo      1,184,229  8.5 MB  9         152 s         73 s       212 s  1.0 GB   pass
+============ ========== ======= ========= ============= ========== ====== ======== ======
+
+Library build is the Verilator and C++ time of all of a unit's
+libraries, and top build that of the top level that links them. The run
+time is mostly the testbench, which replays every unit boundary through
+its model. zm_tr and zm_ingress peak in Verilator on the netlist, and
+zm_cdeq, zm_cpr and zm_mimo in Yosys while it expands the cells, because
+their largest modules are built as libraries of their own (the zm_cdeq
+figure is from an earlier call whose expanded netlist the run reused).
+Every passing run locked from reset, matched every unit boundary and the
+LLRs against the models and made no bit error. A zm_demap netlist with
+the flop of one ``llr_data`` bit swapped for an inverting one fails at
+the demap boundary (expected 31, seen -1), so the test does see the
+netlist.
+
+zm_adapt (2,926,223 cells, a 134 MB netlist) is not run in the
+top-level test. Only ``zm_adapt_grad_coef`` (100 instances) and a few
+small modules repeat, so about 1.1 million cells would be verilated in one
+library. Yosys alone passed 5 GB, and was stopped, while it expanded the
+cells of the 483,568-cell regressor history (``zm_adapt_hist``) on its
+own. zm_sync is in ``GATES_TOP_UNITS`` but was not run, because its
+netlist was not synthesized from the present RTL. The whole top level as
+one netlist has not been run.
 
 Coverage
 --------
