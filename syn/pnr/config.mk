@@ -21,8 +21,18 @@ ZM_NTAPS ?= 25
 ZM_NPHASES ?= 16
 ZM_TOP_FILE := $(filter %/$(DESIGN_NAME).v,$(VERILOG_FILES))
 zm_param = $(if $(shell grep -l 'parameter *$(1)\b' $(ZM_TOP_FILE)),$(1) $(2))
-export VERILOG_TOP_PARAMS := $(call zm_param,P,$(ZM_P)) $(call zm_param,NTAPS,$(ZM_NTAPS)) \
+ZM_UNIT_PARAMS := $(call zm_param,P,$(ZM_P)) $(call zm_param,NTAPS,$(ZM_NTAPS)) \
   $(call zm_param,NPHASES,$(ZM_NPHASES))
+
+# Repeated modules laid out alone take the parameters that their unit
+# gives them at P = 4. TEST_PHASE 16 is the first test phase off the
+# axes (22.5 degrees), and NEGATE 10 (4'b1010) is the sign pattern of the
+# real output parts.
+ZM_MODULE_PARAMS_zm_adapt_grad_coef = NADAPT 4
+ZM_MODULE_PARAMS_zm_cpr_dist_lane = TEST_PHASE 16
+ZM_MODULE_PARAMS_zm_cpr_window_phase = P 4 HB 4
+ZM_MODULE_PARAMS_zm_mimo_dot = A_W 12 B_W 16 OUT_W 30 NEGATE 10
+export VERILOG_TOP_PARAMS := $(or $(ZM_MODULE_PARAMS_$(DESIGN_NAME)),$(ZM_UNIT_PARAMS))
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
