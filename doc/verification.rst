@@ -573,8 +573,10 @@ Layout
 ``make pnr`` lays out units on ASAP7 with the stock OpenROAD flow, one
 unit at a time, at the small build's parameters (P = 4, 25 taps, 16 test
 phases). A whole unit is laid out where it stays near 40,000 cells or
-fewer. Past that size, its repeated module (a mimo lane or filter, a cpr
-phase slice, an FFT stage) is the unit of layout. ``PNR_UNITS`` picks the
+fewer. Past that size, its largest repeated module is laid out alone, with
+the parameters that the unit gives it at P = 4. These are set in
+``syn/pnr/config.mk`` (``ZM_MODULE_PARAMS_<module>``), so ``PNR_UNITS``
+takes a module name as well as a unit name. ``PNR_UNITS`` picks the
 units (zm_ctl and zm_mon by default), and ``NUM_CORES`` the flow's
 threads, for example ``make pnr PNR_UNITS=zm_ctl NUM_CORES=3``. Each unit
 runs in ``build/pnr/<unit>``.
@@ -615,28 +617,60 @@ unrouted, if the router's last count of DRC violations is not zero, if
 any slack is negative, or if the report or a line of it is missing or
 cannot be parsed.
 
-The zm_ctl layout passes. zm_mon stops in clock tree synthesis, where
-hold repair reaches the flow's buffer limit (6,130 buffers) with 1,355
-endpoints below zero at first and -117 ps left. Its register tree is
-balanced against the clock pins of the two capture macros, so its
-registers see a larger insertion delay than the 100 ps that the minimum
-input delay assumes, and the paths from the symbol inputs to their first
-registers (``u_ber.br_sym_s1``, ``u_dead.dd_x_s1``) need the difference
-in hold buffers. A constraint that takes the input launch from the
-clock arrival at a register of the unit (``set_input_delay
+The parts in the table pass. Each routes all of its nets with no router
+DRC violation.
+
+==================== ======== ========== ========== ========= ========== =========
+Part                 Cells    Area       WC setup   WC hold   BC setup   BC hold
+==================== ======== ========== ========== ========= ========== =========
+zm_ctl               12,017   1,396.2    165.2      11.4      967.3      15.2
+zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
+zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
+zm_cpr_dist_lane     3,137    404.9      869.9      11.7      1,461.8    17.7
+zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8
+==================== ======== ========== ========== ========= ========== =========
+
+Areas are in square micrometres and slacks in picoseconds, each from
+``make pnr PNR_UNITS=<part>``, with ``NUM_CORES=2`` for zm_adapt_grad_coef
+and 4 for the zm_cpr and zm_mimo modules. The zm_ctl layout holds at every P, because P enters
+zm_ctl only as a constant of the build register.
+
+A module laid out alone is timed with the port constraints of a unit, so
+a path through its ports is checked only up to the port. In zm_adapt, the
+block controls of zm_adapt_grad_coef (``gc_take``, ``gc_first``,
+``gc_shift``) fan out from zm_adapt_grad to all 100 copies, and this net
+was the worst path of zm_adapt at P = 4 in synthesis (+630 ps). In zm_mimo,
+the Booth digits of zm_mimo_dot come through zm_mimo_recode with no
+register between, and each window sample drives every lane. Neither
+fan-out is part of a layout.
+
+zm_demap was laid out whole and did not finish. After clock tree synthesis
+it had 49,952 cells and 6,165.7 um2, with +738.7 ps of setup slack and
++0.07 ps of hold slack at WC on estimated parasitics
+(``4_cts_final.rpt``). Hold repair had added 3,151 buffers on 900
+endpoints, the worst of them the symbol input registers ``dm_sym_s1`` at
+-290 ps. Detailed routing needs more memory than the 10 GB that a layout
+may take on the shared machine. It reached 11.1 GB at 30 % of the first
+iteration on four threads and 9.9 GB at 20 % on two, and both runs were
+stopped there. A first run was ended by the kernel's out-of-memory killer
+at 3.7 GB while other jobs held the rest of the machine. The router's
+memory grows with the work done and hardly with the thread count (4.6 and
+4.5 GB at 10 %). zm_adapt_grad_coef peaked at 5.9 GB.
+
+zm_mon stops in clock tree synthesis, where hold repair reaches the flow's
+buffer limit (6,130 buffers) with 1,355 endpoints below zero at first and
+-117 ps left. Its register tree is balanced against the clock pins of the
+two capture macros, so its registers see a larger insertion delay than the
+100 ps that the minimum input delay assumes, and the paths from the symbol
+inputs to their first registers (``u_ber.br_sym_s1``, ``u_dead.dd_x_s1``)
+need the difference in hold buffers. A constraint that takes the input
+launch from the clock arrival at a register of the unit (``set_input_delay
 -reference_pin``) would model the balanced top-level tree, but it has not
 been tried.
 
-============ ======== ========== ============ ============ ============ ============
-Unit         Cells    Area       WC setup     WC hold      BC setup     BC hold
-============ ======== ========== ============ ============ ============ ============
-zm_ctl       12,017   1,396.2    165.2        11.4         967.3        15.2
-============ ======== ========== ============ ============ ============ ============
-
-Areas are in square micrometres and slacks in picoseconds, from
-``make pnr PNR_UNITS=zm_ctl``. The zm_ctl layout routes 13,055 nets with
-no router DRC violation. The zm_ctl layout holds at every P, because P
-enters zm_ctl only as a constant of the build register.
+zm_ingress, zm_tr, zm_foe, zm_cdeq and zm_sync have not been laid out. The
+zm_cdeq FFT is 56,305 cells at P = 4 in the flow's own synthesis, and one
+of its stages is not a module of its own.
 
 Gate-level reset check
 ----------------------

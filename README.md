@@ -74,7 +74,7 @@ of flags.
 | `make mutants` | the mutant table's rows of the units listed in `dv/mutants/joined.txt` |
 | `make coverage` | line, branch and cover-property coverage of the runs of `ZM_COVERAGE=1 make test` |
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, unit by unit; `SYNTH_HIER` maps a unit module by module and `SYNTH_SPLIT` times it in parts (see the verification document, Synthesis and timing) |
-| `make pnr` | the OpenROAD flow on ASAP7, unit by unit at the small build's parameters, with a sign-off check of routing, router DRC and setup and hold slack at WC and BC (outside CI) |
+| `make pnr` | the OpenROAD flow on ASAP7, unit by unit at the small build's parameters (`PNR_UNITS` also takes a repeated module, laid out alone), with a sign-off check of routing, router DRC and setup and hold slack at WC and BC (outside CI) |
 | `make gates` | units of the small build synthesized (not timed) and simulated from unknown values in Icarus with the ASAP7 cell models, every control output known after reset; then the small build's top-level smoke test with each netlist of `GATES_TOP_UNITS` in place of its unit's RTL, in Verilator (outside CI) |
 | `.ci/run` | installs the Python packages and ccache, starts test-p64, lint (then the P=64 top level), elab (both builds side by side), formal and the mutants (on half the cores) in the background, runs `make test` on `nproc` workers with coverage on, then coverage, and prints the wall time of every step and the CPU time of all steps together |
 
@@ -171,6 +171,7 @@ otherwise, by the test or make target named beside it.
 | synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,977 cells, 1,085 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 179,858 cells, 25,875 um2; zm_foe 103,187 cells, 14,201 um2; zm_demap 39,788 cells, 5,256 um2; zm_mon 22,790 cells, 8,779 um2 with two fakeram7_256x256; zm_sync 319,341 cells, 46,447 um2; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 586,553 cells, 82,533 um2; zm_mimo 1,184,324 cells, 157,927 um2 (4 lanes x 253,355) | `make gates GATES_UNITS=<unit>` |
 | zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the `sta_parts` step of `syn/synth.sh` run on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
 | layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 12,017 cells, 1,396.2 um2, 13,055 nets all routed, 0 router DRC violations; WC setup +165.2 ps, hold +11.4 ps; BC setup +967.3 ps, hold +15.2 ps (passes) | `make pnr PNR_UNITS=zm_ctl` |
+| layouts of repeated modules alone on ASAP7, with the parameters their unit gives them at P=4, 30 % core utilization, 0.50 placement density, 2.5 ns | zm_adapt_grad_coef 18,583 cells, 2,385.7 um2, WC +447.9 / +40.2 ps, BC +1,283.4 / +7.8 ps; zm_cpr_window_phase 6,642 cells, 1,005.1 um2, WC +1,055.3 / +28.6 ps, BC +1,525.0 / +31.1 ps; zm_cpr_dist_lane 3,137 cells, 404.9 um2, WC +869.9 / +11.7 ps, BC +1,461.8 / +17.7 ps; zm_mimo_dot 2,718 cells, 354.0 um2, WC +620.3 / +173.2 ps, BC +1,345.2 / +75.8 ps (setup / hold); every net routed, 0 router DRC violations, all pass | `make pnr PNR_UNITS=<module>` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,938 of 4,977), 98.9 % of branches (5,718 of 5,783), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, whose ADC lanes come from a player module loaded once per synthesizer delay | 3,177 to 3,228 beats per process second in three runs (3,202 to 3,353 without the boundary probes, 4,149 to 4,350 for the simulator alone), against 2,691 to 2,766 for the bench that wrote the lanes from Python on every clock, run alternately on the same machine | `make speed` |
@@ -211,13 +212,23 @@ to about 10.1 million cells by instance count from the P=8 lane.
 ### Layout
 
 `make pnr` lays units out one at a time at the small build's parameters,
-because the whole block is far past what the flow routes in a run. The
-table lists what has been laid out so far.
+because the whole block is far past what the flow routes in a run. A unit
+past about 40,000 cells is represented by its largest repeated module,
+laid out alone with the parameters that the unit gives it at P=4 (set in
+`syn/pnr/config.mk`). Slacks are setup / hold in picoseconds after
+routing, areas in um2 without fill and tap cells.
 
-| Part | Parameters | Why it stands for the whole | Result (`make pnr PNR_UNITS=<unit>`) |
-|---|---|---|---|
-| zm_ctl | P=4 | the same registers, commit engine and sequencer at every P (6,757 cells synthesized at P=64 against 6,786 at P=8) | passes: routed, 0 DRC, WC +165.2 / +11.4 ps, BC +967.3 / +15.2 ps setup / hold |
-| zm_mon | P=4, two fakeram7_256x256 | the capture banks are the only macros of the block | stops in clock tree synthesis on hold repair (two attempts, see known issues) |
+| Part | Parameters | Why it stands for the whole | Cells | Area | WC setup / hold | BC setup / hold | Result | Command |
+|---|---|---|---|---|---|---|---|---|
+| zm_ctl | P=4 | the same registers, commit engine and sequencer at every P (6,757 cells synthesized at P=64 against 6,786 at P=8) | 12,017 | 1,396.2 | +165.2 / +11.4 | +967.3 / +15.2 | passes | `make pnr PNR_UNITS=zm_ctl` |
+| zm_adapt_grad_coef | NADAPT=4 | the block sum of one FIR coefficient, 100 copies at P=4 (4 filters x 25 taps) and 58 % of the cells of zm_adapt; the block controls that fan out to all copies are not in it | 18,583 | 2,385.7 | +447.9 / +40.2 | +1,283.4 / +7.8 | passes | `make pnr PNR_UNITS=zm_adapt_grad_coef NUM_CORES=2` |
+| zm_cpr_window_phase | P=4, HB=4 | the window sums of one test phase and polarization, 32 copies; with the 4 distance lanes of the same phase it forms a phase slice | 6,642 | 1,005.1 | +1,055.3 / +28.6 | +1,525.0 / +31.1 | passes | `make pnr PNR_UNITS=zm_cpr_window_phase NUM_CORES=4` |
+| zm_cpr_dist_lane | TEST_PHASE=16 (22.5 degrees) | the distance of one symbol at one test phase, 128 copies (2 polarizations x 16 test phases x 4 lanes), 3,254 cells each in the flow synthesis at this phase; each copy folds its own phase constants, and 16 is the first phase off the axes | 3,137 | 404.9 | +869.9 / +11.7 | +1,461.8 / +17.7 | passes | `make pnr PNR_UNITS=zm_cpr_dist_lane NUM_CORES=4` |
+| zm_mimo_dot | A_W=12, B_W=16, OUT_W=30, NEGATE=4'b1010 | one four-product Booth term of the butterfly FIR (one tap of one output part), 400 copies at P=4 (4 lanes x 25 taps x 4 parts); the recoding and the fan-out of the window samples to the lanes are not in it | 2,718 | 354.0 | +620.3 / +173.2 | +1,345.2 / +75.8 | passes | `make pnr PNR_UNITS=zm_mimo_dot NUM_CORES=4` |
+| zm_demap | P=4 | the whole unit (39,788 cells in `make gates` synthesis) | 49,952 after clock tree synthesis | 6,165.7 | +738.7 / +0.07 at WC before routing | not reached | miss: detailed routing passes the 10 GB budget (three runs, see known issues) | `make pnr PNR_UNITS=zm_demap NUM_CORES=2` |
+| zm_mon | P=4, two fakeram7_256x256 | the capture banks are the only macros of the block | | | | | miss: stops in clock tree synthesis on hold repair (two attempts, see known issues) | `make pnr PNR_UNITS=zm_mon` |
+
+zm_ingress, zm_tr, zm_foe, zm_cdeq and zm_sync have not been laid out.
 
 ## Known issues
 
@@ -459,7 +470,8 @@ feature not yet built, with its reason.
   6.8 GB, and the P=64 top-level build 1,213 s of CPU, 10.7 minutes wall
   on four compile jobs and 6.7 GB (3.3 GB before), so CI starts the P=64
   top level only when lint has ended.
-- `make pnr` passes for zm_ctl only. It lays the block out unit by unit
+- `make pnr` passes for zm_ctl and for the repeated modules of zm_adapt,
+  zm_cpr and zm_mimo. It lays the block out unit by unit
   at the small build's parameters (P=4, 25 taps, 16 test phases) from
   `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, at 2.5 ns with a
   500 ps maximum and a 100 ps (inputs) or 0 ps (outputs) minimum delay on
@@ -476,11 +488,26 @@ feature not yet built, with its reason.
   with -117 ps left. Its registers see a larger insertion delay than the
   100 ps the constraint assumes. An input constraint taken from the clock
   arrival at a register of the unit (`set_input_delay -reference_pin`)
-  would model the balanced top-level tree, and has not been tried. The
-  units past 40,000 cells at P=4 (all but zm_ctl, zm_demap and zm_mon)
-  have not been laid out; their repeated module (a mimo lane, a cpr
-  phase slice, an FFT stage) still has to be set up as the unit of
-  layout.
+  would model the balanced top-level tree, and has not been tried.
+- The zm_demap layout does not finish. Its detailed routing needs more
+  than the 10 GB that a layout may take on the shared machine: 11.1 GB at
+  30 % of the first iteration on four threads, and 9.9 GB at 20 % on two,
+  and both runs were stopped there. A first run was ended by the kernel's
+  out-of-memory killer at 3.7 GB while other jobs held the rest of the
+  machine. The router's memory grows with the work done and hardly with
+  the thread count. Before routing the unit has 49,952 cells, 6,165.7 um2
+  and +738.7 ps of WC setup slack, and hold repair has brought WC hold to
+  +0.07 ps with 3,151 buffers on 900 endpoints (the worst at -290 ps, the
+  symbol input registers `dm_sym_s1`). No BC figure exists for it.
+- Of the units past 40,000 cells at P=4, only zm_adapt, zm_cpr and
+  zm_mimo are represented by a layout, each by its repeated modules
+  alone (see Layout). A path through the ports of such a module is
+  checked only up to the port. The block controls of
+  zm_adapt_grad_coef fan out to all 100 copies, and this net was the
+  worst path of zm_adapt at P=4 in synthesis (+630 ps). zm_ingress,
+  zm_tr, zm_foe, zm_cdeq and zm_sync have not been laid out. The zm_cdeq
+  FFT is 56,305 cells at P=4, and one of its stages is not a module of
+  its own.
 - `make gates` checks the reset from unknown values of all eleven units'
   P=4 netlists. The zm_mimo check replaces its four filter lanes by
   modules that drive X on every output, and the zm_adapt check does the
