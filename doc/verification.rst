@@ -715,12 +715,13 @@ zm_foe       105,804    5                1.2 GB   every output known
 zm_demap     39,586     4                0.5 GB   every output known
 zm_mon       22,731     7                0.5 GB   every output known, with two
                                                   ``fakeram7_256x256`` models
+zm_sync      164,062    12               --       every output known
 ============ ========== ================ ======== ==================================
 
 zm_ctl, zm_demap and zm_mon ran in one call, which peaked at 0.5 GB.
 zm_cpr (638,440 cells) was not run on the present RTL, because it would
-need about 7 GB in Icarus. zm_sync was not run, because its netlist was
-not synthesized from the present RTL.
+need about 7 GB in Icarus. The peak of the zm_sync run was not
+measured.
 
 The netlists are those of ``syn/synth.sh``, not of the flow, and the
 check covers reset only.
@@ -780,6 +781,7 @@ zm_ingress   205,903    24 MB   1         439 s         126 s      183 s  3.2 GB
 zm_cdeq      342,342    30 MB   3         472 s         108 s      190 s  3.2 GB   pass
 zm_cpr       638,440    13 MB   22        254 s         99 s       172 s  1.3 GB   pass
 zm_mimo      1,184,229  8.5 MB  9         152 s         73 s       212 s  1.0 GB   pass
+zm_sync      164,062    22 MB   1         --            134 s      234 s  --       pass
 ============ ========== ======= ========= ============= ========== ====== ======== ======
 
 Library build is the Verilator and C++ time of all of a unit's
@@ -800,9 +802,8 @@ top-level test. Only ``zm_adapt_grad_coef`` (100 instances) and a few
 small modules repeat, so about 1.1 million cells would be verilated in one
 library. Yosys alone passed 5 GB, and was stopped, while it expanded the
 cells of the 483,568-cell regressor history (``zm_adapt_hist``) on its
-own. zm_sync is in ``GATES_TOP_UNITS`` but was not run, because its
-netlist was not synthesized from the present RTL. The whole top level as
-one netlist has not been run.
+own. For zm_sync the library build time and the peak memory were not
+recorded. The whole top level as one netlist has not been run.
 
 Coverage
 --------

@@ -169,7 +169,7 @@ otherwise, by the test or make target named beside it.
 | synthesis of zm_cpr at the slow corner, 2.5 ns, module by module, timed in parts (main build) | 2,265,981 cells, 314,642 um2 (82,101 um2 registers); worst slack +977 ps on the slip correction (training tag through the midpoint search to the quarter counts of the hold), 0 endpoints failing; distance lanes +1,498 ps, window phases and their prefix sums +1,708 ps, phase decision +1,559 ps | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr` |
 | synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow corner, 2.5 ns | 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums, 145,260 cells; 316,389 cells with the former multipliers), +1,084 ps, 0 of 2,776 endpoints failing; the 64 lanes at P=64 come to about 10.1 million cells and 1.32 mm2 by instance count | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_mimo_lane SYNTH_HIER=zm_mimo_lane` |
 | zm_mimo with samples at -2048 and taps and matrix elements at -32768, where a product reaches 2^27 and a matrix row sum 2^28 | every output beat and regressor equal to the exact reference on the main and small builds (the former lane clipped the product and the former matrix wrapped the sum) | `test_mimo_unit` (`extreme_values`) |
-| synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,844 cells, 1,072 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 183,488 cells, 26,420 um2; zm_foe 105,804 cells, 14,576 um2; zm_demap 39,586 cells, 5,233 um2; zm_mon 22,731 cells, 8,777 um2 with two fakeram7_256x256; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 638,440 cells, 89,170 um2; zm_mimo 1,184,229 cells, 157,925 um2 (4 lanes x 253,331); zm_adapt 2,926,223 cells, 385,807 um2; zm_sync not synthesized from the present RTL | `make gates GATES_UNITS=<unit>` |
+| synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,844 cells, 1,072 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 183,488 cells, 26,420 um2; zm_foe 105,804 cells, 14,576 um2; zm_demap 39,586 cells, 5,233 um2; zm_mon 22,731 cells, 8,777 um2 with two fakeram7_256x256; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 638,440 cells, 89,170 um2; zm_mimo 1,184,229 cells, 157,925 um2 (4 lanes x 253,331); zm_adapt 2,926,223 cells, 385,807 um2; flat: zm_sync 164,062 cells, 29,000 um2 | `make gates GATES_UNITS=<unit>` |
 | zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the `sta_parts` step of `syn/synth.sh` run on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
 | layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 12,017 cells, 1,396.2 um2, 13,055 nets all routed, 0 router DRC violations; WC setup +165.2 ps, hold +11.4 ps; BC setup +967.3 ps, hold +15.2 ps (passes) | `make pnr PNR_UNITS=zm_ctl` |
 | layouts of repeated modules alone on ASAP7, with the parameters their unit gives them at P=4, 30 % core utilization, 0.50 placement density, 2.5 ns | zm_adapt_grad_coef 18,583 cells, 2,385.7 um2, WC +447.9 / +40.2 ps, BC +1,283.4 / +7.8 ps; zm_cpr_window_phase 6,642 cells, 1,005.1 um2, WC +1,055.3 / +28.6 ps, BC +1,525.0 / +31.1 ps; zm_cpr_dist_lane 3,137 cells, 404.9 um2, WC +869.9 / +11.7 ps, BC +1,461.8 / +17.7 ps; zm_mimo_dot 2,718 cells, 354.0 um2, WC +620.3 / +173.2 ps, BC +1,345.2 / +75.8 ps (setup / hold); every net routed, 0 router DRC violations, all pass | `make pnr PNR_UNITS=<module>` |
@@ -180,8 +180,8 @@ otherwise, by the test or make target named beside it.
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
 | two-clock resets of each unit from two random initial states, at power-on and in mid-traffic with a control access in the first clock after | every output equal across the two states on every clock after reset and every unit equal to its model from the first clock after reset, for all eleven units | `test_reset_units` |
 | two-clock reset of zm_top in mid-traffic from a random state, APB read in the first clock after it | `pready` held through the synchronizer, ID read without PSLVERR, `irq`, `llr_valid` and `llr_sof` low and known, every `synth_valid` strobe equal to the model, relock 2.16 superframes after the host restarts acquisition, 0 bit errors, every unit bit-exact | `test_top_reset` |
-| gate-level reset from unknown values, small build, every unit but zm_cpr and zm_sync on the present RTL | every control output known for 32 clocks after reset (the foe tag only while its valid is high), and the zm_ctl APB read of register 0 answers with known data; in zm_mimo the four filter lanes, and in zm_adapt the modules without reset (zm_adapt_grad_coef, _hist, _back, _matmul, _norm, _rot and _trk), drive X on every output; largest run zm_adapt at 4.5 GB | `make gates` |
-| small-build top-level smoke test with one unit's netlist in place of its RTL, cells expanded into their liberty functions, each netlist a Verilator library of its own | zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_mimo, zm_foe, zm_cpr, zm_demap and zm_mon each pass on the present RTL: lock from reset, every unit boundary and the LLRs equal to the models, 0 bit errors; a zm_demap netlist with one LLR output flop inverted fails at the demap boundary; peak 3.2 GB (zm_ingress, zm_cdeq); zm_adapt and zm_sync not run | `make gates` (`dv/gates/top.py`) |
+| gate-level reset from unknown values, small build, every unit but zm_cpr on the present RTL | every control output known for 32 clocks after reset (the foe tag only while its valid is high), and the zm_ctl APB read of register 0 answers with known data; in zm_mimo the four filter lanes, and in zm_adapt the modules without reset (zm_adapt_grad_coef, _hist, _back, _matmul, _norm, _rot and _trk), drive X on every output; largest run zm_adapt at 4.5 GB | `make gates` |
+| small-build top-level smoke test with one unit's netlist in place of its RTL, cells expanded into their liberty functions, each netlist a Verilator library of its own | zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_mimo, zm_sync, zm_foe, zm_cpr, zm_demap and zm_mon each pass on the present RTL: lock from reset, every unit boundary and the LLRs equal to the models, 0 bit errors; a zm_demap netlist with one LLR output flop inverted fails at the demap boundary; peak 3.2 GB (zm_ingress, zm_cdeq); zm_adapt not run | `make gates` (`dv/gates/top.py`) |
 | mutant rows of foe, sync and cpr (06, 10, 12, 26, 27, 30) | all six killed, 35 to 382 s a row with two jobs on a loaded machine | `python3 dv/mutants/run.py --jobs 2 --ids 06 10 12 26 27 30` |
 | P=64 top-level Verilator build, three compile jobs, loaded 8-core machine | flat, default file size: 594 MB of C++ in 779 files, 1,291 s wall, 1,684 s CPU, peak 4.3 GB (load average 28 to 40); with `zm_sync_lane` verilated once as a hierarchical block: 464 MB in 569 files plus a 1.4 MB library for the 64 correlator lanes, 1,245 s wall, 1,530 s CPU, peak 3.3 GB (load 23 to 29), and again 621 s wall, 1,168 s CPU (load 13 to 22); hierarchical and ten times the default file size: 463 MB in 74 files, 597 s wall, 929 s CPU, peak 3.3 GB (load 10 to 18); as built now, with the Booth rows of zm_mimo: 641 s wall for build and run, 1,213 s CPU, peak 6.7 GB; with the coarse sync search: 922 s wall, 1,731 s CPU on a loaded machine, peak not measured | `make test-p64-top` (its first run builds) |
 | fixed-tap smoke test on the default build (P=64, 2,000 ps/nm, seed 6464, QPSK at 20 dB), reset `TR_CTRL` and `TR_PATH` of P=64, simulation and replay of all ten boundaries | LOCKED 3.49 superframes after the sequencer starts (clock 3,755 against 2,862 in the probe records; the bench polls once a superframe and reads it at 4.06) and held to the end of the 4,926-clock run, output SNR 18.53 / 18.44 dB (float model 17.68 / 17.72 dB), 0 bit errors in three output superframes, every boundary bit-exact against its model | `make test-p64-top` (`test_top_smoke_p64`), state clocks from its probe records (`ZM_PROBE_DUMP`) |
@@ -520,11 +520,10 @@ feature not yet built, with its reason.
   checked only while their valid is high, because their specifications
   leave them undefined otherwise. zm_cpr's reset check was not run on the
   present RTL, because it needs about 7 GB. The top-level test passes for
-  every unit but zm_adapt and zm_sync. zm_adapt is not run, because about
+  every unit but zm_adapt, which is not run, because about
   1.1 million of its cells do not repeat and would be verilated as one
   library, and Yosys alone passed 5 GB while it expanded its regressor
-  history. zm_sync was not synthesized from the present RTL for either
-  check.
+  history.
 - zm_sync searches on three-bit differential codes (8 trees of 63 terms
   per candidate lane, 32,256 adders of 5 to 9 bits at P=64) and forms the
   full-precision sum only for the best pair peak of each beat. Against the
