@@ -1,5 +1,6 @@
 +incdir+../include
 +incdir+.
+zm_tr_farrow_lane.v
 zm_tr_farrow.v
 zm_tr_ted.v
 zm_tr_angle.v
