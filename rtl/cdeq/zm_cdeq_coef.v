@@ -61,48 +61,26 @@ module zm_cdeq_coef #(
   generate
     for (point = 0; point < N; point = point + 1) begin : g_point
       localparam BIN = bit_reverse(point, L);
-      reg [CW-1:0] cd_coef_re_q;
-      reg [CW-1:0] cd_coef_im_q;
 
-      // pick this bin from the selected bank
-      always @(posedge clk) begin
-        if (cd_sel_rep_q[point/GROUP]) begin
-          cd_coef_re_q <= cd_bank1_re[BIN*CW+:CW];
-          cd_coef_im_q <= cd_bank1_im[BIN*CW+:CW];
-        end else begin
-          cd_coef_re_q <= cd_bank0_re[BIN*CW+:CW];
-          cd_coef_im_q <= cd_bank0_im[BIN*CW+:CW];
-        end
-      end
-
-      zm_cmul #(
-          .A_W  (DW),
-          .B_W  (CW),
-          .OUT_W(DW),
+      zm_cdeq_coef_bin #(
+          .DW   (DW),
+          .CW   (CW),
           .SHIFT(COEF_SHIFT)
-      ) u_x_mul (
-          .clk (clk),
-          .a_re(cd_x_re[point*DW+:DW]),
-          .a_im(cd_x_im[point*DW+:DW]),
-          .b_re(cd_coef_re_q),
-          .b_im(cd_coef_im_q),
-          .p_re(cd_x_prod_re[point*DW+:DW]),
-          .p_im(cd_x_prod_im[point*DW+:DW])
-      );
-
-      zm_cmul #(
-          .A_W  (DW),
-          .B_W  (CW),
-          .OUT_W(DW),
-          .SHIFT(COEF_SHIFT)
-      ) u_y_mul (
-          .clk (clk),
-          .a_re(cd_y_re[point*DW+:DW]),
-          .a_im(cd_y_im[point*DW+:DW]),
-          .b_re(cd_coef_re_q),
-          .b_im(cd_coef_im_q),
-          .p_re(cd_y_prod_re[point*DW+:DW]),
-          .p_im(cd_y_prod_im[point*DW+:DW])
+      ) u_bin (
+          .clk         (clk),
+          .cd_sel      (cd_sel_rep_q[point/GROUP]),
+          .cd_bank0_re (cd_bank0_re[BIN*CW+:CW]),
+          .cd_bank0_im (cd_bank0_im[BIN*CW+:CW]),
+          .cd_bank1_re (cd_bank1_re[BIN*CW+:CW]),
+          .cd_bank1_im (cd_bank1_im[BIN*CW+:CW]),
+          .cd_x_re     (cd_x_re[point*DW+:DW]),
+          .cd_x_im     (cd_x_im[point*DW+:DW]),
+          .cd_y_re     (cd_y_re[point*DW+:DW]),
+          .cd_y_im     (cd_y_im[point*DW+:DW]),
+          .cd_x_prod_re(cd_x_prod_re[point*DW+:DW]),
+          .cd_x_prod_im(cd_x_prod_im[point*DW+:DW]),
+          .cd_y_prod_re(cd_y_prod_re[point*DW+:DW]),
+          .cd_y_prod_im(cd_y_prod_im[point*DW+:DW])
       );
     end
   endgenerate

@@ -12,8 +12,6 @@ module zm_cdeq_ifft #(
     output wire [N*DW-1:0] cd_out_im
 );
 
-  `include "zm_cdeq_twiddle.vh"
-
   localparam LEVEL_W = N * DW;
 
   wire [(L+1)*LEVEL_W-1:0] cd_level_re;
@@ -23,42 +21,19 @@ module zm_cdeq_ifft #(
   assign cd_level_im[LEVEL_W-1:0] = cd_in_im;
 
   genvar stage;
-  genvar fly;
   generate
     for (stage = 0; stage < L; stage = stage + 1) begin : g_stage
-      localparam SPAN = 1 << stage;
-      // Halve on the even stages from 2 on. With a unit-gain coefficient set
-      // this holds every partial transform below 23,200 in magnitude.
-      localparam HALVE = (stage >= 2) && (stage % 2 == 0);
-      for (fly = 0; fly < N / 2; fly = fly + 1) begin : g_fly
-        localparam OFFSET = fly % SPAN;
-        localparam TOP = (fly / SPAN) * 2 * SPAN + OFFSET;
-        localparam BOT = TOP + SPAN;
-        localparam TW_INDEX = OFFSET * (CD_TW_N / SPAN);
-        localparam [CD_TW_W-1:0] TW_COS = CD_TW_COS[TW_INDEX*CD_TW_W+:CD_TW_W];
-        localparam [CD_TW_W-1:0] TW_SIN = CD_TW_SIN[TW_INDEX*CD_TW_W+:CD_TW_W];
-        localparam SRC = stage * LEVEL_W;
-        localparam DST = (stage + 1) * LEVEL_W;
-
-        // inverse twiddle is cos + j sin
-        zm_cdeq_dit_bfly #(
-            .DW   (DW),
-            .TW_W (CD_TW_W),
-            .HALVE(HALVE)
-        ) u_bfly (
-            .clk      (clk),
-            .cd_tw_re (TW_COS),
-            .cd_tw_im (TW_SIN),
-            .cd_a_re  (cd_level_re[SRC+TOP*DW+:DW]),
-            .cd_a_im  (cd_level_im[SRC+TOP*DW+:DW]),
-            .cd_b_re  (cd_level_re[SRC+BOT*DW+:DW]),
-            .cd_b_im  (cd_level_im[SRC+BOT*DW+:DW]),
-            .cd_top_re(cd_level_re[DST+TOP*DW+:DW]),
-            .cd_top_im(cd_level_im[DST+TOP*DW+:DW]),
-            .cd_bot_re(cd_level_re[DST+BOT*DW+:DW]),
-            .cd_bot_im(cd_level_im[DST+BOT*DW+:DW])
-        );
-      end
+      zm_cdeq_ifft_stage #(
+          .N    (N),
+          .DW   (DW),
+          .STAGE(stage)
+      ) u_stage (
+          .clk      (clk),
+          .cd_in_re (cd_level_re[stage*LEVEL_W+:LEVEL_W]),
+          .cd_in_im (cd_level_im[stage*LEVEL_W+:LEVEL_W]),
+          .cd_out_re(cd_level_re[(stage+1)*LEVEL_W+:LEVEL_W]),
+          .cd_out_im(cd_level_im[(stage+1)*LEVEL_W+:LEVEL_W])
+      );
     end
   endgenerate
 

@@ -1,0 +1,53 @@
+// Inverse FFT stage
+
+module zm_cdeq_ifft_stage #(
+    parameter N     = 32,
+    parameter DW    = 16,
+    parameter STAGE = 0
+) (
+    input  wire            clk,
+    input  wire [N*DW-1:0] cd_in_re,
+    input  wire [N*DW-1:0] cd_in_im,
+    output wire [N*DW-1:0] cd_out_re,
+    output wire [N*DW-1:0] cd_out_im
+);
+
+  `include "zm_cdeq_twiddle.vh"
+
+  localparam SPAN = 1 << STAGE;
+  // Halve on the even stages from 2 on. With a unit-gain coefficient set
+  // this holds every partial transform below 23,200 in magnitude.
+  localparam HALVE = (STAGE >= 2) && (STAGE % 2 == 0);
+
+  genvar fly;
+  generate
+    for (fly = 0; fly < N / 2; fly = fly + 1) begin : g_fly
+      localparam OFFSET = fly % SPAN;
+      localparam TOP = (fly / SPAN) * 2 * SPAN + OFFSET;
+      localparam BOT = TOP + SPAN;
+      localparam TW_INDEX = OFFSET * (CD_TW_N / SPAN);
+      localparam [CD_TW_W-1:0] TW_COS = CD_TW_COS[TW_INDEX*CD_TW_W+:CD_TW_W];
+      localparam [CD_TW_W-1:0] TW_SIN = CD_TW_SIN[TW_INDEX*CD_TW_W+:CD_TW_W];
+
+      // inverse twiddle is cos + j sin
+      zm_cdeq_dit_bfly #(
+          .DW   (DW),
+          .TW_W (CD_TW_W),
+          .HALVE(HALVE)
+      ) u_bfly (
+          .clk      (clk),
+          .cd_tw_re (TW_COS),
+          .cd_tw_im (TW_SIN),
+          .cd_a_re  (cd_in_re[TOP*DW+:DW]),
+          .cd_a_im  (cd_in_im[TOP*DW+:DW]),
+          .cd_b_re  (cd_in_re[BOT*DW+:DW]),
+          .cd_b_im  (cd_in_im[BOT*DW+:DW]),
+          .cd_top_re(cd_out_re[TOP*DW+:DW]),
+          .cd_top_im(cd_out_im[TOP*DW+:DW]),
+          .cd_bot_re(cd_out_re[BOT*DW+:DW]),
+          .cd_bot_im(cd_out_im[BOT*DW+:DW])
+      );
+    end
+  endgenerate
+
+endmodule
