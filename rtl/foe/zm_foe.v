@@ -94,8 +94,7 @@ module zm_foe #(
   reg [ZM_FOE_PH_W-1:0] fo_base_next;
   reg [ZM_FOE_PH_W-1:0] fo_freq_next;
   reg [ZM_FOE_PH_W-1:0] fo_offset_f1[0:P-1];
-  reg [ZM_PHASE_W-1:0] fo_index_f2[0:P-1];
-  wire [ZM_FOE_PH_W-1:0] fo_phase_f1[0:P-1];
+  wire [ZM_PHASE_W-1:0] fo_index_f2[0:P-1];
 
   // data and sideband delay
   reg [ZM_SYM_BUS-1:0] fo_sym_pipe[0:3][0:DATA_LAT-1];
@@ -175,9 +174,6 @@ module zm_foe #(
   wire [ZM_FOE_ANG_W-1:0] fo_coarse_angle;
   reg [ZM_FOE_AT_LAT-1:0] fo_coarse_pipe;
   wire fo_coarse_load;
-
-  wire [ZM_SC_W-1:0] fo_cos[0:P-1];
-  wire [ZM_SC_W-1:0] fo_sin[0:P-1];
 
   integer lane;
   integer part;
@@ -352,51 +348,25 @@ module zm_foe #(
     end
   end
 
-  // table index of each lane
+  // rotate each lane by its phase
   genvar gl;
   generate
     for (gl = 0; gl < P; gl = gl + 1) begin : g_lane
-      assign fo_phase_f1[gl] = fo_base_f1[gl/GROUP_LANES] + fo_offset_f1[gl];
-
-      always @(posedge clk) begin
-        fo_index_f2[gl] <= fo_phase_f1[gl][ZM_FOE_PH_W-1:ZM_FOE_IDX_SHIFT];
-      end
-
-      zm_sincos u_sincos (
-          .clk(clk),
-          .sc_phase(fo_index_f2[gl]),
-          .sc_cos(fo_cos[gl]),
-          .sc_sin(fo_sin[gl])
-      );
-
-      zm_cmul #(
-          .A_W  (ZM_SW),
-          .B_W  (ZM_SC_W),
-          .OUT_W(ZM_SW),
-          .SHIFT(ZM_SC_W - 1)
-      ) u_rot_x (
-          .clk (clk),
-          .a_re(fo_sym_pipe[0][DATA_LAT-1][gl*ZM_SW+:ZM_SW]),
-          .a_im(fo_sym_pipe[1][DATA_LAT-1][gl*ZM_SW+:ZM_SW]),
-          .b_re(fo_cos[gl]),
-          .b_im(-fo_sin[gl]),
-          .p_re(fo_xi[gl*ZM_SW+:ZM_SW]),
-          .p_im(fo_xq[gl*ZM_SW+:ZM_SW])
-      );
-
-      zm_cmul #(
-          .A_W  (ZM_SW),
-          .B_W  (ZM_SC_W),
-          .OUT_W(ZM_SW),
-          .SHIFT(ZM_SC_W - 1)
-      ) u_rot_y (
-          .clk (clk),
-          .a_re(fo_sym_pipe[2][DATA_LAT-1][gl*ZM_SW+:ZM_SW]),
-          .a_im(fo_sym_pipe[3][DATA_LAT-1][gl*ZM_SW+:ZM_SW]),
-          .b_re(fo_cos[gl]),
-          .b_im(-fo_sin[gl]),
-          .p_re(fo_yi[gl*ZM_SW+:ZM_SW]),
-          .p_im(fo_yq[gl*ZM_SW+:ZM_SW])
+      zm_foe_lane #(
+          .P(P)
+      ) u_lane (
+          .clk         (clk),
+          .fl_base_f1  (fo_base_f1[gl/GROUP_LANES]),
+          .fl_offset_f1(fo_offset_f1[gl]),
+          .fl_index_f2 (fo_index_f2[gl]),
+          .fl_xi       (fo_sym_pipe[0][DATA_LAT-1][gl*ZM_SW+:ZM_SW]),
+          .fl_xq       (fo_sym_pipe[1][DATA_LAT-1][gl*ZM_SW+:ZM_SW]),
+          .fl_yi       (fo_sym_pipe[2][DATA_LAT-1][gl*ZM_SW+:ZM_SW]),
+          .fl_yq       (fo_sym_pipe[3][DATA_LAT-1][gl*ZM_SW+:ZM_SW]),
+          .fl_out_xi   (fo_xi[gl*ZM_SW+:ZM_SW]),
+          .fl_out_xq   (fo_xq[gl*ZM_SW+:ZM_SW]),
+          .fl_out_yi   (fo_yi[gl*ZM_SW+:ZM_SW]),
+          .fl_out_yq   (fo_yq[gl*ZM_SW+:ZM_SW])
       );
     end
   endgenerate

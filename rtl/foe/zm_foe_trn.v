@@ -35,7 +35,6 @@ module zm_foe_trn #(
   localparam COMBINE_W = ZM_FOE_ANG_W + LAG_W + 2;
   localparam FINE_SHIFT = ZM_FOE_ANG_TO_PH - LAG_W;
   localparam [COMBINE_W-1:0] HALF_ANGLE = 1 << (ZM_FOE_ANG_W - 1);
-  localparam MAG_W = ZM_FOE_D_W - 1;
   localparam SUM_MAG_W = ZM_FOE_SUM_W + 1;
   localparam GATE_W = SUM_MAG_W + ZM_FOE_THRESH_W;
 
@@ -82,21 +81,14 @@ module zm_foe_trn #(
   reg [TRN_IDX_W-1:0] tn_index;
   reg [TRN_IDX_W-1:0] tn_store_lane[0:ZM_FOE_LAG-1];
 
-  // products, differentials and beat sums, lag 1 first
-  reg [ZM_FOE_PROD_W-1:0] tn_prod_t2[0:1][0:1][0:3][0:P-1];
-  reg [ZM_FOE_PROD_W:0] tn_sum_re_t2[0:1][0:1][0:P-1];
-  reg [ZM_FOE_PROD_W:0] tn_sum_im_t2[0:1][0:1][0:P-1];
-  reg [64*ZM_FOE_D_W-1:0] tn_d_re_t3[0:1][0:1];
-  reg [64*ZM_FOE_D_W-1:0] tn_d_im_t3[0:1][0:1];
+  // differentials and beat sums, lag 1 first
+  wire [64*ZM_FOE_D_W-1:0] tn_d_re_t3[0:1][0:1];
+  wire [64*ZM_FOE_D_W-1:0] tn_d_im_t3[0:1][0:1];
   wire [ZM_FOE_SUM_W-1:0] tn_beat_re[0:1][0:1];
   wire [ZM_FOE_SUM_W-1:0] tn_beat_im[0:1][0:1];
 
   // lag-1 magnitudes and their beat sums
-  wire [ZM_FOE_D_W-1:0] tn_d1_re_t2[0:1][0:P-1];
-  wire [ZM_FOE_D_W-1:0] tn_d1_im_t2[0:1][0:P-1];
-  reg [MAG_W-1:0] tn_abs_re_t3[0:1][0:P-1];
-  reg [MAG_W-1:0] tn_abs_im_t3[0:1][0:P-1];
-  reg [64*ZM_FOE_D_W-1:0] tn_mag_t4[0:1];
+  wire [64*ZM_FOE_D_W-1:0] tn_mag_t4[0:1];
   wire [ZM_FOE_SUM_W-1:0] tn_beat_mag[0:1];
 
   reg [FLAG_LAT-1:0] tn_take_pipe;
@@ -274,103 +266,41 @@ module zm_foe_trn #(
     end
   end
 
-  // form the products at both lags
-  always @(posedge clk) begin
-    for (pol = 0; pol < 2; pol = pol + 1) begin
-      for (lane = 0; lane < P; lane = lane + 1) begin
-        tn_prod_t2[0][pol][0][lane] <= $signed(
-            tn_qi_t1[pol][lane]
-        ) * $signed(
-            tn_near_qi[pol][lane]
-        );
-        tn_prod_t2[0][pol][1][lane] <= $signed(
-            tn_qq_t1[pol][lane]
-        ) * $signed(
-            tn_near_qq[pol][lane]
-        );
-        tn_prod_t2[0][pol][2][lane] <= $signed(
-            tn_qq_t1[pol][lane]
-        ) * $signed(
-            tn_near_qi[pol][lane]
-        );
-        tn_prod_t2[0][pol][3][lane] <= $signed(
-            tn_qi_t1[pol][lane]
-        ) * $signed(
-            tn_near_qq[pol][lane]
-        );
-        tn_prod_t2[1][pol][0][lane] <= $signed(tn_qi_t1[pol][lane]) * $signed(tn_far_qi[pol][lane]);
-        tn_prod_t2[1][pol][1][lane] <= $signed(tn_qq_t1[pol][lane]) * $signed(tn_far_qq[pol][lane]);
-        tn_prod_t2[1][pol][2][lane] <= $signed(tn_qq_t1[pol][lane]) * $signed(tn_far_qi[pol][lane]);
-        tn_prod_t2[1][pol][3][lane] <= $signed(tn_qi_t1[pol][lane]) * $signed(tn_far_qq[pol][lane]);
-      end
-    end
-  end
-
-  // add and scale the differentials
-  always @(*) begin
-    for (lag = 0; lag < 2; lag = lag + 1) begin
-      for (pol = 0; pol < 2; pol = pol + 1) begin
-        for (lane = 0; lane < P; lane = lane + 1) begin
-          tn_sum_re_t2[lag][pol][lane] = $signed(tn_prod_t2[lag][pol][0][lane]) +
-              $signed(tn_prod_t2[lag][pol][1][lane]);
-          tn_sum_im_t2[lag][pol][lane] = $signed(tn_prod_t2[lag][pol][2][lane]) -
-              $signed(tn_prod_t2[lag][pol][3][lane]);
-        end
-      end
-    end
-  end
-
-  genvar gm;
+  // form the differentials of every lane
+  genvar gp;
   genvar gn;
   generate
-    for (gm = 0; gm < 2; gm = gm + 1) begin : g_d1_pol
-      for (gn = 0; gn < P; gn = gn + 1) begin : g_d1_lane
-        assign tn_d1_re_t2[gm][gn] = tn_sum_re_t2[0][gm][gn][ZM_FOE_PROD_W:ZM_FOE_D_SHIFT];
-        assign tn_d1_im_t2[gm][gn] = tn_sum_im_t2[0][gm][gn][ZM_FOE_PROD_W:ZM_FOE_D_SHIFT];
+    for (gp = 0; gp < 2; gp = gp + 1) begin : g_diff_pol
+      for (gn = 0; gn < P; gn = gn + 1) begin : g_diff
+        zm_foe_trn_lane u_lane (
+            .clk        (clk),
+            .tl_qi_t1   (tn_qi_t1[gp][gn]),
+            .tl_qq_t1   (tn_qq_t1[gp][gn]),
+            .tl_near_qi (tn_near_qi[gp][gn]),
+            .tl_near_qq (tn_near_qq[gp][gn]),
+            .tl_far_qi  (tn_far_qi[gp][gn]),
+            .tl_far_qq  (tn_far_qq[gp][gn]),
+            .tl_d1_re_t3(tn_d_re_t3[0][gp][gn*ZM_FOE_D_W+:ZM_FOE_D_W]),
+            .tl_d1_im_t3(tn_d_im_t3[0][gp][gn*ZM_FOE_D_W+:ZM_FOE_D_W]),
+            .tl_dl_re_t3(tn_d_re_t3[1][gp][gn*ZM_FOE_D_W+:ZM_FOE_D_W]),
+            .tl_dl_im_t3(tn_d_im_t3[1][gp][gn*ZM_FOE_D_W+:ZM_FOE_D_W]),
+            .tl_mag_t4  (tn_mag_t4[gp][gn*ZM_FOE_D_W+:ZM_FOE_D_W])
+        );
+      end
+
+      // Lanes above P add zero in the 64-input sums.
+      if (P < 64) begin : g_pad
+        assign tn_d_re_t3[0][gp][64*ZM_FOE_D_W-1:P*ZM_FOE_D_W] = {(64 - P) * ZM_FOE_D_W{1'b0}};
+        assign tn_d_im_t3[0][gp][64*ZM_FOE_D_W-1:P*ZM_FOE_D_W] = {(64 - P) * ZM_FOE_D_W{1'b0}};
+        assign tn_d_re_t3[1][gp][64*ZM_FOE_D_W-1:P*ZM_FOE_D_W] = {(64 - P) * ZM_FOE_D_W{1'b0}};
+        assign tn_d_im_t3[1][gp][64*ZM_FOE_D_W-1:P*ZM_FOE_D_W] = {(64 - P) * ZM_FOE_D_W{1'b0}};
+        assign tn_mag_t4[gp][64*ZM_FOE_D_W-1:P*ZM_FOE_D_W] = {(64 - P) * ZM_FOE_D_W{1'b0}};
       end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    for (lag = 0; lag < 2; lag = lag + 1) begin
-      for (pol = 0; pol < 2; pol = pol + 1) begin
-        tn_d_re_t3[lag][pol] <= {64 * ZM_FOE_D_W{1'b0}};
-        tn_d_im_t3[lag][pol] <= {64 * ZM_FOE_D_W{1'b0}};
-        for (lane = 0; lane < P; lane = lane + 1) begin
-          tn_d_re_t3[lag][pol][lane*ZM_FOE_D_W+:ZM_FOE_D_W] <=
-              tn_sum_re_t2[lag][pol][lane][ZM_FOE_PROD_W:ZM_FOE_D_SHIFT];
-          tn_d_im_t3[lag][pol][lane*ZM_FOE_D_W+:ZM_FOE_D_W] <=
-              tn_sum_im_t2[lag][pol][lane][ZM_FOE_PROD_W:ZM_FOE_D_SHIFT];
-        end
-      end
-    end
-  end
-
-  // take the size of each lag-1 differential
-  always @(posedge clk) begin
-    for (pol = 0; pol < 2; pol = pol + 1) begin
-      for (lane = 0; lane < P; lane = lane + 1) begin
-        tn_abs_re_t3[pol][lane] <= magnitude(tn_d1_re_t2[pol][lane]);
-        tn_abs_im_t3[pol][lane] <= magnitude(tn_d1_im_t2[pol][lane]);
-      end
-    end
-  end
-
-  // approximate each magnitude as the larger part plus half the smaller
-  always @(posedge clk) begin
-    for (pol = 0; pol < 2; pol = pol + 1) begin
-      tn_mag_t4[pol] <= {64 * ZM_FOE_D_W{1'b0}};
-      for (lane = 0; lane < P; lane = lane + 1) begin
-        tn_mag_t4[pol][lane*ZM_FOE_D_W+:ZM_FOE_D_W] <= {
-          1'b0, approx_mag(tn_abs_re_t3[pol][lane], tn_abs_im_t3[pol][lane])
-        };
-      end
-    end
-  end
-
   // sum each beat per lag and polarization
   genvar gg;
-  genvar gp;
   generate
     for (gg = 0; gg < 2; gg = gg + 1) begin : g_lag
       for (gp = 0; gp < 2; gp = gp + 1) begin : g_pol
@@ -533,22 +463,6 @@ module zm_foe_trn #(
       tn_slot <= tn_slot_pipe[ZM_FOE_AT_LAT-1];
     end
   end
-
-  // size of a lag-1 differential, -508 to 512
-  function [MAG_W-1:0] magnitude;
-    input [ZM_FOE_D_W-1:0] value;
-    begin
-      magnitude = value[ZM_FOE_D_W-1] ? -value[MAG_W-1:0] : value[MAG_W-1:0];
-    end
-  endfunction
-
-  function [MAG_W-1:0] approx_mag;
-    input [MAG_W-1:0] part_a;
-    input [MAG_W-1:0] part_b;
-    begin
-      approx_mag = (part_a >= part_b) ? part_a + (part_b >> 1) : part_b + (part_a >> 1);
-    end
-  endfunction
 
   // size of a closed sum, up to 2^17
   function [ZM_FOE_SUM_W-1:0] magnitude_sum;

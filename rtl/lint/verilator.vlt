@@ -30,6 +30,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*'cm_pend_taps
 lint_off -rule UNUSEDSIGNAL -file "*foe/zm_foe.v" -match "*sy_corr_*"
 // foe: the gains are used only at the pilot update stage, the earlier commit slices are not
 lint_off -rule UNUSEDSIGNAL -file "*foe/zm_foe.v" -match "*fo_gain_*"
+// foe: the table index is the top ten bits of a lane phase
+lint_off -rule UNUSEDSIGNAL -file "*foe/zm_foe_lane.v" -match "*'fl_phase_f1'*"
 // cpr, demap and mon: the shared include files declare constants that each module uses only in part
 lint_off -rule UNUSEDPARAM -file "*cpr/zm_cpr*"
 lint_off -rule UNUSEDPARAM -file "*demap/zm_demap*"
