@@ -41,7 +41,6 @@ module zm_adapt_dd #(
   localparam signed [SW-1:0] QAM_INNER = 324;
   localparam signed [SW-1:0] QAM_SPLIT = 648;
 
-  reg [NADAPT*PH_W-1:0] dd_fifo_q[0:DEPTH-1];
   reg [PTR_W-1:0] dd_wr_ptr_q;
   reg [PTR_W-1:0] dd_rd_ptr_q;
   reg [LAT-1:0] dd_valid_q;
@@ -49,11 +48,22 @@ module zm_adapt_dd #(
   wire [NADAPT*PH_W-1:0] dd_nco_d1;
 
   // NCO phases of the foe beats still inside cpr
-  always @(posedge clk) begin
-    if (dd_fo_valid) begin
-      dd_fifo_q[dd_wr_ptr_q] <= dd_fo_phase;
+  // Each lane has its own array, so that none passes the 4,096 bits that
+  // synthesis keeps in flops (5,120 for one array at P=64).
+  genvar fifo_lane;
+  generate
+    for (fifo_lane = 0; fifo_lane < NADAPT; fifo_lane = fifo_lane + 1) begin : g_fifo
+      reg [PH_W-1:0] dd_fifo_q[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (dd_fo_valid) begin
+          dd_fifo_q[dd_wr_ptr_q] <= dd_fo_phase[fifo_lane*PH_W+:PH_W];
+        end
+      end
+
+      assign dd_nco_d1[fifo_lane*PH_W+:PH_W] = dd_fifo_q[dd_rd_ptr_q];
     end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,7 +81,6 @@ module zm_adapt_dd #(
     end
   end
 
-  assign dd_nco_d1 = dd_fifo_q[dd_rd_ptr_q];
   assign dd_err_valid = dd_valid_q[LAT-1];
 
   genvar lane;
