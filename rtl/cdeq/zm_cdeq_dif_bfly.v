@@ -1,12 +1,12 @@
 // Forward FFT butterfly
 
 module zm_cdeq_dif_bfly #(
-    parameter DW   = 16,
-    parameter TW_W = 16
+    parameter DW               = 16,
+    parameter TW_W             = 16,
+    parameter [TW_W-1:0] TW_RE = 16384,
+    parameter [TW_W-1:0] TW_IM = 0
 ) (
     input  wire            clk,
-    input  wire [TW_W-1:0] cd_tw_re,
-    input  wire [TW_W-1:0] cd_tw_im,
     input  wire [  DW-1:0] cd_a_re,
     input  wire [  DW-1:0] cd_a_im,
     input  wire [  DW-1:0] cd_b_re,
@@ -90,8 +90,8 @@ module zm_cdeq_dif_bfly #(
       .clk (clk),
       .a_re(cd_diff_re_s1),
       .a_im(cd_diff_im_s1),
-      .b_re(cd_tw_re),
-      .b_im(cd_tw_im),
+      .b_re(TW_RE),
+      .b_im(TW_IM),
       .p_re(cd_bot_re),
       .p_im(cd_bot_im)
   );

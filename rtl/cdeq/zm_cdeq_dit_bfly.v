@@ -3,11 +3,11 @@
 module zm_cdeq_dit_bfly #(
     parameter DW = 16,
     parameter TW_W = 16,
+    parameter [TW_W-1:0] TW_RE = 16384,
+    parameter [TW_W-1:0] TW_IM = 0,
     parameter HALVE = 0
 ) (
     input  wire            clk,
-    input  wire [TW_W-1:0] cd_tw_re,
-    input  wire [TW_W-1:0] cd_tw_im,
     input  wire [  DW-1:0] cd_a_re,
     input  wire [  DW-1:0] cd_a_im,
     input  wire [  DW-1:0] cd_b_re,
@@ -67,8 +67,8 @@ module zm_cdeq_dit_bfly #(
       .clk (clk),
       .a_re(cd_b_re),
       .a_im(cd_b_im),
-      .b_re(cd_tw_re),
-      .b_im(cd_tw_im),
+      .b_re(TW_RE),
+      .b_im(TW_IM),
       .p_re(cd_rot_re_s3),
       .p_im(cd_rot_im_s3)
   );

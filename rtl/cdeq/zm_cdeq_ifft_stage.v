@@ -33,11 +33,11 @@ module zm_cdeq_ifft_stage #(
       zm_cdeq_dit_bfly #(
           .DW   (DW),
           .TW_W (CD_TW_W),
+          .TW_RE(TW_COS),
+          .TW_IM(TW_SIN),
           .HALVE(HALVE)
       ) u_bfly (
           .clk      (clk),
-          .cd_tw_re (TW_COS),
-          .cd_tw_im (TW_SIN),
           .cd_a_re  (cd_in_re[TOP*DW+:DW]),
           .cd_a_im  (cd_in_im[TOP*DW+:DW]),
           .cd_b_re  (cd_in_re[BOT*DW+:DW]),
