@@ -94,14 +94,17 @@ targets:
 
 # Synthesize and time every unit at the slow corner; SYNTH_BUILDS picks the
 # builds, SYNTH_UNITS the units (all when empty), SYNTH_HIER the units
-# synthesized module by module and SYNTH_SPLIT those of them timed in parts
+# synthesized module by module, SYNTH_SPLIT those of them timed in parts and
+# SYNTH_PART_CELLS the size above which a part is split further
 SYNTH_BUILDS ?= main default
 SYNTH_UNITS ?=
 SYNTH_HIER ?= zm_cpr zm_cdeq zm_mimo zm_adapt
-SYNTH_SPLIT ?=
+SYNTH_SPLIT ?= zm_cpr zm_adapt
+SYNTH_PART_CELLS ?= 1000000
 synth:
 	@set -e; for b in $(SYNTH_BUILDS); do \
-	  SYNTH_HIER="$(SYNTH_HIER)" SYNTH_SPLIT="$(SYNTH_SPLIT)" syn/synth.sh $$b $(SYNTH_UNITS); \
+	  SYNTH_HIER="$(SYNTH_HIER)" SYNTH_SPLIT="$(SYNTH_SPLIT)" SYNTH_PART_CELLS="$(SYNTH_PART_CELLS)" \
+	    syn/synth.sh $$b $(SYNTH_UNITS); \
 	done
 
 .PHONY: pnr gates

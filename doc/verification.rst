@@ -532,11 +532,12 @@ and end register.
 ``read_slang`` flattens a unit into one module, and a flat zm_cpr or
 zm_cdeq at P = 8 does not fit in 7 GB during techmap. The units named in
 ``SYNTH_HIER`` (zm_cpr and zm_cdeq by default) are therefore read with
-their hierarchy. The shared leaves (``zm_sincos``, ``zm_cmul``,
-``zm_delay`` and the cdeq butterflies) are folded into the modules that
-use them, so that a twiddle or a table phase still reduces its multiplier
-to a constant one. Identical copies of a module (the lanes of one cpr test
-phase, the cpr window phases, the X and Y transforms of cdeq) are then
+their hierarchy. The shared leaves (``zm_sincos``, ``zm_cmul`` and
+``zm_delay``) are folded into the modules that use them, so that a table
+phase still reduces its multiplier to a constant one. The cdeq butterflies
+take their twiddle as a parameter for the same reason. Identical copies of
+a module (the lanes of one cpr test phase, the cpr window phases, the cdeq
+butterflies with one twiddle, the X and Y transforms of cdeq) are then
 merged, so each distinct module is mapped once, and the modules are mapped
 to cells one at a time to bound the memory. The area report counts every
 module once per instance, and OpenSTA times the hierarchical netlist as a
@@ -551,14 +552,20 @@ stops the run unless it is a delay line or the adapt regressor history.
 OpenSTA on the whole netlist of zm_cpr at P = 8 (2.3 million cells)
 passed 6 GB before its first report, so a unit of that size is not timed
 whole. A unit named in both ``SYNTH_HIER`` and ``SYNTH_SPLIT`` is timed
-in parts instead. The first part is the unit
-with every module that has more than one instance reduced to its ports.
-Each such module is then timed once, with the same rule applied below it.
-At the pins of a reduced module, paths start and end with zero delay, as
-at the unit's ports. A path through those pins is thus timed in pieces,
-each against the whole period, and the sum of the pieces is not checked.
-Modules with one instance, such as the cpr hold, stay inside their parent,
-so the slip correction loop between zm_cpr and its hold is timed whole.
+in parts instead. Every module with more than one instance and more than
+20,000 cells with its submodules is a part of its own. Smaller repeated
+modules (a butterfly, an interpolator lane) are timed inside their parent.
+Then, while a part with its submodules still holds more than
+``SYNTH_PART_CELLS`` cells (one million by default), its largest submodule
+becomes a part as well. The first part timed is the unit with every other
+part reduced to its ports, and each other part is then timed once with the
+same rule applied below it. At the pins of a reduced module, paths start
+and end with zero delay, as at the unit's ports. A path through those pins
+is thus timed in pieces, each against the whole period, and the sum of the
+pieces is not checked. A module with one instance stays inside its parent
+unless the size rule takes it, so the slip correction loop between zm_cpr
+and its hold is timed whole while the cpr part stays under the limit.
+``syn/synth.sh`` prints the parts of each unit before it times them.
 ``build/syn/report.txt`` lists each part with its instance count, its own
 cells and area and its worst slack, and counts the endpoints of a part
 once.

@@ -8,6 +8,11 @@ from pathlib import Path
 
 CLOCK_PS = 2500.0
 
+# A repeated module smaller than this (a butterfly, an interpolator lane)
+# is timed inside its parent, so that OpenSTA is not started once for each
+# of hundreds of small modules
+REPEATED_MIN = 20000
+
 
 def area(path):
     """Cells, area and register area of one top, submodules included."""
@@ -46,6 +51,40 @@ def instances(path, top):
              float(modules["\\" + name]["num_cells"]["local_area"])) for name in order]
 
 
+def parts(path, top, limit):
+    """Modules timed as parts of their own: every module with more than one
+    instance and more than REPEATED_MIN cells, then the largest submodule of
+    any part still over the limit."""
+    modules = json.loads(path.read_text())["modules"]
+    counts = {name: count for name, count, *_ in instances(path, top)}
+    cut = []
+
+    def children(name):
+        return {child: int(entry["count"]) for child, entry in
+                modules["\\" + name].get("num_submodules_by_type", {}).items()}
+
+    def size(name):
+        own = int(modules["\\" + name]["num_cells"]["local_count"])
+        return own + sum(number * size(child) for child, number in children(name).items()
+                         if child not in cut)
+
+    cut = [name for name in counts if counts[name] > 1 and size(name) > REPEATED_MIN]
+
+    queue = [top] + cut
+    while queue:
+        part = queue.pop(0)
+        while size(part) > limit:
+            inside = [(number * size(child), child) for child, number in children(part).items()
+                      if child not in cut]
+            if not inside:
+                break
+            largest = max(inside)[1]
+            cut.append(largest)
+            queue.append(largest)
+    # A part left with no cells of its own has nothing to time
+    return [name for name in cut if size(name) > 0]
+
+
 def timing(unit):
     """Endpoint slacks and failing paths of a unit, timed whole or in parts."""
     if not (unit / "sta").is_dir():
@@ -75,9 +114,8 @@ def failing(path):
 
 def main():
     # Name the modules that a unit timed in parts times on their own
-    if len(sys.argv) == 4 and sys.argv[1] == "--repeated":
-        modules = instances(Path(sys.argv[2]), sys.argv[3])
-        print(" ".join(name for name, count, *_ in modules if count > 1))
+    if len(sys.argv) == 5 and sys.argv[1] == "--parts":
+        print(" ".join(parts(Path(sys.argv[2]), sys.argv[3], int(sys.argv[4]))))
         return
     root = Path(sys.argv[1]) if len(sys.argv) > 1 else Path("build/syn")
     lines, problems = [], []

@@ -7,12 +7,15 @@
 #
 # A unit named in SYNTH_HIER keeps its own modules and synthesizes each
 # distinct one once, with the shared leaves folded into them. A unit named
-# in SYNTH_HIER and SYNTH_SPLIT is timed in parts: the unit with every
-# module that has more than one instance reduced to its ports, whose pins
-# are then timed as ports, and each such module once in the same way.
+# in SYNTH_HIER and SYNTH_SPLIT is timed in parts: the unit with every part
+# below it reduced to its ports, whose pins are then timed as ports, and
+# each part once in the same way. The parts are the modules with more than
+# one instance and 20,000 cells, and then the largest submodule of any part
+# that still has more than SYNTH_PART_CELLS cells.
 set -eu
 
 build=${1:-main}
+part_cells=${SYNTH_PART_CELLS:-1000000}
 shift || true
 root=$(cd "$(dirname "$0")/.." && pwd)
 out_root=$root/build/syn
@@ -36,42 +39,6 @@ for name in 64x256 128x64 256x32 256x256 2048x39; do
   macros="$macros $lib_dir/fakeram7_$name.lib"
 done
 export ZM_MACRO_LIBS=$macros
-
-# Time a unit kept module by module in parts, because OpenSTA runs out of
-# memory on the whole zm_adapt netlist. Each module below the top is timed
-# with its own submodules, and the top with its submodules left empty, so a
-# path through the top's own logic from one submodule to another is cut at
-# the submodule ports.
-sta_parts() {
-  part_top=$1
-  part_out=$2
-  children=$(awk -v top="$part_top" '/^module /{name=$2; sub(/\(.*/, "", name)} name == top && /^  [a-z]/{print $1}' \
-    "$part_out/netlist.v" | grep -Fx -f "$part_out/modules.txt" | sort -u)
-  awk -v top="$part_top" '
-    /^module /{name=$2; sub(/\(.*/, "", name); head=1}
-    name == top {print; next}
-    head {print; if (/\);$/) head=0; next}
-    /^  (input|output) /{print}
-    /^endmodule/{print}' "$part_out/netlist.v" > "$part_out/netlist_top.v"
-  rm -f "$part_out/endpoints.txt" "$part_out/failing.txt" "$part_out/worst.txt" "$part_out/tns.txt"
-  for part in $part_top $children; do
-    mkdir -p "$part_out/parts/$part"
-    if [ "$part" = "$part_top" ]; then
-      ln -sf "$part_out/netlist_top.v" "$part_out/parts/$part/netlist.v"
-    else
-      ln -sf "$part_out/netlist.v" "$part_out/parts/$part/netlist.v"
-    fi
-    echo "synth: $build $part_top sta of $part"
-    ZM_TOP=$part ZM_OUT=$part_out/parts/$part sta -no_init -exit "$root/syn/sta.tcl" \
-      > "$part_out/parts/$part/sta.log" 2>&1 || {
-      echo "synth: $build $part_top timing of $part failed, see $part_out/parts/$part/sta.log" >&2
-      exit 1
-    }
-    for report in endpoints failing worst tns; do
-      cat "$part_out/parts/$part/$report.txt" >> "$part_out/$report.txt"
-    done
-  done
-}
 
 # Pick the tops and their parameters
 case $build in
@@ -102,7 +69,7 @@ for top in $tops; do
   esac
   leaves=""
   case " ${SYNTH_HIER:-} " in
-    *" $top "*) leaves="zm_sincos zm_cmul zm_delay zm_cdeq_dif_bfly zm_cdeq_dit_bfly" ;;
+    *" $top "*) leaves="zm_sincos zm_cmul zm_delay" ;;
   esac
   split=""
   case " ${SYNTH_SPLIT:-} " in
@@ -132,13 +99,6 @@ for top in $tops; do
     continue
   fi
   echo "synth: $build $top sta ($(($(date +%s) - start)) s in yosys)"
-  # zm_adapt kept module by module is timed in parts of its own
-  case "$top $leaves" in
-    "zm_adapt "?*)
-      sta_parts "$top" "$out"
-      continue
-      ;;
-  esac
   rm -rf "$out/sta"
   if [ -z "$split" ]; then
     ZM_TOP=$top ZM_OUT=$out sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
@@ -148,18 +108,19 @@ for top in $tops; do
     continue
   fi
 
-  # Time the unit with every repeated module reduced to its ports, then
-  # each repeated module once with the same rule below it
-  repeated=$(python3 "$root/syn/report.py" --repeated "$out/area.json" "$top")
-  for part in $top $repeated; do
+  # Time the unit with every part below it reduced to its ports, then each
+  # part once with the same rule below it
+  parts=$(python3 "$root/syn/report.py" --parts "$out/area.json" "$top" "$part_cells")
+  echo "synth: $build $top parts: $top $parts"
+  for part in $top $parts; do
     mkdir -p "$out/sta/$part"
     echo "synth: $build $top sta of $part"
-    awk -v part="$part" -v cut=" $repeated " '
+    awk -v part="$part" -v cut=" $parts " '
       /^module / { name = $2; sub(/\(.*/, "", name); full = (name == part || index(cut, " " name " ") == 0); header = 1 }
       full || header || /^ *(input|output|inout) / || /^endmodule/ { print }
       header && /;/ { header = 0 }
     ' "$out/netlist.v" > "$out/sta/$part/netlist.v"
-    ZM_TOP=$part ZM_OUT=$out/sta/$part ZM_NETLIST=$out/sta/$part/netlist.v ZM_STUBS="$repeated" \
+    ZM_TOP=$part ZM_OUT=$out/sta/$part ZM_NETLIST=$out/sta/$part/netlist.v ZM_STUBS="$parts" \
       sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta/$part/sta.log" 2>&1 || {
       echo "synth: $build $top timing of $part failed, see $out/sta/$part/sta.log" >&2
       exit 1
