@@ -557,7 +557,9 @@ in parts instead. Every module with more than one instance and more than
 modules (a butterfly, an interpolator lane) are timed inside their parent.
 Then, while a part with its submodules still holds more than
 ``SYNTH_PART_CELLS`` cells (one million by default), its largest submodule
-becomes a part as well. The first part timed is the unit with every other
+becomes a part as well. A part left with no cells of its own (an FFT
+whose stages are all parts) is not timed. The first part timed is the unit
+with every other
 part reduced to its ports, and each other part is then timed once with the
 same rule applied below it. At the pins of a reduced module, paths start
 and end with zero delay, as at the unit's ports. A path through those pins

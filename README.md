@@ -169,7 +169,7 @@ otherwise, by the test or make target named beside it.
 | synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow corner, 2.5 ns | 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums, 145,260 cells; 316,389 cells with the former multipliers), +1,084 ps, 0 of 2,776 endpoints failing; the 64 lanes at P=64 come to about 10.1 million cells and 1.32 mm2 by instance count | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_mimo_lane SYNTH_HIER=zm_mimo_lane` |
 | zm_mimo with samples at -2048 and taps and matrix elements at -32768, where a product reaches 2^27 and a matrix row sum 2^28 | every output beat and regressor equal to the exact reference on the main and small builds (the former lane clipped the product and the former matrix wrapped the sum) | `test_mimo_unit` (`extreme_values`) |
 | synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,977 cells, 1,085 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 179,858 cells, 25,875 um2; zm_foe 103,187 cells, 14,201 um2; zm_demap 39,788 cells, 5,256 um2; zm_mon 22,790 cells, 8,779 um2 with two fakeram7_256x256; zm_sync 319,341 cells, 46,447 um2; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 586,553 cells, 82,533 um2; zm_mimo 1,184,324 cells, 157,927 um2 (4 lanes x 253,355) | `make gates GATES_UNITS=<unit>` |
-| zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the `sta_parts` step of `syn/synth.sh` run on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
+| zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the former `sta_parts` step of `syn/synth.sh`, since replaced by the `SYNTH_SPLIT` parts and not rerun, on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
 | layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 12,017 cells, 1,396.2 um2, 13,055 nets all routed, 0 router DRC violations; WC setup +165.2 ps, hold +11.4 ps; BC setup +967.3 ps, hold +15.2 ps (passes) | `make pnr PNR_UNITS=zm_ctl` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,938 of 4,977), 98.9 % of branches (5,718 of 5,783), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
@@ -191,16 +191,20 @@ The default build (P=64) is synthesized module by module and timed in
 parts at the slow corner against 2.5 ns, before placement, with
 `make synth SYNTH_BUILDS=default SYNTH_UNITS=<unit> SYNTH_HIER=<unit> SYNTH_SPLIT=<unit>`.
 Each distinct module is mapped once and its area counted once per
-instance. zm_mimo and zm_adapt were not run at P=64.
+instance. zm_foe, zm_mimo and zm_adapt were not run at P=64. zm_tr was
+timed with its Farrow lanes as parts of their own, before repeated modules
+under 20,000 cells were timed inside their parent. zm_cdeq comes to
+2,548,480 cells in its 256 coefficient bins, 2 x 2,280,056 in the FFTs and
+2 x 2,190,983 in the IFFTs, with 833,960 endpoints timed.
 
 | Unit | Cells | Area (um2) | Worst slack | Worst path |
 |---|---|---|---|---|
 | zm_ctl | 8,851 | 1,186 | +1,068 ps | APB address to the commit target |
 | zm_ingress | 1,623,635 | 204,367 | +915 ps | polarization stage, coefficient to product |
-| zm_cdeq | not mapped | | | `zm_cdeq_coef` (512 complex multipliers) ran out of 7 GB in `techmap` |
-| zm_tr | not mapped | | | `zm_tr_farrow` ran out of 7 GB in `techmap` |
+| zm_cdeq | 11,616,060 | 1,715,821 | +1,305 ps | last FFT stage, butterfly difference to twiddle product |
+| zm_tr | 2,938,714 | 398,014 | +1,307 ps | Godard detector lane, interpolated sample to error product |
 | zm_sync | 5,009,191 | 716,406 | +1,369 ps | correlator lane, threshold to limit |
-| zm_foe | not mapped | | | coarse synthesis not finished (see the known issues) |
+| zm_foe | not run | | | split into lane modules, not synthesized since (see the known issues) |
 | zm_cpr | 17,474,896 | 2,364,245 | +494 ps | slip correction, training tag to the quarter count of the leaving beat |
 | zm_demap | 563,758 | 72,505 | +1,111 ps | LLR product stage |
 | zm_mon | 224,352 | 56,614 (24,278 in 16 capture macros) | +1,294 ps | pilot SNR sum |
@@ -401,11 +405,13 @@ feature not yet built, with its reason.
   sample n equals lane k-1 at sample n-2); a regressor bus without it
   gives wrong FIR gradients. The specification says so.
 - zm_adapt is synthesized module by module. The whole netlist is past what
-  OpenSTA holds in 6 GB at P=8, so `make synth` times it in parts: every
-  module below the top with its own submodules, and the top's own logic
-  with its submodules left empty. A path through the top's glue from one
-  submodule to another (for example the error-source select ahead of
-  zm_adapt_back) is timed only up to the submodule port. The gate-level
+  OpenSTA holds in 6 GB at P=8, so `make synth` times it in parts with the
+  `SYNTH_SPLIT` rule of every unit (see the verification document,
+  Synthesis and timing). The zm_adapt figures of the main and small builds
+  were measured with an earlier rule of its own (every module below the
+  top with its submodules, and the top's own logic with its submodules
+  left empty) and have not been remeasured with the shared rule, which
+  cuts paths at other module pins. The gate-level
   reset check replaces the datapath modules without reset by X sources,
   because the whole 2.9-million-cell netlist and a netlist with only the
   block sums and history replaced do not build in Icarus within 6 GB. With
@@ -415,29 +421,32 @@ feature not yet built, with its reason.
   and the RAM wrapper has one port. The synthesis script keeps the
   regressor history, and every delay line, in flops by name and refuses
   any other writable array over 4,096 bits that is not a macro. The
-  decision-error phase FIFO of zm_adapt_dd is 32 entries of 10 bits for
-  each of the 16 adaptation lanes at P=64 (5,120 bits), over that limit,
-  so synthesis of the default build will stop there (by reading, not
-  run).
+  decision-error phase FIFO of zm_adapt_dd keeps one array of 32 entries
+  of 10 bits for each adaptation lane (320 bits), because one array for
+  the 16 lanes of P=64 would be 5,120 bits and needs a read and a write
+  in the same clock. zm_adapt has not been synthesized at P=64.
 - `make synth` has results for every unit of the main build, and for
-  zm_ctl, zm_ingress, zm_sync, zm_cpr, zm_demap and zm_mon at P=64 (see
-  the table of the default build). The main-build figures of zm_ctl,
+  zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_sync, zm_cpr, zm_demap and zm_mon
+  at P=64 (see the table of the default build). Apart from zm_cdeq, they
+  were timed with the former rule, in which every repeated module was a
+  part, and have not been rerun with the current one. The main-build figures of zm_ctl,
   zm_mon and zm_cdeq were measured before the current mapping script,
   which runs abc with one choice pass and delay-driven sizing and leaves
   out resource sharing. The others come from it. With the default abc
   script, which starts with `&fraig` and `scorr`, zm_ingress did not
   finish mapping in 95 minutes on the main build, and `&fraig` alone ran
   for more than six minutes on its P=4 abc input, which the current script
-  maps in about two minutes. At P=64, zm_tr does not map within 7 GB,
-  because `zm_tr_farrow` holds the interpolator of every lane in one
-  module. zm_cdeq runs out of 7 GB while mapping `zm_cdeq_coef`, which
-  holds the 2 x 256 coefficient multipliers in one module. zm_foe has not
-  left coarse synthesis at P=64. Yosys's check of `zm_foe_trn` ran out of
-  7 GB after 36 minutes while the training store compared every lane with
-  each of the 32 stored positions (4,096 conditional writes). The store
-  now selects one lane per position, and a second run was still in the
-  same check after 24 minutes, at 2.3 GB, when it was stopped. zm_mimo and
-  zm_adapt were not synthesized at P=64. zm_mimo meets 2.5 ns at P=8 with
+  maps in about two minutes. At P=64, zm_tr maps with one Farrow lane
+  per module (peak 0.9 GB, 302 s in Yosys). zm_cdeq maps with one
+  coefficient bin per module and one module per distinct butterfly twiddle
+  in 4,379 s of Yosys. Before the butterflies took their twiddles as
+  parameters, each FFT stage of 128 butterflies was mapped on its own, at
+  3 to 10 minutes a stage, and that run was stopped after 4 of 16 stages.
+  zm_foe now has one module per NCO lane and per training lane, but has
+  not been synthesized at P=64 since. Before that split, Yosys's check of
+  `zm_foe_trn` ran out of 7 GB after 36 minutes, and a second run was
+  still in the same check after 24 minutes when it was stopped. zm_mimo
+  and zm_adapt were not synthesized at P=64. zm_mimo meets 2.5 ns at P=8 with
   +236 ps. Its worst path runs from a group copy of the rotation matrix
   through one inverter that drives all 16 rotation matrices of the group
   (739 ps before layout buffering). On its own netlist a FIR lane has
@@ -447,10 +456,9 @@ feature not yet built, with its reason.
   pipelined from a synthesis result. Every figure is before placement.
   The whole main build does not finish coarse synthesis within 48
   minutes, so synthesis runs unit by unit. A unit too large for OpenSTA
-  (zm_cpr at P=8 and every unit at P=64) is timed in parts, so a path
-  through the pins of a module with more than one instance is timed in
-  two pieces, each against the whole clock, and their sum is not
-  checked.
+  (zm_cpr and zm_adapt at P=8 and every unit at P=64) is timed in parts,
+  so a path through the pins of a part is timed in two pieces, each
+  against the whole clock, and their sum is not checked.
 - zm_mimo forms its products as radix-8 Booth rows, which synthesize to
   half the cells of the former multipliers but give Verilator more to do,
   because it flattens every lane. `verilator --lint-only` of zm_mimo alone
