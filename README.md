@@ -191,11 +191,13 @@ The default build (P=64) is synthesized module by module and timed in
 parts at the slow corner against 2.5 ns, before placement, with
 `make synth SYNTH_BUILDS=default SYNTH_UNITS=<unit> SYNTH_HIER=<unit> SYNTH_SPLIT=<unit>`.
 Each distinct module is mapped once and its area counted once per
-instance. zm_foe, zm_mimo and zm_adapt were not run at P=64. zm_tr was
+instance. zm_mimo and zm_adapt were not run at P=64. zm_tr was
 timed with its Farrow lanes as parts of their own, before repeated modules
 under 20,000 cells were timed inside their parent. zm_cdeq comes to
 2,548,480 cells in its 256 coefficient bins, 2 x 2,280,056 in the FFTs and
-2 x 2,190,983 in the IFFTs, with 833,960 endpoints timed.
+2 x 2,190,983 in the IFFTs, with 833,960 endpoints timed. zm_foe has
+56,250 endpoints, its 64 NCO lanes 533,632 cells and its 128 training
+lanes 449,920.
 
 | Unit | Cells | Area (um2) | Worst slack | Worst path |
 |---|---|---|---|---|
@@ -204,7 +206,7 @@ under 20,000 cells were timed inside their parent. zm_cdeq comes to
 | zm_cdeq | 11,616,060 | 1,715,821 | +1,305 ps | last FFT stage, butterfly difference to twiddle product |
 | zm_tr | 2,938,714 | 398,014 | +1,307 ps | Godard detector lane, interpolated sample to error product |
 | zm_sync | 5,009,191 | 716,406 | +1,369 ps | correlator lane, threshold to limit |
-| zm_foe | not run | | | split into lane modules, not synthesized since (see the known issues) |
+| zm_foe | 1,100,728 | 147,119 | +1,031 ps | polarization-alignment product |
 | zm_cpr | 17,474,896 | 2,364,245 | +494 ps | slip correction, training tag to the quarter count of the leaving beat |
 | zm_demap | 563,758 | 72,505 | +1,111 ps | LLR product stage |
 | zm_mon | 224,352 | 56,614 (24,278 in 16 capture macros) | +1,294 ps | pilot SNR sum |
@@ -426,8 +428,9 @@ feature not yet built, with its reason.
   the 16 lanes of P=64 would be 5,120 bits and needs a read and a write
   in the same clock. zm_adapt has not been synthesized at P=64.
 - `make synth` has results for every unit of the main build, and for
-  zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_sync, zm_cpr, zm_demap and zm_mon
-  at P=64 (see the table of the default build). Apart from zm_cdeq, they
+  zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_sync, zm_foe, zm_cpr, zm_demap and
+  zm_mon at P=64 (see the table of the default build). Apart from zm_cdeq
+  and zm_foe, they
   were timed with the former rule, in which every repeated module was a
   part, and have not been rerun with the current one. The main-build figures of zm_ctl,
   zm_mon and zm_cdeq were measured before the current mapping script,
@@ -442,11 +445,11 @@ feature not yet built, with its reason.
   in 4,379 s of Yosys. Before the butterflies took their twiddles as
   parameters, each FFT stage of 128 butterflies was mapped on its own, at
   3 to 10 minutes a stage, and that run was stopped after 4 of 16 stages.
-  zm_foe now has one module per NCO lane and per training lane, but has
-  not been synthesized at P=64 since. Before that split, Yosys's check of
-  `zm_foe_trn` ran out of 7 GB after 36 minutes, and a second run was
-  still in the same check after 24 minutes when it was stopped. zm_mimo
-  and zm_adapt were not synthesized at P=64. zm_mimo meets 2.5 ns at P=8 with
+  zm_foe maps with one module per NCO lane and per training lane in 246 s
+  of Yosys (155 s of it in its check) at a peak of 2.0 GB. Before that
+  split, the check of `zm_foe_trn` ran out of 7 GB after 36 minutes, and
+  a second run was still in the same check after 24 minutes when it was
+  stopped. zm_mimo and zm_adapt were not synthesized at P=64. zm_mimo meets 2.5 ns at P=8 with
   +236 ps. Its worst path runs from a group copy of the rotation matrix
   through one inverter that drives all 16 rotation matrices of the group
   (739 ps before layout buffering). On its own netlist a FIR lane has
