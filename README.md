@@ -449,7 +449,9 @@ feature not yet built, with its reason.
   of Yosys (155 s of it in its check) at a peak of 2.0 GB. Before that
   split, the check of `zm_foe_trn` ran out of 7 GB after 36 minutes, and
   a second run was still in the same check after 24 minutes when it was
-  stopped. zm_mimo and zm_adapt were not synthesized at P=64. zm_mimo meets 2.5 ns at P=8 with
+  stopped. zm_mimo and zm_adapt were not synthesized at P=64. A run of
+  zm_mimo was stopped after 8 minutes at 4.1 GB, still reading the design
+  (the cleanup after flattening, before identical lanes are merged). zm_mimo meets 2.5 ns at P=8 with
   +236 ps. Its worst path runs from a group copy of the rotation matrix
   through one inverter that drives all 16 rotation matrices of the group
   (739 ps before layout buffering). On its own netlist a FIR lane has
