@@ -87,9 +87,17 @@ if CCACHE:
 
 # Cap the C++ compile jobs of one build where many builds run side by side
 # (ZM_BUILD_JOBS, set by CI), so that the pytest workers' builds together
-# stay within the machine's memory.
-if os.environ.get("ZM_BUILD_JOBS"):
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ["ZM_BUILD_JOBS"])
+# stay within the machine's memory. The P=8 top level keeps four, because
+# most top-level cases wait for it.
+BUILD_JOBS_DEFAULT = cocotb_runner.MAX_PARALLEL_BUILD_JOBS
+
+
+def build_jobs(toplevel, parameters):
+    """C++ compile jobs of one build."""
+    cap = os.environ.get("ZM_BUILD_JOBS")
+    if not cap or (toplevel == "zm_top" and parameters.get("P", 0) == 8):
+        return BUILD_JOBS_DEFAULT
+    return int(cap)
 
 
 # The P=64 top level verilates the blocks in hier_blocks.vlt on their own, so
@@ -273,6 +281,7 @@ def build(
         print(f"building {toplevel} {parameters} for {name} in {build_dir}", flush=True)
         started = time.time()
         children = resource.getrusage(resource.RUSAGE_CHILDREN)
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = build_jobs(toplevel, parameters)
         runner = _Verilator()
         runner.make_vars = dict(make_vars, OBJCACHE=CCACHE) if CCACHE else make_vars
         try:
