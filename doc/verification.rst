@@ -867,7 +867,7 @@ Step         Command                                 Parallelism
 ============ ======================================= ==========================================
 test         ``ZM_COVERAGE=1 make test``             ``nproc`` workers, two compile jobs a
                                                      build from 4 cores up (``ZM_BUILD_JOBS``),
-                                                     four for the P=8 top level
+                                                     four for the top levels
 test-p64     ``ZM_COVERAGE=1 make test-p64``         2 workers from 8 cores up, else 1
 lint         ``make -j <nproc> lint``                one rule per tool and build, the default
                                                      build last, once 10 GB are available

@@ -87,15 +87,15 @@ if CCACHE:
 
 # Cap the C++ compile jobs of one build where many builds run side by side
 # (ZM_BUILD_JOBS, set by CI), so that the pytest workers' builds together
-# stay within the machine's memory. The P=8 top level keeps four, because
-# most top-level cases wait for it.
+# stay within the machine's memory. The top levels keep four, because their
+# builds are the longest and most cases wait for them.
 BUILD_JOBS_DEFAULT = cocotb_runner.MAX_PARALLEL_BUILD_JOBS
 
 
 def build_jobs(toplevel, parameters):
     """C++ compile jobs of one build."""
     cap = os.environ.get("ZM_BUILD_JOBS")
-    if not cap or (toplevel == "zm_top" and parameters.get("P", 0) == 8):
+    if not cap or toplevel == "zm_top":
         return BUILD_JOBS_DEFAULT
     return int(cap)
 
