@@ -173,7 +173,7 @@ otherwise, by the test or make target named beside it.
 | zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the former `sta_parts` step of `syn/synth.sh`, since replaced by the `SYNTH_SPLIT` parts and not rerun, on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
 | layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 12,017 cells, 1,396.2 um2, 13,055 nets all routed, 0 router DRC violations; WC setup +165.2 ps, hold +11.4 ps; BC setup +967.3 ps, hold +15.2 ps (passes) | `make pnr PNR_UNITS=zm_ctl` |
 | layouts of repeated modules alone on ASAP7, with the parameters their unit gives them at P=4, 30 % core utilization, 0.50 placement density, 2.5 ns | zm_adapt_grad_coef 18,583 cells, 2,385.7 um2, WC +447.9 / +40.2 ps, BC +1,283.4 / +7.8 ps; zm_cpr_window_phase 6,642 cells, 1,005.1 um2, WC +1,055.3 / +28.6 ps, BC +1,525.0 / +31.1 ps; zm_cpr_dist_lane 3,137 cells, 404.9 um2, WC +869.9 / +11.7 ps, BC +1,461.8 / +17.7 ps; zm_mimo_dot 2,718 cells, 354.0 um2, WC +620.3 / +173.2 ps, BC +1,345.2 / +75.8 ps (setup / hold); every net routed, 0 router DRC violations, all pass | `make pnr PNR_UNITS=<module>` |
-| line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,938 of 4,977), 98.9 % of branches (5,718 of 5,783), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
+| line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,956 of 4,995), 98.9 % of branches (5,741 of 5,806), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, whose ADC lanes come from a player module loaded once per synthesizer delay | 3,177 to 3,228 beats per process second in three runs (3,202 to 3,353 without the boundary probes, 4,149 to 4,350 for the simulator alone), against 2,691 to 2,766 for the bench that wrote the lanes from Python on every clock, run alternately on the same machine | `make speed` |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores | 1,436 s wall (test step 1,021 s for 395 cases; beside it test-p64 398 s, lint 680 s and then the P=64 top level until 1,427 s, elab 350 s, formal 243 s, mutants 169 s; coverage 9 s); 8,993 s of CPU in all steps, so at least 4,496 s of wall time on two cores | `.ci/run` |
