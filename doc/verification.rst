@@ -582,8 +582,9 @@ Layout
 ``make pnr`` lays out units on ASAP7 with the stock OpenROAD flow, one
 unit at a time, at the small build's parameters (P = 4, 25 taps, 16 test
 phases). A whole unit is laid out where it stays near 40,000 cells or
-fewer. Past that size, its largest repeated module is laid out alone, with
-the parameters that the unit gives it at P = 4. These are set in
+fewer. Past that size, its largest repeated module that stays under that
+size is laid out alone, with the parameters that the unit gives it at
+P = 4. These are set in
 ``syn/pnr/config.mk`` (``ZM_MODULE_PARAMS_<module>``), so ``PNR_UNITS``
 takes a module name as well as a unit name. ``PNR_UNITS`` picks the
 units (zm_ctl and zm_mon by default), and ``NUM_CORES`` the flow's
@@ -594,7 +595,10 @@ Every unit uses ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc``. The
 flow reads the RTL with ``read_slang``, maps adders without ABC's adder
 chains (``SYNTH_ARGS = -noabc``), and times two corners, WC (SS, 0.63 V,
 100 C) for setup and BC (FF) for hold. zm_mon places the platform's
-``fakeram7`` macros of its capture banks with a halo of 2 um.
+``fakeram7`` macros of its capture banks with a halo of 2 um. The sine
+table of ``zm_sincos`` in zm_foe_lane is inferred as two ROMs of 512 x 11
+bits, which Yosys maps to gates, so the flow's memory limit
+(``SYNTH_MEMORY_MAX_BITS``) is raised to exactly 5,632 bits for that module.
 
 The constraints are those of a unit inside zm_top.
 
@@ -637,11 +641,13 @@ zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
 zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
 zm_cpr_dist_lane     3,137    404.9      869.9      11.7      1,461.8    17.7
 zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8
+zm_tr_farrow_lane    6,435    815.1      739.0      18.5      1,397.1    8.1
+zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4
 ==================== ======== ========== ========== ========= ========== =========
 
 Areas are in square micrometres and slacks in picoseconds, each from
 ``make pnr PNR_UNITS=<part>``, with ``NUM_CORES=2`` for zm_adapt_grad_coef
-and 4 for the zm_cpr and zm_mimo modules. The zm_ctl layout holds at every P, because P enters
+and 4 for the others. The zm_ctl layout holds at every P, because P enters
 zm_ctl only as a constant of the build register.
 
 A module laid out alone is timed with the port constraints of a unit, so

@@ -27,11 +27,16 @@ ZM_UNIT_PARAMS := $(call zm_param,P,$(ZM_P)) $(call zm_param,NTAPS,$(ZM_NTAPS)) 
 # Repeated modules laid out alone take the parameters that their unit
 # gives them at P = 4. TEST_PHASE 16 is the first test phase off the
 # axes (22.5 degrees), and NEGATE 10 (4'b1010) is the sign pattern of the
-# real output parts.
+# real output parts. Stage 0 of the forward FFT has the most twiddles
+# that are not trivial.
 ZM_MODULE_PARAMS_zm_adapt_grad_coef = NADAPT 4
 ZM_MODULE_PARAMS_zm_cpr_dist_lane = TEST_PHASE 16
 ZM_MODULE_PARAMS_zm_cpr_window_phase = P 4 HB 4
 ZM_MODULE_PARAMS_zm_mimo_dot = A_W 12 B_W 16 OUT_W 30 NEGATE 10
+ZM_MODULE_PARAMS_zm_tr_farrow_lane = P 4 RANGE 8
+ZM_MODULE_PARAMS_zm_foe_lane = P 4
+ZM_MODULE_PARAMS_zm_ingress_lane = P 4
+ZM_MODULE_PARAMS_zm_cdeq_fft_stage = N 16 DW 16 STAGE 0
 export VERILOG_TOP_PARAMS := $(or $(ZM_MODULE_PARAMS_$(DESIGN_NAME)),$(ZM_UNIT_PARAMS))
 
 export SYNTH_HDL_FRONTEND = slang
@@ -59,4 +64,11 @@ ifeq ($(DESIGN_NAME),zm_mon)
   export MACRO_PLACE_HALO = 2 2
   export GDS_ALLOW_EMPTY = fake.*
   export CORE_UTILIZATION = 30
+endif
+
+# The quarter-wave table of zm_sincos is inferred as two 512 x 11 ROMs,
+# which Yosys maps to gates. Raise the memory limit to exactly their size
+# so that a RAM written in behavioural code is still caught.
+ifeq ($(DESIGN_NAME),zm_foe_lane)
+  export SYNTH_MEMORY_MAX_BITS = 5632
 endif
