@@ -643,6 +643,7 @@ zm_cpr_dist_lane     3,137    404.9      869.9      11.7      1,461.8    17.7
 zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8
 zm_tr_farrow_lane    6,435    815.1      739.0      18.5      1,397.1    8.1
 zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4
+zm_foe_lane          11,120   1,350.7    674.6      38.9      1,385.9    12.2
 ==================== ======== ========== ========== ========= ========== =========
 
 Areas are in square micrometres and slacks in picoseconds, each from
