@@ -644,6 +644,7 @@ zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8
 zm_tr_farrow_lane    6,435    815.1      739.0      18.5      1,397.1    8.1
 zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4
 zm_foe_lane          11,120   1,350.7    674.6      38.9      1,385.9    12.2
+zm_sync_lane         17,520   2,252.3    1,401.7    34.4      1,712.6    15.8
 ==================== ======== ========== ========== ========= ========== =========
 
 Areas are in square micrometres and slacks in picoseconds, each from

@@ -235,6 +235,7 @@ routing, areas in um2 without fill and tap cells.
 | zm_tr_farrow_lane | P=4, RANGE=8 | one cubic Farrow lane (sample select, coefficients and the Horner products), 32 copies at P=4 (4 components x 8 samples), 6,455 cells each in the flow synthesis; the Farrow interpolator holds the worst path of zm_tr in synthesis at P=8, and the timing detector and loop are not in it | 6,435 | 815.1 | +739.0 / +18.5 | +1,397.1 / +8.1 | passes | `make pnr PNR_UNITS=zm_tr_farrow_lane NUM_CORES=4` |
 | zm_ingress_lane | P=4 | the deskew, DC removal and DC statistics of one ADC component, 4 copies, 3,898 cells each in the flow synthesis; it stands for the front end only, because the polarization stage zm_ingress_pol (2 copies, 117,905 cells each in the flow synthesis) holds most of zm_ingress and its per-sample Gram-Schmidt and AGC datapath is not a module of its own | 4,239 | 521.2 | +1,097.8 / +4.9 | +1,563.8 / +2.4 | passes | `make pnr PNR_UNITS=zm_ingress_lane NUM_CORES=4` |
 | zm_foe_lane | P=4 | the NCO rotation of one lane (phase sum, quarter-wave sine table and the complex products of both polarizations), 4 copies, 11,460 cells each in the flow synthesis against 4,226 for each of the 8 training lanes (zm_foe_trn_lane); the polarization-alignment product, the worst path of zm_foe in synthesis at P=8, is not in it | 11,120 | 1,350.7 | +674.6 / +38.9 | +1,385.9 / +12.2 | passes | `make pnr PNR_UNITS=zm_foe_lane NUM_CORES=4` |
+| zm_sync_lane | none | the coarse correlation of one candidate lane (8 sum trees of 63 three-bit code terms and the pair magnitudes), 4 copies, 17,161 cells each in the flow synthesis; the correlator lanes are 99 % of zm_sync at P=64, and the peak pick and the full-precision sum are not in it | 17,520 | 2,252.3 | +1,401.7 / +34.4 | +1,712.6 / +15.8 | passes | `make pnr PNR_UNITS=zm_sync_lane NUM_CORES=4` |
 | zm_demap | P=4 | the whole unit (39,788 cells in `make gates` synthesis) | 49,952 after clock tree synthesis | 6,165.7 | +738.7 / +0.07 at WC before routing | not reached | miss: detailed routing passes the 10 GB budget (three runs, see known issues) | `make pnr PNR_UNITS=zm_demap NUM_CORES=2` |
 | zm_mon | P=4, two fakeram7_256x256 | the capture banks are the only macros of the block | | | | | miss: stops in clock tree synthesis on hold repair (two attempts, see known issues) | `make pnr PNR_UNITS=zm_mon` |
 
