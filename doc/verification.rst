@@ -661,6 +661,15 @@ the Booth digits of zm_mimo_dot come through zm_mimo_recode with no
 register between, and each window sample drives every lane. Neither
 fan-out is part of a layout.
 
+zm_tr_farrow_lane leaves out the timing detector and the loop of zm_tr,
+zm_foe_lane the polarization-alignment product of zm_foe (its worst path
+in synthesis), and zm_sync_lane the peak pick and the full-precision sum
+of zm_sync. zm_ingress is represented by zm_ingress_lane only, the deskew
+and DC removal of one ADC component. Its polarization stage
+zm_ingress_pol is 117,905 cells at P = 4 in the flow's own synthesis, and
+the Gram-Schmidt and AGC datapath of each sample, which holds most of the
+unit, is a generate block of zm_ingress_pol and not a module of its own.
+
 zm_demap was laid out whole and did not finish. After clock tree synthesis
 it had 49,952 cells and 6,165.7 um2, with +738.7 ps of setup slack and
 +0.07 ps of hold slack at WC on estimated parasitics
@@ -685,9 +694,17 @@ launch from the clock arrival at a register of the unit (``set_input_delay
 -reference_pin``) would model the balanced top-level tree, but it has not
 been tried.
 
-zm_ingress, zm_tr, zm_foe, zm_cdeq and zm_sync have not been laid out. The
-zm_cdeq FFT is 56,305 cells at P = 4 in the flow's own synthesis, and one
-of its stages is not a module of its own.
+zm_cdeq is represented by the first stage of its forward FFT
+(``zm_cdeq_fft_stage``, N = 16, STAGE = 0), whose eight butterflies carry
+six twiddles that are not trivial, the most of any stage. Its layout
+(25,789 cells in synthesis) was stopped at global routing and has not been
+rerun. After clock tree synthesis it had +516.9 ps of WC setup slack and
++0.01 ps of BC hold slack (``4_cts_final.rpt``), and hold repair had added
+4,512 buffers on 522 endpoints. The worst of them, at -180.4 ps, were the
+first butterfly registers (``cd_sum_*_s1``, ``cd_diff_*_s1``), which take
+the stage inputs through an adder and a clip. The 16 coefficient bins
+(``zm_cdeq_coef_bin``, 11,602 cells each in the flow's synthesis) have not
+been laid out.
 
 Gate-level reset check
 ----------------------

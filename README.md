@@ -172,7 +172,7 @@ otherwise, by the test or make target named beside it.
 | synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,844 cells, 1,072 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 183,488 cells, 26,420 um2; zm_foe 105,804 cells, 14,576 um2; zm_demap 39,586 cells, 5,233 um2; zm_mon 22,731 cells, 8,777 um2 with two fakeram7_256x256; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 638,440 cells, 89,170 um2; zm_mimo 1,184,229 cells, 157,925 um2 (4 lanes x 253,331); zm_adapt 2,926,223 cells, 385,807 um2; flat: zm_sync 164,062 cells, 29,000 um2 | `make gates GATES_UNITS=<unit>` |
 | zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the former `sta_parts` step of `syn/synth.sh`, since replaced by the `SYNTH_SPLIT` parts and not rerun, on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
 | layout of zm_ctl on ASAP7 at the small build's parameters, 30 % core utilization, 0.50 placement density, 2.5 ns | 12,017 cells, 1,396.2 um2, 13,055 nets all routed, 0 router DRC violations; WC setup +165.2 ps, hold +11.4 ps; BC setup +967.3 ps, hold +15.2 ps (passes) | `make pnr PNR_UNITS=zm_ctl` |
-| layouts of repeated modules alone on ASAP7, with the parameters their unit gives them at P=4, 30 % core utilization, 0.50 placement density, 2.5 ns | zm_adapt_grad_coef 18,583 cells, 2,385.7 um2, WC +447.9 / +40.2 ps, BC +1,283.4 / +7.8 ps; zm_cpr_window_phase 6,642 cells, 1,005.1 um2, WC +1,055.3 / +28.6 ps, BC +1,525.0 / +31.1 ps; zm_cpr_dist_lane 3,137 cells, 404.9 um2, WC +869.9 / +11.7 ps, BC +1,461.8 / +17.7 ps; zm_mimo_dot 2,718 cells, 354.0 um2, WC +620.3 / +173.2 ps, BC +1,345.2 / +75.8 ps (setup / hold); every net routed, 0 router DRC violations, all pass | `make pnr PNR_UNITS=<module>` |
+| layouts of repeated modules alone on ASAP7, with the parameters their unit gives them at P=4, 30 % core utilization, 0.50 placement density, 2.5 ns | zm_adapt_grad_coef 18,583 cells, 2,385.7 um2, WC +447.9 / +40.2 ps, BC +1,283.4 / +7.8 ps; zm_cpr_window_phase 6,642 cells, 1,005.1 um2, WC +1,055.3 / +28.6 ps, BC +1,525.0 / +31.1 ps; zm_cpr_dist_lane 3,137 cells, 404.9 um2, WC +869.9 / +11.7 ps, BC +1,461.8 / +17.7 ps; zm_mimo_dot 2,718 cells, 354.0 um2, WC +620.3 / +173.2 ps, BC +1,345.2 / +75.8 ps; zm_tr_farrow_lane 6,435 cells, 815.1 um2, WC +739.0 / +18.5 ps, BC +1,397.1 / +8.1 ps; zm_ingress_lane 4,239 cells, 521.2 um2, WC +1,097.8 / +4.9 ps, BC +1,563.8 / +2.4 ps; zm_foe_lane 11,120 cells, 1,350.7 um2, WC +674.6 / +38.9 ps, BC +1,385.9 / +12.2 ps; zm_sync_lane 17,520 cells, 2,252.3 um2, WC +1,401.7 / +34.4 ps, BC +1,712.6 / +15.8 ps (setup / hold); every net routed, 0 router DRC violations, all pass | `make pnr PNR_UNITS=<module>` |
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,938 of 4,977), 98.9 % of branches (5,718 of 5,783), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, whose ADC lanes come from a player module loaded once per synthesizer delay | 3,177 to 3,228 beats per process second in three runs (3,202 to 3,353 without the boundary probes, 4,149 to 4,350 for the simulator alone), against 2,691 to 2,766 for the bench that wrote the lanes from Python on every clock, run alternately on the same machine | `make speed` |
@@ -236,10 +236,12 @@ routing, areas in um2 without fill and tap cells.
 | zm_ingress_lane | P=4 | the deskew, DC removal and DC statistics of one ADC component, 4 copies, 3,898 cells each in the flow synthesis; it stands for the front end only, because the polarization stage zm_ingress_pol (2 copies, 117,905 cells each in the flow synthesis) holds most of zm_ingress and its per-sample Gram-Schmidt and AGC datapath is not a module of its own | 4,239 | 521.2 | +1,097.8 / +4.9 | +1,563.8 / +2.4 | passes | `make pnr PNR_UNITS=zm_ingress_lane NUM_CORES=4` |
 | zm_foe_lane | P=4 | the NCO rotation of one lane (phase sum, quarter-wave sine table and the complex products of both polarizations), 4 copies, 11,460 cells each in the flow synthesis against 4,226 for each of the 8 training lanes (zm_foe_trn_lane); the polarization-alignment product, the worst path of zm_foe in synthesis at P=8, is not in it | 11,120 | 1,350.7 | +674.6 / +38.9 | +1,385.9 / +12.2 | passes | `make pnr PNR_UNITS=zm_foe_lane NUM_CORES=4` |
 | zm_sync_lane | none | the coarse correlation of one candidate lane (8 sum trees of 63 three-bit code terms and the pair magnitudes), 4 copies, 17,161 cells each in the flow synthesis; the correlator lanes are 99 % of zm_sync at P=64, and the peak pick and the full-precision sum are not in it | 17,520 | 2,252.3 | +1,401.7 / +34.4 | +1,712.6 / +15.8 | passes | `make pnr PNR_UNITS=zm_sync_lane NUM_CORES=4` |
+| zm_cdeq_fft_stage | N=16, DW=16, STAGE=0 | one stage of a 16-point forward FFT (8 butterflies, twiddles as constants), 16 stages at P=4 (4 in each of the 2 FFTs and 2 IFFTs), 25,789 cells in the flow synthesis; six of the eight twiddles of stage 0 are not trivial, the most of any stage, and the 16 coefficient bins are not in it | 25,789 in synthesis, and 4,512 hold buffers added in clock tree synthesis | 3,995 in the flow's report after clock tree synthesis | +516.9 at WC before routing | +0.01 hold at BC before routing | miss: stopped at global routing, not rerun | `make pnr PNR_UNITS=zm_cdeq_fft_stage NUM_CORES=4` |
 | zm_demap | P=4 | the whole unit (39,788 cells in `make gates` synthesis) | 49,952 after clock tree synthesis | 6,165.7 | +738.7 / +0.07 at WC before routing | not reached | miss: detailed routing passes the 10 GB budget (three runs, see known issues) | `make pnr PNR_UNITS=zm_demap NUM_CORES=2` |
 | zm_mon | P=4, two fakeram7_256x256 | the capture banks are the only macros of the block | | | | | miss: stops in clock tree synthesis on hold repair (two attempts, see known issues) | `make pnr PNR_UNITS=zm_mon` |
 
-zm_ingress, zm_tr, zm_foe, zm_cdeq and zm_sync have not been laid out.
+zm_ingress is represented by its ADC lanes only, and zm_cdeq by a layout that
+was stopped before routing (see known issues).
 
 ## Known issues
 
@@ -517,15 +519,24 @@ feature not yet built, with its reason.
   and +738.7 ps of WC setup slack, and hold repair has brought WC hold to
   +0.07 ps with 3,151 buffers on 900 endpoints (the worst at -290 ps, the
   symbol input registers `dm_sym_s1`). No BC figure exists for it.
-- Of the units past 40,000 cells at P=4, only zm_adapt, zm_cpr and
-  zm_mimo are represented by a layout, each by its repeated modules
-  alone (see Layout). A path through the ports of such a module is
-  checked only up to the port. The block controls of
+- Every unit past 40,000 cells at P=4 but zm_cdeq is represented by a
+  finished layout of a repeated module alone (see Layout), and a path through the ports of
+  such a module is checked only up to the port. The block controls of
   zm_adapt_grad_coef fan out to all 100 copies, and this net was the
-  worst path of zm_adapt at P=4 in synthesis (+630 ps). zm_ingress,
-  zm_tr, zm_foe, zm_cdeq and zm_sync have not been laid out. The zm_cdeq
-  FFT is 56,305 cells at P=4, and one of its stages is not a module of
-  its own.
+  worst path of zm_adapt at P=4 in synthesis (+630 ps). The
+  polarization-alignment product of zm_foe is in no layout. zm_ingress is
+  represented by zm_ingress_lane only. Its polarization stage
+  zm_ingress_pol is 117,905 cells at P=4 in the flow synthesis, and the
+  Gram-Schmidt and AGC datapath of each sample, which holds most of the
+  unit, is a generate block of zm_ingress_pol and not a module of its own.
+- The zm_cdeq_fft_stage layout (stage 0, 25,789 cells) was stopped at
+  global routing and has not been rerun. After clock tree synthesis it had
+  +516.9 ps of WC setup slack and +0.01 ps of BC hold slack, and hold
+  repair had added 4,512 buffers on 522 endpoints (the worst at -180.4 ps,
+  the first butterfly registers `cd_sum_*_s1` and `cd_diff_*_s1`, which
+  take the stage inputs through an adder and a clip). The 16 coefficient
+  bins (zm_cdeq_coef_bin, 11,602 cells each in the flow synthesis) have
+  not been laid out.
 - `make gates` checks the reset from unknown values of each unit's P=4
   netlist in Icarus, and runs the top-level smoke test in Verilator with
   one unit's netlist at a time and the rest of the top level in RTL. The
