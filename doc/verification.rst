@@ -582,8 +582,9 @@ Layout
 ``make pnr`` lays out units on ASAP7 with the stock OpenROAD flow, one
 unit at a time, at the small build's parameters (P = 4, 25 taps, 16 test
 phases). A whole unit is laid out where it stays near 40,000 cells or
-fewer. Past that size, its largest repeated module is laid out alone, with
-the parameters that the unit gives it at P = 4. These are set in
+fewer. Past that size, its largest repeated module that stays under that
+size is laid out alone, with the parameters that the unit gives it at
+P = 4. These are set in
 ``syn/pnr/config.mk`` (``ZM_MODULE_PARAMS_<module>``), so ``PNR_UNITS``
 takes a module name as well as a unit name. ``PNR_UNITS`` picks the
 units (zm_ctl and zm_mon by default), and ``NUM_CORES`` the flow's
@@ -594,7 +595,10 @@ Every unit uses ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc``. The
 flow reads the RTL with ``read_slang``, maps adders without ABC's adder
 chains (``SYNTH_ARGS = -noabc``), and times two corners, WC (SS, 0.63 V,
 100 C) for setup and BC (FF) for hold. zm_mon places the platform's
-``fakeram7`` macros of its capture banks with a halo of 2 um.
+``fakeram7`` macros of its capture banks with a halo of 2 um. The sine
+table of ``zm_sincos`` in zm_foe_lane is inferred as two ROMs of 512 x 11
+bits, which Yosys maps to gates, so the flow's memory limit
+(``SYNTH_MEMORY_MAX_BITS``) is raised to exactly 5,632 bits for that module.
 
 The constraints are those of a unit inside zm_top.
 
@@ -637,11 +641,15 @@ zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
 zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
 zm_cpr_dist_lane     3,137    404.9      869.9      11.7      1,461.8    17.7
 zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8
+zm_tr_farrow_lane    6,435    815.1      739.0      18.5      1,397.1    8.1
+zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4
+zm_foe_lane          11,120   1,350.7    674.6      38.9      1,385.9    12.2
+zm_sync_lane         17,520   2,252.3    1,401.7    34.4      1,712.6    15.8
 ==================== ======== ========== ========== ========= ========== =========
 
 Areas are in square micrometres and slacks in picoseconds, each from
 ``make pnr PNR_UNITS=<part>``, with ``NUM_CORES=2`` for zm_adapt_grad_coef
-and 4 for the zm_cpr and zm_mimo modules. The zm_ctl layout holds at every P, because P enters
+and 4 for the others. The zm_ctl layout holds at every P, because P enters
 zm_ctl only as a constant of the build register.
 
 A module laid out alone is timed with the port constraints of a unit, so
@@ -652,6 +660,15 @@ was the worst path of zm_adapt at P = 4 in synthesis (+630 ps). In zm_mimo,
 the Booth digits of zm_mimo_dot come through zm_mimo_recode with no
 register between, and each window sample drives every lane. Neither
 fan-out is part of a layout.
+
+zm_tr_farrow_lane leaves out the timing detector and the loop of zm_tr,
+zm_foe_lane the polarization-alignment product of zm_foe (its worst path
+in synthesis), and zm_sync_lane the peak pick and the full-precision sum
+of zm_sync. zm_ingress is represented by zm_ingress_lane only, the deskew
+and DC removal of one ADC component. Its polarization stage
+zm_ingress_pol is 117,905 cells at P = 4 in the flow's own synthesis, and
+the Gram-Schmidt and AGC datapath of each sample, which holds most of the
+unit, is a generate block of zm_ingress_pol and not a module of its own.
 
 zm_demap was laid out whole and did not finish. After clock tree synthesis
 it had 49,952 cells and 6,165.7 um2, with +738.7 ps of setup slack and
@@ -677,9 +694,17 @@ launch from the clock arrival at a register of the unit (``set_input_delay
 -reference_pin``) would model the balanced top-level tree, but it has not
 been tried.
 
-zm_ingress, zm_tr, zm_foe, zm_cdeq and zm_sync have not been laid out. The
-zm_cdeq FFT is 56,305 cells at P = 4 in the flow's own synthesis, and one
-of its stages is not a module of its own.
+zm_cdeq is represented by the first stage of its forward FFT
+(``zm_cdeq_fft_stage``, N = 16, STAGE = 0), whose eight butterflies carry
+six twiddles that are not trivial, the most of any stage. Its layout
+(25,789 cells in synthesis) was stopped at global routing and has not been
+rerun. After clock tree synthesis it had +516.9 ps of WC setup slack and
++0.01 ps of BC hold slack (``4_cts_final.rpt``), and hold repair had added
+4,512 buffers on 522 endpoints. The worst of them, at -180.4 ps, were the
+first butterfly registers (``cd_sum_*_s1``, ``cd_diff_*_s1``), which take
+the stage inputs through an adder and a clip. The 16 coefficient bins
+(``zm_cdeq_coef_bin``, 11,602 cells each in the flow's synthesis) have not
+been laid out.
 
 Gate-level reset check
 ----------------------
