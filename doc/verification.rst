@@ -532,14 +532,16 @@ and end register.
 ``read_slang`` flattens a unit into one module, and a flat zm_cpr or
 zm_cdeq at P = 8 does not fit in 7 GB during techmap. The units named in
 ``SYNTH_HIER`` (zm_cpr and zm_cdeq by default) are therefore read with
-their hierarchy. The shared leaves (``zm_sincos``, ``zm_cmul`` and
-``zm_delay``) are folded into the modules that use them, so that a table
-phase still reduces its multiplier to a constant one. The cdeq butterflies
-take their twiddle as a parameter for the same reason. Identical copies of
-a module (the lanes of one cpr test phase, the cpr window phases, the cdeq
-butterflies with one twiddle, the X and Y transforms of cdeq) are then
-merged, so each distinct module is mapped once, and the modules are mapped
-to cells one at a time to bound the memory. The area report counts every
+their hierarchy. The reader gives every instance a module of its own.
+Identical copies of a module (the mimo lanes, the lanes of one cpr test
+phase, the cpr window phases, the cdeq butterflies with one twiddle, the X
+and Y transforms of cdeq) are merged first, deepest first, so the later
+steps see each distinct module once. The shared leaves (``zm_sincos``,
+``zm_cmul`` and ``zm_delay``) are then folded into the modules that use
+them, so that a table phase still reduces its multiplier to a constant
+one, and the copies are merged once more. The cdeq butterflies take their
+twiddle as a parameter for the same reason. The modules are mapped to
+cells one at a time to bound the memory. The area report counts every
 module once per instance, and OpenSTA times the hierarchical netlist as a
 whole, so paths between submodules are timed. A flat unit's count likewise
 includes every instance of its submodules.

@@ -46,12 +46,16 @@ proc canonical {text} {
 }
 
 # Merge identical copies of a module, deepest first, until none is left
+# Retype all copies found in a pass with one chtype, because chtype walks
+# every cell of the design and the reader gives the P = 64 mimo 20,000
+# modules.
 proc merge_copies {top} {
   yosys rename -enumerate
   set merged 1
   while {$merged} {
     set merged 0
     set seen [dict create]
+    set maps {}
     foreach module [split [string trim [tee -q -s result.string select -list-mod *]] "\n"] {
       set cut [string first "\$" $module]
       if {$cut < 0} {
@@ -64,11 +68,14 @@ proc merge_copies {top} {
       set text [regsub -all -line {^ *attribute \\module .*$} $text ""]
       append key [canonical [regsub -line {^module .*$} $text ""]]
       if {[dict exists $seen $key]} {
-        chtype -map $module [dict get $seen $key]
+        lappend maps -map $module [dict get $seen $key]
         set merged 1
       } else {
         dict set seen $key $module
       }
+    }
+    if {$merged} {
+      chtype {*}$maps
     }
     hierarchy -top $top
   }
@@ -81,6 +88,12 @@ if {$hier} {
   foreach leaf $::env(ZM_HIER) {
     setattr -mod -unset keep_hierarchy "$leaf\$*"
   }
+
+  # Merge the copies before folding the leaves. The reader gives every
+  # instance its own module, and folding and cleaning the 64 mimo lanes one
+  # by one held 4 GB for more than 8 minutes. The second pass catches
+  # copies that differ only in what the cleanup removes.
+  merge_copies $top
   flatten
   opt_clean
   merge_copies $top
