@@ -167,7 +167,7 @@ otherwise, by the test or make target named beside it.
 | synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 169,941 cells, 23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054 endpoints failing; zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391 cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002 endpoints failing; zm_sync 247,179 cells, 40,496 um2, +1,175 ps (flywheel beat counter to superframe count), 0 of 52,370 endpoints failing; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
 | synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing, measured before its FFT stages and coefficient bins became modules of their own and its butterflies took their twiddles as parameters, not rerun; zm_demap 76,603 cells, 9,898 um2, +1,270 ps (format to the reference-power error), 0 of 5,187 endpoints failing; zm_ctl 8,337 cells, +899 ps; zm_mimo 1,490,208 cells, 198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of 43,269 endpoints failing; zm_adapt 3,317,683 cells, 438,093 um2 (60 x zm_adapt_grad_coef at 32,264 cells), +550 ps (`gr_block` through the step shift of zm_adapt_grad into the 60 block sums, 767 ps of it the unbuffered net between the modules), 0 of 236,141 endpoints failing, timed in parts | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
 | synthesis of zm_cpr at the slow corner, 2.5 ns, module by module, timed in parts (main build) | 2,265,981 cells, 314,642 um2 (82,101 um2 registers); worst slack +977 ps on the slip correction (training tag through the midpoint search to the quarter counts of the hold), 0 endpoints failing; distance lanes +1,498 ps, window phases and their prefix sums +1,708 ps, phase decision +1,559 ps | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr` |
-| synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow corner, 2.5 ns | 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums, 145,260 cells; 316,389 cells with the former multipliers), +1,084 ps, 0 of 2,776 endpoints failing; the 64 lanes at P=64 come to about 10.1 million cells and 1.32 mm2 by instance count | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_mimo_lane SYNTH_HIER=zm_mimo_lane` |
+| synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow corner, 2.5 ns | 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums, 145,260 cells; 316,389 cells with the former multipliers), +1,084 ps, 0 of 2,776 endpoints failing; inside the P=64 unit a lane maps to 155,613 cells (see Synthesis of the default build) | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_mimo_lane SYNTH_HIER=zm_mimo_lane` |
 | zm_mimo with samples at -2048 and taps and matrix elements at -32768, where a product reaches 2^27 and a matrix row sum 2^28 | every output beat and regressor equal to the exact reference on the main and small builds (the former lane clipped the product and the former matrix wrapped the sum) | `test_mimo_unit` (`extreme_values`) |
 | synthesis of the small build (P=4, 25 taps, 16 test phases) for the gate-level check, not timed | flat: zm_ctl 7,844 cells, 1,072 um2; zm_ingress 205,903 cells, 26,470 um2; zm_tr 183,488 cells, 26,420 um2; zm_foe 105,804 cells, 14,576 um2; zm_demap 39,586 cells, 5,233 um2; zm_mon 22,731 cells, 8,777 um2 with two fakeram7_256x256; module by module: zm_cdeq 342,342 cells, 50,914 um2; zm_cpr 638,440 cells, 89,170 um2; zm_mimo 1,184,229 cells, 157,925 um2 (4 lanes x 253,331); zm_adapt 2,926,223 cells, 385,807 um2; flat: zm_sync 164,062 cells, 29,000 um2 | `make gates GATES_UNITS=<unit>` |
 | zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as `make synth` times it | 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972 cells); +630 ps (block fill count of zm_adapt_grad into the 100 block sums), 0 of 227,563 endpoints failing; every other part +939 ps or more | the former `sta_parts` step of `syn/synth.sh`, since replaced by the `SYNTH_SPLIT` parts and not rerun, on the netlist of `make gates GATES_UNITS=zm_adapt` (the small build is not timed by `make synth`) |
@@ -193,7 +193,7 @@ The default build (P=64) is synthesized module by module and timed in
 parts at the slow corner against 2.5 ns, before placement, with
 `make synth SYNTH_BUILDS=default SYNTH_UNITS=<unit> SYNTH_HIER=<unit> SYNTH_SPLIT=<unit>`.
 Each distinct module is mapped once and its area counted once per
-instance. zm_mimo and zm_adapt were not run at P=64. zm_tr was
+instance. zm_tr was
 timed with its Farrow lanes as parts of their own, before repeated modules
 under 20,000 cells were timed inside their parent. zm_cdeq comes to
 2,548,480 cells in its 256 coefficient bins, 2 x 2,280,056 in the FFTs and
@@ -212,9 +212,14 @@ lanes 449,920.
 | zm_cpr | 17,474,896 | 2,364,245 | +494 ps | slip correction, training tag to the quarter count of the leaving beat |
 | zm_demap | 563,758 | 72,505 | +1,111 ps | LLR product stage |
 | zm_mon | 224,352 | 56,614 (24,278 in 16 capture macros) | +1,294 ps | pilot SNR sum |
+| zm_mimo | 12,009,063 | 1,585,355 | +1,024 ps | rotation and tracker matrix, sample to Booth sum |
 
-No endpoint fails in any unit that was timed. The 64 zm_mimo lanes come
-to about 10.1 million cells by instance count from the P=8 lane.
+No endpoint fails in any unit that was timed. zm_mimo maps 11 distinct
+modules in 336 s of Yosys at a peak of 4.3 GB, most of it held since the
+read. Its 64 FIR lanes come to 64 x 155,613 cells, its 192 rotation and
+tracker matrices to 192 x 9,540 and the window alignment to 191,019. It
+has 49,987 endpoints, with +1,091 ps in the FIR lane and +1,719 ps in the
+rest of the unit.
 
 ### Layout
 
@@ -440,9 +445,9 @@ feature not yet built, with its reason.
   the 16 lanes of P=64 would be 5,120 bits and needs a read and a write
   in the same clock. zm_adapt has not been synthesized at P=64.
 - `make synth` has results for every unit of the main build, and for
-  zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_sync, zm_foe, zm_cpr, zm_demap and
-  zm_mon at P=64 (see the table of the default build). Apart from zm_cdeq
-  and zm_foe, they
+  zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_sync, zm_foe, zm_cpr, zm_demap,
+  zm_mon and zm_mimo at P=64 (see the table of the default build). Apart
+  from zm_cdeq, zm_foe and zm_mimo, they
   were timed with the former rule, in which every repeated module was a
   part, and have not been rerun with the current one. The main-build figures of zm_ctl,
   zm_mon and zm_cdeq were measured before the current mapping script,
@@ -461,14 +466,20 @@ feature not yet built, with its reason.
   of Yosys (155 s of it in its check) at a peak of 2.0 GB. Before that
   split, the check of `zm_foe_trn` ran out of 7 GB after 36 minutes, and
   a second run was still in the same check after 24 minutes when it was
-  stopped. zm_mimo and zm_adapt were not synthesized at P=64. A run of
-  zm_mimo was stopped after 8 minutes at 4.1 GB, still reading the design
-  (the cleanup after flattening, before identical lanes are merged). zm_mimo meets 2.5 ns at P=8 with
+  stopped. At P=64 the reader gives zm_mimo about 20,000 modules, one per
+  instance (4.0 GB). A run that folded the leaves and cleaned the design
+  before merging the copies was stopped after 8 minutes at 4.1 GB. A run
+  that merged first but retyped each copy with its own `chtype`, which
+  walks every cell of the design, was stopped after 3 minutes in the merge.
+  With one `chtype` per merge pass, the copies merge in under a minute. zm_mimo meets 2.5 ns at P=8 with
   +236 ps. Its worst path runs from a group copy of the rotation matrix
   through one inverter that drives all 16 rotation matrices of the group
   (739 ps before layout buffering). On its own netlist a FIR lane has
   +1,084 ps (P=8, 15 taps) and +1,042 ps (P=4, 25 taps), and +753 ps
-  inside the unit, where each window sample fans out to the lanes. No
+  inside the unit, where each window sample fans out to the lanes. At
+  P=64 the matrices and lanes are parts, so both of these paths are timed
+  in pieces, without the load of the matrix and lane pins. A group still
+  drives 16 rotation matrices there, as at P=8. No
   failing path is known in the units synthesized, so nothing was
   pipelined from a synthesis result. Every figure is before placement.
   The whole main build does not finish coarse synthesis within 48
