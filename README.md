@@ -165,7 +165,7 @@ otherwise, by the test or make target named beside it.
 | 50 random commits at 22 dB after blind acquisition (seed 4101; format 19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains 25, test phases 19), reset `SH_MU` 0x6686 | no loss of lock, every commit applied on its programmed superframe, every unit boundary bit-exact over 115,952 clocks (zm_adapt: 111,511 tap, 111,511 tracker and 111,504 rotation loads); 3 symbol errors in 51 whole output superframes, all 16QAM and 570 symbols or more from any commit, at 20.6 to 21.0 dB output SNR, where white noise gives 1.36 over the 19 whole 16QAM superframes (target not met) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | commit of the tracker step `MU_TRK` from its reset 6 to 7 alone, 16QAM at 22 dB (seed 4201) | lock held, commit applied on its superframe, spread of the tracker and rotation gains 0.4 to 0.5 % before and 0.5 % after, output SNR 21.23 / 21.03 to 21.40 / 21.30 dB and 0 symbol errors in the 3 output superframes from the commit on; 2 symbol errors on Y in the first whole output superframe, before the commit, at 20.71 / 20.60 dB (expected failure) | `test_top_reconfig[TrackerStepUnder16qam]` |
 | synthesis at the slow corner, 2.5 ns, before placement, flat | zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two fakeram7_2048x39, +785 ps; zm_foe 169,941 cells, 23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054 endpoints failing; zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391 cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002 endpoints failing; zm_sync 247,179 cells, 40,496 um2, +1,175 ps (flywheel beat counter to superframe count), 0 of 52,370 endpoints failing; zm_ctl at P=64 6,757 cells, +1,142 ps | `make synth SYNTH_UNITS=<unit>` |
-| synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing, measured before its FFT stages and coefficient bins became modules of their own and its butterflies took their twiddles as parameters, not rerun; zm_demap 76,603 cells, 9,898 um2, +1,270 ps (format to the reference-power error), 0 of 5,187 endpoints failing; zm_ctl 8,337 cells, +899 ps; zm_mimo 1,490,208 cells, 198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of 43,269 endpoints failing; zm_adapt 3,317,683 cells, 438,093 um2 (60 x zm_adapt_grad_coef at 32,264 cells), +550 ps (`gr_block` through the step shift of zm_adapt_grad into the 60 block sums, 767 ps of it the unbuffered net between the modules), 0 of 236,141 endpoints failing, timed in parts | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
+| synthesis at the slow corner, 2.5 ns, hierarchical (each module mapped once, area over every instance) | zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673 cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175 endpoints failing, measured before its FFT stages and coefficient bins became modules of their own and its butterflies took their twiddles as parameters, not rerun; zm_demap 76,603 cells, 9,898 um2, +1,270 ps (format to the reference-power error), 0 of 5,187 endpoints failing; zm_ctl 8,337 cells, +899 ps; zm_mimo 1,490,208 cells, 198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of 43,269 endpoints failing; zm_adapt 3,320,988 cells, 438,621 um2 (60 x zm_adapt_grad_coef at 32,260 cells, history 452,396), +738 ps (tracker matrix of zm_adapt_store to the back-rotation product of zm_adapt_back), 0 of 143,844 endpoints failing, timed in parts by `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_adapt` (1,019 s in Yosys, peak 2.8 GB) | `make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>` |
 | synthesis of zm_cpr at the slow corner, 2.5 ns, module by module, timed in parts (main build) | 2,265,981 cells, 314,642 um2 (82,101 um2 registers); worst slack +977 ps on the slip correction (training tag through the midpoint search to the quarter counts of the hold), 0 endpoints failing; distance lanes +1,498 ps, window phases and their prefix sums +1,708 ps, phase decision +1,559 ps | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr` |
 | synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow corner, 2.5 ns | 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums, 145,260 cells; 316,389 cells with the former multipliers), +1,084 ps, 0 of 2,776 endpoints failing; inside the P=64 unit a lane maps to 155,613 cells (see Synthesis of the default build) | `make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_mimo_lane SYNTH_HIER=zm_mimo_lane` |
 | zm_mimo with samples at -2048 and taps and matrix elements at -32768, where a product reaches 2^27 and a matrix row sum 2^28 | every output beat and regressor equal to the exact reference on the main and small builds (the former lane clipped the product and the former matrix wrapped the sum) | `test_mimo_unit` (`extreme_values`) |
@@ -426,11 +426,13 @@ feature not yet built, with its reason.
 - zm_adapt is synthesized module by module. The whole netlist is past what
   OpenSTA holds in 6 GB at P=8, so `make synth` times it in parts with the
   `SYNTH_SPLIT` rule of every unit (see the verification document,
-  Synthesis and timing). The zm_adapt figures of the main and small builds
-  were measured with an earlier rule of its own (every module below the
-  top with its submodules, and the top's own logic with its submodules
-  left empty) and have not been remeasured with the shared rule, which
-  cuts paths at other module pins. The gate-level
+  Synthesis and timing). Its parts at P=8 are the unit, the 60 block sums
+  (+1,211 ps), the history (+1,896 ps) and the two matrix products
+  (+1,223 ps). The earlier rule of its own (every module below the top
+  with its submodules) gave +550 ps on `gr_block` through the step shift
+  of zm_adapt_grad into the block sums. The shared rule cuts that path at
+  the block-sum pins and times it in pieces. The small-build figure still
+  comes from the earlier rule and was not remeasured. The gate-level
   reset check replaces the datapath modules without reset by X sources,
   because the whole 2.9-million-cell netlist and a netlist with only the
   block sums and history replaced do not build in Icarus within 6 GB. With
