@@ -445,7 +445,12 @@ feature not yet built, with its reason.
   decision-error phase FIFO of zm_adapt_dd keeps one array of 32 entries
   of 10 bits for each adaptation lane (320 bits), because one array for
   the 16 lanes of P=64 would be 5,120 bits and needs a read and a write
-  in the same clock. zm_adapt has not been synthesized at P=64.
+  in the same clock. A P=64 run of zm_adapt
+  (`make synth SYNTH_BUILDS=default SYNTH_UNITS=zm_adapt SYNTH_HIER=zm_adapt SYNTH_SPLIT=zm_adapt`)
+  merged its copies to 23 distinct modules within a minute and was
+  stopped after 11 minutes at 1.6 GB, while it mapped the history
+  (138,240 bits in flops), the eighth of 23 modules. It has no figures at
+  P=64. At P=8 the same run took 1,019 s in Yosys.
 - `make synth` has results for every unit of the main build, and for
   zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_sync, zm_foe, zm_cpr, zm_demap,
   zm_mon and zm_mimo at P=64 (see the table of the default build). Apart
