@@ -193,9 +193,9 @@ The default build (P=64) is synthesized module by module and timed in
 parts at the slow corner against 2.5 ns, before placement, with
 `make synth SYNTH_BUILDS=default SYNTH_UNITS=<unit> SYNTH_HIER=<unit> SYNTH_SPLIT=<unit>`.
 Each distinct module is mapped once and its area counted once per
-instance. zm_tr was
-timed with its Farrow lanes as parts of their own, before repeated modules
-under 20,000 cells were timed inside their parent. zm_cdeq comes to
+instance. zm_tr was timed with its Farrow lanes as parts of their own,
+before repeated modules under 20,000 cells were timed inside their
+parent. zm_cdeq comes to
 2,548,480 cells in its 256 coefficient bins, 2 x 2,280,056 in the FFTs and
 2 x 2,190,983 in the IFFTs, with 833,960 endpoints timed. zm_foe has
 56,250 endpoints, its 64 NCO lanes 533,632 cells and its 128 training
@@ -213,6 +213,7 @@ lanes 449,920.
 | zm_demap | 563,758 | 72,505 | +1,111 ps | LLR product stage |
 | zm_mon | 224,352 | 56,614 (24,278 in 16 capture macros) | +1,294 ps | pilot SNR sum |
 | zm_mimo | 12,009,063 | 1,585,355 | +1,024 ps | rotation and tracker matrix, sample to Booth sum |
+| zm_adapt | not reached | | | the run was stopped while it mapped the regressor history (see the known issues) |
 
 No endpoint fails in any unit that was timed. zm_mimo maps 11 distinct
 modules in 336 s of Yosys at a peak of 4.3 GB, most of it held since the
