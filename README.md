@@ -176,7 +176,7 @@ otherwise, by the test or make target named beside it.
 | line and branch coverage of the RTL over every CI simulation, as Verilator counts them (`--coverage-line`, where a continuous assignment without a condition is no point), and the cover properties of the bound checkers | 99.2 % of lines (4,956 of 4,995), 98.9 % of branches (5,741 of 5,806), 8 of 8 cover properties; every unit at 94 % or more | `make coverage` after `ZM_COVERAGE=1 make test` and `make test-p64` (CI) |
 | commit stage, commit engine with rebases, sequencer progress bound, token order along the chain at P = 4, 8, 16 and 64 | proved (unbounded) | `make formal` |
 | simulation speed of the whole P=8 bench, whose ADC lanes come from a player module loaded once per synthesizer delay | 3,177 to 3,228 beats per process second in three runs (3,202 to 3,353 without the boundary probes, 4,149 to 4,350 for the simulator alone), against 2,691 to 2,766 for the bench that wrote the lanes from Python on every clock, run alternately on the same machine | `make speed` |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | 1,436 s wall (test step 1,021 s for 395 cases; beside it test-p64 398 s, lint 680 s and then the P=64 top level until 1,427 s, elab 350 s, formal 243 s, mutants 169 s; coverage 9 s); 8,993 s of CPU in all steps, so at least 4,496 s of wall time on two cores | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores, one synthesis job beside it | 406 passed, 0 failed in 2,313 s wall (test step 1,899 s for 412 cases; beside it test-p64 767 s, lint 1,260 s and then the P=64 top level, elab 613 s, formal 402 s, mutants 307 s; coverage 11 s); 15,119 s of CPU in all steps, so at least 7,559 s of wall time on two cores; at most 17.1 GB of memory in use, 2.7 GB in `build/` at the end | `.ci/run` |
 | boundary recorder against VPI reads in one run | 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats equal | `test_top_recorder` |
 | two-clock resets of each unit from two random initial states, at power-on and in mid-traffic with a control access in the first clock after | every output equal across the two states on every clock after reset and every unit equal to its model from the first clock after reset, for all eleven units | `test_reset_units` |
 | two-clock reset of zm_top in mid-traffic from a random state, APB read in the first clock after it | `pready` held through the synchronizer, ID read without PSLVERR, `irq`, `llr_valid` and `llr_sof` low and known, every `synth_valid` strobe equal to the model, relock 2.16 superframes after the host restarts acquisition, 0 bit errors, every unit bit-exact | `test_top_reset` |
@@ -528,6 +528,12 @@ feature not yet built, with its reason.
   100 ps the constraint assumes. An input constraint taken from the clock
   arrival at a register of the unit (`set_input_delay -reference_pin`)
   would model the balanced top-level tree, and has not been tried.
+- CI takes 2,313 s on 8 cores (aim ten minutes), and its 15,119 s of CPU
+  project to at least 126 minutes on two cores, past the 120-minute limit
+  of a two-core machine. The test step grew from 1,021 s to 1,899 s since
+  the last landing, with two compile jobs per unit build and 17 more
+  cases; the cause of the rest was not traced. It has not been run on a
+  two-core machine.
 - The zm_demap layout does not finish. Its detailed routing needs more
   than the 10 GB that a layout may take on the shared machine: 11.1 GB at
   30 % of the first iteration on four threads, and 9.9 GB at 20 % on two,
