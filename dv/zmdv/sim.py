@@ -92,7 +92,7 @@ if CCACHE:
 BUILD_JOBS_DEFAULT = cocotb_runner.MAX_PARALLEL_BUILD_JOBS
 
 
-def build_jobs(toplevel, parameters):
+def build_jobs(toplevel):
     """C++ compile jobs of one build."""
     cap = os.environ.get("ZM_BUILD_JOBS")
     if not cap or toplevel == "zm_top":
@@ -281,7 +281,7 @@ def build(
         print(f"building {toplevel} {parameters} for {name} in {build_dir}", flush=True)
         started = time.time()
         children = resource.getrusage(resource.RUSAGE_CHILDREN)
-        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = build_jobs(toplevel, parameters)
+        cocotb_runner.MAX_PARALLEL_BUILD_JOBS = build_jobs(toplevel)
         runner = _Verilator()
         runner.make_vars = dict(make_vars, OBJCACHE=CCACHE) if CCACHE else make_vars
         try:
