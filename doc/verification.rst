@@ -48,6 +48,9 @@ token cases replay no unit and record none.
 ``SmokeAcquire`` also replays every unit when the chain misses its lock, so
 that a failed acquisition names the first unit that departs from its model.
 
+P = 64 top level
+~~~~~~~~~~~~~~~~
+
 The P = 64 top level is the largest Verilator build. Verilator inlines every
 instance, so the C++ grows with the lanes, and the 64 correlator lanes of
 zm_sync alone would make a quarter of it. ``dv/zmdv/hier_blocks.vlt`` lists
@@ -57,6 +60,535 @@ parameters again in its final run, so only ``zm_sync_lane``, which has
 none, is listed. The P = 64 top level also writes its C++ in files of ten
 times the default size, because each file loads the precompiled header of
 the whole model. The other builds are flat and keep the default.
+
+CI runs the P = 64 top level once (``make test-p64-top``, started when
+lint ends), without coverage. Its build takes about 1,200 s of CPU and
+6.7 GB. The table gives the builds of ``make test-p64-top`` (its first
+run builds) with three compile jobs on a loaded 8-core machine.
+
+=============================================== ============================ ========= ======== ======== =================
+Build                                           C++                          Wall      CPU      Peak     Load average
+=============================================== ============================ ========= ======== ======== =================
+flat, default file size                         594 MB in 779 files          1,291 s   1,684 s  4.3 GB   28 to 40
+``zm_sync_lane`` as a hierarchical block        464 MB in 569 files, and a   1,245 s   1,530 s  3.3 GB   23 to 29
+                                                1.4 MB library for the 64
+                                                correlator lanes
+the same, again                                                              621 s     1,168 s           13 to 22
+hierarchical, ten times the default file size   463 MB in 74 files           597 s     929 s    3.3 GB   10 to 18
+as built now, with the Booth rows of zm_mimo                                 641 s     1,213 s  6.7 GB
+                                                                             (build
+                                                                             and run)
+with the coarse sync search                                                  922 s     1,731 s  not      loaded machine
+                                                                                                measured
+=============================================== ============================ ========= ======== ======== =================
+
+zm_mimo forms its products as radix-8 Booth rows, which synthesize to half
+the cells of the former multipliers but give Verilator more to do, because
+it flattens every lane. ``verilator --lint-only`` of zm_mimo alone at
+P = 64 takes 3.8 GB and 123 s (546 MB and 21 s with the former
+multipliers). The lint of the whole default build takes 350 s of CPU and
+6.8 GB, and the P = 64 top-level build 1,213 s of CPU, 10.7 minutes of wall
+time on four compile jobs and 6.7 GB (3.3 GB before), so CI starts the
+P = 64 top level only when lint has ended.
+
+Measured results
+----------------
+
+The tables give the figures of the top-level and unit runs. Every figure
+was measured on the main build (P = 8) unless it says otherwise, by the
+test or make target named beside it. Synthesis, layout, gate-level,
+coverage and CI figures stand in their own sections.
+
+Requirement targets
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Accuracy channel (16QAM, 18 dB, seed 8101) at the reset settings
+     - LOCKED at 3.94 superframes, no restart, output SNR 16.95 / 17.12 dB
+       against 17.08 / 17.08 dB for the float model (target met, 0.15 dB
+       above the channel bound on X), mimo, adapt, foe, cpr and demap equal
+       to their models over 17,352 clocks
+     - ``test_top_accuracy``
+   * - Accuracy channel at the reset settings, seeds 8102, 8103, 8104 and
+       7001
+     - LOCKED at 3.94, 3.94, 2.94 and 4.94 superframes, no restart, output
+       SNR 17.16 / 17.31, 17.15 / 17.21, 17.42 / 17.24 and 17.21 / 17.28 dB
+       against 17.14 / 17.13, 17.00 / 16.98, 16.93 / 17.16 and 16.99 / 17.10
+       dB for the float model, target met on all four, foe equal to its
+       model
+     - ``make targets`` (``test_top_accuracy_seeds``)
+   * - Float receiver on the accuracy channel, blind, RDE rings decided on
+       the raw output power
+     - 17.08 / 17.08 dB output SNR (seed 8101), 16.97 / 17.09 dB (seed
+       7001), tracking from 2.00 superframes
+     - ``test_channel::test_float_receiver_accuracy_channel``,
+       ``test_float_receiver_accuracy_channel_other_seed``
+   * - Sequencer state times on the accuracy channel (seed 8101)
+     - CMA left at 1.10 superframes, FRAME with a Y row shift to 2.92, FOE
+       to 3.10, CPR to 3.92, then RDE and DD, LOCKED at 3.94 with no restart
+     - ``test_top_accuracy`` (state entries in its log)
+   * - Blind acquisition within four superframes, 20 seeded 16QAM channels
+       at 18 dB (random frequency offset, CD, DGD, polarization and clock
+       offset)
+     - 20 of 20 locked; LOCKED entered at 1.94 superframes (8206, 8213,
+       8214), 2.94 to 2.97 (15 seeds) and 3.94 (8200, 8211), taken from the
+       sequencer state net
+     - ``make targets`` (``test_top_acquisition_19_of_20``)
+   * - 10^6 symbols at 16 dB on the accuracy channel, seeds 8301 to 8304,
+       ``MON_LOL.EVM_MAX`` at 25 %
+     - 8301, 8302 and 8303 pass: LOCKED at 3.94, 4.18 and 6.94 superframes
+       (8303 after one restart from DD on an uncorrectable slip at 4.96), no
+       restart after lock, 62 output superframes without a framing error,
+       largest symbol error ratio of a data block 0.175, 0.206 and 0.175 (a
+       rotated block gives 0.25 or more); 8304 locks at 4.06, restarts from
+       LOCKED on the pilot EVM at 4.29 and holds lock from 6.04, but ends
+       with 59 of the 61 whole output superframes needed (expected failure)
+     - ``make targets`` (``test_top_cycle_slips``)
+   * - 50 random commits at 22 dB after blind acquisition (seed 4101; format
+       19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains
+       25, test phases 19), reset ``SH_MU`` 0x6686
+     - no loss of lock, every commit applied on its programmed superframe,
+       every unit boundary bit-exact over 115,952 clocks (zm_adapt: 111,511
+       tap, 111,511 tracker and 111,504 rotation loads); 3 symbol errors in
+       51 whole output superframes, all 16QAM and 570 symbols or more from
+       any commit, at 20.6 to 21.0 dB output SNR, where white noise gives
+       1.36 over the 19 whole 16QAM superframes (target not met)
+     - ``make targets`` (``test_top_reconfig[RandomCommits]``)
+   * - Commit of the tracker step ``MU_TRK`` from its reset 6 to 7 alone,
+       16QAM at 22 dB (seed 4201)
+     - lock held, commit applied on its superframe, spread of the tracker
+       and rotation gains 0.4 to 0.5 % before and 0.5 % after, output SNR
+       21.23 / 21.03 to 21.40 / 21.30 dB and 0 symbol errors in the 3 output
+       superframes from the commit on; 2 symbol errors on Y in the first
+       whole output superframe, before the commit, at 20.71 / 20.60 dB
+       (expected failure)
+     - ``test_top_reconfig[TrackerStepUnder16qam]``
+
+Acquisition and smoke tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Fixed-tap acquisition from reset at 20 dB, QPSK seeds 1101, 1102,
+       1103
+     - lock after 2.79 superframes, every unit boundary bit-exact, 0 bit
+       errors, output SNR 19.44 / 19.39, 19.71 / 19.67 and 19.85 / 19.51 dB
+       against 19.28 / 19.24, 19.34 / 19.30 and 19.41 / 19.35 dB for the
+       float receiver
+     - ``test_top_acquire``
+   * - Fixed-tap acquisition from reset at 20 dB, 16QAM seeds 1601, 1602,
+       1603
+     - lock after 2.79 superframes, every unit boundary bit-exact, BER
+       2.3e-5, 7.8e-6 and 0 within the white-noise bound, output SNR 19.36 /
+       19.49, 19.30 / 19.46 and 19.57 / 19.48 dB against 19.12 / 19.20,
+       19.08 / 19.14 and 19.18 / 19.04 dB
+     - ``test_top_acquire``
+   * - Fixed-tap smoke test on the small build (P=4, 300 ps/nm)
+     - lock after 2.86 superframes, every boundary bit-exact, 0 bit errors
+     - ``test_top_smoke[small]``
+   * - Fixed-tap smoke test on the mid build (P=16, 7 taps, 1,000 ps/nm,
+       seed 6416) on the reset settings
+     - lock after 2.79 superframes, every unit boundary bit-exact, 0 bit
+       errors over 2 output superframes, output SNR 19.54 / 19.33 dB against
+       19.42 / 19.12 dB for the float receiver
+     - ``test_top_smoke[mid]``
+   * - Fixed-tap smoke test on the default build (P=64, 2,000 ps/nm, seed
+       6464, QPSK at 20 dB), reset ``TR_CTRL`` and ``TR_PATH`` of P=64,
+       simulation and replay of all ten boundaries
+     - LOCKED 3.49 superframes after the sequencer starts (clock 3,755
+       against 2,862 in the probe records; the bench polls once a superframe
+       and reads it at 4.06) and held to the end of the 4,926-clock run,
+       output SNR 18.53 / 18.44 dB (float model 17.68 / 17.72 dB), 0 bit
+       errors in three output superframes, every boundary bit-exact against
+       its model
+     - ``make test-p64-top`` (``test_top_smoke_p64``), state clocks from its
+       probe records (``ZM_PROBE_DUMP``)
+   * - Blind acquisition from reset, QPSK at 20 dB
+     - output SNR 19.51 / 19.42 dB (X / Y), 0 bit errors
+     - ``test_top_blind[BlindQpsk]``
+   * - Blind acquisition, 16QAM at 22 dB
+     - lock after 2.03 superframes, output SNR 20.74 / 20.61 dB, 1 bit error
+       (BER 7.8e-6, within the white-noise bound); at every alignment offset
+       0 to 7, 20.52 to 20.76 dB, 0 bit errors
+     - ``test_top_blind[Blind16qam]``, ``[AlignmentOffset0]`` to
+       ``[AlignmentOffset7]``
+   * - Blind 16QAM at 18 dB with 1 Mrad/s SOP rotation after / before the
+       DGD (seed 3001, 500 ps/nm)
+     - lock after 3.05 superframes, output SNR 17.45 / 17.59 dB and 17.50 /
+       17.55 dB
+     - ``test_top_blind[SopAfterDgd]``, ``[SopBeforeDgd]``
+   * - Both outputs on the X input at the start
+     - one restart, cause SINGULAR from CMA with the re-seed in CMA, relock
+       1.99 superframes after it, ``llr_sof`` on symbol 0, 0 bit errors
+     - ``test_top_blind[SingularRecovered]``
+   * - Swapped polarizations with taps for the unswapped channel
+     - lock after 2.79 superframes, every boundary bit-exact, 0 bit errors
+     - ``test_top_directed[SwappedPolarization]``
+   * - 16-sample deskew on the I or the Q lanes
+     - lock after 2.79 superframes, every boundary bit-exact, 0 bit errors
+     - ``test_top_directed[DeskewIOnLanes]``, ``[DeskewQOnLanes]``
+
+Equalization and adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Cdeq against a float overlap-save, input at -18 dBFS
+     - 52.1, 49.5 and 46.1 dB SNR at P = 4, 8 and 16
+     - ``test_cdeq[*-overlap_save]``
+   * - Zm_mimo with samples at -2048 and taps and matrix elements at -32768,
+       where a product reaches 2^27 and a matrix row sum 2^28
+     - every output beat and regressor equal to the exact reference on the
+       main and small builds (the former lane clipped the product and the
+       former matrix wrapped the sum)
+     - ``test_mimo_unit`` (``extreme_values``)
+   * - Zm_adapt against its chain model on every clock while it adapts,
+       special unitary tracker and rotation
+     - bit-exact in BlindQpsk, Blind16qam (8,751 tap, 8,751 tracker and
+       8,744 rotation loads), SingularRecovered and YOutputLate, and through
+       the 50 random commits (111,511 tap loads, including tap-count
+       changes)
+     - ``test_top_blind``, ``make targets``
+       (``test_top_reconfig[RandomCommits]``)
+   * - Zm_adapt tracker and rotation loop latency
+     - 10 clocks (tracker) and 17 clocks (rotation) at every P, asserted on
+       every load; the matrix form is asserted on every clock
+     - ``a_trk_loop``, ``a_rot_loop``, ``a_trk_form``, ``a_rot_form`` of
+       ``zm_adapt_sva`` in every simulation
+   * - Bit-exact zm_mimo and zm_adapt models beside the float receiver on
+       the accuracy channel (seed 8101, five superframes, float carrier
+       stage and timing, tracker shift 6 and float tracker and rotation
+       steps of 2^-6)
+     - tracker and rotation keep unit gain and no common phase (largest
+       departure 0.000), output gains within 0.35 dB of the float from one
+       superframe after tracking, tap energy up to 0.53 dB above it (limit
+       0.5 dB, expected failure), output SNR 16.65 / 16.89 dB against 16.75
+       / 16.98 dB
+     - ``test_adapt_trajectory``
+
+Timing recovery
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Timing pull-in from -200 / +200 ppm with the frequency aid and the
+       reset ``TR_CTRL`` of each P
+     - lock by block 100 / 100 at P=4, 98 / 98 at P=8, 98 / 98 at P=16, 123
+       / 120 at P=64, no slip, largest interpolator offset 0.81 samples
+     - ``test_tr_unit::test_tr_pull_in``, ``test_tr_recentering``
+   * - Timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block
+     - no slip, largest offset after lock 2.38 samples at P=8 and 2.79 at
+       P=16
+     - ``test_tr_unit::test_tr_ramp[8]``, ``[16]``
+   * - Timing loop model with each word delayed by the synthesizer path of
+       the top level, +100 ppm, start phase 0.9 sample, reset ``TR_CTRL``
+       and ``TR_PATH``
+     - no slip; lock by block 104 / 104 / 109 / 122 and word within 5 ppm by
+       block 218 / 209 / 223 / 142 at P=4 / 8 / 16 / 64; timing phase after
+       lock (8-block mean) within 0.12 / 0.10 / 0.05 / 0.03 samples of its
+       final value (0.16 / 0.14 / 0.14 / 0.37 without the compensation)
+     - ``test_model_tr::test_loop_with_the_word_path``
+   * - Timing loop model at P=8 with a 400-clock word path and ``TR_PATH``
+       at 400
+     - phase after lock within 0.08 samples (0.22 with ``TR_PATH`` at 0)
+     - ``test_model_tr::test_loop_with_a_long_word_path``
+   * - Timing loop unit with each word delayed by the word path, the channel
+       of the model cases (+100 ppm, start phase 0.9 sample), ``TR_PATH``
+       set to the path
+     - P=8 with 400 clocks / P=16 / P=64 with the top-level path: lock at
+       block 105 / 110 / 126, word within 5 ppm from block 195 / 223 / 139,
+       phase after lock within 0.076 / 0.054 / 0.031 samples, no slip, every
+       beat and word equal to the model
+     - ``test_tr_unit::test_tr_word_path[8-400]``, ``[16-1]``, ``[64-1]``
+   * - Sender clock 100 ppm beyond the synthesizer range (P=16)
+     - a slip every 38 to 40 blocks against 39.1 expected, timing phase held
+     - ``test_tr_unit::test_tr_forced_slip``
+   * - Timing pull-in through the synthesizer at +200 and -200 ppm at the
+       top level
+     - locked, bit-exact
+     - ``test_top_directed[PullInUp]``, ``[PullInDown]``
+   * - Timing pull-in at +40 ppm with the frequency aid cleared (PI loop
+       alone)
+     - lock at block 17, no slip, model bit-exact, aid round count 0
+     - ``test_tr_unit::test_tr_pull_in_without_aid[8-40]``
+   * - Interpolator slip at the top level, sender at 230 ppm
+     - one slip counted, flagged at tr and tagged at mimo, restart from
+       LOCKED with cause SLIP, relock 1.65 superframes after the clock
+       returns to 190 ppm, 0 bit errors
+     - ``test_top_directed[InterpolatorSlipOnBlockBoundary]``
+
+Frame search
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Coarse search ratio against the frame threshold (0.75) on the
+       equalizer output of the six ``test_top_acquire`` cases,
+       ``Blind16qam``, ``SwappedPolarization`` and ``FrequencySignChange``
+     - 0.53 at most on any data window (0.52 in ``Acquire16qam1602``), 1.00
+       on every training after the equalizer converges, 0.95 on the first
+       training after the turn from +0.24 to -0.24 Rs
+     - probe records (``ZM_PROBE_DUMP``) replayed with
+       ``python3 -m zmdv.sync_margins``
+   * - Coarse search ratio in the sync model, QPSK at 20, 10 and 8 dB and
+       16QAM at 20 dB, offsets up to +/-0.24 Rs
+     - training 1.00, 0.89, 0.84 and 1.00; data windows 0.51, 0.50, 0.50 and
+       0.48; a saturated constant input 0.14 (X seed) and 0.19 (Y seed)
+     - ``test_model_sync::test_threshold_margins``
+
+Frequency and phase recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Carrier offset of -0.24 Rs, the edge of the coarse estimator's range
+     - locked, every boundary bit-exact
+     - ``test_top_directed[FrequencyEdgeDown]``
+   * - Carrier offset of +0.24 Rs with fixed taps (seed 5301), reset
+       ``TR_CTRL`` with RC 6
+     - lock after 2.79 superframes, no restart, foe and cpr equal to their
+       models, cpr pilots at 10.7 to 15.3 % RMS error per 64 pilots after
+       lock, 0 bit errors
+     - ``test_top_directed[FrequencyEdgeUp]``
+   * - Carrier offset of +0.24 Rs acquired blind (seed 5301)
+     - lock after 3.05 superframes, no restart, cpr pilots after lock at a
+       gain of 0.976 to 1.012 and 8.8 to 11.8 % RMS error per 64 pilots,
+       output SNR 19.67 / 19.68 dB at 20 dB (pilot gain and error measured
+       at the former ``MU_TRK`` of 8), 0 bit errors, foe and cpr equal to
+       their models
+     - ``test_top_directed[FrequencyEdgeUpBlind]``
+   * - Blind lock at +0.24 Rs, then the offset turns to -0.24 Rs between
+       superframes (seed 5303)
+     - one restart with cause SLIP from LOCKED, relock 1.65 superframes
+       later, 0 bit errors after it, output SNR 19.46 / 19.39 dB
+     - ``test_top_directed[FrequencySignChangeBlind]``
+   * - Carrier offset of +0.24 Rs with one fixed tap set for both signs,
+       then the offset turns to -0.24 Rs between superframes (seed 5303)
+     - lock after 2.79 superframes, one restart with cause SLIP from LOCKED
+       (0x00010083), LOCKED again 2.03 superframes after it, 0 bit errors
+       after it, cpr pilots at 12.8 to 16.7 % RMS error per 64 pilots after
+       the relock, mimo, sync, foe, cpr and demap equal to their models
+     - ``test_top_directed[FrequencySignChange]``
+   * - Zm_foe with random symbols in 7 of 8 lanes of three trainings while
+       locked (P=8)
+     - no training update, word held within 1e-4 Rs, lock kept, equal to the
+       model (the same case on the previous design moves the word to +0.113,
+       -0.012 and -0.419 Rs)
+     - ``test_foe_unit[corrupted_trainings_leave_the_word]``
+   * - Zm_foe fine loop with the pilot-difference frequency aid, no
+       trainings
+     - lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256
+       (P=64)
+     - ``test_foe_unit[aid_pulls_in_without_trainings]``, ``test_foe_aid``
+   * - Cpr with 26 forced phase steps, including symbol 16,330 and the next
+       training
+     - 0 uncorrected symbols
+     - ``test_cpr_main[slips_corrected]``
+   * - Cpr through test-phase counts 32, 16, 32, 16, 32 and both formats
+     - 0 symbol errors
+     - ``test_cpr_main[commit_count_and_format]``
+   * - Cpr unit against its model through 12 quarter-turn steps of 50
+       degrees at 18 dB, QPSK (gradual turn across the window)
+     - 512 beats equal to the model, 24 slips corrected
+     - ``test_cpr_main[slips_model]``
+   * - Cpr slip correction at the top level, 50 degree steps at symbol
+       16,330 and next to the pilots of blocks 0, 2, 100 and 254 (seed 5501)
+     - 9 corrected slips for 5 steps, no restart, no wrong symbol more than
+       6 symbols from a step
+     - ``test_top_directed[QuarterTurnSlips]``
+
+Restarts and recovery
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - All-zero and saturated ADC input while locked
+     - first restart LOS from LOCKED, 11 clocks after the first dead beat,
+       with its interrupt; relock 3.30 superframes after the input returns,
+       ``llr_sof`` on symbol 0, 0 bit errors
+     - ``test_top_directed[LosAllZero]``, ``[SaturatedInput]``
+   * - ``adc_valid`` held low while locked
+     - first restart WATCHDOG, 4,099 clocks after the last beat; relock 2.79
+       superframes after the beats return
+     - ``test_top_directed[LosValidLow]``
+   * - Four corrupted trainings, reset settings (seed 6101)
+     - restart FRAME from LOCKED, relock 3.01 superframes after it,
+       ``llr_sof`` on symbol 0, 0 bit errors in the 1,999 beats before the
+       first ``llr_sof`` and after it, foe, cpr and demap equal to their
+       models over 32,178 clocks
+     - ``test_top_recovery[FrameLossRecovered]``
+   * - Pilot amplitude burst for one superframe
+     - restart EVM from LOCKED, relock 2.00 superframes after it, 0 bit
+       errors, demap equal to its model over 25,842 clocks
+     - ``test_top_recovery[PilotEvmRecovered]``
+   * - Restart events meeting in one clock in LOCKED
+     - all 21 pairs of LOS, watchdog, singularity, frame loss and the three
+       loss-of-lock causes restart as the recovery table orders them
+     - ``test_ctl_seq[main]``, ``[default]``
+   * - Zm_demap noise estimate at a restart (P=8, K=5, S above 1e6 from
+       garbled pilots in LOCKED)
+     - S and R read 16,384 in the first clock of FRAME, CMA or WAIT, a block
+       ending after the restart is dropped, and the LLRs after the relock
+       use the initial scale (the previous rule keeps S and R through FRAME
+       and CMA)
+     - ``test_model_demap::test_restart_drops_the_estimate``,
+       ``test_block_ending_after_a_restart_is_dropped``
+   * - Zm_demap against its model through random restarts from LOCKED to
+       FRAME, CMA or WAIT (8,000 clocks, each restart after 64 to 70
+       reference beats, S above 1e6 from random symbols)
+     - equal at P=8 (11 restarts, 5,098 LLR beats, 17 changes of S a
+       polarization) and at P=4 (5 restarts, 5,651 LLR beats); the previous
+       RTL gives an LLR of 0 where the model gives 31 after its second
+       relock
+     - ``test_model_rtl.py::test_unit_against_model[demap-main]``,
+       ``[demap-small]``
+   * - LLRs after a relock, QPSK at 22 dB (``FrameLossRecovered``,
+       ``PilotEvmRecovered``)
+     - ``DEMAP_SIGMA`` 9,024 / 6,841 and 9,344 / 10,131 before the restart
+       and 16,384 from the second clock of FRAME; in the 1,999 resumed beats
+       every sign LLR is +/-31 and none is 0
+     - probe records of ``test_top_recovery`` (``ZM_PROBE_DUMP``)
+   * - Restart cases at P=8 with demap replayed
+     - ``FrameLossRecovered``, ``PilotEvmRecovered``, ``LosAllZero``,
+       ``LosValidLow``, ``SaturatedInput`` and
+       ``InterpolatorSlipOnBlockBoundary`` pass, zm_demap equal to its model
+       in each (25,842 to 37,766 clocks)
+     - ``test_top_recovery``, ``test_top_directed[LosAllZero]``,
+       ``[LosValidLow]``, ``[SaturatedInput]``,
+       ``[InterpolatorSlipOnBlockBoundary]``
+
+Monitoring
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Zm_mon against its model with zero, low and saturated stretches and
+       random training checks
+     - every ``MON_STATUS`` bit equal on every clock, at P = 8 and 64
+     - ``test_mon_against_model[8]``, ``[64]``
+   * - Pilot SNR and EVM at 16 dB, QPSK (seed 9201)
+     - 16.09 / 15.67 dB and 15.7 / 16.5 %, float receiver 16.06 / 15.13 dB
+     - ``test_top_mon[PilotSnrEvm]``
+   * - Raw and symbol capture, host, LOS, LOL, slip and commit triggers
+     - records equal to the driven ADC beats and to the cpr output, across
+       random gaps; a half-turn phase step triggers a symbol record with
+       cause SLIP that holds the step
+     - ``test_top_mon``
+   * - Training BER estimate, QPSK at 8 dB after acquiring at 10 dB
+       (``MON_LOL.EVM_MAX`` at 50 %)
+     - 12 errors in 2,048 training bits (5.86e-3) against a counted data BER
+       of 9.1e-3, inside the 99.9 % interval
+     - ``test_top_mon[TrainingBer]``
+   * - Zm_mon EVM block with 40 pilots turned by 90 degrees (X) and 180
+       degrees (Y) in CPR, then 128 correct pilots in DD and LOCKED, one
+       pilot per clock
+     - no EVM cause and no ``mo_lol``; five turned pilots inside the first
+       DD block set ``LOL_EVM`` N + 1 clocks after the block's last pilot (7
+       / 8 / 8 at P = 4 / 8 / 16)
+     - ``test_mon_unit`` (``pilots_before_dd``),
+       ``test_model_mon::test_pilots_before_dd_not_in_evm``
+
+Reconfiguration, traffic and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Token on the same beat at every unit, three commits with gaps
+     - passes with the bound checker ``zm_token_chk``
+     - ``test_top_token``
+   * - Directed reconfiguration cases (training, unlocked, rebase, in-flight
+       rebase, too close, second commit, cancel, CD bank refusal, phase
+       count under 16QAM, format change on its programmed beat)
+     - all 10 pass
+     - ``test_top_reconfig``
+   * - Gaps in ``adc_valid`` in the training, a pilot block and across a
+       commit; a format change under traffic; reset in mid-traffic with an
+       APB access in the first clock after it
+     - pass
+     - ``test_top_traffic``
+   * - Two-clock resets of each unit from two random initial states, at
+       power-on and in mid-traffic with a control access in the first clock
+       after
+     - every output equal across the two states on every clock after reset
+       and every unit equal to its model from the first clock after reset,
+       for all eleven units
+     - ``test_reset_units``
+   * - Two-clock reset of zm_top in mid-traffic from a random state, APB
+       read in the first clock after it
+     - ``pready`` held through the synchronizer, ID read without PSLVERR,
+       ``irq``, ``llr_valid`` and ``llr_sof`` low and known, every
+       ``synth_valid`` strobe equal to the model, relock 2.16 superframes
+       after the host restarts acquisition, 0 bit errors, every unit
+       bit-exact
+     - ``test_top_reset``
+
+Testbench
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Simulation speed of the whole P=8 bench, whose ADC lanes come from a
+       player module loaded once per synthesizer delay
+     - 3,177 to 3,228 beats per process second in three runs (3,202 to 3,353
+       without the boundary probes, 4,149 to 4,350 for the simulator alone),
+       against 2,691 to 2,766 for the bench that wrote the lanes from Python
+       on every clock, run alternately on the same machine
+     - ``make speed``
+   * - Boundary recorder against VPI reads in one run
+     - 11,535 records of 160 nets, 1,112 LLR beats and 11,410 cpr beats
+       equal
+     - ``test_top_recorder``
 
 Formal proofs
 -------------
@@ -483,7 +1015,10 @@ ports. Four of them are proved equivalent with eqy, and two are waived.
   applies.
 
 Every unit is listed in ``dv/mutants/joined.txt`` and runs in CI. foe,
-sync and cpr joined last, once rows 13 and 28 were waived.
+sync and cpr joined last, once rows 13 and 28 were waived. Their six
+killed rows (06, 10, 12, 26, 27 and 30) took 35 to 382 s a row with two
+jobs on a loaded machine
+(``python3 dv/mutants/run.py --jobs 2 --ids 06 10 12 26 27 30``).
 
 You rerun the eqy proofs of rows 08, 09, 11 and 25 with
 ``python3 dv/mutants/run.py --equiv``, which runs eqy with ``--jobs``
@@ -578,6 +1113,219 @@ The main build is synthesized unit by unit, not under zm_top, because a
 whole-design run had not left coarse synthesis after 48 minutes on the
 shared machine.
 
+Results of the main build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every figure is taken at the slow corner against 2.5 ns, before
+placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Synthesis at the slow corner, 2.5 ns, before placement, flat
+     - zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two
+       fakeram7_2048x39, +785 ps; zm_foe 169,941 cells, 23,276 um2, +997 ps
+       (polarization-alignment product), 0 of 15,054 endpoints failing;
+       zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the
+       polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391
+       cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002
+       endpoints failing; zm_sync 247,179 cells, 40,496 um2, +1,175 ps
+       (flywheel beat counter to superframe count), 0 of 52,370 endpoints
+       failing; zm_ctl at P=64 6,757 cells, +1,142 ps
+     - ``make synth SYNTH_UNITS=<unit>``
+   * - Synthesis at the slow corner, 2.5 ns, hierarchical (each module
+       mapped once, area over every instance)
+     - zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673
+       cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175
+       endpoints failing, measured before its FFT stages and coefficient
+       bins became modules of their own and its butterflies took their
+       twiddles as parameters, not rerun; zm_demap 76,603 cells, 9,898 um2,
+       +1,270 ps (format to the reference-power error), 0 of 5,187 endpoints
+       failing; zm_ctl 8,337 cells, +899 ps; zm_mimo 1,490,208 cells,
+       198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of
+       43,269 endpoints failing; zm_adapt 3,320,988 cells, 438,621 um2 (60 x
+       zm_adapt_grad_coef at 32,260 cells, history 452,396), +738 ps
+       (tracker matrix of zm_adapt_store to the back-rotation product of
+       zm_adapt_back), 0 of 143,844 endpoints failing, timed in parts by
+       ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_adapt`` (1,019 s in
+       Yosys, peak 2.8 GB)
+     - ``make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>``
+   * - Synthesis of zm_cpr at the slow corner, 2.5 ns, module by module,
+       timed in parts (main build)
+     - 2,265,981 cells, 314,642 um2 (82,101 um2 registers); worst slack +977
+       ps on the slip correction (training tag through the midpoint search
+       to the quarter counts of the hold), 0 endpoints failing; distance
+       lanes +1,498 ps, window phases and their prefix sums +1,708 ps, phase
+       decision +1,559 ps
+     -
+       ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr``
+   * - Synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow
+       corner, 2.5 ns
+     - 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums,
+       145,260 cells; 316,389 cells with the former multipliers), +1,084 ps,
+       0 of 2,776 endpoints failing; inside the P=64 unit a lane maps to
+       155,613 cells (see Synthesis of the default build)
+     -
+       ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_mimo_lane SYNTH_HIER=zm_mimo_lane``
+
+Results of the default build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The default build (P = 64) is synthesized module by module and timed in
+parts at the slow corner against 2.5 ns, before placement, with
+``make synth SYNTH_BUILDS=default SYNTH_UNITS=<unit> SYNTH_HIER=<unit> SYNTH_SPLIT=<unit>``.
+Each distinct module is mapped once and its area counted once per
+instance. zm_tr was timed with its Farrow lanes as parts of their own,
+before repeated modules under 20,000 cells were timed inside their
+parent.
+
+========== ========== ================= =========== ==========================================
+Unit       Cells      Area (um2)        Worst slack Worst path
+========== ========== ================= =========== ==========================================
+zm_ctl     8,851      1,186             +1,068 ps   APB address to the commit target
+zm_ingress 1,623,635  204,367           +915 ps     polarization stage, coefficient to product
+zm_cdeq    11,616,060 1,715,821         +1,305 ps   last FFT stage, butterfly difference to
+                                                    twiddle product
+zm_tr      2,938,714  398,014           +1,307 ps   Godard detector lane, interpolated sample
+                                                    to error product
+zm_sync    1,502,697  209,012           +1,207 ps   full-precision sum, chosen lane to the
+                                                    rotated term
+zm_foe     1,100,728  147,119           +1,031 ps   polarization-alignment product
+zm_cpr     17,474,896 2,364,245         +494 ps     slip correction, training tag to the
+                                                    quarter count of the leaving beat
+zm_demap   563,758    72,505            +1,111 ps   LLR product stage
+zm_mon     224,352    56,614 (24,278 in +1,294 ps   pilot SNR sum
+                      16 capture
+                      macros)
+zm_mimo    12,009,063 1,585,355         +1,024 ps   rotation and tracker matrix, sample to
+                                                    Booth sum
+zm_adapt   not        --                --          the run was stopped while it mapped the
+           reached                                  regressor history (see zm_adapt synthesis)
+========== ========== ================= =========== ==========================================
+
+No endpoint fails in any unit that was timed. zm_cdeq comes to 2,548,480
+cells in its 256 coefficient bins, 2 x 2,280,056 in the FFTs and
+2 x 2,190,983 in the IFFTs, with 833,960 endpoints timed. zm_foe has
+56,250 endpoints, its 64 NCO lanes 533,632 cells and its 128 training
+lanes 449,920. zm_mimo maps 11 distinct modules in 336 s of Yosys at a
+peak of 4.3 GB, most of it held since the read. Its 64 FIR lanes come to
+64 x 155,613 cells, its 192 rotation and tracker matrices to 192 x 9,540
+and the window alignment to 191,019. It has 49,987 endpoints, with
++1,091 ps in the FIR lane and +1,719 ps in the rest of the unit.
+
+Results of the small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The small build (P = 4) is synthesized for the gate-level check and is
+not timed by ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Case
+     - Result
+     - Test or target
+   * - Synthesis of the small build (P=4, 25 taps, 16 test phases) for the
+       gate-level check, not timed
+     - flat: zm_ctl 7,844 cells, 1,072 um2; zm_ingress 205,903 cells, 26,470
+       um2; zm_tr 183,488 cells, 26,420 um2; zm_foe 105,804 cells, 14,576
+       um2; zm_demap 39,586 cells, 5,233 um2; zm_mon 22,731 cells, 8,777 um2
+       with two fakeram7_256x256; module by module: zm_cdeq 342,342 cells,
+       50,914 um2; zm_cpr 638,440 cells, 89,170 um2; zm_mimo 1,184,229
+       cells, 157,925 um2 (4 lanes x 253,331); zm_adapt 2,926,223 cells,
+       385,807 um2; flat: zm_sync 164,062 cells, 29,000 um2
+     - ``make gates GATES_UNITS=<unit>``
+   * - Zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as
+       ``make synth`` times it
+     - 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972
+       cells); +630 ps (block fill count of zm_adapt_grad into the 100 block
+       sums), 0 of 227,563 endpoints failing; every other part +939 ps or
+       more
+     - the former ``sta_parts`` step of ``syn/synth.sh``, since replaced by
+       the ``SYNTH_SPLIT`` parts and not rerun, on the netlist of
+       ``make gates GATES_UNITS=zm_adapt`` (the small build is not timed by
+       ``make synth``)
+
+zm_adapt synthesis
+~~~~~~~~~~~~~~~~~~
+
+zm_adapt is synthesized module by module. The whole netlist is past what
+OpenSTA holds in 6 GB at P = 8, so ``make synth`` times it in parts with
+the ``SYNTH_SPLIT`` rule of every unit. Its parts at P = 8 are the unit,
+the 60 block sums (+1,211 ps), the history (+1,896 ps) and the two matrix
+products (+1,223 ps). The earlier rule of its own (every module below the
+top with its submodules) gave +550 ps on ``gr_block`` through the step
+shift of zm_adapt_grad into the block sums. The shared rule cuts that
+path at the block-sum pins and times it in pieces. The small-build figure
+still comes from the earlier rule and was not remeasured.
+
+The regressor history is flops (138 kbit at P = 64), because it needs a
+write and a read every clock and the RAM wrapper has one port. The
+decision-error phase FIFO of zm_adapt_dd keeps one array of 32 entries of
+10 bits for each adaptation lane (320 bits), because one array for the 16
+lanes of P = 64 would be 5,120 bits and needs a read and a write in the
+same clock.
+
+A P = 64 run of zm_adapt
+(``make synth SYNTH_BUILDS=default SYNTH_UNITS=zm_adapt SYNTH_HIER=zm_adapt SYNTH_SPLIT=zm_adapt``)
+merged its copies to 23 distinct modules within a minute and was stopped
+after 11 minutes at 1.6 GB, while it mapped the history (138,240 bits in
+flops), the eighth of 23 modules. zm_adapt has no figures at P = 64. At
+P = 8 the same run took 1,019 s in Yosys.
+
+Scope of the results
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` has results for every unit of the main build, and for
+zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_sync, zm_foe, zm_cpr, zm_demap,
+zm_mon and zm_mimo at P = 64. Apart from zm_cdeq, zm_foe and zm_mimo,
+these units were timed with the former rule, in which every repeated
+module was a part, and have not been rerun with the current one. The
+main-build figures of zm_ctl, zm_mon and zm_cdeq were measured before the
+current mapping script, which runs abc with one choice pass and
+delay-driven sizing and leaves out resource sharing. The others come from
+it. With the default abc script, which starts with ``&fraig`` and
+``scorr``, zm_ingress did not finish mapping in 95 minutes on the main
+build, and ``&fraig`` alone ran for more than six minutes on its P = 4 abc
+input, which the current script maps in about two minutes.
+
+At P = 64, zm_tr maps with one Farrow lane per module (peak 0.9 GB, 302 s
+in Yosys). zm_cdeq maps with one coefficient bin per module and one module
+per distinct butterfly twiddle in 4,379 s of Yosys. Before the butterflies
+took their twiddles as parameters, each FFT stage of 128 butterflies was
+mapped on its own, at 3 to 10 minutes a stage, and that run was stopped
+after 4 of 16 stages. zm_foe maps with one module per NCO lane and per
+training lane in 246 s of Yosys (155 s of it in its check) at a peak of
+2.0 GB. Before that split, the check of ``zm_foe_trn`` ran out of 7 GB
+after 36 minutes, and a second run was still in the same check after 24
+minutes when it was stopped. At P = 64 the reader gives zm_mimo about
+20,000 modules, one per instance (4.0 GB). A run that folded the leaves
+and cleaned the design before merging the copies was stopped after 8
+minutes at 4.1 GB. A run that merged first but retyped each copy with its
+own ``chtype``, which walks every cell of the design, was stopped after 3
+minutes in the merge. With one ``chtype`` per merge pass, the copies merge
+in under a minute.
+
+zm_mimo meets 2.5 ns at P = 8 with +236 ps. Its worst path runs from a
+group copy of the rotation matrix through one inverter that drives all 16
+rotation matrices of the group (739 ps before layout buffering). On its
+own netlist a FIR lane has +1,084 ps (P = 8, 15 taps) and +1,042 ps
+(P = 4, 25 taps), and +753 ps inside the unit, where each window sample
+fans out to the lanes. At P = 64 the matrices and lanes are parts, so both
+of these paths are timed in pieces, without the load of the matrix and
+lane pins. A group still drives 16 rotation matrices there, as at P = 8.
+
+No failing path is known in the units synthesized, so nothing was
+pipelined from a synthesis result. Every figure is before placement. A
+unit too large for OpenSTA (zm_cpr and zm_adapt at P = 8 and every unit at
+P = 64) is timed in parts, and the sum of the pieces of a path through the
+pins of a part is not checked.
+
 Layout
 ------
 
@@ -633,7 +1381,8 @@ any slack is negative, or if the report or a line of it is missing or
 cannot be parsed.
 
 The parts in the table pass. Each routes all of its nets with no router
-DRC violation.
+DRC violation (13,055 nets in zm_ctl). Every part is placed at 30 % core
+utilization and 0.50 placement density.
 
 ==================== ======== ========== ========== ========= ========== =========
 Part                 Cells    Area       WC setup   WC hold   BC setup   BC hold
@@ -649,62 +1398,188 @@ zm_foe_lane          11,120   1,350.7    674.6      38.9      1,385.9    12.2
 zm_sync_lane         17,520   2,252.3    1,401.7    34.4      1,712.6    15.8
 ==================== ======== ========== ========== ========= ========== =========
 
-Areas are in square micrometres and slacks in picoseconds, each from
-``make pnr PNR_UNITS=<part>``, with ``NUM_CORES=2`` for zm_adapt_grad_coef
-and 4 for the others. The zm_ctl layout holds at every P, because P enters
-zm_ctl only as a constant of the build register.
+Areas are in square micrometres and slacks in picoseconds, each from the
+command in the table below. The zm_ctl layout holds at every P, because P
+enters zm_ctl only as a constant of the build register.
 
-A module laid out alone is timed with the port constraints of a unit, so
-a path through its ports is checked only up to the port. In zm_adapt, the
-block controls of zm_adapt_grad_coef (``gc_take``, ``gc_first``,
-``gc_shift``) fan out from zm_adapt_grad to all 100 copies, and this net
-was the worst path of zm_adapt at P = 4 in synthesis (+630 ps). In zm_mimo,
-the Booth digits of zm_mimo_dot come through zm_mimo_recode with no
-register between, and each window sample drives every lane. Neither
-fan-out is part of a layout.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 40 14 16
+
+   * - Part
+     - Parameters
+     - What it stands for
+     - Result
+     - Command
+   * - zm_ctl
+     - P=4
+     - The same registers, commit engine and sequencer at every P (6,757
+       cells synthesized at P=64 against 6,786 at P=8)
+     - Passes
+     - ``make pnr PNR_UNITS=zm_ctl``
+   * - zm_adapt_grad_coef
+     - NADAPT=4
+     - The block sum of one FIR coefficient, 100 copies at P=4 (4 filters x
+       25 taps) and 58 % of the cells of zm_adapt; the block controls that
+       fan out to all copies are not in it
+     - Passes
+     - ``make pnr PNR_UNITS=zm_adapt_grad_coef NUM_CORES=2``
+   * - zm_cpr_window_phase
+     - P=4, HB=4
+     - The window sums of one test phase and polarization, 32 copies; with
+       the 4 distance lanes of the same phase it forms a phase slice
+     - Passes
+     - ``make pnr PNR_UNITS=zm_cpr_window_phase NUM_CORES=4``
+   * - zm_cpr_dist_lane
+     - TEST_PHASE=16 (22.5 degrees)
+     - The distance of one symbol at one test phase, 128 copies (2
+       polarizations x 16 test phases x 4 lanes), 3,254 cells each in the
+       flow synthesis at this phase; each copy folds its own phase
+       constants, and 16 is the first phase off the axes
+     - Passes
+     - ``make pnr PNR_UNITS=zm_cpr_dist_lane NUM_CORES=4``
+   * - zm_mimo_dot
+     - A_W=12, B_W=16, OUT_W=30, NEGATE=4'b1010
+     - One four-product Booth term of the butterfly FIR (one tap of one
+       output part), 400 copies at P=4 (4 lanes x 25 taps x 4 parts); the
+       recoding and the fan-out of the window samples to the lanes are not
+       in it
+     - Passes
+     - ``make pnr PNR_UNITS=zm_mimo_dot NUM_CORES=4``
+   * - zm_tr_farrow_lane
+     - P=4, RANGE=8
+     - One cubic Farrow lane (sample select, coefficients and the Horner
+       products), 32 copies at P=4 (4 components x 8 samples), 6,455 cells
+       each in the flow synthesis; the Farrow interpolator holds the worst
+       path of zm_tr in synthesis at P=8, and the timing detector and loop
+       are not in it
+     - Passes
+     - ``make pnr PNR_UNITS=zm_tr_farrow_lane NUM_CORES=4``
+   * - zm_ingress_lane
+     - P=4
+     - The deskew, DC removal and DC statistics of one ADC component, 4
+       copies, 3,898 cells each in the flow synthesis; it stands for the
+       front end only, because the polarization stage zm_ingress_pol (2
+       copies, 117,905 cells each in the flow synthesis) holds most of
+       zm_ingress and its per-sample Gram-Schmidt and AGC datapath is not a
+       module of its own
+     - Passes
+     - ``make pnr PNR_UNITS=zm_ingress_lane NUM_CORES=4``
+   * - zm_foe_lane
+     - P=4
+     - The NCO rotation of one lane (phase sum, quarter-wave sine table and
+       the complex products of both polarizations), 4 copies, 11,460 cells
+       each in the flow synthesis against 4,226 for each of the 8 training
+       lanes (zm_foe_trn_lane); the polarization-alignment product, the
+       worst path of zm_foe in synthesis at P=8, is not in it
+     - Passes
+     - ``make pnr PNR_UNITS=zm_foe_lane NUM_CORES=4``
+   * - zm_sync_lane
+     - none
+     - The coarse correlation of one candidate lane (8 sum trees of 63
+       three-bit code terms and the pair magnitudes), 4 copies, 17,161 cells
+       each in the flow synthesis; the correlator lanes are 99 % of zm_sync
+       at P=64, and the peak pick and the full-precision sum are not in it
+     - Passes
+     - ``make pnr PNR_UNITS=zm_sync_lane NUM_CORES=4``
+   * - zm_cdeq_fft_stage
+     - N=16, DW=16, STAGE=0
+     - One stage of a 16-point forward FFT (8 butterflies, twiddles as
+       constants), 16 stages at P=4 (4 in each of the 2 FFTs and 2 IFFTs),
+       25,789 cells in the flow synthesis; six of the eight twiddles of
+       stage 0 are not trivial, the most of any stage, and the 16
+       coefficient bins are not in it
+     - Miss: stopped at global routing, not rerun
+     - ``make pnr PNR_UNITS=zm_cdeq_fft_stage NUM_CORES=4``
+   * - zm_demap
+     - P=4
+     - The whole unit (39,788 cells in ``make gates`` synthesis)
+     - Miss: detailed routing passes the 10 GB budget (three runs, see
+       below)
+     - ``make pnr PNR_UNITS=zm_demap NUM_CORES=2``
+   * - zm_mon
+     - P=4, two fakeram7_256x256
+     - The capture banks are the only macros of the block
+     - Miss: stops in clock tree synthesis on hold repair (two attempts, see
+       below)
+     - ``make pnr PNR_UNITS=zm_mon``
+
+
+Modules laid out alone
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit past 40,000 cells at P = 4 but zm_cdeq is represented by a
+finished layout of a repeated module alone. Such a module is timed with
+the port constraints of a unit, so a path through its ports is checked
+only up to the port. In zm_adapt, the block controls of
+zm_adapt_grad_coef (``gc_take``, ``gc_first``, ``gc_shift``) fan out from
+zm_adapt_grad to all 100 copies, and this net was the worst path of
+zm_adapt at P = 4 in synthesis (+630 ps). In zm_mimo, the Booth digits of
+zm_mimo_dot come through zm_mimo_recode with no register between, and
+each window sample drives every lane. Neither fan-out is part of a
+layout.
 
 zm_tr_farrow_lane leaves out the timing detector and the loop of zm_tr,
 zm_foe_lane the polarization-alignment product of zm_foe (its worst path
 in synthesis), and zm_sync_lane the peak pick and the full-precision sum
-of zm_sync. zm_ingress is represented by zm_ingress_lane only, the deskew
+of zm_sync. The polarization-alignment product of zm_foe is therefore in
+no layout. zm_ingress is represented by zm_ingress_lane only, the deskew
 and DC removal of one ADC component. Its polarization stage
 zm_ingress_pol is 117,905 cells at P = 4 in the flow's own synthesis, and
 the Gram-Schmidt and AGC datapath of each sample, which holds most of the
 unit, is a generate block of zm_ingress_pol and not a module of its own.
+
+zm_demap layout
+~~~~~~~~~~~~~~~
 
 zm_demap was laid out whole and did not finish. After clock tree synthesis
 it had 49,952 cells and 6,165.7 um2, with +738.7 ps of setup slack and
 +0.07 ps of hold slack at WC on estimated parasitics
 (``4_cts_final.rpt``). Hold repair had added 3,151 buffers on 900
 endpoints, the worst of them the symbol input registers ``dm_sym_s1`` at
--290 ps. Detailed routing needs more memory than the 10 GB that a layout
-may take on the shared machine. It reached 11.1 GB at 30 % of the first
-iteration on four threads and 9.9 GB at 20 % on two, and both runs were
-stopped there. A first run was ended by the kernel's out-of-memory killer
-at 3.7 GB while other jobs held the rest of the machine. The router's
-memory grows with the work done and hardly with the thread count (4.6 and
-4.5 GB at 10 %). zm_adapt_grad_coef peaked at 5.9 GB.
+-290 ps. No BC figure exists for it. Detailed routing needs more memory
+than the 10 GB that a layout may take on the shared machine. It reached
+11.1 GB at 30 % of the first iteration on four threads and 9.9 GB at 20 %
+on two, and both runs were stopped there. A first run was ended by the
+kernel's out-of-memory killer at 3.7 GB while other jobs held the rest of
+the machine. The router's memory grows with the work done and hardly with
+the thread count (4.6 and 4.5 GB at 10 %). zm_adapt_grad_coef peaked at
+5.9 GB.
+
+zm_mon layout
+~~~~~~~~~~~~~
 
 zm_mon stops in clock tree synthesis, where hold repair reaches the flow's
-buffer limit (6,130 buffers) with 1,355 endpoints below zero at first and
--117 ps left. Its register tree is balanced against the clock pins of the
-two capture macros, so its registers see a larger insertion delay than the
-100 ps that the minimum input delay assumes, and the paths from the symbol
-inputs to their first registers (``u_ber.br_sym_s1``, ``u_dead.dd_x_s1``)
-need the difference in hold buffers. A constraint that takes the input
-launch from the clock arrival at a register of the unit (``set_input_delay
--reference_pin``) would model the balanced top-level tree, but it has not
-been tried.
+buffer limit (6,130 buffers) with -117 ps left. It starts from 1,355
+endpoints below zero, the worst at -277 ps on ``u_ber.br_sym_s1``, the
+first register of the symbol inputs. Its register tree is balanced
+against the clock pins of the two capture macros, so its registers see a
+larger insertion delay than the 100 ps that the minimum input delay
+assumes, and the paths from the symbol inputs to their first registers
+(``u_ber.br_sym_s1``, ``u_dead.dd_x_s1``) need the difference in hold
+buffers. A constraint that takes the input launch from the clock arrival
+at a register of the unit (``set_input_delay -reference_pin``) would model
+the balanced top-level tree, but it has not been tried.
+
+zm_mon stopped in the same way with the earlier constraint, in which the
+minimum input delay was 50 ps measured from the ideal clock (two attempts
+in all). With that constraint zm_ctl missed BC hold by 3.0 ps after its
+routing, and a run with a 20 ps hold repair margin stopped in clock tree
+synthesis at the flow's buffer limit.
+
+zm_cdeq layout
+~~~~~~~~~~~~~~
 
 zm_cdeq is represented by the first stage of its forward FFT
 (``zm_cdeq_fft_stage``, N = 16, STAGE = 0), whose eight butterflies carry
 six twiddles that are not trivial, the most of any stage. Its layout
 (25,789 cells in synthesis) was stopped at global routing and has not been
-rerun. After clock tree synthesis it had +516.9 ps of WC setup slack and
-+0.01 ps of BC hold slack (``4_cts_final.rpt``), and hold repair had added
-4,512 buffers on 522 endpoints. The worst of them, at -180.4 ps, were the
-first butterfly registers (``cd_sum_*_s1``, ``cd_diff_*_s1``), which take
-the stage inputs through an adder and a clip. The 16 coefficient bins
+rerun. After clock tree synthesis it had 3,995 um2 in the flow's report,
++516.9 ps of WC setup slack and +0.01 ps of BC hold slack
+(``4_cts_final.rpt``), and hold repair had added 4,512 buffers on 522
+endpoints. The worst of them, at -180.4 ps, were the first butterfly
+registers (``cd_sum_*_s1``, ``cd_diff_*_s1``), which take the stage inputs
+through an adder and a clip. The 16 coefficient bins
 (``zm_cdeq_coef_bin``, 11,602 cells each in the flow's synthesis) have not
 been laid out.
 
@@ -720,7 +1595,9 @@ testbench per unit that holds every input at zero, asserts ``rst_n`` for
 control output must be known. A control output is a one-bit output or one
 whose name contains valid, sof, tok, tag, regs, state, status, cause,
 irq, pready, pslverr, lock, los, slip, req, err, flag, busy, done or
-clear. Where the unit has an APB port, the testbench then reads register 0
+clear. The tags of zm_cpr and zm_foe are checked only while their valid
+is high, because their specifications leave them undefined otherwise.
+Where the unit has an APB port, the testbench then reads register 0
 and checks that ``pready`` rises, ``pslverr`` is low and ``prdata`` is
 known. ``GATES_UNITS`` picks the units. A missing netlist, a build error or
 any unknown value fails the check.
@@ -731,7 +1608,11 @@ reset (``zm_adapt_grad_coef``, ``_hist``, ``_back``, ``_matmul``,
 every output. Unknown inputs can only make more outputs unknown, so a pass
 holds for the real modules. Icarus takes about 11 kB per cell (1.21 GB for
 zm_foe, 2.09 GB for zm_tr), so the whole zm_mimo netlist, with four lanes
-of 253,331 cells, would need about 13 GB and zm_adapt about 33 GB.
+of 253,331 cells, would need about 13 GB and zm_adapt about 33 GB. The
+whole 2.9-million-cell netlist of zm_adapt, and a netlist with only the
+block sums and history replaced, do not build in Icarus within 6 GB. With
+zm_adapt_store replaced as well, the detector magnitude in ``ad_status``
+is unknown, so the store stays in the check.
 
 The table lists the runs on the present RTL. Peak memory is that of
 Icarus.
@@ -862,8 +1743,9 @@ property hit. ``make coverage`` fails below it, and also when no coverage
 data is found or a line of the merged data cannot be parsed. The option
 ``--known-below`` reports a shortfall without failing, for a run whose
 shortfall is a listed known issue. The last CI run reached 99.2 % of the
-lines and 98.8 % of the branches, with every unit at 94 % or more and all
-eight cover properties hit, so CI runs the report without it. Verilator
+lines (4,956 of 4,995) and 98.9 % of the branches (5,741 of 5,806), with
+every unit at 94 % or more and all eight cover properties hit, so CI runs
+the report without it. Verilator
 counts the lines and branches of procedural code and the arms of conditional
 expressions, so a continuous assignment without a condition
 is not a point of its own.
@@ -928,3 +1810,41 @@ Every simulator build and run appends its wall and CPU time to
 ``build/sim/times.txt``. At the end ``.ci/run`` prints the wall time of
 every step and the CPU time of all steps together. The CPU time divided by
 the cores of a smaller machine is a lower bound of its wall time there.
+
+Measured runs
+~~~~~~~~~~~~~
+
+The last run of ``.ci/run`` was made on a clean clone with an empty HOME,
+on 8 cores, with one synthesis job beside it. 406 tests passed and none
+failed, in 2,313 s of wall time.
+
+============ ============================================================
+Step         Wall time
+============ ============================================================
+test         1,899 s for 412 cases
+test-p64     767 s, beside the test step
+lint         1,260 s, beside the test step, then the P = 64 top level
+elab         613 s
+formal       402 s
+mutants      307 s
+coverage     11 s
+============ ============================================================
+
+All steps together took 15,119 s of CPU, so the run needs at least
+7,559 s (126 minutes) of wall time on two cores, past the 120-minute limit
+of a two-core machine. At most 17.1 GB of memory was in use, and
+``build/`` held 2.7 GB at the end. The aim is ten minutes. CI has not
+been run on a two-core machine.
+
+An earlier run of the same steps, which met the half-hour aim on 8 cores
+but was far from ten minutes, took 1,436 s (24 minutes), with a test
+step of 1,021 s for 395 cases. Beside it, test-p64 took 398 s, lint 680 s
+and then the P = 64 top level, which ended last at 1,427 s, elab 350 s,
+formal 243 s and mutants 169 s, and coverage took 9 s. Its 8,993 s of CPU
+projected to at least 4,496 s (75 minutes) on two cores, inside the
+120-minute limit. A run of those steps beside a layout took 1,810 s, with
+the machine's 23 GB near full (the default-build lint peaks at 7.8 GB and
+the P = 64 top-level build at 6.7 GB). The test step grew from 1,021 s to
+1,899 s between the two runs, with two compile jobs per unit build and 17
+more cases, and the cause of the rest was not traced. No test was moved
+out of CI.
