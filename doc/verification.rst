@@ -1848,3 +1848,336 @@ the P = 64 top-level build at 6.7 GB). The test step grew from 1,021 s to
 1,899 s between the two runs, with two compile jobs per unit build and 17
 more cases, and the cause of the rest was not traced. No test was moved
 out of CI.
+
+Known issues in detail
+----------------------
+
+Each subsection below gives the measurements and the reason behind one
+line of the known-issues list of the README. Known issues of the P = 64
+build, synthesis, layout, the gate-level checks, the mutants, the proofs
+and the CI time are described in their own sections.
+
+Step sizes that lose lock
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The step-size shifts of ``SH_MU`` accept 1 to 15, but not every value
+holds lock. In 16QAM at 22 dB (seed 4201, on the ``TrackerStepUnder16qam``
+channel, run outside the test suite) a commit of ``MU_TRK`` 4 or of
+``MU_DD`` 4 or 5 loses lock within half a superframe, and ``MU_TRK`` 5
+holds lock but lowers the output SNR from about 21 dB to 19.5 to 20.0 dB.
+A faster tracker follows its noisy CMA gradient more closely, and the
+spread of the tracker and rotation gains grows from 0.3 % at 8 and 0.5 %
+at 6 to 1.7 % at 5 and 7 to 9 % at 4. The loss of lock with a faster DD
+loop was not traced. The 50-commit run therefore draws the DD and tracker
+shifts only at their reset value or slower.
+
+At the reset ``MU_TRK`` of 6 the accuracy channel meets its target with
+0.15 dB to spare on X (seed 8101). At ``MU_TRK`` 8 the same channel
+restarts from DD on half-turn slips of the X phase estimate (run outside
+the test suite), because from FOE entry only the tracker follows the
+1 Mrad/s rotation. The blind 16QAM cases at 22 dB lose 0.3 to 0.5 dB of
+output SNR in their first whole superframe at the reset of 6 against 8
+(``Blind16qam`` 20.74 / 20.61 dB against 21.26 / 21.04 dB), because the
+tracker gains spread more.
+
+Phase-search lock count
+~~~~~~~~~~~~~~~~~~~~~~~
+
+zm_cpr locks after ``CPR_CTRL.LOCK_REFS`` (reset 2) agreeing reference
+beats in a row. On the accuracy channel it locked on two chance
+agreements of an X output whose references disagreed on five of the
+seven before, because at a high quarter-turn error rate two agreements in
+a row come within a few pilots. A larger count would keep CPR from locking
+on such an output, but the sequencer would then time out in CPR, so the
+reset was left at 2.
+
+Float receiver decision loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision-directed FIR update of the float receiver is block-wise, once
+per 64-symbol block with one block of delay, against a 46-clock loop in
+hardware at P = 8. Its RDE ring is decided on the raw output power between
+fixed edges, as in zm_adapt.
+
+Tap energy above the float model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_adapt_trajectory`` is an expected failure. At the reset tracker
+shift of 6, with the float tracker and rotation steps at the matching
+2^-6, the tap energy of the bit-exact equalizer runs 0.507 dB above the
+float one at beat 6192 and up to 0.527 dB later, against a limit of
+0.5 dB. At the former shift of 8 the same figure was 0.50 dB. The tracker
+and rotation stay on the float trajectory, the output gains within
+0.35 dB, and the output SNR is 16.65 / 16.89 dB against 16.75 / 16.98 dB.
+The cause of the gap in tap energy was not traced. The float receiver of
+the accuracy bound keeps its tracker step of 2^-8, because 2^-6 raises its
+output SNR by 0.05 dB at most on the five accuracy seeds (run outside the
+test suite).
+
+Cycle-slip target on seed 8304
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cycle-slip target is not met on one seed
+(``test_top_cycle_slips[8304]``, an expected failure, in
+``make targets``). Seeds 8301, 8302 and 8303 run 10^6 symbols at 16 dB
+without a rotated block. Seed 8304 enters LOCKED at 4.06 superframes,
+restarts from LOCKED on the pilot EVM (CAUSE 0x00010085) at 4.29 and then
+holds lock from 6.04 to the end. The run ends with 59 whole output
+superframes of the 61 that 10^6 symbols need, so its slip check does not
+run. Seed 8303 restarts once from DD on an uncorrectable slip (CAUSE
+0x00010073) at 4.96 superframes before it locks at 6.94, which the target
+allows because it sets no acquisition time. The slip runs raise
+``MON_LOL.EVM_MAX`` to 25 %, because a 16 dB link sits close to the reset
+18.75 %.
+
+Targets outside CI
+~~~~~~~~~~~~~~~~~~
+
+The acquisition target is met (20 of 20), but seeds 8200 and 8211 enter
+LOCKED at 3.94 superframes, close to the bound. The acquisition and
+cycle-slip targets run from ``make targets``, outside CI, because 20
+acquisitions and four 10^6-symbol runs do not fit the CI time. In
+``make test`` they show as skipped. ``test_top_reconfig[RandomCommits]``
+runs there too, because it takes about 16 minutes.
+
+Symbol errors under random commits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reconfiguration target is not met
+(``test_top_reconfig[RandomCommits]``, an expected failure, in
+``make targets``). The 50 commits hold lock and every boundary is
+bit-exact, but 3 symbol errors fall in 51 output superframes. All three
+are in 16QAM superframes, 570 symbols or more from any commit, at 20.6 to
+21.0 dB output SNR, where white noise alone gives 0.03 to 0.06 symbol
+errors in each of those superframes and 1.36 over the 19 whole 16QAM
+superframes of the run.
+
+Run outside the test suite on the same 22 dB channel and seed in 16QAM,
+the blind float receiver reaches 20.41 / 20.30 dB and makes 2 bit errors
+in 3 superframes, so the target of no symbol error at 22 dB is limited by
+noise at the present implementation loss, not by the commits. The error
+tails at the cpr output match a Gaussian to 4 sigma (88 errors beyond
+4 sigma per dimension against 77). The DD and tracker shifts are drawn
+only at their reset value or slower (DD 8 to 12, tracker 6 to 10),
+because faster ones lose lock in 16QAM (see Step sizes that lose lock).
+The CMA and RDE step shifts have no effect in LOCKED, so for them only the
+token and ``ACT_MU`` are checked.
+
+Errors before a tracker step commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_top_reconfig[TrackerStepUnder16qam]`` is an expected failure. Its
+commit of ``MU_TRK`` from 6 to 7 keeps lock and is followed by 0 symbol
+errors in 3 output superframes, but the first whole output superframe,
+before the commit, has 2 symbol errors on Y at 20.71 / 20.60 dB, where
+white noise gives 0.07.
+
+Adaptation features left out of top-level runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level runs never use tap centering (CSHIFT stays 0), blocks
+longer than one beat or leakage, so the chain model of zm_adapt checks
+these only through the unit-level rules (``test_adapt_update_rules``).
+
+Bit-error bound in 16QAM
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In 16QAM at 20 dB the acquisition tests bound the bit errors by the
+white-noise count at the float receiver's SNR rather than requiring zero,
+because a few symbol errors per superframe are expected from noise alone
+there. QPSK cases require zero bit errors.
+
+Fixed taps across a frequency sign change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fixed taps serve only the band that the carrier offset moves the signal
+to. Taps computed for +0.24 Rs leave 2.3 dB SINR once the offset turns to
+-0.24 Rs (float figure, 15 taps, 20 dB), and with them the pilots at the
+foe output fall to 2 to 4 dB SNR, so the foe lock count cannot fill and
+the sequencer stays in FOE. ``test_top_directed[FrequencySignChange]``
+therefore writes one MMSE tap set for both signs, which leaves 18.0 dB at
+either. Its cpr pilots reach 16.8 % RMS error per 64 pilots, close to the
+reset ``MON_LOL.EVM_MAX`` of 18.75 %.
+
+At the band edge the cubic interpolator of zm_tr also attenuates the
+signal by an amount that depends on the timing phase, which fixed taps do
+not undo. Before the reset ``RC`` became 6, ``FrequencyEdgeUp`` failed on
+the pilot EVM (15 to 21 % RMS error per 32 pilots), and it passes now at
+10.7 to 15.3 %. With the adaptation on, the equalizer takes up both
+effects.
+
+In both sign-change cases the turn costs one restart with cause SLIP. In
+the fixed-tap run the training of the superframe in which the turn
+arrives still carries +0.24 Rs (its update moves F by 1.4e-6 Rs), and the
+pilots after it reach zm_cpr at a residual of 0.48 Rs until the next
+training. A reference with a half-turn error then restarts the sequencer
+at FRAME, and FOE starts 8 clocks after the coarse estimate of the next
+training (-0.2402 Rs).
+
+Slip correction in one clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cpr slip correction searches the whole hold at a reference in the
+clock the reference beat enters: one subtract and one compare per held
+symbol, then a scan for the last symbol on the anchor side of the
+midpoint, over 72 symbols at P = 8 and 128 at P = 64. It does so because
+the correction must reach the beat that leaves in that clock. The path
+meets 2.5 ns before placement, with +977 ps at P = 8 and +494 ps at
+P = 64, so it has not been pipelined. At P = 64 it is the worst path of
+zm_cpr and leaves about a fifth of the clock for wires.
+
+Place of the interpolator slip
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interpolator slip of
+``test_top_directed[InterpolatorSlipOnBlockBoundary]`` lands on the first
+beat of a timing block (512 samples), but its place in the frame is not
+chosen by the test. After the timing aid hands over, the synthesizer word
+can swing by several tens of ppm for about 40 blocks while the
+recentering term takes over the phase preset.
+
+Cause order by reasoning only
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three rules of the restart causes were found by reasoning and have not
+been run:
+
+* The dead input check of zm_mon decides LOS before a dead beat reaches
+  zm_cpr only while the gaps in ``adc_valid`` are short. It needs four
+  valid beats, and the chain from the ADC port to the cpr hold is about
+  115 clocks at P = 8.
+* An input that is weak but not dead over lanes 0 to 3 is LOS only from
+  the next ingress statistics strobe, so a slip or EVM restart can come
+  first.
+* While a frame miss is counted, zm_mon holds uncorrectable slips and EVM
+  results, so a real slip in that superframe is reported up to one
+  superframe late.
+
+Loss-of-lock EVM limit at low SNR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the reset ``MON_LOL.EVM_MAX`` (18.75 %) the sequencer cannot reach
+LOCKED below about 14.5 dB pilot SNR. The host must raise it for low-SNR
+links, as ``test_top_mon[TrainingBer]`` does.
+
+Word-path compensation
+~~~~~~~~~~~~~~~~~~~~~~
+
+The timing loop compensates the word path with ``TR_PATH``, whose reset is
+the word path of the top level at each P (172, 116, 92 and 84 clocks at
+P = 4, 8, 16 and 64; at P = 64 that is 26 loop blocks). The phase that the
+words in flight have yet to produce is added to the interpolator offset.
+The compensation is exact only when ``TR_PATH`` matches the path. With the
+reset value at P = 64 and a word that acts on the next beat, the loop is
+no better than without compensation, and gaps in ``cd_valid`` make the
+blocks longer than the path assumes. The unit tests that answer each word
+on the next beat set ``TR_PATH`` to 0, which is the loop without
+compensation.
+
+The reset ``TR_CTRL.RC`` is 6 at every P, and the P = 64 build resets
+``ACQ`` to 1 (``TR_CTRL`` 0x2010_3633, and 0x2010_3613 at P = 64). A wider
+gear was not measured with the compensation. The compensation does not
+make the loop fully independent of the path. For paths much longer than
+the top level's, the phase swing after lock grows with the path (seen in
+model runs at P = 16 with 220 and 250 clocks, not covered by a test),
+though it stays well below that of the loop without compensation.
+
+Synthesizer word in the testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The synthesizer model of the testbench applies a word two blocks after its
+strobe, but the ADC driver makes beats eight at a time, so a word can
+reach the samples up to eight beats later. At P = 64 that is two blocks
+past the synthesizer's share of the word path that zm_tr is set for. The
+unit tests of the word path do not include these eight beats.
+
+Frequency aid at low SNR
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the SNR is too low for the foe lock count to fill, the frequency aid
+stays on and the frequency word jitters by about 1e-4 Rs at P = 16.
+
+Simulation speed in CI
+~~~~~~~~~~~~~~~~~~~~~~
+
+``test_top_speed[SpeedFull]`` is an expected failure in CI only. With the
+coverage counters on and seven other workers beside it, the whole bench
+measured 1,707 beats per process second in an earlier CI run, below the
+budget of 2,000, and passed in the last one. ``make speed`` measures the
+bench without coverage (3,177 to 3,228).
+
+Recorder sampling edge
+~~~~~~~~~~~~~~~~~~~~~~
+
+The recorder samples on the falling edge, so an input changed in the first
+half of a clock (the asynchronous reset in
+``test_top_traffic[ResetMidTraffic]``) shows in that clock's record.
+
+Bound checkers at time zero
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator's random start values also reach ``clk`` and ``rst_n``, and with
+some seeds a bound checker fails at time zero, before the bench drives
+anything. ``test_reset_units`` and ``test_top_reset`` then take the next
+seed and say so.
+
+VPI depth of zm_tr builds
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``zm_tr`` unit builds keep a VPI depth of 2. At depth 1 the random start
+values change, and two pull-in seeds (``test_tr_recentering[16-150]`` and
+``[64--150]``) then fail a bound checker at time zero, as described in
+Bound checkers at time zero.
+
+Regressor lane overlap
+~~~~~~~~~~~~~~~~~~~~~~
+
+zm_adapt relies on the overlap of the regressor lanes of zm_mimo (lane k
+at sample n equals lane k-1 at sample n-2). A regressor bus without it
+gives wrong FIR gradients. The specification says so.
+
+Coarse frame search margin
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+zm_sync searches on three-bit differential codes (8 trees of 63 terms per
+candidate lane, 32,256 adders of 5 to 9 bits at P = 64) and forms the
+full-precision sum only for the best pair peak of each beat. Against the
+full-precision ratio of the former search, the coarse ratio is about 0.1
+lower on the training at 10 dB (0.89) and reaches 0.53 on data windows, so
+the training clears the threshold by 0.14 at 10 dB and the data windows
+stay 0.22 below it. At P = 64 the 64 lanes are still 951,360 cells and the
+correlator 99 % of zm_sync. The Y row shift corrects offsets of one or two
+symbols only.
+
+Monitor windows and capture depth
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At P = 64 the capture macros are used at half depth, because the platform
+has no shallower macro. The SNR, EVM and BER windows are powers of two
+superframes. The 16QAM training BER estimate reads about two thirds of the
+data BER, because training symbols sit on the outer corners.
+
+Timing aid
+~~~~~~~~~~
+
+The timing aid slows timing lock at P = 4 to 16 (about 100 blocks from
++/-200 ppm, against 17 without it). Clear ``TR_CTRL.AID`` where the PI
+loop alone pulls in. After the handover the integral path can swing the
+word by up to 80 ppm at P = 64 (measured before the reset ``RC`` became
+6). At exactly +/-200 ppm the word sits at its rail and cannot recentre,
+and far beyond the range (600 ppm) the loop can lose the timing phase
+without a slip flag.
+
+Ingress residual bounds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The I/Q residual bounds of zm_ingress were widened from 0.2 dB and 0.02 to
+0.4 dB and 0.04 after the first runs showed that one 8,192-sample
+estimate varies by about 0.1 dB. The tighter figures were the unit's own
+targets, not the requirements'.
+
+Register header kept by hand
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sw/zm_regs.h`` is kept in step with ``rtl/include/zm_regs.vh`` by hand.
+``test_regs_header`` checks that they agree.
