@@ -1745,7 +1745,7 @@ data is found or a line of the merged data cannot be parsed. The option
 shortfall is a listed known issue. The last CI run reached 99.2 % of the
 lines (4,956 of 4,995) and 98.9 % of the branches (5,741 of 5,806), with
 every unit at 94 % or more and all eight cover properties hit, so CI runs
-the report without it. Verilator
+the report without it. Verilator (``--coverage-line``)
 counts the lines and branches of procedural code and the arms of conditional
 expressions, so a continuous assignment without a condition
 is not a point of its own.
