@@ -249,16 +249,16 @@ Equalization and adaptation
    * - Case
      - Result
      - Test or target
-   * - Cdeq against a float overlap-save, input at -18 dBFS
+   * - cdeq against a float overlap-save, input at -18 dBFS
      - 52.1, 49.5 and 46.1 dB SNR at P = 4, 8 and 16
      - ``test_cdeq[*-overlap_save]``
-   * - Zm_mimo with samples at -2048 and taps and matrix elements at -32768,
+   * - zm_mimo with samples at -2048 and taps and matrix elements at -32768,
        where a product reaches 2^27 and a matrix row sum 2^28
      - every output beat and regressor equal to the exact reference on the
        main and small builds (the former lane clipped the product and the
        former matrix wrapped the sum)
      - ``test_mimo_unit`` (``extreme_values``)
-   * - Zm_adapt against its chain model on every clock while it adapts,
+   * - zm_adapt against its chain model on every clock while it adapts,
        special unitary tracker and rotation
      - bit-exact in BlindQpsk, Blind16qam (8,751 tap, 8,751 tracker and
        8,744 rotation loads), SingularRecovered and YOutputLate, and through
@@ -266,7 +266,7 @@ Equalization and adaptation
        changes)
      - ``test_top_blind``, ``make targets``
        (``test_top_reconfig[RandomCommits]``)
-   * - Zm_adapt tracker and rotation loop latency
+   * - zm_adapt tracker and rotation loop latency
      - 10 clocks (tracker) and 17 clocks (rotation) at every P, asserted on
        every load; the matrix form is asserted on every clock
      - ``a_trk_loop``, ``a_rot_loop``, ``a_trk_form``, ``a_rot_form`` of
@@ -400,29 +400,29 @@ Frequency and phase recovery
        after it, cpr pilots at 12.8 to 16.7 % RMS error per 64 pilots after
        the relock, mimo, sync, foe, cpr and demap equal to their models
      - ``test_top_directed[FrequencySignChange]``
-   * - Zm_foe with random symbols in 7 of 8 lanes of three trainings while
+   * - zm_foe with random symbols in 7 of 8 lanes of three trainings while
        locked (P=8)
      - no training update, word held within 1e-4 Rs, lock kept, equal to the
        model (the same case on the previous design moves the word to +0.113,
        -0.012 and -0.419 Rs)
      - ``test_foe_unit[corrupted_trainings_leave_the_word]``
-   * - Zm_foe fine loop with the pilot-difference frequency aid, no
+   * - zm_foe fine loop with the pilot-difference frequency aid, no
        trainings
      - lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256
        (P=64)
      - ``test_foe_unit[aid_pulls_in_without_trainings]``, ``test_foe_aid``
-   * - Cpr with 26 forced phase steps, including symbol 16,330 and the next
+   * - cpr with 26 forced phase steps, including symbol 16,330 and the next
        training
      - 0 uncorrected symbols
      - ``test_cpr_main[slips_corrected]``
-   * - Cpr through test-phase counts 32, 16, 32, 16, 32 and both formats
+   * - cpr through test-phase counts 32, 16, 32, 16, 32 and both formats
      - 0 symbol errors
      - ``test_cpr_main[commit_count_and_format]``
-   * - Cpr unit against its model through 12 quarter-turn steps of 50
+   * - cpr unit against its model through 12 quarter-turn steps of 50
        degrees at 18 dB, QPSK (gradual turn across the window)
      - 512 beats equal to the model, 24 slips corrected
      - ``test_cpr_main[slips_model]``
-   * - Cpr slip correction at the top level, 50 degree steps at symbol
+   * - cpr slip correction at the top level, 50 degree steps at symbol
        16,330 and next to the pilots of blocks 0, 2, 100 and 254 (seed 5501)
      - 9 corrected slips for 5 steps, no restart, no wrong symbol more than
        6 symbols from a step
@@ -461,7 +461,7 @@ Restarts and recovery
      - all 21 pairs of LOS, watchdog, singularity, frame loss and the three
        loss-of-lock causes restart as the recovery table orders them
      - ``test_ctl_seq[main]``, ``[default]``
-   * - Zm_demap noise estimate at a restart (P=8, K=5, S above 1e6 from
+   * - zm_demap noise estimate at a restart (P=8, K=5, S above 1e6 from
        garbled pilots in LOCKED)
      - S and R read 16,384 in the first clock of FRAME, CMA or WAIT, a block
        ending after the restart is dropped, and the LLRs after the relock
@@ -469,7 +469,7 @@ Restarts and recovery
        and CMA)
      - ``test_model_demap::test_restart_drops_the_estimate``,
        ``test_block_ending_after_a_restart_is_dropped``
-   * - Zm_demap against its model through random restarts from LOCKED to
+   * - zm_demap against its model through random restarts from LOCKED to
        FRAME, CMA or WAIT (8,000 clocks, each restart after 64 to 70
        reference beats, S above 1e6 from random symbols)
      - equal at P=8 (11 restarts, 5,098 LLR beats, 17 changes of S a
@@ -503,7 +503,7 @@ Monitoring
    * - Case
      - Result
      - Test or target
-   * - Zm_mon against its model with zero, low and saturated stretches and
+   * - zm_mon against its model with zero, low and saturated stretches and
        random training checks
      - every ``MON_STATUS`` bit equal on every clock, at P = 8 and 64
      - ``test_mon_against_model[8]``, ``[64]``
@@ -520,7 +520,7 @@ Monitoring
      - 12 errors in 2,048 training bits (5.86e-3) against a counted data BER
        of 9.1e-3, inside the 99.9 % interval
      - ``test_top_mon[TrainingBer]``
-   * - Zm_mon EVM block with 40 pilots turned by 90 degrees (X) and 180
+   * - zm_mon EVM block with 40 pilots turned by 90 degrees (X) and 180
        degrees (Y) in CPR, then 128 correct pilots in DD and LOCKED, one
        pilot per clock
      - no EVM cause and no ``mo_lol``; five turned pilots inside the first
@@ -1240,7 +1240,7 @@ not timed by ``make synth``.
        cells, 157,925 um2 (4 lanes x 253,331); zm_adapt 2,926,223 cells,
        385,807 um2; flat: zm_sync 164,062 cells, 29,000 um2
      - ``make gates GATES_UNITS=<unit>``
-   * - Zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as
+   * - zm_adapt at P=4 (small build), slow corner, 2.5 ns, in parts as
        ``make synth`` times it
      - 2,926,223 cells, 385,807 um2 (100 x zm_adapt_grad_coef at 16,972
        cells); +630 ps (block fill count of zm_adapt_grad into the 100 block
