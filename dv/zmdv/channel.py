@@ -116,10 +116,12 @@ def sop_matrix(angle):
 class OpticalChannel:
     """Produces the received field of both polarizations on the transmitter's T/2 grid."""
 
-    def __init__(self, cfg, transmitter, rng):
+    def __init__(self, cfg, transmitter, rng, keep_phase=False):
         self.cfg = cfg
         self.tx = transmitter
         self.rng = rng
+        # carrier phase of every grid sample, kept only for the ideal receiver options
+        self.phase_record = [] if keep_phase else None
         self.fir = fir_from_response(cfg)
         # normalize to unit average power per polarization at T/2
         self.fir *= np.sqrt(2.0 / np.sum(np.abs(self.fir[0]) ** 2))
@@ -159,6 +161,8 @@ class OpticalChannel:
             walk = self.phase_noise + np.cumsum(steps)
             self.phase_noise = walk[-1]
             phase = phase + walk
+        if self.phase_record is not None:
+            self.phase_record.append(np.broadcast_to(phase, n.shape).copy())
         out = out * np.exp(1j * phase)[None, :]
 
         # apply hybrid IQ imbalance
@@ -170,6 +174,23 @@ class OpticalChannel:
             lanes[2 * pol] = re
             lanes[2 * pol + 1] = gain * (np.cos(angle) * im + np.sin(angle) * re)
         return lanes
+
+    def carrier_phase(self, grid):
+        """True carrier phase in rad (offset, steps and Wiener walk) at integer grid samples."""
+        if self.phase_record is None:
+            raise ValueError("the link was built without keep_truth=True, so the channel keeps no carrier phase")
+        if len(self.phase_record) > 1:
+            self.phase_record[:] = [np.concatenate(self.phase_record)]
+        record = self.phase_record[0] if self.phase_record else np.zeros(0)
+        grid = np.asarray(grid, dtype=np.int64)
+        if grid.size and (grid.min() < 0 or grid.max() >= record.size):
+            raise ValueError("grid sample outside the superframes sent so far")
+        return record[grid]
+
+    def sop_rotation(self, grid):
+        """True polarization rotation (2 x 2, real) applied at grid sample grid."""
+        c, s = sop_matrix(self.cfg.sop_rate * grid / 2.0)
+        return np.array([[c, -s], [s, c]])
 
 
 INTERP_PHASES = 1024
@@ -367,12 +388,14 @@ class Link:
     seed: int
     fmt: int = framing.QPSK
     synth: object = None
+    # keep the carrier phase of every sample for the ideal receiver options
+    keep_truth: bool = False
     rng: np.random.Generator = field(init=False)
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
         self.tx = framing.Transmitter(np.random.default_rng(self.seed + 1), self.fmt)
-        self.optical = OpticalChannel(self.cfg, self.tx, np.random.default_rng(self.seed + 2))
+        self.optical = OpticalChannel(self.cfg, self.tx, np.random.default_rng(self.seed + 2), self.keep_truth)
         self.adc = AdcSampler(self.cfg, self.optical, np.random.default_rng(self.seed + 3), self.synth)
 
     def beat(self, p):
@@ -389,6 +412,14 @@ class Link:
         grid = 2 * (frame * framing.SF_LEN + symbol) + self.optical.delay
         first = INTERP_TAPS + max(abs(s) for s in self.cfg.skew) + 4
         return int((grid - first) / (1.0 + self.cfg.clock_ppm * 1e-6)) // (2 * p)
+
+    def symbol_grid(self, symbol):
+        """Grid sample of the pulse peak of a sent symbol, counted over all superframes."""
+        return 2 * np.asarray(symbol) + self.optical.delay
+
+    def sampling_phase(self):
+        """Offset in grid samples from the next ADC sample time to the nearest grid sample."""
+        return float(np.rint(self.adc.time) - self.adc.time)
 
 
 def awgn_ber(fmt, snr_db):

@@ -54,6 +54,32 @@ def pack_iq(re, im, width=12, im_lsb=16):
     return [int(r) & mask | ((int(i) & mask) << im_lsb) for r, i in zip(re, im)]
 
 
+def equalizer_input_response(cfg, freq, p=None):
+    """2x2 response [freq, out, in] from the symbols to the equalizer input at freq cycles per symbol.
+
+    With p given, the CD is what the 2P + 1 tap overlap-save filter leaves,
+    otherwise the CD is taken as fully removed.
+    """
+    # the carrier offset shifts the spectrum before cdeq and the equalizer see it
+    shifted = freq - cfg.freq_offset
+    if p is None:
+        residual = channel.ChannelConfig(**{**cfg.__dict__, "cd_ps_nm": 0.0})
+        return channel.channel_response(shifted, residual)
+    taps = cd_fir(cfg.cd_ps_nm, 2 * p + 1, signal_band(cfg))
+    n = np.arange(taps.size) - p
+    compensation = np.exp(-1j * np.pi * freq[:, None] * n[None, :]) @ taps
+    return channel.channel_response(shifted, cfg) * compensation[:, None, None]
+
+
+def band_edge_delay(cfg, p=None, nfft=4096):
+    """Advance in T/2 samples of the sampling phase where a band-edge timing detector settles."""
+    freq = np.fft.fftfreq(nfft, d=0.5)
+    response = equalizer_input_response(cfg, freq, p)
+    half = nfft // 2
+    edge = np.sum(response[:half] * np.conj(response[half:]))
+    return -np.angle(edge) / np.pi
+
+
 def effective_response(cfg, p=None, half_span=32, nfft=4096):
     """2x2 impulse response at T/2 from the symbols to the equalizer input.
 
@@ -62,22 +88,10 @@ def effective_response(cfg, p=None, half_span=32, nfft=4096):
     otherwise the CD is taken as fully removed.
     """
     freq = np.fft.fftfreq(nfft, d=0.5)
-
-    # the carrier offset shifts the spectrum before cdeq and the equalizer see it
-    shifted = freq - cfg.freq_offset
-    if p is None:
-        residual = channel.ChannelConfig(**{**cfg.__dict__, "cd_ps_nm": 0.0})
-        response = channel.channel_response(shifted, residual)
-    else:
-        taps = cd_fir(cfg.cd_ps_nm, 2 * p + 1, signal_band(cfg))
-        n = np.arange(taps.size) - p
-        compensation = np.exp(-1j * np.pi * freq[:, None] * n[None, :]) @ taps
-        response = channel.channel_response(shifted, cfg) * compensation[:, None, None]
+    response = equalizer_input_response(cfg, freq, p)
 
     # move to the sampling phase where a band-edge timing detector settles
-    half = nfft // 2
-    edge = np.sum(response[:half] * np.conj(response[half:]))
-    delay = -np.angle(edge) / np.pi
+    delay = band_edge_delay(cfg, p, nfft)
     response = response * np.exp(1j * np.pi * freq * delay)[:, None, None]
 
     impulse = np.roll(np.fft.ifft(response, axis=0), half_span, axis=0)[: 2 * half_span + 1]

@@ -1,5 +1,6 @@
 """Floating-point reference receiver."""
 
+from collections import deque
 from dataclasses import dataclass
 
 import numpy as np
@@ -10,7 +11,22 @@ from . import coeffs, framing
 
 @dataclass
 class RxConfig:
-    """Receiver settings of the float model."""
+    """Receiver settings of the float model.
+
+    The known_* options replace one loop of the blind receiver by the truth
+    that the channel generator keeps, and the link must be built with
+    keep_truth=True for known_carrier. known_timing moves the ADC sampling
+    to the phase where the band-edge detector settles on the known channel
+    and holds the interpolator at zero phase, with the loop and the
+    synthesizer steering off. known_ingress removes the known DC and IQ
+    imbalance and scales to the known signal power in place of the ingress
+    estimates. known_carrier derotates by the true carrier phase in place of
+    the coarse NCO, the fine loop and the phase search. known_fir loads the
+    MMSE taps of the known channel and stops the FIR adaptation.
+    known_polarization holds the rotation stage at the inverse of the true
+    SOP rotation and the tracker at identity. dd_delay_blocks applies each
+    decision-directed FIR update that many blocks late.
+    """
 
     p: int = 8
     ntaps: int = 15
@@ -47,6 +63,12 @@ class RxConfig:
     foe_ki: float = 0.02
     seed_x: int = framing.SEED_X
     seed_y: int = framing.SEED_Y
+    known_timing: bool = False
+    known_ingress: bool = False
+    known_carrier: bool = False
+    known_fir: bool = False
+    known_polarization: bool = False
+    dd_delay_blocks: int = 0
 
 
 class Ingress:
@@ -62,13 +84,16 @@ class Ingress:
         self.power = None
         self.beats = 0
 
-    def process(self, beat):
+    def deskew(self, beat):
         x = np.concatenate([self.history, beat.astype(float)], axis=1)
         self.history = x[:, -self.MAX_SKEW:]
         width = beat.shape[1]
-        lanes = np.stack(
+        return np.stack(
             [x[k, self.MAX_SKEW - d: self.MAX_SKEW - d + width] for k, d in enumerate(self.cfg.skew)]
         )
+
+    def process(self, beat):
+        lanes = self.deskew(beat)
         self.beats += 1
         weight = max(self.cfg.stat_weight, 1.0 / self.beats)
 
@@ -93,6 +118,34 @@ class Ingress:
         power = np.mean(np.abs(z) ** 2, axis=1)
         self.power = power if self.power is None else self.power + weight * (power - self.power)
         return z / np.sqrt(np.maximum(self.power, 1e-12))[:, None]
+
+
+class KnownIngress(Ingress):
+    """Ingress that removes the known DC and IQ imbalance of the link and scales to unit signal power.
+
+    It replaces the DC, orthogonalization and AGC estimates of Ingress and
+    keeps its deskew.
+    """
+
+    def __init__(self, cfg, link):
+        super().__init__(cfg)
+        self.link_cfg = link.cfg
+        self.scale = link.adc.scale
+
+    def process(self, beat):
+        lanes = self.deskew(beat)
+        width = beat.shape[1]
+        lanes = (lanes - np.asarray(self.link_cfg.dc, dtype=float)[:, None]) / self.scale
+
+        # undo the hybrid gain and phase of each Q lane
+        out = np.empty((2, width), dtype=complex)
+        for pol in range(2):
+            gain = 10.0 ** (self.link_cfg.iq_gain_db[pol] / 20.0)
+            angle = np.deg2rad(self.link_cfg.iq_phase_deg[pol])
+            re = lanes[2 * pol]
+            im = (lanes[2 * pol + 1] / gain - np.sin(angle) * re) / np.cos(angle)
+            out[pol] = re + 1j * im
+        return out
 
 
 class CdEqualizer:
@@ -123,6 +176,7 @@ class TimingRecovery:
         self.errors = []
         self.previous = np.zeros((2, n), dtype=complex)
         self.window = 0.5 - 0.5 * np.cos(2 * np.pi * np.arange(2 * n) / (2 * n))
+        self.held = False
 
     @staticmethod
     def cubic(samples, base, frac):
@@ -135,6 +189,11 @@ class TimingRecovery:
         c3 = (f + 1) * f * (f - 1) / 6
         return c0 * s0 + c1 * s1 + c2 * s2 + c3 * s3
 
+    def hold(self, phase):
+        """Interpolate at a fixed phase in samples from now on, with the detector and the loop off."""
+        self.phase = phase
+        self.held = True
+
     def process(self, z):
         n = z.shape[1]
         self.history = np.concatenate([self.history[:, n:], z], axis=1)
@@ -143,6 +202,8 @@ class TimingRecovery:
         position = n + np.arange(n) + self.phase
         base = np.floor(position).astype(np.int64)
         y = self.cubic(self.history, base, position - base)
+        if self.held:
+            return y, False
 
         # detect at the band edge over two beats, windowed to avoid block bias
         pair = np.concatenate([self.previous, y], axis=1) * self.window[None, :]
@@ -434,16 +495,18 @@ class AdaptiveEqualizer:
         constant = u[:, lanes] * (power - self.radius2)
 
         # update the tracker
-        self.tracker = unitary(self.tracker - cfg.trk_mu * (constant @ y[:, lanes].conj().T) / count)
+        if not cfg.known_polarization:
+            self.tracker = unitary(self.tracker - cfg.trk_mu * (constant @ y[:, lanes].conj().T) / count)
 
         # update the rotation stage through the tracker and the flat response of the FIR
-        response = self.tracker @ self.taps.sum(axis=2)
-        centre = regressor[:, lanes, self.centre]
-        gradient = response.conj().T @ constant @ centre.conj().T / count
-        self.rotation = unitary(self.rotation - cfg.rot_mu * gradient @ self.rotation)
+        if not cfg.known_polarization:
+            response = self.tracker @ self.taps.sum(axis=2)
+            centre = regressor[:, lanes, self.centre]
+            gradient = response.conj().T @ constant @ centre.conj().T / count
+            self.rotation = unitary(self.rotation - cfg.rot_mu * gradient @ self.rotation)
 
         # update the FIR until decisions take over
-        if not self.decision_directed:
+        if not self.decision_directed and not cfg.known_fir:
             mu = cfg.rde_mu if rde else cfg.cma_mu
             back = self.tracker.conj().T @ error
             gradient = np.einsum("ok,ikn->oin", back, regressor[:, lanes].conj()) / count
@@ -451,6 +514,8 @@ class AdaptiveEqualizer:
 
     def adapt_decided(self, first_symbol, error):
         """FIR update from decision errors (2 x len, back at the tracker output) of the symbols from first_symbol."""
+        if self.cfg.known_fir:
+            return
         width = next(iter(self.records.values()))[0].shape[1]
         gradient = np.zeros_like(self.taps)
         count = 0
@@ -570,6 +635,62 @@ class CarrierStage:
         return start, out, back
 
 
+class KnownCarrierStage(CarrierStage):
+    """Carrier stage that derotates by the true carrier phase of the channel.
+
+    It replaces the coarse NCO, the pilot fine loop and the phase search of
+    CarrierStage. true_phase gives the phase in rad of stream symbols. The
+    phase that the equalizer itself leaves on each output is measured on the
+    training of the first block and then followed by a slow first-order loop
+    on the references. The quadrant is corrected on every reference as in
+    CarrierStage.
+    """
+
+    OFFSET_GAIN = 1.0 / 32
+
+    def __init__(self, cfg, frame_start, freq, true_phase):
+        super().__init__(cfg, frame_start, freq)
+        self.true_phase = true_phase
+        self.offset = None
+
+    def block(self, stream):
+        start = self.next
+        index = np.arange(start, start + framing.BLK_LEN)
+        position = (start - self.frame_start) % framing.SF_LEN
+        kind = framing.KIND[position: position + framing.BLK_LEN]
+        refs = self.refs[:, position: position + framing.BLK_LEN]
+        known = kind != 2
+        total = np.tile(self.true_phase(index), (2, 1))
+
+        # take the equalizer's own phase from the first training
+        if self.offset is None:
+            rough = stream[:, index] * np.exp(-1j * total)
+            self.offset = np.angle(np.sum(rough[:, known] * np.conj(refs[:, known]), axis=1))
+        total += self.offset[:, None]
+        out = stream[:, index] * np.exp(-1j * total)
+
+        # correct the quadrant on every reference
+        for pol in range(2):
+            for k in range(framing.BLK_LEN):
+                if known[k]:
+                    turns = np.angle(out[pol, k] * np.exp(-1j * self.quadrant[pol] * np.pi / 2) * np.conj(refs[pol, k]))
+                    self.quadrant[pol] += np.round(turns / (np.pi / 2))
+                out[pol, k] *= np.exp(-1j * self.quadrant[pol] * np.pi / 2)
+                total[pol, k] += self.quadrant[pol] * np.pi / 2
+
+        # follow the equalizer phase slowly on the references
+        error = np.angle(np.sum(out[:, known] * np.conj(refs[:, known]), axis=1))
+        self.offset += self.OFFSET_GAIN * error
+
+        # decide data, use the known symbol on references
+        decided = self.points[np.argmin(np.abs(out[..., None] - self.points), axis=-1)]
+        decided[:, known] = refs[:, known]
+        back = (out - decided) * np.exp(1j * total)
+        self.total = total
+        self.next += framing.BLK_LEN
+        return start, out, back
+
+
 @dataclass
 class BlindResult:
     symbols: np.ndarray
@@ -616,6 +737,22 @@ class BlindReceiver:
         self.equalizer = AdaptiveEqualizer(cfg)
         if initial_taps is not None:
             self.equalizer.taps = np.array(initial_taps, dtype=complex)
+        if cfg.known_fir:
+            # Design a noiseless channel at the ADC quantization noise, because the zero-forcing taps of a
+            # band-limited signal at T/2 are singular.
+            design_snr = link.cfg.snr_db
+            if design_snr is None:
+                design_snr = 10 * np.log10(24 * link.cfg.adc_rms**2)
+            parity = self.equalizer.centre - (cfg.ntaps - 1) // 2
+            self.equalizer.taps = coeffs.mmse_taps(link.cfg, cfg.ntaps, design_snr, parity, cfg.p)
+        if cfg.known_timing:
+            if link.adc.synth is None:
+                raise ValueError("known_timing steers the sampling synthesizer, and the link has none")
+            link.adc.synth.force(link.cfg.clock_ppm)
+            link.adc.jump(link.sampling_phase() + coeffs.band_edge_delay(link.cfg, cfg.p))
+            self.timing.hold(0.0)
+        if cfg.known_ingress:
+            self.ingress = KnownIngress(cfg, link)
         p = cfg.p
         self.stream = np.zeros((2, beats * p), dtype=complex)
         self.recovered = np.zeros((2, beats * p), dtype=complex)
@@ -627,9 +764,13 @@ class BlindReceiver:
         self.count = 0
         # row operations of the last beat, for a model run beside this one
         self.events = []
+        # ADC time of every beat, and the decision errors waiting for their FIR update
+        self.beat_times = []
+        self.pending = deque()
 
     def front_end(self):
         """Timing recovery output of the next ADC beat (2 x 2P samples at unit power)."""
+        self.beat_times.append(self.link.adc.time)
         z = self.ingress.process(self.link.beat(self.cfg.p))
         z = self.cdeq.process(z)
         z, slip = self.timing.process(z)
@@ -645,6 +786,8 @@ class BlindReceiver:
         self.events = []
         if z is None:
             z = self.front_end()
+        if cfg.known_polarization:
+            self.equalizer.rotation = self.link.optical.sop_rotation(self.input_grid(b * p)).T
         self.stream[:, b * p: (b + 1) * p] = self.equalizer.process(z, b * p)
         self.count += 1
         done = self.count * p
@@ -657,8 +800,27 @@ class BlindReceiver:
         while self.carrier is not None and self.carrier.ready(done):
             start, out, back = self.carrier.block(self.stream)
             self.recovered[:, start: start + framing.BLK_LEN] = out
-            self.equalizer.adapt_decided(start, back)
+            self.pending.append((start, back))
+            if len(self.pending) > cfg.dd_delay_blocks:
+                self.equalizer.adapt_decided(*self.pending.popleft())
         return z
+
+    def input_grid(self, symbol):
+        """Channel grid sample, within a few samples, that reaches the equalizer centre tap for a stream symbol."""
+        p = self.cfg.p
+        if len(self.beat_times) <= symbol // p:
+            raise ValueError("the ideal options need the beats from front_end()")
+        latency = 3 * p + self.equalizer.centre
+        return self.beat_times[symbol // p] + 2 * (symbol % p) - latency
+
+    def stream_phase(self, frame_start):
+        """True carrier phase of stream symbols, given that frame_start holds the first symbol of a sent superframe."""
+        sent = (self.input_grid(frame_start) - self.link.optical.delay) / 2
+        first = int(np.rint(sent / framing.SF_LEN)) * framing.SF_LEN
+
+        def phase(index):
+            return self.link.optical.carrier_phase(self.link.symbol_grid(first + index - frame_start))
+        return phase
 
     def search(self, done):
         cfg = self.cfg
@@ -687,7 +849,10 @@ class BlindReceiver:
         # start on the first superframe whose regressors are still held
         held = done - 64 * p
         next_frame = frame_start + framing.SF_LEN * max(0, -(-(held - frame_start) // framing.SF_LEN))
-        self.carrier = CarrierStage(cfg, next_frame, np.angle(corr) / (2 * np.pi))
+        if cfg.known_carrier:
+            self.carrier = KnownCarrierStage(cfg, next_frame, np.angle(corr) / (2 * np.pi), self.stream_phase(frame_start))
+        else:
+            self.carrier = CarrierStage(cfg, next_frame, np.angle(corr) / (2 * np.pi))
         equalizer.decision_directed = True
         self.events.append(("track", next_frame))
 
