@@ -22,7 +22,9 @@ class RxConfig:
     imbalance and scales to the known signal power in place of the ingress
     estimates. known_carrier derotates by the true carrier phase in place of
     the coarse NCO, the fine loop and the phase search. known_fir loads the
-    MMSE taps of the known channel and stops the FIR adaptation.
+    MMSE taps of the known channel, turns them with the true SOP rotation on
+    every beat (unless known_polarization undoes it) and stops the FIR
+    adaptation.
     known_polarization holds the rotation stage at the inverse of the true
     SOP rotation and the tracker at identity. dd_delay_blocks applies each
     decision-directed FIR update that many blocks late.
@@ -767,6 +769,8 @@ class BlindReceiver:
         # ADC time of every beat, and the decision errors waiting for their FIR update
         self.beat_times = []
         self.pending = deque()
+        # SOP rotation that the known taps now undo, from the design at angle zero
+        self.fir_rotation = np.eye(2)
 
     def front_end(self):
         """Timing recovery output of the next ADC beat (2 x 2P samples at unit power)."""
@@ -788,6 +792,13 @@ class BlindReceiver:
             z = self.front_end()
         if cfg.known_polarization:
             self.equalizer.rotation = self.link.optical.sop_rotation(self.input_grid(b * p)).T
+
+        # turn the known taps on with the SOP rotation since the last beat, unless the rotation stage undoes it
+        if cfg.known_fir and not cfg.known_polarization:
+            rotation = self.link.optical.sop_rotation(self.input_grid(b * p))
+            change = self.fir_rotation @ rotation.T
+            self.equalizer.taps = np.einsum("oin,ij->ojn", self.equalizer.taps, change)
+            self.fir_rotation = rotation
         self.stream[:, b * p: (b + 1) * p] = self.equalizer.process(z, b * p)
         self.count += 1
         done = self.count * p
