@@ -90,6 +90,13 @@ targets:
 	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -n 2 -q -s $(PYTEST_ARGS) dv/tests/test_top_targets.py
 	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -q -s $(PYTEST_ARGS) dv/tests/test_top_reconfig.py -k RandomCommits
 
+# output SNR of the float receiver with each loop at its ideal in turn, two
+# NumPy processes (ZM_FLOOR_JOBS) per channel
+.PHONY: floor
+
+floor:
+	ZM_RUN_FLOOR=1 $(PYTHON) -m pytest -q -s $(PYTEST_ARGS) dv/tests/test_float_floor.py
+
 .PHONY: synth
 
 # Synthesize and time every unit at the slow corner; SYNTH_BUILDS picks the

@@ -502,6 +502,109 @@ scale set, a logical shift for the arithmetic one before the lane and
 matrix saturation, and ones for zeros on a masked-off tap. The text of row 07 occurs on many lines of
 ``zm_ctl_regs.v``, so its line was found by its register (SH_FORMAT).
 
+Receiver floor
+--------------
+
+The output SNR of the float receiver falls further below the channel SNR
+as the channel gets cleaner, which is the mark of an impairment whose power
+does not follow the noise. ``make floor`` runs
+``dv/tests/test_float_floor.py`` to find where it comes from. The test runs
+the blind float receiver in 16QAM at P = 8, first with every loop real,
+then with each loop in turn replaced by the truth that the channel
+generator keeps, and then with one setting of the real receiver changed.
+It uses the 22 dB reconfiguration channel on the seeds of
+``TrackerStepUnder16qam`` (4201) and ``RandomCommits`` (4101) and the 18 dB
+accuracy channel on seed 8101. Each run receives eight superframes of ADC
+beats, tracks from superframe 2 and is measured over the three whole
+superframes after two more (48,195 data symbols per polarization). The RTL
+takes no part.
+
+The ideal runs replace these loops. Everything not named stays real.
+
+=================================== =====================================================================
+Run                                 Replacement
+=================================== =====================================================================
+known timing phase                  ADC sampled at the phase where the band-edge detector settles on the
+                                    known channel, interpolator at zero phase, loop and synthesizer
+                                    steering off
+known DC, IQ and gain               known DC and hybrid IQ imbalance removed and the known signal power
+                                    used, in place of the ingress estimates
+known carrier phase                 true frequency offset and Wiener phase in place of the coarse NCO,
+                                    the fine loop and the phase search (the static phase that the
+                                    equalizer leaves is followed on the references at 1/32 per block)
+FIR at the known channel            MMSE taps of the known CD residue, DGD and rotation, turned with the
+                                    true SOP rotation on every beat, adaptation off
+tracker and rotation at the true    rotation stage at the inverse of the true SOP rotation, tracker at
+SOP                                 identity, both updates off
+every loop known                    all five at once
+=================================== =====================================================================
+
+The table gives the output SNR of X / Y in dB and, in parentheses, the
+symbol errors in the three superframes. The real receiver uses the float
+model's defaults: tracker and rotation steps of 2^-8, a DD step of 0.08, a
+cpr half window of 8 and an ingress averaging weight of 1/64.
+
+==================================== ===================== ===================== ======================
+Run                                  22 dB, seed 4201      22 dB, seed 4101      18 dB, seed 8101
+==================================== ===================== ===================== ======================
+every loop real                      20.45 / 20.34 (1)     20.41 / 20.30 (2)     17.10 / 16.70 (343)
+known timing phase                   20.48 / 20.37 (0)     20.43 / 20.34 (1)     17.13 / 17.18 (282)
+known DC, IQ and gain                21.37 / 21.20 (0)     21.32 / 21.22 (0)     17.47 / 17.50 (204)
+known carrier phase                  20.45 / 20.34 (1)     20.40 / 20.30 (1)     17.03 / 17.07 (239)
+FIR at the known channel             20.66 / 20.56 (2)     20.66 / 20.50 (1)     17.26 / 17.33 (265)
+tracker and rotation at the true SOP 20.45 / 20.34 (1)     20.42 / 20.32 (1)     17.24 / 16.82 (304)
+every loop known                     22.01 / 21.84 (0)     21.97 / 21.85 (0)     17.76 / 17.79 (80)
+no noise, every loop real            26.29 / 26.18 (0)     26.30 / 26.03 (0)     24.43 / 24.42 (0)
+no noise, every loop known           39.02 / 38.94 (0)     39.05 / 39.00 (0)     31.64 / 31.71 (0)
+tracker and rotation step 2^-6       20.37 / 20.27 (1)     20.33 / 20.23 (1)     17.13 / 16.72 (351)
+tracker and rotation step 2^-10      20.45 / 20.34 (1)     20.42 / 20.32 (1)     17.05 / 17.10 (320)
+DD step 0.04                         20.10 / 19.99 (2)     20.09 / 19.95 (2)     16.74 / 16.82 (434)
+DD step 0.16                         20.65 / 20.55 (1)     20.60 / 20.52 (2)     17.21 / 17.23 (268)
+DD update 5 blocks late              19.96 / 19.87 (2)     19.99 / 19.91 (2)     16.81 / 16.90 (400)
+cpr half window 4                    20.57 / 20.46 (2)     20.54 / 20.44 (3)     16.04 / 16.31 (674)
+cpr half window 16                   20.30 / 20.19 (1)     20.28 / 20.18 (1)     17.02 / 17.06 (276)
+ingress averaging 2^-12              21.34 / 21.19 (0)     21.28 / 21.20 (0)     17.45 / 17.48 (199)
+==================================== ===================== ===================== ======================
+
+With every loop real the receiver loses about 1.6 dB on the 22 dB channel,
+which is a floor near 25 dB, and it reaches 26.3 dB when the channel has no
+noise at all. With every loop known it comes within 0.2 dB of the channel
+SNR and reaches 39 dB without noise, close to the quantization noise of the
+ADC at 28 codes RMS (about 43 dB). The floor is therefore held by the
+adaptive loops, and the CD filter and the 15-tap FIR are not part of it.
+
+The ingress holds the largest share. Known DC, IQ and gain raise the output
+by 0.9 dB on both 22 dB seeds and remove every symbol error, and averaging
+the real ingress estimates over 2^-12 in place of 1/64 gives almost the
+same. At 1/64 per beat the DC, IQ correlation and power estimates carry the
+randomness of the data itself, so their error does not fall with the
+channel noise. The FIR adaptation comes next. The known FIR gains 0.2 dB, a
+DD step of 0.16 gains the same, a step of 0.04 loses 0.35 dB, and a DD
+update five blocks late, which is about the 46-clock DD loop at P = 8,
+loses 0.45 dB. The timing, carrier and polarization loops each change the
+22 dB result by less than 0.05 dB. The reconfiguration channel has no SOP
+rotation, so the tracker sees nothing but the CMA self-noise of 16QAM, and
+its step changes the output by less than 0.1 dB. A cpr half window of 4
+gains 0.12 dB there and one of 16 loses 0.15 dB.
+
+On the 18 dB accuracy channel, which adds a 1 Mrad/s SOP rotation and
+1,000 ps/nm, the real receiver loses 0.9 dB on X and 1.3 dB on Y, and every
+loop known loses 0.2 dB. The ingress again gives the most (0.4 and 0.8 dB),
+the known FIR gives 0.2 and 0.6 dB and the known timing 0.5 dB on Y. Without
+noise the real receiver reaches 24.4 dB and every loop known 31.7 dB. The
+second figure is set by the 17-tap CD filter and the 15-tap FIR at
+1,000 ps/nm, whose MMSE bound without noise is 34.8 dB. A cpr half window of
+4 loses about 0.9 dB at 18 dB, so the window cannot be shortened for the
+22 dB channel alone.
+
+Note that these are float-model settings. This study does not show which
+of them the RTL shares, so a change to zm_ingress or zm_adapt must be
+measured at the top level. The test asserts that every run tracks within
+four superframes with a bit error ratio below 10^-2, that no ideal run is
+more than 0.2 dB below the real one, that every loop known comes within
+0.5 dB of the channel SNR and that every loop known without noise reaches
+30 dB. ``make floor`` takes about 9.5 minutes with two processes.
+
 Synthesis and timing
 --------------------
 
