@@ -21,6 +21,9 @@ ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("ZM_RTL_ROOT", ROOT / "rtl")).resolve()
 BUILD = Path(os.environ.get("ZM_SIM_BUILD", ROOT / "build" / "sim")).resolve()
 BUILD_TAG = os.environ.get("ZM_BUILD_TAG", "")
+# Every build and run, a mutant's too, adds its times to the one list of the
+# checkout, so that CI can print the builds and cases with the most CPU.
+TIMES = ROOT / "build" / "sim" / "times.txt"
 
 BUILDS = {
     "main": {"P": 8, "NTAPS": 15, "NPHASES": 32},
@@ -407,7 +410,8 @@ def report_time(what, started, children):
     wall = time.time() - started
     print(f"{what}: {wall:.0f} s wall, {cpu:.0f} s CPU", flush=True)
     # one short line per write, which parallel workers append whole
-    with open(BUILD / "times.txt", "a") as log:
+    TIMES.parent.mkdir(parents=True, exist_ok=True)
+    with open(TIMES, "a") as log:
         log.write(f"{what}\t{wall:.1f}\t{cpu:.1f}\n")
 
 
