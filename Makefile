@@ -9,7 +9,7 @@ MUTANT_ARGS ?=
 BUILD_DIR := build
 TOP := zm_top
 
-.PHONY: all lint test test-p64 test-p64-top speed elab clean
+.PHONY: all lint test test-p64 test-sizes test-p64-top speed elab clean
 
 all: lint test elab
 
@@ -40,11 +40,16 @@ elab-%:
 	@yosys -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -F rtl/build_$*.f --top $(TOP); script syn/elab_check.ys"
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -q -m "not p64 and not p64top" -k "not SpeedNoProbe and not SpeedSimulator" $(PYTEST_ARGS) dv/tests
+	$(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -q -m "not p64 and not p64top and not sizes" -k "not SpeedNoProbe and not SpeedSimulator" $(PYTEST_ARGS) dv/tests
 
-# the tests on the P=64 build of zm_cdeq, the longest unit to compile
+# the tests on the P=64 build of zm_cdeq, the longest unit to compile, outside CI
 test-p64:
 	$(PYTHON) -m pytest -n $(P64_JOBS) -q -m p64 $(PYTEST_ARGS) dv/tests
+
+# the top-level smoke test of the P=4 and P=16 builds, outside CI
+SIZES_JOBS ?= 2
+test-sizes:
+	$(PYTHON) -m pytest -n $(SIZES_JOBS) -q -m sizes $(PYTEST_ARGS) dv/tests
 
 # the P=64 top-level smoke test, run once by CI beside the test step because
 # its build alone takes about 1,200 s of CPU

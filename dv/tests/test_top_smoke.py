@@ -6,6 +6,9 @@ import pytest
 
 from zmdv.sim import BUILDS, COVERAGE, run
 
+# Each of these builds serves this one case, and the two take about 1,000 s
+# of CPU with the run, so they run from make test-sizes, outside CI.
+@pytest.mark.sizes
 @pytest.mark.parametrize("build", ["small", "mid"])
 def test_top_smoke(build):
     start = time.time()
