@@ -887,7 +887,7 @@ from ``nproc``. The test step gets one pytest worker per core. The other
 steps keep few cores busy for most of their run, so they start in the
 background beside it and fill the cores that it leaves idle while builds
 compile and its last cases run. Coverage runs last, because it reads the
-results of both test runs.
+results of the test step.
 
 ============ ======================================= ==========================================
 Step         Command                                 Parallelism
@@ -895,7 +895,6 @@ Step         Command                                 Parallelism
 test         ``ZM_COVERAGE=1 make test``             ``nproc`` workers, two compile jobs a
                                                      build from 4 cores up (``ZM_BUILD_JOBS``),
                                                      four for the top levels
-test-p64     ``ZM_COVERAGE=1 make test-p64``         2 workers from 8 cores up, else 1
 lint         ``make -j <nproc> lint``                one rule per tool and build, the default
                                                      build last, once 10 GB are available
 test-p64-top ``make test-p64-top``                   one case, its build on four compile jobs,
@@ -916,6 +915,20 @@ compiles the Verilator run-time library once per set of flags. A finished
 build keeps its simulator and drops its C++ sources, objects and
 precompiled headers, which are about ten times the simulator's size.
 
+Two sets of cases run outside CI, each from its own make target, so that
+the CPU time of CI stays near an hour on two cores:
+
+=================================== ==================== ==========================================
+Cases                               Target               Why they are left out
+=================================== ==================== ==========================================
+``test_cdeq[64-overlap_save]``,     ``make test-p64``    the P=64 zm_cdeq build serves only these
+``test_cdeq[64-bank_switch]``                            two cases, and the P=64 top-level smoke
+                                                         test replays zm_cdeq bit for bit at P=64
+``test_top_smoke[small]``,          ``make test-sizes``  each top level serves one case, and the
+``test_top_smoke[mid]``                                  two builds and runs took 1,070 s of CPU
+                                                         with coverage on
+=================================== ==================== ==========================================
+
 Memory and disk set the limits of the parallel steps as much as the cores
 do. With the default build's lint beside the first builds of the test
 step, an 8-core machine with 24 GB once ran out of memory, so the two
@@ -924,7 +937,26 @@ most 900 s). ``.ci/run`` prints the free disk space at its start, the
 largest memory in use on the machine during the run, and the size of
 ``build/`` at its end.
 
-Every simulator build and run appends its wall and CPU time to
-``build/sim/times.txt``. At the end ``.ci/run`` prints the wall time of
-every step and the CPU time of all steps together. The CPU time divided by
-the cores of a smaller machine is a lower bound of its wall time there.
+Every simulator build and run, a mutant's included, appends its wall and
+CPU time to ``build/sim/times.txt``. At the end ``.ci/run`` prints the wall
+time and the CPU time of every step, the 15 builds and runs with the most
+CPU, and the CPU time of all steps together. The CPU time divided by the
+cores of a smaller machine is a lower bound of its wall time there.
+
+The CPU figures below were measured on a shared 8-core machine, one step
+at a time, each under ``/usr/bin/time``. The test step ran without ccache,
+so each of its 55 builds also compiled the Verilator run-time library
+(about 20 s of CPU, which ccache serves in CI).
+
+================================================ ======== ========= ==========================================
+Command                                          CPU (s)  Wall (s)  Where the CPU goes
+================================================ ======== ========= ==========================================
+``ZM_COVERAGE=1 ZM_BUILD_JOBS=1 make test        8,023    3,862     builds 4,614 (zm_top P=16 651, P=8 564,
+JOBS=3``, before the two sets above left CI                         P=4 222), runs 3,017 (the 62 P=8
+                                                                    top-level cases 2,459), pytest 406
+``ZM_BUILD_JOBS=2 make test-p64 P64_JOBS=1``,    253      154       build 246
+without coverage, with ccache
+``yosys`` with ``syn/elab_check.ys`` on the      118      100       ``check`` 46 %, ``opt_clean`` 23 %
+small build (``make elab-small``)
+================================================ ======== ========= ==========================================
+
