@@ -921,11 +921,11 @@ the CPU time of CI stays near an hour on two cores:
 =================================== ==================== ==========================================
 Cases                               Target               Why they are left out
 =================================== ==================== ==========================================
-``test_cdeq[64-overlap_save]``,     ``make test-p64``    the P=64 zm_cdeq build serves only these
-``test_cdeq[64-bank_switch]``                            two cases, and the P=64 top-level smoke
+``test_cdeq[64-*]`` (two cases)     ``make test-p64``    the P=64 zm_cdeq build serves only these
+                                                         two cases, and the P=64 top-level smoke
                                                          test replays zm_cdeq bit for bit at P=64
-``test_top_smoke[small]``,          ``make test-sizes``  each top level serves one case, and the
-``test_top_smoke[mid]``                                  two builds and runs took 1,070 s of CPU
+``test_top_smoke[small, mid]``      ``make test-sizes``  each top level serves one case, and the
+                                                         two builds and runs took 1,070 s of CPU
                                                          with coverage on
 =================================== ==================== ==========================================
 
@@ -948,15 +948,18 @@ at a time, each under ``/usr/bin/time``. The test step ran without ccache,
 so each of its 55 builds also compiled the Verilator run-time library
 (about 20 s of CPU, which ccache serves in CI).
 
-================================================ ======== ========= ==========================================
-Command                                          CPU (s)  Wall (s)  Where the CPU goes
-================================================ ======== ========= ==========================================
-``ZM_COVERAGE=1 ZM_BUILD_JOBS=1 make test        8,023    3,862     builds 4,614 (zm_top P=16 651, P=8 564,
-JOBS=3``, before the two sets above left CI                         P=4 222), runs 3,017 (the 62 P=8
-                                                                    top-level cases 2,459), pytest 406
-``ZM_BUILD_JOBS=2 make test-p64 P64_JOBS=1``,    253      154       build 246
-without coverage, with ccache
-``yosys`` with ``syn/elab_check.ys`` on the      118      100       ``check`` 46 %, ``opt_clean`` 23 %
-small build (``make elab-small``)
-================================================ ======== ========= ==========================================
+=========== ======== ========= ==============================================================
+Step        CPU (s)  Wall (s)  Where the CPU goes
+=========== ======== ========= ==============================================================
+test        8,023    3,862     builds 4,614 (zm_top P=16 651, P=8 564, P=4 222), runs 3,017
+                               (the 62 P=8 top-level cases 2,459), pytest 406
+test-p64    253      154       the P=64 zm_cdeq build 246, without coverage, with ccache
+test-sizes  185      129       the two cases on their existing coverage builds
+elab-small  118      100       ``check`` 46 %, ``opt_clean`` 23 %
+=========== ======== ========= ==============================================================
+
+The test step was measured with ``ZM_COVERAGE=1 ZM_BUILD_JOBS=1 make test
+JOBS=3`` before the two sets above left CI, test-p64 with ``make test-p64
+P64_JOBS=1``, test-sizes with ``ZM_COVERAGE=1 make test-sizes`` and
+elab-small with ``make elab-small``, each under ``/usr/bin/time``.
 
