@@ -915,8 +915,8 @@ compiles the Verilator run-time library once per set of flags. A finished
 build keeps its simulator and drops its C++ sources, objects and
 precompiled headers, which are about ten times the simulator's size.
 
-Two sets of cases run outside CI, each from its own make target, so that
-the CPU time of CI stays near an hour on two cores:
+Two sets of cases run outside CI, each from its own make target, to lower
+the CPU time of CI:
 
 =================================== ==================== ==========================================
 Cases                               Target               Why they are left out
