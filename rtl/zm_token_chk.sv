@@ -37,12 +37,26 @@ module zm_token_chk #(
   logic [HOPS-1:0] hop_out_valid;
   logic [HOPS-1:0] hop_out_tok;
 
-  assign hop_in_valid  = {fo_valid, sy_valid, mi_valid, tr_valid, cd_valid, ig_valid, adc_valid};
-  assign hop_in_tok    = {fo_tag[TAG_TOK], sy_tag[TAG_TOK], mi_tag[TAG_TOK], tr_sb[SB_TOK],
-                          cd_sb[SB_TOK], ig_sb[SB_TOK], cm_tok};
+  assign hop_in_valid = {fo_valid, sy_valid, mi_valid, tr_valid, cd_valid, ig_valid, adc_valid};
+  assign hop_in_tok = {
+    fo_tag[TAG_TOK],
+    sy_tag[TAG_TOK],
+    mi_tag[TAG_TOK],
+    tr_sb[SB_TOK],
+    cd_sb[SB_TOK],
+    ig_sb[SB_TOK],
+    cm_tok
+  };
   assign hop_out_valid = {cp_valid, fo_valid, sy_valid, mi_valid, tr_valid, cd_valid, ig_valid};
-  assign hop_out_tok   = {cp_tag[TAG_TOK], fo_tag[TAG_TOK], sy_tag[TAG_TOK], mi_tag[TAG_TOK],
-                          tr_sb[SB_TOK], cd_sb[SB_TOK], ig_sb[SB_TOK]};
+  assign hop_out_tok = {
+    cp_tag[TAG_TOK],
+    fo_tag[TAG_TOK],
+    sy_tag[TAG_TOK],
+    mi_tag[TAG_TOK],
+    tr_sb[SB_TOK],
+    cd_sb[SB_TOK],
+    ig_sb[SB_TOK]
+  };
 
   // Every unit gives its output beats in input order and one for one, so
   // output beat n after reset is input beat n. mimo and cpr hold back
@@ -119,8 +133,9 @@ module zm_token_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cp_valid && cp_tag[TAG_TOK] |-> ##DEMAP_LAT dm_tok);
   a_demap_no_stray :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dm_tok |-> $past(cp_valid && cp_tag[TAG_TOK], DEMAP_LAT));
+  assert property (@(posedge clk) disable iff (!rst_n) dm_tok |-> $past(
+      cp_valid && cp_tag[TAG_TOK], DEMAP_LAT
+  ));
 
 endmodule
 

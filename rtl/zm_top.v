@@ -39,8 +39,8 @@ module zm_top #(
   // The shared include files declare constants for every unit, and the top
   // level uses few of them.
   /* verilator lint_off UNUSEDPARAM */
-`include "zm_params.vh"
-`include "zm_regs.vh"
+  `include "zm_params.vh"
+  `include "zm_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   wire rst_sync_n;

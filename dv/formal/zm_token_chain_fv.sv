@@ -222,7 +222,7 @@ module zm_token_chain_fv #(
       localparam LAT = (tap == 0) ? CD_SEL_LAT : (tap == 1) ? TR_FLAG_LAT :
           (tap == 2) ? MI_MASK_LAT : (tap == 4) ? FO_GAIN_LAT : 0;
       wire [EPOCH_W*(LAT+1)-1:0] cs_value;
-      wire [BEAT_W*(LAT+1)-1:0] stage_beat;
+      wire [ BEAT_W*(LAT+1)-1:0] stage_beat;
 
       zm_commit_stage #(
           .WIDTH      (EPOCH_W),

@@ -1,20 +1,20 @@
 // Forward FFT butterfly
 
 module zm_cdeq_dif_bfly #(
-    parameter DW               = 16,
-    parameter TW_W             = 16,
+    parameter            DW    = 16,
+    parameter            TW_W  = 16,
     parameter [TW_W-1:0] TW_RE = 16384,
     parameter [TW_W-1:0] TW_IM = 0
 ) (
-    input  wire            clk,
-    input  wire [  DW-1:0] cd_a_re,
-    input  wire [  DW-1:0] cd_a_im,
-    input  wire [  DW-1:0] cd_b_re,
-    input  wire [  DW-1:0] cd_b_im,
-    output wire [  DW-1:0] cd_top_re,
-    output wire [  DW-1:0] cd_top_im,
-    output wire [  DW-1:0] cd_bot_re,
-    output wire [  DW-1:0] cd_bot_im
+    input  wire          clk,
+    input  wire [DW-1:0] cd_a_re,
+    input  wire [DW-1:0] cd_a_im,
+    input  wire [DW-1:0] cd_b_re,
+    input  wire [DW-1:0] cd_b_im,
+    output wire [DW-1:0] cd_top_re,
+    output wire [DW-1:0] cd_top_im,
+    output wire [DW-1:0] cd_bot_re,
+    output wire [DW-1:0] cd_bot_im
 );
 
   localparam TW_SHIFT = 14;

@@ -7,15 +7,15 @@ module zm_cdeq_dit_bfly #(
     parameter [TW_W-1:0] TW_IM = 0,
     parameter HALVE = 0
 ) (
-    input  wire            clk,
-    input  wire [  DW-1:0] cd_a_re,
-    input  wire [  DW-1:0] cd_a_im,
-    input  wire [  DW-1:0] cd_b_re,
-    input  wire [  DW-1:0] cd_b_im,
-    output reg  [  DW-1:0] cd_top_re,
-    output reg  [  DW-1:0] cd_top_im,
-    output reg  [  DW-1:0] cd_bot_re,
-    output reg  [  DW-1:0] cd_bot_im
+    input  wire          clk,
+    input  wire [DW-1:0] cd_a_re,
+    input  wire [DW-1:0] cd_a_im,
+    input  wire [DW-1:0] cd_b_re,
+    input  wire [DW-1:0] cd_b_im,
+    output reg  [DW-1:0] cd_top_re,
+    output reg  [DW-1:0] cd_top_im,
+    output reg  [DW-1:0] cd_bot_re,
+    output reg  [DW-1:0] cd_bot_im
 );
 
   localparam TW_SHIFT = 14;

@@ -30,9 +30,10 @@ def main():
         lines.append(f"localparam [CD_TW_N*CD_TW_W-1:0] {name} = {{")
         # highest entry first so entry t sits at [t*CD_TW_W +: CD_TW_W]
         values = [entry(v) for v in reversed(table)]
-        for start in range(0, half, 8):
-            tail = "," if start + 8 < half else ""
-            lines.append("  " + ", ".join(values[start:start + 8]) + tail)
+        # one entry a line, as the Verible formatter leaves it
+        for index, value in enumerate(values):
+            tail = "," if index + 1 < half else ""
+            lines.append(f"  {value}{tail}")
         lines.append("};")
     lines.append("")
     path = Path(__file__).with_name("zm_cdeq_twiddle.vh")

@@ -310,7 +310,7 @@ module zm_demap #(
     end
   end
 
-  assign dm_counting = dm_counting_q[TERM_LAT-1];
+  assign dm_counting  = dm_counting_q[TERM_LAT-1];
 
   // Drop the estimate in every state outside DD and LOCKED, so a relock
   // never scales its LLRs by pilots that were garbled before the restart.

@@ -144,9 +144,13 @@ module zm_sync_chk #(
 
     // a kept peak is only replaced by a larger one within the hold window
     a_kept_grows :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $past(sy_state) == HOLD && sy_state inside {HOLD, 4'd7} && $past(sy_kept[pair]) |->
-        sy_kept[pair] && kept_mag[pair] >= $past(kept_mag[pair]));
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        sy_state
+    ) == HOLD && sy_state inside {HOLD, 4'd7} && $past(
+        sy_kept[pair]
+    ) |-> sy_kept[pair] && kept_mag[pair] >= $past(
+        kept_mag[pair]
+    ));
 
     // The winner has the largest kept magnitude, and a pair earlier in the
     // order only loses to a strictly larger one.

@@ -354,8 +354,8 @@ module zm_sync_corr #(
         always @(posedge clk) begin
           if (cr_enable) begin
             if (cr_valid_c4) begin
-              cr_hist_re[gh] <= cr_d_re_c4[gh];
-              cr_hist_im[gh] <= cr_d_im_c4[gh];
+              cr_hist_re[gh]   <= cr_d_re_c4[gh];
+              cr_hist_im[gh]   <= cr_d_im_c4[gh];
               cr_hist_code[gh] <= cr_code_c4[gh];
             end
           end
@@ -378,8 +378,8 @@ module zm_sync_corr #(
   genvar gp;
   generate
     for (gp = 0; gp < 2; gp = gp + 1) begin : g_win
-      assign cr_win_re[gp] = {cr_d_re_c4[gp], cr_hist_re[gp]};
-      assign cr_win_im[gp] = {cr_d_im_c4[gp], cr_hist_im[gp]};
+      assign cr_win_re[gp]   = {cr_d_re_c4[gp], cr_hist_re[gp]};
+      assign cr_win_im[gp]   = {cr_d_im_c4[gp], cr_hist_im[gp]};
       assign cr_win_code[gp] = {cr_code_c4[gp], cr_hist_code[gp]};
     end
   endgenerate
@@ -676,8 +676,8 @@ module zm_sync_corr #(
   end
 
   assign cr_found = cr_found_pipe[EXACT_LAT-1];
-  assign cr_mag   = cr_mag_pipe[EXACT_LAT-1];
-  assign cr_lane  = cr_lane_pipe[EXACT_LAT-1];
+  assign cr_mag = cr_mag_pipe[EXACT_LAT-1];
+  assign cr_lane = cr_lane_pipe[EXACT_LAT-1];
   assign cr_sum_pair = cr_best_pair_pipe[EXACT_LAT-1];
 
 endmodule

@@ -51,7 +51,9 @@ module zm_sync_peak (
   // pack pass, magnitude and lane
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      pk_item_s0[lane] = {pk_pass[lane], pk_mag[lane*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W], lane[LANE_IDX_W-1:0]};
+      pk_item_s0[lane] = {
+        pk_pass[lane], pk_mag[lane*ZM_SYNC_MAG_W+:ZM_SYNC_MAG_W], lane[LANE_IDX_W-1:0]
+      };
     end
   end
 

@@ -186,11 +186,12 @@ module zm_tr_chk #(
       lp_done_u1 && ai_valid_a4 |-> lp_aid_slot_q != ai_slot_a4);
 
   // the compensation is always the negated phase of the words in the window
-  function automatic logic signed [21:0] window_sum(input logic [5:0] words, input logic [4:0] next);
+  function automatic logic signed [21:0] window_sum(input logic [5:0] words,
+                                                    input logic [4:0] next);
     logic signed [21:0] sum;
     sum = '0;
     for (int age = 1; age <= PATH_WORDS; age++) begin
-      if (age <= int'(words)) sum += 22'(lp_path_line_q[5'(int'(next) - age)]);
+      if (age <= int'(words)) sum += 22'(lp_path_line_q[5'(int'(next)-age)]);
     end
     return sum;
   endfunction

@@ -4,13 +4,13 @@ module zm_tr_farrow_lane #(
     parameter P = 64,
     parameter RANGE = 8
 ) (
-    input  wire                      clk,
-    input  wire [(2*RANGE+4)*12-1:0] fl_win_s1,
-    input  wire [               4:0] fl_sel_s1,
-    input  wire [               7:0] fl_mu_s4,
-    input  wire [               7:0] fl_mu_s6,
-    input  wire [               7:0] fl_mu_s8,
-    output reg signed [        11:0] fl_y_s12
+    input  wire                            clk,
+    input  wire       [(2*RANGE+4)*12-1:0] fl_win_s1,
+    input  wire       [               4:0] fl_sel_s1,
+    input  wire       [               7:0] fl_mu_s4,
+    input  wire       [               7:0] fl_mu_s6,
+    input  wire       [               7:0] fl_mu_s8,
+    output reg signed [              11:0] fl_y_s12
 );
 
   `include "zm_tr.vh"

@@ -100,7 +100,7 @@ module zm_adc_player #(
         end
         played <= played + 1;
       end else begin
-        valid <= 1'b0;
+        valid   <= 1'b0;
         starved <= starved + 1;
       end
     end
