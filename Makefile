@@ -9,13 +9,13 @@ MUTANT_ARGS ?=
 BUILD_DIR := build
 TOP := zm_top
 
-.PHONY: all lint test test-p64 test-p64-top speed elab clean
+.PHONY: all lint lint-format test test-p64 test-p64-top speed elab clean
 
 all: lint test elab
 
 # Each build is linted by its own pair of rules, so make -j runs them side
 # by side and the long P=64 lint overlaps the others.
-LINT_RULES := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_RULES := lint-format $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
 
 lint: $(LINT_RULES)
 	@echo "lint: passed"
@@ -27,6 +27,18 @@ lint-verilator-%:
 lint-slang-%:
 	@echo "lint: slang $*"
 	@slang --quiet --top $(TOP) -F rtl/build_$*.f
+
+# Every Verilog and SystemVerilog source must be left unchanged by the
+# Verible formatter with its default options
+FORMAT_SOURCES = $(sort $(shell find rtl dv -name '*.v' -o -name '*.sv' -o -name '*.vh'))
+
+lint-format:
+	@echo "lint: verible-verilog-format"
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@failed=0; for file in $(FORMAT_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "lint: $$file needs formatting"; failed=1; }; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "lint: run verible-verilog-format --inplace on the files above"; exit 1; fi
 
 # one rule per build, so make -j elab reads them side by side
 ELAB_BUILDS := main small
