@@ -180,8 +180,11 @@ Each of the three sets (rotation matrix, tap set, tracker matrix) is
 loaded whole at the end of the clock in which its load input is high. A
 set loaded in clock t is used by every beat that reaches the set's stage
 in clock t + 1 or later, and by no earlier beat. No beat ever sees part
-of a set. Each set is registered once per group of eight lanes (four at
-P = 4), and the copies are loaded in the same clock.
+of a set. The tap set and the tracker matrix are registered once per
+group of eight lanes (four at P = 4). The rotation matrix is registered
+once per rotation matrix instance (2P copies), because one register per
+group drove all 16 matrices of the group and held the worst path of the
+unit. Every copy of a set is loaded in the same clock.
 
 A tap set loaded with ``ad_taps_mark`` high sets the mark bit of the first
 valid output beat that uses it. If a second marked set is loaded before

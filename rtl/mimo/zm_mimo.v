@@ -174,14 +174,10 @@ module zm_mimo #(
   genvar lane;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg [MAT_W-1:0] mi_rot_re_q;
-      reg [MAT_W-1:0] mi_rot_im_q;
       reg [SET_W-1:0] mi_taps_re_q;
       reg [SET_W-1:0] mi_taps_im_q;
       reg [MAT_W-1:0] mi_trk_re_q;
       reg [MAT_W-1:0] mi_trk_im_q;
-      reg [MAT3_W-1:0] mi_rot3_re_q;
-      reg [MAT3_W-1:0] mi_rot3_im_q;
       reg [SET3_W-1:0] mi_taps3_re_q;
       reg [SET3_W-1:0] mi_taps3_im_q;
       reg [MAT3_W-1:0] mi_trk3_re_q;
@@ -191,25 +187,15 @@ module zm_mimo #(
       // group copies of the broadcast sets
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          mi_rot_re_q   <= IDENTITY_RE;
-          mi_rot_im_q   <= {MAT_W{1'b0}};
           mi_taps_re_q  <= UNIT_TAPS_RE;
           mi_taps_im_q  <= {SET_W{1'b0}};
           mi_trk_re_q   <= IDENTITY_RE;
           mi_trk_im_q   <= {MAT_W{1'b0}};
-          mi_rot3_re_q  <= IDENTITY3_RE;
-          mi_rot3_im_q  <= {MAT3_W{1'b0}};
           mi_taps3_re_q <= UNIT_TAPS3_RE;
           mi_taps3_im_q <= {SET3_W{1'b0}};
           mi_trk3_re_q  <= IDENTITY3_RE;
           mi_trk3_im_q  <= {MAT3_W{1'b0}};
         end else begin
-          if (ad_rot_load) begin
-            mi_rot_re_q  <= ad_rot_re;
-            mi_rot_im_q  <= ad_rot_im;
-            mi_rot3_re_q <= mi_ad_rot3_re;
-            mi_rot3_im_q <= mi_ad_rot3_im;
-          end
           if (ad_taps_load) begin
             mi_taps_re_q  <= ad_taps_re;
             mi_taps_im_q  <= ad_taps_im;
@@ -243,6 +229,31 @@ module zm_mimo #(
       for (
           lane = 2 * GROUP_LANES * group; lane < 2 * GROUP_LANES * (group + 1); lane = lane + 1
       ) begin : g_rot
+        reg [ MAT_W-1:0] mi_rot_re_q;
+        reg [ MAT_W-1:0] mi_rot_im_q;
+        reg [MAT3_W-1:0] mi_rot3_re_q;
+        reg [MAT3_W-1:0] mi_rot3_im_q;
+
+        // Load a copy of the rotation matrix for every matrix instance, so that
+        // each copy drives only its own products. The keep stops Yosys from
+        // merging the identical copies back into one register.
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            mi_rot_re_q  <= IDENTITY_RE;
+            mi_rot_im_q  <= {MAT_W{1'b0}};
+            mi_rot3_re_q <= IDENTITY3_RE;
+            mi_rot3_im_q <= {MAT3_W{1'b0}};
+          end else begin
+            if (ad_rot_load) begin
+              mi_rot_re_q  <= ad_rot_re;
+              mi_rot_im_q  <= ad_rot_im;
+              mi_rot3_re_q <= mi_ad_rot3_re;
+              mi_rot3_im_q <= mi_ad_rot3_im;
+            end
+          end
+        end
+
         zm_mimo_mat u_rot (
             .clk        (clk),
             .mt_mat_re  (mi_rot_re_q),
