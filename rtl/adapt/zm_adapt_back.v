@@ -24,57 +24,69 @@ module zm_adapt_back #(
   localparam SUM_W = PROD_W + 2;
 
   // matrix elements
-  wire signed [W-1:0] m_re[0:3];
-  wire signed [W-1:0] m_im[0:3];
+  wire signed [W-1:0] bk_matrix_re[0:3];
+  wire signed [W-1:0] bk_matrix_im[0:3];
 
   genvar element;
   genvar lane;
   genvar pol;
   generate
     for (element = 0; element < 4; element = element + 1) begin : g_element
-      assign m_re[element] = bk_trk_re[element*W+:W];
-      assign m_im[element] = bk_trk_im[element*W+:W];
+      assign bk_matrix_re[element] = bk_trk_re[element*W+:W];
+      assign bk_matrix_im[element] = bk_trk_im[element*W+:W];
     end
 
     // output pol uses column pol of M: conj(m0p) ex + conj(m1p) ey
     for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
-      wire signed [SW-1:0] exr = bk_ex_re[lane*SW+:SW];
-      wire signed [SW-1:0] exi = bk_ex_im[lane*SW+:SW];
-      wire signed [SW-1:0] eyr = bk_ey_re[lane*SW+:SW];
-      wire signed [SW-1:0] eyi = bk_ey_im[lane*SW+:SW];
+      wire signed [SW-1:0] bk_ex_re_s0 = bk_ex_re[lane*SW+:SW];
+      wire signed [SW-1:0] bk_ex_im_s0 = bk_ex_im[lane*SW+:SW];
+      wire signed [SW-1:0] bk_ey_re_s0 = bk_ey_re[lane*SW+:SW];
+      wire signed [SW-1:0] bk_ey_im_s0 = bk_ey_im[lane*SW+:SW];
       for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
-        reg signed [PROD_W-1:0] xrr_s1, xii_s1, yrr_s1, yii_s1;
-        reg signed [PROD_W-1:0] xri_s1, xir_s1, yri_s1, yir_s1;
-        reg signed [SUM_W-1:0] re_s2, im_s2;
+        reg signed [PROD_W-1:0] bk_x_rr_s1;
+        reg signed [PROD_W-1:0] bk_x_ii_s1;
+        reg signed [PROD_W-1:0] bk_y_rr_s1;
+        reg signed [PROD_W-1:0] bk_y_ii_s1;
+        reg signed [PROD_W-1:0] bk_x_ri_s1;
+        reg signed [PROD_W-1:0] bk_x_ir_s1;
+        reg signed [PROD_W-1:0] bk_y_ri_s1;
+        reg signed [PROD_W-1:0] bk_y_ir_s1;
+        reg signed [ SUM_W-1:0] bk_sum_re_s2;
+        reg signed [ SUM_W-1:0] bk_sum_im_s2;
 
         // products
         always @(posedge clk) begin
-          xrr_s1 <= m_re[pol] * exr;
-          xii_s1 <= m_im[pol] * exi;
-          yrr_s1 <= m_re[2+pol] * eyr;
-          yii_s1 <= m_im[2+pol] * eyi;
-          xri_s1 <= m_re[pol] * exi;
-          xir_s1 <= m_im[pol] * exr;
-          yri_s1 <= m_re[2+pol] * eyi;
-          yir_s1 <= m_im[2+pol] * eyr;
+          bk_x_rr_s1 <= bk_matrix_re[pol] * bk_ex_re_s0;
+          bk_x_ii_s1 <= bk_matrix_im[pol] * bk_ex_im_s0;
+          bk_y_rr_s1 <= bk_matrix_re[2+pol] * bk_ey_re_s0;
+          bk_y_ii_s1 <= bk_matrix_im[2+pol] * bk_ey_im_s0;
+          bk_x_ri_s1 <= bk_matrix_re[pol] * bk_ex_im_s0;
+          bk_x_ir_s1 <= bk_matrix_im[pol] * bk_ex_re_s0;
+          bk_y_ri_s1 <= bk_matrix_re[2+pol] * bk_ey_im_s0;
+          bk_y_ir_s1 <= bk_matrix_im[2+pol] * bk_ey_re_s0;
         end
 
         // sums of four
         always @(posedge clk) begin
-          re_s2 <= (widen(xrr_s1) + widen(xii_s1)) + (widen(yrr_s1) + widen(yii_s1));
-          im_s2 <= (widen(xri_s1) - widen(xir_s1)) + (widen(yri_s1) - widen(yir_s1));
+          bk_sum_re_s2 <= (widen(bk_x_rr_s1) + widen(bk_x_ii_s1)) +
+              (widen(bk_y_rr_s1) + widen(bk_y_ii_s1));
+        end
+
+        always @(posedge clk) begin
+          bk_sum_im_s2 <= (widen(bk_x_ri_s1) - widen(bk_x_ir_s1)) +
+              (widen(bk_y_ri_s1) - widen(bk_y_ir_s1));
         end
 
         // round to the symbol scale
         if (pol == 0) begin : g_x
           always @(posedge clk) begin
-            bk_fx_re[lane*SW+:SW] <= round14(re_s2);
-            bk_fx_im[lane*SW+:SW] <= round14(im_s2);
+            bk_fx_re[lane*SW+:SW] <= round14(bk_sum_re_s2);
+            bk_fx_im[lane*SW+:SW] <= round14(bk_sum_im_s2);
           end
         end else begin : g_y
           always @(posedge clk) begin
-            bk_fy_re[lane*SW+:SW] <= round14(re_s2);
-            bk_fy_im[lane*SW+:SW] <= round14(im_s2);
+            bk_fy_re[lane*SW+:SW] <= round14(bk_sum_re_s2);
+            bk_fy_im[lane*SW+:SW] <= round14(bk_sum_im_s2);
           end
         end
       end

@@ -70,116 +70,150 @@ module zm_adapt_blind #(
 
   generate
     for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
-      wire signed [SW-1:0] xi = bl_xi[lane*SW+:SW];
-      wire signed [SW-1:0] xq = bl_xq[lane*SW+:SW];
-      wire signed [SW-1:0] yi = bl_yi[lane*SW+:SW];
-      wire signed [SW-1:0] yq = bl_yq[lane*SW+:SW];
+      wire signed [SW-1:0] bl_xi_s0 = bl_xi[lane*SW+:SW];
+      wire signed [SW-1:0] bl_xq_s0 = bl_xq[lane*SW+:SW];
+      wire signed [SW-1:0] bl_yi_s0 = bl_yi[lane*SW+:SW];
+      wire signed [SW-1:0] bl_yq_s0 = bl_yq[lane*SW+:SW];
 
-      reg signed [SQ_W-1:0] xii_s1, xqq_s1, yii_s1, yqq_s1;
-      reg signed [SQ_W-1:0] c_ii_s1, c_qq_s1, c_qi_s1, c_iq_s1;
-      reg signed [SW-1:0] xi_s1, xq_s1, yi_s1, yq_s1;
-      reg signed [SW-1:0] xi_s2, xq_s2, yi_s2, yq_s2;
-      reg signed [SW-1:0] xi_s3, xq_s3, yi_s3, yq_s3;
-      reg signed [D_W-1:0] dx_cma_s2, dx_in_s2, dx_mid_s2, dx_out_s2;
-      reg signed [D_W-1:0] dy_cma_s2, dy_in_s2, dy_mid_s2, dy_out_s2;
-      reg x_low_s2, x_high_s2, y_low_s2, y_high_s2;
-      reg signed [Q_W-1:0] dqx_s3, dqy_s3;
-      reg signed [Q_W-1:0] dcx_s3, dcy_s3;
-      reg signed [EP_W-1:0] exr_s4, exi_s4, eyr_s4, eyi_s4;
-      reg signed [EP_W-1:0] cxr_s4, cxi_s4, cyr_s4, cyi_s4;
+      reg signed [SQ_W-1:0] bl_xi_sq_s1;
+      reg signed [SQ_W-1:0] bl_xq_sq_s1;
+      reg signed [SQ_W-1:0] bl_yi_sq_s1;
+      reg signed [SQ_W-1:0] bl_yq_sq_s1;
+      reg signed [SQ_W-1:0] bl_cross_ii_s1;
+      reg signed [SQ_W-1:0] bl_cross_qq_s1;
+      reg signed [SQ_W-1:0] bl_cross_qi_s1;
+      reg signed [SQ_W-1:0] bl_cross_iq_s1;
+      reg signed [SW-1:0] bl_xi_s1;
+      reg signed [SW-1:0] bl_xq_s1;
+      reg signed [SW-1:0] bl_yi_s1;
+      reg signed [SW-1:0] bl_yq_s1;
+      reg signed [SW-1:0] bl_xi_s2;
+      reg signed [SW-1:0] bl_xq_s2;
+      reg signed [SW-1:0] bl_yi_s2;
+      reg signed [SW-1:0] bl_yq_s2;
+      reg signed [SW-1:0] bl_xi_s3;
+      reg signed [SW-1:0] bl_xq_s3;
+      reg signed [SW-1:0] bl_yi_s3;
+      reg signed [SW-1:0] bl_yq_s3;
+      reg signed [D_W-1:0] bl_dx_cma_s2;
+      reg signed [D_W-1:0] bl_dx_inner_s2;
+      reg signed [D_W-1:0] bl_dx_middle_s2;
+      reg signed [D_W-1:0] bl_dx_outer_s2;
+      reg signed [D_W-1:0] bl_dy_cma_s2;
+      reg signed [D_W-1:0] bl_dy_inner_s2;
+      reg signed [D_W-1:0] bl_dy_middle_s2;
+      reg signed [D_W-1:0] bl_dy_outer_s2;
+      reg bl_x_low_s2;
+      reg bl_x_high_s2;
+      reg bl_y_low_s2;
+      reg bl_y_high_s2;
+      reg signed [Q_W-1:0] bl_dx_s3;
+      reg signed [Q_W-1:0] bl_dy_s3;
+      reg signed [Q_W-1:0] bl_dx_cma_s3;
+      reg signed [Q_W-1:0] bl_dy_cma_s3;
+      reg signed [EP_W-1:0] bl_ex_re_s4;
+      reg signed [EP_W-1:0] bl_ex_im_s4;
+      reg signed [EP_W-1:0] bl_ey_re_s4;
+      reg signed [EP_W-1:0] bl_ey_im_s4;
+      reg signed [EP_W-1:0] bl_cx_re_s4;
+      reg signed [EP_W-1:0] bl_cx_im_s4;
+      reg signed [EP_W-1:0] bl_cy_re_s4;
+      reg signed [EP_W-1:0] bl_cy_im_s4;
 
-      wire signed [ D_W-1:0] dx_s2;
-      wire signed [ D_W-1:0] dy_s2;
-      wire signed [PW_W-1:0] pw_x_s1;
-      wire signed [PW_W-1:0] pw_y_s1;
-      wire signed [PW_W-1:0] cross_re_s1;
-      wire signed [PW_W-1:0] cross_im_s1;
+      wire signed [D_W-1:0] bl_dx_s2;
+      wire signed [D_W-1:0] bl_dy_s2;
+      wire signed [PW_W-1:0] bl_power_x_s1;
+      wire signed [PW_W-1:0] bl_power_y_s1;
+      wire signed [PW_W-1:0] bl_cross_re_s1;
+      wire signed [PW_W-1:0] bl_cross_im_s1;
 
       // squares and cross products
       always @(posedge clk) begin
-        xii_s1  <= xi * xi;
-        xqq_s1  <= xq * xq;
-        yii_s1  <= yi * yi;
-        yqq_s1  <= yq * yq;
-        c_ii_s1 <= xi * yi;
-        c_qq_s1 <= xq * yq;
-        c_qi_s1 <= xq * yi;
-        c_iq_s1 <= xi * yq;
-        xi_s1   <= xi;
-        xq_s1   <= xq;
-        yi_s1   <= yi;
-        yq_s1   <= yq;
+        bl_xi_sq_s1 <= bl_xi_s0 * bl_xi_s0;
+        bl_xq_sq_s1 <= bl_xq_s0 * bl_xq_s0;
+        bl_yi_sq_s1 <= bl_yi_s0 * bl_yi_s0;
+        bl_yq_sq_s1 <= bl_yq_s0 * bl_yq_s0;
+        bl_cross_ii_s1 <= bl_xi_s0 * bl_yi_s0;
+        bl_cross_qq_s1 <= bl_xq_s0 * bl_yq_s0;
+        bl_cross_qi_s1 <= bl_xq_s0 * bl_yi_s0;
+        bl_cross_iq_s1 <= bl_xi_s0 * bl_yq_s0;
+        bl_xi_s1 <= bl_xi_s0;
+        bl_xq_s1 <= bl_xq_s0;
+        bl_yi_s1 <= bl_yi_s0;
+        bl_yq_s1 <= bl_yq_s0;
       end
 
-      assign pw_x_s1 = widen_sq(xii_s1) + widen_sq(xqq_s1);
-      assign pw_y_s1 = widen_sq(yii_s1) + widen_sq(yqq_s1);
-      assign cross_re_s1 = widen_sq(c_ii_s1) + widen_sq(c_qq_s1);
-      assign cross_im_s1 = widen_sq(c_qi_s1) - widen_sq(c_iq_s1);
+      assign bl_power_x_s1  = widen_sq(bl_xi_sq_s1) + widen_sq(bl_xq_sq_s1);
+      assign bl_power_y_s1  = widen_sq(bl_yi_sq_s1) + widen_sq(bl_yq_sq_s1);
+      assign bl_cross_re_s1 = widen_sq(bl_cross_ii_s1) + widen_sq(bl_cross_qq_s1);
+      assign bl_cross_im_s1 = widen_sq(bl_cross_qi_s1) - widen_sq(bl_cross_iq_s1);
 
       // tracker inputs: power difference and x conj(y)
       always @(posedge clk) begin
-        bl_dp[lane*Q_W+:Q_W]   <= power_top(pw_y_s1) - power_top(pw_x_s1);
-        bl_w_re[lane*Q_W+:Q_W] <= round_even9(cross_re_s1);
-        bl_w_im[lane*Q_W+:Q_W] <= round_even9(cross_im_s1);
+        bl_dp[lane*Q_W+:Q_W]   <= power_top(bl_power_y_s1) - power_top(bl_power_x_s1);
+        bl_w_re[lane*Q_W+:Q_W] <= round_even9(bl_cross_re_s1);
+        bl_w_im[lane*Q_W+:Q_W] <= round_even9(bl_cross_im_s1);
       end
 
       // radius distances
       always @(posedge clk) begin
-        dx_cma_s2 <= (bl_qam_s1 ? R_QAM : R_QPSK) - widen_d(xii_s1) - widen_d(xqq_s1);
-        dx_in_s2 <= R_INNER - widen_d(xii_s1) - widen_d(xqq_s1);
-        dx_mid_s2 <= R_MIDDLE - widen_d(xii_s1) - widen_d(xqq_s1);
-        dx_out_s2 <= R_OUTER - widen_d(xii_s1) - widen_d(xqq_s1);
-        x_low_s2 <= (T_LOW - widen_d(xii_s1) - widen_d(xqq_s1)) > 0;
-        x_high_s2 <= (T_HIGH - widen_d(xii_s1) - widen_d(xqq_s1)) > 0;
-        dy_cma_s2 <= (bl_qam_s1 ? R_QAM : R_QPSK) - widen_d(yii_s1) - widen_d(yqq_s1);
-        dy_in_s2 <= R_INNER - widen_d(yii_s1) - widen_d(yqq_s1);
-        dy_mid_s2 <= R_MIDDLE - widen_d(yii_s1) - widen_d(yqq_s1);
-        dy_out_s2 <= R_OUTER - widen_d(yii_s1) - widen_d(yqq_s1);
-        y_low_s2 <= (T_LOW - widen_d(yii_s1) - widen_d(yqq_s1)) > 0;
-        y_high_s2 <= (T_HIGH - widen_d(yii_s1) - widen_d(yqq_s1)) > 0;
-        xi_s2 <= xi_s1;
-        xq_s2 <= xq_s1;
-        yi_s2 <= yi_s1;
-        yq_s2 <= yq_s1;
+        bl_dx_cma_s2 <= (bl_qam_s1 ? R_QAM : R_QPSK) - widen_d(bl_xi_sq_s1) - widen_d(bl_xq_sq_s1);
+        bl_dx_inner_s2 <= R_INNER - widen_d(bl_xi_sq_s1) - widen_d(bl_xq_sq_s1);
+        bl_dx_middle_s2 <= R_MIDDLE - widen_d(bl_xi_sq_s1) - widen_d(bl_xq_sq_s1);
+        bl_dx_outer_s2 <= R_OUTER - widen_d(bl_xi_sq_s1) - widen_d(bl_xq_sq_s1);
+        bl_x_low_s2 <= (T_LOW - widen_d(bl_xi_sq_s1) - widen_d(bl_xq_sq_s1)) > 0;
+        bl_x_high_s2 <= (T_HIGH - widen_d(bl_xi_sq_s1) - widen_d(bl_xq_sq_s1)) > 0;
+        bl_dy_cma_s2 <= (bl_qam_s1 ? R_QAM : R_QPSK) - widen_d(bl_yi_sq_s1) - widen_d(bl_yq_sq_s1);
+        bl_dy_inner_s2 <= R_INNER - widen_d(bl_yi_sq_s1) - widen_d(bl_yq_sq_s1);
+        bl_dy_middle_s2 <= R_MIDDLE - widen_d(bl_yi_sq_s1) - widen_d(bl_yq_sq_s1);
+        bl_dy_outer_s2 <= R_OUTER - widen_d(bl_yi_sq_s1) - widen_d(bl_yq_sq_s1);
+        bl_y_low_s2 <= (T_LOW - widen_d(bl_yi_sq_s1) - widen_d(bl_yq_sq_s1)) > 0;
+        bl_y_high_s2 <= (T_HIGH - widen_d(bl_yi_sq_s1) - widen_d(bl_yq_sq_s1)) > 0;
+        bl_xi_s2 <= bl_xi_s1;
+        bl_xq_s2 <= bl_xq_s1;
+        bl_yi_s2 <= bl_yi_s1;
+        bl_yq_s2 <= bl_yq_s1;
       end
 
       // select the radius and scale the distances
-      assign dx_s2 = !bl_rde_s2 ? dx_cma_s2 : x_low_s2 ? dx_in_s2 : x_high_s2 ? dx_mid_s2 : dx_out_s2;
-      assign dy_s2 = !bl_rde_s2 ? dy_cma_s2 : y_low_s2 ? dy_in_s2 : y_high_s2 ? dy_mid_s2 : dy_out_s2;
+      assign bl_dx_s2 = !bl_rde_s2 ? bl_dx_cma_s2 :
+          bl_x_low_s2 ? bl_dx_inner_s2 : bl_x_high_s2 ? bl_dx_middle_s2 : bl_dx_outer_s2;
+      assign bl_dy_s2 = !bl_rde_s2 ? bl_dy_cma_s2 :
+          bl_y_low_s2 ? bl_dy_inner_s2 : bl_y_high_s2 ? bl_dy_middle_s2 : bl_dy_outer_s2;
 
       always @(posedge clk) begin
-        dqx_s3 <= sat_d(dx_s2 >>> 6);
-        dqy_s3 <= sat_d(dy_s2 >>> 6);
-        dcx_s3 <= sat_d(dx_cma_s2 >>> 6);
-        dcy_s3 <= sat_d(dy_cma_s2 >>> 6);
-        xi_s3  <= xi_s2;
-        xq_s3  <= xq_s2;
-        yi_s3  <= yi_s2;
-        yq_s3  <= yq_s2;
+        bl_dx_s3 <= sat_d(bl_dx_s2 >>> 6);
+        bl_dy_s3 <= sat_d(bl_dy_s2 >>> 6);
+        bl_dx_cma_s3 <= sat_d(bl_dx_cma_s2 >>> 6);
+        bl_dy_cma_s3 <= sat_d(bl_dy_cma_s2 >>> 6);
+        bl_xi_s3 <= bl_xi_s2;
+        bl_xq_s3 <= bl_xq_s2;
+        bl_yi_s3 <= bl_yi_s2;
+        bl_yq_s3 <= bl_yq_s2;
       end
 
       // error products
       always @(posedge clk) begin
-        exr_s4 <= xi_s3 * dqx_s3;
-        exi_s4 <= xq_s3 * dqx_s3;
-        eyr_s4 <= yi_s3 * dqy_s3;
-        eyi_s4 <= yq_s3 * dqy_s3;
-        cxr_s4 <= xi_s3 * dcx_s3;
-        cxi_s4 <= xq_s3 * dcx_s3;
-        cyr_s4 <= yi_s3 * dcy_s3;
-        cyi_s4 <= yq_s3 * dcy_s3;
+        bl_ex_re_s4 <= bl_xi_s3 * bl_dx_s3;
+        bl_ex_im_s4 <= bl_xq_s3 * bl_dx_s3;
+        bl_ey_re_s4 <= bl_yi_s3 * bl_dy_s3;
+        bl_ey_im_s4 <= bl_yq_s3 * bl_dy_s3;
+        bl_cx_re_s4 <= bl_xi_s3 * bl_dx_cma_s3;
+        bl_cx_im_s4 <= bl_xq_s3 * bl_dx_cma_s3;
+        bl_cy_re_s4 <= bl_yi_s3 * bl_dy_cma_s3;
+        bl_cy_im_s4 <= bl_yq_s3 * bl_dy_cma_s3;
       end
 
       // round the errors to the symbol scale
       always @(posedge clk) begin
-        bl_ex_re[lane*SW+:SW] <= round14(exr_s4);
-        bl_ex_im[lane*SW+:SW] <= round14(exi_s4);
-        bl_ey_re[lane*SW+:SW] <= round14(eyr_s4);
-        bl_ey_im[lane*SW+:SW] <= round14(eyi_s4);
-        bl_cx_re[lane*SW+:SW] <= round14(cxr_s4);
-        bl_cx_im[lane*SW+:SW] <= round14(cxi_s4);
-        bl_cy_re[lane*SW+:SW] <= round14(cyr_s4);
-        bl_cy_im[lane*SW+:SW] <= round14(cyi_s4);
+        bl_ex_re[lane*SW+:SW] <= round14(bl_ex_re_s4);
+        bl_ex_im[lane*SW+:SW] <= round14(bl_ex_im_s4);
+        bl_ey_re[lane*SW+:SW] <= round14(bl_ey_re_s4);
+        bl_ey_im[lane*SW+:SW] <= round14(bl_ey_im_s4);
+        bl_cx_re[lane*SW+:SW] <= round14(bl_cx_re_s4);
+        bl_cx_im[lane*SW+:SW] <= round14(bl_cx_im_s4);
+        bl_cy_re[lane*SW+:SW] <= round14(bl_cy_re_s4);
+        bl_cy_im[lane*SW+:SW] <= round14(bl_cy_im_s4);
       end
     end
   endgenerate

@@ -87,32 +87,41 @@ module zm_adapt_dd #(
   genvar pol;
   generate
     for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
-      wire known = dd_trn || (dd_plt && lane == 0);
+      wire dd_known = dd_trn || (dd_plt && lane == 0);
       for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
-        wire signed [SW-1:0] zi = (pol == 0) ? dd_xi[lane*SW+:SW] : dd_yi[lane*SW+:SW];
-        wire signed [SW-1:0] zq = (pol == 0) ? dd_xq[lane*SW+:SW] : dd_yq[lane*SW+:SW];
-        wire [1:0] signs = (pol == 0) ? dd_ref_x[2*lane+:2] : dd_ref_y[2*lane+:2];
-        wire [PH_W-1:0] cpr_phase = (pol == 0) ? dd_phase_x[lane*PH_W+:PH_W] : dd_phase_y[lane*PH_W+:PH_W];
-        wire signed [SW-1:0] target_i = known ? reference(signs[0], dd_qam) : decide(zi, dd_qam);
-        wire signed [SW-1:0] target_q = known ? reference(signs[1], dd_qam) : decide(zq, dd_qam);
+        wire signed [SW-1:0] dd_zi = (pol == 0) ? dd_xi[lane*SW+:SW] : dd_yi[lane*SW+:SW];
+        wire signed [SW-1:0] dd_zq = (pol == 0) ? dd_xq[lane*SW+:SW] : dd_yq[lane*SW+:SW];
+        wire [1:0] dd_signs = (pol == 0) ? dd_ref_x[2*lane+:2] : dd_ref_y[2*lane+:2];
+        wire [PH_W-1:0] dd_cpr_phase;
+        wire signed [SW-1:0] dd_target_i;
+        wire signed [SW-1:0] dd_target_q;
 
-        reg signed [SW-1:0] ec_i_d1, ec_q_d1;
-        reg [PH_W-1:0] theta_d1;
-        wire signed [SW-1:0] ec_i_d3, ec_q_d3;
-        wire [11:0] cos_d3, sin_d3;
+        assign dd_cpr_phase = (pol == 0) ? dd_phase_x[lane*PH_W+:PH_W] : dd_phase_y[lane*PH_W+:PH_W];
+
+        // pick the reference or the nearest decision
+        assign dd_target_i = dd_known ? reference(dd_signs[0], dd_qam) : decide(dd_zi, dd_qam);
+        assign dd_target_q = dd_known ? reference(dd_signs[1], dd_qam) : decide(dd_zq, dd_qam);
+
+        reg signed [SW-1:0] dd_err_i_d1;
+        reg signed [SW-1:0] dd_err_q_d1;
+        reg [PH_W-1:0] dd_theta_d1;
+        wire signed [SW-1:0] dd_err_i_d3;
+        wire signed [SW-1:0] dd_err_q_d3;
+        wire [11:0] dd_cos_d3;
+        wire [11:0] dd_sin_d3;
 
         // error against the target and the total phase
         always @(posedge clk) begin
-          ec_i_d1  <= sat12({target_i[SW-1], target_i} - {zi[SW-1], zi});
-          ec_q_d1  <= sat12({target_q[SW-1], target_q} - {zq[SW-1], zq});
-          theta_d1 <= dd_nco_d1[lane*PH_W+:PH_W] + cpr_phase;
+          dd_err_i_d1 <= sat12({dd_target_i[SW-1], dd_target_i} - {dd_zi[SW-1], dd_zi});
+          dd_err_q_d1 <= sat12({dd_target_q[SW-1], dd_target_q} - {dd_zq[SW-1], dd_zq});
+          dd_theta_d1 <= dd_nco_d1[lane*PH_W+:PH_W] + dd_cpr_phase;
         end
 
         zm_sincos u_sincos (
             .clk     (clk),
-            .sc_phase(theta_d1),
-            .sc_cos  (cos_d3),
-            .sc_sin  (sin_d3)
+            .sc_phase(dd_theta_d1),
+            .sc_cos  (dd_cos_d3),
+            .sc_sin  (dd_sin_d3)
         );
 
         zm_delay #(
@@ -120,13 +129,13 @@ module zm_adapt_dd #(
             .DEPTH(2)
         ) u_err_delay (
             .clk   (clk),
-            .dl_in ({ec_q_d1, ec_i_d1}),
-            .dl_out({ec_q_d3, ec_i_d3})
+            .dl_in ({dd_err_q_d1, dd_err_i_d1}),
+            .dl_out({dd_err_q_d3, dd_err_i_d3})
         );
 
         // rotate back into the mimo output domain
-        wire [SW-1:0] em_re;
-        wire [SW-1:0] em_im;
+        wire [SW-1:0] dd_back_re_d6;
+        wire [SW-1:0] dd_back_im_d6;
         zm_cmul #(
             .A_W  (SW),
             .B_W  (12),
@@ -134,20 +143,20 @@ module zm_adapt_dd #(
             .SHIFT(11)
         ) u_back (
             .clk (clk),
-            .a_re(ec_i_d3),
-            .a_im(ec_q_d3),
-            .b_re(cos_d3),
-            .b_im(sin_d3),
-            .p_re(em_re),
-            .p_im(em_im)
+            .a_re(dd_err_i_d3),
+            .a_im(dd_err_q_d3),
+            .b_re(dd_cos_d3),
+            .b_im(dd_sin_d3),
+            .p_re(dd_back_re_d6),
+            .p_im(dd_back_im_d6)
         );
 
         if (pol == 0) begin : g_x
-          assign dd_ex_re[lane*SW+:SW] = em_re;
-          assign dd_ex_im[lane*SW+:SW] = em_im;
+          assign dd_ex_re[lane*SW+:SW] = dd_back_re_d6;
+          assign dd_ex_im[lane*SW+:SW] = dd_back_im_d6;
         end else begin : g_y
-          assign dd_ey_re[lane*SW+:SW] = em_re;
-          assign dd_ey_im[lane*SW+:SW] = em_im;
+          assign dd_ey_re[lane*SW+:SW] = dd_back_re_d6;
+          assign dd_ey_im[lane*SW+:SW] = dd_back_im_d6;
         end
       end
     end

@@ -42,27 +42,31 @@ module zm_adapt_grad_coef #(
   genvar lane;
   generate
     for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
-      wire signed [SW-1:0] er = gc_err_re[lane*SW+:SW];
-      wire signed [SW-1:0] ei = gc_err_im[lane*SW+:SW];
-      wire signed [SW-1:0] rr = gc_reg_re[lane*SW+:SW];
-      wire signed [SW-1:0] ri = gc_reg_im[lane*SW+:SW];
-      reg signed [PROD_W-1:0] rr_s1, ii_s1, ir_s1, ri_s1;
-      reg signed [COMB_W-1:0] re_s2, im_s2;
+      wire signed [SW-1:0] gc_e_re = gc_err_re[lane*SW+:SW];
+      wire signed [SW-1:0] gc_e_im = gc_err_im[lane*SW+:SW];
+      wire signed [SW-1:0] gc_r_re = gc_reg_re[lane*SW+:SW];
+      wire signed [SW-1:0] gc_r_im = gc_reg_im[lane*SW+:SW];
+      reg signed [PROD_W-1:0] gc_rr_s1;
+      reg signed [PROD_W-1:0] gc_ii_s1;
+      reg signed [PROD_W-1:0] gc_ir_s1;
+      reg signed [PROD_W-1:0] gc_ri_s1;
+      reg signed [COMB_W-1:0] gc_re_s2;
+      reg signed [COMB_W-1:0] gc_im_s2;
 
       always @(posedge clk) begin
-        rr_s1 <= er * rr;
-        ii_s1 <= ei * ri;
-        ir_s1 <= ei * rr;
-        ri_s1 <= er * ri;
+        gc_rr_s1 <= gc_e_re * gc_r_re;
+        gc_ii_s1 <= gc_e_im * gc_r_im;
+        gc_ir_s1 <= gc_e_im * gc_r_re;
+        gc_ri_s1 <= gc_e_re * gc_r_im;
       end
 
       always @(posedge clk) begin
-        re_s2 <= {rr_s1[PROD_W-1], rr_s1} + {ii_s1[PROD_W-1], ii_s1};
-        im_s2 <= {ir_s1[PROD_W-1], ir_s1} - {ri_s1[PROD_W-1], ri_s1};
+        gc_re_s2 <= {gc_rr_s1[PROD_W-1], gc_rr_s1} + {gc_ii_s1[PROD_W-1], gc_ii_s1};
+        gc_im_s2 <= {gc_ir_s1[PROD_W-1], gc_ir_s1} - {gc_ri_s1[PROD_W-1], gc_ri_s1};
       end
 
-      assign gc_comb_re_s2[lane*LANE_W+:LANE_W] = {{LANE_BITS{re_s2[COMB_W-1]}}, re_s2};
-      assign gc_comb_im_s2[lane*LANE_W+:LANE_W] = {{LANE_BITS{im_s2[COMB_W-1]}}, im_s2};
+      assign gc_comb_re_s2[lane*LANE_W+:LANE_W] = {{LANE_BITS{gc_re_s2[COMB_W-1]}}, gc_re_s2};
+      assign gc_comb_im_s2[lane*LANE_W+:LANE_W] = {{LANE_BITS{gc_im_s2[COMB_W-1]}}, gc_im_s2};
     end
   endgenerate
 

@@ -22,39 +22,46 @@ module zm_adapt_matmul (
   generate
     for (row = 0; row < 2; row = row + 1) begin : g_row
       for (col = 0; col < 2; col = col + 1) begin : g_col
-        wire signed [W-1:0] a0_re = mm_a_re[(2*row)*W+:W];
-        wire signed [W-1:0] a0_im = mm_a_im[(2*row)*W+:W];
-        wire signed [W-1:0] a1_re = mm_a_re[(2*row+1)*W+:W];
-        wire signed [W-1:0] a1_im = mm_a_im[(2*row+1)*W+:W];
-        wire signed [W-1:0] b0_re = mm_b_re[col*W+:W];
-        wire signed [W-1:0] b0_im = mm_b_im[col*W+:W];
-        wire signed [W-1:0] b1_re = mm_b_re[(2+col)*W+:W];
-        wire signed [W-1:0] b1_im = mm_b_im[(2+col)*W+:W];
+        wire signed [W-1:0] mm_a0_re = mm_a_re[(2*row)*W+:W];
+        wire signed [W-1:0] mm_a0_im = mm_a_im[(2*row)*W+:W];
+        wire signed [W-1:0] mm_a1_re = mm_a_re[(2*row+1)*W+:W];
+        wire signed [W-1:0] mm_a1_im = mm_a_im[(2*row+1)*W+:W];
+        wire signed [W-1:0] mm_b0_re = mm_b_re[col*W+:W];
+        wire signed [W-1:0] mm_b0_im = mm_b_im[col*W+:W];
+        wire signed [W-1:0] mm_b1_re = mm_b_re[(2+col)*W+:W];
+        wire signed [W-1:0] mm_b1_im = mm_b_im[(2+col)*W+:W];
 
-        reg signed [PROD_W-1:0] rr0_s1, ii0_s1, ri0_s1, ir0_s1;
-        reg signed [PROD_W-1:0] rr1_s1, ii1_s1, ri1_s1, ir1_s1;
-        reg signed [SUM_W-1:0] re_s2, im_s2;
+        reg signed [PROD_W-1:0] mm_rr0_s1;
+        reg signed [PROD_W-1:0] mm_ii0_s1;
+        reg signed [PROD_W-1:0] mm_ri0_s1;
+        reg signed [PROD_W-1:0] mm_ir0_s1;
+        reg signed [PROD_W-1:0] mm_rr1_s1;
+        reg signed [PROD_W-1:0] mm_ii1_s1;
+        reg signed [PROD_W-1:0] mm_ri1_s1;
+        reg signed [PROD_W-1:0] mm_ir1_s1;
+        reg signed [SUM_W-1:0] mm_re_s2;
+        reg signed [SUM_W-1:0] mm_im_s2;
 
         // products
         always @(posedge clk) begin
-          rr0_s1 <= a0_re * b0_re;
-          ii0_s1 <= a0_im * b0_im;
-          ri0_s1 <= a0_re * b0_im;
-          ir0_s1 <= a0_im * b0_re;
-          rr1_s1 <= a1_re * b1_re;
-          ii1_s1 <= a1_im * b1_im;
-          ri1_s1 <= a1_re * b1_im;
-          ir1_s1 <= a1_im * b1_re;
+          mm_rr0_s1 <= mm_a0_re * mm_b0_re;
+          mm_ii0_s1 <= mm_a0_im * mm_b0_im;
+          mm_ri0_s1 <= mm_a0_re * mm_b0_im;
+          mm_ir0_s1 <= mm_a0_im * mm_b0_re;
+          mm_rr1_s1 <= mm_a1_re * mm_b1_re;
+          mm_ii1_s1 <= mm_a1_im * mm_b1_im;
+          mm_ri1_s1 <= mm_a1_re * mm_b1_im;
+          mm_ir1_s1 <= mm_a1_im * mm_b1_re;
         end
 
         // sums of four
         always @(posedge clk) begin
-          re_s2 <= (widen(rr0_s1) - widen(ii0_s1)) + (widen(rr1_s1) - widen(ii1_s1));
-          im_s2 <= (widen(ri0_s1) + widen(ir0_s1)) + (widen(ri1_s1) + widen(ir1_s1));
+          mm_re_s2 <= (widen(mm_rr0_s1) - widen(mm_ii0_s1)) + (widen(mm_rr1_s1) - widen(mm_ii1_s1));
+          mm_im_s2 <= (widen(mm_ri0_s1) + widen(mm_ir0_s1)) + (widen(mm_ri1_s1) + widen(mm_ir1_s1));
         end
 
-        assign mm_p_re[(2*row+col)*SUM_W+:SUM_W] = re_s2;
-        assign mm_p_im[(2*row+col)*SUM_W+:SUM_W] = im_s2;
+        assign mm_p_re[(2*row+col)*SUM_W+:SUM_W] = mm_re_s2;
+        assign mm_p_im[(2*row+col)*SUM_W+:SUM_W] = mm_im_s2;
       end
     end
   endgenerate

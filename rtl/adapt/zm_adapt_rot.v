@@ -81,79 +81,84 @@ module zm_adapt_rot #(
     for (entry = 0; entry < 4; entry = entry + 1) begin : g_entry
       localparam integer ROW = entry / 2;
       localparam integer COL = entry % 2;
-      wire signed [SUM_W-1:0] lane_re_s1[0:2*PAIRS-1];
-      wire signed [SUM_W-1:0] lane_im_s1[0:2*PAIRS-1];
-      wire signed [SUM_W-1:0] pair_re_s2[0:4*GROUPS-1];
-      wire signed [SUM_W-1:0] pair_im_s2[0:4*GROUPS-1];
-      wire signed [SUM_W-1:0] group_re_s3[0:1];
-      wire signed [SUM_W-1:0] group_im_s3[0:1];
-      reg signed [W-1:0] s_re_s4;
-      reg signed [W-1:0] s_im_s4;
+      wire signed [SUM_W-1:0] rt_lane_re_s1[0:2*PAIRS-1];
+      wire signed [SUM_W-1:0] rt_lane_im_s1[0:2*PAIRS-1];
+      wire signed [SUM_W-1:0] rt_pair_re_s2[0:4*GROUPS-1];
+      wire signed [SUM_W-1:0] rt_pair_im_s2[0:4*GROUPS-1];
+      wire signed [SUM_W-1:0] rt_group_re_s3[0:1];
+      wire signed [SUM_W-1:0] rt_group_im_s3[0:1];
+      reg signed [W-1:0] rt_s_re_s4;
+      reg signed [W-1:0] rt_s_im_s4;
 
       // lane products, padded to whole pairs
       for (lane = 0; lane < 2 * PAIRS; lane = lane + 1) begin : g_lane
         if (lane < NADAPT) begin : g_used
-          wire signed [SW-1:0] er = (ROW == 0) ? rt_ex_re[lane*SW+:SW] : rt_ey_re[lane*SW+:SW];
-          wire signed [SW-1:0] ei = (ROW == 0) ? rt_ex_im[lane*SW+:SW] : rt_ey_im[lane*SW+:SW];
-          wire signed [SW-1:0] ur = (COL == 0) ? rt_ux_re[lane*SW+:SW] : rt_uy_re[lane*SW+:SW];
-          wire signed [SW-1:0] ui = (COL == 0) ? rt_ux_im[lane*SW+:SW] : rt_uy_im[lane*SW+:SW];
-          reg signed [PROD_W-1:0] rr_s1, ii_s1, ir_s1, ri_s1;
+          wire signed [SW-1:0] rt_e_re = (ROW == 0) ? rt_ex_re[lane*SW+:SW] : rt_ey_re[lane*SW+:SW];
+          wire signed [SW-1:0] rt_e_im = (ROW == 0) ? rt_ex_im[lane*SW+:SW] : rt_ey_im[lane*SW+:SW];
+          wire signed [SW-1:0] rt_u_re = (COL == 0) ? rt_ux_re[lane*SW+:SW] : rt_uy_re[lane*SW+:SW];
+          wire signed [SW-1:0] rt_u_im = (COL == 0) ? rt_ux_im[lane*SW+:SW] : rt_uy_im[lane*SW+:SW];
+          reg signed [PROD_W-1:0] rt_rr_s1;
+          reg signed [PROD_W-1:0] rt_ii_s1;
+          reg signed [PROD_W-1:0] rt_ir_s1;
+          reg signed [PROD_W-1:0] rt_ri_s1;
           always @(posedge clk) begin
-            rr_s1 <= er * ur;
-            ii_s1 <= ei * ui;
-            ir_s1 <= ei * ur;
-            ri_s1 <= er * ui;
+            rt_rr_s1 <= rt_e_re * rt_u_re;
+            rt_ii_s1 <= rt_e_im * rt_u_im;
+            rt_ir_s1 <= rt_e_im * rt_u_re;
+            rt_ri_s1 <= rt_e_re * rt_u_im;
           end
-          assign lane_re_s1[lane] = widen(rr_s1) + widen(ii_s1);
-          assign lane_im_s1[lane] = widen(ir_s1) - widen(ri_s1);
+          assign rt_lane_re_s1[lane] = widen(rt_rr_s1) + widen(rt_ii_s1);
+          assign rt_lane_im_s1[lane] = widen(rt_ir_s1) - widen(rt_ri_s1);
         end else begin : g_pad
-          assign lane_re_s1[lane] = {SUM_W{1'b0}};
-          assign lane_im_s1[lane] = {SUM_W{1'b0}};
+          assign rt_lane_re_s1[lane] = {SUM_W{1'b0}};
+          assign rt_lane_im_s1[lane] = {SUM_W{1'b0}};
         end
       end
 
       // combine the parts of two lanes
       for (pair = 0; pair < 4 * GROUPS; pair = pair + 1) begin : g_pair
         if (pair < PAIRS) begin : g_used
-          reg signed [SUM_W-1:0] re_s2, im_s2;
+          reg signed [SUM_W-1:0] rt_pair_sum_re_s2;
+          reg signed [SUM_W-1:0] rt_pair_sum_im_s2;
           always @(posedge clk) begin
-            re_s2 <= lane_re_s1[2*pair] + lane_re_s1[2*pair+1];
-            im_s2 <= lane_im_s1[2*pair] + lane_im_s1[2*pair+1];
+            rt_pair_sum_re_s2 <= rt_lane_re_s1[2*pair] + rt_lane_re_s1[2*pair+1];
+            rt_pair_sum_im_s2 <= rt_lane_im_s1[2*pair] + rt_lane_im_s1[2*pair+1];
           end
-          assign pair_re_s2[pair] = re_s2;
-          assign pair_im_s2[pair] = im_s2;
+          assign rt_pair_re_s2[pair] = rt_pair_sum_re_s2;
+          assign rt_pair_im_s2[pair] = rt_pair_sum_im_s2;
         end else begin : g_pad
-          assign pair_re_s2[pair] = {SUM_W{1'b0}};
-          assign pair_im_s2[pair] = {SUM_W{1'b0}};
+          assign rt_pair_re_s2[pair] = {SUM_W{1'b0}};
+          assign rt_pair_im_s2[pair] = {SUM_W{1'b0}};
         end
       end
 
       // sums of four pairs
       for (group = 0; group < 2; group = group + 1) begin : g_group
         if (group < GROUPS) begin : g_used
-          reg signed [SUM_W-1:0] re_s3, im_s3;
+          reg signed [SUM_W-1:0] rt_group_sum_re_s3;
+          reg signed [SUM_W-1:0] rt_group_sum_im_s3;
           always @(posedge clk) begin
-            re_s3 <= (pair_re_s2[4*group] + pair_re_s2[4*group+1]) +
-                (pair_re_s2[4*group+2] + pair_re_s2[4*group+3]);
-            im_s3 <= (pair_im_s2[4*group] + pair_im_s2[4*group+1]) +
-                (pair_im_s2[4*group+2] + pair_im_s2[4*group+3]);
+            rt_group_sum_re_s3 <= (rt_pair_re_s2[4*group] + rt_pair_re_s2[4*group+1]) +
+                (rt_pair_re_s2[4*group+2] + rt_pair_re_s2[4*group+3]);
+            rt_group_sum_im_s3 <= (rt_pair_im_s2[4*group] + rt_pair_im_s2[4*group+1]) +
+                (rt_pair_im_s2[4*group+2] + rt_pair_im_s2[4*group+3]);
           end
-          assign group_re_s3[group] = re_s3;
-          assign group_im_s3[group] = im_s3;
+          assign rt_group_re_s3[group] = rt_group_sum_re_s3;
+          assign rt_group_im_s3[group] = rt_group_sum_im_s3;
         end else begin : g_pad
-          assign group_re_s3[group] = {SUM_W{1'b0}};
-          assign group_im_s3[group] = {SUM_W{1'b0}};
+          assign rt_group_re_s3[group] = {SUM_W{1'b0}};
+          assign rt_group_im_s3[group] = {SUM_W{1'b0}};
         end
       end
 
       // last sum and the lane average
       always @(posedge clk) begin
-        s_re_s4 <= s_round(group_re_s3[0] + group_re_s3[1]);
-        s_im_s4 <= s_round(group_im_s3[0] + group_im_s3[1]);
+        rt_s_re_s4 <= s_round(rt_group_re_s3[0] + rt_group_re_s3[1]);
+        rt_s_im_s4 <= s_round(rt_group_im_s3[0] + rt_group_im_s3[1]);
       end
 
-      assign rt_s_re[entry*W+:W] = s_re_s4;
-      assign rt_s_im[entry*W+:W] = s_im_s4;
+      assign rt_s_re[entry*W+:W] = rt_s_re_s4;
+      assign rt_s_im[entry*W+:W] = rt_s_im_s4;
     end
   endgenerate
 
@@ -185,10 +190,10 @@ module zm_adapt_rot #(
   end
 
   // Dc = j p2 c - q2 conj(d), Dd = j p2 d + q2 conj(c) on the views of this clock
-  wire signed [W-1:0] cr = rt_c[0+:W];
-  wire signed [W-1:0] ci = rt_c[W+:W];
-  wire signed [W-1:0] dr = rt_d[0+:W];
-  wire signed [W-1:0] di = rt_d[W+:W];
+  wire signed [W-1:0] rt_c_re = rt_c[0+:W];
+  wire signed [W-1:0] rt_c_im = rt_c[W+:W];
+  wire signed [W-1:0] rt_d_re = rt_d[0+:W];
+  wire signed [W-1:0] rt_d_im = rt_d[W+:W];
 
   reg [12*MP_W-1:0] rt_prod_s8;
   reg [4*V_W-1:0] rt_v_s9;
@@ -197,24 +202,24 @@ module zm_adapt_rot #(
   genvar term;
   generate
     for (term = 0; term < 12; term = term + 1) begin : g_term
-      wire [MP_W-1:0] product = rt_prod_s8[term*MP_W+:MP_W];
-      assign rt_term_s8[term] = {{(V_W - MP_W) {product[MP_W-1]}}, product};
+      wire [MP_W-1:0] rt_product_s8 = rt_prod_s8[term*MP_W+:MP_W];
+      assign rt_term_s8[term] = {{(V_W - MP_W) {rt_product_s8[MP_W-1]}}, rt_product_s8};
     end
   endgenerate
 
   always @(posedge clk) begin
-    rt_prod_s8[0*MP_W+:MP_W]  <= rt_p2_s7 * ci;
-    rt_prod_s8[1*MP_W+:MP_W]  <= rt_q2_re_s7 * dr;
-    rt_prod_s8[2*MP_W+:MP_W]  <= rt_q2_im_s7 * di;
-    rt_prod_s8[3*MP_W+:MP_W]  <= rt_p2_s7 * cr;
-    rt_prod_s8[4*MP_W+:MP_W]  <= rt_q2_im_s7 * dr;
-    rt_prod_s8[5*MP_W+:MP_W]  <= rt_q2_re_s7 * di;
-    rt_prod_s8[6*MP_W+:MP_W]  <= rt_p2_s7 * di;
-    rt_prod_s8[7*MP_W+:MP_W]  <= rt_q2_re_s7 * cr;
-    rt_prod_s8[8*MP_W+:MP_W]  <= rt_q2_im_s7 * ci;
-    rt_prod_s8[9*MP_W+:MP_W]  <= rt_p2_s7 * dr;
-    rt_prod_s8[10*MP_W+:MP_W] <= rt_q2_im_s7 * cr;
-    rt_prod_s8[11*MP_W+:MP_W] <= rt_q2_re_s7 * ci;
+    rt_prod_s8[0*MP_W+:MP_W]  <= rt_p2_s7 * rt_c_im;
+    rt_prod_s8[1*MP_W+:MP_W]  <= rt_q2_re_s7 * rt_d_re;
+    rt_prod_s8[2*MP_W+:MP_W]  <= rt_q2_im_s7 * rt_d_im;
+    rt_prod_s8[3*MP_W+:MP_W]  <= rt_p2_s7 * rt_c_re;
+    rt_prod_s8[4*MP_W+:MP_W]  <= rt_q2_im_s7 * rt_d_re;
+    rt_prod_s8[5*MP_W+:MP_W]  <= rt_q2_re_s7 * rt_d_im;
+    rt_prod_s8[6*MP_W+:MP_W]  <= rt_p2_s7 * rt_d_im;
+    rt_prod_s8[7*MP_W+:MP_W]  <= rt_q2_re_s7 * rt_c_re;
+    rt_prod_s8[8*MP_W+:MP_W]  <= rt_q2_im_s7 * rt_c_im;
+    rt_prod_s8[9*MP_W+:MP_W]  <= rt_p2_s7 * rt_d_re;
+    rt_prod_s8[10*MP_W+:MP_W] <= rt_q2_im_s7 * rt_c_re;
+    rt_prod_s8[11*MP_W+:MP_W] <= rt_q2_re_s7 * rt_c_im;
   end
 
   always @(posedge clk) begin

@@ -45,8 +45,14 @@ module zm_adapt_trk #(
   reg [4*(LAT-1)-1:0] tk_mu_q;
   reg signed [W-1:0] tk_q_re_s4;
   reg signed [W-1:0] tk_q_im_s4;
-  reg signed [PROD_W-1:0] tk_qr_br_s5, tk_qi_bi_s5, tk_qr_bi_s5, tk_qi_br_s5;
-  reg signed [PROD_W-1:0] tk_qr_ar_s5, tk_qi_ai_s5, tk_qi_ar_s5, tk_qr_ai_s5;
+  reg signed [PROD_W-1:0] tk_qr_br_s5;
+  reg signed [PROD_W-1:0] tk_qi_bi_s5;
+  reg signed [PROD_W-1:0] tk_qr_bi_s5;
+  reg signed [PROD_W-1:0] tk_qi_br_s5;
+  reg signed [PROD_W-1:0] tk_qr_ar_s5;
+  reg signed [PROD_W-1:0] tk_qi_ai_s5;
+  reg signed [PROD_W-1:0] tk_qi_ar_s5;
+  reg signed [PROD_W-1:0] tk_qr_ai_s5;
   reg [NADAPT*Z_W-1:0] tk_z_re_s1;
   reg [NADAPT*Z_W-1:0] tk_z_im_s1;
 
