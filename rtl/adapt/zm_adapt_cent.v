@@ -39,34 +39,37 @@ module zm_adapt_cent #(
     for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
       localparam integer DISTANCE = tap - CENTRE;
       localparam signed [M_W-1:0] OFFSET = DISTANCE[M_W-1:0];
-      reg [8*SQ_W-1:0] sq_s1;
-      reg [E_W-1:0] low_s2;
-      reg [E_W-1:0] high_s2;
-      reg [E_W-1:0] energy_s3;
-      reg signed [M_W-1:0] weighted_s4;
-      reg [E_W-1:0] energy_s4;
+      reg [8*SQ_W-1:0] ct_square_s1;
+      reg [E_W-1:0] ct_low_s2;
+      reg [E_W-1:0] ct_high_s2;
+      reg [E_W-1:0] ct_energy_s3;
+      reg signed [M_W-1:0] ct_weighted_s4;
+      reg [E_W-1:0] ct_energy_s4;
 
       // squares of the top eight bits of every part
       for (part = 0; part < 8; part = part + 1) begin : g_part
         localparam integer SLOT = ((part / 2) * NTAPS + tap) * 16;
-        wire signed [TOP_W-1:0] top = (part % 2 == 0) ? ct_taps_re[SLOT+8+:TOP_W] : ct_taps_im[SLOT+8+:TOP_W];
-        wire signed [SQ_W-1:0] product = top * top;
+        wire signed [TOP_W-1:0] ct_top;
+        wire signed [ SQ_W-1:0] ct_product;
+
+        assign ct_top = (part % 2 == 0) ? ct_taps_re[SLOT+8+:TOP_W] : ct_taps_im[SLOT+8+:TOP_W];
+        assign ct_product = ct_top * ct_top;
         always @(posedge clk) begin
-          sq_s1[part*SQ_W+:SQ_W] <= product;
+          ct_square_s1[part*SQ_W+:SQ_W] <= ct_product;
         end
       end
 
       // energy of the tap position
       always @(posedge clk) begin
-        low_s2 <= quad_sum(sq_s1[0+:4*SQ_W]);
-        high_s2 <= quad_sum(sq_s1[4*SQ_W+:4*SQ_W]);
-        energy_s3 <= low_s2 + high_s2;
-        weighted_s4 <= OFFSET * $signed({{(M_W - E_W) {1'b0}}, energy_s3});
-        energy_s4 <= energy_s3;
+        ct_low_s2 <= quad_sum(ct_square_s1[0+:4*SQ_W]);
+        ct_high_s2 <= quad_sum(ct_square_s1[4*SQ_W+:4*SQ_W]);
+        ct_energy_s3 <= ct_low_s2 + ct_high_s2;
+        ct_weighted_s4 <= OFFSET * $signed({{(M_W - E_W) {1'b0}}, ct_energy_s3});
+        ct_energy_s4 <= ct_energy_s3;
       end
 
-      assign ct_weighted[tap*M_W+:M_W] = weighted_s4;
-      assign ct_plain[tap*M_W+:M_W] = {{(M_W - E_W) {1'b0}}, energy_s4};
+      assign ct_weighted[tap*M_W+:M_W] = ct_weighted_s4;
+      assign ct_plain[tap*M_W+:M_W] = {{(M_W - E_W) {1'b0}}, ct_energy_s4};
     end
   endgenerate
 

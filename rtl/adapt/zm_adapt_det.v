@@ -82,30 +82,31 @@ module zm_adapt_det #(
   genvar group;
   generate
     for (index = 0; index < PARTS; index = index + 1) begin : g_sum
-      reg signed [ S3_W-1:0] sum_s3;
-      reg signed [TAP_W-1:0] resp_s4;
+      reg signed [ S3_W-1:0] dt_part_sum_s3;
+      reg signed [TAP_W-1:0] dt_part_resp_s4;
 
       for (group = 0; group < GROUPS_1; group = group + 1) begin : g_s1
-        reg signed [S1_W-1:0] sum_s1;
+        reg signed [S1_W-1:0] dt_group_sum_s1;
         always @(posedge clk) begin
-          sum_s1 <= (dt_term[index*SLOTS+FAN*group] + dt_term[index*SLOTS+FAN*group+1]) +
+          dt_group_sum_s1 <= (dt_term[index*SLOTS+FAN*group] + dt_term[index*SLOTS+FAN*group+1]) +
               (dt_term[index*SLOTS+FAN*group+2] + dt_term[index*SLOTS+FAN*group+3]);
         end
-        assign dt_sum_s1[(index*GROUPS_1+group)*S1_W+:S1_W] = sum_s1;
+        assign dt_sum_s1[(index*GROUPS_1+group)*S1_W+:S1_W] = dt_group_sum_s1;
       end
 
       for (group = 0; group < GROUPS_2; group = group + 1) begin : g_s2
         localparam integer FIRST = index * GROUPS_1 + FAN * group;
-        reg signed [S2_W-1:0] sum_s2;
+        reg signed [S2_W-1:0] dt_group_sum_s2;
         always @(posedge clk) begin
-          sum_s2 <= (widen1(dt_sum_s1[FIRST*S1_W+:S1_W]) + widen1(dt_sum_s1[(FIRST+1)*S1_W+:S1_W]))
-              + (widen1(dt_sum_s1[(FIRST+2)*S1_W+:S1_W]) + widen1(dt_sum_s1[(FIRST+3)*S1_W+:S1_W]));
+          dt_group_sum_s2 <=
+              (widen1(dt_sum_s1[FIRST*S1_W+:S1_W]) + widen1(dt_sum_s1[(FIRST+1)*S1_W+:S1_W])) +
+              (widen1(dt_sum_s1[(FIRST+2)*S1_W+:S1_W]) + widen1(dt_sum_s1[(FIRST+3)*S1_W+:S1_W]));
         end
-        assign dt_sum_s2[(index*GROUPS_2+group)*S2_W+:S2_W] = sum_s2;
+        assign dt_sum_s2[(index*GROUPS_2+group)*S2_W+:S2_W] = dt_group_sum_s2;
       end
 
       always @(posedge clk) begin
-        sum_s3 <= (widen2(
+        dt_part_sum_s3 <= (widen2(
             dt_sum_s2[(index*GROUPS_2)*S2_W+:S2_W]
         ) + widen2(
             dt_sum_s2[(index*GROUPS_2+1)*S2_W+:S2_W]
@@ -114,9 +115,9 @@ module zm_adapt_det #(
         ) + widen2(
             dt_sum_s2[(index*GROUPS_2+3)*S2_W+:S2_W]
         ));
-        resp_s4 <= clip(sum_s3 >>> SUM_SHIFT);
+        dt_part_resp_s4 <= clip(dt_part_sum_s3 >>> SUM_SHIFT);
       end
-      assign dt_resp_s4[index*TAP_W+:TAP_W] = resp_s4;
+      assign dt_resp_s4[index*TAP_W+:TAP_W] = dt_part_resp_s4;
     end
   endgenerate
 

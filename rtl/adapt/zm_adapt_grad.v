@@ -106,13 +106,13 @@ module zm_adapt_grad #(
     for (filter = 0; filter < FILTERS; filter = filter + 1) begin : g_filter
       for (tap = 0; tap < NTAPS; tap = tap + 1) begin : g_tap
         localparam integer COEF = filter * NTAPS + tap;
-        wire [NADAPT*SW-1:0] reg_re;
-        wire [NADAPT*SW-1:0] reg_im;
+        wire [NADAPT*SW-1:0] gr_reg_re;
+        wire [NADAPT*SW-1:0] gr_reg_im;
 
         for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
           localparam integer SLOT = (lane * NTAPS + tap) * SW;
-          assign reg_re[lane*SW+:SW] = (filter % 2 == 0) ? gr_rx_re[SLOT+:SW] : gr_ry_re[SLOT+:SW];
-          assign reg_im[lane*SW+:SW] = (filter % 2 == 0) ? gr_rx_im[SLOT+:SW] : gr_ry_im[SLOT+:SW];
+          assign gr_reg_re[lane*SW+:SW] = (filter % 2 == 0) ? gr_rx_re[SLOT+:SW] : gr_ry_re[SLOT+:SW];
+          assign gr_reg_im[lane*SW+:SW] = (filter % 2 == 0) ? gr_rx_im[SLOT+:SW] : gr_ry_im[SLOT+:SW];
         end
 
         zm_adapt_grad_coef #(
@@ -124,8 +124,8 @@ module zm_adapt_grad #(
             .gc_shift   (gr_shift),
             .gc_err_re  ((filter < 2) ? gr_fx_re : gr_fy_re),
             .gc_err_im  ((filter < 2) ? gr_fx_im : gr_fy_im),
-            .gc_reg_re  (reg_re),
-            .gc_reg_im  (reg_im),
+            .gc_reg_re  (gr_reg_re),
+            .gc_reg_im  (gr_reg_im),
             .gc_delta_re(gr_delta_re[COEF*BLK_W+:BLK_W]),
             .gc_delta_im(gr_delta_im[COEF*BLK_W+:BLK_W])
         );

@@ -83,12 +83,12 @@ module zm_adapt_trk #(
   genvar lane;
   generate
     for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
-      wire signed [W-1:0] dp = tk_dp[lane*W+:W];
-      wire signed [W-1:0] wr = tk_w_re[lane*W+:W];
-      wire signed [W-1:0] wi = tk_w_im[lane*W+:W];
+      wire signed [W-1:0] tk_dp_lane = tk_dp[lane*W+:W];
+      wire signed [W-1:0] tk_w_re_lane = tk_w_re[lane*W+:W];
+      wire signed [W-1:0] tk_w_im_lane = tk_w_im[lane*W+:W];
       always @(posedge clk) begin
-        tk_z_re_s1[lane*Z_W+:Z_W] <= dp * wr;
-        tk_z_im_s1[lane*Z_W+:Z_W] <= dp * wi;
+        tk_z_re_s1[lane*Z_W+:Z_W] <= tk_dp_lane * tk_w_re_lane;
+        tk_z_im_s1[lane*Z_W+:Z_W] <= tk_dp_lane * tk_w_im_lane;
       end
     end
   endgenerate
@@ -130,20 +130,20 @@ module zm_adapt_trk #(
   end
 
   // Da = -q conj(b), Db = q conj(a) on the views of this clock
-  wire signed [W-1:0] ar = tk_a[0+:W];
-  wire signed [W-1:0] ai = tk_a[W+:W];
-  wire signed [W-1:0] br = tk_b[0+:W];
-  wire signed [W-1:0] bi = tk_b[W+:W];
+  wire signed [W-1:0] tk_a_re = tk_a[0+:W];
+  wire signed [W-1:0] tk_a_im = tk_a[W+:W];
+  wire signed [W-1:0] tk_b_re = tk_b[0+:W];
+  wire signed [W-1:0] tk_b_im = tk_b[W+:W];
 
   always @(posedge clk) begin
-    tk_qr_br_s5 <= tk_q_re_s4 * br;
-    tk_qi_bi_s5 <= tk_q_im_s4 * bi;
-    tk_qr_bi_s5 <= tk_q_re_s4 * bi;
-    tk_qi_br_s5 <= tk_q_im_s4 * br;
-    tk_qr_ar_s5 <= tk_q_re_s4 * ar;
-    tk_qi_ai_s5 <= tk_q_im_s4 * ai;
-    tk_qi_ar_s5 <= tk_q_im_s4 * ar;
-    tk_qr_ai_s5 <= tk_q_re_s4 * ai;
+    tk_qr_br_s5 <= tk_q_re_s4 * tk_b_re;
+    tk_qi_bi_s5 <= tk_q_im_s4 * tk_b_im;
+    tk_qr_bi_s5 <= tk_q_re_s4 * tk_b_im;
+    tk_qi_br_s5 <= tk_q_im_s4 * tk_b_re;
+    tk_qr_ar_s5 <= tk_q_re_s4 * tk_a_re;
+    tk_qi_ai_s5 <= tk_q_im_s4 * tk_a_im;
+    tk_qi_ar_s5 <= tk_q_im_s4 * tk_a_re;
+    tk_qr_ai_s5 <= tk_q_re_s4 * tk_a_im;
   end
 
   assign tk_v_s5[A_RE] = -(widen(tk_qr_br_s5) + widen(tk_qi_bi_s5));
