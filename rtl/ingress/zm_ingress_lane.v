@@ -63,10 +63,10 @@ module zm_ingress_lane #(
   generate
     for (lane = 0; lane < ZM_NS; lane = lane + 1) begin : g_deskew
       localparam [7:0] LANE_BASE = HIST + lane;
-      wire [7:0] source;
-      assign source = LANE_BASE - {3'b000, ln_skew_clip};
+      wire [7:0] ln_source;
+      assign ln_source = LANE_BASE - {3'b000, ln_skew_clip};
       always @(posedge clk) begin
-        ln_dsk_s2[lane*ZM_ADC_W+:ZM_ADC_W] <= ln_window[source*ZM_ADC_W+:ZM_ADC_W];
+        ln_dsk_s2[lane*ZM_ADC_W+:ZM_ADC_W] <= ln_window[ln_source*ZM_ADC_W+:ZM_ADC_W];
       end
     end
   endgenerate
@@ -125,14 +125,14 @@ module zm_ingress_lane #(
 
     // subtract the estimate
     for (lane = 0; lane < ZM_NS; lane = lane + 1) begin : g_sub
-      wire signed [12:0] sample_scaled;
-      wire signed [12:0] sample_dcr;
-      assign sample_scaled = {
+      wire signed [12:0] ln_sample_scaled;
+      wire signed [12:0] ln_sample_dcr;
+      assign ln_sample_scaled = {
         ln_dsk_s2[lane*ZM_ADC_W+ZM_ADC_W-1], ln_dsk_s2[lane*ZM_ADC_W+:ZM_ADC_W], 4'b0000
       };
-      assign sample_dcr = ln_dcr_q[(lane/ZM_IG_GROUP)*13+:13];
+      assign ln_sample_dcr = ln_dcr_q[(lane/ZM_IG_GROUP)*13+:13];
       always @(posedge clk) begin
-        ln_v_s3[lane*13+:13] <= sample_scaled - sample_dcr;
+        ln_v_s3[lane*13+:13] <= ln_sample_scaled - ln_sample_dcr;
       end
     end
   endgenerate

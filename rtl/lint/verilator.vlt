@@ -54,7 +54,7 @@ lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr.v" -match "*tr_gain_pipe*"
 // ingress: the estimators follow the front end and ignore the sequencer restart
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress.v" -match "*'seq_clear'*"
 // tr: the Horner products drop their low eight bits, and the offset bits below the fraction are not interpolated
-lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_farrow_lane.v" -match "*'m?_s?'*"
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_farrow_lane.v" -match "*'fl_m?_s?'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr.v" -match "*'tr_entry_t'*"
 // tr: the preset flag of the update stage is read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_preset_u2'*"
@@ -63,7 +63,7 @@ lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr.v" -match "*'cfg_tr_path'*"
 // tr: the word phase is bits 29:16 of its product, which never reaches the upper bits
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_phase_product'*"
 // tr: the detector uses the first lanes of each beat only
-lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_ted.v" -match "*'comp_?'*"
+lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_ted.v" -match "*'te_comp_?'*"
 // tr: the loop terms are clamped in a wide word and then fit the state width
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_step_u2'*"
 lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_loop.v" -match "*'lp_f_clamped'*"
@@ -74,7 +74,7 @@ lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_angle.v" -match "*'an_err'*"
 // ingress: block sums and means are kept wide, and only the bits that their range allows are read
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_mean*'*"
-lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'gsop_shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_gsop_shift'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_lane.v" -match "*'ln_dc_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_lane.v" -match "*'ln_dcr_wide'*"
 // ingress: only the field bits of the configuration registers are read
