@@ -78,6 +78,13 @@ module zm_cpr #(
   wire [P*IDX_W-1:0] uw_index_x;
   wire [P*IDX_W-1:0] uw_index_y;
   reg [FINE_LAT-1:0] cp_fine_valid_q;
+  wire [ZM_TAG_W-1:0] cp_tag_next;
+  wire [P*2-1:0] cp_quarter_x_next;
+  wire [P*2-1:0] cp_quarter_y_next;
+  wire [P*IDX_W-1:0] cp_index_x_next;
+  wire [P*IDX_W-1:0] cp_index_y_next;
+  wire [P*(IDX_W+2)-1:0] cp_phase_x_next;
+  wire [P*(IDX_W+2)-1:0] cp_phase_y_next;
   wire cp_valid_e;
   wire [ZM_TAG_W-1:0] cp_tag_e;
   wire [P*12-1:0] cp_xi_e;
@@ -261,6 +268,15 @@ module zm_cpr #(
   ) u_unwrap_pad (
       .clk(clk),
       .dl_in({uw_quarter_y, uw_quarter_x, uw_index_y, uw_index_x}),
+      .dl_out({cp_quarter_y_next, cp_quarter_x_next, cp_index_y_next, cp_index_x_next})
+  );
+
+  zm_delay #(
+      .WIDTH(2 * (2 * P + P * IDX_W)),
+      .DEPTH(1)
+  ) u_unwrap_entry (
+      .clk(clk),
+      .dl_in({cp_quarter_y_next, cp_quarter_x_next, cp_index_y_next, cp_index_x_next}),
       .dl_out({cp_quarter_y_e, cp_quarter_x_e, cp_index_y_e, cp_index_x_e})
   );
 
@@ -276,10 +292,19 @@ module zm_cpr #(
 
   zm_delay #(
       .WIDTH(ZM_TAG_W),
-      .DEPTH(FINE_LAT)
+      .DEPTH(FINE_LAT - 1)
   ) u_tag_pad (
       .clk(clk),
       .dl_in(cp_win_side[SYM_W+:ZM_TAG_W]),
+      .dl_out(cp_tag_next)
+  );
+
+  zm_delay #(
+      .WIDTH(ZM_TAG_W),
+      .DEPTH(1)
+  ) u_tag_entry (
+      .clk(clk),
+      .dl_in(cp_tag_next),
       .dl_out(cp_tag_e)
   );
 
@@ -443,7 +468,7 @@ module zm_cpr #(
     8'd0, cp_uncorr_q, cp_slips_q, 2'd0, cp_off_y_q, cp_off_x_q, cp_resolved_q, cp_lock
   };
 
-  // unwrapped phase of every entering symbol
+  // unwrapped phases of the entering beat and of the next one
   generate
     for (lane = 0; lane < P; lane = lane + 1) begin : g_phase
       assign cp_phase_x_e[lane*(IDX_W+2)+:IDX_W+2] = {
@@ -451,6 +476,12 @@ module zm_cpr #(
       };
       assign cp_phase_y_e[lane*(IDX_W+2)+:IDX_W+2] = {
         cp_quarter_y_e[lane*2+:2], cp_index_y_e[lane*IDX_W+:IDX_W]
+      };
+      assign cp_phase_x_next[lane*(IDX_W+2)+:IDX_W+2] = {
+        cp_quarter_x_next[lane*2+:2], cp_index_x_next[lane*IDX_W+:IDX_W]
+      };
+      assign cp_phase_y_next[lane*(IDX_W+2)+:IDX_W+2] = {
+        cp_quarter_y_next[lane*2+:2], cp_index_y_next[lane*IDX_W+:IDX_W]
       };
     end
   endgenerate
@@ -473,9 +504,12 @@ module zm_cpr #(
       .ho_quarter_y(cp_quarter_y_e),
       .ho_phase_x(cp_phase_x_e),
       .ho_phase_y(cp_phase_y_e),
+      .ho_next_phase_x(cp_phase_x_next),
+      .ho_next_phase_y(cp_phase_y_next),
       .ho_ref_x(cp_ref_x),
       .ho_ref_y(cp_ref_y),
       .ho_ref_last(cp_tag_e[ZM_TAG_TRN]),
+      .ho_next_ref_last(cp_tag_next[ZM_TAG_TRN]),
       .ho_qref_x(cp_qref_x),
       .ho_qref_y(cp_qref_y),
       .ho_off_x(cp_off_x_q),

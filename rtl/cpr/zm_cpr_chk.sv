@@ -14,18 +14,31 @@ module zm_cpr_chk #(
     input logic cp_lock,
     input logic cp_resolved,
     input logic cp_uncorrectable,
-    input logic [63/P:0] hold_beats
+    input logic [63/P:0] hold_beats,
+    input logic hold_valid,
+    input logic hold_ref_last,
+    input logic [P*($clog2(NPHASES)+2)-1:0] hold_phase[2],
+    input logic [$clog2(NPHASES)+1:0] hold_anchor[2],
+    input logic [P*($clog2(NPHASES)+2)-1:0] hold_slot_phase[2][64/P],
+    input logic [P-1:0] hold_slot_open[2][64/P],
+    input logic [(64/P+1)*P-1:0] hold_keep[2]
 );
 
   localparam int HALF_MAX = 15;
   localparam int LAT_MAX = 40;
   localparam int CAPACITY = LAT_MAX + (HALF_MAX + P) / P + 64 / P;
+  localparam int SLOTS = 64 / P;
+  localparam int TOTAL = (SLOTS + 1) * P;
+  localparam int V_W = $clog2(NPHASES) + 2;
 
   int unsigned beats_in;
   int unsigned beats_out;
   int unsigned beats_pre;
   int unsigned tokens_in;
   int unsigned tokens_out;
+  logic [TOTAL-1:0] open_all[2];
+  logic [TOTAL-1:0] used_all[2];
+  logic [TOTAL-1:0] keep_direct[2];
 
   // count beats and tokens at both ends
   always_ff @(posedge clk or negedge rst_n) begin
@@ -69,10 +82,64 @@ module zm_cpr_chk #(
   a_uncorrectable_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cp_uncorrectable |=> !cp_uncorrectable);
 
+  // search the hold as it stands, the way the slip rule reads
+  always_comb begin
+    for (int pol = 0; pol < 2; pol++) begin
+      logic seen;
+      logic [V_W-1:0] reference;
+      int span;
+      logic [TOTAL-1:0] near;
+      reference = hold_ref_last ? hold_phase[pol][(P-1)*V_W+:V_W] : hold_phase[pol][V_W-1:0];
+      span = wrapped(reference - hold_anchor[pol]);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int lane = 0; lane < P; lane++) begin
+          open_all[pol][(SLOTS-1-slot)*P+lane] = hold_slot_open[pol][slot][lane];
+          near[(SLOTS-1-slot)*P+lane] = hold_slot_open[pol][slot][lane] &&
+              anchor_side(hold_slot_phase[pol][slot][lane*V_W+:V_W], hold_anchor[pol], span);
+        end
+      end
+      for (int lane = 0; lane < P; lane++) begin
+        open_all[pol][SLOTS*P+lane] = 1'b1;
+        near[SLOTS*P+lane] = hold_ref_last &&
+            anchor_side(hold_phase[pol][lane*V_W+:V_W], hold_anchor[pol], span);
+      end
+      seen = 1'b0;
+      for (int position = TOTAL - 1; position >= 0; position--) begin
+        seen = seen || near[position];
+        keep_direct[pol][position] = seen;
+      end
+      used_all[pol] = open_all[pol];
+      if (!(hold_valid && hold_ref_last)) begin
+        used_all[pol][SLOTS*P+:P] = '0;
+      end
+    end
+  end
+
+  // the open symbols of a polarization are the newest in the hold
+  a_open_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((~open_all[0] & (~open_all[0] + 1'b1)) == '0) && ((~open_all[1] & (~open_all[1] + 1'b1)) == '0));
+
+  // the search a clock ahead gives the split of the hold as it stands
+  a_search_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((hold_keep[0] & used_all[0]) == (keep_direct[0] & used_all[0])) &&
+      ((hold_keep[1] & used_all[1]) == (keep_direct[1] & used_all[1])));
+
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {cp_valid, cp_lock, cp_pre_valid}
   ));
+
+  function automatic int wrapped(logic [V_W-1:0] difference);
+    return int'(signed'(difference));
+  endfunction
+
+  function automatic logic anchor_side(logic [V_W-1:0] phase, logic [V_W-1:0] anchor, int span);
+    int side;
+    side = 2 * wrapped(phase - anchor) - span;
+    return ((span > 0) && (side < 0)) || ((span < 0) && (side > 0));
+  endfunction
 
 endmodule
 
@@ -90,5 +157,12 @@ bind zm_cpr zm_cpr_chk #(
     .cp_lock(cp_lock),
     .cp_resolved(cp_resolved_q),
     .cp_uncorrectable(cp_uncorrectable),
-    .hold_beats(u_hold.ho_slot_beat_q)
+    .hold_beats(u_hold.ho_slot_beat_q),
+    .hold_valid(u_hold.ho_valid),
+    .hold_ref_last(u_hold.ho_ref_last),
+    .hold_phase(u_hold.ho_phase),
+    .hold_anchor(u_hold.ho_anchor_q),
+    .hold_slot_phase(u_hold.ho_slot_v_q),
+    .hold_slot_open(u_hold.ho_slot_open_q),
+    .hold_keep(u_hold.ho_keep)
 );

@@ -17,9 +17,12 @@ module zm_cpr_hold #(
     input  wire [                  P*2-1:0] ho_quarter_y,
     input  wire [P*($clog2(NPHASES)+2)-1:0] ho_phase_x,
     input  wire [P*($clog2(NPHASES)+2)-1:0] ho_phase_y,
+    input  wire [P*($clog2(NPHASES)+2)-1:0] ho_next_phase_x,
+    input  wire [P*($clog2(NPHASES)+2)-1:0] ho_next_phase_y,
     input  wire                             ho_ref_x,
     input  wire                             ho_ref_y,
     input  wire                             ho_ref_last,
+    input  wire                             ho_next_ref_last,
     input  wire [                      1:0] ho_qref_x,
     input  wire [                      1:0] ho_qref_y,
     input  wire [                      1:0] ho_off_x,
@@ -51,6 +54,8 @@ module zm_cpr_hold #(
   localparam SYM_W = 4 * ZM_SYM_BUS;
   localparam TOTAL = (SLOTS + 1) * P;
   localparam V_W = $clog2(NPHASES) + 2;
+  localparam RECENT = 2 * P;
+  localparam BASE = TOTAL - RECENT;
 
   reg [SLOTS-1:0] ho_slot_beat_q;
   reg [SYM_W-1:0] ho_slot_sym_q[0:SLOTS-1];
@@ -60,16 +65,27 @@ module zm_cpr_hold #(
   reg [P*2-1:0] ho_slot_t[0:1][0:SLOTS-1];
   reg [P-1:0] ho_slot_open[0:1][0:SLOTS-1];
   reg [P*V_W-1:0] ho_slot_v_q[0:1][0:SLOTS-1];
+  reg [P*V_W-1:0] ho_slot_v[0:1][0:SLOTS-1];
   reg [V_W-1:0] ho_anchor_q[0:1];
   reg [P*2-1:0] ho_in_t[0:1];
   reg [P-1:0] ho_in_open[0:1];
-  reg [TOTAL-1:0] ho_near[0:1];
+  reg [TOTAL-1:0] ho_kept_near[0:1];
+  reg [TOTAL-1:0] ho_kept_keep[0:1];
+  reg [RECENT-1:0] ho_moved_near[0:1];
+  reg [RECENT-1:0] ho_moved_keep[0:1];
+  reg [TOTAL-1:0] ho_keep_q[0:1];
+  reg [RECENT-1:0] ho_moved_keep_q[0:1];
+  reg [1:0] ho_moved_q;
   reg [TOTAL-1:0] ho_keep[0:1];
   reg ho_seen;
   wire [P*2-1:0] ho_quarter[0:1];
   wire [P*V_W-1:0] ho_phase[0:1];
+  wire [P*V_W-1:0] ho_next_phase[0:1];
   wire [V_W-1:0] ho_r1[0:1];
-  wire signed [V_W-1:0] ho_span[0:1];
+  wire [V_W-1:0] ho_next_r1[0:1];
+  wire [V_W-1:0] ho_moved_anchor[0:1];
+  wire signed [V_W-1:0] ho_kept_span[0:1];
+  wire signed [V_W-1:0] ho_moved_span[0:1];
   wire [1:0] ho_off[0:1];
   wire [1:0] ho_quad[0:1];
   wire [1:0] ho_qref[0:1];
@@ -88,6 +104,8 @@ module zm_cpr_hold #(
   assign ho_quarter[1] = ho_quarter_y;
   assign ho_phase[0] = ho_phase_x;
   assign ho_phase[1] = ho_phase_y;
+  assign ho_next_phase[0] = ho_next_phase_x;
+  assign ho_next_phase[1] = ho_next_phase_y;
   assign ho_off[0] = ho_off_x;
   assign ho_off[1] = ho_off_y;
   assign ho_quad[0] = ho_quad_x;
@@ -123,9 +141,15 @@ module zm_cpr_hold #(
         assign ho_t_in[glane*2+:2] = ho_quarter[gpol][glane*2+:2] + ho_off[gpol] + ho_quad[gpol];
       end
 
-      // unwrapped phase of the reference lane and its distance from the anchor
+      // unwrapped phase of the reference lane
       assign ho_r1[gpol] = ho_ref_last ? ho_phase[gpol][(P-1)*V_W+:V_W] : ho_phase[gpol][V_W-1:0];
-      assign ho_span[gpol] = ho_r1[gpol] - ho_anchor_q[gpol];
+
+      // span of the next beat from either anchor it can meet
+      assign ho_next_r1[gpol] = ho_next_ref_last ?
+          ho_next_phase[gpol][(P-1)*V_W+:V_W] : ho_next_phase[gpol][V_W-1:0];
+      assign ho_moved_anchor[gpol] = ho_clear ? {V_W{1'b0}} : ho_r1[gpol];
+      assign ho_kept_span[gpol] = ho_next_r1[gpol] - ho_anchor_q[gpol];
+      assign ho_moved_span[gpol] = ho_next_r1[gpol] - ho_moved_anchor[gpol];
 
       // quadrant error of the reference lane
       assign ho_ref_t = ho_ref_last ? ho_t_in[(P-1)*2+:2] : ho_t_in[1:0];
@@ -151,26 +175,78 @@ module zm_cpr_hold #(
   assign ho_entry_t_x = g_err[0].ho_t_in;
   assign ho_entry_t_y = g_err[1].ho_t_in;
 
-  // place each symbol against the midpoint of the two references
+  // phases that the slots hold in the next clock
   always @(*) begin
     for (pol = 0; pol < 2; pol = pol + 1) begin
-      ho_near[pol] = {TOTAL{1'b0}};
+      ho_slot_v[pol][0] = ho_valid ? ho_phase[pol] : ho_slot_v_q[pol][0];
+      for (slot = 1; slot < SLOTS; slot = slot + 1) begin
+        ho_slot_v[pol][slot] = ho_valid ? ho_slot_v_q[pol][slot-1] : ho_slot_v_q[pol][slot];
+      end
+    end
+  end
+
+  // Search one clock ahead of the beat that uses the result, once against
+  // the anchor as it stands and once against the anchor that a reference or
+  // a clear in this clock sets. The open bits are left out of the search
+  // because the open symbols are always the newest ones in the hold.
+  always @(*) begin
+    for (pol = 0; pol < 2; pol = pol + 1) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         for (lane = 0; lane < P; lane = lane + 1) begin
-          ho_near[pol][(SLOTS-1-slot)*P+lane] = ho_slot_open_q[pol][slot][lane] &&
-              is_near(ho_slot_v_q[pol][slot][lane*V_W+:V_W], ho_anchor_q[pol], ho_span[pol]);
+          ho_kept_near[pol][(SLOTS-1-slot)*P+lane] =
+              is_near(ho_slot_v[pol][slot][lane*V_W+:V_W], ho_anchor_q[pol], ho_kept_span[pol]);
         end
       end
       for (lane = 0; lane < P; lane = lane + 1) begin
-        ho_near[pol][SLOTS*P+lane] = ho_ref_last &&
-            is_near(ho_phase[pol][lane*V_W+:V_W], ho_anchor_q[pol], ho_span[pol]);
+        ho_kept_near[pol][SLOTS*P+lane] = ho_next_ref_last &&
+            is_near(ho_next_phase[pol][lane*V_W+:V_W], ho_anchor_q[pol], ho_kept_span[pol]);
+        ho_moved_near[pol][lane] =
+            is_near(ho_slot_v[pol][0][lane*V_W+:V_W], ho_moved_anchor[pol], ho_moved_span[pol]);
+        ho_moved_near[pol][P+lane] = ho_next_ref_last &&
+            is_near(ho_next_phase[pol][lane*V_W+:V_W], ho_moved_anchor[pol], ho_moved_span[pol]);
       end
 
       // keep every symbol up to the last near one
       ho_seen = 1'b0;
       for (position = TOTAL - 1; position >= 0; position = position - 1) begin
-        ho_seen = ho_seen | ho_near[pol][position];
-        ho_keep[pol][position] = ho_seen;
+        ho_seen = ho_seen | ho_kept_near[pol][position];
+        ho_kept_keep[pol][position] = ho_seen;
+      end
+      ho_seen = 1'b0;
+      for (position = RECENT - 1; position >= 0; position = position - 1) begin
+        ho_seen = ho_seen | ho_moved_near[pol][position];
+        ho_moved_keep[pol][position] = ho_seen;
+      end
+    end
+  end
+
+  // register both searches and whether the anchor moves
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ho_moved_q <= 2'b00;
+    end else begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
+        ho_moved_q[pol] <= ho_clear | ho_ref[pol];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      ho_keep_q[pol] <= ho_kept_keep[pol];
+      ho_moved_keep_q[pol] <= ho_moved_keep[pol];
+    end
+  end
+
+  // take the search that matches the anchor
+  always @(*) begin
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      for (position = 0; position < BASE; position = position + 1) begin
+        ho_keep[pol][position] = ho_moved_q[pol] | ho_keep_q[pol][position];
+      end
+      for (position = BASE; position < TOTAL; position = position + 1) begin
+        ho_keep[pol][position] = ho_moved_q[pol] ?
+            ho_moved_keep_q[pol][position-BASE] : ho_keep_q[pol][position];
       end
     end
   end
@@ -261,18 +337,19 @@ module zm_cpr_hold #(
     if (ho_valid) begin
       ho_slot_sym_q[0]  <= {ho_yq, ho_yi, ho_xq, ho_xi};
       ho_slot_side_q[0] <= ho_side;
-      ho_slot_v_q[0][0] <= ho_phase_x;
-      ho_slot_v_q[1][0] <= ho_phase_y;
       for (slot = 1; slot < SLOTS; slot = slot + 1) begin
         ho_slot_sym_q[slot]  <= ho_slot_sym_q[slot-1];
         ho_slot_side_q[slot] <= ho_slot_side_q[slot-1];
-        ho_slot_v_q[0][slot] <= ho_slot_v_q[0][slot-1];
-        ho_slot_v_q[1][slot] <= ho_slot_v_q[1][slot-1];
       end
       {ho_out_yq, ho_out_yi, ho_out_xq, ho_out_xi} <= ho_slot_sym_q[SLOTS-1];
       ho_out_side <= ho_slot_side_q[SLOTS-1];
       ho_out_t_x <= ho_slot_t[0][SLOTS-1];
       ho_out_t_y <= ho_slot_t[1][SLOTS-1];
+    end
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        ho_slot_v_q[pol][slot] <= ho_slot_v[pol][slot];
+      end
     end
   end
 

@@ -30,8 +30,6 @@ module zm_cpr_unwrap #(
   reg [PREFIX_LAT-1:0] uw_pre_valid_q;
   reg [P*IDX_W-1:0] uw_pre_index_q[0:PREFIX_LAT-1];
   reg [1:0] uw_carry_q;
-  reg [P*2-1:0] uw_quarter_s3;
-  reg [P*IDX_W-1:0] uw_index_s3;
   reg [P*2-1:0] uw_jump;
   reg [IDX_W-1:0] uw_prev;
   reg signed [STEP_W-1:0] uw_diff;
@@ -114,14 +112,15 @@ module zm_cpr_unwrap #(
     end
   end
 
-  always @(posedge clk) begin
-    for (stage = 0; stage < P; stage = stage + 1) begin
-      uw_quarter_s3[stage*2+:2] <= uw_carry_q + uw_jump_prefix[stage*2+:2];
+  // The quarter counts leave unregistered, because the cpr hold searches on
+  // them a clock before the beat enters it.
+  genvar glane;
+  generate
+    for (glane = 0; glane < P; glane = glane + 1) begin : g_quarter
+      assign uw_quarter[glane*2+:2] = uw_carry_q + uw_jump_prefix[glane*2+:2];
     end
-    uw_index_s3 <= uw_pre_index_q[PREFIX_LAT-1];
-  end
+  endgenerate
 
-  assign uw_quarter   = uw_quarter_s3;
-  assign uw_out_index = uw_index_s3;
+  assign uw_out_index = uw_pre_index_q[PREFIX_LAT-1];
 
 endmodule
