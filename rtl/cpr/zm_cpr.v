@@ -496,6 +496,7 @@ module zm_cpr #(
       .rst_n(rst_n),
       .ho_clear(seq_clear),
       .ho_valid(cp_valid_e),
+      .ho_next_valid(cp_fine_valid_q[FINE_LAT-2]),
       .ho_xi(cp_xi_e),
       .ho_xq(cp_xq_e),
       .ho_yi(cp_yi_e),

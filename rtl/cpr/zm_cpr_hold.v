@@ -9,6 +9,7 @@ module zm_cpr_hold #(
     input  wire                             rst_n,
     input  wire                             ho_clear,
     input  wire                             ho_valid,
+    input  wire                             ho_next_valid,
     input  wire [                 P*12-1:0] ho_xi,
     input  wire [                 P*12-1:0] ho_xq,
     input  wire [                 P*12-1:0] ho_yi,
@@ -65,10 +66,11 @@ module zm_cpr_hold #(
   reg [P*2-1:0] ho_slot_t[0:1][0:SLOTS-1];
   reg [P-1:0] ho_slot_open[0:1][0:SLOTS-1];
   reg [P*V_W-1:0] ho_slot_v_q[0:1][0:SLOTS-1];
-  reg [P*V_W-1:0] ho_slot_v[0:1][0:SLOTS-1];
   reg [V_W-1:0] ho_anchor_q[0:1];
   reg [P*2-1:0] ho_in_t[0:1];
   reg [P-1:0] ho_in_open[0:1];
+  reg [P-1:0] ho_held_near[0:1][0:SLOTS-1];
+  reg [P-1:0] ho_entry_near[0:1];
   reg [TOTAL-1:0] ho_kept_near[0:1];
   reg [TOTAL-1:0] ho_kept_keep[0:1];
   reg [RECENT-1:0] ho_moved_near[0:1];
@@ -76,8 +78,8 @@ module zm_cpr_hold #(
   reg [TOTAL-1:0] ho_keep_q[0:1];
   reg [RECENT-1:0] ho_moved_keep_q[0:1];
   reg [1:0] ho_moved_q;
+  reg ho_shift_q;
   reg [TOTAL-1:0] ho_keep[0:1];
-  reg ho_seen;
   wire [P*2-1:0] ho_quarter[0:1];
   wire [P*V_W-1:0] ho_phase[0:1];
   wire [P*V_W-1:0] ho_next_phase[0:1];
@@ -99,6 +101,7 @@ module zm_cpr_hold #(
   integer slot;
   integer lane;
   integer position;
+  integer level;
 
   assign ho_quarter[0] = ho_quarter_x;
   assign ho_quarter[1] = ho_quarter_y;
@@ -175,16 +178,6 @@ module zm_cpr_hold #(
   assign ho_entry_t_x = g_err[0].ho_t_in;
   assign ho_entry_t_y = g_err[1].ho_t_in;
 
-  // phases that the slots hold in the next clock
-  always @(*) begin
-    for (pol = 0; pol < 2; pol = pol + 1) begin
-      ho_slot_v[pol][0] = ho_valid ? ho_phase[pol] : ho_slot_v_q[pol][0];
-      for (slot = 1; slot < SLOTS; slot = slot + 1) begin
-        ho_slot_v[pol][slot] = ho_valid ? ho_slot_v_q[pol][slot-1] : ho_slot_v_q[pol][slot];
-      end
-    end
-  end
-
   // Search one clock ahead of the beat that uses the result, once against
   // the anchor as it stands and once against the anchor that a reference or
   // a clear in this clock sets. The open bits are left out of the search
@@ -193,29 +186,40 @@ module zm_cpr_hold #(
     for (pol = 0; pol < 2; pol = pol + 1) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         for (lane = 0; lane < P; lane = lane + 1) begin
-          ho_kept_near[pol][(SLOTS-1-slot)*P+lane] =
-              is_near(ho_slot_v[pol][slot][lane*V_W+:V_W], ho_anchor_q[pol], ho_kept_span[pol]);
+          ho_held_near[pol][slot][lane] =
+              is_near(ho_slot_v_q[pol][slot][lane*V_W+:V_W], ho_anchor_q[pol], ho_kept_span[pol]);
         end
       end
       for (lane = 0; lane < P; lane = lane + 1) begin
+        ho_entry_near[pol][lane] =
+            is_near(ho_phase[pol][lane*V_W+:V_W], ho_anchor_q[pol], ho_kept_span[pol]);
         ho_kept_near[pol][SLOTS*P+lane] = ho_next_ref_last &&
             is_near(ho_next_phase[pol][lane*V_W+:V_W], ho_anchor_q[pol], ho_kept_span[pol]);
         ho_moved_near[pol][lane] =
-            is_near(ho_slot_v[pol][0][lane*V_W+:V_W], ho_moved_anchor[pol], ho_moved_span[pol]);
+            is_near(ho_phase[pol][lane*V_W+:V_W], ho_moved_anchor[pol], ho_moved_span[pol]);
         ho_moved_near[pol][P+lane] = ho_next_ref_last &&
             is_near(ho_next_phase[pol][lane*V_W+:V_W], ho_moved_anchor[pol], ho_moved_span[pol]);
       end
 
-      // keep every symbol up to the last near one
-      ho_seen = 1'b0;
-      for (position = TOTAL - 1; position >= 0; position = position - 1) begin
-        ho_seen = ho_seen | ho_kept_near[pol][position];
-        ho_kept_keep[pol][position] = ho_seen;
+      // place the held symbols as they sit in the next clock
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        for (lane = 0; lane < P; lane = lane + 1) begin
+          if (!ho_shift_q) begin
+            ho_kept_near[pol][(SLOTS-1-slot)*P+lane] = ho_held_near[pol][slot][lane];
+          end else if (slot == 0) begin
+            ho_kept_near[pol][(SLOTS-1-slot)*P+lane] = ho_entry_near[pol][lane];
+          end else begin
+            ho_kept_near[pol][(SLOTS-1-slot)*P+lane] = ho_held_near[pol][slot-1][lane];
+          end
+        end
       end
-      ho_seen = 1'b0;
-      for (position = RECENT - 1; position >= 0; position = position - 1) begin
-        ho_seen = ho_seen | ho_moved_near[pol][position];
-        ho_moved_keep[pol][position] = ho_seen;
+
+      // keep every symbol up to the last near one, doubling the reach each level
+      ho_kept_keep[pol]  = ho_kept_near[pol];
+      ho_moved_keep[pol] = ho_moved_near[pol];
+      for (level = 1; level < TOTAL; level = level * 2) begin
+        ho_kept_keep[pol]  = ho_kept_keep[pol] | (ho_kept_keep[pol] >> level);
+        ho_moved_keep[pol] = ho_moved_keep[pol] | (ho_moved_keep[pol] >> level);
       end
     end
   end
@@ -228,6 +232,16 @@ module zm_cpr_hold #(
       for (pol = 0; pol < 2; pol = pol + 1) begin
         ho_moved_q[pol] <= ho_clear | ho_ref[pol];
       end
+    end
+  end
+
+  // The search takes the shift from its own copy of the entry valid, which
+  // keeps it off the enable tree of the hold registers.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ho_shift_q <= 1'b0;
+    end else begin
+      ho_shift_q <= ho_next_valid;
     end
   end
 
@@ -337,19 +351,18 @@ module zm_cpr_hold #(
     if (ho_valid) begin
       ho_slot_sym_q[0]  <= {ho_yq, ho_yi, ho_xq, ho_xi};
       ho_slot_side_q[0] <= ho_side;
+      ho_slot_v_q[0][0] <= ho_phase_x;
+      ho_slot_v_q[1][0] <= ho_phase_y;
       for (slot = 1; slot < SLOTS; slot = slot + 1) begin
         ho_slot_sym_q[slot]  <= ho_slot_sym_q[slot-1];
         ho_slot_side_q[slot] <= ho_slot_side_q[slot-1];
+        ho_slot_v_q[0][slot] <= ho_slot_v_q[0][slot-1];
+        ho_slot_v_q[1][slot] <= ho_slot_v_q[1][slot-1];
       end
       {ho_out_yq, ho_out_yi, ho_out_xq, ho_out_xi} <= ho_slot_sym_q[SLOTS-1];
       ho_out_side <= ho_slot_side_q[SLOTS-1];
       ho_out_t_x <= ho_slot_t[0][SLOTS-1];
       ho_out_t_y <= ho_slot_t[1][SLOTS-1];
-    end
-    for (pol = 0; pol < 2; pol = pol + 1) begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        ho_slot_v_q[pol][slot] <= ho_slot_v[pol][slot];
-      end
     end
   end
 
