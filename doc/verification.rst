@@ -2154,14 +2154,15 @@ training (-0.2402 Rs).
 Slip correction in one clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cpr slip correction searches the whole hold at a reference in the
-clock the reference beat enters: one subtract and one compare per held
-symbol, then a scan for the last symbol on the anchor side of the
-midpoint, over 72 symbols at P = 8 and 128 at P = 64. It does so because
-the correction must reach the beat that leaves in that clock. The path
-meets 2.5 ns before placement, with +977 ps at P = 8 and +494 ps at
-P = 64, so it has not been pipelined. At P = 64 it is the worst path of
-zm_cpr and leaves about a fifth of the clock for wires.
+The cpr slip correction searches the hold one clock ahead of the
+reference beat, once against the anchor as it stands and once against the
+anchor that a reference or a clear in that clock sets, and registers both
+keep masks. The reference beat only selects a mask. At P = 8 the search
+paths have +1,266 ps (into the search registers) and +1,996 ps (from them
+to the quarter counts), and the unit's worst path (+858 ps) is the
+quadrant error and correction logic, by ``make synth SYNTH_BUILDS=main
+SYNTH_UNITS=zm_cpr``. Before the change the search path had +977 ps at
+P = 8 and +494 ps at P = 64. P = 64 has not been remeasured.
 
 Place of the interpolator slip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -106,9 +106,9 @@ conditions and the rest of the figures.
 | [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound and token order proved (unbounded) | `make formal` |
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,260 s and elab 613 s of wall time in the last CI run | `make lint`, `make elab` |
-| [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +236 ps (zm_mimo), cpr slip correction +977 ps | `make synth` |
+| [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr +858 ps with the slip search in its own stage (search paths +1,266 and +1,996 ps) | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit but zm_adapt timed, 0 failing endpoints, worst slack +494 ps (zm_cpr slip correction) | `make synth SYNTH_BUILDS=default` |
-| [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and eight repeated modules pass; zm_cdeq_fft_stage, zm_demap and zm_mon miss | `make pnr` |
+| [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and ten repeated modules pass, among them zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap and zm_mon miss | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes) | 2,313 s on 8 cores, 15,119 s of CPU, at least 126 minutes on two cores | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known, every unit but zm_cpr | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist but zm_adapt, which is not run | `make gates` |
@@ -135,12 +135,13 @@ the verification document.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and two acquisition seeds lock at 3.94 superframes, close to the bound.
 - [CI time](doc/verification.rst#measured-runs). CI takes 2,313 s on 8 cores against an aim of ten minutes, and projects to at least 126 minutes on two cores, because the test step alone takes 1,899 s and part of its growth was not traced.
+- [Cases outside CI](doc/verification.rst#continuous-integration). The P=64 cdeq cases (`make test-p64`) and the P=4 and P=16 top-level smoke tests (`make test-sizes`) run outside CI to cut its CPU time, and both targets passed before the move.
 - [P=64 top level in CI](doc/verification.rst#p-64-top-level). It runs once and without coverage, because its build takes about 1,200 s of CPU and 6.7 GB.
 - [Verilator cost of the Booth rows](doc/verification.rst#p-64-top-level). The radix-8 Booth rows of zm_mimo halve its cells but raise the Verilator memory, so CI starts the P=64 top level only after the P=64 lint (350 s of CPU, 6.8 GB) has ended.
 - [Step sizes that lose lock](doc/verification.rst#step-sizes-that-lose-lock). A faster `MU_TRK` or `MU_DD` than the reset value can lose lock in 16QAM, because the tracker gains spread more, so the 50-commit run draws only slower shifts.
 - [Phase-search lock count](doc/verification.rst#phase-search-lock-count). zm_cpr can lock on two chance agreements, and `LOCK_REFS` stays at 2 because a larger count makes the sequencer time out in CPR.
 - [Fixed taps across a frequency sign change](doc/verification.rst#fixed-taps-across-a-frequency-sign-change). Fixed taps serve one band only, so the sign-change test writes one tap set for both signs, and each turn costs one restart with cause SLIP.
-- [Slip correction in one clock](doc/verification.rst#slip-correction-in-one-clock). The cpr slip search over the whole hold is not pipelined, because it meets 2.5 ns before placement, but at P=64 it leaves about a fifth of the clock for wires.
+- [Slip correction in one clock](doc/verification.rst#slip-correction-in-one-clock). The cpr slip search now runs one clock ahead of the reference beat, but its P=64 slack was not remeasured, because a P=64 zm_cpr synthesis did not fit the time.
 - [Word-path compensation](doc/verification.rst#word-path-compensation). The timing loop is compensated exactly only when `TR_PATH` matches the word path, because the compensation assumes that path.
 - [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, and at the edge or far beyond the ppm range the word rails or the phase can be lost, so clear `TR_CTRL.AID` where the PI loop alone pulls in.
 - [Place of the interpolator slip](doc/verification.rst#place-of-the-interpolator-slip). The test lands the slip on a timing block boundary but does not choose its place in the frame.
@@ -159,7 +160,7 @@ the verification document.
 - [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout stops in clock tree synthesis, because hold repair reaches the buffer limit against a tree balanced to the capture macros.
-- [zm_cdeq layout](doc/verification.rst#zm-cdeq-layout). The FFT stage layout was stopped at global routing and not rerun, and the coefficient bins have not been laid out.
+- [zm_cdeq layout](doc/verification.rst#zm-cdeq-layout). zm_cdeq is represented by one FFT stage and one coefficient bin laid out alone, because the whole unit is past 40,000 cells at P=4.
 - [Modules laid out alone](doc/verification.rst#modules-laid-out-alone). A repeated module laid out alone is checked only up to its ports, so fan-out nets and the zm_foe alignment product are in no layout, and zm_ingress is represented by its lanes only.
 - [Gate-level reset check](doc/verification.rst#gate-level-reset-check). The mimo lanes and the adapt modules without reset drive X and zm_cpr is not run, because those netlists need 7 to 33 GB in Icarus.
 - [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). zm_adapt is not run, because about 1.1 million of its cells would be verilated as one library, and the whole top level as one netlist has not been run.
