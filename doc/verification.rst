@@ -1731,6 +1731,7 @@ zm_mimo      1,184,229  3                1.9 GB   every output known, with the
                                                   lanes driving X
 zm_adapt     2,926,223  11               4.5 GB   every output known, with the
                                                   modules above driving X
+zm_cpr       644,120    7                6.1 GB   every output known
 zm_foe       105,804    5                1.2 GB   every output known
 zm_demap     39,586     4                0.5 GB   every output known
 zm_mon       22,731     7                0.5 GB   every output known, with two
@@ -1739,9 +1740,11 @@ zm_sync      164,062    12               --       every output known
 ============ ========== ================ ======== ==================================
 
 zm_ctl, zm_demap and zm_mon ran in one call, which peaked at 0.5 GB.
-zm_cpr (638,440 cells) was not run on the present RTL, because it would
-need about 7 GB in Icarus. The peak of the zm_sync run was not
-measured.
+zm_cpr ran on its own (``syn/synth.sh small zm_cpr``, 77 s in Yosys, then
+``dv/gates/xcheck.py zm_cpr``, 84 s), whole and with no module driving X.
+Its peak is the largest resident size that ``/usr/bin/time -v`` reports
+for the run, and the machine kept 17 GB free throughout. The peak of the
+zm_sync run was not measured.
 
 The netlists are those of ``syn/synth.sh``, not of the flow, and the
 check covers reset only.
