@@ -1134,7 +1134,14 @@ second figure is set by the 17-tap CD filter and the 15-tap FIR at
 
 Note that these are float-model settings. This study does not show which
 of them the RTL shares, so a change to zm_ingress or zm_adapt must be
-measured at the top level. The test asserts that every run tracks within
+measured at the top level. The float ingress averages with a weight of 1/64
+per beat, about 1,000 samples at P = 8, while zm_ingress computes its
+Gram-Schmidt and AGC coefficients from blocks of 8,192 samples and filters
+its DC estimate over ``2^DC_SHIFT`` periods (see the zm_ingress unit
+document). The float study therefore overstates the share of the RTL
+ingress, and the symbol errors of the reconfiguration runs may come mostly
+from the DD loop. The bit-exact ingress has not been compared with the
+float ingress on the same input. The test asserts that every run tracks within
 four superframes with a bit error ratio below 10^-2, that no ideal run is
 more than 0.2 dB below the real one, that every loop known comes within
 0.5 dB of the channel SNR and that every loop known without noise reaches
@@ -1673,18 +1680,25 @@ synthesis at the flow's buffer limit.
 zm_cdeq layout
 ~~~~~~~~~~~~~~
 
-zm_cdeq is represented by the first stage of its forward FFT
-(``zm_cdeq_fft_stage``, N = 16, STAGE = 0), whose eight butterflies carry
-six twiddles that are not trivial, the most of any stage. Its layout
-(25,789 cells in synthesis) was stopped at global routing and has not been
-rerun. After clock tree synthesis it had 3,995 um2 in the flow's report,
-+516.9 ps of WC setup slack and +0.01 ps of BC hold slack
-(``4_cts_final.rpt``), and hold repair had added 4,512 buffers on 522
-endpoints. The worst of them, at -180.4 ps, were the first butterfly
-registers (``cd_sum_*_s1``, ``cd_diff_*_s1``), which take the stage inputs
-through an adder and a clip. The 16 coefficient bins
-(``zm_cdeq_coef_bin``, 11,602 cells each in the flow's synthesis) have not
-been laid out.
+zm_cdeq is represented by two repeated modules laid out alone, because the
+whole unit is past 40,000 cells at P = 4. The first stage of the forward
+FFT (``zm_cdeq_fft_stage``, N = 16, STAGE = 0) has eight butterflies with
+six twiddles that are not trivial, the most of any stage. One coefficient
+bin (``zm_cdeq_coef_bin``) stands for the 16 bins of the coefficient
+multiply. Both layouts pass ``make pnr`` with the flow's two threads
+(``NUM_CORES=2``).
+
+==================== ======= ========== =================== ===================
+Module               Cells   Area (um2) WC setup / hold     BC setup / hold
+==================== ======= ========== =================== ===================
+zm_cdeq_fft_stage    30,513  3,948.5    +407.0 / +38.9 ps   +1,275.3 / +6.6 ps
+zm_cdeq_coef_bin     11,610  1,440.8    +659.9 / +41.7 ps   +1,374.3 / +12.5 ps
+==================== ======= ========== =================== ===================
+
+The FFT stage layout took 49 minutes and peaked at 9.7 GB. Its first
+attempt stopped at global routing after hold repair had added 4,512
+buffers, mostly on the first butterfly registers (``cd_sum_*_s1``,
+``cd_diff_*_s1``), which take the stage inputs through an adder and a clip.
 
 Gate-level reset check
 ----------------------
@@ -1787,7 +1801,7 @@ and the RTL of the top level at once. Verilator's own hierarchical mode is
 not used, because its first run holds the whole netlist while the blocks
 are built. The netlists carry no delays.
 
-The table lists the runs on the present RTL. Peak memory is the summed
+The table lists the last run of each unit. Peak memory is the summed
 resident size of the run's processes, sampled every second. The C++ is
 compiled at ``-O1`` with two jobs. You can set more with ``GATES_JOBS``,
 but note that each job can take more than a gigabyte.
@@ -1806,6 +1820,10 @@ zm_cpr       638,440    13 MB   22        254 s         99 s       172 s  1.3 GB
 zm_mimo      1,184,229  8.5 MB  9         152 s         73 s       212 s  1.0 GB   pass
 zm_sync      164,062    22 MB   1         --            134 s      234 s  --       pass
 ============ ========== ======= ========= ============= ========== ====== ======== ======
+
+The zm_cpr row is of its netlist before the slip search moved one clock
+ahead of the reference beat (638,440 cells against 644,120 now), and that
+run has not been repeated on the present RTL.
 
 Library build is the Verilator and C++ time of all of a unit's
 libraries, and top build that of the top level that links them. The run
@@ -1954,40 +1972,40 @@ elab-small with ``make elab-small``, each under ``/usr/bin/time``.
 Measured runs
 ~~~~~~~~~~~~~
 
-The last run of ``.ci/run`` was made on a clean clone with an empty HOME,
-on 8 cores, with one synthesis job beside it. 406 tests passed and none
-failed, in 2,313 s of wall time.
+The last measured run of ``.ci/run`` was made on a clean clone of commit
+``002477f`` with an empty HOME, on 8 cores, with no other job beside it.
+402 checks passed and none failed, in 1,496 s of wall time. The test step
+ran 413 cases, 17 of them expected failures or skipped.
 
-============ ============================================================
-Step         Wall time
-============ ============================================================
-test         1,899 s for 412 cases
-test-p64     767 s, beside the test step
-lint         1,260 s, beside the test step, then the P = 64 top level
-elab         613 s
-formal       402 s
-mutants      307 s
-coverage     11 s
-============ ============================================================
+============ ============ ==========================================
+Step         CPU time     Wall time
+============ ============ ==========================================
+test         5,620 s      1,112 s for 413 cases
+test-p64-top 1,308 s      1,487 s, beside the test step after lint
+lint         573 s        757 s, beside the test step
+elab         279 s        356 s
+formal       74 s         259 s
+mutants      1,055 s      215 s
+coverage     --           9 s
+============ ============ ==========================================
 
-All steps together took 15,119 s of CPU, so the run needs at least
-7,559 s (126 minutes) of wall time on two cores, past the 120-minute limit
-of a two-core machine. At most 17.1 GB of memory was in use, and
-``build/`` held 2.7 GB at the end. The aim is ten minutes. CI has not
-been run on a two-core machine.
+All steps together took 8,928 s of CPU, so the run needs at least 4,464 s
+(74 minutes) of wall time on two cores. That is inside the 120-minute
+limit of a two-core machine but above the 7,200 s (one hour on two cores)
+that CI aims at. CI has not been run restricted to two cores. At most
+13.5 GB of memory was in use, and ``build/`` held 2.4 GB at the end.
 
-An earlier run of the same steps, which met the half-hour aim on 8 cores
-but was far from ten minutes, took 1,436 s (24 minutes), with a test
-step of 1,021 s for 395 cases. Beside it, test-p64 took 398 s, lint 680 s
-and then the P = 64 top level, which ended last at 1,427 s, elab 350 s,
-formal 243 s and mutants 169 s, and coverage took 9 s. Its 8,993 s of CPU
-projected to at least 4,496 s (75 minutes) on two cores, inside the
-120-minute limit. A run of those steps beside a layout took 1,810 s, with
-the machine's 23 GB near full (the default-build lint peaks at 7.8 GB and
-the P = 64 top-level build at 6.7 GB). The test step grew from 1,021 s to
-1,899 s between the two runs, with two compile jobs per unit build and 17
-more cases, and the cause of the rest was not traced. No test was moved
-out of CI.
+The CPU goes to the simulator builds (4,823 s in all) and the runs
+(2,713 s). The P = 64 top-level build alone takes 1,236 s, of which
+Verilator itself takes 389 s and 8.2 GB, and the P = 8 top-level build
+559 s. The 77 mutant builds take 1,028 s. The 65 top-level runs take
+2,293 s, most of it in the Python replay of the unit boundaries against
+their models rather than in the simulator: ``ShortResetMidTraffic``, the
+costliest case (144 s), spends about 120 s of CPU replaying 31,501 clocks
+through the ten unit models. The ways still open to cut the CPU are a
+replay of every boundary on fewer cases, mutant builds at a lower C++
+optimization, one build for the FFT and IFFT wrappers and coverage off on
+the builds of the other parameter sets. None of them has been made.
 
 Known issues in detail
 ----------------------

@@ -109,8 +109,8 @@ conditions and the rest of the figures.
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr +858 ps with the slip search in its own stage (search paths +1,266 and +1,996 ps) | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit but zm_adapt timed, 0 failing endpoints, worst slack +494 ps (zm_cpr slip correction) | `make synth SYNTH_BUILDS=default` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and ten repeated modules pass, among them zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap and zm_mon miss | `make pnr` |
-| [CI time](doc/verification.rst#measured-runs) (aim ten minutes) | 2,313 s on 8 cores, 15,119 s of CPU, at least 126 minutes on two cores | `.ci/run` |
-| [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known, every unit but zm_cpr | `make gates` |
+| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 1,496 s on 8 cores at commit 002477f, 8,928 s of CPU, at least 74 minutes on two cores (not run on two cores) | `.ci/run` |
+| [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist but zm_adapt, which is not run | `make gates` |
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
 | [Fixed-tap acquisition](doc/verification.rst#acquisition-and-smoke-tests), QPSK and 16QAM at 20 dB | lock after 2.79 superframes, every unit boundary bit-exact, 0 bit errors in QPSK and bit errors within the white-noise bound in 16QAM | `test_top_acquire` |
@@ -134,7 +134,7 @@ the verification document.
 - [Tap energy above the float model](doc/verification.rst#tap-energy-above-the-float-model). `test_adapt_trajectory` is an expected failure, because the tap energy runs up to 0.527 dB above the float model against a limit of 0.5 dB, for a reason not traced.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and two acquisition seeds lock at 3.94 superframes, close to the bound.
-- [CI time](doc/verification.rst#measured-runs). CI takes 2,313 s on 8 cores against an aim of ten minutes, and projects to at least 126 minutes on two cores, because the test step alone takes 1,899 s and part of its growth was not traced.
+- [CI time](doc/verification.rst#measured-runs). CI takes 1,496 s on 8 cores against an aim of ten minutes and 8,928 s of CPU against 7,200 s, and has not been run restricted to two cores, because the top-level builds and the Python replay of the unit boundaries take most of the CPU and the cuts listed there have not been made.
 - [Cases outside CI](doc/verification.rst#continuous-integration). The P=64 cdeq cases (`make test-p64`) and the P=4 and P=16 top-level smoke tests (`make test-sizes`) run outside CI to cut its CPU time, and both targets passed before the move.
 - [P=64 top level in CI](doc/verification.rst#p-64-top-level). It runs once and without coverage, because its build takes about 1,200 s of CPU and 6.7 GB.
 - [Verilator cost of the Booth rows](doc/verification.rst#p-64-top-level). The radix-8 Booth rows of zm_mimo halve its cells but raise the Verilator memory, so CI starts the P=64 top level only after the P=64 lint (350 s of CPU, 6.8 GB) has ended.
@@ -162,7 +162,7 @@ the verification document.
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout stops in clock tree synthesis, because hold repair reaches the buffer limit against a tree balanced to the capture macros.
 - [zm_cdeq layout](doc/verification.rst#zm-cdeq-layout). zm_cdeq is represented by one FFT stage and one coefficient bin laid out alone, because the whole unit is past 40,000 cells at P=4.
 - [Modules laid out alone](doc/verification.rst#modules-laid-out-alone). A repeated module laid out alone is checked only up to its ports, so fan-out nets and the zm_foe alignment product are in no layout, and zm_ingress is represented by its lanes only.
-- [Gate-level reset check](doc/verification.rst#gate-level-reset-check). The mimo lanes and the adapt modules without reset drive X and zm_cpr is not run, because those netlists need 7 to 33 GB in Icarus.
+- [Gate-level reset check](doc/verification.rst#gate-level-reset-check). The mimo lanes and the adapt modules without reset drive X in the check, because those netlists would need 13 to 33 GB in Icarus.
 - [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). zm_adapt is not run, because about 1.1 million of its cells would be verilated as one library, and the whole top level as one netlist has not been run.
 - [Mutant proofs and waivers](doc/verification.rst#status). Rows 08, 09, 11 and 25 rest on eqy proofs that CI does not rerun, rows 13 and 28 are waived, and rows 18 and 29 apply their fault to rewritten lines.
 - [Token-order proof on a model](doc/verification.rst#limits). The proof covers a model of the chain, not the unit RTL, which `zm_token_chk` checks in every top-level simulation.
