@@ -1822,8 +1822,9 @@ zm_sync      164,062    22 MB   1         --            134 s      234 s  --    
 ============ ========== ======= ========= ============= ========== ====== ======== ======
 
 The zm_cpr row is of its netlist before the slip search moved one clock
-ahead of the reference beat (638,440 cells against 644,120 now), and that
-run has not been repeated on the present RTL.
+ahead of the reference beat (638,440 cells). The test was repeated on the
+present netlist (644,120 cells) beside a CI run and passed, at 1.3 GB
+peak. Its times are left out, because the machine was loaded.
 
 Library build is the Verilator and C++ time of all of a unit's
 libraries, and top build that of the top level that links them. The run
@@ -1992,7 +1993,10 @@ coverage     --           9 s
 All steps together took 8,928 s of CPU, so the run needs at least 4,464 s
 (74 minutes) of wall time on two cores. That is inside the 120-minute
 limit of a two-core machine but above the 7,200 s (one hour on two cores)
-that CI aims at. CI has not been run restricted to two cores. At most
+that CI aims at. CI has not been run restricted to two cores. A later
+run on commit ``2fd6c9a``, with a gate-level run on two cores beside it,
+passed with the same 402 checks in 1,757 s and took 10,517 s of CPU, so
+the CPU figures grow by about a sixth on a loaded machine. At most
 13.5 GB of memory was in use, and ``build/`` held 2.4 GB at the end.
 
 The CPU goes to the simulator builds (4,823 s in all) and the runs
