@@ -1141,9 +1141,11 @@ its DC estimate over ``2^DC_SHIFT`` periods (see the zm_ingress unit
 document). The float study therefore overstates the share of the RTL
 ingress, and the symbol errors of the reconfiguration runs may come mostly
 from the DD loop. The bit-exact ingress has not been compared with the
-float ingress on the same input. The test asserts that every run tracks within
-four superframes with a bit error ratio below 10^-2, that no ideal run is
-more than 0.2 dB below the real one, that every loop known comes within
+float ingress on the same input.
+
+The test asserts that every run tracks within four superframes with a bit
+error ratio below 10^-2, that no ideal run is more than 0.2 dB below the
+real one, that every loop known comes within
 0.5 dB of the channel SNR and that every loop known without noise reaches
 30 dB. ``make floor`` takes about 9.5 minutes with two processes.
 
@@ -1696,8 +1698,8 @@ zm_cdeq_coef_bin     11,610  1,440.8    +659.9 / +41.7 ps   +1,374.3 / +12.5 ps
 ==================== ======= ========== =================== ===================
 
 The FFT stage layout took 49 minutes and peaked at 9.7 GB. Its first
-attempt stopped at global routing after hold repair had added 4,512
-buffers, mostly on the first butterfly registers (``cd_sum_*_s1``,
+attempt was stopped at global routing, after hold repair in clock tree
+synthesis had added 4,512 buffers, mostly on the first butterfly registers (``cd_sum_*_s1``,
 ``cd_diff_*_s1``), which take the stage inputs through an adder and a clip.
 
 Gate-level reset check
@@ -1993,11 +1995,11 @@ coverage     --           9 s
 All steps together took 8,928 s of CPU, so the run needs at least 4,464 s
 (74 minutes) of wall time on two cores. That is inside the 120-minute
 limit of a two-core machine but above the 7,200 s (one hour on two cores)
-that CI aims at. CI has not been run restricted to two cores. A later
-run on commit ``2fd6c9a``, with a gate-level run on two cores beside it,
-passed with the same 402 checks in 1,757 s and took 10,517 s of CPU, so
-the CPU figures grow by about a sixth on a loaded machine. At most
-13.5 GB of memory was in use, and ``build/`` held 2.4 GB at the end.
+that CI aims at. CI has not been run restricted to two cores. At most
+13.5 GB of memory was in use, and ``build/`` held 2.4 GB at the end. A
+later run on commit ``2fd6c9a``, with a gate-level run on two cores beside
+it, passed with the same 402 checks in 1,757 s and took 10,517 s of CPU,
+so the CPU figures grow by about a sixth on a loaded machine.
 
 The CPU goes to the simulator builds (4,823 s in all) and the runs
 (2,713 s). The P = 64 top-level build alone takes 1,236 s, of which
