@@ -40,8 +40,9 @@ lint-format:
 	done; \
 	if [ $$failed -ne 0 ]; then echo "lint: run verible-verilog-format --inplace on the files above"; exit 1; fi
 
-# one rule per build, so make -j elab reads them side by side
-ELAB_BUILDS := main small
+# Yosys reads the main build; lint reads every build, and make elab-<build>
+# reads another one on its own
+ELAB_BUILDS := main
 
 elab: $(foreach b,$(ELAB_BUILDS),elab-$(b))
 	@echo "elab: passed"

@@ -7,8 +7,9 @@ Top-level checks
 A top-level case records the unit boundaries named in its ``PROBE_UNITS``
 and, at its end, replays the transaction model of each of those units
 against the records. The replay takes several times the CPU time of the
-simulation (137 s for all ten units over the 15,118 clocks of
-``AcquireQpsk1101``, zm_adapt, zm_cdeq, zm_cpr and zm_mimo the largest), so
+simulation (49 s of CPU for all ten units over the 15,118 clocks of
+``AcquireQpsk1101``, of 69 s for the whole case, zm_adapt, zm_cdeq,
+zm_cpr and zm_mimo the largest), so
 each unit is replayed in full once per build and kind of run, and the
 other cases replay the units that their feature drives.
 
@@ -19,6 +20,11 @@ Case                                   Units replayed             Feature at tho
 ``AcquireQpsk1101``                    all ten                    the fixed-tap chain at P = 8
 ``GapsInTrainingPilotCommit``          all ten                    bubbles pass through every unit
 ``ResetMidTraffic``                    all ten                    every unit restarts from reset
+``AlignmentOffset3``                   all ten                    the blind chain at P = 8
+``ShortResetMidTraffic``               sync, foe, cpr, demap, mon the relock after a two-clock reset
+other ``AlignmentOffset*``             mimo, adapt, sync, demap   the window alignment and the Y row
+``SopAfterDgd``, ``SopBeforeDgd``      mimo, adapt                the tracker and rotation under SOP
+                                                                  rotation
 ``Acquire16qam1601``                   sync, foe, cpr, demap, mon acquisition and monitoring in 16QAM
 other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, frequency and phase loops
 ``DeskewIOnLanes``, ``DeskewQOnLanes`` ingress                    the deskew
@@ -33,7 +39,7 @@ other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, 
 ``FormatChangeUnderTraffic``           adapt, cpr, demap, mon     every unit that takes the format
 ``FormatChangeOnTarget``               cpr, demap, mon            the switch of the LLR format
 ``PhaseCountUnderTraffic``             cpr                        the test-phase count
-blind cases with the probe on          adapt                      each mode of the adaptation
+other blind cases with the probe on    adapt                      each mode of the adaptation
 monitor cases                          mon                        capture, SNR, EVM and BER
 ====================================== ========================== =======================================
 
@@ -1860,10 +1866,12 @@ twice. ``make coverage`` then merges every ``coverage.dat`` under
 ``build/sim`` with ``verilator_coverage``, counts the lines and branches of
 the ``.v`` files under ``rtl/`` per unit, and lists each line, branch and
 cover property that no run reached in ``build/coverage/missed.txt``. A
-point counts as hit when any build at any P reached it. The P=16
-builds of zm_cpr and zm_top carry no counters in zm_cpr, to keep the C++
-of its phase search small. The same lines are counted in the P=4 and P=8
-builds.
+point counts as hit when any run reached it. Only the builds at the main
+build's P = 8 (every unit and the top level) and the builds of modules
+without a P (the FFT wrappers, the common modules) carry the counters,
+because counters double the build time of a unit. The builds of the other
+sizes run the same lines with other widths and are not counted, so a line
+that only another size elaborates is no point at all.
 
 The target is 90 % of the lines and of the branches, and every cover
 property hit. ``make coverage`` fails below it, and also when no coverage

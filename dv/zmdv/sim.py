@@ -145,10 +145,10 @@ PUBLIC_DEPTH_DEFAULT = 1
 PLAYER = ROOT / "dv" / "tests" / "top" / "zm_adc_player.sv"
 HARNESS_CONFIG = ROOT / "dv" / "tests" / "top" / "zm_top_tb.vlt"
 
-# The P=16 top level leaves out the coverage counters of zm_cpr, to keep the
-# C++ of its phase search small. The same lines are counted in the P=4 and
-# P=8 builds, as for the P=16 zm_cpr build.
-CPR_COVERAGE_OFF = ROOT / "dv" / "coverage" / "cpr_off.vlt"
+# Coverage counters go into the builds at the main build's P and the builds
+# of modules without a P only. They double a unit's build time, and the
+# builds of the other sizes elaborate the same lines with other widths.
+COVERAGE_P = BUILDS["main"]["P"]
 
 
 def recorder_files(toplevel, parameters):
@@ -264,11 +264,8 @@ def build(
     hier = hier_args(toplevel, parameters)
     args += hier
     args += list(extra_args)
-    if COVERAGE and coverage:
+    if COVERAGE and coverage and parameters.get("P", COVERAGE_P) == COVERAGE_P:
         args += COVERAGE_ARGS
-        if toplevel == "zm_top" and parameters.get("P") == 16:
-            configs.append(CPR_COVERAGE_OFF)
-            args.append(str(CPR_COVERAGE_OFF))
     make_vars = cxx_options(toplevel, parameters)
     build_dir = BUILD / (build_name(toplevel, parameters, filelists, extra_sources, args + sorted(make_vars.items()), sva)
                          + BUILD_TAG)

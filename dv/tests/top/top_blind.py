@@ -8,7 +8,7 @@ from scipy import signal
 
 from zmdv import channel, framing, regs
 
-from .bench import METRO, TopTest
+from .bench import METRO, UNITS, TopTest
 from .top_recovery import ACQUIRE_FRAMES, IRQ_DELAY, RecoveryMonitor, check_resume, state_name
 
 SEED_QPSK = 2101
@@ -316,6 +316,7 @@ class AlignmentOffset(BlindBase):
     OFFSET = 0
     MAX_BER = 1e-3
     SNR_MARGIN = 2.0
+    PROBE_UNITS = ("mimo", "adapt", "sync", "demap")
 
     async def setup(self):
         # move the stream by whole symbols against the beat grid
@@ -324,9 +325,16 @@ class AlignmentOffset(BlindBase):
         self.bench.log(f"stream moved by {self.OFFSET} symbols")
 
 
+# Replay every boundary at one offset, the only blind case that does, and
+# the units that see the window alignment at the others.
+FULL_REPLAY_OFFSET = 3
+
 for _offset in range(8):
     _name = f"AlignmentOffset{_offset}"
-    globals()[_name] = pyuvm.test()(type(_name, (AlignmentOffset,), {"OFFSET": _offset}))
+    _fields = {"OFFSET": _offset}
+    if _offset == FULL_REPLAY_OFFSET:
+        _fields["PROBE_UNITS"] = UNITS
+    globals()[_name] = pyuvm.test()(type(_name, (AlignmentOffset,), _fields))
 
 
 class SopRotation(BlindBase):
@@ -340,6 +348,7 @@ class SopRotation(BlindBase):
     SNR_MARGIN = 1.2
     RUN_FRAMES = 3
     CLOCKS = 12 * 2048 * 3
+    PROBE_UNITS = ("mimo", "adapt")
 
 
 @pyuvm.test()

@@ -6,7 +6,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from zmdv import channel, framing, regs
 
-from .bench import METRO, TopTest
+from .bench import ACQUISITION_UNITS, METRO, TopTest
 
 SEED_SHORT_RESET = 4402
 RESET_CLOCKS = 2
@@ -59,6 +59,8 @@ class ShortResetMidTraffic(TopTest):
     SEED = SEED_SHORT_RESET
     FORMAT = framing.QPSK
     CLOCKS = 16 * 2048 * 3
+    # ResetMidTraffic replays every unit across a reset
+    PROBE_UNITS = ACQUISITION_UNITS + ("mon",)
 
     async def body(self):
         bench = self.bench
