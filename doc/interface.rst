@@ -535,6 +535,22 @@ A weaker input that stays above a quarter of ``MON_LOS.PWR_MIN`` in
 power is LOS only from the next ingress statistics strobe, and a slip or
 EVM cause can be decided before it.
 
+Loss-of-lock limit for the link
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pilot EVM cause compares the RMS pilot error of each block with
+``MON_LOL.EVM_MAX`` (units of 4, that is 0.39 % of the unit amplitude
+1024). Set it for the pilot SNR of your link, because below the limit's
+SNR the cause stays set and the sequencer never reaches LOCKED.
+
+================================= ================ ==========================================
+Link                              ``EVM_MAX``      Used by
+================================= ================ ==========================================
+pilot SNR about 14.5 dB or more   0x30, 18.75 %    the reset value
+16QAM near 16 dB                  0x40, 25 %       the cycle-slip runs (``make targets``)
+QPSK near 10 dB                   0x80, 50 %       ``test_top_mon[TrainingBer]``
+================================= ================ ==========================================
+
 Timeouts
 ~~~~~~~~
 

@@ -1313,19 +1313,27 @@ zm_tr      2,938,714  398,014           +1,307 ps   Godard detector lane, interp
 zm_sync    1,502,697  209,012           +1,207 ps   full-precision sum, chosen lane to the
                                                     rotated term
 zm_foe     1,100,728  147,119           +1,031 ps   polarization-alignment product
-zm_cpr     17,474,896 2,364,245         +494 ps     slip correction, training tag to the
-                                                    quarter count of the leaving beat
+zm_cpr     17,460,380 2,365,427         +680 ps     window argmin, phase mask to the level
+                                                    of the argmin tree
 zm_demap   563,758    72,505            +1,111 ps   LLR product stage
 zm_mon     224,352    56,614 (24,278 in +1,294 ps   pilot SNR sum
                       16 capture
                       macros)
 zm_mimo    12,009,063 1,585,355         +1,024 ps   rotation and tracker matrix, sample to
                                                     Booth sum
-zm_adapt   not        --                --          the run was stopped while it mapped the
-           reached                                  regressor history (see zm_adapt synthesis)
+zm_adapt   6,013,523  793,672           +1,026 ps   rotation matrix of zm_adapt_store to the
+                                                    rotation-stage product of zm_adapt_rot
 ========== ========== ================= =========== ==========================================
 
-No endpoint fails in any unit that was timed. zm_cdeq comes to 2,548,480
+No endpoint fails in any unit. zm_cpr has 275,212 endpoints, its 4,096
+distance lanes come to 2,025 to 2,478 cells each (128 instances of each of
+32 test phases) and its 64 window phases to 86,912 cells each. The slip
+correction, which searches the hold one clock ahead of the reference
+beat, has +859 ps into the output registers of the hold, against +494 ps
+when the search ran in the clock of the reference beat. The worst path of
+the unit outside its parts (+850 ps) runs from the tags to the status
+register. The run took 845 s in Yosys and 68 minutes in all,
+at a peak of 4.6 GB. zm_cdeq comes to 2,548,480
 cells in its 256 coefficient bins, 2 x 2,280,056 in the FFTs and
 2 x 2,190,983 in the IFFTs, with 833,960 endpoints timed. zm_foe has
 56,250 endpoints, its 64 NCO lanes 533,632 cells and its 128 training
@@ -1389,12 +1397,25 @@ decision-error phase FIFO of zm_adapt_dd keeps one array of 32 entries of
 lanes of P = 64 would be 5,120 bits and needs a read and a write in the
 same clock.
 
-A P = 64 run of zm_adapt
+At P = 64
 (``make synth SYNTH_BUILDS=default SYNTH_UNITS=zm_adapt SYNTH_HIER=zm_adapt SYNTH_SPLIT=zm_adapt``)
-merged its copies to 23 distinct modules within a minute and was stopped
-after 11 minutes at 1.6 GB, while it mapped the history (138,240 bits in
-flops), the eighth of 23 modules. zm_adapt has no figures at P = 64. At
-P = 8 the same run took 1,019 s in Yosys.
+zm_adapt comes to 6,013,523 cells and 793,672 um2 (138,797 um2 of
+registers), with 0 of 234,784 endpoints failing. The run took 1,612 s in
+Yosys and 31 minutes in all, at a peak of 4.5 GB. Its parts are listed
+below.
+
+=================== ========= ========= ========== =========================================
+Part                Instances Cells     Worst      Worst path
+                              (own)     slack
+=================== ========= ========= ========== =========================================
+zm_adapt            1         16,225    +1,026 ps  rotation matrix of zm_adapt_store to the
+                                                   rotation-stage product of zm_adapt_rot
+zm_adapt_hist       1         701,886   +1,903 ps  read pointer to the read register
+zm_adapt_back       1         316,907   +1,285 ps  tracker matrix to the back-rotation product
+zm_adapt_blind      1         285,421   +1,243 ps  format to the CMA error of a lane
+zm_adapt_grad_coef  60        59,810    +1,266 ps  accumulator to the tap step
+zm_adapt_matmul     2         56,537    +1,209 ps  matrix input to the first product stage
+=================== ========= ========= ========== =========================================
 
 Scope of the results
 ~~~~~~~~~~~~~~~~~~~~
@@ -2185,19 +2206,6 @@ pilots after it reach zm_cpr at a residual of 0.48 Rs until the next
 training. A reference with a half-turn error then restarts the sequencer
 at FRAME, and FOE starts 8 clocks after the coarse estimate of the next
 training (-0.2402 Rs).
-
-Slip correction in one clock
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The cpr slip correction searches the hold one clock ahead of the
-reference beat, once against the anchor as it stands and once against the
-anchor that a reference or a clear in that clock sets, and registers both
-keep masks. The reference beat only selects a mask. At P = 8 the search
-paths have +1,266 ps (into the search registers) and +1,996 ps (from them
-to the quarter counts), and the unit's worst path (+858 ps) is the
-quadrant error and correction logic, by ``make synth SYNTH_BUILDS=main
-SYNTH_UNITS=zm_cpr``. Before the change the search path had +977 ps at
-P = 8 and +494 ps at P = 64. P = 64 has not been remeasured.
 
 Place of the interpolator slip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -107,7 +107,7 @@ conditions and the rest of the figures.
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,260 s and elab 613 s of wall time in the last CI run | `make lint`, `make elab` |
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr +858 ps with the slip search in its own stage (search paths +1,266 and +1,996 ps) | `make synth` |
-| [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit but zm_adapt timed, 0 failing endpoints, worst slack +494 ps (zm_cpr slip correction) | `make synth SYNTH_BUILDS=default` |
+| [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +680 ps (zm_cpr window argmin), zm_cpr slip correction +859 ps, zm_adapt 6,013,523 cells +1,026 ps | `make synth SYNTH_BUILDS=default` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and ten repeated modules pass, among them zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap and zm_mon miss | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 1,496 s on 8 cores at commit 002477f, 8,928 s of CPU, at least 74 minutes on two cores (not run on two cores) | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
@@ -141,7 +141,6 @@ the verification document.
 - [Step sizes that lose lock](doc/verification.rst#step-sizes-that-lose-lock). A faster `MU_TRK` or `MU_DD` than the reset value can lose lock in 16QAM, because the tracker gains spread more, so the 50-commit run draws only slower shifts.
 - [Phase-search lock count](doc/verification.rst#phase-search-lock-count). zm_cpr can lock on two chance agreements, and `LOCK_REFS` stays at 2 because a larger count makes the sequencer time out in CPR.
 - [Fixed taps across a frequency sign change](doc/verification.rst#fixed-taps-across-a-frequency-sign-change). Fixed taps serve one band only, so the sign-change test writes one tap set for both signs, and each turn costs one restart with cause SLIP.
-- [Slip correction in one clock](doc/verification.rst#slip-correction-in-one-clock). The cpr slip search now runs one clock ahead of the reference beat, but its P=64 slack was not remeasured, because a P=64 zm_cpr synthesis did not fit the time.
 - [Word-path compensation](doc/verification.rst#word-path-compensation). The timing loop is compensated exactly only when `TR_PATH` matches the word path, because the compensation assumes that path.
 - [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, and at the edge or far beyond the ppm range the word rails or the phase can be lost, so clear `TR_CTRL.AID` where the PI loop alone pulls in.
 - [Place of the interpolator slip](doc/verification.rst#place-of-the-interpolator-slip). The test lands the slip on a timing block boundary but does not choose its place in the frame.
@@ -156,7 +155,6 @@ the verification document.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
 - [Float receiver decision loop](doc/verification.rst#float-receiver-decision-loop). The float model updates its DD taps once per 64-symbol block with one block of delay, where the hardware closes a 46-clock loop.
 - [Ingress residual bounds](doc/verification.rst#ingress-residual-bounds). The I/Q residual bounds were widened to 0.4 dB and 0.04, because one estimate varies by about 0.1 dB.
-- [zm_adapt synthesis](doc/verification.rst#zm-adapt-synthesis). zm_adapt has no P=64 figures, because the run was stopped while it mapped the 138,240-bit regressor history.
 - [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout stops in clock tree synthesis, because hold repair reaches the buffer limit against a tree balanced to the capture macros.
