@@ -1,20 +1,16 @@
-// Distance of one symbol at one test phase
+// Distance of one rotated symbol
 
-module zm_cpr_dist_lane #(
-    parameter TEST_PHASE = 0
-) (
+module zm_cpr_dist_lane (
     input  wire        clk,
-    input  wire [11:0] ds_i,
-    input  wire [11:0] ds_q,
+    input  wire [11:0] ds_rot_i,
+    input  wire [11:0] ds_rot_q,
     input  wire        ds_format,
     output reg  [14:0] ds_dist
 );
 
   `include "zm_regs.vh"
-  `include "zm_sincos_table.vh"
 
   localparam SW = 12;
-  localparam SC_W = 12;
   localparam ERR_W = SW + 1;
   localparam Q_W = 7;
   localparam Q_SHIFT = 3;
@@ -24,14 +20,6 @@ module zm_cpr_dist_lane #(
   localparam signed [ERR_W-1:0] QPSK_LEVEL = 724;
   localparam [ERR_W-1:0] ERR_CLAMP = 1023;
 
-  // The table values are constants here, so that the rotation folds to
-  // constant multiplies. They equal what zm_sincos returns for this phase.
-  localparam integer COS_PHASE = TEST_PHASE + 256;
-  localparam [SC_W-1:0] COS = table_value(COS_PHASE[9:0]);
-  localparam [SC_W-1:0] MINUS_SIN = ~table_value(TEST_PHASE[9:0]) + 1'b1;
-
-  wire signed [SW-1:0] ds_rot_i;
-  wire signed [SW-1:0] ds_rot_q;
   reg signed [ERR_W-1:0] ds_err_i;
   reg signed [ERR_W-1:0] ds_err_q;
   reg [ERR_W-1:0] ds_abs_i;
@@ -40,22 +28,6 @@ module zm_cpr_dist_lane #(
   reg [Q_W-1:0] ds_mag_q_s4;
   reg [2*Q_W-1:0] ds_sq_i_s5;
   reg [2*Q_W-1:0] ds_sq_q_s5;
-
-  // remove the test phase
-  zm_cmul #(
-      .A_W  (SW),
-      .B_W  (SC_W),
-      .OUT_W(SW),
-      .SHIFT(11)
-  ) u_rot (
-      .clk (clk),
-      .a_re(ds_i),
-      .a_im(ds_q),
-      .b_re(COS),
-      .b_im(MINUS_SIN),
-      .p_re(ds_rot_i),
-      .p_im(ds_rot_q)
-  );
 
   // slice to the nearest level
   always @(*) begin
@@ -81,16 +53,6 @@ module zm_cpr_dist_lane #(
   always @(posedge clk) begin
     ds_dist <= {1'b0, ds_sq_i_s5} + {1'b0, ds_sq_q_s5};
   end
-
-  function automatic [SC_W-1:0] table_value;
-    input [9:0] table_phase;
-    reg [10:0] magnitude;
-    begin
-      magnitude = zm_sincos_quarter(
-          table_phase[8] ? (9'd256 - {1'b0, table_phase[7:0]}) : {1'b0, table_phase[7:0]});
-      table_value = table_phase[9] ? -{1'b0, magnitude} : {1'b0, magnitude};
-    end
-  endfunction
 
   function automatic signed [ERR_W-1:0] slice_error;
     input signed [SW-1:0] value;
