@@ -793,6 +793,19 @@ every simulation and hold concurrent versions of the commit-stage
 properties, the injection, refusal, ordering and one-outcome rules, the
 bank lock, the progress bound, the watchdog exit and the restart causes.
 
+No proof covers the cpr rotation pairs, in which test phases ``i`` and
+``NPHASES - i`` share their four products. A SymbiYosys proof of one pair
+against two ``zm_cmul`` rotations with the table constants had not
+finished its base case after 10 minutes, and a Yosys miter of the former
+and the present zm_cpr_dist stalled in the same way on the multiplier
+arrays. The pairs were instead compared with the former rotation per test
+phase by a Verilator simulation of both versions of zm_cpr_dist at P = 8.
+It drove every 12-bit I and Q value in every lane in both formats, at 16,
+32 and 64 test phases, and no distance differed. Every distance depends
+only on one input symbol and the format of its beat, so this covers every
+input. The simulation needs the former RTL and is not kept in the
+repository.
+
 Mutation testing
 ----------------
 
@@ -1275,6 +1288,16 @@ placement.
        decision +1,559 ps
      -
        ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr``
+   * - Synthesis of the cpr distance path (zm_cpr_dist, 8 lanes x 32 test
+       phases) at the slow corner, 2.5 ns, module by module
+     - 384,762 cells, 54,386 um2 (14,015 um2 registers), +1,505 ps (format
+       delay to a lane distance), 0 of 42,291 endpoints failing. The 15
+       rotation pairs map to 157 to 324 um2 each and the 256 lane distances
+       to 75 um2 each. With a rotation of its own for every test phase the
+       same run gave 549,651 cells, 77,401 um2 and +1,123 ps. The zm_cpr row
+       above was measured with the former rotations and was not rerun.
+     -
+       ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr_dist SYNTH_HIER=zm_cpr_dist``
    * - Synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow
        corner, 2.5 ns
      - 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums,
@@ -1328,6 +1351,15 @@ peak of 4.3 GB, most of it held since the read. Its 64 FIR lanes come to
 64 x 155,613 cells, its 192 rotation and tracker matrices to 192 x 9,540
 and the window alignment to 191,019. It has 49,987 endpoints, with
 +1,091 ps in the FIR lane and +1,719 ps in the rest of the unit.
+
+The zm_cpr row was measured before test phases ``i`` and
+``NPHASES - i`` shared their four rotation products. zm_cpr holds two
+zm_cpr_dist, each with eight times the lanes of the main build, so the
+main-build figures of zm_cpr_dist scaled by 16 give the distance path at
+P = 64. It falls from 8,794,416 cells and 1,238,421 um2 to 6,156,192
+cells and 870,182 um2. That puts zm_cpr near 14.8 million cells and
+1,996,000 um2, an estimate only, because zm_cpr was not resynthesized at
+P = 64.
 
 Results of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -30,7 +30,7 @@ ZM_UNIT_PARAMS := $(call zm_param,P,$(ZM_P)) $(call zm_param,NTAPS,$(ZM_NTAPS)) 
 # real output parts. Stage 0 of the forward FFT has the most twiddles
 # that are not trivial.
 ZM_MODULE_PARAMS_zm_adapt_grad_coef = NADAPT 4
-ZM_MODULE_PARAMS_zm_cpr_dist_lane = TEST_PHASE 16
+ZM_MODULE_PARAMS_zm_cpr_dist_pair = TEST_PHASE 16
 ZM_MODULE_PARAMS_zm_cpr_window_phase = P 4 HB 4
 ZM_MODULE_PARAMS_zm_mimo_dot = A_W 12 B_W 16 OUT_W 30 NEGATE 10
 ZM_MODULE_PARAMS_zm_tr_farrow_lane = P 4 RANGE 8
