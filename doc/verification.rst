@@ -1535,6 +1535,7 @@ zm_ctl               12,017   1,396.2    165.2      11.4      967.3      15.2
 zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
 zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
 zm_cpr_dist_pair     2,848    363.1      899.6      13.6      1,483.9    16.3
+zm_cpr_dist_lane     805      100.0      1,342.2    70.8      1,677.9    24.8
 zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8
 zm_tr_farrow_lane    6,435    815.1      739.0      18.5      1,397.1    8.1
 zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4
@@ -1579,11 +1580,16 @@ enters zm_ctl only as a constant of the build register.
      - The rotation of one symbol by test phases 16 and 240, which share
        four products, 8 copies (2 polarizations x 4 lanes); each pair folds
        its own table constants, and 16 is the first phase off the axes.
-       The 128 distance lanes behind the pairs are alike and were laid out
-       before the pairs existed, with their former rotation inside
-       (3,137 cells, WC setup 869.9 ps).
      - Passes
      - ``make pnr PNR_UNITS=zm_cpr_dist_pair NUM_CORES=1``
+   * - zm_cpr_dist_lane
+     -
+     - The slicer and distance of one rotated symbol, 128 copies (2
+       polarizations x 16 test phases x 4 lanes), all alike. With the
+       rotation inside, as before the pairs, a lane at phase 16 took 3,137
+       cells and passed with 869.9 ps of WC setup slack.
+     - Passes
+     - ``make pnr PNR_UNITS=zm_cpr_dist_lane NUM_CORES=1``
    * - zm_mimo_dot
      - A_W=12, B_W=16, OUT_W=30, NEGATE=4'b1010
      - One four-product Booth term of the butterfly FIR (one tap of one
