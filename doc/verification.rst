@@ -1583,7 +1583,7 @@ enters zm_ctl only as a constant of the build register.
      - Passes
      - ``make pnr PNR_UNITS=zm_cpr_dist_pair NUM_CORES=1``
    * - zm_cpr_dist_lane
-     -
+     - None
      - The slicer and distance of one rotated symbol, 128 copies (2
        polarizations x 16 test phases x 4 lanes), all alike. With the
        rotation inside, as before the pairs, a lane at phase 16 took 3,137
