@@ -799,6 +799,19 @@ every simulation and hold concurrent versions of the commit-stage
 properties, the injection, refusal, ordering and one-outcome rules, the
 bank lock, the progress bound, the watchdog exit and the restart causes.
 
+No proof covers the cpr rotation pairs, in which test phases ``i`` and
+``NPHASES - i`` share their four products. A SymbiYosys proof of one pair
+against two ``zm_cmul`` rotations with the table constants had not
+finished its base case after 10 minutes, and a Yosys miter of the former
+and the present zm_cpr_dist stalled in the same way on the multiplier
+arrays. The pairs were instead compared with the former rotation per test
+phase by a Verilator simulation of both versions of zm_cpr_dist at P = 8.
+It drove every 12-bit I and Q value in every lane in both formats, at 16,
+32 and 64 test phases, and no distance differed. Every distance depends
+only on one input symbol and the format of its beat, so this covers every
+input. The simulation needs the former RTL and is not kept in the
+repository.
+
 Mutation testing
 ----------------
 
@@ -1281,6 +1294,16 @@ placement.
        decision +1,559 ps
      -
        ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr``
+   * - Synthesis of the cpr distance path (zm_cpr_dist, 8 lanes x 32 test
+       phases) at the slow corner, 2.5 ns, module by module
+     - 384,762 cells, 54,386 um2 (14,015 um2 registers), +1,505 ps (format
+       delay to a lane distance), 0 of 42,291 endpoints failing. The 15
+       rotation pairs map to 157 to 324 um2 each and the 256 lane distances
+       to 75 um2 each. With a rotation of its own for every test phase the
+       same run gave 549,651 cells, 77,401 um2 and +1,123 ps. The zm_cpr row
+       above was measured with the former rotations and was not rerun.
+     -
+       ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr_dist SYNTH_HIER=zm_cpr_dist``
    * - Synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow
        corner, 2.5 ns
      - 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums,
@@ -1342,6 +1365,15 @@ peak of 4.3 GB, most of it held since the read. Its 64 FIR lanes come to
 64 x 155,613 cells, its 192 rotation and tracker matrices to 192 x 9,540
 and the window alignment to 191,019. It has 49,987 endpoints, with
 +1,091 ps in the FIR lane and +1,719 ps in the rest of the unit.
+
+The zm_cpr row was measured before test phases ``i`` and
+``NPHASES - i`` shared their four rotation products. zm_cpr holds two
+zm_cpr_dist, each with eight times the lanes of the main build, so the
+main-build figures of zm_cpr_dist scaled by 16 give the distance path at
+P = 64. It falls from 8,794,416 cells and 1,238,421 um2 to 6,156,192
+cells and 870,182 um2. That puts zm_cpr near 14.8 million cells and
+1,996,000 um2, an estimate only, because zm_cpr was not resynthesized at
+P = 64.
 
 Results of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1529,7 +1561,8 @@ Part                 Cells    Area       WC setup   WC hold   BC setup   BC hold
 zm_ctl               12,017   1,396.2    165.2      11.4      967.3      15.2
 zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
 zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
-zm_cpr_dist_lane     3,137    404.9      869.9      11.7      1,461.8    17.7
+zm_cpr_dist_pair     2,848    363.1      899.6      13.6      1,483.9    16.3
+zm_cpr_dist_lane     805      100.0      1,342.2    70.8      1,677.9    24.8
 zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8
 zm_tr_farrow_lane    6,435    815.1      739.0      18.5      1,397.1    8.1
 zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4
@@ -1569,14 +1602,21 @@ enters zm_ctl only as a constant of the build register.
        the 4 distance lanes of the same phase it forms a phase slice
      - Passes
      - ``make pnr PNR_UNITS=zm_cpr_window_phase NUM_CORES=4``
-   * - zm_cpr_dist_lane
+   * - zm_cpr_dist_pair
      - TEST_PHASE=16 (22.5 degrees)
-     - The distance of one symbol at one test phase, 128 copies (2
-       polarizations x 16 test phases x 4 lanes), 3,254 cells each in the
-       flow synthesis at this phase; each copy folds its own phase
-       constants, and 16 is the first phase off the axes
+     - The rotation of one symbol by test phases 16 and 240, which share
+       four products, 8 copies (2 polarizations x 4 lanes); each pair folds
+       its own table constants, and 16 is the first phase off the axes.
      - Passes
-     - ``make pnr PNR_UNITS=zm_cpr_dist_lane NUM_CORES=4``
+     - ``make pnr PNR_UNITS=zm_cpr_dist_pair NUM_CORES=1``
+   * - zm_cpr_dist_lane
+     - None
+     - The slicer and distance of one rotated symbol, 128 copies (2
+       polarizations x 16 test phases x 4 lanes), all alike. With the
+       rotation inside, as before the pairs, a lane at phase 16 took 3,137
+       cells and passed with 869.9 ps of WC setup slack.
+     - Passes
+     - ``make pnr PNR_UNITS=zm_cpr_dist_lane NUM_CORES=1``
    * - zm_mimo_dot
      - A_W=12, B_W=16, OUT_W=30, NEGATE=4'b1010
      - One four-product Booth term of the butterfly FIR (one tap of one
