@@ -1,7 +1,5 @@
 """Bit-exact zm_mimo and zm_adapt models against the float receiver on the accuracy channel"""
 
-import pytest
-
 from adapt import trajectory
 from zmdv import channel, framing
 
@@ -15,13 +13,6 @@ FRAMES = 5
 SNR_MARGIN_DB = 0.4
 
 
-@pytest.mark.xfail(
-    reason="at the reset tracker shift of 6, with the float tracker and rotation steps at 2^-6 to match, the tap "
-    "energy of the bit-exact equalizer leaves the float trajectory by 0.507 dB at beat 6192 and by up to 0.527 dB "
-    "later (limit 0.5 dB); tracker and rotation stay on it, and the output SNR is 16.65 / 16.89 dB against 16.75 / "
-    "16.98 dB",
-    strict=False,
-)
 def test_adapt_trajectory_accuracy_channel():
     run = trajectory.run(ACCURACY_CHANNEL, SEED_ACCURACY, framing.QAM16, FRAMES)
     assert run.model_tracking is not None, "the model equalizer never started decision-directed tracking"

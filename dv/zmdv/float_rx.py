@@ -27,7 +27,8 @@ class RxConfig:
     adaptation.
     known_polarization holds the rotation stage at the inverse of the true
     SOP rotation and the tracker at identity. dd_delay_blocks applies each
-    decision-directed FIR update that many blocks late.
+    decision-directed FIR update that many blocks late. start_tap is the
+    centre tap of hxx and hyy at the start.
     """
 
     p: int = 8
@@ -71,6 +72,7 @@ class RxConfig:
     known_fir: bool = False
     known_polarization: bool = False
     dd_delay_blocks: int = 0
+    start_tap: float = 1.0
 
 
 class Ingress:
@@ -447,8 +449,8 @@ class AdaptiveEqualizer:
         self.taps = np.zeros((2, 2, n), dtype=complex)
         # start on the tap that meets the symbol instants (even samples)
         self.centre = (n - 1) // 2 - ((n - 1) // 2) % 2
-        self.taps[0, 0, self.centre] = 1.0
-        self.taps[1, 1, self.centre] = 1.0
+        self.taps[0, 0, self.centre] = cfg.start_tap
+        self.taps[1, 1, self.centre] = cfg.start_tap
         self.lanes = slice(None) if cfg.adapt_lanes is None else np.asarray(cfg.adapt_lanes)
         self.beats = 0
         self.decision_directed = False
