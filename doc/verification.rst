@@ -282,10 +282,10 @@ Equalization and adaptation
        stage and timing, tracker shift 6 and float tracker and rotation
        steps of 2^-6)
      - tracker and rotation keep unit gain and no common phase (largest
-       departure 0.000), output gains within 0.35 dB of the float from one
-       superframe after tracking, tap energy up to 0.53 dB above it (limit
-       0.5 dB, expected failure), output SNR 16.65 / 16.89 dB against 16.75
-       / 16.98 dB
+       departure 0.000), output gains within 0.35 dB and tap energy within
+       0.24 dB of the float from one superframe after tracking (limit
+       0.5 dB), output SNR 16.65 / 16.89 dB against 16.78 / 17.05 dB, with
+       the float start tap at 1/sqrt(2) and its DD step at 1/16 per block
      - ``test_adapt_trajectory``
 
 Timing recovery
@@ -2092,20 +2092,71 @@ per 64-symbol block with one block of delay, against a 46-clock loop in
 hardware at P = 8. Its RDE ring is decided on the raw output power between
 fixed edges, as in zm_adapt.
 
-Tap energy above the float model
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Float receiver start tap and DD step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``test_adapt_trajectory`` is an expected failure. At the reset tracker
-shift of 6, with the float tracker and rotation steps at the matching
-2^-6, the tap energy of the bit-exact equalizer runs 0.507 dB above the
-float one at beat 6192 and up to 0.527 dB later, against a limit of
-0.5 dB. At the former shift of 8 the same figure was 0.50 dB. The tracker
-and rotation stay on the float trajectory, the output gains within
-0.35 dB, and the output SNR is 16.65 / 16.89 dB against 16.75 / 16.98 dB.
-The cause of the gap in tap energy was not traced. The float receiver of
-the accuracy bound keeps its tracker step of 2^-8, because 2^-6 raises its
-output SNR by 0.05 dB at most on the five accuracy seeds (run outside the
-test suite).
+The float receiver of the accuracy bound starts its FIR with a unit
+centre tap and steps its decision-directed update by 0.2 per 64-symbol
+block for the first 64 blocks and by 0.08 after them. Neither is the float
+image of zm_adapt at reset. The regressors of zm_adapt arrive at half the
+unit power, so its reset unit tap acts as a float tap of 1/sqrt(2), and the
+reset DD shift of 6 acts as a float step of 1/16 per block at P = 8
+(2^-7 per beat on the lane average, over eight beats).
+``test_adapt_trajectory`` therefore runs the float receiver with a start
+tap of 1/sqrt(2) and a DD step of 1/16 from the first block, in its own
+copy of the options, as it does for the tracker and rotation steps.
+
+With the float defaults the test was an expected failure. The float FIR
+starts 3 dB higher, and the blind loops pull only the signal band to the
+CMA radius. The part of the taps outside the signal band sees only noise
+and drains slowly, so the bit-exact tap energy stays about 1.03 dB below
+the float one through the blind stages. The fast float DD step drained
+most of the excess after tracking began, which left a largest gap of
+0.507 dB at beat 6192. Note that the bit-exact energy was below the float
+one, not above it.
+
+Each option was changed alone on seed 8101 over five superframes. The gap
+is the bit-exact tap energy minus the float one, in dB, with the blind
+columns over beats 768 to 2816 and the others from beat 6151, one
+superframe after tracking began. The largest gap is given as a size, with
+the beat where it occurs.
+
+=========================== ================ ========== ============= ==================
+Float options               Blind gap        Mean gap   Largest gap   Float SNR X / Y
+=========================== ================ ========== ============= ==================
+defaults                    -1.06 to -1.02   -0.105     0.507 (6192)  16.75 / 16.98
+start tap 1/sqrt(2)         +0.01 to +0.03   +0.211     0.398 (6272)  16.96 / 17.19
+DD step 1/16                -1.06 to -1.02   -0.497     0.944 (6192)  16.46 / 16.70
+both                        +0.01 to +0.03   -0.001     0.241 (8240)  16.78 / 17.05
+both, float leakage off     0.00 to +0.03    -0.004     0.244 (8240)  16.80 / 17.05
+=========================== ================ ========== ============= ==================
+
+With both options the test passes. The tap energy stays within 0.28 dB of
+the float over the whole run and within 0.24 dB from beat 6151, the output
+gains within 0.35 dB from beat 6151, and the tracker and rotation depart
+by 0.000. The output SNR is 16.65 / 16.89 dB against 16.78 / 17.05 dB for
+the float. The remaining gap changes sign and averages zero, so the
+gradient rounding of zm_adapt, its DD update on every beat against the
+block update of the float and the float leakage of 10^-6 per update add no
+measurable drift. The error clipping and tap centering were not varied.
+
+The accuracy bound keeps the float defaults, and also its tracker and
+rotation step of 2^-8, because 2^-6 raises its output SNR by 0.05 dB at
+most on the five accuracy seeds (run outside the test suite). Taking both
+options as defaults would move it by 0.02 dB at most at P = 8, as the table
+below shows (``test_channel`` settings, six superframes with two skipped,
+run outside the test suite). The image of the DD shift depends on P,
+because a beat at P = 64 is a whole block with 16 adaptation lanes, so the
+float step would be 2^-7 per block there. The floor study and the P = 64
+float figures were not rerun with these options.
+
+=========================== ================ ================
+Float options               Seed 8101        Seed 7001
+=========================== ================ ================
+defaults                    17.08 / 17.08    16.97 / 17.09
+start tap 1/sqrt(2)         17.19 / 17.20    17.07 / 17.19
+both                        17.06 / 17.06    16.95 / 17.08
+=========================== ================ ================
 
 Cycle-slip target on seed 8304
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

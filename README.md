@@ -131,7 +131,7 @@ the verification document.
 - [Cycle-slip target on seed 8304](doc/verification.rst#cycle-slip-target-on-seed-8304). Not met (expected failure), because the run restarts on the pilot EVM after its first lock and ends 2 superframes short of 10^6 symbols, so its slip check does not run.
 - [Symbol errors under random commits](doc/verification.rst#symbol-errors-under-random-commits). The reconfiguration target is not met (expected failure), because 3 symbol errors fall in 51 superframes, all far from any commit and at a rate that white noise at the present implementation loss explains.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
-- [Tap energy above the float model](doc/verification.rst#tap-energy-above-the-float-model). `test_adapt_trajectory` is an expected failure, because the tap energy runs up to 0.527 dB above the float model against a limit of 0.5 dB, for a reason not traced.
+- [Float receiver start tap and DD step](doc/verification.rst#float-receiver-start-tap-and-dd-step). The float model of the accuracy bound starts its FIR at a unit tap and steps its DD update by 0.2 and then 0.08 per block, which are not the images of the zm_adapt reset values, so `test_adapt_trajectory` sets the images in its own options.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and two acquisition seeds lock at 3.94 superframes, close to the bound.
 - [CI time](doc/verification.rst#measured-runs). CI takes 1,496 s on 8 cores against an aim of ten minutes and 8,928 s of CPU against 7,200 s, and has not been run restricted to two cores, because the top-level builds and the Python replay of the unit boundaries take most of the CPU and the cuts listed there have not been made.
