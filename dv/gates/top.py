@@ -4,6 +4,7 @@
 import argparse
 import gzip
 import hashlib
+import json
 import re
 import subprocess
 import sys
@@ -43,7 +44,7 @@ def liberty_files(folder):
     return files
 
 
-def expand_cells(netlist, unit, folder):
+def expand_cells(netlist, unit, folder, top=None):
     """The netlist with each cell replaced by its liberty function.
 
     The flow's own cell models build their flops from UDPs, which Verilator
@@ -53,14 +54,15 @@ def expand_cells(netlist, unit, folder):
     small, because Verilator spends far more memory on a cell instance than
     on the gates inside it. The netlist's own modules are kept.
     """
+    top = top or unit
     digest = hashlib.sha256(netlist.read_bytes()).hexdigest()[:8]
-    target = folder / f"{unit}_cells_{digest}.v"
+    target = folder / f"{top}_cells_{digest}.v"
     if target.exists():
         return target
     commands = [f"read_liberty -ignore_miss_func {path}" for path in liberty_files(ROOT / "build" / "gates" / "cells")]
     commands += [
         f"read_verilog {netlist}",
-        f"hierarchy -top {unit}",
+        f"hierarchy -top {top}",
         "setattr -mod -set keep_hierarchy 1 *",
         "setattr -mod -unset keep_hierarchy *_ASAP7_75t_R",
         "flatten",
@@ -73,7 +75,7 @@ def expand_cells(netlist, unit, folder):
         "opt_clean -purge",
         f"write_verilog -noattr {target}.tmp",
     ]
-    subprocess.run(["yosys", "-q", "-l", str(folder / f"{unit}_cells.log"), "-p", "; ".join(commands)], check=True)
+    subprocess.run(["yosys", "-q", "-l", str(folder / f"{top}_cells.log"), "-p", "; ".join(commands)], check=True)
     Path(f"{target}.tmp").rename(target)
     return target
 
@@ -153,6 +155,125 @@ def file_lists(units, sources, folder):
     return folder / "zm.f"
 
 
+# An instance of a netlist module, its name escaped where it holds a generate scope
+INSTANCE = re.compile(r"^\s+(\w+)\s+(\\\S+|\w+)\s*\(", re.M)
+
+
+def rtl_instances(unit, folder):
+    """Module and parameter values of every RTL instance below the unit by path, from Verilator's elaborated tree."""
+    target = folder / f"{unit}_tree.json"
+    command = ["verilator", "--json-only", "--json-only-output", str(target), "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--top-module", unit, "-F", str(RTL / "zm.f")]
+    command += [f"-G{name}={BUILD[name]}" for name in rtl_parameters(unit) if name in BUILD]
+    subprocess.run(command, check=True, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    modules = {module["name"]: module for module in json.loads(target.read_text())["modulesp"]}
+
+    def cells(node, scope, found):
+        if isinstance(node, list):
+            for item in node:
+                cells(item, scope, found)
+        elif isinstance(node, dict):
+            if node.get("type") == "CELL":
+                found.append((scope + [node["name"]], node["modName"]))
+                return found
+            if node.get("type") in ("BEGIN", "GENBLOCK", "GENFOR", "GENIF") and node.get("name"):
+                scope = scope + [node["name"]]
+            for key, value in node.items():
+                if key != "type":
+                    cells(value, scope, found)
+        return found
+
+    def parameters(name):
+        values = {}
+        for item in modules[name]["stmtsp"]:
+            if item.get("varType") == "GPARAM" and item.get("valuep") and item["valuep"][0]["type"] == "CONST":
+                values[item["name"]] = item["valuep"][0]["name"]
+        return values
+
+    # Walk down from the unit, each module's cells listed once
+    listed, found, pending = {}, {}, [([], unit)]
+    while pending:
+        path, name = pending.pop()
+        if name not in listed:
+            listed[name] = cells(modules[name]["stmtsp"], [], [])
+        for scope, child in listed[name]:
+            found[".".join(path + scope)] = (modules[child]["origName"], parameters(child))
+            pending.append((path + scope, child))
+    return found
+
+
+def port_lines(body):
+    """Header and port declarations of a netlist module."""
+    header = body[:body.index(";") + 1]
+    return header, re.findall(r"^\s*(?:input|output|inout)\b[^;]*;", body, re.M)
+
+
+def piece_sources(unit, netlist, names, folder):
+    """The unit's netlist with only its top and the named modules in gates; its file, the shims and the cell count.
+
+    Every module below a named one is in gates as well. Any other child
+    becomes a shim with the netlist module's name and ports around the RTL
+    module, with the parameters of the RTL instance at the same path. Each
+    module is expanded on its own with its children as black boxes, so Yosys
+    holds one module at a time.
+    """
+    text = netlist.read_text()
+    modules = {}
+    for chunk in text.split("endmodule\n"):
+        match = re.search(r"^module (\w+)\s*\(", chunk, re.M)
+        if match:
+            modules[match.group(1)] = chunk[match.start():] + "endmodule\n"
+    children = {name: [(kind, instance.lstrip("\\")) for kind, instance in INSTANCE.findall(body) if kind in modules]
+                for name, body in modules.items()}
+    known = {re.sub(r"_\d+$", "", name) for name in modules}
+    if set(names) - known:
+        raise ValueError(f"no module {' '.join(sorted(set(names) - known))} in {netlist}")
+
+    # Take the named modules and all below them
+    gates, pending = {unit}, [name for name in modules if re.sub(r"_\d+$", "", name) in names]
+    while pending:
+        name = pending.pop()
+        if name not in gates:
+            gates.add(name)
+            pending += [kind for kind, _ in children[name]]
+
+    # Find the RTL of every other child, the same at each of its paths, and count the cells in gates
+    rtl = rtl_instances(unit, folder)
+    shims, cells, pending = {}, 0, [("", unit)]
+    while pending:
+        path, name = pending.pop()
+        cells += len(re.findall(r"^\s+\w+_ASAP7_75t_R\s", modules[name], re.M))
+        for kind, instance in children[name]:
+            if kind in gates:
+                pending.append((f"{path}{instance}.", kind))
+            elif shims.setdefault(kind, rtl[path + instance]) != rtl[path + instance]:
+                raise ValueError(f"{kind} stands for RTL instances with different parameters")
+
+    # Expand each module in gates with black boxes for its children
+    parts = []
+    for name in sorted(gates):
+        stubs = []
+        for kind in sorted({kind for kind, _ in children[name]}):
+            header, ports = port_lines(modules[kind])
+            stubs.append("(* blackbox *)\n" + "\n".join([header] + ports + ["endmodule\n"]))
+        source = folder / f"{name}_module.v"
+        source.write_text(modules[name] + "".join(stubs))
+        parts.append(expand_cells(source, unit, folder, top=name).read_text())
+
+    # Wrap the RTL of the rest
+    for name, (module, values) in sorted(shims.items()):
+        header, ports = port_lines(modules[name])
+        lines = [header] + ports
+        overrides = ", ".join(f".{key}({value})" for key, value in values.items())
+        lines.append(f"  {module} " + (f"#({overrides}) " if overrides else "") + "u_rtl (")
+        lines.append(",\n".join(f"    .{port}({port})" for port in (line.rstrip(";").split()[-1] for line in ports)))
+        lines.append("  );\nendmodule\n")
+        parts.append("\n".join(lines))
+    target = folder / f"{unit}_piece.v"
+    target.write_text("".join(parts))
+    return target, set(shims), cells
+
+
 def split_modules(text):
     """Each module of a netlist by name, with the names of the netlist modules that it instantiates."""
     modules = {}
@@ -164,19 +285,21 @@ def split_modules(text):
     return modules
 
 
-def compile_library(name, sources, folder, jobs):
+def compile_library(name, sources, folder, jobs, filelists=()):
     """Verilate and compile one module with its sources into a library; its wrapper module and archive.
 
-    The folder is named after the sources' digest, so a changed netlist
-    gives a new library and a new top-level build.
+    The folder is named after the digest of the sources and of the RTL in
+    the file lists, so a changed netlist gives a new library and a new
+    top-level build.
     """
-    digest = hashlib.sha256(b"".join(path.read_bytes() for path in sources)).hexdigest()[:8]
+    listed = sorted(path for filelist in filelists for path in filelist.parent.glob("*.v"))
+    digest = hashlib.sha256(b"".join(path.read_bytes() for path in sources + listed)).hexdigest()[:8]
     target = folder / f"lib_{name}_{digest}"
     wrapper, archive = target / f"{name}.sv", target / f"lib{name}.a"
     if wrapper.exists() and archive.exists():
         return wrapper, archive
     command = ["verilator", "--cc", "--lib-create", name, "--top-module", name, "-Mdir", str(target)]
-    command += SIM_ARGS + VERILATOR_ARGS + [str(path) for path in sources]
+    command += SIM_ARGS + VERILATOR_ARGS + [f"-F{path}" for path in filelists] + [str(path) for path in sources]
 
     # Compile after Verilator has ended, because with --build it keeps its
     # memory through the compile
@@ -197,7 +320,7 @@ def compile_library(name, sources, folder, jobs):
     return wrapper, archive
 
 
-def library(unit, netlist, folder, jobs):
+def library(unit, netlist, folder, jobs, shims=()):
     """Libraries of a unit's netlist; the wrapper module of its top and every archive in link order.
 
     The top-level build links the libraries and never holds the netlist, so
@@ -206,15 +329,22 @@ def library(unit, netlist, folder, jobs):
     modules above it, as Verilator's hierarchical blocks are. Verilator's
     own hierarchical mode is not used, because its first run holds the
     whole netlist while it waits for the blocks.
+
+    With shims (a piece of the unit), every module below the top that is in
+    gates gets a library of its own as well, to bound each Verilator run,
+    and a library that holds a shim reads the unit's RTL.
     """
     modules = split_modules(netlist.read_text())
+    shims = {f"zm_gl_{name}" for name in shims}
     counts = {}
     for _, children in modules.values():
         for child in children:
             counts[child] = counts.get(child, 0) + 1
     repeated = {name for name, count in counts.items() if count > 1 and name in modules}
+    if shims:
+        repeated |= set(modules[f"zm_gl_{unit}"][1]) - shims
     if repeated:
-        print(f"gates-top: {' '.join(sorted(repeated))} built once as libraries", flush=True)
+        print(f"gates-top: {' '.join(sorted(repeated))} built as libraries of their own", flush=True)
 
     # Build the repeated modules bottom up, then the top
     built = {}
@@ -242,7 +372,8 @@ def library(unit, netlist, folder, jobs):
         # Add the simulation models of the RAM macros that the modules use
         macros = sorted(set(re.findall(r"^\s+(fakeram7_\w+)\s", source.read_text(), re.M)))
         models = [RTL / "common" / "macros" / f"{macro}.v" for macro in macros]
-        built[name] = compile_library(name, wrappers + models + [source], folder, jobs)
+        filelists = [RTL / "common" / "common.f", RTL / unit_folder(unit) / f"{unit_folder(unit)}.f"] if shims & set(kept) else []
+        built[name] = compile_library(name, wrappers + models + [source], folder, jobs, filelists)
         order.append(name)
         return built[name][0]
 
@@ -251,9 +382,11 @@ def library(unit, netlist, folder, jobs):
     return top, archives
 
 
-def check(units, netlists, jobs):
-    """Build the top level with the units' netlists and run the smoke test on it."""
+def check(units, netlists, jobs, names=None):
+    """Build the top level with the units' netlists, or with one piece of one unit's netlist, and run the smoke test on it."""
     label = "_".join(unit[3:] for unit in units)
+    if names is not None:
+        label += "_" + ("_".join(name.removeprefix(units[0] + "_") for name in names) or "top")
     folder = ROOT / "build" / "gates" / "top" / label
     folder.mkdir(parents=True, exist_ok=True)
     sources, extra_args = [], list(VERILATOR_ARGS)
@@ -262,9 +395,16 @@ def check(units, netlists, jobs):
         if not netlist.exists():
             print(f"gates-top: {unit} has no netlist at {netlist}", flush=True)
             return False
-        wrapper, renamed = gate_module(expand_cells(netlist, unit, folder), unit, folder)
+        shims = set()
+        if names is None:
+            expanded = expand_cells(netlist, unit, folder)
+        else:
+            expanded, shims, cells = piece_sources(unit, netlist, names, folder)
+            print(f"gates-top: {unit} top and {' '.join(names) or 'no submodule'} in gates, {cells} cells, "
+                  f"RTL for {' '.join(sorted(shims))}", flush=True)
+        wrapper, renamed = gate_module(expanded, unit, folder)
         try:
-            library_wrapper, archives = library(unit, renamed, folder, jobs)
+            library_wrapper, archives = library(unit, renamed, folder, jobs, shims)
         except RuntimeError as error:
             print(f"gates-top: {unit} FAILED: {error}", flush=True)
             return False
@@ -285,7 +425,8 @@ def check(units, netlists, jobs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("units", nargs="*", default=UNITS)
+    parser.add_argument("units", nargs="*", default=UNITS,
+                        help="units, or unit/module,module for the unit's top with only those submodules in gates")
     parser.add_argument("--each", action="store_true", help="one top level for each unit instead of one for all")
     parser.add_argument("--netlists", type=Path, default=ROOT / "build" / "syn" / "small")
     parser.add_argument("--jobs", type=int, default=2, help="C++ compile jobs of the Verilator build")
@@ -294,8 +435,14 @@ def main():
     # Compile with fewer jobs than the runner's four, because every job of a
     # netlist build can take more than a gigabyte
     runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
-    groups = [[unit] for unit in args.units] if args.each else [args.units]
-    failed = [" ".join(group) for group in groups if not check(group, args.netlists, args.jobs)]
+    whole = [unit for unit in args.units if "/" not in unit]
+    groups = [([unit], None) for unit in whole] if args.each else [(whole, None)] if whole else []
+    for piece in args.units:
+        if "/" in piece:
+            unit, names = piece.split("/", 1)
+            groups.append(([unit], [name for name in names.split(",") if name]))
+    failed = [" ".join(units) + (f"/{','.join(names)}" if names is not None else "")
+              for units, names in groups if not check(units, args.netlists, args.jobs, names)]
     if failed:
         sys.exit(f"gates-top: failed: {', '.join(failed)}")
     print(f"gates-top: passed, {len(groups)} top-level runs", flush=True)
