@@ -65,7 +65,7 @@ def expand_cells(netlist, unit, folder, top=None):
         f"hierarchy -top {top}",
         "setattr -mod -set keep_hierarchy 1 *",
         "setattr -mod -unset keep_hierarchy *_ASAP7_75t_R",
-        "flatten",
+        "flatten -noscopeinfo",
         # Fold the tie cells into the set and reset pins, share the reset
         # inverters that this leaves, and drop the unused inverted flop of
         # each flop cell, which would otherwise double the flops
@@ -157,6 +157,10 @@ def file_lists(units, sources, folder):
 
 # An instance of a netlist module, its name escaped where it holds a generate scope
 INSTANCE = re.compile(r"^\s+(\w+)\s+(\\\S+|\w+)\s*\(", re.M)
+CELL = re.compile(r"^\s+\w+_ASAP7_75t_R\s", re.M)
+
+# Largest module of a piece that is expanded and verilated whole
+SPLIT_CELLS = 200_000
 
 
 def rtl_instances(unit, folder):
@@ -208,6 +212,31 @@ def port_lines(body):
     return header, re.findall(r"^\s*(?:input|output|inout)\b[^;]*;", body, re.M)
 
 
+def split_module(name, body, folder):
+    """A large netlist module cut into one submodule per output port; each new module's text by name.
+
+    Each submodule takes the cells in the input cone of its port that the
+    earlier ones left, and Yosys adds ports for the nets that cross.
+    """
+    digest = hashlib.sha256(body.encode()).hexdigest()[:8]
+    source, target = folder / f"{name}_whole.v", folder / f"{name}_split_{digest}.v"
+    if not target.exists():
+        source.write_text(body)
+        outputs = re.findall(r"^\s*output\s+(?:\[\d+:\d+\]\s+)?(\w+);", body, re.M)
+        commands = [f"read_liberty -lib {path}" for path in liberty_files(ROOT / "build" / "gates" / "cells")]
+        commands += [f"read_verilog {source}", f"hierarchy -top {name}", f"cd {name}"]
+        commands += [f"submod -name {name}_{port} o:{port} %ci* t:{name}_* %d" for port in outputs]
+        commands += ["cd ..", f"write_verilog -noattr {target}.tmp"]
+        subprocess.run(["yosys", "-q", "-l", str(folder / f"{name}_split.log"), "-p", "; ".join(commands)], check=True)
+        Path(f"{target}.tmp").rename(target)
+    modules = {}
+    for chunk in target.read_text().split("endmodule\n"):
+        match = re.search(r"^module (\w+)\s*\(", chunk, re.M)
+        if match:
+            modules[match.group(1)] = chunk[match.start():] + "endmodule\n"
+    return modules
+
+
 def piece_sources(unit, netlist, names, folder):
     """The unit's netlist with only its top and the named modules in gates; its file, the shims and the cell count.
 
@@ -215,7 +244,9 @@ def piece_sources(unit, netlist, names, folder):
     becomes a shim with the netlist module's name and ports around the RTL
     module, with the parameters of the RTL instance at the same path. Each
     module is expanded on its own with its children as black boxes, so Yosys
-    holds one module at a time.
+    holds one module at a time, and a module above SPLIT_CELLS is first cut
+    into submodules. The modules below the top that get libraries of their
+    own are returned as well.
     """
     text = netlist.read_text()
     modules = {}
@@ -237,12 +268,25 @@ def piece_sources(unit, netlist, names, folder):
             gates.add(name)
             pending += [kind for kind, _ in children[name]]
 
+    # Cut the largest modules
+    own = {kind for kind, _ in children[unit] if kind in gates}
+    for name in sorted(gates):
+        if len(CELL.findall(modules[name])) > SPLIT_CELLS:
+            parts = split_module(name, modules[name], folder)
+            print(f"gates-top: {name} cut into {' '.join(sorted(set(parts) - {name}))}", flush=True)
+            for part, body in parts.items():
+                modules[part] = body
+                children[part] = [(kind, instance.lstrip("\\")) for kind, instance in INSTANCE.findall(body)
+                                  if kind in parts]
+            own |= set(parts)
+            gates |= set(parts)
+
     # Find the RTL of every other child, the same at each of its paths, and count the cells in gates
     rtl = rtl_instances(unit, folder)
     shims, cells, pending = {}, 0, [("", unit)]
     while pending:
         path, name = pending.pop()
-        cells += len(re.findall(r"^\s+\w+_ASAP7_75t_R\s", modules[name], re.M))
+        cells += len(CELL.findall(modules[name]))
         for kind, instance in children[name]:
             if kind in gates:
                 pending.append((f"{path}{instance}.", kind))
@@ -271,7 +315,7 @@ def piece_sources(unit, netlist, names, folder):
         parts.append("\n".join(lines))
     target = folder / f"{unit}_piece.v"
     target.write_text("".join(parts))
-    return target, set(shims), cells
+    return target, set(shims), own, cells
 
 
 def split_modules(text):
@@ -299,7 +343,8 @@ def compile_library(name, sources, folder, jobs, filelists=()):
     if wrapper.exists() and archive.exists():
         return wrapper, archive
     command = ["verilator", "--cc", "--lib-create", name, "--top-module", name, "-Mdir", str(target)]
-    command += SIM_ARGS + VERILATOR_ARGS + [f"-F{path}" for path in filelists] + [str(path) for path in sources]
+    command += SIM_ARGS + VERILATOR_ARGS + [arg for path in filelists for arg in ("-F", str(path))]
+    command += [str(path) for path in sources]
 
     # Compile after Verilator has ended, because with --build it keeps its
     # memory through the compile
@@ -320,7 +365,7 @@ def compile_library(name, sources, folder, jobs, filelists=()):
     return wrapper, archive
 
 
-def library(unit, netlist, folder, jobs, shims=()):
+def library(unit, netlist, folder, jobs, shims=(), own=()):
     """Libraries of a unit's netlist; the wrapper module of its top and every archive in link order.
 
     The top-level build links the libraries and never holds the netlist, so
@@ -330,9 +375,9 @@ def library(unit, netlist, folder, jobs, shims=()):
     own hierarchical mode is not used, because its first run holds the
     whole netlist while it waits for the blocks.
 
-    With shims (a piece of the unit), every module below the top that is in
-    gates gets a library of its own as well, to bound each Verilator run,
-    and a library that holds a shim reads the unit's RTL.
+    For a piece of the unit, the modules in own get libraries of their own
+    as well, to bound each Verilator run, and a library that holds a shim
+    reads the unit's RTL.
     """
     modules = split_modules(netlist.read_text())
     shims = {f"zm_gl_{name}" for name in shims}
@@ -341,8 +386,7 @@ def library(unit, netlist, folder, jobs, shims=()):
         for child in children:
             counts[child] = counts.get(child, 0) + 1
     repeated = {name for name, count in counts.items() if count > 1 and name in modules}
-    if shims:
-        repeated |= set(modules[f"zm_gl_{unit}"][1]) - shims
+    repeated |= {f"zm_gl_{name}" for name in own}
     if repeated:
         print(f"gates-top: {' '.join(sorted(repeated))} built as libraries of their own", flush=True)
 
@@ -372,7 +416,9 @@ def library(unit, netlist, folder, jobs, shims=()):
         # Add the simulation models of the RAM macros that the modules use
         macros = sorted(set(re.findall(r"^\s+(fakeram7_\w+)\s", source.read_text(), re.M)))
         models = [RTL / "common" / "macros" / f"{macro}.v" for macro in macros]
-        filelists = [RTL / "common" / "common.f", RTL / unit_folder(unit) / f"{unit_folder(unit)}.f"] if shims & set(kept) else []
+        filelists = []
+        if shims & set(kept):
+            filelists = [RTL / "common" / "common.f", RTL / unit_folder(unit) / f"{unit_folder(unit)}.f"]
         built[name] = compile_library(name, wrappers + models + [source], folder, jobs, filelists)
         order.append(name)
         return built[name][0]
@@ -383,7 +429,7 @@ def library(unit, netlist, folder, jobs, shims=()):
 
 
 def check(units, netlists, jobs, names=None):
-    """Build the top level with the units' netlists, or with one piece of one unit's netlist, and run the smoke test on it."""
+    """Build the top level with the units' netlists, or with a piece of one unit's netlist, and run the smoke test."""
     label = "_".join(unit[3:] for unit in units)
     if names is not None:
         label += "_" + ("_".join(name.removeprefix(units[0] + "_") for name in names) or "top")
@@ -395,16 +441,16 @@ def check(units, netlists, jobs, names=None):
         if not netlist.exists():
             print(f"gates-top: {unit} has no netlist at {netlist}", flush=True)
             return False
-        shims = set()
+        shims, own = set(), set()
         if names is None:
             expanded = expand_cells(netlist, unit, folder)
         else:
-            expanded, shims, cells = piece_sources(unit, netlist, names, folder)
+            expanded, shims, own, cells = piece_sources(unit, netlist, names, folder)
             print(f"gates-top: {unit} top and {' '.join(names) or 'no submodule'} in gates, {cells} cells, "
                   f"RTL for {' '.join(sorted(shims))}", flush=True)
         wrapper, renamed = gate_module(expanded, unit, folder)
         try:
-            library_wrapper, archives = library(unit, renamed, folder, jobs, shims)
+            library_wrapper, archives = library(unit, renamed, folder, jobs, shims, own)
         except RuntimeError as error:
             print(f"gates-top: {unit} FAILED: {error}", flush=True)
             return False
