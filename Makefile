@@ -154,10 +154,14 @@ pnr:
 # cell models, then the small build's top-level smoke test with each
 # netlist in place of its unit's RTL; GATES_UNITS picks the units (all when
 # empty), GATES_TOP_UNITS those of the top-level test and GATES_JOBS the
-# compile jobs of its builds. zm_adapt is left out of the top-level test
-# (see the verification document, Gate-level smoke test).
+# compile jobs of its builds. zm_adapt takes part in three pieces, each a
+# unit/module,module entry that puts the unit's top and those submodules
+# in gates (see the verification document, Gate-level smoke test).
 GATES_UNITS ?=
-GATES_TOP_UNITS ?= zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_sync zm_foe zm_cpr zm_demap zm_mon
+GATES_ADAPT_PIECES = \
+  zm_adapt/zm_commit_stage,zm_adapt_ops,zm_adapt_blind,zm_adapt_trk,zm_adapt_norm,zm_adapt_matmul,zm_adapt_rot,zm_adapt_dd,zm_adapt_back,zm_adapt_store,zm_adapt_cent,zm_adapt_det \
+  zm_adapt/zm_adapt_grad zm_adapt/zm_adapt_hist
+GATES_TOP_UNITS ?= zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_sync zm_foe zm_cpr zm_demap zm_mon $(GATES_ADAPT_PIECES)
 GATES_JOBS ?= 2
 gates:
 	SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh small $(GATES_UNITS)
