@@ -1841,12 +1841,69 @@ the flop of one ``llr_data`` bit swapped for an inverting one fails at
 the demap boundary (expected 31, seen -1), so the test does see the
 netlist.
 
-zm_adapt (2,926,223 cells, a 134 MB netlist) is not run in the
-top-level test. Only ``zm_adapt_grad_coef`` (100 instances) and a few
-small modules repeat, so about 1.1 million cells would be verilated in one
-library. Yosys alone passed 5 GB, and was stopped, while it expanded the
-cells of the 483,568-cell regressor history (``zm_adapt_hist``) on its
-own. For zm_sync the library build time and the peak memory were not
+zm_adapt (2,928,315 cells) is run in pieces, because only
+``zm_adapt_grad_coef`` (100 instances) and a few small modules repeat, so
+about 1.1 million cells would be verilated in one library. An argument of
+the form ``unit/module,module`` to ``dv/gates/top.py`` puts the netlist's
+top module of the unit in gates, together with the named submodules and
+every module below them. Every other child of the netlist's top is
+replaced by a shim, which has the netlist module's name and ports and
+instantiates the RTL module. The netlist's modules have their parameters
+folded in, so the shim takes the parameter values of the RTL instance at
+the same path in Verilator's elaborated tree (``--json-only``). A shim
+that would stand for RTL instances with different parameters is refused.
+Each module of a piece is expanded on its own with its children as black
+boxes, and each child of the top gets a library of its own, so that Yosys
+and Verilator hold one module at a time. A module above 200,000 cells is
+first cut by Yosys (``submod``) into one submodule per output port, each
+taking the input cone of its port that the earlier ones left.
+
+The three zm_adapt pieces in ``GATES_TOP_UNITS`` cover the netlist once:
+
+1. the commit stages, ``zm_adapt_ops``, ``_blind``, ``_trk``, ``_norm``,
+   ``_matmul``, ``_rot``, ``_dd``, ``_back``, ``_store``, ``_cent`` and
+   ``_det``
+2. ``zm_adapt_grad`` with its 100 instances of ``zm_adapt_grad_coef``
+3. ``zm_adapt_hist``
+
+The netlist's top (5,095 cells, with the delay lines and registers that
+synthesis folded into it) is in gates in every piece. The cells of a piece
+include those of the top and count every instance.
+
+===== ========== ========= ============= ========= ======== ========= ======
+Piece Cells      Libraries Library build Top build Run      Peak      Result
+===== ========== ========= ============= ========= ======== ========= ======
+1     747,490    18        1,129 s       105 s     168 s    2.9 GB    pass
+2     1,702,352  6         86 s          94 s      162 s    1.0 GB    pass
+3     488,663    8         --            --        --       --        open
+===== ========== ========= ============= ========= ======== ========= ======
+
+The libraries include those of the shims that repeat (``zm_adapt_norm``
+and a commit stage), which are built from the RTL. The first piece's
+peak is that of Yosys expanding ``zm_adapt_store`` (173,370 cells). Its
+libraries were built in a call that stopped at the top's library on an
+error of the script, since fixed, and the rerun that reused them peaked
+at 1.2 GB.
+
+The third piece has not passed yet. Its cut left 482,452 cells in the
+part of the first output port (``hs_rd_xi``), because the four read ports
+share their read logic, and Yosys took 5.05 GB to expand that part. The
+first call was stopped at 7.85 GB while two jobs compiled its library,
+in which one C++ file alone takes 4.6 GB.
+
+The smoke test keeps the adaptation off, so the loop that computes the
+tap updates (the history, the gradient, the blind and decision-directed
+errors, the back rotation and the trackers) sends no result to the
+outputs. In pieces 1 and 2 the adapt boundary saw 1 taps load, no tracker or
+rotation load, 101 window accesses, 60 status and 77 centroid changes, all
+as the model expects. A pass shows that the loop's netlists build, reset
+and hold their outputs, not that their arithmetic is
+right. A copy of the netlist in which the AND2 cell that drives bit 8 of
+the energy output of ``zm_adapt_cent`` is swapped for a NAND2, run as the
+piece ``zm_adapt/zm_adapt_cent``, fails at the adapt boundary (centroid,
+expected 0, seen 1048576), so the test does see the pieces' netlists.
+
+For zm_sync the library build time and the peak memory were not
 recorded. The whole top level as one netlist has not been run.
 
 Coverage
