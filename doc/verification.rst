@@ -1875,7 +1875,7 @@ Piece Cells      Libraries Library build Top build Run      Peak      Result
 ===== ========== ========= ============= ========= ======== ========= ======
 1     747,490    18        1,129 s       105 s     168 s    2.9 GB    pass
 2     1,702,352  6         86 s          94 s      162 s    1.0 GB    pass
-3     488,663    8         --            --        --       --        open
+3     488,663    8         1,332 s       106 s     187 s    5.5 GB    pass
 ===== ========== ========= ============= ========= ======== ========= ======
 
 The libraries include those of the shims that repeat (``zm_adapt_norm``
@@ -1885,16 +1885,21 @@ libraries were built in a call that stopped at the top's library on an
 error of the script, since fixed, and the rerun that reused them peaked
 at 1.2 GB.
 
-The third piece has not passed yet. Its cut left 482,452 cells in the
-part of the first output port (``hs_rd_xi``), because the four read ports
-share their read logic, and Yosys took 5.05 GB to expand that part. The
-first call was stopped at 7.85 GB while two jobs compiled its library,
-in which one C++ file alone takes 4.6 GB.
+The cut of the third piece left 482,452 cells in the part of the first
+output port (``hs_rd_xi``), because the four read ports share their read
+logic, so that part is expanded and verilated whole. Its peak is that of
+Yosys expanding it (5.05 GB in Yosys, 5.5 GB summed). The first call was
+stopped at 7.85 GB while two jobs compiled the part's library, in which
+one C++ file alone takes 4.6 GB in the compiler. A second call compiled
+the rest of that library with one job (807 s, peak 4.6 GB) and then ran
+the test. Its library build time adds the Verilator run (290 s) and the
+two jobs' compile (175 s) of the first call. You should set
+``GATES_JOBS=1`` for this piece to stay below 8 GB.
 
 The smoke test keeps the adaptation off, so the loop that computes the
 tap updates (the history, the gradient, the blind and decision-directed
 errors, the back rotation and the trackers) sends no result to the
-outputs. In pieces 1 and 2 the adapt boundary saw 1 taps load, no tracker or
+outputs. In every piece the adapt boundary saw 1 taps load, no tracker or
 rotation load, 101 window accesses, 60 status and 77 centroid changes, all
 as the model expects. A pass shows that the loop's netlists build, reset
 and hold their outputs, not that their arithmetic is
