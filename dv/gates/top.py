@@ -166,8 +166,8 @@ SPLIT_CELLS = 200_000
 def rtl_instances(unit, folder):
     """Module and parameter values of every RTL instance below the unit by path, from Verilator's elaborated tree."""
     target = folder / f"{unit}_tree.json"
-    command = ["verilator", "--json-only", "--json-only-output", str(target), "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--top-module", unit, "-F", str(RTL / "zm.f")]
+    command = ["verilator", "--json-only", "--json-only-output", str(target), "-Mdir", str(folder / "tree"),
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", unit, "-F", str(RTL / "zm.f")]
     command += [f"-G{name}={BUILD[name]}" for name in rtl_parameters(unit) if name in BUILD]
     subprocess.run(command, check=True, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     modules = {module["name"]: module for module in json.loads(target.read_text())["modulesp"]}
