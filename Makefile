@@ -157,14 +157,15 @@ pnr:
 # empty), GATES_TOP_UNITS those of the top-level test and GATES_JOBS the
 # compile jobs of its builds. zm_adapt takes part in three pieces, each a
 # unit/module,module entry that puts the unit's top and those submodules
-# in gates (see the verification document, Gate-level smoke test). The
-# zm_adapt_hist piece needs GATES_JOBS=1 to stay below 8 GB.
+# in gates (see the verification document, Gate-level smoke test). One
+# compile job is the default, because a C++ file of the zm_adapt_hist piece
+# alone takes 4.6 GB in the compiler.
 GATES_UNITS ?=
 GATES_ADAPT_PIECES = \
   zm_adapt/zm_commit_stage,zm_adapt_ops,zm_adapt_blind,zm_adapt_trk,zm_adapt_norm,zm_adapt_matmul,zm_adapt_rot,zm_adapt_dd,zm_adapt_back,zm_adapt_store,zm_adapt_cent,zm_adapt_det \
   zm_adapt/zm_adapt_grad zm_adapt/zm_adapt_hist
 GATES_TOP_UNITS ?= zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_sync zm_foe zm_cpr zm_demap zm_mon $(GATES_ADAPT_PIECES)
-GATES_JOBS ?= 2
+GATES_JOBS ?= 1
 gates:
 	SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh small $(GATES_UNITS)
 	$(PYTHON) dv/gates/xcheck.py $(GATES_UNITS)

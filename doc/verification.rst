@@ -1872,8 +1872,10 @@ are built. The netlists carry no delays.
 
 The table lists the last run of each unit. Peak memory is the summed
 resident size of the run's processes, sampled every second. The C++ is
-compiled at ``-O1`` with two jobs. You can set more with ``GATES_JOBS``,
-but note that each job can take more than a gigabyte.
+compiled at ``-O1``. The rows above zm_adapt were run with two compile
+jobs. ``make gates`` now uses one (``GATES_JOBS``), because the
+zm_adapt_hist piece passes 8 GB with two, and each job can take more than
+a gigabyte.
 
 ============ ========== ======= ========= ============= ========== ====== ======== ======
 Unit         Cells      Netlist Libraries Library build Top build  Run    Peak     Result
@@ -1960,8 +1962,7 @@ stopped at 7.85 GB while two jobs compiled the part's library, in which
 one C++ file alone takes 4.6 GB in the compiler. A second call compiled
 the rest of that library with one job (807 s, peak 4.6 GB) and then ran
 the test. Its library build time adds the Verilator run (290 s) and the
-two jobs' compile (175 s) of the first call. You should set
-``GATES_JOBS=1`` for this piece to stay below 8 GB.
+two jobs' compile (175 s) of the first call.
 
 The smoke test keeps the adaptation off, so the loop that computes the
 tap updates (the history, the gradient, the blind and decision-directed
