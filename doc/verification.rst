@@ -2107,43 +2107,47 @@ elab-small with ``make elab-small``, each under ``/usr/bin/time``.
 Measured runs
 ~~~~~~~~~~~~~
 
-The last measured run of ``.ci/run`` was made on a clean clone of commit
-``002477f`` with an empty HOME, on 8 cores, with no other job beside it.
-402 checks passed and none failed, in 1,496 s of wall time. The test step
-ran 413 cases, 17 of them expected failures or skipped.
+The last run of ``.ci/run`` restricted to two cores was made on a clean
+clone of commit ``05a8e1e`` with an empty HOME, under ``taskset -c 0,1``,
+while other jobs kept the machine's six other cores busy. 402 checks
+passed and none failed, in 4,622 s (77 minutes) of wall time. The test
+step ran 413 cases, 17 of them expected failures or skipped.
 
 ============ ============ ==========================================
 Step         CPU time     Wall time
 ============ ============ ==========================================
-test         5,620 s      1,112 s for 413 cases
-test-p64-top 1,308 s      1,487 s, beside the test step after lint
-lint         573 s        757 s, beside the test step
-elab         279 s        356 s
-formal       74 s         259 s
-mutants      1,055 s      215 s
-coverage     --           9 s
+test         5,499 s      4,612 s for 413 cases
+test-p64-top 1,456 s      3,164 s, beside the test step after lint
+lint         623 s        1,637 s, beside the test step
+elab         175 s        754 s
+formal       78 s         341 s
+mutants      973 s        1,298 s
+coverage     --           10 s
 ============ ============ ==========================================
 
-All steps together took 8,928 s of CPU, so the run needs at least 4,464 s
-(74 minutes) of wall time on two cores. That is inside the 120-minute
-limit of a two-core machine but above the 7,200 s (one hour on two cores)
-that CI aims at. CI has not been run restricted to two cores. At most
-13.5 GB of memory was in use, and ``build/`` held 2.4 GB at the end. A
-later run on commit ``2fd6c9a``, with a gate-level run on two cores beside
-it, passed with the same 402 checks in 1,757 s and took 10,517 s of CPU,
-so the CPU figures grow by about a sixth on a loaded machine.
+All steps together took 8,831 s of CPU. A two-core machine therefore
+finishes inside the 120-minute limit, but the CPU is above the 7,200 s
+(one hour on two cores) that CI aims at. At most 19.8 GB of memory was in
+use on the whole machine, other jobs included, and ``build/`` held 2.3 GB
+at the end.
 
-The CPU goes to the simulator builds (4,823 s in all) and the runs
-(2,713 s). The P = 64 top-level build alone takes 1,236 s, of which
-Verilator itself takes 389 s and 8.2 GB, and the P = 8 top-level build
-559 s. The 77 mutant builds take 1,028 s. The 65 top-level runs take
-2,293 s, most of it in the Python replay of the unit boundaries against
-their models rather than in the simulator: ``ShortResetMidTraffic``, the
-costliest case (144 s), spends about 120 s of CPU replaying 31,501 clocks
-through the ten unit models. The ways still open to cut the CPU are a
-replay of every boundary on fewer cases, mutant builds at a lower C++
-optimization, one build for the FFT and IFFT wrappers and coverage off on
-the builds of the other parameter sets. None of them has been made.
+The simulator builds and runs took 7,636 s of it: the top-level builds
+2,006 s (P = 64 1,379 s, P = 8 627 s), the unit builds 1,996 s (zm_cpr
+at P = 16 and P = 8 248 and 245 s, zm_tr at P = 64 226 s), the mutant
+builds 889 s, the 65 top-level runs 2,288 s and the unit runs 457 s.
+``ResetMidTraffic`` (106 s), ``CaptureRawHost`` (87 s), ``AccuracyTarget``
+and ``GapsInTrainingPilotCommit`` (81 s each) are the costliest cases.
+``.ci/run`` prints the 15 builds and runs with the most CPU at its end.
+
+The run already had these cuts: coverage counters only in the builds at
+P = 8 and in those without a P, Yosys elaboration of the main build only,
+and the replay of every boundary in one blind case with the other blind
+and short-reset cases replaying the units their feature drives. An
+earlier run on 8 cores without them (commit ``002477f``, nothing beside
+it) took 8,928 s of CPU and 1,496 s of wall time, so the cuts were about
+offset by the load of the shared machine. The ways still open are a
+cheaper replay of the unit models, the P = 64 top level at a lower C++
+optimization and fewer top-level cases of one feature.
 
 Known issues in detail
 ----------------------
