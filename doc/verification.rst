@@ -2365,6 +2365,30 @@ training. A reference with a half-turn error then restarts the sequencer
 at FRAME, and FOE starts 8 clocks after the coarse estimate of the next
 training (-0.2402 Rs).
 
+Distance precision of the phase search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cpr distance lanes rotate the 12-bit symbol by 12-bit table values
+before they slice it. A rotation of a symbol and table rounded to fewer
+bits was tried in the float receiver only, over eight superframes of 16QAM
+at P = 8 on the accuracy channel (a script outside the repository).
+
+====================== ===================================== =====================================
+Distance rule          18 dB, seed 8101 (SNR X / Y, errors)  16 dB, seed 8102 (SNR X / Y, errors)
+====================== ===================================== =====================================
+float                  17.10 / 16.70 dB, 343                 15.44 / 15.10 dB, 1,805
+12 bits (the RTL rule) 17.10 / 16.70 dB, 344                 15.44 / 15.10 dB, 1,790
+8-bit symbol and table 17.02 / 17.14 dB, 303                 15.43 / 14.92 dB, 1,828
+7-bit symbol and table 17.10 / 16.69 dB, 351                 15.44 / 14.93 dB, 1,832
+====================== ===================================== =====================================
+
+The errors are data symbol errors, not slips, and no 10^6-symbol slip run
+was made. Because Y loses 0.18 dB at 16 dB with either shorter rule, the
+specification, the models and the RTL keep the 12-bit rotation. The
+distance path was made smaller without a change of function instead, by
+sharing the rotation products of mirror test phases (see Results of the
+main build).
+
 Place of the interpolator slip
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
