@@ -2131,7 +2131,15 @@ finishes inside the 120-minute limit, but the CPU is above the 7,200 s
 use on the whole machine, other jobs included, and ``build/`` held 2.3 GB
 at the end.
 
-The simulator builds and runs took 7,636 s of it: the top-level builds
+The last run of ``.ci/run`` on 8 cores, on a clean clone of commit
+``35e41ee`` with an empty HOME and a synthesis run on one core beside it,
+passed 403 checks with none failed, in 1,858 s of wall time and 10,260 s
+of CPU (test 6,222, test-p64-top 1,418, mutants 1,507, lint 773, elab 211,
+formal 105), at most 14.7 GB in use. The same work takes more CPU time on
+eight busy cores than on two, so the two-core figures above are the ones
+that bound a two-core machine.
+
+In the two-core run the simulator builds and runs took 7,636 s: the top-level builds
 2,006 s (P = 64 1,379 s, P = 8 627 s), the unit builds 1,996 s (zm_cpr
 at P = 16 and P = 8 248 and 245 s, zm_tr at P = 64 226 s), the mutant
 builds 889 s, the 65 top-level runs 2,288 s and the unit runs 457 s.

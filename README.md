@@ -109,7 +109,7 @@ conditions and the rest of the figures.
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr +858 ps with the slip search in its own stage (search paths +1,266 and +1,996 ps) | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +680 ps (zm_cpr window argmin), zm_cpr slip correction +859 ps, zm_adapt 6,013,523 cells +1,026 ps | `make synth SYNTH_BUILDS=default` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and ten repeated modules pass, among them zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap and zm_mon miss | `make pnr` |
-| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 4,622 s (77 minutes) on two cores (`taskset -c 0,1`) at commit 05a8e1e, 8,831 s of CPU; 1,496 s on 8 cores at 002477f | `.ci/run` |
+| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 4,622 s (77 minutes) on two cores (`taskset -c 0,1`) at commit 05a8e1e, 8,831 s of CPU; 1,858 s on 8 cores at 35e41ee | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_adapt in three pieces (2,928,315 cells in all) | `make gates` |
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
