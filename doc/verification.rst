@@ -1367,13 +1367,16 @@ and the window alignment to 191,019. It has 49,987 endpoints, with
 +1,091 ps in the FIR lane and +1,719 ps in the rest of the unit.
 
 The zm_cpr row was measured before test phases ``i`` and
-``NPHASES - i`` shared their four rotation products. zm_cpr holds two
-zm_cpr_dist, each with eight times the lanes of the main build, so the
-main-build figures of zm_cpr_dist scaled by 16 give the distance path at
-P = 64. It falls from 8,794,416 cells and 1,238,421 um2 to 6,156,192
-cells and 870,182 um2. That puts zm_cpr near 14.8 million cells and
-1,996,000 um2, an estimate only, because zm_cpr was not resynthesized at
-P = 64.
+``NPHASES - i`` shared their four rotation products. With the shared
+products the same ``make synth`` call maps zm_cpr at P = 64 to 14,871,346
+cells and 2,000,220 um2 (522,447 um2 of registers), against 17,460,380
+cells and 2,365,427 um2 before, 15 % less area, in 1,153 s of Yosys. Its
+timing run had not finished when this was written, so the P = 64 slack
+of the new distance path is not given. The window argmin, the worst part
+before, is the same module in both. The main-build figures of zm_cpr_dist
+scaled by 16 (two zm_cpr_dist with eight times the lanes) give the
+distance path at P = 64 as 8,794,416 cells and 1,238,421 um2 before and
+6,156,192 cells and 870,182 um2 after.
 
 Results of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
