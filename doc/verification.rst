@@ -2005,9 +2005,9 @@ property hit. ``make coverage`` fails below it, and also when no coverage
 data is found or a line of the merged data cannot be parsed. The option
 ``--known-below`` reports a shortfall without failing, for a run whose
 shortfall is a listed known issue. The last CI run reached 99.2 % of the
-lines (4,956 of 4,995) and 98.9 % of the branches (5,741 of 5,806), with
-every unit at 94 % or more and all eight cover properties hit, so CI runs
-the report without it. Verilator (``--coverage-line``)
+lines (5,026 of 5,064) and 98.9 % of the branches (5,821 of 5,886), with
+every unit at 93 % or more (zm_cdeq branches the lowest) and all eight
+cover properties hit, so CI runs the report without it. Verilator (``--coverage-line``)
 counts the lines and branches of procedural code and the arms of conditional
 expressions, so a continuous assignment without a condition
 is not a point of its own.

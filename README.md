@@ -102,7 +102,7 @@ conditions and the rest of the figures.
 | [Acquisition](doc/verification.rst#requirement-targets), lock within four superframes on 19 of 20 seeds | met: 20 of 20, the last two (8200, 8211) at 3.94 superframes | `make targets` (`test_top_acquisition_19_of_20`) |
 | [Cycle slips](doc/verification.rst#requirement-targets), none uncorrected in 10^6 symbols per seed at 16 dB | not met: 8301 to 8303 pass, 8304 ends with 59 of the 61 output superframes needed (expected failure) | `make targets` (`test_top_cycle_slips`) |
 | [Reconfiguration](doc/verification.rst#requirement-targets), 50 random commits at 22 dB | not met: no loss of lock, every commit on its programmed superframe, every boundary bit-exact, but 3 symbol errors in 51 output superframes (expected failure) | `make targets` (`test_top_reconfig[RandomCommits]`) |
-| [Coverage](doc/verification.rst#coverage) (90 %) | 99.2 % of lines, 98.9 % of branches, 8 of 8 cover properties, every unit at 94 % or more | `make coverage` |
+| [Coverage](doc/verification.rst#coverage) (90 %) | 99.2 % of lines, 98.9 % of branches, 8 of 8 cover properties, every unit at 93 % or more (counters in the P=8 builds only) | `make coverage` |
 | [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound and token order proved (unbounded) | `make formal` |
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,260 s and elab 613 s of wall time in the last CI run | `make lint`, `make elab` |
