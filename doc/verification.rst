@@ -1302,6 +1302,9 @@ placement.
        to 75 um2 each. With a rotation of its own for every test phase the
        same run gave 549,651 cells, 77,401 um2 and +1,123 ps. The zm_cpr row
        above was measured with the former rotations and was not rerun.
+       In this run phase 0 was rotated by a ``zm_cmul`` of its own. It is
+       now a pair like the others, with a zero sine and its mirror outputs
+       unused, which forms the same products, and was not resynthesized.
      -
        ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr_dist SYNTH_HIER=zm_cpr_dist``
    * - Synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow

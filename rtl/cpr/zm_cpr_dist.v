@@ -16,8 +16,6 @@ module zm_cpr_dist #(
   localparam DIST_W = 15;
   localparam PHASE_STEP = 256 / NPHASES;
   localparam HALF = NPHASES / 2;
-  localparam [ZM_SW-1:0] FULL_SCALE = 12'd2047;
-  localparam [ZM_SW-1:0] ZERO = 12'd0;
 
   reg [ZM_CMUL_LAT-1:0] ds_format_q;
 
@@ -26,41 +24,16 @@ module zm_cpr_dist #(
     ds_format_q <= {ds_format_q[ZM_CMUL_LAT-2:0], ds_format};
   end
 
-  // Test phase i and its mirror NPHASES - i share one rotation module. Every
-  // lane and pair is its own module, so that synthesis maps one module per
-  // pair and not one module for the whole grid.
+  // Test phase i and its mirror NPHASES - i share one rotation module.
+  // Phases 0 and NPHASES / 2 have no mirror on the grid, so their mirror
+  // outputs go unused. Every lane and pair is its own module, so that
+  // synthesis maps one module per pair and not one module for the whole
+  // grid.
   genvar pair;
   genvar lane;
   generate
     for (lane = 0; lane < P; lane = lane + 1) begin : g_lane
-      wire [ZM_SW-1:0] ds_axis_i;
-      wire [ZM_SW-1:0] ds_axis_q;
-
-      // rotate by phase 0
-      zm_cmul #(
-          .A_W  (ZM_SW),
-          .B_W  (ZM_SW),
-          .OUT_W(ZM_SW),
-          .SHIFT(11)
-      ) u_axis (
-          .clk (clk),
-          .a_re(ds_i[lane*ZM_SW+:ZM_SW]),
-          .a_im(ds_q[lane*ZM_SW+:ZM_SW]),
-          .b_re(FULL_SCALE),
-          .b_im(ZERO),
-          .p_re(ds_axis_i),
-          .p_im(ds_axis_q)
-      );
-
-      zm_cpr_dist_lane u_axis_dist (
-          .clk(clk),
-          .ds_rot_i(ds_axis_i),
-          .ds_rot_q(ds_axis_q),
-          .ds_format(ds_format_q[ZM_CMUL_LAT-1]),
-          .ds_dist(ds_dist[(lane*NPHASES)*DIST_W+:DIST_W])
-      );
-
-      for (pair = 1; pair < HALF; pair = pair + 1) begin : g_pair
+      for (pair = 0; pair <= HALF; pair = pair + 1) begin : g_pair
         wire [ZM_SW-1:0] ds_rot_i;
         wire [ZM_SW-1:0] ds_rot_q;
         wire [ZM_SW-1:0] ds_mirror_i;
@@ -87,38 +60,16 @@ module zm_cpr_dist #(
             .ds_dist(ds_dist[(lane*NPHASES+pair)*DIST_W+:DIST_W])
         );
 
-        zm_cpr_dist_lane u_mirror_dist (
-            .clk(clk),
-            .ds_rot_i(ds_mirror_i),
-            .ds_rot_q(ds_mirror_q),
-            .ds_format(ds_format_q[ZM_CMUL_LAT-1]),
-            .ds_dist(ds_dist[(lane*NPHASES+NPHASES-pair)*DIST_W+:DIST_W])
-        );
+        if (pair > 0 && pair < HALF) begin : g_mirror
+          zm_cpr_dist_lane u_mirror_dist (
+              .clk(clk),
+              .ds_rot_i(ds_mirror_i),
+              .ds_rot_q(ds_mirror_q),
+              .ds_format(ds_format_q[ZM_CMUL_LAT-1]),
+              .ds_dist(ds_dist[(lane*NPHASES+NPHASES-pair)*DIST_W+:DIST_W])
+          );
+        end
       end
-
-      wire [ZM_SW-1:0] ds_diagonal_i;
-      wire [ZM_SW-1:0] ds_diagonal_q;
-
-      // Phase 128 is its own mirror, so its mirror outputs stay open.
-      zm_cpr_dist_pair #(
-          .TEST_PHASE(HALF * PHASE_STEP)
-      ) u_diagonal (
-          .clk(clk),
-          .ds_i(ds_i[lane*ZM_SW+:ZM_SW]),
-          .ds_q(ds_q[lane*ZM_SW+:ZM_SW]),
-          .ds_rot_i(ds_diagonal_i),
-          .ds_rot_q(ds_diagonal_q),
-          .ds_mirror_i(),
-          .ds_mirror_q()
-      );
-
-      zm_cpr_dist_lane u_diagonal_dist (
-          .clk(clk),
-          .ds_rot_i(ds_diagonal_i),
-          .ds_rot_q(ds_diagonal_q),
-          .ds_format(ds_format_q[ZM_CMUL_LAT-1]),
-          .ds_dist(ds_dist[(lane*NPHASES+HALF)*DIST_W+:DIST_W])
-      );
     end
   endgenerate
 

@@ -34,8 +34,8 @@ lint_off -rule UNUSEDSIGNAL -file "*foe/zm_foe.v" -match "*fo_gain_*"
 lint_off -rule UNUSEDSIGNAL -file "*foe/zm_foe_lane.v" -match "*'fl_phase_f1'*"
 // cpr, demap and mon: the shared include files declare constants that each module uses only in part
 lint_off -rule UNUSEDPARAM -file "*cpr/zm_cpr*"
-// cpr: test phase 128 is its own mirror, so its rotation pair leaves the mirror outputs open
-lint_off -rule PINCONNECTEMPTY -file "*cpr/zm_cpr_dist.v" -match "*ds_mirror_*"
+// cpr: test phases 0 and 128 have no mirror on the grid, so their pairs' mirror outputs go unused
+lint_off -rule UNUSEDSIGNAL -file "*cpr/zm_cpr_dist.v" -match "*ds_mirror_*"
 lint_off -rule UNUSEDPARAM -file "*demap/zm_demap*"
 lint_off -rule UNUSEDPARAM -file "*mon/zm_mon*"
 // demap: DEMAP_CTRL uses GAIN and SIGMA_SHIFT only
