@@ -155,6 +155,16 @@ def file_lists(units, sources, folder):
     return folder / "zm.f"
 
 
+def module_texts(text):
+    """The text of each module of a netlist by name."""
+    modules = {}
+    for chunk in text.split("endmodule\n"):
+        match = re.search(r"^module (\w+)\s*\(", chunk, re.M)
+        if match:
+            modules[match.group(1)] = chunk[match.start():] + "endmodule\n"
+    return modules
+
+
 # An instance of a netlist module, its name escaped where it holds a generate scope
 INSTANCE = re.compile(r"^\s+(\w+)\s+(\\\S+|\w+)\s*\(", re.M)
 CELL = re.compile(r"^\s+\w+_ASAP7_75t_R\s", re.M)
@@ -229,12 +239,7 @@ def split_module(name, body, folder):
         commands += ["cd ..", f"write_verilog -noattr {target}.tmp"]
         subprocess.run(["yosys", "-q", "-l", str(folder / f"{name}_split.log"), "-p", "; ".join(commands)], check=True)
         Path(f"{target}.tmp").rename(target)
-    modules = {}
-    for chunk in target.read_text().split("endmodule\n"):
-        match = re.search(r"^module (\w+)\s*\(", chunk, re.M)
-        if match:
-            modules[match.group(1)] = chunk[match.start():] + "endmodule\n"
-    return modules
+    return module_texts(target.read_text())
 
 
 def piece_sources(unit, netlist, names, folder):
@@ -248,12 +253,7 @@ def piece_sources(unit, netlist, names, folder):
     into submodules. The modules below the top that get libraries of their
     own are returned as well.
     """
-    text = netlist.read_text()
-    modules = {}
-    for chunk in text.split("endmodule\n"):
-        match = re.search(r"^module (\w+)\s*\(", chunk, re.M)
-        if match:
-            modules[match.group(1)] = chunk[match.start():] + "endmodule\n"
+    modules = module_texts(netlist.read_text())
     children = {name: [(kind, instance.lstrip("\\")) for kind, instance in INSTANCE.findall(body) if kind in modules]
                 for name, body in modules.items()}
     known = {re.sub(r"_\d+$", "", name) for name in modules}
@@ -320,13 +320,8 @@ def piece_sources(unit, netlist, names, folder):
 
 def split_modules(text):
     """Each module of a netlist by name, with the names of the netlist modules that it instantiates."""
-    modules = {}
-    for chunk in text.split("endmodule\n"):
-        match = re.search(r"^module (\w+)\s*\(", chunk, re.M)
-        if match:
-            body = chunk[match.start():] + "endmodule\n"
-            modules[match.group(1)] = (body, re.findall(r"^\s+(zm_gl_\w+)\s+\S+\s*\(", body, re.M))
-    return modules
+    return {name: (body, re.findall(r"^\s+(zm_gl_\w+)\s+\S+\s*\(", body, re.M))
+            for name, body in module_texts(text).items()}
 
 
 def compile_library(name, sources, folder, jobs, filelists=()):
