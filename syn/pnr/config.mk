@@ -67,6 +67,12 @@ ifeq ($(DESIGN_NAME),zm_mon)
   export CORE_UTILIZATION = 30
 endif
 
+# Units whose register tree is balanced to large macros or wide input
+# banks take their input launch from a register clock pin of their own
+ifneq ($(filter $(DESIGN_NAME),zm_mon zm_demap),)
+  export ZM_INPUT_LAUNCH = register
+endif
+
 # The quarter-wave table of zm_sincos is inferred as two 512 x 11 ROMs,
 # which Yosys maps to gates. Raise the memory limit to exactly their size
 # so that a RAM written in behavioural code is still caught.
