@@ -1574,6 +1574,8 @@ zm_tr_farrow_lane    6,435    815.1      739.0      18.5      1,397.1    8.1
 zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4
 zm_foe_lane          11,120   1,350.7    674.6      38.9      1,385.9    12.2
 zm_sync_lane         17,520   2,252.3    1,401.7    34.4      1,712.6    15.8
+zm_cdeq_fft_stage    30,513   3,948.5    407.0      38.9      1,275.3    6.6
+zm_cdeq_coef_bin     11,610   1,440.8    659.9      41.7      1,374.3    12.5
 ==================== ======== ========== ========== ========= ========== =========
 
 Areas are in square micrometres and slacks in picoseconds, each from the
@@ -1674,8 +1676,15 @@ enters zm_ctl only as a constant of the build register.
        25,789 cells in the flow synthesis; six of the eight twiddles of
        stage 0 are not trivial, the most of any stage, and the 16
        coefficient bins are not in it
-     - Miss: stopped at global routing, not rerun
-     - ``make pnr PNR_UNITS=zm_cdeq_fft_stage NUM_CORES=4``
+     - Passes
+     - ``make pnr PNR_UNITS=zm_cdeq_fft_stage NUM_CORES=2``
+   * - zm_cdeq_coef_bin
+     - DW=16, CW=12, SHIFT=11
+     - The bank select and the two complex products (X and Y) of one
+       frequency bin by its coefficient, 16 copies at P=4 (one per FFT
+       point)
+     - Passes
+     - ``make pnr PNR_UNITS=zm_cdeq_coef_bin NUM_CORES=2``
    * - zm_demap
      - P=4
      - The whole unit (39,788 cells in ``make gates`` synthesis)
