@@ -170,3 +170,12 @@ gates:
 	SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh small $(GATES_UNITS)
 	$(PYTHON) dv/gates/xcheck.py $(GATES_UNITS)
 	$(PYTHON) dv/gates/top.py --each --jobs $(GATES_JOBS) $(GATES_TOP_UNITS)
+	$(MAKE) --no-print-directory gates-blind
+
+# The zm_adapt pieces again in a blind QPSK acquisition, with adaptation on
+# and the zm_adapt boundary replayed against its model, on the netlists
+# that make gates wrote
+GATES_BLIND_UNITS ?= $(GATES_ADAPT_PIECES)
+.PHONY: gates-blind
+gates-blind:
+	$(PYTHON) dv/gates/top.py --each --jobs $(GATES_JOBS) --case top.top_blind:BlindQpsk $(GATES_BLIND_UNITS)

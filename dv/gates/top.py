@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Top-level smoke test of the small build with unit netlists in place of their RTL."""
+"""Top-level test of the small build with unit netlists in place of their RTL."""
 
 import argparse
 import gzip
@@ -24,6 +24,8 @@ LIBERTY = FLOW_HOME / "platforms" / "asap7" / "lib" / "NLDM"
 CELL_LIBS = ["AO_RVT_TT_nldm_211120.lib.gz", "INVBUF_RVT_TT_nldm_220122.lib.gz", "OA_RVT_TT_nldm_211120.lib.gz",
              "SIMPLE_RVT_TT_nldm_211120.lib.gz", "SEQ_RVT_TT_nldm_220123.lib"]
 BUILD = BUILDS["small"]
+
+SMOKE_CASE = "top.top_smoke:SmokeAcquire"
 
 # The netlist leaves some cell outputs open.
 VERILATOR_ARGS = ["-Wno-PINMISSING", "-Wno-UNOPTFLAT", "--timescale-override", "1ns/1ps"]
@@ -423,8 +425,9 @@ def library(unit, netlist, folder, jobs, shims=(), own=()):
     return top, archives
 
 
-def check(units, netlists, jobs, names=None):
-    """Build the top level with the units' netlists, or with a piece of one unit's netlist, and run the smoke test."""
+def check(units, netlists, jobs, names=None, case=SMOKE_CASE):
+    """Build the top level with the units' netlists, or with a piece of one unit's netlist, and run one case."""
+    module, testcase = case.split(":")
     label = "_".join(unit[3:] for unit in units)
     if names is not None:
         label += "_" + ("_".join(name.removeprefix(units[0] + "_") for name in names) or "top")
@@ -452,11 +455,11 @@ def check(units, netlists, jobs, names=None):
         sources += [wrapper, library_wrapper]
         extra_args += [str(archive) for archive in archives]
     filelist = file_lists(units, sources, folder)
-    print(f"gates-top: netlists of {' '.join(units)} in the P=4 top level, smoke test with fixed taps", flush=True)
+    print(f"gates-top: netlists of {' '.join(units)} in the P=4 top level, {module} {testcase}", flush=True)
     started = time.time()
     try:
-        run("zm_top", "top.top_smoke", BUILD, f"gates_{label}", filelists=(str(filelist),),
-            testcase="SmokeAcquire", extra_args=extra_args, coverage=False)
+        run("zm_top", module, BUILD, f"gates_{label}", filelists=(str(filelist),),
+            testcase=testcase, extra_args=extra_args, coverage=False)
     except AssertionError as error:
         print(f"gates-top: {' '.join(units)} FAILED after {time.time() - started:.0f} s: {error}", flush=True)
         return False
@@ -471,6 +474,8 @@ def main():
     parser.add_argument("--each", action="store_true", help="one top level for each unit instead of one for all")
     parser.add_argument("--netlists", type=Path, default=ROOT / "build" / "syn" / "small")
     parser.add_argument("--jobs", type=int, default=2, help="C++ compile jobs of the Verilator build")
+    parser.add_argument("--case", default=SMOKE_CASE,
+                        help="module:testcase of the top-level run, the fixed-tap smoke test by default")
     args = parser.parse_args()
 
     # Compile with fewer jobs than the runner's four, because every job of a
@@ -483,7 +488,7 @@ def main():
             unit, names = piece.split("/", 1)
             groups.append(([unit], [name for name in names.split(",") if name]))
     failed = [" ".join(units) + (f"/{','.join(names)}" if names is not None else "")
-              for units, names in groups if not check(units, args.netlists, args.jobs, names)]
+              for units, names in groups if not check(units, args.netlists, args.jobs, names, args.case)]
     if failed:
         sys.exit(f"gates-top: failed: {', '.join(failed)}")
     print(f"gates-top: passed, {len(groups)} top-level runs", flush=True)
