@@ -120,6 +120,21 @@ def test_frequency_offset_rotates_symbols():
     assert abs(step - offset) < 1e-4
 
 
+def test_frequency_ramp_is_phase_continuous():
+    ramp = (4000, 10000, -0.02)
+    link = channel.Link(channel.ChannelConfig(freq_offset=0.02, freq_ramp=ramp), SEED_CHANNEL)
+    rx = matched_symbols(link, 2048)
+    sent = link.optical.frames[0].symbols
+    ratio = rx[0, 1000:15000] / sent[0, 1000:15000]
+    step = np.angle(ratio[1:] * np.conj(ratio[:-1])) / (2 * np.pi)
+    symbol = np.arange(1000, 14999) + 0.5
+    expected = np.interp(symbol, [ramp[0], ramp[1]], [0.02, ramp[2]])
+    smooth = np.convolve(step - expected, np.ones(64) / 64, mode="valid")
+    print(f"largest departure of the rotation from the ramp {np.max(np.abs(smooth)):.2e} cycles per symbol")
+    assert np.max(np.abs(smooth)) < 1e-3
+    assert np.max(np.abs(np.diff(np.unwrap(np.angle(ratio))))) < 0.5, "the carrier phase jumps"
+
+
 def test_cd_is_undone_by_the_bank():
     cd = 700.0
     cfg = channel.ChannelConfig(cd_ps_nm=cd)

@@ -43,6 +43,8 @@ class ChannelConfig:
     adc_rms: float = 28.0
     initial_phase: float = 0.0
     phase_steps: tuple = ()
+    # linear change of the carrier offset (first symbol, last symbol, offset reached), phase continuous
+    freq_ramp: tuple = ()
 
     @staticmethod
     def sop_rate_from_rad_s(rad_s):
@@ -107,6 +109,24 @@ def fir_from_response(cfg, ntaps=TX_TAPS, nfft=4096):
     return np.transpose(fir, (1, 2, 0))
 
 
+def ramp_cycles(grid, start, ramp, delay):
+    """Carrier phase in cycles at grid samples for an offset that moves linearly from start Rs.
+
+    ramp is (first symbol, last symbol, final offset), with symbols counted
+    over all superframes at the pulse peak, as the phase steps are. The
+    offset is start before the first symbol and the final offset after the
+    last one, and the phase is its integral, so it never jumps.
+    """
+    first, last, final = ramp
+    t = np.asarray(grid, dtype=float) / 2.0
+    t0 = first + delay / 2.0
+    t1 = last + delay / 2.0
+    inside = np.clip(t, t0, t1) - t0
+    slope = (final - start) / (t1 - t0)
+    cycles = start * np.minimum(t, t0) + start * inside + 0.5 * slope * inside**2
+    return cycles + final * np.maximum(t - t1, 0.0)
+
+
 def sop_matrix(angle):
     """Time-varying rotation about a fixed axis of the Poincare sphere."""
     c, s = np.cos(angle), np.sin(angle)
@@ -153,7 +173,10 @@ class OpticalChannel:
             out = np.stack([c * out[0] - s * out[1], s * out[0] + c * out[1]])
 
         # apply carrier offset and laser phase noise
-        phase = cfg.initial_phase + 2.0 * np.pi * cfg.freq_offset * n / 2.0
+        if cfg.freq_ramp:
+            phase = cfg.initial_phase + 2.0 * np.pi * ramp_cycles(n, cfg.freq_offset, cfg.freq_ramp, self.delay)
+        else:
+            phase = cfg.initial_phase + 2.0 * np.pi * cfg.freq_offset * n / 2.0
         for symbol, step in cfg.phase_steps:
             phase = phase + np.where(n >= 2 * symbol + self.delay, step, 0.0)
         if cfg.linewidth_ts:
