@@ -11,11 +11,15 @@ TESTS = [
     "DeskewQOnLanes",
     "PullInUp",
     "PullInDown",
+    "TimingRangeEdgeUp",
+    "TimingRangeEdgeDown",
+    "TimingBeyondRange",
     "FrequencyEdgeUp",
     "FrequencyEdgeDown",
     "FrequencySignChange",
     "FrequencyEdgeUpBlind",
     "FrequencySignChangeBlind",
+    "FrequencyRampThroughZero",
     "SwappedPolarization",
     "QuarterTurnSlips",
     "InterpolatorSlipOnBlockBoundary",
@@ -26,7 +30,12 @@ TESTS = [
 
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {}
+KNOWN = {
+    "TimingRangeEdgeUp": "at exactly +200 ppm the word sits at its rail, where the recentering stops, and the "
+    "interpolator offset stays at -1.13 to -1.16 samples after block 800, beyond the one-sample pull-in bound",
+    "TimingRangeEdgeDown": "at exactly -200 ppm the word sits at its rail, where the recentering stops, and the "
+    "interpolator offset stays at +1.09 to +1.13 samples after block 800, beyond the one-sample pull-in bound",
+}
 
 
 def cases():

@@ -10,7 +10,8 @@ from zmdv import channel, coeffs, framing, regs
 
 from .bench import TopTest
 from .top_blind import MODE_DECISION, adapt_state, blind_acquire
-from .top_recovery import CAUSE_COUNT_SHIFT, IRQ_DELAY, RecoveryMonitor, check_resume, state_name
+from .top_recovery import (CAUSE_COUNT_SHIFT, CAUSE_STATE_SHIFT, IRQ_DELAY, IRQ_RESTARTS, RecoveryMonitor,
+                           check_resume, state_name)
 from .trace import pilot_trajectory
 
 SEED_DESKEW_I = 5101
@@ -20,9 +21,13 @@ SEED_PULL_DOWN = 5202
 SEED_FO_EDGE_UP = 5301
 SEED_FO_EDGE_DOWN = 5302
 SEED_FO_SIGN = 5303
+SEED_FO_RAMP = 5304
 SEED_SWAP = 5401
 SEED_QUARTER = 5501
 SEED_TR_SLIP = 5601
+SEED_TR_BEYOND = 5602
+SEED_RANGE_UP = 5203
+SEED_RANGE_DOWN = 5204
 SEED_LOS_ZERO = 5701
 SEED_LOS_VALID = 5702
 SEED_SATURATE = 5703
@@ -33,6 +38,32 @@ CLIPPED_SKEW = 16
 # sender clock beyond the +200 ppm synthesizer range for the interpolator slip, and back inside it
 FORCED_PPM = 230.0
 RETURN_PPM = 190.0
+# sender clock 100 ppm beyond the range, where a slip falls every 39 timing blocks
+BEYOND_PPM = 300.0
+BEYOND_FRAMES = 4
+# timeout of the acquisition states after the return inside the range, in superframes, because
+# the word can stay at its rail and keep the sequencer in CPR far longer than the reset timeouts
+# of 1,024 superframes allow for a test
+RECOVERY_TIMEOUT_FRAMES = 4
+
+# carrier offset ramp through zero while locked, in Rs and superframes
+RAMP_FROM = 0.05
+RAMP_TO = -0.05
+RAMP_FRAMES = 4
+
+# implementation loss allowed against the channel SNR by the accuracy target, in dB
+CHANNEL_LOSS_DB = 1.2
+
+# timing loop figures of the zm_tr specification at P = 8: word-path words M, the pull-in
+# bounds in timing blocks, and the offset the recentering reaches
+TR_WORD_PATH = 3
+TR_WORD_BLOCKS = 400
+TR_WORD_PPM = 5.0
+TR_OFFSET_BLOCKS = 800
+TR_OFFSET_LIMIT = 1.0
+TR_RECENTRE_BLOCKS = 820
+TR_RECENTRE_LIMIT = 0.2
+TIMING_HOLD_FRAMES = 10
 
 # LLRs leave from the entry to LOCKED, which can fall anywhere in a
 # superframe, so the first whole output superframe can end up to two
@@ -114,6 +145,195 @@ class PullIn(Directed):
         assert abs(synth_ppm - self.PPM) < 5.0, f"synthesizer at {synth_ppm:.1f} ppm, sender {self.PPM} ppm"
         assert slips & 0xFFFF == 0, "slip during pull-in"
         await bench.run_frames(2.2)
+        bench.check_decoder(min_frames=1, max_ber=1e-4)
+
+
+class TimingRangeEdge(Directed):
+    """The sender clock sits exactly at the edge of the synthesizer range; lock, then hold for ten superframes.
+
+    Every quarter superframe the case reads the sequencer state, the slip
+    count, the synthesizer word and the interpolator offset in use. It
+    requires no restart and no slip, the word within 5 ppm of the sender
+    from block 400 on, the offset within one sample from block 800 on, and
+    the offset within 0.2 samples of the word-path compensation from block
+    820 on, which is where the recentering leaves it.
+    """
+
+    PPM = 0.0
+    CLOCKS = 18 * 2048 * 3
+    PROBE_UNITS = ("tr",)
+
+    async def body(self):
+        bench = self.bench
+        monitor = RecoveryMonitor(bench.dut, bench.decoder)
+        bench.adc.monitors.append(monitor)
+        await bench.acquire(frames=6)
+        before = await bench.apb.read_ok(regs.REG_CAUSE)
+        slips = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
+        started = min(c for c, s in monitor.changes if s == REGS["ZM_SEQ_CMA"])
+        locked = bench.decoder.clock
+        block_clocks = 256 // bench.p
+        assert slips == 0, f"{slips} slips during the pull-in"
+
+        # hold for ten superframes, reading the loop every quarter superframe
+        worst = {"word": 0.0, "offset": 0.0, "recentre": 0.0}
+        while bench.decoder.clock < locked + TIMING_HOLD_FRAMES * bench.beats_per_frame:
+            await bench.run_frames(0.25)
+            value, state = await bench.status()
+            cause = await bench.apb.read_ok(regs.REG_CAUSE)
+            count = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
+            status = await bench.apb.read_ok(REGS["ZM_REG_TR_STATUS"])
+            word = signed_word(await bench.apb.read_ok(regs.REG_TR_FREQ), 16)
+            block = (bench.decoder.clock - started) // block_clocks
+            offset = signed_word(status >> 8, 5) + (status & 0xFF) / 256.0
+            compensation = -TR_WORD_PATH * ((word * 13422) >> 16) / 65536.0
+            word_ppm = word * 200.0 / 32768.0
+            bench.log(f"block {block}: state {state_name(state)}, word {word} ({word_ppm:+.2f} ppm), offset "
+                      f"{offset:+.3f} samples, compensation {compensation:+.3f}, slips {count}, "
+                      f"TR_STATUS 0x{status:08x}, CAUSE 0x{cause:08x}")
+            assert cause == before, f"restart while held: CAUSE 0x{before:08x}, then 0x{cause:08x}"
+            assert value & regs.STATUS_LOCKED, f"lock lost in block {block}"
+            assert count == slips and not status >> 18 & 1, f"slip in block {block}"
+            if block >= TR_WORD_BLOCKS:
+                worst["word"] = max(worst["word"], abs(word_ppm - self.PPM))
+            if block >= TR_OFFSET_BLOCKS:
+                worst["offset"] = max(worst["offset"], abs(offset))
+            if block >= TR_RECENTRE_BLOCKS:
+                worst["recentre"] = max(worst["recentre"], abs(offset - compensation))
+        path = [(c - locked, state_name(s)) for c, s in monitor.changes if c >= locked]
+        bench.log(f"held {TIMING_HOLD_FRAMES} superframes after lock, states since {path}, largest departures "
+                  f"{worst['word']:.2f} ppm, offset {worst['offset']:.3f}, from the compensation "
+                  f"{worst['recentre']:.3f} samples")
+        assert not path, f"state changes while held: {path}"
+        bench.check_decoder(min_frames=TIMING_HOLD_FRAMES - 1, max_ber=1e-4)
+        bench.check_boundaries()
+        assert worst["word"] <= TR_WORD_PPM, f"word {worst['word']:.2f} ppm from the sender after block 400"
+        assert worst["offset"] <= TR_OFFSET_LIMIT, f"offset {worst['offset']:.3f} samples after block 800"
+        assert worst["recentre"] <= TR_RECENTRE_LIMIT, \
+            f"offset {worst['recentre']:.3f} samples from the compensation after block 820, not recentred"
+
+
+def signed_word(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+@pyuvm.test()
+class TimingRangeEdgeUp(TimingRangeEdge):
+    PPM = 200.0
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=200.0, **QUIET)
+    SEED = SEED_RANGE_UP
+
+
+@pyuvm.test()
+class TimingRangeEdgeDown(TimingRangeEdge):
+    PPM = -200.0
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=-200.0, **QUIET)
+    SEED = SEED_RANGE_DOWN
+
+
+@pyuvm.test()
+class TimingBeyondRange(Directed):
+    """Locked at +190 ppm, the sender clock moves 100 ppm beyond the synthesizer range and later back.
+
+    The word rails and the interpolator offset walks to the edge of its
+    elastic range and then slips every 39 blocks. Each loss restarts the
+    sequencer with a cause from the recovery table and its interrupt, and
+    the sequencer tries again without a host write. Back inside the range
+    the word can stay at its rail, so the acquisition states time out after
+    four superframes here, and the sequencer must lock again within that
+    timeout and the acquisition bound.
+    """
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=RETURN_PPM, **QUIET)
+    SEED = SEED_TR_BEYOND
+    CLOCKS = 20 * 2048 * 3
+    PROBE = False
+    RELOCK_FRAMES = RECOVERY_TIMEOUT_FRAMES + LOCK_BOUND
+
+    async def body(self):
+        bench = self.bench
+        monitor = RecoveryMonitor(bench.dut, bench.decoder)
+        bench.adc.monitors.append(monitor)
+        await bench.apb.write_ok(regs.REG_IRQ_ENABLE, IRQ_RESTARTS)
+        timeout = RECOVERY_TIMEOUT_FRAMES * bench.beats_per_frame // 256
+        for name in ("FRAME", "FOE", "CPR", "RDE", "DD"):
+            await bench.apb.write_ok(REGS[f"ZM_REG_SEQ_TO_{name}"], timeout)
+        bench.log(f"acquisition state timeouts set to {timeout} x 256 clocks")
+        await bench.acquire(frames=6)
+        await bench.apb.write_ok(regs.REG_IRQ_STATUS, (1 << REGS["ZM_IRQ_W"]) - 1)
+        before = await bench.apb.read_ok(regs.REG_CAUSE)
+        slips_before = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
+
+        # move the sender beyond the range and read every restart and slip
+        bench.adc.flush()
+        bench.cfg.clock_ppm = BEYOND_PPM
+        since = bench.decoder.clock
+        block_clocks = 256 // bench.p
+        bench.log(f"sender clock moved to {BEYOND_PPM} ppm at clock {since}, CAUSE 0x{before:08x}")
+        count = before >> CAUSE_COUNT_SHIFT
+        slips = slips_before
+        restarts = []
+        while bench.decoder.clock < since + BEYOND_FRAMES * bench.beats_per_frame:
+            await bench.clocks(128)
+            cause = await bench.apb.read_ok(regs.REG_CAUSE)
+            now = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
+            block = (bench.decoder.clock - since) // block_clocks
+            if now != slips:
+                status = await bench.apb.read_ok(REGS["ZM_REG_TR_STATUS"])
+                bench.log(f"block {block}: {now - slips_before} timing slips, TR_STATUS 0x{status:08x}")
+                slips = now
+            if cause >> CAUSE_COUNT_SHIFT != count:
+                new = (cause >> CAUSE_COUNT_SHIFT) - count
+                count = cause >> CAUSE_COUNT_SHIFT
+                left = (cause >> CAUSE_STATE_SHIFT) & 0xF
+                restarts.append((block, new, cause & regs.CAUSE_CODE_MASK, left))
+                bench.log(f"block {block}: {new} restart, cause {cause & regs.CAUSE_CODE_MASK} from {state_name(left)}")
+        slips -= slips_before
+        pending = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        path = [((c - since) // block_clocks, state_name(s)) for c, s in monitor.changes if c >= since]
+        blocks = (bench.decoder.clock - since) // block_clocks
+        bench.log(f"{slips} timing slips and {len(restarts)} restarts in {blocks} blocks beyond the range, "
+                  f"IRQ_STATUS 0x{pending:08x}, irq {int(bench.dut.irq.value)}")
+        bench.log(f"states beyond the range (block, state): {path}")
+
+        # the first loss is a slip in LOCKED, and the sequencer tries again after every restart
+        assert restarts, "no restart beyond the range"
+        _, _, code, left = restarts[0]
+        assert code == REGS["ZM_CAUSE_SLIP"] and left == regs.SEQ_LOCKED, \
+            f"first restart cause {code} from {state_name(left)}, expected SLIP from LOCKED"
+        assert all(new == 1 for _, new, _, _ in restarts), "two restarts between reads of CAUSE"
+        allowed = {REGS[f"ZM_CAUSE_{name}"] for name in ("SLIP", "FRAME", "EVM", "TIMEOUT")}
+        assert all(code in allowed for _, _, code, _ in restarts), f"restart causes {restarts}"
+        assert pending & (1 << REGS["ZM_IRQ_SLIP"]) and int(bench.dut.irq.value), "no SLIP interrupt"
+        assert slips >= 1, "the interpolator offset never slipped beyond the range"
+        frames = [k for k, (_, s) in enumerate(path) if s == "FRAME"]
+        stuck = [path[k] for k in frames[:-1] if path[k + 1][1] in ("FRAME", "WAIT", "IDLE")]
+        assert frames and not stuck and (len(frames) > 1 or path[-1][1] != "FRAME"), \
+            f"the sequencer did not try again after a restart: {path}"
+
+        # back inside the range, lock again without a host write, printing the timing loop
+        bench.adc.flush()
+        bench.cfg.clock_ppm = RETURN_PPM
+        bench.decoder.reset()
+        back = bench.decoder.clock
+        bench.log(f"sender clock moved back to {RETURN_PPM} ppm")
+        locked = False
+        while not locked and bench.decoder.clock < back + self.RELOCK_FRAMES * bench.beats_per_frame:
+            await bench.run_frames(0.25)
+            value, state = await bench.status()
+            locked = bool(value & regs.STATUS_LOCKED)
+            status = await bench.apb.read_ok(REGS["ZM_REG_TR_STATUS"])
+            word = signed_word(await bench.apb.read_ok(regs.REG_TR_FREQ), 16)
+            slips = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
+            bench.log(f"{(bench.decoder.clock - back) / bench.beats_per_frame:.2f} superframes after the return: "
+                      f"state {state_name(state)}, word {word * 200.0 / 32768.0:+.1f} ppm, TR_STATUS 0x{status:08x}, "
+                      f"{slips - slips_before} timing slips")
+        path = [((c - back) // block_clocks, state_name(s)) for c, s in monitor.changes if c >= back]
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"states after the return (block, state): {path}, CAUSE 0x{cause:08x}")
+        assert locked, f"no lock within {self.RELOCK_FRAMES} superframes of the return inside the range"
+        await bench.run_frames(WHOLE_FRAME_RUN)
         bench.check_decoder(min_frames=1, max_ber=1e-4)
 
 
@@ -282,6 +502,79 @@ class FrequencySignChange(Directed):
         assert restarts == 1, f"{restarts} restarts after the sign change, expected one"
         assert cause & regs.CAUSE_CODE_MASK == REGS["ZM_CAUSE_SLIP"], f"restart cause 0x{cause:08x}, expected SLIP"
         check_frames_from(bench, first, change, max_ber=1e-4)
+        bench.check_boundaries()
+
+
+@pyuvm.test()
+class FrequencyRampThroughZero(Directed):
+    """Blind lock at +0.05 Rs, then the offset ramps through zero to -0.05 Rs over four superframes.
+
+    The ramp is phase continuous. The fine loop and the training updates of
+    zm_foe must follow it while locked, with no restart, no uncorrectable
+    slip and no bit error beyond the white-noise count.
+    """
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, freq_offset=RAMP_FROM, **QUIET)
+    SEED = SEED_FO_RAMP
+    CLOCKS = 16 * 2048 * 3
+    PROBE_UNITS = ("foe", "cpr")
+    RAMP_FRAMES = RAMP_FRAMES
+
+    async def body(self):
+        bench = self.bench
+        monitor = RecoveryMonitor(bench.dut, bench.decoder)
+        bench.adc.monitors.append(monitor)
+        await blind_acquire(bench, frames=LOCK_BOUND)
+        before = await bench.apb.read_ok(regs.REG_CAUSE)
+        cpr_before = await bench.apb.read_ok(REGS["ZM_REG_CPR_STATUS"])
+        slips_before = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
+        since = bench.decoder.clock
+
+        # ramp from the first superframe that the channel has not generated yet
+        first = len(bench.link.optical.frames)
+        last = first + self.RAMP_FRAMES
+        bench.cfg.freq_ramp = (first * framing.SF_LEN, last * framing.SF_LEN, RAMP_TO)
+        bench.log(f"offset ramps from {RAMP_FROM} to {RAMP_TO} Rs over sent superframes {first} to {last - 1}")
+
+        # run until the first superframe after the ramp has passed the chain, printing the foe word
+        while len(bench.link.optical.frames) < last + 2:
+            await bench.run_frames(0.25)
+            value, state = await bench.status()
+            foe = signed_word(await bench.apb.read_ok(REGS["ZM_REG_FOE_FREQ"]), 32) / 2.0**24
+            bench.log(f"state {state_name(state)}, FOE_FREQ {foe:+.5f} Rs, fo_lock {value >> 10 & 1}")
+        await bench.run_frames(0.1)
+
+        # no restart, no uncorrectable slip, no timing slip
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        cpr_after = await bench.apb.read_ok(REGS["ZM_REG_CPR_STATUS"])
+        slips = ((await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF) - slips_before
+        corrected = ((cpr_after >> REGS["ZM_CPR_ST_SLIPS"]) - (cpr_before >> REGS["ZM_CPR_ST_SLIPS"])) & 0xFF
+        uncorrectable = ((cpr_after >> REGS["ZM_CPR_ST_UNCORR"]) - (cpr_before >> REGS["ZM_CPR_ST_UNCORR"])) & 0xFF
+        path = [(c - since, state_name(s)) for c, s in monitor.changes if c >= since]
+        bench.log(f"after the ramp: CAUSE 0x{before:08x} -> 0x{cause:08x}, {corrected} corrected and "
+                  f"{uncorrectable} uncorrectable cpr slips, {slips} timing slips, states {path}")
+        value, _ = await bench.status()
+        assert cause == before and not path, f"restart during the ramp: CAUSE 0x{cause:08x}, states {path}"
+        assert uncorrectable == 0, f"{uncorrectable} uncorrectable slips during the ramp"
+        assert slips == 0, f"{slips} timing slips during the ramp"
+        assert value & (1 << REGS["ZM_STATUS_FO_LOCK"]), "fo_lock low at -0.05 Rs"
+
+        # every superframe of the ramp and the one after it leaves whole, within the white-noise count
+        bench.check_decoder(min_frames=self.RAMP_FRAMES + 1)
+        bits = framing.DATA_POS.size * framing.bits_per_symbol(bench.fmt)
+        snr = [bench.cfg.snr_db - CHANNEL_LOSS_DB] * 2
+        limit = channel.error_bound(bench.fmt, snr, bits)
+        received = {}
+        for k, f in enumerate(bench.decoder.frames):
+            if f["beats"] == bench.beats_per_frame:
+                sent, ber = bench.decoder.compare(bench.link.optical.frames, k)
+                received[sent] = int(round(ber * 2 * bits))
+        bench.log(f"bit errors by sent superframe {received}, white-noise limit {limit} a superframe")
+        assert set(range(first, last + 1)) <= set(received), "a superframe of the ramp did not leave whole"
+        assert all(errors <= limit for errors in received.values()), "bit errors above the white-noise count"
+        await check_decision_directed(bench)
+        for prefix in ("fo", "cp"):
+            pilot_trajectory(bench, prefix)
         bench.check_boundaries()
 
 
