@@ -1,0 +1,27 @@
+"""zm_top at P=8: the order of restart causes around a dead input, a weak input and a held slip."""
+
+import time
+
+import pytest
+
+from zmdv.sim import BUILDS, run
+
+TESTS = ["LosDeadInputBetweenGaps", "LosWeakInput", "SlipWhileMissCounted"]
+
+# Known issues, kept in the suite: each case still runs.
+KNOWN = {}
+
+
+def cases():
+    for name in TESTS:
+        marks = [pytest.mark.xfail(reason=KNOWN[name], strict=False)] if name in KNOWN else []
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", cases())
+def test_top_causes(testcase):
+    start = time.time()
+    try:
+        run("zm_top", "top.top_causes", BUILDS["main"], "top_main", testcase=testcase)
+    finally:
+        print(f"{testcase}: wall time {time.time() - start:.0f} s")

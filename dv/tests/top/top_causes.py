@@ -1,0 +1,342 @@
+"""Order of the restart causes: a dead input between short gaps, a weak input and a slip while a miss is counted."""
+
+import numpy as np
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from zmdv import channel, framing, regs
+
+from .bench import TopTest
+from .top_recovery import CAUSE_COUNT_SHIFT, CAUSE_STATE_SHIFT, RecoveryMonitor, state_name
+
+SEED_DEAD_GAPS = 6301
+SEED_WEAK = 6302
+SEED_SLIP_MISS = 6303
+
+QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
+LOCK_BOUND = 4
+
+REGS = regs.load()
+SEQ_WAIT = REGS["ZM_SEQ_WAIT"]
+SEQ_FRAME = REGS["ZM_SEQ_FRAME"]
+SEQ_LOCKED = REGS["ZM_SEQ_LOCKED"]
+CAUSE_LOS = REGS["ZM_CAUSE_LOS"]
+CAUSE_SLIP = REGS["ZM_CAUSE_SLIP"]
+CAUSE_EVM = REGS["ZM_CAUSE_EVM"]
+CAUSE_NAMES = {REGS[f"ZM_CAUSE_{n}"]: n for n in ("LOS", "WATCHDOG", "SINGULAR", "SLIP", "FRAME", "EVM", "TIMEOUT", "HOST")}
+REG_MON_STATUS = REGS["ZM_REG_MON_STATUS"]
+REG_MON_LOS = REGS["ZM_REG_MON_LOS"]
+
+# MON_STATUS fields of the zm_mon specification
+ST_LOS = 1 << 0
+ST_LOS_LOW = 1 << 1
+ST_LOL = 1 << 4
+ST_LOL_SLIP = 1 << 7
+ST_LOS_DEAD = 1 << 12
+ST_LOL_HOLD = 1 << 13
+ST_MISSES_SHIFT = 8
+
+# clocks from a cause at the sequencer input to seq_state, from the interface specification
+SEQ_DELAY = 2
+# clocks from the fourth dead beat to the dead input cause, and from a passed training check to
+# the held slip cause (doubt ends in the next clock, which sets the cause), from the zm_mon specification
+DEAD_DELAY = 5
+HELD_DELAY = 2
+
+# clocks with adc_valid low before each beat of the dead input, 1 to 12 and well under the chain latency
+SHORT_GAPS = (5, 2, 11, 7, 3, 9, 1, 12)
+GAP_BEATS = 512
+
+
+def cause_name(code):
+    return CAUSE_NAMES.get(code, str(code))
+
+
+def status_of(rec):
+    return int(rec.get("mo_status", 0))
+
+
+def first_clock(records, predicate, since=0):
+    """Index of the first record from since on that meets predicate, or None."""
+    for clock in range(max(since, 0), len(records)):
+        if predicate(records[clock]):
+            return clock
+    return None
+
+
+def state_path(records, since=0):
+    """(record index, state) of every seq_state change from record since on."""
+    path = []
+    last = None
+    for clock, rec in enumerate(records):
+        state = int(rec["seq_state"])
+        if state != last:
+            if clock >= since:
+                path.append((clock, state))
+            last = state
+    return path
+
+
+class CauseOrder(TopTest):
+    """Fixed-tap lock in QPSK at 20 dB, then an event whose cause and timing are read from the mon records."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, **QUIET)
+    FORMAT = framing.QPSK
+    CLOCKS = 12 * 2048 * 3
+    PROBE_UNITS = ("mon",)
+
+    async def lock(self):
+        bench = self.bench
+        self.monitor = RecoveryMonitor(bench.dut, bench.decoder)
+        bench.adc.monitors.append(self.monitor)
+        await bench.acquire(frames=LOCK_BOUND)
+        await bench.run_frames(0.3)
+        await bench.apb.write_ok(regs.REG_IRQ_STATUS, (1 << REGS["ZM_IRQ_W"]) - 1)
+        self.before = await bench.apb.read_ok(regs.REG_CAUSE)
+        bench.log(f"locked, CAUSE 0x{self.before:08x}")
+
+    async def watch_causes(self, clocks, step=32, stop=None):
+        """Read CAUSE every step clocks for clocks clocks; return each new restart as (clock, code, state left)."""
+        bench = self.bench
+        seen = []
+        count = self.before >> CAUSE_COUNT_SHIFT
+        end = bench.decoder.clock + clocks
+        while bench.decoder.clock < end:
+            await ClockCycles(bench.dut.clk, step)
+            cause = await bench.apb.read_ok(regs.REG_CAUSE)
+            if cause >> CAUSE_COUNT_SHIFT != count:
+                missed = (cause >> CAUSE_COUNT_SHIFT) - count - 1
+                assert missed == 0, f"{missed} restarts between two reads of CAUSE"
+                count = cause >> CAUSE_COUNT_SHIFT
+                left = (cause >> CAUSE_STATE_SHIFT) & 0xF
+                seen.append((bench.decoder.clock, cause & regs.CAUSE_CODE_MASK, left))
+                bench.log(f"clock {bench.decoder.clock}: restart {count}, cause {cause_name(cause & regs.CAUSE_CODE_MASK)} "
+                          f"from {state_name(left)}")
+                if stop is not None and stop(seen):
+                    break
+        return seen
+
+    def records(self, start):
+        """The mon records, and the record index of decoder clock start.
+
+        The probe and the recovery monitor count clocks from different
+        starts, so the offset comes from the entries to LOCKED that both saw.
+        """
+        self.bench.probe.stop()
+        records = self.bench.probe.records
+        seen = [c for c, s in self.monitor.changes if s == SEQ_LOCKED]
+        recorded = [c for c, s in state_path(records) if s == SEQ_LOCKED]
+        assert seen and recorded, "no entry to LOCKED in the records"
+        offset = seen[0] - recorded[0]
+        pairs = list(zip(seen, recorded))
+        assert all(a - b == offset for a, b in pairs), f"LOCKED entries {pairs} do not line up"
+        return records, start - offset
+
+
+@pyuvm.test()
+class LosDeadInputBetweenGaps(CauseOrder):
+    """An all-zero input whose beats arrive between short gaps in adc_valid ends the lock with cause LOS.
+
+    Clocks without a beat do not break the run of dead beats, so the dead
+    input cause rises five clocks after the fourth dead beat and the
+    sequencer leaves LOCKED for WAIT two clocks later, before the gaps let
+    a dead beat reach zm_cpr and turn into a slip or an EVM result.
+    """
+
+    SEED = SEED_DEAD_GAPS
+    GAPS = SHORT_GAPS
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+
+        # put short gaps before the next beats, then turn the input off
+        first_beat = bench.adc.beats + 1
+        for beat in range(first_beat, first_beat + GAP_BEATS):
+            bench.gaps.add(beat, self.GAPS[beat % len(self.GAPS)])
+        start = bench.decoder.clock
+        bench.adc.flush()
+        bench.link.adc.mode = "zero"
+        bench.log(f"input all zero from clock {start}, gaps of {min(self.GAPS)} to {max(self.GAPS)} clocks")
+        seen = await self.watch_causes(1024)
+        status = await bench.apb.read_ok(REG_MON_STATUS)
+        bench.log(f"MON_STATUS 0x{status:08x}")
+
+        # the only restart is LOS from LOCKED
+        assert len(seen) == 1, f"restarts during the dead input: {seen}"
+        _, code, left = seen[0]
+        assert code == CAUSE_LOS and left == SEQ_LOCKED, \
+            f"cause {cause_name(code)} from {state_name(left)}, expected LOS from LOCKED"
+        assert status & ST_LOS_DEAD, "dead input cause not set during the dead input"
+
+        # bring the input back and wait for the relock
+        bench.link.adc.mode = "signal"
+        bench.adc.flush()
+        await bench.wait_lock(frames=LOCK_BOUND)
+
+        # time the restart from the dead beats at the port
+        records, start = self.records(start)
+        dead = [clock for clock in range(start, len(records)) if records[clock].get("adc_valid")
+                and not any(int(records[clock][f"adc_{lane}"]) for lane in channel.LANES)]
+        assert len(dead) >= 4, f"{len(dead)} dead beats recorded"
+        fourth = dead[3]
+        spacing = np.diff(dead[:4])
+        bench.log(f"first dead beats at clocks {dead[:4]}, {spacing.tolist()} clocks apart")
+        assert np.all(spacing > 1), "the first four dead beats came back to back"
+        los = first_clock(records, lambda r: status_of(r) & ST_LOS_DEAD, since=start)
+        path = state_path(records, start)
+        bench.log(f"dead input cause at clock {los}, states {[(c, state_name(s)) for c, s in path[:4]]}")
+        assert los == fourth + DEAD_DELAY, f"dead input cause at clock {los}, expected {fourth + DEAD_DELAY}"
+        assert path and path[0] == (los + SEQ_DELAY, SEQ_WAIT), \
+            f"first state change {path[:1]}, expected WAIT at clock {los + SEQ_DELAY}"
+
+        # nothing from the dead input reached the loss-of-lock checks first
+        lol = first_clock(records, lambda r: status_of(r) & ST_LOL or r.get("cp_uncorrectable"), since=start)
+        assert lol is None or lol > path[0][0], f"loss-of-lock cause or uncorrectable slip at clock {lol}"
+        bench.check_boundaries()
+
+
+@pyuvm.test()
+class LosWeakInput(CauseOrder):
+    """The input falls to a level under the LOS limit that is not dead over sample lanes 0 to 3.
+
+    Only the ingress statistics strobe decides LOS, so the pilot EVM or an
+    uncorrectable slip ends the lock first. LOS rises in the clock after the
+    first strobe that reports the low power, and the sequencer enters WAIT
+    two clocks later.
+    """
+
+    SEED = SEED_WEAK
+    # rms level per component in LSB: a mean complex power of about 29 LSB^2 against the limit of 32,
+    # and a sum of eight squares under the limit once in about 40 beats
+    WEAK_RMS = 3.8
+    CLOCKS = 14 * 2048 * 3
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        los_word = await bench.apb.read_ok(REG_MON_LOS)
+        power_min = los_word & 0xFFFF
+
+        # weaken the input just after an ingress statistics strobe
+        await RisingEdge(bench.dut.ig_stat_valid)
+        start = bench.decoder.clock
+        normal = bench.link.adc.scale
+        bench.adc.flush()
+        bench.link.adc.scale = self.WEAK_RMS / np.sqrt(0.5)
+        bench.log(f"input at {self.WEAK_RMS} LSB rms from clock {start}, PWR_MIN {power_min}")
+        seen = await self.watch_causes(3 * 2048, stop=lambda s: s[-1][1] == CAUSE_LOS)
+        status = await bench.apb.read_ok(REG_MON_STATUS)
+        bench.log(f"MON_STATUS 0x{status:08x}, restarts {[(c, cause_name(k), state_name(s)) for c, k, s in seen]}")
+
+        # a slip or EVM restart from LOCKED first, then LOS
+        assert len(seen) >= 2, f"restarts during the weak input: {seen}"
+        assert seen[0][1] in (CAUSE_SLIP, CAUSE_EVM) and seen[0][2] == SEQ_LOCKED, \
+            f"first restart {cause_name(seen[0][1])} from {state_name(seen[0][2])}, expected SLIP or EVM from LOCKED"
+        assert seen[-1][1] == CAUSE_LOS, f"last restart {cause_name(seen[-1][1])}, expected LOS"
+        assert all(code not in (CAUSE_LOS, REGS["ZM_CAUSE_WATCHDOG"]) for _, code, _ in seen[:-1]), \
+            "a loss of signal before the last restart"
+
+        # bring the level back and wait for the relock
+        bench.adc.flush()
+        bench.link.adc.scale = normal
+        await bench.wait_lock(frames=LOCK_BOUND)
+
+        # LOS from the first strobe with a power under the limit, and never from the dead input check
+        records, start = self.records(start)
+
+        def power(clock):
+            return min(int(records[clock]["ig_power_x"]) >> 8, int(records[clock]["ig_power_y"]) >> 8)
+
+        strobes = [clock for clock in range(start, len(records)) if records[clock].get("ig_stat_valid")]
+        low = [clock for clock in strobes if power(clock) < power_min]
+        assert low, "no ingress statistics strobe reported the low power"
+        strobe = low[0]
+        bench.log("strobes after the weak input starts (clock, lower power in LSB^2): "
+                  + ", ".join(f"({clock}, {power(clock)})" for clock in strobes[:5]))
+        weak_end = next((clock for clock in strobes if clock > strobe and power(clock) >= power_min), None)
+        dead = first_clock(records, lambda r: status_of(r) & ST_LOS_DEAD, since=start)
+        assert dead is None, f"dead input cause at clock {dead}"
+        los = first_clock(records, lambda r: status_of(r) & ST_LOS, since=start)
+        assert los == strobe + 1, f"LOS at clock {los}, expected {strobe + 1}, the clock after the low-power strobe"
+        assert status_of(records[los]) & ST_LOS_LOW, "LOS without the low-power cause"
+        path = state_path(records, start)
+        bench.log(f"states from the weak input (clock, state): {[(c, state_name(s)) for c, s in path]}")
+        waits = [c for c, s in path if s == SEQ_WAIT]
+        assert waits and waits[0] == los + SEQ_DELAY, f"WAIT entered at {waits[:1]}, expected {los + SEQ_DELAY}"
+        first_restart = [c for c, s in path if s == SEQ_FRAME]
+        assert first_restart and first_restart[0] < los, "no restart at FRAME before the low-power strobe"
+        assert weak_end is None or all(s == SEQ_WAIT for c, s in path if los + SEQ_DELAY <= c < weak_end), \
+            "the sequencer left WAIT while the strobes reported the low power"
+        bench.check_boundaries()
+
+
+@pyuvm.test()
+class SlipWhileMissCounted(CauseOrder):
+    """A corrupted training, then a half-turn phase pulse over one pilot of the same superframe.
+
+    The training check fails once, so zm_mon counts a miss and holds the
+    uncorrectable slip. The next training check passes and ends the doubt,
+    and the held slip then restarts the sequencer with cause SLIP, up to one
+    superframe after the slip.
+    """
+
+    SEED = SEED_SLIP_MISS
+    PULSE_BLOCK = 100
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        rng = np.random.default_rng(self.SEED + 10)
+        p = bench.p
+
+        # corrupt the training of the next sent superframe and turn one of its pilots by half a turn
+        target = len(bench.link.optical.frames)
+        base = target * framing.SF_LEN + framing.TRN_LEN
+        pulse = (base + self.PULSE_BLOCK * framing.BLK_LEN + 10, base + (self.PULSE_BLOCK + 1) * framing.BLK_LEN + 10)
+        bench.cfg.phase_steps = ((pulse[0], np.pi), (pulse[1], -np.pi))
+        corrupt = np.array([k for k in framing.TRN_POS if k % p != p - 1])
+        plain = bench.link.tx.next_frame
+
+        def next_frame():
+            frame = plain()
+            if frame.index == target:
+                bits = rng.integers(0, 2, size=(2, corrupt.size, 2))
+                frame.symbols[:, corrupt] = framing.corner(bits[..., 0], bits[..., 1], frame.fmt)
+                bench.log(f"sent superframe {frame.index}: training corrupted, half-turn pulse on the pilot of "
+                          f"block {self.PULSE_BLOCK + 1}")
+            return frame
+
+        bench.link.tx.next_frame = next_frame
+        start = bench.decoder.clock
+        seen = await self.watch_causes(4 * 2048, stop=lambda s: True)
+        bench.log(f"restarts {[(c, cause_name(k), state_name(s)) for c, k, s in seen]}")
+        assert len(seen) == 1, f"{len(seen)} restarts after the pulse, expected one"
+        _, code, left = seen[0]
+        assert code == CAUSE_SLIP and left == SEQ_LOCKED, \
+            f"cause {cause_name(code)} from {state_name(left)}, expected SLIP from LOCKED"
+        await bench.wait_lock(frames=LOCK_BOUND)
+
+        # the slip comes while the miss is counted and is reported when the next check passes
+        records, start = self.records(start)
+        slip = first_clock(records, lambda r: r.get("cp_uncorrectable"), since=start)
+        assert slip is not None, "no uncorrectable slip from the half-turn pulse"
+        at_slip = status_of(records[slip + 1])
+        misses = (at_slip >> ST_MISSES_SHIFT) & 0xF
+        bench.log(f"uncorrectable slip at clock {slip}, MON_STATUS 0x{at_slip:08x} after it")
+        assert at_slip & ST_LOL_HOLD and misses == 1, "the slip did not come while one miss was counted"
+        miss = first_clock(records, lambda r: r.get("sy_frame_miss"), since=start)
+        passed = first_clock(records, lambda r: r.get("sy_frame_ok"), since=slip)
+        assert miss is not None and miss < slip, "no training miss before the slip"
+        restart = first_clock(records, lambda r: int(r["seq_state"]) != SEQ_LOCKED, since=start)
+        lol = first_clock(records, lambda r: status_of(r) & ST_LOL, since=start)
+        bench.log(f"training miss at clock {miss}, next check passed at {passed}, mo_lol at {lol}, "
+                  f"restart at {restart}, {restart - slip} clocks after the slip")
+        assert passed is not None and lol is not None and lol > passed, "loss of lock before the next check passed"
+        first_slip = first_clock(records, lambda r: status_of(r) & ST_LOL_SLIP, since=start)
+        assert first_slip == passed + HELD_DELAY, \
+            f"LOL_SLIP at clock {first_slip}, expected {passed + HELD_DELAY}, {HELD_DELAY} after the check passed"
+        assert lol == first_slip + 1, f"mo_lol at clock {lol}, LOL_SLIP at {first_slip}"
+        assert restart == lol + SEQ_DELAY, f"restart at clock {restart}, expected {lol + SEQ_DELAY}"
+        assert restart - slip <= bench.beats_per_frame + 64 // p + 16, "slip reported more than one superframe late"
+        bench.check_boundaries()
