@@ -165,10 +165,27 @@ coarse frame search            codes on both sides of each decision edge, a     
                                quarter turn of the codes, a tie of the coarse    (``coarse_tie_goes_to_xx``)
                                sums won by XX with the full precision sum of XX
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
+timing range edge              sender at exactly +200 and -200 ppm, ten          ``TimingRangeEdgeUp``,                       written,
+                               superframes held after lock, no slip or restart,  ``TimingRangeEdgeDown``                      expected
+                               word within 5 ppm from block 400, offset within                                                failure
+                               one sample from block 800 and within 0.2 samples
+                               of the word-path compensation from block 820,
+                               tr bit-exact
+timing beyond the range        locked at +190 ppm, then 300 ppm for four         ``TimingBeyondRange``                        written
+                               superframes, first restart SLIP from LOCKED with
+                               its interrupt, every restart a cause of the
+                               recovery table, a new attempt after each one,
+                               relock at +190 ppm without a host write
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
                                superframes, with fixed taps and acquired blind   ``FrequencySignChange``,
                                                                                  ``FrequencyEdgeUpBlind``,
                                                                                  ``FrequencySignChangeBlind``
+frequency ramp through zero    blind lock at +0.05 Rs, phase-continuous ramp to  ``FrequencyRampThroughZero``                 written
+                               -0.05 Rs over four superframes while locked, no
+                               restart, no uncorrectable or timing slip, every
+                               superframe of the ramp whole with bit errors
+                               within the white-noise count, ``fo_lock`` at the
+                               end, foe and cpr bit-exact
 polarization swap (R2)         swapped channel, row exchange, lock within four   ``SwappedPolarization``                      written
                                superframes
 quarter-turn slips (R6)        slip at symbol 16,330 and on the pilots of        ``QuarterTurnSlips``                         written
@@ -186,6 +203,22 @@ LOS (R7)                       all-zero input, ``adc_valid`` held low,          
                                ``irq``, WAIT while the loss lasts, relock
                                within four superframes, the LLR stream back
                                with ``llr_sof`` on symbol 0
+dead input between gaps        all-zero beats with 1 to 12 clocks of             ``LosDeadInputBetweenGaps``                  written
+                               ``adc_valid`` low before each, ``LOS_DEAD`` five
+                               clocks after the fourth dead beat, WAIT two
+                               clocks later, the only restart LOS from LOCKED,
+                               no LOL cause or uncorrectable slip before it,
+                               mon bit-exact
+weak input                     input at 3.8 LSB rms from just after an ingress   ``LosWeakInput``                             written
+                               statistics strobe, no ``LOS_DEAD``, a SLIP or EVM
+                               restart from LOCKED first, ``mo_los`` in the
+                               clock after the first strobe that reports the
+                               low power, WAIT two clocks later, mon bit-exact
+slip while a miss is counted   corrupted training and a half-turn pulse over one ``SlipWhileMissCounted``                     written
+                               pilot of the same superframe, the uncorrectable
+                               slip held with one miss counted, ``LOL_SLIP`` two
+                               clocks after the next training check passes, one
+                               restart SLIP from LOCKED, mon bit-exact
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
                                blind float receiver on the same channel          (``make targets``)
@@ -391,6 +424,25 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                ``FrequencySignChangeBlind`` restarts once with
                                cause SLIP after the turn to -0.24 Rs, relocks 1.65 superframes
                                later and reaches 19.40/19.35 dB with zero bit errors
+``FrequencyRampThroughZero``   pass (run on its own), no restart, no cpr or timing slip while
+                               the offset ramps from +0.05 to -0.05 Rs over four superframes,
+                               ``fo_lock`` low during the ramp, zero bit errors in the five
+                               superframes of the ramp and after it, 19.68/19.73 dB, foe and
+                               cpr bit-exact
+``TimingRangeEdgeUp``,         expected failures (run on their own). Lock after 2.79
+``TimingRangeEdgeDown``        superframes and ten superframes held with no slip or restart,
+                               tr bit-exact, but the word sits at its rail and the offset stays
+                               at -1.13 to -1.16 and +1.09 to +1.13 samples after block 800
+``TimingBeyondRange``          pass (run on its own), restarts SLIP from LOCKED at 300 ppm, two
+                               timing slips in 259 blocks, a new attempt after each restart,
+                               and after the return to +190 ppm a CPR timeout and a relock 6.96
+                               superframes later with zero bit errors
+``test_top_causes``            pass (run on their own). ``LosDeadInputBetweenGaps``: WAIT 7
+                               clocks after the fourth dead beat (beats 13, 6 and 3 clocks
+                               apart), cause LOS. ``LosWeakInput``: SLIP from LOCKED, then LOS
+                               from FRAME 3 clocks after the first strobe with the power at 29.
+                               ``SlipWhileMissCounted``: the slip held with one miss, ``LOL_SLIP``
+                               2 clocks after the next check passes, cause SLIP
 ``RandomCommits``              expected failure (``make targets``). The 50 commits hold lock,
                                each applies on its programmed superframe, and every unit,
                                zm_adapt included, matches its model over all 115,952 clocks,

@@ -36,6 +36,12 @@ other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, 
                                                                   LLRs after the relock
 ``PilotEvmRecovered``, ``Los*``,       demap                      the noise estimate and the LLRs after a
 ``SaturatedInput``                                                restart and relock
+``LosDeadInputBetweenGaps``,           mon                        the dead input, power, hold and loss-of-lock
+``LosWeakInput``,                                                 causes clock by clock
+``SlipWhileMissCounted``
+``FrequencyRampThroughZero``           foe, cpr                   the word, the aid and the references through
+                                                                  the ramp
+``TimingRangeEdgeUp``, ``...Down``     tr                         the word at its rail and the offset
 ``FormatChangeUnderTraffic``           adapt, cpr, demap, mon     every unit that takes the format
 ``FormatChangeOnTarget``               cpr, demap, mon            the switch of the LLR format
 ``PhaseCountUnderTraffic``             cpr                        the test-phase count
@@ -50,7 +56,8 @@ the unit's boundary (a skew, a swap, a slip, a format, a gap or a reset)
 adds to the check. Every case still checks the LLR port through the
 decoder model, its registers and the bound checkers, which run on every
 clock of every case. The pull-in, frequency-edge, reconfiguration and
-token cases replay no unit and record none.
+token cases replay no unit and record none, and so does
+``TimingBeyondRange``.
 ``SmokeAcquire`` also replays every unit when the chain misses its lock, so
 that a failed acquisition names the first unit that departs from its model.
 
@@ -343,6 +350,25 @@ Timing recovery
        LOCKED with cause SLIP, relock 1.65 superframes after the clock
        returns to 190 ppm, 0 bit errors
      - ``test_top_directed[InterpolatorSlipOnBlockBoundary]``
+   * - Sender clock at exactly +200 / -200 ppm, held ten superframes after
+       lock (seeds 5203, 5204)
+     - lock after 2.79 superframes, no restart and no slip up to block
+       826, word at its rail (+199.93 to +199.99 / -199.97 to -200.00 ppm),
+       but the interpolator offset stays at -1.13 to -1.16 / +1.09 to +1.13
+       samples, 0.85 / 0.81 samples from the word-path compensation, where
+       the pull-in bound is one sample after block 800 (expected failure),
+       tr equal to its model over 31,266 clocks (90 / 84 s of CPU)
+     - ``test_top_directed[TimingRangeEdgeUp]``, ``[TimingRangeEdgeDown]``
+   * - Locked at +190 ppm, then the sender at 300 ppm for 259 blocks and back
+       at +190 ppm, acquisition state timeouts of four superframes (seed
+       5602)
+     - restart SLIP from LOCKED (an uncorrectable slip) at block 21, LOCKED
+       again at block 124, the first timing slip and a restart SLIP from
+       LOCKED at block 187, a second timing slip at block 225, SLIP
+       interrupt and ``irq``; after the return the word stays at +200 ppm
+       and the sequencer in CPR until its timeout (cause TIMEOUT), then
+       LOCKED 6.96 superframes after the return, 0 bit errors (87 s of CPU)
+     - ``test_top_directed[TimingBeyondRange]``
 
 Frame search
 ~~~~~~~~~~~~
@@ -406,6 +432,23 @@ Frequency and phase recovery
        after it, cpr pilots at 12.8 to 16.7 % RMS error per 64 pilots after
        the relock, mimo, sync, foe, cpr and demap equal to their models
      - ``test_top_directed[FrequencySignChange]``
+   * - Blind lock at +0.05 Rs, then a phase-continuous ramp to -0.05 Rs over
+       four superframes while locked (0.025 Rs a superframe, seed 5304)
+     - no restart and no state change, 0 uncorrectable and 0 corrected cpr
+       slips, 0 timing slips, ``FOE_FREQ`` following the ramp from +0.0500
+       to -0.0500 Rs, ``fo_lock`` low during the ramp (the aid runs) and
+       high again at -0.05 Rs, cpr pilots at 9.0 to 12.0 % RMS error per 64
+       pilots, 0 bit errors in the five superframes of the ramp and after
+       it, output SNR 19.68 / 19.73 dB, decision directed at the end, foe
+       and cpr equal to their models over 21,084 clocks (89 s of CPU)
+     - ``test_top_directed[FrequencyRampThroughZero]``
+   * - The same case with faster ramps, run outside the test suite without
+       the replay
+     - 0.1 and 0.2 Rs a superframe followed with no restart, no slip and 0
+       bit errors; 0.4 Rs a superframe restarts once with cause SLIP from
+       LOCKED (an uncorrectable slip, ``CAUSE`` 0x00010083) and relocks
+     - ``FrequencyRampThroughZero`` with the ramp over one, one half and
+       one quarter superframe
    * - zm_foe with random symbols in 7 of 8 lanes of three trainings while
        locked (P=8)
      - no training update, word held within 1e-4 Rs, lock kept, equal to the
@@ -453,6 +496,30 @@ Restarts and recovery
      - first restart WATCHDOG, 4,099 clocks after the last beat; relock 2.79
        superframes after the beats return
      - ``test_top_directed[LosValidLow]``
+   * - All-zero input while locked, its beats 1 to 12 clocks apart
+       (seed 6301)
+     - first dead beats 13, 6 and 3 clocks apart, ``LOS_DEAD`` 5 clocks
+       after the fourth, WAIT 2 clocks later, the only restart LOS from
+       LOCKED, no LOL cause or uncorrectable slip before it, relock 2.43
+       superframes after the input returns, mon equal to its model (53 s of
+       CPU)
+     - ``test_top_causes[LosDeadInputBetweenGaps]``
+   * - Input falls to 3.8 LSB rms per component (a power of 29 LSB^2
+       against ``PWR_MIN`` 32) just after an ingress statistics strobe
+       (seed 6302)
+     - restart SLIP from LOCKED (an uncorrectable slip) 686 clocks after
+       the fall, then LOS from FRAME in the clock after the next strobe
+       (power 29) plus 2, no ``LOS_DEAD``, WAIT until the strobe that sees
+       the level back, relock 2.92 superframes after it returns, mon equal
+       to its model (55 s of CPU)
+     - ``test_top_causes[LosWeakInput]``
+   * - Corrupted training, then a half-turn pulse over the pilot of block
+       101 of the same superframe (seed 6303)
+     - uncorrectable slip held with ``LOL_HOLD`` and one miss counted,
+       ``LOL_SLIP`` 2 clocks after the next training check passes and 1,260
+       clocks after the slip, one restart SLIP from LOCKED, relock 2.03
+       superframes later, mon equal to its model (45 s of CPU)
+     - ``test_top_causes[SlipWhileMissCounted]``
    * - Four corrupted trainings, reset settings (seed 6101)
      - restart FRAME from LOCKED, relock 3.01 superframes after it,
        ``llr_sof`` on symbol 0, 0 bit errors in the 1,999 beats before the
@@ -2163,6 +2230,11 @@ offset by the load of the shared machine. The ways still open are a
 cheaper replay of the unit models, the P = 64 top level at a lower C++
 optimization and fewer top-level cases of one feature.
 
+The seven top-level cases added after these runs (the frequency ramp, the
+timing range edges, the sender beyond the range and the three cause-order
+cases) took 45 to 90 s of CPU each and 503 s together, run two at a time
+without coverage on a loaded machine. No CI run includes them yet.
+
 Known issues in detail
 ----------------------
 
@@ -2413,22 +2485,23 @@ chosen by the test. After the timing aid hands over, the synthesizer word
 can swing by several tens of ppm for about 40 blocks while the
 recentering term takes over the phase preset.
 
-Cause order by reasoning only
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Cause order with long gaps
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three rules of the restart causes were found by reasoning and have not
-been run:
+The three rules of when restart causes are decided that the interface
+specification draws from the zm_mon specification now run at the top
+level (``test_top_causes``, see Restarts and recovery). These are a dead
+input between gaps of 1 to 12 clocks, a weak input that is not dead over
+sample lanes 0 to 3, and a slip while a frame miss is counted.
 
-* The dead input check of zm_mon decides LOS before a dead beat reaches
-  zm_cpr only while the gaps in ``adc_valid`` are short. It needs four
-  valid beats, and the chain from the ADC port to the cpr hold is about
-  115 clocks at P = 8.
-* An input that is weak but not dead over lanes 0 to 3 is LOS only from
-  the next ingress statistics strobe, so a slip or EVM restart can come
-  first.
-* While a frame miss is counted, zm_mon holds uncorrectable slips and EVM
-  results, so a real slip in that superframe is reported up to one
-  superframe late.
+The specification states the order of the dead input cause only while
+four dead beats arrive well within the chain latency to zm_cpr (about 115
+clocks at P = 8). One run outside the test suite, with 60 clocks of
+``adc_valid`` low before every beat (four dead beats over 183 clocks),
+also restarted with LOS from LOCKED, ``LOS_DEAD`` five clocks after the
+fourth dead beat and WAIT two clocks later, with no loss-of-lock cause
+before it. The order for such gaps is neither specified nor in the
+suite.
 
 Loss-of-lock EVM limit at low SNR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2541,9 +2614,63 @@ The timing aid slows timing lock at P = 4 to 16 (about 100 blocks from
 +/-200 ppm, against 17 without it). Clear ``TR_CTRL.AID`` where the PI
 loop alone pulls in. After the handover the integral path can swing the
 word by up to 80 ppm at P = 64 (measured before the reset ``RC`` became
-6). At exactly +/-200 ppm the word sits at its rail and cannot recentre,
-and far beyond the range (600 ppm) the loop can lose the timing phase
-without a slip flag.
+6). At exactly +/-200 ppm the word sits at its rail and cannot recentre
+(see Timing range edge), and far beyond the range (600 ppm) the loop can
+lose the timing phase without a slip flag.
+
+Timing range edge
+~~~~~~~~~~~~~~~~~
+
+``test_top_directed[TimingRangeEdgeUp]`` and ``[TimingRangeEdgeDown]``
+are expected failures. With the sender at exactly +200 or -200 ppm the
+sequencer locks after 2.79 superframes and holds lock for ten
+superframes with no slip and no restart, and zm_tr equals its model. The
+word sits at its rail from about block 190 on, though, where the
+recentering term is not applied, so the interpolator offset stays where
+the pull-in left it. It reads -1.13 to -1.16 samples at +200 ppm and
++1.09 to +1.13 samples at -200 ppm up to the end of the run, against the
+pull-in bound of one sample after block 800 and the recentering to the
+word-path compensation (-0.31 and +0.31 samples at P = 8).
+
+The tr model in closed loop on the unit channel at P = 8 with the top
+level's word path (``loop_with_word_path`` of ``test_model_tr``, 840
+blocks, run outside the test suite) shows the same. With the word at
++200 ppm the offset stays at -0.78 to -0.81 samples, and at -200 ppm at
++1.05 to +1.09 samples, from block 100 to 800. The fault therefore lies
+in the rule, not in the RTL. The pull-in bounds are stated up to
++/-200 ppm, but the recentering stops at a rail and the word's full scale
+is that same 200 ppm. A word whose range reaches beyond the pull-in
+range would remove it.
+
+Frequency ramp rate by P
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``FrequencyRampThroughZero`` runs at P = 8 only. During the ramp the
+lock count of zm_foe stays low, so the frequency aid runs, and the aid
+removes 1/P of the residual per pilot. A ramp of r per pilot therefore
+leaves a residual of about P x r, which the aid measures without wrapping
+only below 1/128 Rs. At P = 8 that limit is 0.25 Rs a superframe, which
+agrees with the runs with faster ramps (0.2 Rs a superframe followed, 0.4
+Rs a superframe not). By the same rule the limit at P = 64 is 0.031 Rs a
+superframe, close to the 0.025 Rs a superframe of the case. This was
+found by reasoning and has not been run at P = 64.
+
+Return from beyond the timing range
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``test_top_directed[TimingBeyondRange]`` the sender clock returns
+from 300 ppm to +190 ppm after 259 blocks beyond the range. The
+integrator then stays beyond the rail and the word at +200 ppm, so the
+recentering does not act, and the interpolator offset walks from -6.0 to
+-4.9 samples at the remaining 10 ppm. The sequencer reaches CPR and stays
+there without ``cp_lock`` (run outside the test suite for 9.8 superframes
+after the return with the reset timeouts). The case therefore sets the
+timeouts of FRAME to DD to four superframes, and the CPR timeout restarts
+the sequencer at WAIT, which returns the timing loop to reset, and it
+locks 6.96 superframes after the return. With the reset timeouts of
+1,024 superframes at P = 8 the sequencer would leave CPR only after that
+long. Why zm_cpr does not lock while the word is held at the rail was not
+investigated.
 
 Ingress residual bounds
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -117,6 +117,8 @@ conditions and the rest of the figures.
 | [Blind acquisition](doc/verification.rst#acquisition-and-smoke-tests) | QPSK at 20 dB 19.51 / 19.42 dB with 0 bit errors, 16QAM at 22 dB 20.74 / 20.61 dB | `test_top_blind` |
 | [Smoke tests](doc/verification.rst#acquisition-and-smoke-tests) at P=4, 16 and 64 | lock, every boundary bit-exact, 0 bit errors | `test_top_smoke`, `make test-p64-top` |
 | [Recovery](doc/verification.rst#restarts-and-recovery) from LOS, watchdog, frame loss, pilot EVM, singularity and slips | each restarts with its cause and relocks within 1.65 to 3.30 superframes | `test_top_recovery`, `test_top_directed`, `test_top_blind` |
+| [Cause order](doc/verification.rst#restarts-and-recovery) of a dead input between gaps, a weak input and a slip while a miss is counted | WAIT 7 clocks after the fourth dead beat with cause LOS; a SLIP restart, then WAIT 3 clocks after the first low-power strobe with cause LOS; the held slip restarts the sequencer 5 clocks after the next training check passes | `test_top_causes` |
+| [Frequency ramp](doc/verification.rst#frequency-and-phase-recovery) from +0.05 to -0.05 Rs over four superframes while locked, blind | no restart, no uncorrectable or timing slip, 0 bit errors | `test_top_directed[FrequencyRampThroughZero]` |
 | [Monitoring](doc/verification.rst#monitoring) | pilot SNR 16.09 / 15.67 dB at 16 dB (float 16.06 / 15.13 dB), training BER inside the 99.9 % interval, captures equal to the driven and cpr streams | `test_top_mon`, `test_mon_against_model` |
 | [Reset](doc/verification.rst#reconfiguration-traffic-and-reset) in mid-traffic | every unit equal to its model from the first clock after reset, top level relocks 2.16 superframes after the host restarts acquisition, 0 bit errors | `test_reset_units`, `test_top_reset` |
 | [Simulation speed](doc/verification.rst#testbench) (2,000 beats per second) | 3,177 to 3,228 beats per process second | `make speed` |
@@ -143,12 +145,15 @@ the verification document.
 - [Fixed taps across a frequency sign change](doc/verification.rst#fixed-taps-across-a-frequency-sign-change). Fixed taps serve one band only, so the sign-change test writes one tap set for both signs, and each turn costs one restart with cause SLIP.
 - [Word-path compensation](doc/verification.rst#word-path-compensation). The timing loop is compensated exactly only when `TR_PATH` matches the word path, because the compensation assumes that path.
 - [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, and at the edge or far beyond the ppm range the word rails or the phase can be lost, so clear `TR_CTRL.AID` where the PI loop alone pulls in.
+- [Timing range edge](doc/verification.rst#timing-range-edge). `TimingRangeEdgeUp` and `TimingRangeEdgeDown` are expected failures, because at exactly +/-200 ppm the synthesizer word sits at its rail, where the recentering stops, and the interpolator offset stays at about 1.1 samples, beyond the one-sample pull-in bound.
+- [Frequency ramp rate by P](doc/verification.rst#frequency-ramp-rate-by-p). The ramp through zero runs at P=8 only, and by the rule of the zm_foe aid the fastest ramp it follows falls with P, to about 0.031 Rs a superframe at P=64 against the 0.025 of the case, which has not been run.
+- [Return from beyond the timing range](doc/verification.rst#return-from-beyond-the-timing-range). After four superframes at 300 ppm and the return to +190 ppm the word stays at its rail and the sequencer in CPR until its timeout, so `TimingBeyondRange` sets the acquisition timeouts to four superframes, where the reset timeouts last 1,024 superframes at P=8.
 - [Distance precision of the phase search](doc/verification.rst#distance-precision-of-the-phase-search). The cpr distance lanes keep the 12-bit rotation, because a 7- or 8-bit rotation lost 0.18 dB on Y at 16 dB in the float receiver, and the mirror-phase sharing that made them 30 % smaller rests on an exhaustive simulation against the former RTL that is not kept, because no proof finished.
 - [Place of the interpolator slip](doc/verification.rst#place-of-the-interpolator-slip). The test lands the slip on a timing block boundary but does not choose its place in the frame.
 - [Synthesizer word in the testbench](doc/verification.rst#synthesizer-word-in-the-testbench). A word can reach the samples up to eight beats late, because the ADC driver makes beats eight at a time, and the word-path unit tests leave this out.
 - [Frequency aid at low SNR](doc/verification.rst#frequency-aid-at-low-snr). The foe aid stays on and the word jitters by about 1e-4 Rs, because the lock count cannot fill.
 - [Loss-of-lock EVM limit at low SNR](doc/verification.rst#loss-of-lock-evm-limit-at-low-snr). The reset `MON_LOL.EVM_MAX` keeps the sequencer out of LOCKED below about 14.5 dB pilot SNR, so the host must raise it for such links.
-- [Cause order by reasoning only](doc/verification.rst#cause-order-by-reasoning-only). Three rules of when LOS, slips and EVM results are decided were found by reasoning and have not been run.
+- [Cause order with long gaps](doc/verification.rst#cause-order-with-long-gaps). The three cause-order rules run in `test_top_causes`, but the specification states no order of LOS against a slip for a dead input whose beats arrive further apart than the chain latency to zm_cpr, and such gaps were run only once, outside the suite.
 - [Monitor windows and capture depth](doc/verification.rst#monitor-windows-and-capture-depth). The P=64 capture macros are used at half depth, because no shallower macro exists, and the 16QAM training BER reads about two thirds of the data BER.
 - [Coarse frame search margin](doc/verification.rst#coarse-frame-search-margin). The training clears the threshold by only 0.14 at 10 dB, because the three-bit code search lowers the ratio by about 0.1, and the Y row shift corrects only offsets of one or two symbols.
 - [Regressor lane overlap](doc/verification.rst#regressor-lane-overlap). zm_adapt gives wrong FIR gradients on a regressor bus without the lane overlap of zm_mimo, as the specification states.
