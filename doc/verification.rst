@@ -508,10 +508,10 @@ Restarts and recovery
        against ``PWR_MIN`` 32) just after an ingress statistics strobe
        (seed 6302)
      - restart SLIP from LOCKED (an uncorrectable slip) 686 clocks after
-       the fall, then LOS from FRAME in the clock after the next strobe
-       (power 29) plus 2, no ``LOS_DEAD``, WAIT until the strobe that sees
-       the level back, relock 2.92 superframes after it returns, mon equal
-       to its model (55 s of CPU)
+       the fall, then ``mo_los`` in the clock after the next strobe (power
+       29 LSB^2) and LOS from FRAME two clocks later, no ``LOS_DEAD``, WAIT
+       until the strobe that sees the level back, relock 2.92 superframes
+       after it returns, mon equal to its model (55 s of CPU)
      - ``test_top_causes[LosWeakInput]``
    * - Corrupted training, then a half-turn pulse over the pilot of block
        101 of the same superframe (seed 6303)
