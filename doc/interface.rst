@@ -535,6 +535,16 @@ A weaker input that stays above a quarter of ``MON_LOS.PWR_MIN`` in
 power is LOS only from the next ingress statistics strobe, and a slip or
 EVM cause can be decided before it.
 
+Carrier frequency changes under lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While locked, zm_foe follows a carrier offset that changes by up to
+0.025 Rs per superframe at every P, through zero included, with no
+restart and no slip. A faster change can end in a restart with cause
+SLIP, and so does a step of the offset between superframes (for example
+from +0.24 to -0.24 Rs). The fastest rate that the loop follows falls
+with P, because the frequency aid acts once per block of beats.
+
 Loss-of-lock limit for the link
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
