@@ -241,6 +241,20 @@ late Y output (S1)             Y row one symbol late at the start, net Y shift  
                                of one, lock without a host write
 SOP on both sides (S2)         1 Mrad/s after and before the DGD, output SNR     ``SopAfterDgd``, ``SopBeforeDgd``            written
                                within 1.2 dB of 18 dB
+tap centering                  start taps six taps after the centre, taken by    ``TapCentering``                             written
+                               the adaptation in CMA, three shifts in CMA,
+                               CSHIFT 3, centroid within two taps from the last
+                               shift to the end, 50 ppm clock offset, no
+                               restart, no bit error, mimo and adapt bit-exact
+FIR leakage                    LEAK 11 written in LOCKED, tap energy three       ``LeakageInTracking``                        written
+                               superframes later within 0.25 dB of the leakage
+                               rule applied to the earlier taps with the
+                               measured regressor covariance, no restart, no
+                               bit error, adapt bit-exact
+FIR blocks of several beats    BLOCK 2 from reset in 16QAM, tap loads four       ``LongBlocks``                               expected
+                               clocks apart in CMA, RDE, DD and LOCKED, mimo and                                              failure
+                               adapt bit-exact, lock, no restart, output checks
+                               of the blind cases
 IQ imbalance and DC residual   residual after ingress against the specified      none                                         not yet
                                limit
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only
@@ -361,9 +375,15 @@ Test                           Result
 ``Acquire16qam1601`` to 1603   pass, lock after 2.79 superframes, bit errors within the
                                white-noise bound, 19.36/19.49, 19.30/19.46 and 19.57/19.48 dB
                                against 19.12/19.20, 19.08/19.14 and 19.18/19.04 dB
-blind tests                    every case passes; ``SopAfterDgd`` and ``SopBeforeDgd`` lock
-                               after 3.05 superframes and reach 17.40/17.56 dB and
-                               17.54/17.59 dB at 18 dB with 1 Mrad/s rotation
+blind tests                    every case passes but ``LongBlocks``; ``SopAfterDgd`` and
+                               ``SopBeforeDgd`` lock after 3.05 superframes and reach
+                               17.40/17.56 dB and 17.54/17.59 dB at 18 dB with 1 Mrad/s
+                               rotation; ``TapCentering`` shifts three times in CMA and holds
+                               the centroid within 0.105 taps; ``LeakageInTracking`` settles
+                               at +3.648 dB tap energy against +3.657 dB from the rule
+``LongBlocks``                 expected failure. With blocks of four beats zm_mimo and zm_adapt
+                               match their models and no bit error falls, but the output SNR
+                               is 20.47/20.43 dB at 22 dB, 0.03/0.07 dB short of the margin
 reconfiguration tests          every directed case passes (``RandomCommits`` and
                                ``TrackerStepUnder16qam`` below)
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)

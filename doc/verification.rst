@@ -25,6 +25,9 @@ Case                                   Units replayed             Feature at tho
 other ``AlignmentOffset*``             mimo, adapt, sync, demap   the window alignment and the Y row
 ``SopAfterDgd``, ``SopBeforeDgd``      mimo, adapt                the tracker and rotation under SOP
                                                                   rotation
+``TapCentering``, ``LongBlocks``       mimo, adapt                centering shifts and FIR blocks of
+                                                                  four beats
+``LeakageInTracking``                  adapt                      leakage
 ``Acquire16qam1601``                   sync, foe, cpr, demap, mon acquisition and monitoring in 16QAM
 other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, frequency and phase loops
 ``DeskewIOnLanes``, ``DeskewQOnLanes`` ingress                    the deskew
@@ -272,6 +275,35 @@ Equalization and adaptation
        changes)
      - ``test_top_blind``, ``make targets``
        (``test_top_reconfig[RandomCommits]``)
+   * - Tap centering, QPSK at 20 dB on the metro channel with a 50 ppm
+       clock offset (seed 3101), start taps of hxx and hyy six taps after
+       the centre (centroid +6.00 taps), taken by the adaptation in CMA
+     - three centering shifts, all in CMA and 18 and 40 clocks apart,
+       ``CSHIFT`` 3; centroid at most 0.105 taps from the centre
+       from the last shift to the end (+0.081 when CMA is left, +0.051 at
+       the end, limit 2); lock after 2.92 superframes with no restart, 0 bit
+       errors, 19.52 / 19.41 dB; mimo and adapt bit-exact over 15,078
+       clocks (10,576 tap loads); 94.8 and 103.5 s of CPU in two runs
+     - ``test_top_blind[TapCentering]``
+   * - Leakage, QPSK at 20 dB on the metro channel (seed 3201),
+       ``ADAPT_CTRL.LEAK`` 11 written one superframe after LOCKED
+     - tap energy +4.548 dB over the superframe before the write, +3.648 dB
+       over the last superframe (3.2 superframes after it) against
+       +3.657 dB from the leakage rule (tolerance 0.25 dB); 0 bit errors in
+       4 output superframes, 19.29 / 19.13 dB; adapt bit-exact over 19,344
+       clocks (14,903 tap loads); 105.6 s of CPU (105 to 139 s when it also
+       replayed mimo)
+     - ``test_top_blind[LeakageInTracking]``
+   * - FIR blocks of four beats (``ADAPT_CTRL.BLOCK`` 2) from reset, 16QAM
+       at 22 dB on the metro channel (seed 3401)
+     - tap loads four clocks apart in CMA (443 loads), RDE and LOCKED
+       (1,190 loads), and in DD but for one gap of five clocks where the
+       decision error takes over; lock after 2.03 superframes with no
+       restart, 0 bit errors; mimo and adapt bit-exact over 13,208 clocks
+       (2,188 tap loads); output SNR 20.47 / 20.43 dB, below the 1.5 dB
+       margin of the blind cases (expected failure); 69.2 and 89.0 s of CPU
+       in two runs
+     - ``test_top_blind[LongBlocks]``
    * - zm_adapt tracker and rotation loop latency
      - 10 clocks (tracker) and 17 clocks (rotation) at every P, asserted on
        every load; the matrix form is asserted on every clock
@@ -287,6 +319,32 @@ Equalization and adaptation
        0.5 dB), output SNR 16.65 / 16.89 dB against 16.78 / 17.05 dB, with
        the float start tap at 1/sqrt(2) and its DD step at 1/16 per block
      - ``test_adapt_trajectory``
+
+The centering case starts from taps written off centre, because no
+condition of the channel moves the FIR energy by itself. A delay common to
+the lanes is taken up by the window alignment, since the FIR adapts from
+its start tap whatever the delay, and a clock offset is taken up by the
+timing loop, whose offset stays within about one sample. The case therefore
+stands for a tap set stored for a link whose delay has since moved by six
+samples. The adaptation takes the taps only in CMA, because the entry of
+WAIT from IDLE also pulses ``seq_clear`` (seen in the records of the case),
+which returns taps owned by the adaptation to their reset values.
+
+The leakage case predicts the tap energy from the specification's update.
+Each block removes ``acc / 2^L`` and adds ``2^-MU_DD`` times the block mean
+of ``e conj(r)``, so each row of the FIR settles at ``(R + g I)^-1 p`` with
+``g = 2^(MU_DD - L)`` (1/32 here), where R is the covariance of the X and Y
+regressors of the adaptation lanes and p their correlation with the
+target. Without leakage ``p = R w0``, so the case applies
+``(R + g I)^-1 R`` to every tap set of the superframe before the write,
+with R measured from the recorded regressors of the last superframe, and
+compares the mean energy with the mean energy of the tap sets seen in that
+last superframe. The prediction is taken per tap set, because the energy
+of a row under this operator does not change with a common phase of the
+taps or with a unitary mixing of the rows, which the tracker and the phase
+loops leave free. The smallest regressor eigenvalue is 0.0046 against
+``g`` of 0.031, so leakage acts mostly on the part of the taps outside the
+signal band, which the update without leakage drains only slowly.
 
 Timing recovery
 ~~~~~~~~~~~~~~~
@@ -2152,6 +2210,10 @@ builds 889 s, the 65 top-level runs 2,288 s and the unit runs 457 s.
 ``ResetMidTraffic`` (106 s), ``CaptureRawHost`` (87 s), ``AccuracyTarget``
 and ``GapsInTrainingPilotCommit`` (81 s each) are the costliest cases.
 ``.ci/run`` prints the 15 builds and runs with the most CPU at its end.
+The three cases of the adaptation options (``TapCentering``,
+``LeakageInTracking`` and ``LongBlocks``) came after this run. Without
+coverage counters on the loaded machine they took 95 to 104 s, 106 s and
+69 to 89 s of CPU, so they add about 300 s to the CPU time of CI.
 
 The run already had these cuts: coverage counters only in the builds at
 P = 8 and in those without a P, Yosys elaboration of the main build only,
@@ -2337,12 +2399,32 @@ errors in 3 output superframes, but the first whole output superframe,
 before the commit, has 2 symbol errors on Y at 20.71 / 20.60 dB, where
 white noise gives 0.07.
 
-Adaptation features left out of top-level runs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Output SNR with blocks of four beats
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The top-level runs never use tap centering (CSHIFT stays 0), blocks
-longer than one beat or leakage, so the chain model of zm_adapt checks
-these only through the unit-level rules (``test_adapt_update_rules``).
+``test_top_blind[LongBlocks]`` is an expected failure. With
+``ADAPT_CTRL.BLOCK`` 2 from reset, 16QAM at 22 dB on the metro channel
+(seed 3401) locks after 2.03 superframes with no restart, the FIR writes
+once every four beats in CMA, RDE, DD and LOCKED, zm_mimo and zm_adapt
+match their models on every clock, and the first whole output superframe
+has no bit error. Its output SNR is 20.47 / 20.43 dB, 1.53 / 1.57 dB below
+the channel, where the blind cases allow 1.5 dB. The same seed and channel
+with one-beat blocks reach 20.72 / 20.67 dB (run outside the test suite),
+and ``ADAPT_ERR.POWER`` at the end is 44 against 38. Because the unit
+matches its model, the loss comes from the update rule, which steps once
+per block on the block mean, so a block of four beats moves the taps a
+quarter as far per beat. Whether the gap closes in later superframes was
+not measured.
+
+Centering driven by written taps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_top_blind[TapCentering]`` starts from taps written six taps off
+centre, because no channel condition of the testbench moves the FIR energy
+(see Equalization and adaptation). Centering of energy that walks during
+CMA, as a drifting sampling clock outside the timing loop would cause, is
+run in no test. The unit test checks one shift of written taps
+(``centering_shift`` of ``test_adapt_update_rules``).
 
 Bit-error bound in 16QAM
 ~~~~~~~~~~~~~~~~~~~~~~~~

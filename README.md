@@ -115,6 +115,7 @@ conditions and the rest of the figures.
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
 | [Fixed-tap acquisition](doc/verification.rst#acquisition-and-smoke-tests), QPSK and 16QAM at 20 dB | lock after 2.79 superframes, every unit boundary bit-exact, 0 bit errors in QPSK and bit errors within the white-noise bound in 16QAM | `test_top_acquire` |
 | [Blind acquisition](doc/verification.rst#acquisition-and-smoke-tests) | QPSK at 20 dB 19.51 / 19.42 dB with 0 bit errors, 16QAM at 22 dB 20.74 / 20.61 dB | `test_top_blind` |
+| [Adaptation options](doc/verification.rst#equalization-and-adaptation) after blind acquisition | centering from taps three symbols off centre: three shifts in CMA, centroid within 0.105 taps after them, 0 bit errors; leakage: tap energy 0.009 dB from the leakage rule (tolerance 0.25 dB); blocks of four beats: zm_mimo and zm_adapt bit-exact, output SNR 0.03 / 0.07 dB short of the blind margin (expected failure) | `test_top_blind` |
 | [Smoke tests](doc/verification.rst#acquisition-and-smoke-tests) at P=4, 16 and 64 | lock, every boundary bit-exact, 0 bit errors | `test_top_smoke`, `make test-p64-top` |
 | [Recovery](doc/verification.rst#restarts-and-recovery) from LOS, watchdog, frame loss, pilot EVM, singularity and slips | each restarts with its cause and relocks within 1.65 to 3.30 superframes | `test_top_recovery`, `test_top_directed`, `test_top_blind` |
 | [Monitoring](doc/verification.rst#monitoring) | pilot SNR 16.09 / 15.67 dB at 16 dB (float 16.06 / 15.13 dB), training BER inside the 99.9 % interval, captures equal to the driven and cpr streams | `test_top_mon`, `test_mon_against_model` |
@@ -152,7 +153,8 @@ the verification document.
 - [Monitor windows and capture depth](doc/verification.rst#monitor-windows-and-capture-depth). The P=64 capture macros are used at half depth, because no shallower macro exists, and the 16QAM training BER reads about two thirds of the data BER.
 - [Coarse frame search margin](doc/verification.rst#coarse-frame-search-margin). The training clears the threshold by only 0.14 at 10 dB, because the three-bit code search lowers the ratio by about 0.1, and the Y row shift corrects only offsets of one or two symbols.
 - [Regressor lane overlap](doc/verification.rst#regressor-lane-overlap). zm_adapt gives wrong FIR gradients on a regressor bus without the lane overlap of zm_mimo, as the specification states.
-- [Adaptation features left out of top-level runs](doc/verification.rst#adaptation-features-left-out-of-top-level-runs). Tap centering, longer blocks and leakage are checked only by the unit-level rules, because no top-level run uses them.
+- [Output SNR with blocks of four beats](doc/verification.rst#output-snr-with-blocks-of-four-beats). `LongBlocks` is an expected failure, because with `ADAPT_CTRL.BLOCK` 2 its first output superframe reaches 20.47 / 20.43 dB at 22 dB, 0.03 / 0.07 dB short of the 1.5 dB margin of the blind cases, although zm_mimo and zm_adapt match their models.
+- [Centering driven by written taps](doc/verification.rst#centering-driven-by-written-taps). The top-level centering case starts from taps written off centre, because no channel condition of the testbench moves the FIR energy, so centering of energy that walks during CMA is run in no test.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
 - [Float receiver decision loop](doc/verification.rst#float-receiver-decision-loop). The float model updates its DD taps once per 64-symbol block with one block of delay, where the hardware closes a 46-clock loop.
 - [Ingress residual bounds](doc/verification.rst#ingress-residual-bounds). The I/Q residual bounds were widened to 0.4 dB and 0.04, because one estimate varies by about 0.1 dB.
