@@ -1646,8 +1646,8 @@ enters zm_ctl only as a constant of the build register.
        copies, 3,898 cells each in the flow synthesis; it stands for the
        front end only, because the polarization stage zm_ingress_pol (2
        copies, 117,905 cells each in the flow synthesis) holds most of
-       zm_ingress and its per-sample Gram-Schmidt and AGC datapath is not a
-       module of its own
+       zm_ingress. Its per-sample Gram-Schmidt and AGC datapath is now the
+       module zm_ingress_sample, which has not been laid out
      - Passes
      - ``make pnr PNR_UNITS=zm_ingress_lane NUM_CORES=4``
    * - zm_foe_lane
@@ -1710,9 +1710,10 @@ in synthesis), and zm_sync_lane the peak pick and the full-precision sum
 of zm_sync. The polarization-alignment product of zm_foe is therefore in
 no layout. zm_ingress is represented by zm_ingress_lane only, the deskew
 and DC removal of one ADC component. Its polarization stage
-zm_ingress_pol is 117,905 cells at P = 4 in the flow's own synthesis, and
-the Gram-Schmidt and AGC datapath of each sample, which holds most of the
-unit, is a generate block of zm_ingress_pol and not a module of its own.
+zm_ingress_pol is 117,905 cells at P = 4 in the flow's own synthesis.
+The Gram-Schmidt and AGC datapath of each sample, which holds most of the
+unit, is the module zm_ingress_sample, one instance per sample lane and
+polarization, and has not been laid out alone.
 
 zm_demap layout
 ~~~~~~~~~~~~~~~

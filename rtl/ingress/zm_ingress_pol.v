@@ -99,123 +99,50 @@ module zm_ingress_pol #(
   generate
     for (lane = 0; lane < ZM_NS; lane = lane + 1) begin : g_lane
       localparam LANE_GROUP = lane / ZM_IG_GROUP;
-      wire signed [ZM_IG_COEF_W-1:0] pl_coef_a;
-      wire signed [ZM_IG_COEF_W-1:0] pl_coef_b;
-      wire signed [ZM_IG_COEF_W:0] pl_coef_g;
-      wire signed [7:0] pl_di;
-      wire signed [7:0] pl_dq;
-      wire signed [12:0] pl_vi;
-      wire signed [12:0] pl_vq;
-      wire signed [29:0] pl_gsop_sum;
-      wire signed [15:0] pl_gsop_shift;
-      wire signed [29:0] pl_agc_round_i;
-      wire signed [29:0] pl_agc_round_q;
-      reg [2:0] pl_clip_s3;
-      reg signed [28:0] pl_prod_a_s4;
-      reg signed [28:0] pl_prod_b_s4;
-      reg signed [12:0] pl_vi_s4;
-      reg signed [12:0] pl_gi_s5;
-      reg signed [12:0] pl_gq_s5;
-      reg signed [29:0] pl_mi_s6;
-      reg signed [29:0] pl_mq_s6;
-      reg signed [11:0] pl_lane_out_i_s7;
-      reg signed [11:0] pl_lane_out_q_s7;
+      localparam COEF_BASE = LANE_GROUP * ZM_IG_COEF_W;
 
-      assign pl_coef_a = pl_a_q[LANE_GROUP*ZM_IG_COEF_W+:ZM_IG_COEF_W];
-      assign pl_coef_b = pl_b_q[LANE_GROUP*ZM_IG_COEF_W+:ZM_IG_COEF_W];
-      assign pl_coef_g = {1'b0, pl_g_q[LANE_GROUP*ZM_IG_COEF_W+:ZM_IG_COEF_W]};
-      assign pl_di = pl_di_s2[lane*8+:8];
-      assign pl_dq = pl_dq_s2[lane*8+:8];
-      assign pl_vi = pl_vi_s3[lane*13+:13];
-      assign pl_vq = pl_vq_s3[lane*13+:13];
-
-      // count clipped ADC samples
-      always @(posedge clk) begin
-        pl_clip_s3 <= {2'b00, (pl_di == -8'sd128) || (pl_di == 8'sd127)} +
-            {2'b00, (pl_dq == -8'sd128) || (pl_dq == 8'sd127)};
-      end
-      assign pl_clip_terms_s3[lane*3+:3] = pl_clip_s3;
-
-      // orthogonalize the quadrature lane
-      always @(posedge clk) begin
-        pl_prod_a_s4 <= pl_coef_a * pl_vq;
-        pl_prod_b_s4 <= pl_coef_b * pl_vi;
-        pl_vi_s4 <= pl_vi;
-      end
-
-      assign pl_gsop_sum = ($signed(
-          {pl_prod_a_s4[28], pl_prod_a_s4}
-      ) + $signed(
-          {pl_prod_b_s4[28], pl_prod_b_s4}
-      ) + 30'sd8192) >>> 14;
-      assign pl_gsop_shift = pl_gsop_sum[15:0];
-
-      always @(posedge clk) begin
-        pl_gi_s5 <= pl_vi_s4;
-        if (pl_gsop_sum > 30'sd4095) begin
-          pl_gq_s5 <= 13'sd4095;
-        end else if (pl_gsop_sum < -30'sd4096) begin
-          pl_gq_s5 <= -13'sd4096;
-        end else begin
-          pl_gq_s5 <= pl_gsop_shift[12:0];
-        end
-      end
-
-      // scale to the target level
-      always @(posedge clk) begin
-        pl_mi_s6 <= pl_coef_g * pl_gi_s5;
-        pl_mq_s6 <= pl_coef_g * pl_gq_s5;
-      end
-
-      assign pl_agc_round_i = (pl_mi_s6 + 30'sd512) >>> 10;
-      assign pl_agc_round_q = (pl_mq_s6 + 30'sd512) >>> 10;
-
-      always @(posedge clk) begin
-        pl_lane_out_i_s7 <= (pl_agc_round_i > 30'sd2047) ? 12'sd2047 :
-            (pl_agc_round_i < -30'sd2048) ? -12'sd2048 : pl_agc_round_i[11:0];
-        pl_lane_out_q_s7 <= (pl_agc_round_q > 30'sd2047) ? 12'sd2047 :
-            (pl_agc_round_q < -30'sd2048) ? -12'sd2048 : pl_agc_round_q[11:0];
-      end
-
-      assign pl_out_i_s7[lane*12+:12] = pl_lane_out_i_s7;
-      assign pl_out_q_s7[lane*12+:12] = pl_lane_out_q_s7;
-
-      // statistics lanes
       if (lane < ZM_IG_NST) begin : g_stat
-        wire signed [15:0] pl_di_square;
-        wire signed [15:0] pl_dq_square;
-        wire signed [25:0] pl_ii_product;
-        wire signed [25:0] pl_qq_product;
-        wire signed [25:0] pl_iq_product;
-        wire signed [23:0] pl_oi_square;
-        wire signed [23:0] pl_oq_square;
-        reg signed  [17:0] pl_raw_s3;
-        reg signed  [26:0] pl_ii_s6;
-        reg signed  [26:0] pl_qq_s6;
-        reg signed  [26:0] pl_iq_s6;
-        reg signed  [24:0] pl_out_s8;
-
-        assign pl_di_square  = pl_di * pl_di;
-        assign pl_dq_square  = pl_dq * pl_dq;
-        assign pl_ii_product = pl_gi_s5 * pl_gi_s5;
-        assign pl_qq_product = pl_gq_s5 * pl_gq_s5;
-        assign pl_iq_product = pl_gi_s5 * pl_gq_s5;
-        assign pl_oi_square  = pl_lane_out_i_s7 * pl_lane_out_i_s7;
-        assign pl_oq_square  = pl_lane_out_q_s7 * pl_lane_out_q_s7;
-
-        always @(posedge clk) begin
-          pl_raw_s3 <= {{2{pl_di_square[15]}}, pl_di_square} + {{2{pl_dq_square[15]}}, pl_dq_square};
-          pl_ii_s6 <= {pl_ii_product[25], pl_ii_product};
-          pl_qq_s6 <= {pl_qq_product[25], pl_qq_product};
-          pl_iq_s6 <= {pl_iq_product[25], pl_iq_product};
-          pl_out_s8 <= {pl_oi_square[23], pl_oi_square} + {pl_oq_square[23], pl_oq_square};
-        end
-
-        assign pl_raw_terms_s3[lane*18+:18] = pl_raw_s3;
-        assign pl_ii_terms_s6[lane*27+:27]  = pl_ii_s6;
-        assign pl_qq_terms_s6[lane*27+:27]  = pl_qq_s6;
-        assign pl_iq_terms_s6[lane*27+:27]  = pl_iq_s6;
-        assign pl_out_terms_s8[lane*25+:25] = pl_out_s8;
+        zm_ingress_sample #(
+            .STAT(1)
+        ) u_sample (
+            .clk        (clk),
+            .sa_coef_a  (pl_a_q[COEF_BASE+:ZM_IG_COEF_W]),
+            .sa_coef_b  (pl_b_q[COEF_BASE+:ZM_IG_COEF_W]),
+            .sa_coef_g  (pl_g_q[COEF_BASE+:ZM_IG_COEF_W]),
+            .sa_di_s2   (pl_di_s2[lane*8+:8]),
+            .sa_dq_s2   (pl_dq_s2[lane*8+:8]),
+            .sa_vi_s3   (pl_vi_s3[lane*13+:13]),
+            .sa_vq_s3   (pl_vq_s3[lane*13+:13]),
+            .sa_out_i_s7(pl_out_i_s7[lane*12+:12]),
+            .sa_out_q_s7(pl_out_q_s7[lane*12+:12]),
+            .sa_clip_s3 (pl_clip_terms_s3[lane*3+:3]),
+            .sa_raw_s3  (pl_raw_terms_s3[lane*18+:18]),
+            .sa_ii_s6   (pl_ii_terms_s6[lane*27+:27]),
+            .sa_qq_s6   (pl_qq_terms_s6[lane*27+:27]),
+            .sa_iq_s6   (pl_iq_terms_s6[lane*27+:27]),
+            .sa_out_s8  (pl_out_terms_s8[lane*25+:25])
+        );
+      end else begin : g_plain
+        zm_ingress_sample #(
+            .STAT(0)
+        ) u_sample (
+            .clk        (clk),
+            .sa_coef_a  (pl_a_q[COEF_BASE+:ZM_IG_COEF_W]),
+            .sa_coef_b  (pl_b_q[COEF_BASE+:ZM_IG_COEF_W]),
+            .sa_coef_g  (pl_g_q[COEF_BASE+:ZM_IG_COEF_W]),
+            .sa_di_s2   (pl_di_s2[lane*8+:8]),
+            .sa_dq_s2   (pl_dq_s2[lane*8+:8]),
+            .sa_vi_s3   (pl_vi_s3[lane*13+:13]),
+            .sa_vq_s3   (pl_vq_s3[lane*13+:13]),
+            .sa_out_i_s7(pl_out_i_s7[lane*12+:12]),
+            .sa_out_q_s7(pl_out_q_s7[lane*12+:12]),
+            .sa_clip_s3 (pl_clip_terms_s3[lane*3+:3]),
+            .sa_raw_s3  (),
+            .sa_ii_s6   (),
+            .sa_qq_s6   (),
+            .sa_iq_s6   (),
+            .sa_out_s8  ()
+        );
       end
     end
   endgenerate

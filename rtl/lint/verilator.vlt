@@ -76,7 +76,7 @@ lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_angle.v" -match "*'an_err'*"
 // ingress: block sums and means are kept wide, and only the bits that their range allows are read
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_mean*'*"
-lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_gsop_shift'*"
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_sample.v" -match "*'sa_gsop_shift'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_lane.v" -match "*'ln_dc_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_lane.v" -match "*'ln_dcr_wide'*"
 // ingress: only the field bits of the configuration registers are read
@@ -87,6 +87,8 @@ lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress.v" -match "*'ig_*_busy_?'
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress.v" -match "*'ig_*_st'*"
 // ingress: clamped and normalized values fit the narrower field that is read
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*_clamped'*"
+// ingress: sample lanes past the statistics lanes form no block-sum terms
+lint_off -rule PINCONNECTEMPTY -file "*ingress/zm_ingress_pol.v" -match "*'sa_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_ratio.v" -match "*'rt_den_norm'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_ratio.v" -match "*'rt_num_clamp'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_ratio.v" -match "*'rt_product'*"

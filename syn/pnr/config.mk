@@ -36,6 +36,7 @@ ZM_MODULE_PARAMS_zm_mimo_dot = A_W 12 B_W 16 OUT_W 30 NEGATE 10
 ZM_MODULE_PARAMS_zm_tr_farrow_lane = P 4 RANGE 8
 ZM_MODULE_PARAMS_zm_foe_lane = P 4
 ZM_MODULE_PARAMS_zm_ingress_lane = P 4
+ZM_MODULE_PARAMS_zm_ingress_sample = STAT 1
 ZM_MODULE_PARAMS_zm_cdeq_fft_stage = N 16 DW 16 STAGE 0
 ZM_MODULE_PARAMS_zm_cdeq_coef_bin = DW 16 CW 12 SHIFT 11
 export VERILOG_TOP_PARAMS := $(or $(ZM_MODULE_PARAMS_$(DESIGN_NAME)),$(ZM_UNIT_PARAMS))
