@@ -126,7 +126,7 @@ Address Name                Access Reset          Contents
 0x0098  ``ACT_NPHASE``      RO     NPHASES        active test-phase count
 0x0100  ``ING_SKEW``        RW     0x0000_0000    lane deskew, range checked
 0x0104  ``ING_DC``          RW     unit           zm_ingress DC removal
-0x0108  ``ING_GSOP``        RW     unit           zm_ingress orthogonalization
+0x0108  ``ING_GSOP``        RW     unit           zm_ingress orthogonalization and its step
 0x010C  ``ING_AGC``         RW     unit           zm_ingress gain control
 0x0110  ``ING_POWER_X``     RO     live           ``ig_power_x``
 0x0114  ``ING_POWER_Y``     RO     live           ``ig_power_y``

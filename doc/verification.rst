@@ -1155,9 +1155,10 @@ Note that these are float-model settings. This study does not show which
 of them the RTL shares, so a change to zm_ingress or zm_adapt must be
 measured at the top level. The float ingress averages with a weight of 1/64
 per beat, about 1,000 samples at P = 8, while zm_ingress computes its
-Gram-Schmidt and AGC coefficients from blocks of 8,192 samples and filters
-its DC estimate over ``2^DC_SHIFT`` periods (see the zm_ingress unit
-document). The float study therefore overstates the share of the RTL
+Gram-Schmidt and AGC coefficients from blocks of 8,192 samples, filters
+its Gram-Schmidt steps over about ``2^GSOP_SHIFT`` periods after the first
+four, and filters its DC estimate over ``2^DC_SHIFT`` periods (see the
+zm_ingress unit document). The float study therefore overstates the share of the RTL
 ingress, and the symbol errors of the reconfiguration runs may come mostly
 from the DD loop. The bit-exact ingress has not been compared with the
 float ingress on the same input.
@@ -2545,14 +2546,6 @@ word by up to 80 ppm at P = 64 (measured before the reset ``RC`` became
 6). At exactly +/-200 ppm the word sits at its rail and cannot recentre,
 and far beyond the range (600 ppm) the loop can lose the timing phase
 without a slip flag.
-
-Ingress residual bounds
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The I/Q residual bounds of zm_ingress were widened from 0.2 dB and 0.02 to
-0.4 dB and 0.04 after the first runs showed that one 8,192-sample
-estimate varies by about 0.1 dB. The tighter figures were the unit's own
-targets, not the requirements'.
 
 Register header kept by hand
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

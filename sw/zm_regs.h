@@ -152,7 +152,7 @@
 #define ZM_SKEW_YQ 24
 #define ZM_RST_ING_SKEW 0x00000000u
 #define ZM_RST_ING_DC 0x00000102u
-#define ZM_RST_ING_GSOP 0x00000801u
+#define ZM_RST_ING_GSOP 0x00002801u
 #define ZM_RST_ING_AGC 0x02000081u
 
 /* timing recovery */
@@ -424,6 +424,8 @@
 #define ZM_ING_DC_EN 8
 #define ZM_ING_GSOP_EN 0
 #define ZM_ING_GSOP_MIN 8
+#define ZM_ING_GSOP_SHIFT 12
+#define ZM_ING_GSOP_SHIFT_W 4
 #define ZM_ING_AGC_EN 0
 #define ZM_ING_AGC_MIN 4
 #define ZM_ING_AGC_TARGET 16

@@ -160,6 +160,8 @@ Sum            Terms                                        Taken from
 ============== ============================================ ================
 ``S_dc`` (L)   ``d`` of lane L                              deskew output
 ``S_raw`` (p)  ``di^2 + dq^2``                              deskew output
+``S_i`` (p)    ``gi``                                       Gram-Schmidt output
+``S_q`` (p)    ``gq``                                       Gram-Schmidt output
 ``S_ii`` (p)   ``gi^2``                                     Gram-Schmidt output
 ``S_qq`` (p)   ``gq^2``                                     Gram-Schmidt output
 ``S_iq`` (p)   ``gi * gq``                                  Gram-Schmidt output
@@ -214,22 +216,51 @@ periods.
 Gram-Schmidt update
 ~~~~~~~~~~~~~~~~~~~
 
-When ``GSOP_EN`` is clear, a' = 16384 and b' = 0. When it is set and
-``M_ii < 2^GSOP_MIN`` or ``M_qq < 2^GSOP_MIN``, a and b hold. Otherwise
+The Gram-Schmidt update works on the second moments about the block
+means, so a DC residual that the DC filter has not yet removed does not
+look like an I/Q imbalance. The block means carry 4 more fraction bits
+than v:
 
-   e = clamp(ratio(-M_iq, M_ii), -32768, 32767)
+   mi = S_i >>> (Q - 4)
 
-   c = clamp(ratio(3 M_ii + M_qq, M_ii + 3 M_qq), 0, 65535)
+   mq = S_q >>> (Q - 4)
+
+   C_ii = max(0, M_ii - ((mi * mi) >>> 8))
+
+   C_qq = max(0, M_qq - ((mq * mq) >>> 8))
+
+   C_iq = M_iq - ((mi * mq) >>> 8)
+
+When ``GSOP_EN`` is clear, a' = 16384, b' = 0 and the update count n is
+cleared. When it is set and ``C_ii < 2^GSOP_MIN`` or
+``C_qq < 2^GSOP_MIN``, a, b and n hold. Otherwise the update takes the
+step s, which is 0 while n < 4 and ``GSOP_SHIFT`` once n = 4, raises n
+by one (up to 4) and computes
+
+   e = clamp(ratio(-C_iq, C_ii), -32768, 32767) >>> s
+
+   c = 16384 + ((clamp(ratio(3 C_ii + C_qq, C_ii + 3 C_qq), 0, 65535) - 16384) >>> s)
 
    a' = clamp((c * a) >>> 14, 4096, 32767)
 
    b' = clamp((c * clamp(b + e, -32768, 32767)) >>> 14, -32768, 32767)
 
-The term e removes the measured correlation of gq with gi, and c is the
-rational approximation (3r + 1) / (r + 3) of sqrt(r) for the power ratio
-r = M_ii / M_qq, which equals sqrt(r) to third order near r = 1 and
-never leaves (1/3, 3). No square root is needed, and the update converges
-to equal I and Q power within two or three periods.
+With s = 0 the term e removes the measured correlation of gq with gi,
+and c is the rational approximation (3r + 1) / (r + 3) of sqrt(r) for the
+power ratio r = C_ii / C_qq, which equals sqrt(r) to third order near
+r = 1 and never leaves (1/3, 3). No square root is needed, and such a
+full step converges to equal I and Q power within two or three periods.
+
+A full step also carries the whole noise of one 8,192-sample estimate,
+about 1/sqrt(8192) = 0.011 rms in b / a for Gaussian input. The first four updates after
+reset, or after ``GSOP_EN`` is set again, take full steps, so a phase
+imbalance of 15 degrees or an amplitude imbalance of 3 dB is pulled in as
+fast as with unfiltered estimates. Every later update moves a and b by
+2^-GSOP_SHIFT of the full correction, a first-order filter of the
+estimates with a time constant of about 2^GSOP_SHIFT periods. At the
+reset value of 2 the filter passes sqrt(1/7), about 0.38, of the noise
+of a full step. The count n is reset state of each polarization and is not cleared by
+``seq_clear``.
 
 AGC update
 ~~~~~~~~~~
@@ -253,26 +284,34 @@ period. The computation ends within 60 clocks of the last beat of the
 measurement block entering the unit, and H is at least 512 beats, so it
 is always done before the next period begins.
 
+The AGC takes a full step every period and has no filter. Its power
+estimate over 8,192 complex samples varies by about 0.05 dB, and the
+output power stays well inside its 0.5 dB bound (within 0.1 dB of T in
+the model tests of the accuracy table below).
+
 Accuracy
 ~~~~~~~~
 
 The following bounds hold for input with a DC offset of up to 16 LSB per
 lane, an amplitude imbalance of up to 3 dB, a phase imbalance of up to
-15 degrees and an rms level of 8 to 60 LSB per component, with the
-default registers. They are measured over the measurement block of the
-period that follows the stated number of periods of traffic. The output
-DC is referred to the ADC input, that is divided by 16g/1024. Each
-period corrects the I/Q balance fully from one block of 8192 samples per
-lane, so the balance carries the noise of one block estimate (about
-0.1 dB rms for Gaussian input), and a measurement over one block adds as
-much again. The bounds allow for both.
+15 degrees and an rms level of 30 LSB per component, with the default
+registers. They are measured over the measurement block of the period
+that follows the stated number of periods of traffic. The output DC is
+referred to the ADC input, that is divided by 16g/1024. The I/Q power
+ratio and the correlation describe the unit itself. Each output
+component is fitted by least squares to the in-phase and quadrature
+components of the source and a constant, and the ratio and the
+correlation are taken from the fitted coefficients. A plain sample
+correlation of the output over one block would add the sample
+correlation of the source, about 0.011 rms over 8,192 samples, which no
+estimator can remove.
 
 ======================================= ================ ===========
 Quantity                                Bound            After
 ======================================= ================ ===========
 output DC per lane, at the ADC input    below 4 LSB       8 periods
-I/Q power ratio per polarization        within 0.4 dB     4 periods
-I/Q correlation ``|E[iq]| / E[i^2]``    below 0.04        4 periods
+I/Q power ratio per polarization        within 0.2 dB     8 periods
+I/Q correlation ``|E[iq]| / E[i^2]``    below 0.02        8 periods
 output power against ``T``              within 0.5 dB     6 periods
 ======================================= ================ ===========
 
@@ -307,17 +346,18 @@ Bits  Field        Meaning
 8     ``DC_EN``    DC removal enabled, the estimate is zero when clear
 ===== ============ =====================================================
 
-``ING_GSOP`` (``0x0108``, reset ``0x0000_0801``)
+``ING_GSOP`` (``0x0108``, reset ``0x0000_2801``)
 
-===== ============= ====================================================
-Bits  Field         Meaning
-===== ============= ====================================================
-0     ``GSOP_EN``   orthogonalization enabled, identity when clear
-11:8  ``GSOP_MIN``  no update while a mean lane power is below 2^GSOP_MIN
-===== ============= ====================================================
+===== =============== ==================================================
+Bits  Field           Meaning
+===== =============== ==================================================
+0     ``GSOP_EN``     orthogonalization enabled, identity when clear
+11:8  ``GSOP_MIN``    no update while a lane power is below 2^GSOP_MIN
+15:12 ``GSOP_SHIFT``  step of the updates after the first four, 2^-GSOP_SHIFT
+===== =============== ==================================================
 
-The default of 8 is a mean power of 256 in units of v, that is one ADC
-LSB rms.
+The ``GSOP_MIN`` default of 8 is a power of 256 in units of v, that is
+one ADC LSB rms. ``GSOP_SHIFT`` 0 gives a full step on every update.
 
 ``ING_AGC`` (``0x010C``, reset ``0x0200_0081``)
 
@@ -348,7 +388,8 @@ The unit has one clock domain and ``rst_n`` resets all of it. Reset
 clears the valid and sideband pipelines, so beats in flight are lost and
 ``ig_valid`` is low until the first beat after reset has passed through.
 It clears the skew history and the period counter, sets dc to 0, a to
-16384, b to 0 and g to 1024 in both polarizations, clears every sum, the
+16384, b to 0, g to 1024 and the Gram-Schmidt update count to 0 in both
+polarizations, clears every sum, the
 published statistics and ``ig_stat_valid``, and stops a reciprocal in
 progress. While ``rst_n`` is low the unit takes no beat. The first valid
 beat after reset is beat 0 of period 0 and is taken in the first clock
@@ -364,13 +405,16 @@ The bound checker ``zm_ingress_chk`` asserts the fixed latency of the
 beat stream, the sideband, that new coefficients are ready before the
 period that uses them, and that the statistics change only with their
 strobe. The unit tests (``dv/tests/test_ingress_unit.py``) compare the
-RTL with NumPy computations.
+RTL with NumPy computations and, in ``residual_bounds``, with the model.
+The model tests (``dv/tests/test_model_ingress.py``) check the accuracy
+table at P = 8, 16 and 64 and the Gram-Schmidt update rule, full steps and
+restart included, against the rule as written above.
 
 ============================ ===========================================================
 Test                         Check
 ============================ ===========================================================
 ``deskew_and_reset``         identity coefficients and skews 0, 16, 5 and 11: every output equals 16 times the delayed input, with bubbles, a reset in mid-traffic and a beat in the first clock after reset, at P = 4, 8, 16 and 64
 ``skew_change``              skews rewritten on random clocks, often in the clock of a beat, with bubbles: every beat is deskewed with the skews of its own input clock, at P = 4, 8, 16 and 64
-``residual_bounds``          DC, I/Q imbalance and level after 8 periods against the accuracy table (P = 8)
+``residual_bounds``          DC, I/Q imbalance and level after 8 periods against the accuracy table, and the measured block equal to the model's, four filtered Gram-Schmidt steps included (P = 8)
 ``agc_saturated``            level after 6 periods of saturated input, gain held through silence, level 8 periods after the signal returns (P = 8)
 ============================ ===========================================================

@@ -152,7 +152,7 @@ localparam ZM_SKEW_YI = 16;
 localparam ZM_SKEW_YQ = 24;
 localparam ZM_RST_ING_SKEW = 32'h0000_0000;
 localparam ZM_RST_ING_DC = 32'h0000_0102;
-localparam ZM_RST_ING_GSOP = 32'h0000_0801;
+localparam ZM_RST_ING_GSOP = 32'h0000_2801;
 localparam ZM_RST_ING_AGC = 32'h0200_0081;
 
 // timing recovery
@@ -428,6 +428,8 @@ localparam ZM_ING_DC_SHIFT_W = 4;
 localparam ZM_ING_DC_EN = 8;
 localparam ZM_ING_GSOP_EN = 0;
 localparam ZM_ING_GSOP_MIN = 8;
+localparam ZM_ING_GSOP_SHIFT = 12;
+localparam ZM_ING_GSOP_SHIFT_W = 4;
 localparam ZM_ING_AGC_EN = 0;
 localparam ZM_ING_AGC_MIN = 4;
 localparam ZM_ING_AGC_TARGET = 16;

@@ -48,6 +48,7 @@ module zm_ingress #(
   wire ig_dc_en;
   wire ig_gsop_en;
   wire [ZM_ING_MIN_W-1:0] ig_gsop_min;
+  wire [ZM_ING_GSOP_SHIFT_W-1:0] ig_gsop_shift;
   wire ig_agc_en;
   wire [ZM_ING_MIN_W-1:0] ig_agc_min;
   wire [ZM_ING_TARGET_W-1:0] ig_agc_target;
@@ -60,6 +61,7 @@ module zm_ingress #(
   assign ig_dc_en = cfg_ing_dc[ZM_ING_DC_EN];
   assign ig_gsop_en = cfg_ing_gsop[ZM_ING_GSOP_EN];
   assign ig_gsop_min = cfg_ing_gsop[ZM_ING_GSOP_MIN+:ZM_ING_MIN_W];
+  assign ig_gsop_shift = cfg_ing_gsop[ZM_ING_GSOP_SHIFT+:ZM_ING_GSOP_SHIFT_W];
   assign ig_agc_en = cfg_ing_agc[ZM_ING_AGC_EN];
   assign ig_agc_min = cfg_ing_agc[ZM_ING_AGC_MIN+:ZM_ING_MIN_W];
   assign ig_agc_target = cfg_ing_agc[ZM_ING_AGC_TARGET+:ZM_ING_TARGET_W];
@@ -262,6 +264,7 @@ module zm_ingress #(
       .rst_n        (rst_n),
       .pl_gsop_en   (ig_gsop_en),
       .pl_gsop_min  (ig_gsop_min),
+      .pl_gsop_shift(ig_gsop_shift),
       .pl_agc_en    (ig_agc_en),
       .pl_agc_min   (ig_agc_min),
       .pl_agc_target(ig_agc_target),
@@ -299,6 +302,7 @@ module zm_ingress #(
       .rst_n        (rst_n),
       .pl_gsop_en   (ig_gsop_en),
       .pl_gsop_min  (ig_gsop_min),
+      .pl_gsop_shift(ig_gsop_shift),
       .pl_agc_en    (ig_agc_en),
       .pl_agc_min   (ig_agc_min),
       .pl_agc_target(ig_agc_target),

@@ -19,3 +19,7 @@ localparam ZM_IG_A_MIN = 4096;
 localparam ZM_IG_G_ONE = 1024;
 localparam ZM_IG_STAT_W = 40;
 localparam ZM_IG_LAT = 7;
+
+// Gram-Schmidt estimates
+localparam ZM_IG_MEAN_FRAC = 4;
+localparam ZM_IG_GEAR = 4;

@@ -15,6 +15,8 @@ module zm_ingress_sample #(
     output reg signed  [11:0] sa_out_q_s7,
     output reg         [ 2:0] sa_clip_s3,
     output wire signed [17:0] sa_raw_s3,
+    output wire signed [12:0] sa_i_s6,
+    output wire signed [12:0] sa_q_s6,
     output wire signed [26:0] sa_ii_s6,
     output wire signed [26:0] sa_qq_s6,
     output wire signed [26:0] sa_iq_s6,
@@ -94,6 +96,8 @@ module zm_ingress_sample #(
       wire signed [23:0] sa_oi_square;
       wire signed [23:0] sa_oq_square;
       reg signed  [17:0] sa_raw_term_s3;
+      reg signed  [12:0] sa_i_term_s6;
+      reg signed  [12:0] sa_q_term_s6;
       reg signed  [26:0] sa_ii_term_s6;
       reg signed  [26:0] sa_qq_term_s6;
       reg signed  [26:0] sa_iq_term_s6;
@@ -109,6 +113,8 @@ module zm_ingress_sample #(
 
       always @(posedge clk) begin
         sa_raw_term_s3 <= {{2{sa_di_square[15]}}, sa_di_square} + {{2{sa_dq_square[15]}}, sa_dq_square};
+        sa_i_term_s6 <= sa_gi_s5;
+        sa_q_term_s6 <= sa_gq_s5;
         sa_ii_term_s6 <= {sa_ii_product[25], sa_ii_product};
         sa_qq_term_s6 <= {sa_qq_product[25], sa_qq_product};
         sa_iq_term_s6 <= {sa_iq_product[25], sa_iq_product};
@@ -116,12 +122,16 @@ module zm_ingress_sample #(
       end
 
       assign sa_raw_s3 = sa_raw_term_s3;
+      assign sa_i_s6   = sa_i_term_s6;
+      assign sa_q_s6   = sa_q_term_s6;
       assign sa_ii_s6  = sa_ii_term_s6;
       assign sa_qq_s6  = sa_qq_term_s6;
       assign sa_iq_s6  = sa_iq_term_s6;
       assign sa_out_s8 = sa_out_term_s8;
     end else begin : g_no_stat
       assign sa_raw_s3 = 18'sd0;
+      assign sa_i_s6   = 13'sd0;
+      assign sa_q_s6   = 13'sd0;
       assign sa_ii_s6  = 27'sd0;
       assign sa_qq_s6  = 27'sd0;
       assign sa_iq_s6  = 27'sd0;

@@ -76,6 +76,8 @@ lint_off -rule UNUSEDSIGNAL -file "*tr/zm_tr_angle.v" -match "*'an_err'*"
 // ingress: block sums and means are kept wide, and only the bits that their range allows are read
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_mean*'*"
+// ingress: the products of the block means drop their fraction bits
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_pol.v" -match "*'pl_*_bias_product'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_sample.v" -match "*'sa_gsop_shift'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_lane.v" -match "*'ln_dc_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_lane.v" -match "*'ln_dcr_wide'*"

@@ -7,12 +7,12 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from zmdv.model import fxp
+from zmdv.model import fxp, ingress
 from zmdv.sim import params_from_env
 
 LANES = ("xi", "xq", "yi", "yq")
 CFG_OFF = {"cfg_ing_skew": 0, "cfg_ing_dc": 0, "cfg_ing_gsop": 0, "cfg_ing_agc": 0}
-CFG_RESET = {"cfg_ing_skew": 0, "cfg_ing_dc": 0x102, "cfg_ing_gsop": 0x801, "cfg_ing_agc": 0x0200_0081}
+CFG_RESET = {"cfg_ing_skew": 0, "cfg_ing_dc": 0x102, "cfg_ing_gsop": 0x2801, "cfg_ing_agc": 0x0200_0081}
 TARGET = 2 * 512**2
 
 
@@ -125,10 +125,12 @@ async def skew_change(dut):
         assert np.array_equal(got, want), f"beat {index} differs from the input deskewed with its own skews"
 
 
-def impaired(rng, p, sigma, dc=(0, 0, 0, 0), gain_q=(1.0, 1.0), phase_deg=0.0):
+def impaired(rng, p, sigma, dc=(0, 0, 0, 0), gain_q=(1.0, 1.0), phase_deg=0.0, sources=None):
     phase = np.deg2rad(phase_deg)
     i = rng.normal(0, sigma, (2, 2 * p))
     q = rng.normal(0, sigma, (2, 2 * p))
+    if sources is not None:
+        sources.append(np.stack([i, q], axis=1))
     raw = np.empty((4, 2 * p))
     raw[0] = i[0] + dc[0]
     raw[1] = gain_q[0] * (q[0] * np.cos(phase) + i[0] * np.sin(phase)) + dc[1]
@@ -137,7 +139,7 @@ def impaired(rng, p, sigma, dc=(0, 0, 0, 0), gain_q=(1.0, 1.0), phase_deg=0.0):
     return np.clip(np.round(raw), -128, 127).astype(np.int64)
 
 
-async def run_periods(dut, p, source, periods):
+async def run_periods(dut, p, source, periods, model=None, cfg=None):
     """Drive back-to-back beats and return the output beats of the measurement half of the last period."""
     half = half_beats(p)
     total = periods * 2 * half
@@ -145,7 +147,12 @@ async def run_periods(dut, p, source, periods):
     for beat in range(total + 8):
         dut.adc_valid.value = int(beat < total)
         if beat < total:
-            drive(dut, source(beat))
+            raw = source(beat)
+            drive(dut, raw)
+            if model is not None:
+                rec = dict(cfg, adc_valid=1, cm_tok=0, cm_tok_lane=0)
+                rec.update({f"adc_{lane}": fxp.pack(raw[row], 8) for row, lane in enumerate(LANES)})
+                model.clock(rec)
         await ReadOnly()
         out_index = beat - 7
         if dut.ig_valid.value and total - 2 * half <= out_index < total - half:
@@ -156,14 +163,18 @@ async def run_periods(dut, p, source, periods):
     return np.concatenate(kept, axis=1).astype(float)
 
 
-def residuals(dut, out, gains):
+def residuals(dut, out, source, gains):
+    """DC, level, and the I/Q ratio and correlation of the least-squares response to the source components."""
     result = []
     for pol in range(2):
         i, q = out[2 * pol], out[2 * pol + 1]
         dc = max(abs(i.mean()), abs(q.mean())) / (16 * gains[pol] / 1024)
         power_db = 10 * np.log10((i**2 + q**2).mean() / TARGET)
-        iq_db = 10 * np.log10((i**2).mean() / (q**2).mean())
-        corr = abs((i * q).mean()) / (i**2).mean()
+        basis = np.stack([source[pol, 0], source[pol, 1], np.ones(source.shape[2])], axis=1)
+        gain_i = np.linalg.lstsq(basis, i, rcond=None)[0][:2]
+        gain_q = np.linalg.lstsq(basis, q, rcond=None)[0][:2]
+        iq_db = 10 * np.log10((gain_i @ gain_i) / (gain_q @ gain_q))
+        corr = abs(gain_i @ gain_q) / (gain_i @ gain_i)
         dut._log.info(f"pol {pol}: DC {dc:.2f} ADC LSB, power {power_db:+.2f} dB, I/Q {iq_db:+.3f} dB, correlation {corr:.4f}")
         result.append((dc, power_db, iq_db, corr))
     return result
@@ -175,19 +186,29 @@ def gains(dut):
 
 @cocotb.test()
 async def residual_bounds(dut):
-    """DC, I/Q imbalance and level after the stated number of periods."""
+    """DC, I/Q imbalance and level after the stated number of periods, and the last block against the model."""
     p = params_from_env()["P"]
     rng = np.random.default_rng(4)
     await start(dut, CFG_RESET)
     periods = int(os.environ.get("IG_PERIODS", "8"))
+    half = half_beats(p)
+    model = ingress.IngressModel(p)
+    sources = []
     out = await run_periods(
-        dut, p, lambda _: impaired(rng, p, 30, (12, -9, 15, -16), (1.3, 0.75), 12.0), periods
+        dut, p, lambda _: impaired(rng, p, 30, (12, -9, 15, -16), (1.3, 0.75), 12.0, sources), periods, model, CFG_RESET
     )
-    for dc, power_db, iq_db, corr in residuals(dut, out, gains(dut)):
+
+    # compare the measured block with the model, past the four full Gram-Schmidt steps
+    events = model.expect["stream"][-2 * half : -half]
+    expect = np.concatenate([np.stack([e[lane] for lane in LANES]) for e in events], axis=1)
+    dut._log.info(f"model gains {model.gain}, Gram-Schmidt a {model.gs_a} b {model.gs_b}, updates {model.gs_updates}")
+    assert np.array_equal(out, expect), "the last measurement block differs from the model"
+    source = np.concatenate(sources[-2 * half : -half], axis=2).astype(float)
+    for dc, power_db, iq_db, corr in residuals(dut, out, source, gains(dut)):
         assert dc < 4
         assert abs(power_db) < 0.5
-        assert abs(iq_db) < 0.4
-        assert corr < 0.04
+        assert abs(iq_db) < 0.2
+        assert corr < 0.02
 
 
 @cocotb.test()

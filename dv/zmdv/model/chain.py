@@ -34,7 +34,7 @@ RESET_CONFIG = {
     "cfg_ctrl": 0x0000_0001,
     "cfg_ing_skew": 0,
     "cfg_ing_dc": 0x0000_0102,
-    "cfg_ing_gsop": 0x0000_0801,
+    "cfg_ing_gsop": 0x0000_2801,
     "cfg_ing_agc": 0x0200_0081,
     "cfg_tr_ctrl": 0x2010_3633,
     "cfg_tr_path": 0x0000_0074,

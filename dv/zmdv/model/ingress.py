@@ -11,6 +11,8 @@ LATENCY = 7
 LANES = ("xi", "xq", "yi", "yq")
 ADC_MIN = -128
 ADC_MAX = 127
+GEAR_UPDATES = 4
+MEAN_FRAC = 4
 
 
 def clamp(value, low, high):
@@ -59,12 +61,15 @@ class IngressModel(UnitModel):
         self.gs_a = [16384, 16384]
         self.gs_b = [0, 0]
         self.gain = [1024, 1024]
+        self.gs_updates = [0, 0]
         self.next_coefficients = None
         self.clear_sums()
 
     def clear_sums(self):
         self.s_dc = [0, 0, 0, 0]
         self.s_raw = [0, 0]
+        self.s_i = [0, 0]
+        self.s_q = [0, 0]
         self.s_ii = [0, 0]
         self.s_qq = [0, 0]
         self.s_iq = [0, 0]
@@ -96,6 +101,8 @@ class IngressModel(UnitModel):
         for pol in range(2):
             i, q = 2 * pol, 2 * pol + 1
             self.s_raw[pol] += int((d[i, :ns] ** 2 + d[q, :ns] ** 2).sum())
+            self.s_i[pol] += int(g[i, :ns].sum())
+            self.s_q[pol] += int(g[q, :ns].sum())
             self.s_ii[pol] += int((g[i, :ns] ** 2).sum())
             self.s_qq[pol] += int((g[q, :ns] ** 2).sum())
             self.s_iq[pol] += int((g[i, :ns] * g[q, :ns]).sum())
@@ -117,13 +124,21 @@ class IngressModel(UnitModel):
         gsop = rec["cfg_ing_gsop"]
         agc = rec["cfg_ing_agc"]
         for pol in range(2):
-            m_ii, m_qq = self.s_ii[pol] >> q, self.s_qq[pol] >> q
-            m_iq, m_out = self.s_iq[pol] >> q, self.s_out[pol] >> q
+            # second moments about the block means, so a DC residual is no imbalance
+            mean_i, mean_q = self.s_i[pol] >> (q - MEAN_FRAC), self.s_q[pol] >> (q - MEAN_FRAC)
+            m_ii = max(0, (self.s_ii[pol] >> q) - ((mean_i * mean_i) >> (2 * MEAN_FRAC)))
+            m_qq = max(0, (self.s_qq[pol] >> q) - ((mean_q * mean_q) >> (2 * MEAN_FRAC)))
+            m_iq = (self.s_iq[pol] >> q) - ((mean_i * mean_q) >> (2 * MEAN_FRAC))
+            m_out = self.s_out[pol] >> q
             if not fxp.field(gsop, 0, 1):
                 self.gs_a[pol], self.gs_b[pol] = 16384, 0
+                self.gs_updates[pol] = 0
             elif m_ii >= (1 << fxp.field(gsop, 8, 4)) and m_qq >= (1 << fxp.field(gsop, 8, 4)):
-                e = clamp(ratio(-m_iq, m_ii), -32768, 32767)
-                c = clamp(ratio(3 * m_ii + m_qq, m_ii + 3 * m_qq), 0, 65535)
+                # full steps while the gear count runs, then steps of 2^-GSOP_SHIFT
+                step = fxp.field(gsop, 12, 4) if self.gs_updates[pol] >= GEAR_UPDATES else 0
+                self.gs_updates[pol] = min(GEAR_UPDATES, self.gs_updates[pol] + 1)
+                e = clamp(ratio(-m_iq, m_ii), -32768, 32767) >> step
+                c = 16384 + ((clamp(ratio(3 * m_ii + m_qq, m_ii + 3 * m_qq), 0, 65535) - 16384) >> step)
                 a, b = self.gs_a[pol], self.gs_b[pol]
                 self.gs_a[pol] = clamp((c * a) >> 14, 4096, 32767)
                 self.gs_b[pol] = clamp((c * clamp(b + e, -32768, 32767)) >> 14, -32768, 32767)

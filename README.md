@@ -155,7 +155,6 @@ the verification document.
 - [Adaptation features left out of top-level runs](doc/verification.rst#adaptation-features-left-out-of-top-level-runs). Tap centering, longer blocks and leakage are checked only by the unit-level rules, because no top-level run uses them.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
 - [Float receiver decision loop](doc/verification.rst#float-receiver-decision-loop). The float model updates its DD taps once per 64-symbol block with one block of delay, where the hardware closes a 46-clock loop.
-- [Ingress residual bounds](doc/verification.rst#ingress-residual-bounds). The I/Q residual bounds were widened to 0.4 dB and 0.04, because one estimate varies by about 0.1 dB.
 - [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout stops in clock tree synthesis, because hold repair reaches the buffer limit against a tree balanced to the capture macros.
