@@ -1280,9 +1280,10 @@ Note that these are float-model settings. This study does not show which
 of them the RTL shares, so a change to zm_ingress or zm_adapt must be
 measured at the top level. The float ingress averages with a weight of 1/64
 per beat, about 1,000 samples at P = 8, while zm_ingress computes its
-Gram-Schmidt and AGC coefficients from blocks of 8,192 samples and filters
-its DC estimate over ``2^DC_SHIFT`` periods (see the zm_ingress unit
-document). The float study therefore overstates the share of the RTL
+Gram-Schmidt and AGC coefficients from blocks of 8,192 samples, filters
+its Gram-Schmidt steps over about ``2^GSOP_SHIFT`` periods after the first
+four, and filters its DC estimate over ``2^DC_SHIFT`` periods (see the
+zm_ingress unit document). The float study therefore overstates the share of the RTL
 ingress, and the symbol errors of the reconfiguration runs may come mostly
 from the DD loop. The bit-exact ingress has not been compared with the
 float ingress on the same input.
@@ -1773,8 +1774,8 @@ enters zm_ctl only as a constant of the build register.
        copies, 3,898 cells each in the flow synthesis; it stands for the
        front end only, because the polarization stage zm_ingress_pol (2
        copies, 117,905 cells each in the flow synthesis) holds most of
-       zm_ingress and its per-sample Gram-Schmidt and AGC datapath is not a
-       module of its own
+       zm_ingress. Its per-sample Gram-Schmidt and AGC datapath is now the
+       module zm_ingress_sample, which has not been laid out
      - Passes
      - ``make pnr PNR_UNITS=zm_ingress_lane NUM_CORES=4``
    * - zm_foe_lane
@@ -1844,9 +1845,10 @@ in synthesis), and zm_sync_lane the peak pick and the full-precision sum
 of zm_sync. The polarization-alignment product of zm_foe is therefore in
 no layout. zm_ingress is represented by zm_ingress_lane only, the deskew
 and DC removal of one ADC component. Its polarization stage
-zm_ingress_pol is 117,905 cells at P = 4 in the flow's own synthesis, and
-the Gram-Schmidt and AGC datapath of each sample, which holds most of the
-unit, is a generate block of zm_ingress_pol and not a module of its own.
+zm_ingress_pol is 117,905 cells at P = 4 in the flow's own synthesis.
+The Gram-Schmidt and AGC datapath of each sample, which holds most of the
+unit, is the module zm_ingress_sample, one instance per sample lane and
+polarization, and has not been laid out alone.
 
 zm_demap layout
 ~~~~~~~~~~~~~~~
@@ -2762,14 +2764,6 @@ locks 6.96 superframes after the return. With the reset timeouts of
 1,024 superframes at P = 8 the sequencer would leave CPR only after that
 long. Why zm_cpr does not lock while the word is held at the rail was not
 investigated.
-
-Ingress residual bounds
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The I/Q residual bounds of zm_ingress were widened from 0.2 dB and 0.02 to
-0.4 dB and 0.04 after the first runs showed that one 8,192-sample
-estimate varies by about 0.1 dB. The tighter figures were the unit's own
-targets, not the requirements'.
 
 Register header kept by hand
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
