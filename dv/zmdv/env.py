@@ -784,12 +784,9 @@ async def clock_and_reset(dut, period_ns=2.5, reset_clocks=8):
     """Start the clock and apply a reset."""
     from cocotb.clock import Clock
 
-    # Give rst_n a falling edge before the first clock, so the asynchronous
-    # reset clears the random initial state as it does at power-on.
-    dut.rst_n.value = 1
-    await Timer(1, unit="ns")
+    # hold reset from time zero, then start the clock
     dut.rst_n.value = 0
-    await Timer(1, unit="ns")
+    await Timer(2, unit="ns")
     cocotb.start_soon(Clock(dut.clk, period_ns, unit="ns").start())
     for _ in range(reset_clocks):
         await RisingEdge(dut.clk)

@@ -140,6 +140,39 @@ PUBLIC_DEPTH = {"zm_ingress": 2, "zm_sync": 2, "zm_tr": 2}
 PUBLIC_DEPTH_DEFAULT = 1
 
 
+# cocotb's start-up in the simulator, with the reset hold between its setup
+# and the first test.
+START_HOOKS = (
+    "cocotb_tools._coverage:start_cocotb_library_coverage",
+    "cocotb.logging:_configure",
+    "cocotb._init:init_package_from_simulation",
+    "zmdv.sim:hold_reset",
+    "cocotb.regression:_run_regression",
+)
+
+
+def hold_reset():
+    """Drive clk and rst_n of the top module low before the simulator's first evaluation.
+
+    Verilator gives each copy of a port inside the model its own random start
+    value and copies the port in at the first evaluation, so a random clk can
+    make a rising edge at time zero. The first write of a test lands only
+    after that evaluation, so the values are set here instead.
+    """
+    import cocotb
+    from cocotb.handle import Immediate
+
+    held = []
+    for name in ("clk", "rst_n"):
+        try:
+            handle = getattr(cocotb.top, name)
+        except AttributeError:
+            continue
+        handle.set(Immediate(0))
+        held.append(name)
+    cocotb.log.info(f"held low before the first evaluation: {', '.join(held) or 'nothing'}")
+
+
 # The zm_top builds with the recorder run inside a harness that puts the
 # ADC player in front of the ADC ports.
 PLAYER = ROOT / "dv" / "tests" / "top" / "zm_adc_player.sv"
@@ -357,6 +390,7 @@ def run(
     # more, and idle BLAS threads spin on the CPU of a shared machine.
     for name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS"):
         env[name] = os.environ.get(name, "1")
+    env["PYGPI_USERS"] = ",".join(START_HOOKS)
     # Rewrite the assertions of the testbench only. cocotb rewrites every
     # module imported after its hook by default, SciPy and NumPy included,
     # and without a bytecode cache (PYTHONDONTWRITEBYTECODE) it does so again
