@@ -133,10 +133,8 @@ class _Verilator(Verilator):
 # and one level down for the ingress and sync benches. Each level more
 # gives VPI the nets of the blocks below and keeps Verilator from
 # optimizing them, and at depth 2 the P=16 phase search alone is 465 MB of
-# C++ (95 MB at depth 1). zm_tr stays at depth 2, because at depth 1 the
-# random start values change and two of its seeds (pull-in at P=16 +150 ppm
-# and P=64 -150 ppm) then fail a bound checker at time zero.
-PUBLIC_DEPTH = {"zm_ingress": 2, "zm_sync": 2, "zm_tr": 2}
+# C++ (95 MB at depth 1).
+PUBLIC_DEPTH = {"zm_ingress": 2, "zm_sync": 2}
 PUBLIC_DEPTH_DEFAULT = 1
 
 
