@@ -13,10 +13,6 @@ from zmdv.sim import BUILD, BUILDS, build, run
 # where its qualifier is low in both.
 STATE_SEEDS = (101, 303)
 STIMULUS_SEED = 5
-# Verilator gives clk and rst_n random values too, before the bench drives
-# them, and with some seeds a bound checker sees a clock edge outside reset at
-# time zero. Such a start is no run of the design, so the next seed is taken.
-START_TRIES = 4
 
 QUALIFIER = dict(boundary.QUALIFIER)
 QUALIFIER.update({
@@ -50,14 +46,6 @@ def differences(first, second):
     return found
 
 
-def started_in_error(log):
-    """True where a checker failed at time zero, before the bench drove a clock."""
-    if not log.exists():
-        return False
-    text = log.read_text(errors="replace")
-    return "%Error" in text and "Assertion failed" in text and "[0] %Error" in text
-
-
 def cases():
     return [pytest.param(unit, marks=[pytest.mark.xfail(reason=KNOWN[unit], strict=False)] if unit in KNOWN else [],
                          id=unit) for unit in UNITS]
@@ -82,34 +70,24 @@ def test_ctl_short_reset():
 
 def compare_states(unit, toplevel, module, params, name, filelists, extra_env):
     """Run a bench from two random initial states and compare every output after reset."""
-    build_dir = build(toplevel, params, name, filelists)
-    dumps, failures, used = [], [], []
-    for first_seed in STATE_SEEDS:
-        for seed in range(first_seed, first_seed + START_TRIES):
-            dump = BUILD / f"reset_{unit}_{seed}.json"
-            if dump.exists():
-                dump.unlink()
-            print(f"{unit}: random state {seed}", flush=True)
-            error = None
-            try:
-                run(toplevel, module, params, name, filelists=filelists, seed=seed,
-                    extra_env=dict(extra_env, ZM_RESET_DUMP=str(dump)))
-            except (AssertionError, RuntimeError) as caught:
-                error = caught
-            log = build_dir / f"run_{name}_{module}_all_{seed}" / "sim.log"
-            if error is not None and not dump.exists() and started_in_error(log):
-                print(f"{unit}: random state {seed} trips a checker at time zero, taking the next seed", flush=True)
-                continue
-            if error is not None:
-                failures.append(f"state {seed}: {error}")
-            if dump.exists():
-                dumps.append(json.loads(dump.read_text()))
-            used.append(seed)
-            break
+    build(toplevel, params, name, filelists)
+    dumps, failures = [], []
+    for seed in STATE_SEEDS:
+        dump = BUILD / f"reset_{unit}_{seed}.json"
+        if dump.exists():
+            dump.unlink()
+        print(f"{unit}: random state {seed}", flush=True)
+        try:
+            run(toplevel, module, params, name, filelists=filelists, seed=seed,
+                extra_env=dict(extra_env, ZM_RESET_DUMP=str(dump)))
+        except (AssertionError, RuntimeError) as error:
+            failures.append(f"state {seed}: {error}")
+        if dump.exists():
+            dumps.append(json.loads(dump.read_text()))
     assert len(dumps) == len(STATE_SEEDS), f"{unit}: a run left no output records; {failures}"
     found = differences(*dumps)
     for clock, signal, one, two in found[:10]:
-        print(f"{unit}: clock {clock}: {signal} is {one} from state {used[0]}, {two} from {used[1]}")
+        print(f"{unit}: clock {clock}: {signal} is {one} from state {STATE_SEEDS[0]}, {two} from {STATE_SEEDS[1]}")
     names = sorted({signal for _, signal, _, _ in found})
     if found:
         failures.append(f"outputs that depend on the state before reset: {', '.join(names)} "
