@@ -577,6 +577,14 @@ Reconfiguration, traffic and reset
 Testbench
 ~~~~~~~~~
 
+A hook in the cocotb start-up (``dv/zmdv/sim.py``) drives ``clk`` and
+``rst_n`` low before Verilator's first evaluation, because Verilator gives
+each copy of a port its own random start value and a random ``clk`` could
+otherwise make a rising edge at time zero. Every bench then holds
+``rst_n`` low through its first clock edges, so no bound checker samples
+the design before its first reset, while the registers of the design
+still start from random values.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 50 20
@@ -2489,22 +2497,6 @@ Recorder sampling edge
 The recorder samples on the falling edge, so an input changed in the first
 half of a clock (the asynchronous reset in
 ``test_top_traffic[ResetMidTraffic]``) shows in that clock's record.
-
-Bound checkers at time zero
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Verilator's random start values also reach ``clk`` and ``rst_n``, and with
-some seeds a bound checker fails at time zero, before the bench drives
-anything. ``test_reset_units`` and ``test_top_reset`` then take the next
-seed and say so.
-
-VPI depth of zm_tr builds
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``zm_tr`` unit builds keep a VPI depth of 2. At depth 1 the random start
-values change, and two pull-in seeds (``test_tr_recentering[16-150]`` and
-``[64--150]``) then fail a bound checker at time zero, as described in
-Bound checkers at time zero.
 
 Regressor lane overlap
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -166,6 +166,4 @@ the verification document.
 - [Mutant proofs and waivers](doc/verification.rst#status). Rows 08, 09, 11 and 25 rest on eqy proofs that CI does not rerun, rows 13 and 28 are waived, and rows 18 and 29 apply their fault to rewritten lines.
 - [Token-order proof on a model](doc/verification.rst#limits). The proof covers a model of the chain, not the unit RTL, which `zm_token_chk` checks in every top-level simulation.
 - [Recorder sampling edge](doc/verification.rst#recorder-sampling-edge). An input changed in the first half of a clock shows in that clock's record, because the recorder samples on the falling edge.
-- [Bound checkers at time zero](doc/verification.rst#bound-checkers-at-time-zero). Random start values reach `clk` and `rst_n`, so with some seeds a checker fails at time zero and the reset tests take the next seed.
-- [VPI depth of zm_tr builds](doc/verification.rst#vpi-depth-of-zm-tr-builds). zm_tr unit builds keep a VPI depth of 2, because at depth 1 two pull-in seeds fail a checker at time zero.
 - [Register header kept by hand](doc/verification.rst#register-header-kept-by-hand). `sw/zm_regs.h` is kept in step with `rtl/include/zm_regs.vh` by hand, and `test_regs_header` checks that they agree.
