@@ -21,7 +21,7 @@ Port                                         Dir Width             Timing and me
 ``rst_n``                                    in  1                 active-low reset, asserted asynchronously, released after two clocks
 ``adc_valid``                                in  1                 beat qualifier, gaps are legal and lose no samples
 ``adc_xi`` .. ``adc_yq``                     in  2P x 8            T/2 samples, sample 0 (oldest) in the low bits, two's complement
-``synth_freq``                               out 16                signed frequency word, full scale +/-200 ppm, acting on ``adc_*`` within 512 / P clocks of ``synth_valid``
+``synth_freq``                               out 17                signed frequency word, 200 / 32768 ppm per step (+/-400 ppm at the rails), acting on ``adc_*`` within 512 / P clocks of ``synth_valid``
 ``synth_valid``                              out 1                 one-clock update strobe for ``synth_freq``
 ``llr_valid``                                out 1                 LLR beat valid, high on every valid beat while LOCKED
 ``llr_sof``                                  out 1                 first beat of a superframe
@@ -134,7 +134,7 @@ Address Name                Access Reset          Contents
 0x0140  ``TR_CTRL``         RW     unit, by P     zm_tr control
 0x0144  ``TR_STATUS``       RO     live           ``tr_status``
 0x0148  ``TR_SLIPS``        RO     live           ``tr_slip_count`` in 15:0
-0x014C  ``TR_FREQ``         RO     live           ``synth_freq``, sign extended
+0x014C  ``TR_FREQ``         RO     live           ``synth_freq`` in 16:0, sign extended
 0x0150  ``TR_PATH``         RW     unit, by P     zm_tr word path to the detector
 0x0160  ``ADAPT_CTRL``      RW     unit           zm_adapt control
 0x0164  ``ADAPT_STATUS``    RO     live           ``ad_status``

@@ -87,9 +87,10 @@ ADC                8-bit rounding and clipping, 28 LSB rms per lane by default
 ================== =========================================================================
 
 The synthesizer model applies a ``synth_freq`` word two timing-loop
-blocks (2 x 256/P clocks) after its ``synth_valid`` strobe, with full scale
-at +/-200 ppm, which is the synthesizer's share of the word path in the
-reset ``TR_PATH``. The ADC driver generates beats eight at a time, so a
+blocks (2 x 256/P clocks) after its ``synth_valid`` strobe, which is the
+synthesizer's share of the word path in the reset ``TR_PATH``. It follows
+the word over its whole range, 200 / 32768 ppm per step up to the rails
+at +/-400 ppm. The ADC driver generates beats eight at a time, so a
 new setting can reach the samples up to eight beats later than that, past
 that share (two more blocks at P=64). The sampler computes the samples of
 several such requests in one NumPy pass and serves a request from that
@@ -174,9 +175,10 @@ polarization swap (R2)         swapped channel, row exchange, lock within four  
 quarter-turn slips (R6)        slip at symbol 16,330 and on the pilots of        ``QuarterTurnSlips``                         written
                                blocks 0, 2, 100 and 254, each corrected and
                                counted on both polarizations, no bit error
-interpolator slip              sender clock 30 ppm beyond the synthesizer        ``InterpolatorSlipOnBlockBoundary``          written
-                               range, the offset walks to the edge of its
-                               elastic range with the phase held and slips on
+interpolator slip              sender clock 30 ppm past the rail of the          ``InterpolatorSlipOnBlockBoundary``          written
+                               synthesizer word (430 ppm), the offset walks to
+                               the edge of its elastic range with the phase
+                               held and slips on
                                a timing block boundary, counted, flagged at tr,
                                tagged at mimo, cause SLIP from LOCKED, no cpr
                                uncorrectable slip, relock

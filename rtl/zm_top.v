@@ -14,7 +14,7 @@ module zm_top #(
     input wire [2*P*8-1:0] adc_yi,
     input wire [2*P*8-1:0] adc_yq,
 
-    output wire [15:0] synth_freq,
+    output wire [16:0] synth_freq,
     output wire synth_valid,
 
     output wire llr_valid,

@@ -14,9 +14,11 @@ word act almost as early as the offset. When the loop starts, a frequency aid fi
 measures the clock offset from the rotation of the band-edge phasor and
 loads the synthesizer word directly. It then presets the offset from the
 phasor angle, and the PI loop takes over close to lock in both frequency
-and phase. Beyond the synthesizer range the integrator keeps counting, and
-the part that the word cannot carry moves the offset at a steady rate, so
-the loop holds the phase past the range and the offset slips cleanly. The integer part of the offset is elastic within
+and phase. The word reaches twice the pull range, so the loop works the
+same way at the edge of the pull range as inside it. Past the rails of the
+word the integrator keeps counting, and the part that the word cannot
+carry moves the offset at a steady rate, so the loop holds the phase and
+the offset slips cleanly. The integer part of the offset is elastic within
 +/-W samples (W = 8). Leaving that range wraps the offset by one symbol,
 which drops or repeats one symbol, and the slip is counted and flagged
 on the beat where it happens.
@@ -50,7 +52,7 @@ Port                Dir   Width    Meaning
 ``tr_yi``           out   2P x 12  Y in-phase samples
 ``tr_yq``           out   2P x 12  Y quadrature samples
 ``tr_sb``           out   8        sideband, slip bit set on a slip beat
-``synth_freq``      out   16       signed frequency word to the synthesizer
+``synth_freq``      out   17       signed frequency word to the synthesizer
 ``synth_valid``     out   1        one-clock strobe: ``synth_freq`` was loaded
 ``tr_lock``         out   1        level: the timing loop is locked
 ``tr_slip_count``   out   16       slips since reset, saturating
@@ -144,7 +146,7 @@ Loop update
 
 The loop state is the offset t (signed, 16 fraction bits), the
 word-path compensation C (signed, in the units of t), the
-integrator g (signed 34 bits), the frequency accumulator f (signed 32
+integrator g (signed 35 bits), the frequency accumulator f (signed 33
 bits, the synthesizer word with 16 fraction bits), the offset rate v, the
 filtered band-edge level rf, the lock flag and a gear count A. f is always
 g clamped to the word range, and ``v = (g - f) >>> 18`` is the part of the
@@ -158,7 +160,7 @@ using the state before the update:
 #. ``s = g - ((eps * 2^18) >>> ki) - rec``, where the recentering term
    ``rec = ((t - C) * 2^23) >>> (ki + RC)`` while g = f and rec = 0 while g
    lies beyond a rail.
-#. ``g' = clamp(s, -2^32, 2^32 - 1)`` and ``f' = clamp(s, -2^31, 2^31 - 1)``.
+#. ``g' = clamp(s, -2^33, 2^33 - 1)`` and ``f' = clamp(s, -2^32, 2^32 - 1)``.
 #. ``t' = t + step`` and ``C' = C + d``.
 
 #. If ``t' >= (W + 1) * 65536``, t' is reduced by 2 * 65536 and the update
@@ -354,9 +356,14 @@ the reset at every P.
 Synthesizer
 -----------
 
-``synth_freq`` is signed, and the word w raises the sampling frequency by
-w / 32768 x 200 ppm (full scale +/-200 ppm). It is loaded once per block
-while the loop runs, so the update rate is one word per 512 samples.
+``synth_freq`` is a signed 17-bit word, and the word w raises the
+sampling frequency by w x 200 / 32768 ppm. Its rails, -65536 and 65535,
+sit at -400 ppm and 0.006 ppm below +400 ppm, twice the pull range of
++/-200 ppm. A sender at the edge of the pull range therefore leaves the
+word 200 ppm inside its rail, and the recentering term works there as it
+does anywhere else in the pull range. The synthesizer must follow the word
+over its whole range. The word is loaded once per block while the loop
+runs, so the update rate is one word per 512 samples.
 
 A word leaves zm_tr 21 clocks after the last beat of its block. At the top
 level the synthesizer must act on the ADC samples within 512 / P clocks
@@ -426,19 +433,32 @@ on the synthesizer path, so a channel that answers each word on the next
 beat must be run with CLOCKS at 0.
 
 While the word carries a clock offset, C holds -M q(w), so the offset in
-use sits away from zero by up to 2.05 samples at P = 64 and 200 ppm
-(M = 20). This is inside the elastic range (see Elastic range).
+use sits away from zero by 2.05 samples at P = 64 and 200 ppm (M = 20),
+and by up to 4.10 samples with the word at a rail. This is inside the
+elastic range (see Elastic range).
 
 Beyond the range
 ~~~~~~~~~~~~~~~~
 
-The word saturates at the ends of the range, and the integrator g runs on
-to twice the range (+/-400 ppm). Its part beyond the rail moves the offset
+The bounds under Pull-in are required for clock offsets within the pull
+range of +/-200 ppm. Between the pull range and the rails of the word the
+loop runs as it does inside the pull range: the word carries the offset,
+the integrator stays inside the word range, and every PI update applies
+the recentering term. A sender at 300 ppm is held with the pull-in bounds
+(``beyond_pull_range``).
+
+Past the rails the word saturates, and the integrator g runs on to twice
+the word range (+/-800 ppm). Its part beyond the rail moves the offset
 by v per block, so the loop keeps its integral action and holds the phase
 without a static error while the offset walks to the edge of its elastic
 range and slips. One word step beyond the rail moves the offset by 2^-2
 units per block, 1.22 times the drift that the same step of the
-synthesizer would remove, which the integrator absorbs.
+synthesizer would remove, which the integrator absorbs. A sender past the
+rails therefore slips once for every symbol of drift beyond the rail.
+Every slip is counted and flagged, and it clears ``tr_lock`` (see Lock
+and gear). Past +/-800 ppm the integrator is clamped as well, and the
+loop is left with its proportional path alone. No behaviour is specified
+there.
 
 Pull-in
 ~~~~~~~
@@ -479,7 +499,8 @@ excursion is set by the preset, by the residual that the PI loop still
 pulls in (at most the handover threshold plus the spread of one
 measurement, a few ppm) and by later drift, not by the initial clock
 offset. The word path compensation adds up to M times 0.1024 samples
-while the word carries 200 ppm (2.05 samples at P = 64). Without the aid,
+while the word carries 200 ppm (2.05 samples at P = 64), and twice that at
+the rails. Without the aid,
 the PI loop in its wide gear would hold about 26 samples while it carries
 200 ppm at P = 64 (kp/ki times the step), far outside any practical
 range. W = 8 therefore keeps a margin of more than 5 samples at P = 64
@@ -615,8 +636,10 @@ Test                         Check
 ``delay_and_reset``          with the loop stopped every output equals the input delayed by W + 2 samples, with bubbles, a reset in mid-traffic and a beat in the first clock after reset, at P = 4, 8, 16 and 64
 ``pull_in``                  -200, -100, 0, +100 and +200 ppm at P = 4, 8, 16 and 64, for 240 blocks at P = 4, 8 and 16 and 300 blocks at P = 64 (lock by block 200): no slip, and the word within 5 ppm of the offset to the end
 ``recentering``              +150 ppm at P = 16 and -150 ppm at P = 64 for 820 blocks: all pull-in bounds, including the offset after 800 blocks
+``edge_of_range``            exactly +200 ppm at P = 8 and -200 ppm at P = 64 for 820 blocks: all pull-in bounds, including the offset after 800 blocks, no word at a rail, and the integrator inside the word range on every PI update, so every PI update recentres
+``beyond_pull_range``        +300 ppm at P = 16 for 240 blocks: the pull-in checks, no word at a rail, the integrator inside the word range on every PI update, and every output beat, word, lock and slip count equal to the model
 ``ramp``                     P = 8 and 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
-``forced_slip``              P = 16 at 300 ppm, beyond the synthesizer range, for 420 blocks: at least four slips, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, the median interval between slips is within 10 % of one symbol of drift at the residual 100 ppm (39 blocks), so the phase is held, and the model matches the RTL
+``forced_slip``              P = 16 at 500 ppm, 100 ppm past the rail of the word, for 420 blocks: at least four slips, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, the median interval between slips is within 10 % of one symbol of drift at the 100 ppm past the rail (39 blocks), so the phase is held, and the model matches the RTL
 ``model_with_aid``           -200 ppm at P = 8 for 260 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
 ``word_path``                the channel, clock offset (+100 ppm) and start phase (0.9 sample) of the model cases over the word path, with every word delayed by the word path of the top level at P = 16 and 64 (``TR_PATH`` at its reset) and by 400 clocks at P = 8, for 440 blocks, with the pull-in checks: the timing phase after lock (8-block mean) within 0.1 sample of its final value, and every output beat, word, lock and slip count equal to the model
 ``pull_in_without_aid``      +40 ppm at P = 8 with ``AID`` clear for 200 blocks, with the pull-in checks: the first update is a PI update, ``TR_STATUS.ROUNDS`` and ``TR_STATUS.AID`` stay at zero, and every output beat, word, lock and slip count equals the model

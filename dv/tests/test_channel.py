@@ -163,7 +163,9 @@ def test_clock_offset_and_synth():
     synth.clock(0, 0)
     assert abs(synth.ppm() - 150.0) < 0.01
     assert abs(link.adc.step() - 1.0) < 1e-7
-    assert word_to_ppm(0x7FFF) < 200.0 and word_to_ppm(0x8000) == -200.0
+    # check the word range: +/-200 ppm lies inside it and the rails sit at +/-400 ppm
+    assert word_to_ppm(0x8000) == 200.0 and word_to_ppm(0x18000) == -200.0
+    assert word_to_ppm(0xFFFF) < 400.0 and word_to_ppm(0x10000) == -400.0
 
 
 def test_quantizer_saturates_and_zeroes():

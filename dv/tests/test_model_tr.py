@@ -74,7 +74,7 @@ def test_loop_locks_on_a_delayed_signal(delay):
     x = shaped_samples(count, delay, rng)
     y = shaped_samples(count, delay, rng)
     model = run(tr.TrModel(p), records_for(p, x, y))
-    words = [fxp.sfield(e["freq"], 0, 16) for e in model.expect["synth"]]
+    words = [fxp.sfield(e["freq"], 0, fxp.SYNTH_W) for e in model.expect["synth"]]
     print(f"delay {delay}: offset {model.t / 65536:+.3f} samples, lock {model.lock}, "
           f"{len(words)} updates, last word {words[-1]}")
     assert len(words) == blocks
@@ -112,7 +112,7 @@ def test_aid_measures_the_clock_offset(offset_ppm):
         rec.update(bus_fields("cd", channel.beat()))
         model.clock(rec)
     model.flush()
-    words = [fxp.sfield(e["freq"], 0, 16) for e in model.expect["synth"]]
+    words = [fxp.sfield(e["freq"], 0, fxp.SYNTH_W) for e in model.expect["synth"]]
     loaded = words[-1] * 200 / 32768
     print(f"clock offset {offset_ppm:+.1f} ppm: aid word {loaded:+.2f} ppm after {len(words)} updates")
     assert all(w == 0 for w in words[:tr.AID_LEN + tr.AID_AHEAD[p] - 1])
@@ -150,7 +150,7 @@ def test_aid_presets_the_phase(start):
         before = len(model.expect["synth"])
         model.clock(rec)
         if len(model.expect["synth"]) > before:
-            channel.word = fxp.sfield(model.expect["synth"][-1]["freq"], 0, 16)
+            channel.word = fxp.sfield(model.expect["synth"][-1]["freq"], 0, fxp.SYNTH_W)
     assert first, "the aid did not hand over"
     angle = (first[0] + 32768) % 65536 - 32768
     print(f"start {start:+.1f} samples: phasor at the first PI update {angle * 360 / 65536:+.1f} degrees, "
@@ -188,7 +188,7 @@ def loop_with_word_path(p, offset_ppm, start, blocks, path=None, clocks=None, se
         phase.append(drift + model.current[0] / 65536)
         word = None
         if len(model.expect["synth"]) > before:
-            word = fxp.sfield(model.expect["synth"][-1]["freq"], 0, 16)
+            word = fxp.sfield(model.expect["synth"][-1]["freq"], 0, fxp.SYNTH_W)
             loaded.append(word * 200 / 32768)
             if handover is None and not model.aid_active:
                 handover = len(loaded)

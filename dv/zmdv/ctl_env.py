@@ -302,7 +302,9 @@ def status_values(seed):
     rng = random.Random(seed)
     values = {}
     for name in STATUS_INPUTS_W:
-        width = 16 if name in ("ig_clip_x", "ig_clip_y", "tr_slip_count", "synth_freq") else 32
+        width = 16 if name in ("ig_clip_x", "ig_clip_y", "tr_slip_count") else 32
+        if name == "synth_freq":
+            width = cm.SYNTH_W
         if name == "mo_regs":
             width = 32 * len(cm.MON_RO_WORDS)
         values[name] = rng.getrandbits(width)

@@ -16,6 +16,9 @@ TAG_BEAT = 24
 
 SF_LEN = 16384
 
+# synthesizer word width, shown sign extended in TR_FREQ
+SYNTH_W = 17
+
 # sequencer states
 IDLE, WAIT, CMA, FRAME, FOE, CPR, RDE, DD, LOCKED = range(9)
 STATE_NAMES = {
@@ -251,7 +254,7 @@ STATUS_SOURCES = {
     "ING_CLIP": lambda s: s["ig_clip_y"] << 16 | s["ig_clip_x"],
     "TR_STATUS": lambda s: s["tr_status"],
     "TR_SLIPS": lambda s: s["tr_slip_count"],
-    "TR_FREQ": lambda s: s["synth_freq"] | (0xFFFF0000 if s["synth_freq"] & 0x8000 else 0),
+    "TR_FREQ": lambda s: s["synth_freq"] | ((0xFFFFFFFF << SYNTH_W) & 0xFFFFFFFF if s["synth_freq"] >> (SYNTH_W - 1) else 0),
     "ADAPT_STATUS": lambda s: s["ad_status"],
     "ADAPT_ERR": lambda s: s["ad_err"],
     "ADAPT_CENTROID": lambda s: s["ad_centroid"],

@@ -2,26 +2,28 @@
 
 from collections import deque
 
-SYNTH_W = 16
-FULL_SCALE_PPM = 200.0
+SYNTH_W = 17
+# one word step is 200 / 32768 ppm, so the signed word reaches +/-400 ppm
+STEP_PPM = 200.0 / 32768
+RANGE_PPM = 400.0
 
 
 def word_to_ppm(word):
-    """Signed 16-bit frequency word to a sampling-clock offset in ppm."""
+    """Signed 17-bit frequency word to a sampling-clock offset in ppm."""
     word = int(word) & ((1 << SYNTH_W) - 1)
     if word >> (SYNTH_W - 1):
         word -= 1 << SYNTH_W
-    return word * FULL_SCALE_PPM / (1 << (SYNTH_W - 1))
+    return word * STEP_PPM
 
 
 class SynthModel:
-    """Answers synth_freq after a fixed number of clocks, clamped to the pull range.
+    """Answers synth_freq after a fixed number of clocks, clamped to the word range.
 
     Call clock() once per DUT clock with the sampled synth_valid and synth_freq.
     The ADC sampler asks ppm() for the offset in force.
     """
 
-    def __init__(self, delay=16, initial_ppm=0.0, limit_ppm=FULL_SCALE_PPM):
+    def __init__(self, delay=16, initial_ppm=0.0, limit_ppm=RANGE_PPM):
         self.delay = delay
         self.limit = limit_ppm
         self.current = initial_ppm

@@ -213,7 +213,7 @@ module zm_ctl #(
   input wire tr_lock;
   input wire [15:0] tr_slip_count;
   input wire [31:0] tr_status;
-  input wire [15:0] synth_freq;
+  input wire [ZM_SYNTH_W-1:0] synth_freq;
   input wire ad_converged;
   input wire ad_singular;
   input wire ad_reseed_done;

@@ -163,7 +163,7 @@ module zm_ctl_regs #(
   input wire tr_lock;
   input wire [15:0] tr_slip_count;
   input wire [31:0] tr_status;
-  input wire [15:0] synth_freq;
+  input wire [ZM_SYNTH_W-1:0] synth_freq;
   input wire ad_converged;
   input wire [31:0] ad_status;
   input wire [31:0] ad_err;
@@ -468,7 +468,7 @@ module zm_ctl_regs #(
       end
       ZM_REG_TR_STATUS: rg_old = tr_status;
       ZM_REG_TR_SLIPS: rg_old = {16'd0, tr_slip_count};
-      ZM_REG_TR_FREQ: rg_old = {{16{synth_freq[15]}}, synth_freq};
+      ZM_REG_TR_FREQ: rg_old = {{(32 - ZM_SYNTH_W) {synth_freq[ZM_SYNTH_W-1]}}, synth_freq};
       ZM_REG_TR_PATH: begin
         rg_old = rg_tr_path_q;
         rg_writable = 1'b1;

@@ -9,7 +9,7 @@ localparam ZM_SW = 12;
 localparam ZM_CD_W = 12;
 localparam ZM_TAP_W = 16;
 localparam ZM_LLR_W = 6;
-localparam ZM_SYNTH_W = 16;
+localparam ZM_SYNTH_W = 17;
 
 // fixed-point units
 localparam ZM_SYM_ONE = 1024;

@@ -22,7 +22,7 @@ module zm_tr #(
     output wire [2*P*12-1:0] tr_yi,
     output wire [2*P*12-1:0] tr_yq,
     output wire [       7:0] tr_sb,
-    output wire [      15:0] synth_freq,
+    output wire [      16:0] synth_freq,
     output wire              synth_valid,
     output wire              tr_lock,
     output reg  [      15:0] tr_slip_count,
@@ -370,7 +370,7 @@ module zm_tr #(
   assign tr_flag_out = tr_flag_pipe_q[FLAG_DELAY-1];
 
   // loop filter
-  wire signed [15:0] tr_word;
+  wire signed [ZM_SYNTH_W-1:0] tr_word;
   wire tr_word_load;
   wire tr_lock_q;
   wire [2:0] tr_gear;

@@ -14,8 +14,8 @@ localparam ZM_TR_GROUPS = (2 * P + ZM_TR_GROUP - 1) / ZM_TR_GROUP;
 // offset and frequency formats
 localparam ZM_TR_T_W = 22;
 localparam ZM_TR_FRAC = 16;
-localparam ZM_TR_F_W = 32;
-localparam ZM_TR_G_W = 34;
+localparam ZM_TR_F_W = 33;
+localparam ZM_TR_G_W = 35;
 localparam ZM_TR_RATE_SHIFT = 18;
 localparam ZM_TR_STEP_MAX = 32768;
 localparam ZM_TR_ONE_SIXTH = 10923;
@@ -54,7 +54,7 @@ localparam ZM_TR_WORD_LAT = 21;
 localparam ZM_TR_PATH_WORDS = 32;
 localparam ZM_TR_PATH_PTR_W = 5;
 localparam ZM_TR_PATH_M_W = 6;
-localparam ZM_TR_PHASE_W = 14;
+localparam ZM_TR_PHASE_W = 15;
 localparam ZM_TR_WORD_PHASE = 13422;
 
 // lock and gear

@@ -9,7 +9,7 @@ module zm_tr_chk #(
     parameter int AID_SLOT_W = 1,
     parameter int AID_AHEAD = 1,
     parameter int PATH_WORDS = 32,
-    parameter int PHASE_W = 14
+    parameter int PHASE_W = 15
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -26,13 +26,13 @@ module zm_tr_chk #(
     input logic                         lp_done_u2,
     input logic signed [          21:0] lp_t_q,
     input logic        [          15:0] tr_slip_count,
-    input logic        [          15:0] synth_freq,
+    input logic        [          16:0] synth_freq,
     input logic                         synth_valid,
     input logic                         tr_lock,
     input logic                         lp_aid,
     input logic                         lp_aid_u2,
     input logic                         lp_preset_u2,
-    input logic signed [          33:0] lp_rate_q,
+    input logic signed [          34:0] lp_rate_q,
     input logic                         lp_done_u1,
     input logic        [AID_SLOT_W-1:0] lp_aid_slot_q,
     input logic        [           4:0] lp_aid_primed_q,
@@ -121,7 +121,7 @@ module zm_tr_chk #(
 
   // the word is zero while the loop is stopped
   a_word_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) !tr_run ##1 !tr_run |-> synth_freq == 16'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !tr_run ##1 !tr_run |-> synth_freq == '0);
 
   a_word_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) synth_freq != $past(

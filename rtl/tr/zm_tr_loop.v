@@ -24,7 +24,7 @@ module zm_tr_loop #(
     input  wire        [              7:0] lp_aid_threshold,
     input  wire        [              9:0] lp_path_clocks,
     output wire        [DELAY*ENTRY_W-1:0] lp_ring,
-    output reg signed  [             15:0] lp_word,
+    output reg signed  [             16:0] lp_word,
     output reg                             lp_word_load,
     output reg                             lp_lock,
     output reg         [              2:0] lp_gear,
@@ -43,10 +43,10 @@ module zm_tr_loop #(
   localparam signed [ZM_TR_T_W-1:0] T_HIGH = (ZM_TR_RANGE + 1) * 65536;
   localparam signed [ZM_TR_T_W-1:0] T_LOW = -ZM_TR_RANGE * 65536;
   localparam signed [ZM_TR_T_W-1:0] T_WRAP = 2 * 65536;
-  localparam signed [WIDE_W-1:0] F_MAX = 72'sh7FFF_FFFF;
-  localparam signed [WIDE_W-1:0] F_MIN = -72'sh8000_0000;
-  localparam signed [WIDE_W-1:0] G_MAX = 72'sh0_FFFF_FFFF;
-  localparam signed [WIDE_W-1:0] G_MIN = -72'sh1_0000_0000;
+  localparam signed [WIDE_W-1:0] F_MAX = 72'sh0_FFFF_FFFF;
+  localparam signed [WIDE_W-1:0] F_MIN = -72'sh1_0000_0000;
+  localparam signed [WIDE_W-1:0] G_MAX = 72'sh1_FFFF_FFFF;
+  localparam signed [WIDE_W-1:0] G_MIN = -72'sh2_0000_0000;
   localparam signed [WIDE_W-1:0] STEP_MAX = ZM_TR_STEP_MAX;
   localparam AID_SLOT_W = ZM_TR_AID_SLOT_W;
   localparam AID_ENTRY_W = ZM_TR_AID_ENTRY_W;
@@ -59,7 +59,7 @@ module zm_tr_loop #(
   localparam PATH_M_W = ZM_TR_PATH_M_W;
   localparam PATH_PTR_W = ZM_TR_PATH_PTR_W;
   localparam PHASE_W = ZM_TR_PHASE_W;
-  localparam PRODUCT_W = 16 + 17;
+  localparam PRODUCT_W = ZM_SYNTH_W + 17;
   localparam DRIFT_W = ZM_TR_G_W + 2;
   localparam integer PATH_ROUND_INT = ZM_TR_WORD_LAT - 1 + ZM_TR_BLOCK / 2;
   localparam integer PATH_BLOCKS_W = ZM_TR_PATH_CLOCKS_W + 1;
@@ -436,7 +436,7 @@ module zm_tr_loop #(
       lp_gear <= 3'd0;
       lp_gear_count_q <= {COUNT_W{1'b0}};
       lp_fresh_q <= 1'b1;
-      lp_word <= 16'sd0;
+      lp_word <= {ZM_SYNTH_W{1'b0}};
       lp_word_load <= 1'b0;
       lp_aid <= 1'b0;
       lp_slipped <= 1'b0;
@@ -454,8 +454,8 @@ module zm_tr_loop #(
       lp_gear <= lp_acq;
       lp_gear_count_q <= {COUNT_W{1'b0}};
       lp_fresh_q <= 1'b0;
-      lp_word <= 16'sd0;
-      lp_word_load <= lp_word != 16'sd0;
+      lp_word <= {ZM_SYNTH_W{1'b0}};
+      lp_word_load <= lp_word != {ZM_SYNTH_W{1'b0}};
       lp_aid <= 1'b0;
       lp_slipped <= 1'b0;
       for (entry = 0; entry < DELAY; entry = entry + 1) begin

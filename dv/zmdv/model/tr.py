@@ -29,9 +29,9 @@ AID_LEN = 32
 AID_SCALE = 2500
 AID_THR_SHIFT = 22
 
-# integrator range beyond the word, and the offset rate of its excess
-F_MAX = (1 << 31) - 1
-G_MAX = (1 << 32) - 1
+# word range (+/-400 ppm), integrator range beyond it, and the offset rate of its excess
+F_MAX = (1 << 32) - 1
+G_MAX = (1 << 33) - 1
 RATE_SHIFT = 18
 
 # word path compensation: offset units per block and word step (0.2048 in 2^-16), window depth
@@ -270,7 +270,7 @@ class TrModel(UnitModel):
         self.comp += d
         self.phases.append(word_phase(f >> 16))
         self.rate = (g - f) >> RATE_SHIFT
-        self.pending.append((self.time + UPDATE_LATENCY, (f >> 16) & 0xFFFF))
+        self.pending.append((self.time + UPDATE_LATENCY, (f >> 16) & ((1 << fxp.SYNTH_W) - 1)))
         self.offsets.append((t, slip))
 
         # lock and gear
