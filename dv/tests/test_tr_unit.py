@@ -31,11 +31,22 @@ def test_tr_pull_in(p, offset):
     tr_run(p, "pull_in", seed=1000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=BLOCKS[p])
 
 
-# offsets inside the synthesizer range, so the word is not held at a rail and the
-# recentering term can bring the offset back
+# the offset after 800 blocks, which the recentering term brings back
 @pytest.mark.parametrize("p, offset", [(16, 150), (64, -150)])
 def test_tr_recentering(p, offset):
     tr_run(p, "pull_in", seed=2000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=820)
+
+
+# A sender at exactly the edge of the pull range, where the word must not sit at a rail and every PI
+# update recentres the offset: all pull-in bounds, including the offset after 800 blocks.
+@pytest.mark.parametrize("p, offset", [(8, 200), (64, -200)])
+def test_tr_edge_of_range(p, offset):
+    tr_run(p, "pull_in", seed=6000 + offset, TR_OFFSET_PPM=offset, TR_BLOCKS=820, TR_CHECK_RANGE=1)
+
+
+# A sender beyond the pull range and inside the word range is held like one inside the pull range.
+def test_tr_beyond_pull_range():
+    tr_run(16, "pull_in", seed=6300, TR_OFFSET_PPM=300, TR_BLOCKS=BLOCKS[16], TR_CHECK_RANGE=1, TR_CHECK_MODEL=1)
 
 
 @pytest.mark.parametrize("p", [8, 16])
@@ -43,8 +54,9 @@ def test_tr_ramp(p):
     tr_run(p, "ramp", TR_BLOCKS=700)
 
 
+# 100 ppm beyond the rail of the word
 def test_tr_forced_slip():
-    tr_run(16, "forced_slip", TR_SLIP_PPM=300, TR_BLOCKS=420)
+    tr_run(16, "forced_slip", TR_SLIP_PPM=500, TR_BLOCKS=420)
 
 
 @pytest.mark.parametrize("p, offset", [(8, -200), (64, 150)])

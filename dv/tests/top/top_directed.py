@@ -30,9 +30,9 @@ SEED_SATURATE = 5703
 QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
 CLIPPED_SKEW = 16
 
-# sender clock beyond the +200 ppm synthesizer range for the interpolator slip, and back inside it
-FORCED_PPM = 230.0
-RETURN_PPM = 190.0
+# sender clock past the +400 ppm rail of the synthesizer word for the interpolator slip, and back inside it
+FORCED_PPM = 430.0
+RETURN_PPM = 390.0
 
 # LLRs leave from the entry to LOCKED, which can fall anywhere in a
 # superframe, so the first whole output superframe can end up to two
@@ -465,7 +465,7 @@ class QuarterTurnSlips(Directed):
 
 @pyuvm.test()
 class InterpolatorSlipOnBlockBoundary(Directed):
-    """A sender clock 30 ppm beyond the synthesizer range walks the interpolator offset to the edge of its
+    """A sender clock 30 ppm past the rail of the synthesizer word walks the interpolator offset to the edge of its
     elastic range while the timing loop holds the phase. The slip that follows lands on the first beat of a
     timing block, is counted, flagged and tagged, restarts the sequencer at FRAME with cause SLIP before
     cpr sees a reference, and the receiver locks again without a host write.

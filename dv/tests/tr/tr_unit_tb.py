@@ -18,6 +18,11 @@ TR_GAIN = 0x0E08
 DELAY_SAMPLES = 10
 # largest timing phase swing after lock with a word path
 PHASE_SWING_MAX = 0.1
+# synthesizer word step in ppm, and the rails of the 17-bit word
+WORD_PPM = 200 / 32768
+WORD_MAX = (1 << 16) - 1
+WORD_MIN = -(1 << 16)
+RAIL_PPM = 400.0
 BUSES = ("xi", "xq", "yi", "yq")
 
 
@@ -55,7 +60,7 @@ class Channel:
 
     def beat(self):
         """One beat of 2P samples per component, rows xi, xq, yi, yq."""
-        rate = 1.0 + self.offset + self.word * 200e-6 / 32768
+        rate = 1.0 + self.offset + self.word * WORD_PPM * 1e-6
         times = self.time + np.arange(2 * self.p) / rate
         self.time += 2 * self.p / rate
         first = int(np.floor(times[0] / 2)) - 12
@@ -162,10 +167,11 @@ def status_offset(status):
     return whole + (status & 255) / 256
 
 
-async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=None, word_delay=0):
+async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=None, word_delay=0, integrator=False):
     """Run the loop against the channel; return per-block words, lock block, slips and the offset trace.
 
     Each word reaches the channel word_delay clocks after its synth_valid, and TR_PATH holds that delay.
+    With integrator set, every update also records whether the loop integrator lies beyond the word range.
     """
     p = params_from_env()["P"]
     block = 256 // p
@@ -177,6 +183,7 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=N
     lock_block = None
     handover = None
     words = []
+    beyond = []
     flagged = []
     offsets = []
     statuses = []
@@ -196,6 +203,8 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=N
         if dut.synth_valid.value:
             word = dut.synth_freq.value.to_signed()
             words.append(word)
+            if integrator:
+                beyond.append(dut.u_loop.lp_g_q.value.to_signed() != dut.u_loop.lp_f_q.value.to_signed())
             if handover is None and not (status >> 19) & 1:
                 handover = len(words)
             if lock_block is None and dut.tr_lock.value:
@@ -210,7 +219,7 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=N
             beat_out += 1
         await RisingEdge(dut.clk)
         if (beat + 1) % (64 * block) == 0:
-            dut._log.info(f"block {(beat + 1) // block}: word {channel.word * 200 / 32768:+.1f} ppm, "
+            dut._log.info(f"block {(beat + 1) // block}: word {channel.word * WORD_PPM:+.1f} ppm, "
                           f"offset {offsets[-1]:+.2f}, aid rounds {(status >> 24) & 15}, lock {int(dut.tr_lock.value)}")
     dut.cd_valid.value = 0
     for _ in range(40):
@@ -226,7 +235,9 @@ async def closed_loop(dut, channel, blocks, ramp=None, check_model=False, ctrl=N
     per_block = phase[: (len(phase) // block) * block].reshape(-1, block).mean(axis=1)
     return {
         "phase": np.convolve(per_block, np.ones(8) / 8, mode="valid"),
-        "words": np.array(words) * 200 / 32768,
+        "words": np.array(words) * WORD_PPM,
+        "codes": np.array(words),
+        "beyond": np.array(beyond, dtype=bool),
         "lock": lock_block,
         "handover": handover,
         "flagged": flagged,
@@ -244,6 +255,7 @@ async def pull_in(dut):
     offset_ppm = float(os.environ.get("TR_OFFSET_PPM", "200"))
     blocks = int(os.environ.get("TR_BLOCKS", "300"))
     check_model = os.environ.get("TR_CHECK_MODEL", "0") == "1"
+    check_range = os.environ.get("TR_CHECK_RANGE", "0") == "1"
     ctrl = int(os.environ.get("TR_CTRL", str(reset_ctrl())), 0)
     # TR_WORD_PATH is 1 for the path of the top level, or a path in clocks
     word_delay = int(os.environ.get("TR_WORD_PATH", "0"))
@@ -253,7 +265,8 @@ async def pull_in(dut):
     aid = (ctrl >> 1) & 1
     channel = Channel(p, offset_ppm, seed=int(os.environ.get("TR_SEED", str(11 + p))))
     channel.time += float(os.environ.get("TR_START", "0"))
-    result = await closed_loop(dut, channel, blocks, check_model=check_model, ctrl=ctrl, word_delay=word_delay)
+    result = await closed_loop(dut, channel, blocks, check_model=check_model, ctrl=ctrl, word_delay=word_delay,
+                               integrator=check_range)
     ppm = result["words"]
     block = result["block"]
     after = result["offsets"][-block:]
@@ -276,6 +289,18 @@ async def pull_in(dut):
         assert abs(after[-1]) <= 1.0, f"offset {after[-1]:+.2f} samples after {blocks} blocks"
     if word_delay:
         assert swing < PHASE_SWING_MAX, f"timing phase swings by {swing:.3f} samples after lock"
+
+    # check that the word stays off its rails and the integrator inside the word range from the
+    # handover on, so every PI update applies the recentering term
+    if check_range:
+        codes = result["codes"]
+        railed = int(np.sum((codes == WORD_MAX) | (codes == WORD_MIN)))
+        outside = int(np.sum(result["beyond"][result["handover"] - 1:]))
+        dut._log.info(f"word at lock {ppm[lock - 1]:+.2f} ppm, words {codes.min() * WORD_PPM:+.1f} to "
+                      f"{codes.max() * WORD_PPM:+.1f} ppm, words at a rail {railed}, PI updates with the "
+                      f"integrator beyond the word range {outside}")
+        assert railed == 0, f"{railed} words at a rail"
+        assert outside == 0, f"{outside} PI updates with the integrator beyond the word range"
 
     # check that a disabled aid makes no update and counts no measurement
     if not aid:
@@ -315,7 +340,7 @@ async def forced_slip(dut):
     """Beyond the synthesizer range the offset walks to the edge and slips on block boundaries."""
     p = params_from_env()["P"]
     blocks = int(os.environ.get("TR_BLOCKS", "420"))
-    offset_ppm = float(os.environ.get("TR_SLIP_PPM", "300"))
+    offset_ppm = float(os.environ.get("TR_SLIP_PPM", "500"))
     result = await closed_loop(dut, Channel(p, offset_ppm, seed=5), blocks, check_model=True)
     block = result["block"]
     flagged = result["flagged"]
@@ -337,9 +362,9 @@ async def forced_slip(dut):
 
     # check that the loop holds the phase beyond the range: the offset walks at the residual rate
     # and slips once per symbol of drift
-    period = 2.0 / ((offset_ppm - 200.0) * 1e-6 * 512)
+    period = 2.0 / ((offset_ppm - RAIL_PPM) * 1e-6 * 512)
     gaps = np.diff(flagged) / block
-    dut._log.info(f"blocks between slips {gaps.tolist()}, expected {period:.1f} at {offset_ppm - 200:.0f} ppm "
+    dut._log.info(f"blocks between slips {gaps.tolist()}, expected {period:.1f} at {offset_ppm - RAIL_PPM:.0f} ppm "
                   f"beyond the range")
     assert len(gaps) >= 3, "fewer than four slips"
     assert abs(np.median(gaps) - period) < 0.1 * period, "slip period does not match the residual drift"
