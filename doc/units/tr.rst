@@ -444,8 +444,8 @@ The bounds under Pull-in are required for clock offsets within the pull
 range of +/-200 ppm. Between the pull range and the rails of the word the
 loop runs as it does inside the pull range: the word carries the offset,
 the integrator stays inside the word range, and every PI update applies
-the recentering term. A sender at 300 ppm is held with the pull-in bounds
-(``beyond_pull_range``).
+the recentering term. A sender at 300 ppm locks and holds its word within
+the pull-in bounds, with no slip (``beyond_pull_range``).
 
 Past the rails the word saturates, and the integrator g runs on to twice
 the word range (+/-800 ppm). Its part beyond the rail moves the offset
@@ -456,9 +456,9 @@ units per block, 1.22 times the drift that the same step of the
 synthesizer would remove, which the integrator absorbs. A sender past the
 rails therefore slips once for every symbol of drift beyond the rail.
 Every slip is counted and flagged, and it clears ``tr_lock`` (see Lock
-and gear). Past +/-800 ppm the integrator is clamped as well, and the
-loop is left with its proportional path alone. No behaviour is specified
-there.
+and gear). The integrator at its own limit and the word at its rail
+together take up about 890 ppm of drift. Past that the loop is left with
+its proportional path alone, and no behaviour is specified there.
 
 Pull-in
 ~~~~~~~
@@ -638,7 +638,7 @@ Test                         Check
 ``recentering``              +150 ppm at P = 16 and -150 ppm at P = 64 for 820 blocks: all pull-in bounds, including the offset after 800 blocks
 ``edge_of_range``            exactly +200 ppm at P = 8 and -200 ppm at P = 64 for 820 blocks: all pull-in bounds, including the offset after 800 blocks, no word at a rail, and the integrator inside the word range on every PI update, so every PI update recentres
 ``beyond_pull_range``        +300 ppm at P = 16 for 240 blocks: the pull-in checks, no word at a rail, the integrator inside the word range on every PI update, and every output beat, word, lock and slip count equal to the model
-``ramp``                     P = 8 and 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 100 blocks at +200 ppm: no slip, word within 5 ppm at the end
+``ramp``                     P = 8 and 16, locked at -200 ppm by block 200, then a ramp to +200 ppm over 400 blocks (1 ppm per block) and 400 blocks at +200 ppm, the settling time of a pull-in: no slip, word within 5 ppm at the end
 ``forced_slip``              P = 16 at 500 ppm, 100 ppm past the rail of the word, for 420 blocks: at least four slips, each on the first beat of a block and on the beat where ``TR_STATUS`` shows the offset wrap, the count equals the flagged beats, ``TR_STATUS.SLIP`` rises with the first slip, the median interval between slips is within 10 % of one symbol of drift at the 100 ppm past the rail (39 blocks), so the phase is held, and the model matches the RTL
 ``model_with_aid``           -200 ppm at P = 8 for 260 blocks and +150 ppm at P = 64 for 320 blocks, the aid active for the first 77 to 102 blocks, with the pull-in checks: every output beat, word, lock and slip count equal to the model
 ``word_path``                the channel, clock offset (+100 ppm) and start phase (0.9 sample) of the model cases over the word path, with every word delayed by the word path of the top level at P = 16 and 64 (``TR_PATH`` at its reset) and by 400 clocks at P = 8, for 440 blocks, with the pull-in checks: the timing phase after lock (8-block mean) within 0.1 sample of its final value, and every output beat, word, lock and slip count equal to the model

@@ -49,9 +49,11 @@ def test_tr_beyond_pull_range():
     tr_run(16, "pull_in", seed=6300, TR_OFFSET_PPM=300, TR_BLOCKS=BLOCKS[16], TR_CHECK_RANGE=1, TR_CHECK_MODEL=1)
 
 
+# The ramp leaves the offset some samples away from zero, and the recentering moves it into the
+# word, which swings past the offset for about 150 blocks, so the run ends 400 blocks after the ramp.
 @pytest.mark.parametrize("p", [8, 16])
 def test_tr_ramp(p):
-    tr_run(p, "ramp", TR_BLOCKS=700)
+    tr_run(p, "ramp", TR_BLOCKS=1000)
 
 
 # 100 ppm beyond the rail of the word

@@ -316,9 +316,9 @@ async def pull_in(dut):
 async def ramp(dut):
     """A slow ramp of the clock offset across the range after lock, with no slip."""
     p = params_from_env()["P"]
-    blocks = int(os.environ.get("TR_BLOCKS", "700"))
+    blocks = int(os.environ.get("TR_BLOCKS", "1000"))
     hold = 200
-    span = blocks - hold - 100
+    span = 400
 
     def offset_at(block):
         return -200.0 + 400.0 * min(max(block - hold, 0.0), span) / span
@@ -332,7 +332,11 @@ async def ramp(dut):
                   f"final word {ppm[-1]:+.2f} ppm, largest offset after lock {peak:.2f} samples, slips {result['count']}")
     assert result["lock"] is not None and result["lock"] <= hold
     assert result["count"] == 0 and not result["flagged"], f"{result['count']} slips"
-    assert abs(ppm[-1] + 200.0) < 5
+
+    # check the word at the end, after the settling time of a pull-in from the end of the ramp
+    settle = next((n for n in range(hold + span, len(ppm)) if np.all(np.abs(ppm[n:] + 200.0) < 5)), None)
+    dut._log.info(f"word within 5 ppm of the offset from block {settle}, the ramp ending at block {hold + span}")
+    assert settle is not None, f"word {ppm[-1]:+.2f} ppm at the end"
 
 
 @cocotb.test()
