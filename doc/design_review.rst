@@ -182,3 +182,36 @@ Second review
        synthesizer word, so the offset's only resting point is zero.
      - ``test_tr_unit`` (``pull_in`` from -200 to +200 ppm at P=4, 8, 16
        and 64 with the frequency aid, ``recentering`` and ``ramp``).
+
+Interface changes
+-----------------
+
+A change of a port or a register after the reviews is listed here with
+the case that called for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - #
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - I1
+     - A sender at exactly +/-200 ppm needed the synthesizer word at its
+       full scale. The 16-bit word railed there, the integrator ran on
+       beyond the rail, and the recentering term, which is not applied
+       beyond a rail, stopped returning the interpolator offset to zero
+       (on 266 of 743 PI updates at +200 ppm, P=8).
+     - medium
+     - ``synth_freq`` widened to 17 bits with the same step of
+       200 / 32768 ppm, so its rails sit at +/-400 ppm, twice the pull
+       range. The integrator runs on to +/-800 ppm past the rails, and
+       ``TR_FREQ`` shows the 17-bit word sign extended.
+     - ``test_tr_unit`` (``edge_of_range`` at exactly +200 ppm at P=8 and
+       -200 ppm at P=64: no word at a rail and the integrator inside the
+       word range on every PI update, with all pull-in bounds;
+       ``beyond_pull_range`` at 300 ppm; ``forced_slip`` 100 ppm past the
+       rail), ``test_top_directed[PullInUp]``, ``[PullInDown]`` and
+       ``[InterpolatorSlipOnBlockBoundary]``.

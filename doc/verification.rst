@@ -300,12 +300,15 @@ Timing recovery
      - Test or target
    * - Timing pull-in from -200 / +200 ppm with the frequency aid and the
        reset ``TR_CTRL`` of each P
-     - lock by block 100 / 100 at P=4, 98 / 98 at P=8, 98 / 98 at P=16, 123
+     - lock by block 101 / 100 at P=4, 98 / 98 at P=8, 98 / 98 at P=16, 123
        / 120 at P=64, no slip, largest interpolator offset 0.81 samples
      - ``test_tr_unit::test_tr_pull_in``, ``test_tr_recentering``
-   * - Timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block
-     - no slip, largest offset after lock 2.38 samples at P=8 and 2.79 at
-       P=16
+   * - Timing loop on a clock ramp from -200 to +200 ppm at 1 ppm per block,
+       then 400 blocks at +200 ppm
+     - no slip, largest offset after lock 2.26 samples at P=8 and 2.50 at
+       P=16, word within 5 ppm from block 739 and 753 (the ramp ends at
+       block 600, and the recentering swings the word past the offset
+       until then)
      - ``test_tr_unit::test_tr_ramp[8]``, ``[16]``
    * - Timing loop model with each word delayed by the synthesizer path of
        the top level, +100 ppm, start phase 0.9 sample, reset ``TR_CTRL``
@@ -327,21 +330,37 @@ Timing recovery
        phase after lock within 0.076 / 0.054 / 0.031 samples, no slip, every
        beat and word equal to the model
      - ``test_tr_unit::test_tr_word_path[8-400]``, ``[16-1]``, ``[64-1]``
-   * - Sender clock 100 ppm beyond the synthesizer range (P=16)
-     - a slip every 38 to 40 blocks against 39.1 expected, timing phase held
+   * - Sender exactly at the edge of the pull range, +200 ppm at P=8 and
+       -200 ppm at P=64, for 820 blocks
+     - P=8: lock at block 98, word within 5 ppm from block 170, word at
+       lock -190.4 ppm and -200.1 ppm at the end, offset +0.01 samples
+       after 820 blocks, no word at a rail, integrator inside the word
+       range on every PI update, no slip
+     - ``test_tr_unit::test_tr_edge_of_range[8-200]``, ``[64--200]``
+   * - Sender at +300 ppm, beyond the pull range and inside the word range
+       (P=16)
+     - lock at block 102, word within 5 ppm from block 197 and -298.0 ppm
+       at the end, largest offset 0.61 samples, integrator inside the word
+       range, no slip, model bit-exact
+     - ``test_tr_unit::test_tr_beyond_pull_range``
+   * - Sender clock 100 ppm past the rail of the word, 500 ppm (P=16)
+     - a slip every 39 to 40 blocks against 39.1 expected, timing phase held
      - ``test_tr_unit::test_tr_forced_slip``
    * - Timing pull-in through the synthesizer at +200 and -200 ppm at the
        top level
-     - locked, bit-exact
+     - locked after 2.79 superframes, synthesizer at +201.9 / -201.9 ppm
+       after 400 blocks, no slip, 0 bit errors
      - ``test_top_directed[PullInUp]``, ``[PullInDown]``
    * - Timing pull-in at +40 ppm with the frequency aid cleared (PI loop
        alone)
      - lock at block 17, no slip, model bit-exact, aid round count 0
      - ``test_tr_unit::test_tr_pull_in_without_aid[8-40]``
-   * - Interpolator slip at the top level, sender at 230 ppm
+   * - Interpolator slip at the top level, sender at 430 ppm, 30 ppm past
+       the rail of the word
      - one slip counted, flagged at tr and tagged at mimo, restart from
-       LOCKED with cause SLIP, relock 1.65 superframes after the clock
-       returns to 190 ppm, 0 bit errors
+       LOCKED with cause SLIP, relock 2.03 superframes after the clock
+       returns to 390 ppm, 0 bit errors, tr, mimo, sync and demap equal to
+       their models
      - ``test_top_directed[InterpolatorSlipOnBlockBoundary]``
 
 Frame search
@@ -2541,9 +2560,12 @@ The timing aid slows timing lock at P = 4 to 16 (about 100 blocks from
 +/-200 ppm, against 17 without it). Clear ``TR_CTRL.AID`` where the PI
 loop alone pulls in. After the handover the integral path can swing the
 word by up to 80 ppm at P = 64 (measured before the reset ``RC`` became
-6). At exactly +/-200 ppm the word sits at its rail and cannot recentre,
-and far beyond the range (600 ppm) the loop can lose the timing phase
-without a slip flag.
+6). Past the rails of the word the integrator and the word together take
+up to about 890 ppm of drift. Beyond that the integrator is clamped too,
+the loop is left with its proportional path, and it can lose the timing
+phase without a slip flag. This limit follows from the formats and has
+not been run. The model at 600 ppm (P = 8, run outside the test suite)
+slipped once per symbol of drift past the rail with the phase held.
 
 Ingress residual bounds
 ~~~~~~~~~~~~~~~~~~~~~~~

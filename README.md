@@ -142,7 +142,7 @@ the verification document.
 - [Phase-search lock count](doc/verification.rst#phase-search-lock-count). zm_cpr can lock on two chance agreements, and `LOCK_REFS` stays at 2 because a larger count makes the sequencer time out in CPR.
 - [Fixed taps across a frequency sign change](doc/verification.rst#fixed-taps-across-a-frequency-sign-change). Fixed taps serve one band only, so the sign-change test writes one tap set for both signs, and each turn costs one restart with cause SLIP.
 - [Word-path compensation](doc/verification.rst#word-path-compensation). The timing loop is compensated exactly only when `TR_PATH` matches the word path, because the compensation assumes that path.
-- [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, and at the edge or far beyond the ppm range the word rails or the phase can be lost, so clear `TR_CTRL.AID` where the PI loop alone pulls in.
+- [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, so clear `TR_CTRL.AID` where the PI loop alone pulls in, and far past the rails of the synthesizer word (about 890 ppm) the timing phase can be lost without a slip flag.
 - [Distance precision of the phase search](doc/verification.rst#distance-precision-of-the-phase-search). The cpr distance lanes keep the 12-bit rotation, because a 7- or 8-bit rotation lost 0.18 dB on Y at 16 dB in the float receiver, and the mirror-phase sharing that made them 30 % smaller rests on an exhaustive simulation against the former RTL that is not kept, because no proof finished.
 - [Place of the interpolator slip](doc/verification.rst#place-of-the-interpolator-slip). The test lands the slip on a timing block boundary but does not choose its place in the frame.
 - [Synthesizer word in the testbench](doc/verification.rst#synthesizer-word-in-the-testbench). A word can reach the samples up to eight beats late, because the ADC driver makes beats eight at a time, and the word-path unit tests leave this out.
