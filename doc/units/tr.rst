@@ -612,8 +612,9 @@ The bound checker ``zm_tr_chk`` asserts the fixed latency of the beat
 stream, that the token and lane pass unchanged and the slip bit comes
 only from a slip, that the slip count steps by one per slip, that the
 offset stays inside the elastic range, that every ring slot is written
-before the block that reads it, and that ``synth_freq`` changes only
-with ``synth_valid``. For the word path it asserts that after every
+before the block that reads it, that ``synth_freq`` changes only
+with ``synth_valid``, and that the integrator leaves the word range only
+past the rail at which f is held. For the word path it asserts that after every
 update C equals the negated sum of the M newest words of the window, and
 that M stays within 32 and does not change during a run. For the aid it
 asserts that an aid update holds the loop offset t - C while the rate is

@@ -33,6 +33,8 @@ module zm_tr_chk #(
     input logic                         lp_aid_u2,
     input logic                         lp_preset_u2,
     input logic signed [          34:0] lp_rate_q,
+    input logic signed [          34:0] lp_g_q,
+    input logic signed [          32:0] lp_f_q,
     input logic                         lp_done_u1,
     input logic        [AID_SLOT_W-1:0] lp_aid_slot_q,
     input logic        [           4:0] lp_aid_primed_q,
@@ -50,6 +52,8 @@ module zm_tr_chk #(
   localparam int LAT = 12;
   localparam int T_HIGH = (RANGE + 1) * 65536;
   localparam int T_LOW = -RANGE * 65536;
+  localparam logic signed [32:0] F_RAIL_HIGH = {1'b0, {32{1'b1}}};
+  localparam logic signed [32:0] F_RAIL_LOW = {1'b1, 32'd0};
 
   // count clocks since reset release
   logic [LAT:0] live_q;
@@ -122,6 +126,12 @@ module zm_tr_chk #(
   // the word is zero while the loop is stopped
   a_word_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) !tr_run ##1 !tr_run |-> synth_freq == '0);
+
+  // the integrator leaves the word range only past the rail that holds the word
+  a_integrator_past_rail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lp_g_q != 35'(lp_f_q) |-> (lp_f_q == F_RAIL_HIGH && lp_g_q > 35'(lp_f_q)) ||
+      (lp_f_q == F_RAIL_LOW && lp_g_q < 35'(lp_f_q)));
 
   a_word_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) synth_freq != $past(
@@ -259,6 +269,8 @@ bind zm_tr zm_tr_chk #(
     .lp_aid_u2      (u_loop.lp_aid_u2),
     .lp_preset_u2   (u_loop.lp_preset_u2),
     .lp_rate_q      (u_loop.lp_rate_q),
+    .lp_g_q         (u_loop.lp_g_q),
+    .lp_f_q         (u_loop.lp_f_q),
     .lp_done_u1     (u_loop.lp_done_u1),
     .lp_aid_slot_q  (u_loop.lp_aid_slot_q),
     .lp_aid_primed_q(u_loop.lp_aid_primed_q),
