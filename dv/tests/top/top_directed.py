@@ -35,11 +35,13 @@ SEED_SATURATE = 5703
 QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
 CLIPPED_SKEW = 16
 
-# sender clock beyond the +200 ppm synthesizer range for the interpolator slip, and back inside it
-FORCED_PPM = 230.0
-RETURN_PPM = 190.0
-# sender clock 100 ppm beyond the range, where a slip falls every 39 timing blocks
-BEYOND_PPM = 300.0
+# sender clock past the +400 ppm rail of the synthesizer word for the interpolator slip, and back inside it
+FORCED_PPM = 430.0
+RETURN_PPM = 390.0
+# sender clock 100 ppm past the rail of the word, where a slip falls every 39 timing blocks, and
+# the clock inside the pull range where the case locks before and after
+BEYOND_PPM = 500.0
+INSIDE_PPM = 190.0
 BEYOND_FRAMES = 4
 # timeout of the acquisition states after the return inside the range, in superframes, because
 # the word can stay at its rail and keep the sequencer in CPR far longer than the reset timeouts
@@ -183,7 +185,7 @@ class TimingRangeEdge(Directed):
             cause = await bench.apb.read_ok(regs.REG_CAUSE)
             count = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
             status = await bench.apb.read_ok(REGS["ZM_REG_TR_STATUS"])
-            word = signed_word(await bench.apb.read_ok(regs.REG_TR_FREQ), 16)
+            word = signed_word(await bench.apb.read_ok(regs.REG_TR_FREQ), 17)
             block = (bench.decoder.clock - started) // block_clocks
             offset = signed_word(status >> 8, 5) + (status & 0xFF) / 256.0
             compensation = -TR_WORD_PATH * ((word * 13422) >> 16) / 65536.0
@@ -245,7 +247,7 @@ class TimingBeyondRange(Directed):
     timeout and the acquisition bound.
     """
 
-    CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=RETURN_PPM, **QUIET)
+    CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=INSIDE_PPM, **QUIET)
     SEED = SEED_TR_BEYOND
     CLOCKS = 20 * 2048 * 3
     PROBE = False
@@ -314,17 +316,17 @@ class TimingBeyondRange(Directed):
 
         # back inside the range, lock again without a host write, printing the timing loop
         bench.adc.flush()
-        bench.cfg.clock_ppm = RETURN_PPM
+        bench.cfg.clock_ppm = INSIDE_PPM
         bench.decoder.reset()
         back = bench.decoder.clock
-        bench.log(f"sender clock moved back to {RETURN_PPM} ppm")
+        bench.log(f"sender clock moved back to {INSIDE_PPM} ppm")
         locked = False
         while not locked and bench.decoder.clock < back + self.RELOCK_FRAMES * bench.beats_per_frame:
             await bench.run_frames(0.25)
             value, state = await bench.status()
             locked = bool(value & regs.STATUS_LOCKED)
             status = await bench.apb.read_ok(REGS["ZM_REG_TR_STATUS"])
-            word = signed_word(await bench.apb.read_ok(regs.REG_TR_FREQ), 16)
+            word = signed_word(await bench.apb.read_ok(regs.REG_TR_FREQ), 17)
             slips = (await bench.apb.read_ok(regs.REG_TR_SLIPS)) & 0xFFFF
             bench.log(f"{(bench.decoder.clock - back) / bench.beats_per_frame:.2f} superframes after the return: "
                       f"state {state_name(state)}, word {word * 200.0 / 32768.0:+.1f} ppm, TR_STATUS 0x{status:08x}, "
@@ -758,7 +760,7 @@ class QuarterTurnSlips(Directed):
 
 @pyuvm.test()
 class InterpolatorSlipOnBlockBoundary(Directed):
-    """A sender clock 30 ppm beyond the synthesizer range walks the interpolator offset to the edge of its
+    """A sender clock 30 ppm past the rail of the synthesizer word walks the interpolator offset to the edge of its
     elastic range while the timing loop holds the phase. The slip that follows lands on the first beat of a
     timing block, is counted, flagged and tagged, restarts the sequencer at FRAME with cause SLIP before
     cpr sees a reference, and the receiver locks again without a host write.

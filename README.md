@@ -145,7 +145,7 @@ the verification document.
 - [Phase-search lock count](doc/verification.rst#phase-search-lock-count). zm_cpr can lock on two chance agreements, and `LOCK_REFS` stays at 2 because a larger count makes the sequencer time out in CPR.
 - [Fixed taps across a frequency sign change](doc/verification.rst#fixed-taps-across-a-frequency-sign-change). Fixed taps serve one band only, so the sign-change test writes one tap set for both signs, and each turn costs one restart with cause SLIP.
 - [Word-path compensation](doc/verification.rst#word-path-compensation). The timing loop is compensated exactly only when `TR_PATH` matches the word path, because the compensation assumes that path.
-- [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, and at the edge or far beyond the ppm range the word rails or the phase can be lost, so clear `TR_CTRL.AID` where the PI loop alone pulls in.
+- [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, so clear `TR_CTRL.AID` where the PI loop alone pulls in, and far past the rails of the synthesizer word (about 890 ppm) the timing phase can be lost without a slip flag.
 - [Timing range edge](doc/verification.rst#timing-range-edge). `TimingRangeEdgeUp` and `TimingRangeEdgeDown` are expected failures, because at exactly +/-200 ppm the synthesizer word sits at its rail, where the recentering stops, and the interpolator offset stays at about 1.1 samples, beyond the one-sample pull-in bound.
 - [Frequency ramp rate by P](doc/verification.rst#frequency-ramp-rate-by-p). The ramp through zero runs at P=8 only, and by the rule of the zm_foe aid the fastest ramp it follows falls with P, to about 0.031 Rs a superframe at P=64 against the 0.025 of the case, which has not been run.
 - [Return from beyond the timing range](doc/verification.rst#return-from-beyond-the-timing-range). After four superframes at 300 ppm and the return to +190 ppm the word stays at its rail and the sequencer in CPR until its timeout, so `TimingBeyondRange` sets the acquisition timeouts to four superframes, where the reset timeouts last 1,024 superframes at P=8.
