@@ -1,1 +1,2 @@
 zm_demap_chk.sv
+zm_demap_token_chk.sv

@@ -1,0 +1,15 @@
+// Ingress token checker
+
+bind zm_ingress zm_token_unit_chk #(
+    .LAT    (7),
+    .FIELD_W(6)
+) u_ingress_token_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (adc_valid),
+    .in_tok   (cm_tok),
+    .in_field (cm_tok_lane),
+    .out_valid(ig_valid),
+    .out_tok  (ig_sb[0]),
+    .out_field(ig_sb[7:2])
+);
