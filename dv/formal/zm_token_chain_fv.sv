@@ -11,7 +11,7 @@ module zm_token_chain_fv #(
     input wire cm_tok
 );
 
-  // unit latencies in clocks, from the unit specifications
+  // unit latencies in register stages, as the unit proofs show them
   localparam CD_L = $clog2(4 * P);
   localparam IG_LAT = 7;
   localparam CD_LAT = 8 * CD_L + 5;
@@ -27,7 +27,9 @@ module zm_token_chain_fv #(
   localparam CP_LP = ($clog2(P) + 1) / 2;
   localparam CP_LA = ($clog2(NPHASES) + 1) / 2;
   localparam CP_HOLD = (16 + P - 1) / P + 64 / P;
-  localparam CP_LAT = 16 + CP_LP + CP_LA;
+  // The cpr specification counts one clock less, from the clock a beat is
+  // driven to the clock before it is seen.
+  localparam CP_LAT = 17 + CP_LP + CP_LA;
 
   // commit stage depths, as each unit instantiates zm_commit_stage
   localparam TR_NT = (P / 2 < 16) ? P / 2 : 16;
