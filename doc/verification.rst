@@ -600,8 +600,9 @@ Formal proofs
 -------------
 
 SymbiYosys proves the commit path and the sequencer at small sizes on the
-real RTL, and the token order on a model of the chain around the real
-commit stage. Each proof has a wrapper module in ``dv/formal/`` that
+real RTL, the token order through each unit of the chain on the unit RTL,
+and the token order through the whole chain on a model built around the
+real commit stage. Each proof has a wrapper module in ``dv/formal/`` that
 instantiates the unit, drives its inputs freely and holds the properties
 as immediate assertions under ``FORMAL``. You run every proof with
 ``make formal``, which writes one log per proof to ``build/formal/`` and
@@ -619,6 +620,14 @@ Proof                         Unit                 Sizes                      En
 ``zm_ctl_seq`` prove          ``zm_ctl_seq``       P 4, TO_W 2                smtbmc yices   proved
 ``zm_ctl_seq`` prove_vary     ``zm_ctl_seq``       P 4, TO_W 2                smtbmc yices   proved
 ``zm_ctl_seq`` cover          ``zm_ctl_seq``       as above, depth 104        smtbmc yices   all reached
+``zm_ingress_token``          ``zm_ingress``       P 4                        abc pdr        proved
+``zm_cdeq_token``             ``zm_cdeq``          P 4                        abc pdr        proved
+``zm_tr_token``               ``zm_tr``            P 4                        abc pdr        proved
+``zm_mimo_token``             ``zm_mimo``          P 4, NTAPS 25              abc pdr        proved
+``zm_sync_token``             ``zm_sync``          P 4                        abc pdr        proved
+``zm_foe_token``              ``zm_foe``           P 4                        abc pdr        proved
+``zm_cpr_token``              ``zm_cpr``           P 4, NPHASES 16            abc pdr        proved
+``zm_demap_token``            ``zm_demap``         P 4                        abc pdr        proved
 ``zm_token_chain`` small      chain model          P 4, NTAPS 25, NPHASES 16  smtbmc yices   proved
 ``zm_token_chain`` main       chain model          P 8, NTAPS 15, NPHASES 32  smtbmc yices   proved
 ``zm_token_chain`` mid        chain model          P 16, NTAPS 7, NPHASES 64  smtbmc yices   proved
@@ -626,10 +635,13 @@ Proof                         Unit                 Sizes                      En
 ============================= ==================== ========================== ============== =========
 
 Every proof is unbounded. The sequencer proofs are k-inductions of depth 6,
-the token order proofs k-inductions of depth 4, and the others are PDR. The cover tasks are bounded searches that show the
-properties are not vacuous: each cover statement must be reached within
-the stated depth. The whole target runs one proof file at a time and takes
-about 3 minutes.
+the chain model proofs k-inductions of depth 4, and the others are PDR.
+The cover tasks are bounded searches that show the properties are not
+vacuous: each cover statement must be reached within the stated depth.
+The whole target runs one proof file at a time. On the shared 8-core
+machine at a load average of about 22 it took 919 s of wall time and
+225 s of CPU, of which the sequencer cover task took 527 s and the unit
+token proofs about 150 s.
 
 Every wrapper starts in reset and lets ``rst_n`` fall again at any clock,
 so the properties also hold across a reset in mid-traffic.
@@ -720,18 +732,110 @@ copies. These helper assertions are proved with the others.
 Token order
 ~~~~~~~~~~~
 
-The token order proof checks that a commit token stays on its beat from
-the ingress input to the demap output, and that every stage of every unit
-switches its committed field on exactly that beat. It runs on a model of
-the chain, built from the real ``zm_commit_stage`` and the unit latencies,
-once for each shipped build. ``cm_tok`` and ``adc_valid`` are free, with
-the token only on a valid beat, so the model sees any pattern of gaps and
-any number of commits.
+The token order is proved in two layers. A proof of each unit on its own
+RTL shows that the token leaves the unit on the beat it entered with, at
+the unit latency, and with its lane or moved bit. The chain proof then
+takes every unit as a delay line with that latency and shows that the
+commit stages of all units switch on the token beat.
+
+Unit proofs
+"""""""""""
+
+Each unit between the injection at the ingress input and the ``dm_tok``
+report of zm_demap has its own proof at the small build (P = 4, NTAPS 25,
+NPHASES 16). The wrapper drives every input port of the unit freely and
+keeps a reference of the input beats: for a unit with no held beats, a
+delay line of the unit latency, and for a unit that holds beats back, the
+last ``HELD`` valid beats, of which every new valid beat releases the
+oldest into the delay line. The wrapper asserts that
+
+* the unit output is valid exactly on the clocks on which the reference
+  releases a beat, which fixes the latency and the held beats;
+* the token bit of every valid output beat equals that of the released
+  input beat, so the token leaves on its own beat and on no other;
+* the token beat keeps its lane (sideband bits 7:2, from ingress to tr)
+  or its moved bit (tag bit 6, from sync to cpr).
+
+=========== =========================== ============= ================ ==================================== =========
+Unit        Latency (register stages)   Held beats    Fields           Cut to free values                   Wall time
+=========== =========================== ============= ================ ==================================== =========
+ingress     7                           0             token, lane      none                                 8 s
+cdeq        8L + 5 (37)                 0             token, lane      none                                 24 s
+tr          12                          0             token, lane      slip of each beat                    7 s
+mimo        18                          D (3)         token, moved,    rotated samples                      63 s
+                                                      shift
+sync        1                           0             token, moved     beat, superframe and reference tags  23 s
+foe         7                           0             token, moved     none                                 12 s
+cpr         17 + Lp + La (20)           HB + H (20)   token, moved     symbols, distances, phase decisions  14 s
+cpr, pre    16 + Lp + La (19)           HB (4)        token, moved     as above                             (same)
+demap       4 (``dm_tok``)              0             token            none                                 1 s
+=========== =========================== ============= ================ ==================================== =========
+
+The latency of a unit with held beats counts from the clock of the beat
+that releases it. The figures in parentheses are those of the small build.
+The wall times were measured by ``make formal`` on the shared 8-core
+machine at a load average of about 22. The two cpr tasks run side by side,
+and their time was measured by a separate run of their proof file after
+the split (the earlier single proof of cpr took 160 s in ``make formal``). A cut point (Yosys ``cutpoint``) replaces a net by a
+value that is free in every clock, so a proof with a cut holds for every
+value of that net. Logic that the token path does not read is left out
+this way, or by the cone of the assertions, to keep the proofs small.
+
+The token path reads data in three units, and the proofs handle each as
+follows.
+
+* tr ORs its slip flag into bit 1 of the sideband. The proof cuts the slip
+  of each beat, so the token and its lane are kept for every pattern of
+  slips, a slip on the token beat included.
+* mimo places the token by the alignment shift of the output beat (s = L,
+  s > L and s < L in the mimo specification). The proof takes the shift
+  in use from the alignment stage, asserts that ``mi_shift`` reports it on
+  the output beat, and leaves ``sy_shift`` and ``sy_shift_req`` free. It
+  assumes that a token enters only while no other token is inside the
+  unit, which the commit engine proof gives for the chain (one token in
+  flight). Helper assertions tie the reference rotation stage, look-ahead
+  history and carried token to the unit registers.
+* sync copies the token and moved bits into its tag register. A rebase
+  only renumbers the beat and superframe fields, which the proof cuts, so
+  no rebase can move the token inside sync. That the renumbered beat is
+  beat 0 of the target superframe is the ordering property of the commit
+  engine proof.
+
+cpr reads no data on the token path. Its proof is split at the window
+input and at the hold input, and runs as two tasks (``pre`` and
+``hold``). The window input follows the unit input by 7 + Lp clocks. The
+pre-hold output (``cp_pre_*``, whose token zm_adapt takes) follows the
+window input after HB held beats and 9 + La clocks. The hold input is the
+pre-hold output one clock early, and the output follows the hold input
+after H held beats and 2 clocks. Helper assertions tie the window and
+hold slots to the reference histories. Together these give HB held beats
+and 16 + Lp + La clocks to the pre-hold output, and HB + H held beats and
+17 + Lp + La clocks to the output. The cpr specification counts its
+latency L = 16 + Lp + La + HB + H from the clock a beat is driven to the
+clock before it is seen, as its unit test measures it, which is one clock
+less than the register stages counted here and in the other units. The
+chain model uses the register stages.
+
+The same properties run in simulation as concurrent SVA.
+``zm_token_unit_chk`` (``rtl/common``) holds the reference and the
+assertions and is bound to ingress, cdeq, tr, sync, foe, cpr (output and
+pre-hold output) and demap by a ``zm_<unit>_token_chk.sv`` file in the
+unit's ``sva.f``. ``zm_mimo_token_chk`` checks the placement by the shift
+on ``mi_shift``. They run in every unit and top-level simulation that
+includes the unit's checker list.
+
+Chain model
+"""""""""""
+
+The chain proof runs on a model of the chain, built from the real
+``zm_commit_stage`` and the unit latencies, once for each shipped build.
+``cm_tok`` and ``adc_valid`` are free, with the token only on a valid
+beat, so the model sees any pattern of gaps and any number of commits.
 
 Each unit is a delay line of beats, cleared in reset, with the latency of
-its specification. mimo and cpr also hold beats back: mimo forms the
-output of beat N when beat N + D has arrived and drops the first D beats
-after reset, and cpr lets a beat leave only after ``HB + H`` later beats.
+its unit proof. mimo and cpr also hold beats back: mimo forms the output
+of beat N when beat N + D has arrived, and cpr lets a beat leave only
+after ``HB + H`` later beats.
 
 ========= ================= =========== ==================================
 Unit      Latency (clocks)  Held beats  Commit stage (taken at, LAT)
@@ -743,7 +847,7 @@ mimo      18                D           FIR stage (clock 6), 1
 adapt     (mimo output)     0           mimo output, 0
 sync      1                 0           none
 foe       7                 0           input, 16
-cpr       16 + Lp + La      HB + H      input, 0
+cpr       17 + Lp + La      HB + H      input, 0
 demap     4                 0           input, 0
 mon       (cpr output)      0           cpr output, 0
 ========= ================= =========== ==================================
@@ -769,25 +873,46 @@ neighbour, which makes the proof inductive. A wrong commit depth or a
 stage taken at the wrong place fails the induction step, and
 ``make formal`` then fails.
 
-The same property runs in simulation as the checker ``zm_token_chk``,
-bound to zm_top in ``rtl/zm_sva.f``. It counts the valid beats in and out
-of ingress, cdeq, tr, mimo, sync, foe and cpr, notes which input beat
+The unit proofs show that each unit, seen at its ports, is the delay line
+with held beats that the model puts in its place, so the model proof
+holds for the chain of units. The model has no alignment shift, which is
+the case of a token whose lane equals the shift (moved clear). Moved
+tokens and rebases are covered by the commit engine proof, which takes
+the chain up to sync as a FIFO of beats that can move the token by one
+beat, and by the mimo unit proof.
+
+The checker ``zm_token_chk``, bound to zm_top in ``rtl/zm_sva.f``, checks
+the whole chain in simulation. It counts the valid beats in and out of
+ingress, cdeq, tr, mimo, sync, foe and cpr, notes which input beat
 carried the token, and asserts that the token leaves on the output beat
 with the same number and on no other. A token that mimo moved after a
 rebase (``moved`` set) may land one beat later. For demap it asserts that
 ``dm_tok`` follows a token beat at the input by exactly 4 clocks.
 ``test_top_token`` runs three commits with gaps in ``adc_valid`` through
-zm_top at P = 8 under this checker, in Verilator with ``--assert``, and
-passes. Each commit is done, so each token left demap.
+zm_top at P = 8 under this checker and the unit checkers, in Verilator
+with ``--assert``, and passes. Each commit is done, so each token left
+demap.
+
+Two faults were planted in copies of the RTL outside the repository. A
+copy of zm_ingress that delays the token bit by one clock behind its beat
+fails ``zm_ingress_token`` at step 8 on the token assertion, and a copy of
+zm_mimo_align that also sets moved when the lane equals the shift fails
+``zm_mimo_token`` at step 24 on the moved assertion.
 
 Limits
 ~~~~~~
 
-The token order proof is a proof of the model, not of the unit RTL. It
-shows that the latencies and commit depths fit together. That each unit
-has its stated latency and passes the token along is checked by the unit
-checkers and by ``zm_token_chk`` in simulation. Rebases and moved tokens
-are not in the model.
+The unit token proofs run at the small build only. The other builds have
+the same token paths with other latencies and held beats, which their
+simulations check under the bound checkers. The composition of the unit
+proofs with the chain model is argued above and is not one proof. The
+unit proofs do not cover where each unit connects its commit stage (the
+commit stage column), which ``zm_commit_stage_chk`` checks in simulation,
+nor the commit stages of zm_adapt and zm_mon, which take the token from
+the mimo output and the cpr pre-hold and output beats. The mimo proof
+does not check which beat a shift requested by sync is applied to. The
+cut logic (tr slips, sync frame fields, mimo samples and cpr data) is not
+checked by these proofs.
 
 The commit engine is proved at P = 4 and P = 64 with 4-bit superframe
 indices, so positions wrap after 16 superframes. The chain holds at

@@ -103,7 +103,7 @@ conditions and the rest of the figures.
 | [Cycle slips](doc/verification.rst#requirement-targets), none uncorrected in 10^6 symbols per seed at 16 dB | not met: 8301 to 8303 pass, 8304 ends with 59 of the 61 output superframes needed (expected failure) | `make targets` (`test_top_cycle_slips`) |
 | [Reconfiguration](doc/verification.rst#requirement-targets), 50 random commits at 22 dB | not met: no loss of lock, every commit on its programmed superframe, every boundary bit-exact, but 3 symbol errors in 51 output superframes (expected failure) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | [Coverage](doc/verification.rst#coverage) (90 %) | 99.2 % of lines, 98.9 % of branches, 8 of 8 cover properties, every unit at 93 % or more (counters in the P=8 builds only) | `make coverage` |
-| [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound and token order proved (unbounded) | `make formal` |
+| [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound, token order through each unit from ingress to demap on its RTL at P = 4, and token order through a model of the chain, all proved (unbounded) | `make formal` |
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,260 s and elab 613 s of wall time in the last CI run | `make lint`, `make elab` |
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr +858 ps with the slip search in its own stage (search paths +1,266 and +1,996 ps) | `make synth` |
@@ -164,7 +164,7 @@ the verification document.
 - [Gate-level reset check](doc/verification.rst#gate-level-reset-check). The mimo lanes and the adapt modules without reset drive X in the check, because those netlists would need 13 to 33 GB in Icarus.
 - [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). The fixed-tap smoke test keeps the adaptation off, so the gate-level run of zm_adapt shows that its loop builds, resets and holds its outputs but not that its arithmetic is right, and the whole top level as one netlist has not been run, because each netlist is run in place of its unit instead.
 - [Mutant proofs and waivers](doc/verification.rst#status). Rows 08, 09, 11 and 25 rest on eqy proofs that CI does not rerun, rows 13 and 28 are waived, and rows 18 and 29 apply their fault to rewritten lines.
-- [Token-order proof on a model](doc/verification.rst#limits). The proof covers a model of the chain, not the unit RTL, which `zm_token_chk` checks in every top-level simulation.
+- [Token-order proof in parts](doc/verification.rst#limits). Each unit is proved on its RTL at the small build only, and the whole chain on a model whose composition with the unit proofs is argued, not proved. `zm_token_chk` checks the whole chain in every top-level simulation.
 - [Recorder sampling edge](doc/verification.rst#recorder-sampling-edge). An input changed in the first half of a clock shows in that clock's record, because the recorder samples on the falling edge.
 - [Bound checkers at time zero](doc/verification.rst#bound-checkers-at-time-zero). Random start values reach `clk` and `rst_n`, so with some seeds a checker fails at time zero and the reset tests take the next seed.
 - [VPI depth of zm_tr builds](doc/verification.rst#vpi-depth-of-zm-tr-builds). zm_tr unit builds keep a VPI depth of 2, because at depth 1 two pull-in seeds fail a checker at time zero.
