@@ -626,7 +626,7 @@ Proof                         Unit                 Sizes                      En
 ``zm_mimo_token``             ``zm_mimo``          P 4, NTAPS 25              abc pdr        proved
 ``zm_sync_token``             ``zm_sync``          P 4                        abc pdr        proved
 ``zm_foe_token``              ``zm_foe``           P 4                        abc pdr        proved
-``zm_cpr_token``              ``zm_cpr``           P 4, NPHASES 16            abc pdr        proved
+``zm_cpr_token`` pre, hold    ``zm_cpr``           P 4, NPHASES 16            abc pdr        proved
 ``zm_demap_token``            ``zm_demap``         P 4                        abc pdr        proved
 ``zm_token_chain`` small      chain model          P 4, NTAPS 25, NPHASES 16  smtbmc yices   proved
 ``zm_token_chain`` main       chain model          P 8, NTAPS 15, NPHASES 32  smtbmc yices   proved
