@@ -893,11 +893,13 @@ zm_top at P = 8 under this checker and the unit checkers, in Verilator
 with ``--assert``, and passes. Each commit is done, so each token left
 demap.
 
-Two faults were planted in copies of the RTL outside the repository. A
+Three faults were planted in copies of the RTL outside the repository. A
 copy of zm_ingress that delays the token bit by one clock behind its beat
 fails ``zm_ingress_token`` at step 8 on the token assertion, and a copy of
 zm_mimo_align that also sets moved when the lane equals the shift fails
-``zm_mimo_token`` at step 24 on the moved assertion.
+``zm_mimo_token`` at step 24 on the moved assertion. A third copy, of
+zm_cpr_hold, that gives each output beat the tag of the next beat fails
+the ``hold`` task of ``zm_cpr_token`` at step 41 on the token assertion.
 
 Limits
 ~~~~~~
