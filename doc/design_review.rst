@@ -182,3 +182,35 @@ Second review
        synthesizer word, so the offset's only resting point is zero.
      - ``test_tr_unit`` (``pull_in`` from -200 to +200 ppm at P=4, 8, 16
        and 64 with the frequency aid, ``recentering`` and ``ramp``).
+
+Later changes
+-------------
+
+A later change of a loop's decision rule is recorded in the same form,
+with the case that failed before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - #
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - L1
+     - zm_cpr locked after two agreeing references in a row. On the 16 dB
+       slip channel (seed 8304) the X reference error changed on 55 of 240
+       references during CPR, so two agreements came by chance two pilots
+       after the quadrant report. LOCKED followed at 3.99 superframes and a
+       half-turn error nine pilots later restarted the sequencer from
+       LOCKED (cause SLIP).
+     - high
+     - Each polarization keeps a slip score that rises by 8 at every change
+       of the reference error and falls by 1 at every steady reference. The
+       unit locks only while both scores are at most
+       ``CPR_CTRL.LOCK_SCORE`` (reset 24), so a steady output still locks
+       two references after its quadrant report.
+     - ``test_cpr`` (``lock_after_steady_references`` and the bit-exact
+       cases), ``test_top_cycle_slips`` and
+       ``test_top_acquisition_19_of_20`` in ``make targets``.

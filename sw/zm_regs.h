@@ -253,12 +253,15 @@
 /* phase recovery */
 #define ZM_REG_CPR_CTRL 0x01C0u
 #define ZM_REG_CPR_STATUS 0x01C4u
-#define ZM_RST_CPR_CTRL 0x00000208u
+#define ZM_RST_CPR_CTRL 0x18000208u
 #define ZM_CPR_HALF 0
 #define ZM_CPR_HALF_W 4
 #define ZM_CPR_LOCK_REFS 8
 #define ZM_CPR_LOCK_REFS_W 4
 #define ZM_CPR_NO_CORR 16
+#define ZM_CPR_LOCK_SCORE 24
+#define ZM_CPR_LOCK_SCORE_W 6
+#define ZM_CPR_SCORE_STEP 8
 #define ZM_CPR_ST_LOCK 0
 #define ZM_CPR_ST_RESOLVED 1
 #define ZM_CPR_ST_OFF_X 2

@@ -225,9 +225,28 @@ is used on both polarizations, other than the one on which the quadrants
 are applied, counts as agreeing when both polarizations have ``e = 0``. An agreeing reference increments the
 agreement count (saturating at 15) and any other such reference clears it.
 A reference beat that is not used on both polarizations leaves the count
-unchanged. The unit locks when
-the count reaches ``CPR_CTRL.LOCK_REFS`` (at once for zero). No
-correction is made while unlocked.
+unchanged. The unit locks at such a reference when the count reaches
+``CPR_CTRL.LOCK_REFS`` and neither slip score, as it stood before that
+reference, is above ``CPR_CTRL.LOCK_SCORE``. With ``LOCK_REFS`` zero it
+locks at once when the quadrants are applied. No correction is made
+while unlocked.
+
+The slip score measures how often the reference error changes, which is
+the rate of quarter-turn slips of the search. Two agreements in a row
+come by chance within a few pilots when the error changes every few
+references, and a lock on such an output ends in a half-turn error soon
+after. Each polarization keeps a score (0 to 63) and the error ``e`` of
+its last used reference. At every used reference of the polarization in
+a reference state, locked or not, the score rises by 8 (saturating at 63)
+when a last error is kept and differs from ``e``, and otherwise falls by 1
+(stopping at 0). The reference's ``e`` then becomes the last error. The
+application of quadrants forgets the last error, so the reference on which
+they are applied counts as steady. The scores and the last errors are
+cleared when the unit leaves the reference states and by ``seq_clear``.
+The score runs while the sequencer waits in CPR before the first
+quadrant report, so a steady output locks two references after its
+quadrants are applied, while a score near 63 needs about 40 steady
+references to fall to the reset limit of 24.
 
 ``seq_clear`` in clock T acts on every stage in that clock, whatever beat
 is there:
@@ -239,8 +258,8 @@ is there:
 * The unwrap stage sets both carries to zero, so the next beat it unwraps
   starts from ``a = 0`` and ``u = 0``.
 * The hold entry sets ``off`` and the anchors to zero and clears the open
-  bits, the lock, the resolved state, the agreement count and a recorded
-  quadrant.
+  bits, the lock, the resolved state, the agreement count, the slip
+  scores and a recorded quadrant.
 
 The hold contents are kept and still leave. The outputs of beats that are
 inside the unit at the clear are not defined, and the quadrant is unknown
@@ -254,9 +273,9 @@ The unit has one clock domain and one reset. While ``rst_n`` is low no
 input beat is taken, ``cp_valid``, ``cp_pre_valid``, ``cp_lock`` and
 ``cp_uncorrectable`` are low and ``cp_status`` is zero. Reset empties the
 window and the hold, so beats inside the unit are dropped, and clears the
-offsets, anchors, carries, counts and committed fields. A beat presented in the first
-clock after reset is taken, and its window counts the symbols before it as
-zero. ``cp_xi`` to ``cp_yq``, ``cp_tag`` and the ``cp_pre_*`` payloads have
+offsets, anchors, carries, counts, slip scores and committed fields. A
+beat presented in the first clock after reset is taken, and its window
+counts the symbols before it as zero. ``cp_xi`` to ``cp_yq``, ``cp_tag`` and the ``cp_pre_*`` payloads have
 no reset and are defined only while their valid is high.
 
 Committed fields
@@ -271,15 +290,17 @@ count is ``NPHASES``.
 Registers
 ---------
 
-``CPR_CTRL`` (read and write, reset ``0x0000_0208``):
+``CPR_CTRL`` (read and write, reset ``0x1800_0208``):
 
-========= ===== ===== ==============================================================
-Field     Bits  Reset Meaning
-========= ===== ===== ==============================================================
-HALF      3:0   8     window half-length N, 1 to 15 (0 is taken as 1)
-LOCK_REFS 11:8  2     agreeing reference beats needed to lock
-NO_CORR   16    0     disable slip correction (references still evaluated)
-========= ===== ===== ==============================================================
+========== ===== ===== ==============================================================
+Field      Bits  Reset Meaning
+========== ===== ===== ==============================================================
+HALF       3:0   8     window half-length N, 1 to 15 (0 is taken as 1)
+LOCK_REFS  11:8  2     agreeing reference beats needed to lock
+NO_CORR    16    0     disable slip correction (references still evaluated)
+LOCK_SCORE 29:24 24    largest slip score at which the unit locks (63 turns the
+                       score check off)
+========== ===== ===== ==============================================================
 
 ``CPR_STATUS`` (read only):
 

@@ -15,6 +15,7 @@ TESTS = [
     "bitexact_model",
     "slips_model",
     "states_and_clear_model",
+    "lock_after_steady_references",
 ]
 
 

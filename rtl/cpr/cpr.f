@@ -9,4 +9,5 @@ zm_cpr_window_phase.v
 zm_cpr_window.v
 zm_cpr_unwrap.v
 zm_cpr_hold.v
+zm_cpr_score.v
 zm_cpr.v

@@ -131,7 +131,11 @@ module zm_cpr #(
   wire [P*2-1:0] cp_entry_t_x;
   wire [P*2-1:0] cp_entry_t_y;
   wire [3:0] cp_lock_refs;
+  wire [ZM_CPR_LOCK_SCORE_W-1:0] cp_lock_score;
   wire cp_no_corr;
+  wire cp_score_clear;
+  wire cp_calm_x;
+  wire cp_calm_y;
 
   // hold output
   wire ho_valid;
@@ -368,6 +372,7 @@ module zm_cpr #(
 
   // reference lane and quadrant of the entering beat
   assign cp_lock_refs = cfg_cpr_ctrl[ZM_CPR_LOCK_REFS+:ZM_CPR_LOCK_REFS_W];
+  assign cp_lock_score = cfg_cpr_ctrl[ZM_CPR_LOCK_SCORE+:ZM_CPR_LOCK_SCORE_W];
   assign cp_no_corr = cfg_cpr_ctrl[ZM_CPR_NO_CORR];
   assign cp_ref_state = (seq_state >= ZM_SEQ_CPR) && (seq_state <= ZM_SEQ_LOCKED);
   assign cp_ref_e = cp_valid_e && cp_ref_state && (cp_tag_e[ZM_TAG_TRN] || cp_tag_e[ZM_TAG_PLT]);
@@ -392,6 +397,37 @@ module zm_cpr #(
   assign cp_corr_y = cp_found_y && !cp_no_corr;
   assign cp_uncorr = cp_lock && ((cp_ref_x && (cp_err_x == 2'd2)) || (cp_ref_y && (cp_err_y == 2'd2)));
   assign cp_agree = (cp_err_x == 2'd0) && (cp_err_y == 2'd0);
+
+  // slip scores of the lock rule
+  assign cp_score_clear = seq_clear || !cp_ref_state;
+
+  zm_cpr_score #(
+      .SCORE_W(ZM_CPR_LOCK_SCORE_W),
+      .STEP(ZM_CPR_SCORE_STEP)
+  ) u_score_x (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sc_clear(cp_score_clear),
+      .sc_forget(cp_apply_quad),
+      .sc_ref(cp_ref_x),
+      .sc_err(cp_err_x),
+      .sc_limit(cp_lock_score),
+      .sc_calm(cp_calm_x)
+  );
+
+  zm_cpr_score #(
+      .SCORE_W(ZM_CPR_LOCK_SCORE_W),
+      .STEP(ZM_CPR_SCORE_STEP)
+  ) u_score_y (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sc_clear(cp_score_clear),
+      .sc_forget(cp_apply_quad),
+      .sc_ref(cp_ref_y),
+      .sc_err(cp_err_y),
+      .sc_limit(cp_lock_score),
+      .sc_calm(cp_calm_y)
+  );
 
   always @(*) begin
     cp_agree_next = 4'd0;
@@ -448,7 +484,7 @@ module zm_cpr #(
         end
       end else if (cp_resolved_q && cp_ref_x && cp_ref_y) begin
         cp_agree_q <= cp_agree_next;
-        cp_lock <= (cp_agree_next >= cp_lock_refs);
+        cp_lock <= (cp_agree_next >= cp_lock_refs) && cp_calm_x && cp_calm_y;
       end
     end
   end

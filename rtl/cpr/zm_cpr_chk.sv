@@ -14,6 +14,8 @@ module zm_cpr_chk #(
     input logic cp_lock,
     input logic cp_resolved,
     input logic cp_uncorrectable,
+    input logic cp_apply_quad,
+    input logic cp_calm,
     input logic [63/P:0] hold_beats,
     input logic hold_valid,
     input logic hold_ref_last,
@@ -74,6 +76,14 @@ module zm_cpr_chk #(
   // lock needs a resolved quadrant
   a_lock_resolved :
   assert property (@(posedge clk) disable iff (!rst_n) cp_lock |-> cp_resolved);
+
+  // a lock taken at a reference needs both slip scores within the limit
+  a_lock_calm :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cp_lock
+  ) |-> $past(
+      cp_calm || cp_apply_quad
+  ));
 
   // an uncorrectable error drops the lock
   a_uncorrectable_unlocks :
@@ -157,6 +167,8 @@ bind zm_cpr zm_cpr_chk #(
     .cp_lock(cp_lock),
     .cp_resolved(cp_resolved_q),
     .cp_uncorrectable(cp_uncorrectable),
+    .cp_apply_quad(cp_apply_quad),
+    .cp_calm(cp_calm_x && cp_calm_y),
     .hold_beats(u_hold.ho_slot_beat_q),
     .hold_valid(u_hold.ho_valid),
     .hold_ref_last(u_hold.ho_ref_last),

@@ -257,12 +257,15 @@ localparam ZM_FOE_CTRL_LOCK_PILOTS = 16;
 // phase recovery
 localparam ZM_REG_CPR_CTRL = 16'h01C0;
 localparam ZM_REG_CPR_STATUS = 16'h01C4;
-localparam ZM_RST_CPR_CTRL = 32'h0000_0208;
+localparam ZM_RST_CPR_CTRL = 32'h1800_0208;
 localparam ZM_CPR_HALF = 0;
 localparam ZM_CPR_HALF_W = 4;
 localparam ZM_CPR_LOCK_REFS = 8;
 localparam ZM_CPR_LOCK_REFS_W = 4;
 localparam ZM_CPR_NO_CORR = 16;
+localparam ZM_CPR_LOCK_SCORE = 24;
+localparam ZM_CPR_LOCK_SCORE_W = 6;
+localparam ZM_CPR_SCORE_STEP = 8;
 localparam ZM_CPR_ST_LOCK = 0;
 localparam ZM_CPR_ST_RESOLVED = 1;
 localparam ZM_CPR_ST_OFF_X = 2;

@@ -36,13 +36,13 @@ def quadrant(i_value, q_value):
 class CprBench:
     """Drives a stream into zm_cpr and records both outputs."""
 
-    def __init__(self, dut, stream, *, half=8, lock_refs=2, no_corr=0, gap=0.2, seed=1):
+    def __init__(self, dut, stream, *, half=8, lock_refs=2, lock_score=24, no_corr=0, gap=0.2, seed=1):
         self.dut = dut
         self.params = params_from_env()
         self.p = self.params["P"]
         self.nphases = self.params["NPHASES"]
         self.stream = stream
-        self.ctrl = (half & 0xF) | ((lock_refs & 0xF) << 8) | ((no_corr & 1) << 16)
+        self.ctrl = (half & 0xF) | ((lock_refs & 0xF) << 8) | ((no_corr & 1) << 16) | ((lock_score & 0x3F) << 24)
         self.gap = gap
         self.rng = random.Random(seed)
         self.out = []
@@ -55,6 +55,7 @@ class CprBench:
         self.model = None
         self.inputs = {}
         self.locks = []
+        self.lock_cycles = []
 
     def set(self, name, value):
         """Drive an input and remember it for the model."""
@@ -87,6 +88,7 @@ class CprBench:
         lock = int(dut.cp_lock.value)
         if not self.locks or self.locks[-1] != lock:
             self.locks.append(lock)
+            self.lock_cycles.append(self.cycle)
         if int(dut.cp_valid.value):
             raw = {f"cp_{bus}": int(getattr(dut, f"cp_{bus}").value) for bus in ("xi", "xq", "yi", "yq")}
             raw["cp_tag"] = int(dut.cp_tag.value)
@@ -506,3 +508,52 @@ async def states_and_clear_model(dut):
     assert errors == 0, f"{errors} symbol errors after the second lock, first at {where}"
     dut._log.info(f"{skipped[0]} beats equal to the model before the clear, "
                   f"{errors} errors in {total} symbols after the second lock")
+
+
+@cocotb.test()
+async def lock_after_steady_references(dut):
+    """Quarter-turn flips before the training hold the lock back until the slip scores have decayed."""
+    from zmdv.model.base import compare_event
+    from zmdv.model.cpr import CprModel, SCORE_MAX
+
+    params = params_from_env()
+    p, nphases = params["P"], params["NPHASES"]
+    look, hold, _ = geometry(p, nphases)
+    start = 16384 - 4096
+    # a whole quarter turn back and forth in the middle of every other block
+    # before the training, which the search cannot see and the references can
+    flips = 12
+    steps = {16384 - 64 * (2 * m + 2) + 32 - start: 90.0 if m % 2 == 0 else -90.0 for m in range(flips)}
+    stream = Stream(p=p, beats=(4096 + 64 * 64) // p + look + hold, start=start, snr_db=22.0,
+                    offset_deg=20.0, linewidth=0.0, steps=steps, seed=71)
+    bench = CprBench(dut, stream, gap=0.2, seed=14)
+    bench.model = CprModel(p, nphases=nphases)
+    model_locks = []
+    set_lock = bench.model.set_lock
+
+    def record_lock(value):
+        if value != bench.model.lock:
+            model_locks.append((value, bench.cycle))
+        set_lock(value)
+
+    bench.model.set_lock = record_lock
+    await bench.start()
+    await bench.run()
+    check_tags(bench)
+    expected = bench.model.expect["stream"]
+    for k, row in enumerate(bench.out):
+        diff = compare_event(expected[k], bench.model.observe("stream", row[5]))
+        assert diff is None, f"output beat {k} differs from the model: {diff}"
+    rises = [cycle for value, cycle in zip(bench.locks, bench.lock_cycles) if value]
+    model_rises = [cycle for value, cycle in model_locks if value]
+    assert bench.locks == [0, 1], f"lock changes {bench.locks}"
+    assert len(model_rises) == 1 and rises[0] == model_rises[0] + 1, \
+        f"lock at clock {rises}, model {model_rises}"
+
+    # the score stands near its ceiling at the training and falls by one per reference
+    taken = max(b for b, cycle in bench.in_cycle.items() if cycle <= rises[0])
+    blocks = (taken - (16384 - start) // p) * p // 64
+    dut._log.info(f"{flips} flips, lock {blocks} blocks after the training, score ceiling {SCORE_MAX}")
+    assert blocks >= SCORE_MAX - 24 - flips, f"locked {blocks} blocks after the training"
+    errors, total, where = symbol_errors(bench, len(bench.out) - (64 * 8) // p)
+    assert errors == 0, f"{errors} symbol errors after the lock, first at {where}"

@@ -43,7 +43,7 @@ RESET_CONFIG = {
     "cfg_sync_seed_x": fxp.SEED_X,
     "cfg_sync_seed_y": fxp.SEED_Y,
     "cfg_foe_ctrl": 0x0020_4001,
-    "cfg_cpr_ctrl": 0x0000_0208,
+    "cfg_cpr_ctrl": 0x1800_0208,
     "cfg_demap_ctrl": 0x0000_0608,
     "cfg_mon_los": 0x0040_0020,
     "cfg_mon_watchdog": 0x0000_1000,

@@ -11,6 +11,9 @@ from .commit import CommitStage
 
 REF_STATES = (5, 6, 7, 8)
 QUARTER = 256
+# slip score of the lock rule
+SCORE_STEP = 8
+SCORE_MAX = 63
 
 
 def quad_of_signs(sign_i, sign_q):
@@ -117,6 +120,9 @@ class CprModel(UnitModel):
         self.set_lock(0)
         self.agree = 0
         self.quad_pending = None
+        self.score = np.zeros(2, dtype=np.int64)
+        self.last_err = np.zeros(2, dtype=np.int64)
+        self.last_valid = np.zeros(2, dtype=bool)
 
     def clear_hold(self):
         """seq_clear at the hold entry: offsets, open symbols and lock state."""
@@ -191,6 +197,7 @@ class CprModel(UnitModel):
             self.quad_pending = None
             self.resolved = 1
             self.agree = 0
+            self.last_valid[:] = False
             applied = True
             if fxp.field(ctrl, 8, 4) == 0:
                 self.set_lock(1)
@@ -230,6 +237,12 @@ class CprModel(UnitModel):
             self.leave(self.hold.popleft())
 
     def reference(self, errors, used, index, phase, ctrl, applied):
+        calm = (self.score <= fxp.field(ctrl, 24, 6)).all()
+        changed = self.last_valid & (errors != self.last_err)
+        step = np.where(changed, np.minimum(self.score + SCORE_STEP, SCORE_MAX), np.maximum(self.score - 1, 0))
+        self.score = np.where(used, step, self.score)
+        self.last_err = np.where(used, errors, self.last_err)
+        self.last_valid |= used
         if applied:
             pass
         elif self.lock:
@@ -246,7 +259,7 @@ class CprModel(UnitModel):
                 self.resolved = 0
         elif self.resolved and used.all():
             self.agree = min(self.agree + 1, 15) if (errors == 0).all() else 0
-            if self.agree >= fxp.field(ctrl, 8, 4):
+            if self.agree >= fxp.field(ctrl, 8, 4) and calm:
                 self.set_lock(1)
         self.open_start[used] = index + 1
         self.anchor[used] = phase[used]
