@@ -535,8 +535,8 @@ A weaker input that stays above a quarter of ``MON_LOS.PWR_MIN`` in
 power is LOS only from the next ingress statistics strobe, and a slip or
 EVM cause can be decided before it.
 
-Loss-of-lock limit for the link
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Settings for the link
+~~~~~~~~~~~~~~~~~~~~~
 
 The pilot EVM cause compares the RMS pilot error of each block with
 ``MON_LOL.EVM_MAX`` (units of 4, that is 0.39 % of the unit amplitude
@@ -549,6 +549,18 @@ Link                              ``EVM_MAX``      Used by
 pilot SNR about 14.5 dB or more   0x30, 18.75 %    the reset value
 16QAM near 16 dB                  0x40, 25 %       the cycle-slip runs (``make targets``)
 QPSK near 10 dB                   0x80, 50 %       ``test_top_mon[TrainingBer]``
+================================= ================ ==========================================
+
+A link near 16 dB also needs the longest phase-search window. At the
+reset half-length ``CPR_CTRL.HALF`` of 8 the search of zm_cpr turns by a
+half turn between two pilots about once in 5 x 10^5 symbols on such a
+link, and zm_cpr cannot place that turn, so the sequencer restarts.
+
+================================= ================ ==========================================
+Link                              ``CPR_CTRL``     Used by
+================================= ================ ==========================================
+18 dB or more                     0x1800_0208      the reset value (``HALF`` 8)
+16QAM near 16 dB                  0x1800_020F      the cycle-slip runs (``HALF`` 15)
 ================================= ================ ==========================================
 
 Timeouts

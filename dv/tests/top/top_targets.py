@@ -20,11 +20,16 @@ SEEDS_ACCURACY_SPREAD = (8102, 8103, 8104, 7001)
 SEEDS_ACQUISITION = tuple(8200 + k for k in range(20))
 SEEDS_SLIPS = (8301, 8302, 8303, 8304)
 SLIP_SYMBOLS = 1_000_000
+# whole output superframes that hold 10^6 symbols
+SLIP_WHOLE_FRAMES = -(-SLIP_SYMBOLS // framing.SF_LEN)
 # The slip target sets no acquisition time, so the 16 dB runs may take eight superframes to lock.
 SLIP_ACQUIRE_FRAMES = 8
 # A 16 dB link sits close to the reset pilot EVM limit (18.75 %, about 14.5 dB), and single EVM blocks pass it,
 # so the slip runs raise MON_LOL.EVM_MAX to 25 %, as a host would for a link near that limit.
 SLIP_MON_LOL = 0x0006_4003
+# A 16 dB link also takes the longest phase-search window (CPR_CTRL.HALF 15), because at the reset
+# half-length of 8 the search slips a half turn between two pilots about once in 5 x 10^5 symbols.
+SLIP_CPR_CTRL = (regs._DEFAULT["ZM_RST_CPR_CTRL"] & ~0xF) | 15
 
 # The STATUS poll of wait_lock runs every 256 clocks, so it may see LOCKED up to an eighth of a superframe
 # after the state net does. The poll waits that much longer, and the state net decides the bound.
@@ -200,8 +205,34 @@ for _seed in SEEDS_ACQUISITION:
     )
 
 
+async def watch_uncorrectable(bench, clocks):
+    """Note the clock of every cp_uncorrectable pulse."""
+    net = bench.dut.cp_uncorrectable
+    while True:
+        await net.value_change
+        if int(net.value):
+            clocks.append(bench.adc.clocks)
+            bench.log(f"uncorrectable slip at clock {bench.adc.clocks}")
+
+
+async def watch_restarts(bench):
+    """Log the loss-of-lock causes of zm_mon and the timing slips at every sequencer state change."""
+    dut = bench.dut
+    while True:
+        await dut.seq_state.value_change
+        status = int(dut.mo_status.value)
+        bench.log(f"state {state_name(int(dut.seq_state.value))} at clock {bench.adc.clocks}: "
+                  f"MON_STATUS LOL_MISS {(status >> 5) & 1} LOL_EVM {(status >> 6) & 1} "
+                  f"LOL_SLIP {(status >> 7) & 1} UNCORR {(status >> 16) & 0xFF}, "
+                  f"timing slips {int(dut.tr_slip_count.value)}")
+
+
 class CycleSlips(TopTest):
-    """No uncorrected cycle slip in 10^6 symbols at 16 dB: no data block with a rotated constellation."""
+    """No uncorrected cycle slip in the 10^6 symbols that follow the first LOCKED, at 16 dB.
+
+    A restart, an uncorrectable slip or a data block with a rotated
+    constellation within them fails the run.
+    """
 
     CHANNEL = dataclasses.replace(ACCURACY, snr_db=16.0)
     FORMAT = framing.QAM16
@@ -211,16 +242,39 @@ class CycleSlips(TopTest):
     async def body(self):
         bench = self.bench
         await bench.apb.write_ok(regs._DEFAULT["ZM_REG_MON_LOL"], SLIP_MON_LOL)
+        await bench.apb.write_ok(regs._DEFAULT["ZM_REG_CPR_CTRL"], SLIP_CPR_CTRL)
         times = StateTimes(bench)
+        halves = []
+        watcher = cocotb.start_soon(watch_uncorrectable(bench, halves))
+        restarts = cocotb.start_soon(watch_restarts(bench))
         try:
             await blind_acquire(bench, frames=SLIP_ACQUIRE_FRAMES)
-            at_lock = (await bench.apb.read_ok(regs.REG_CAUSE)) >> 16
-            await bench.run_frames(SLIP_SYMBOLS / framing.SF_LEN + 1.2)
+            # take the first LOCKED from the state net, because the STATUS poll can miss a short stay
+            entries = times.entries
+            locked = next(k for k, entry in enumerate(entries) if entry[2] == regs.SEQ_LOCKED)
+            first = entries[locked]
+            start = max((entries[k][1] for k in range(1, locked + 1) if entries[k - 1][2] == 0 and entries[k][2]),
+                        default=entries[0][1])
+            bench.log(f"first LOCKED at clock {first[0]}, "
+                      f"{(first[1] - start) / bench.beats_per_frame:.2f} superframes")
+            # whole output superframes must cover the 10^6 symbols, so run one superframe more and the pipeline
+            end = first[1] + (SLIP_WHOLE_FRAMES + 1.3) * bench.beats_per_frame
+            while bench.adc.beats < end:
+                await bench.clocks(512)
+                bench.log(f"beat {bench.adc.beats}, {len(bench.decoder.frames)} output superframes")
         finally:
+            watcher.cancel()
+            restarts.cancel()
             times.report()
         cause = await bench.apb.read_ok(regs.REG_CAUSE)
-        bench.log(f"{(cause >> 16) - at_lock} restarts after lock, CAUSE 0x{cause:08x}")
-        bench.check_decoder(min_frames=int(SLIP_SYMBOLS / framing.SF_LEN))
+        status = await bench.apb.read_ok(regs._DEFAULT["ZM_REG_CPR_STATUS"])
+        left = [entry for entry in times.entries if entry[0] > first[0]]
+        late = [clock for clock in halves if clock >= first[0]]
+        bench.log(f"after the first LOCKED: {len(left)} state changes, {len(late)} uncorrectable slips; "
+                  f"CAUSE 0x{cause:08x}, CPR_STATUS slips {(status >> 8) & 0xFF}, uncorrectable {(status >> 16) & 0xFF}")
+        assert not left, f"restart after the first LOCKED, CAUSE 0x{cause:08x}"
+        assert not late, f"uncorrectable slips after the first LOCKED at clocks {late}"
+        bench.check_decoder(min_frames=SLIP_WHOLE_FRAMES)
         worst = self.worst_block_error()
         bench.log(f"worst data block symbol error ratio {worst:.3f}")
         assert worst < 0.25, "a block with a rotated constellation left the receiver"
