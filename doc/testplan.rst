@@ -191,9 +191,11 @@ accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,        
                                blind float receiver on the same channel          (``make targets``)
 acquisition target             19 of 20 seeded channels lock blind within four   ``test_top_acquisition_19_of_20``            written,
                                superframes, misses printed                       (``make targets``)                           own target
-cycle-slip target              10^6 symbols at 16 dB on each of four seeds, no   ``CycleSlipsSeed8301`` to ``8304``           written,
-                               rotated block, after a lock within eight          (``make targets``)                           own target
-                               superframes with ``MON_LOL.EVM_MAX`` at 25 %
+cycle-slip target              10^6 symbols at 16 dB on each of four seeds from  ``CycleSlipsSeed8301`` to ``8304``           written,
+                               the first LOCKED, no restart, half turn or        (``make targets``)                           own target
+                               rotated block, after a lock within eight
+                               superframes with ``MON_LOL.EVM_MAX`` at 25 % and
+                               ``CPR_CTRL.HALF`` at 15
 reconfiguration target         50 random commits at 22 dB after blind            ``RandomCommits``                            written,
                                acquisition, one a superframe, every field and    (``make targets``)                           own target
                                format in both directions (loop shifts within
@@ -430,10 +432,9 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                other seeds (``make targets``) pass as well
 acquisition target             pass (``make targets``): 20 of 20 seeds enter LOCKED within
                                four superframes, the last two (8200 and 8211) at 3.94
-cycle-slip target              8301, 8302 and 8303 pass (``make targets``); 8304 is an
-                               expected failure: it restarts on the pilot EVM after its first
-                               lock, holds lock from 6.04 superframes and ends with 59 of the
-                               61 whole output superframes needed
+cycle-slip target              pass (``make targets``): 8301 to 8304 hold their first LOCKED
+                               for 62 whole output superframes with no restart, no half turn
+                               and no corrected slip
 simulation speed               pass in ``make speed``: 3,177 to 3,228 beats per process second
                                for the whole bench with the ADC player, 3,202 to 3,353 without
                                the boundary probes and 4,149 to 4,350 for the simulator alone.

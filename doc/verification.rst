@@ -142,19 +142,20 @@ Requirement targets
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
        offset)
-     - 20 of 20 locked; LOCKED entered at 1.94 superframes (8206, 8213,
-       8214), 2.94 to 2.97 (15 seeds) and 3.94 (8200, 8211), taken from the
-       sequencer state net
+     - 20 of 20 locked with the slip score of zm_cpr; LOCKED entered at
+       1.94 superframes (8206, 8213, 8214), 2.94 to 2.95 (15 seeds) and
+       3.94 (8200, 8211), taken from the sequencer state net, the same
+       times as with the former lock rule; 689 s of CPU for the 20 runs
      - ``make targets`` (``test_top_acquisition_19_of_20``)
    * - 10^6 symbols at 16 dB on the accuracy channel, seeds 8301 to 8304,
-       ``MON_LOL.EVM_MAX`` at 25 %
-     - 8301, 8302 and 8303 pass: LOCKED at 3.94, 4.18 and 6.94 superframes
-       (8303 after one restart from DD on an uncorrectable slip at 4.96), no
-       restart after lock, 62 output superframes without a framing error,
-       largest symbol error ratio of a data block 0.175, 0.206 and 0.175 (a
-       rotated block gives 0.25 or more); 8304 locks at 4.06, restarts from
-       LOCKED on the pilot EVM at 4.29 and holds lock from 6.04, but ends
-       with 59 of the 61 whole output superframes needed (expected failure)
+       counted from the first LOCKED, ``MON_LOL.EVM_MAX`` at 25 % and
+       ``CPR_CTRL.HALF`` at 15
+     - all four pass (target met): first LOCKED at 2.94, 3.94, 3.94 and
+       3.94 superframes, no restart and no half turn after it, no slip
+       corrected, 62 whole output superframes without a framing error,
+       largest symbol error ratio of a data block 0.111, 0.111, 0.111 and
+       0.127 (a rotated block gives 0.25 or more), 198 to 208 s of CPU per
+       seed
      - ``make targets`` (``test_top_cycle_slips``)
    * - 50 random commits at 22 dB after blind acquisition (seed 4101; format
        19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains
@@ -428,11 +429,95 @@ Frequency and phase recovery
        degrees at 18 dB, QPSK (gradual turn across the window)
      - 512 beats equal to the model, 24 slips corrected
      - ``test_cpr_main[slips_model]``
+   * - cpr lock rule, 12 quarter-turn flips of the carrier in every other
+       block before the training at 22 dB
+     - unit and model lock on the same clock, 34 blocks after the training
+       (two references after it without the slip score), 0 symbol errors
+       after the lock
+     - ``test_cpr_main[lock_after_steady_references]``
    * - cpr slip correction at the top level, 50 degree steps at symbol
        16,330 and next to the pilots of blocks 0, 2, 100 and 254 (seed 5501)
      - 9 corrected slips for 5 steps, no restart, no wrong symbol more than
        6 symbols from a step
      - ``test_top_directed[QuarterTurnSlips]``
+
+Phase-search lock rule
+~~~~~~~~~~~~~~~~~~~~~~
+
+zm_cpr used to lock after ``CPR_CTRL.LOCK_REFS`` (2) agreeing references
+in a row. On the 16 dB slip channel, seed 8304, it locked that way on an X
+output whose reference error changed on 55 of the 240 references of its
+CPR stay (Y changed on 3). The sequencer entered LOCKED at 3.99
+superframes, and a half-turn error nine pilots later restarted it from
+LOCKED with cause SLIP. Candidate rules were replayed, outside the test
+suite, through the cpr model on the recorded cpr inputs of the four slip
+seeds (to the lock of the former rule) and of acquisition seeds 8200 and
+8201. The table gives
+the delay of each lock in clocks (one beat a clock at P = 8), and whether
+the false lock of seed 8304 is still taken.
+
+================================= ================ ============================= ===============
+Rule                              Seed 8304 false  Delay of the six good locks   Good lock not
+                                  lock                                           taken
+================================= ================ ============================= ===============
+2 agreements in a row (former)    taken            0                             none
+4 in a row                        taken (+24)      16                            none
+8 in a row                        rejected         48 to 56                      none
+12 in a row                       rejected         80 to 168                     8302
+16 in a row                       rejected         112 to 200                    8302, 8304
+slip score, step 8, limit 24      rejected         0                             none
+slip score, step 16, limit 16     rejected         0 to 440                      8302
+================================= ================ ============================= ===============
+
+A count in a row does not separate the two cases well, because the X
+error of seed 8304 held one value for up to 11 references between its
+changes. The slip score (``CPR_CTRL.LOCK_SCORE``) was chosen. It sits at
+its ceiling of 63 on the X output of seed 8304 and at 0 to 9 when the six
+good locks were taken. The slip runs, which use the 16 dB window, lock
+seed 8304 at 3.94 superframes and hold LOCKED for its 10^6 symbols (see
+the cycle-slip runs below). Seed 8304 has not been run with the slip
+score at the reset window.
+
+Cycle-slip runs
+~~~~~~~~~~~~~~~
+
+Each run of ``test_top_cycle_slips`` writes ``MON_LOL`` 0x0006_4003
+(``EVM_MAX`` 25 %) and ``CPR_CTRL`` 0x1800_020F (``HALF`` 15), the settings
+that the interface specification gives for a 16 dB link, and acquires
+blind on the accuracy channel at 16 dB. Its 10^6 symbols count from the
+first LOCKED, taken from the sequencer state net. The run fails on any
+state change or ``cp_uncorrectable`` pulse after that clock, on a decoder
+framing error, on fewer than 62 whole output superframes after it, and
+on a data block whose symbol error ratio reaches 0.25 (a rotated
+constellation gives 0.25 or more).
+
+====== ============= ================================ =========== ============ ========
+Seed   First LOCKED  After it                         cpr slips   Worst block  CPU
+                                                      corrected
+====== ============= ================================ =========== ============ ========
+8301   2.94          no restart, no half turn          0           0.111        198 s
+8302   3.94          no restart, no half turn          0           0.111        203 s
+8303   3.94          no restart, no half turn          0           0.111        208 s
+8304   3.94          no restart, no half turn          0           0.127        202 s
+====== ============= ================================ =========== ============ ========
+
+First LOCKED is in superframes from the start of acquisition, and CPU is
+the time of the simulator process in ``make targets``. The same channel
+was also run at the reset ``HALF`` of 8, outside ``make targets``. With
+the former lock rule, seed 8301 held LOCKED from 3.94 superframes to a
+restart with cause SLIP at 34.07, locked falsely at 35.96 and restarted
+again after 67 beats, seed 8303 passed the former test (LOCKED at 3.98,
+worst block 0.175), and seed 8304 locked falsely at 3.99 and restarted
+nine pilots later (the phase-search lock rule above). With the slip score,
+seed 8301 followed the same path to the restart at 34.07, which a half
+turn at a reference 30.1 superframes after the first LOCKED (about
+4.9 x 10^5 symbols) caused (``MON_STATUS.LOL_SLIP``, no timing slip), and
+then locked once at 37.94. Seed 8303 held LOCKED to the end of its run
+with no half turn and 15 corrected quarter-turn slips, but its output was
+not checked, because a second run overwrote its recorder files. At the
+window of 15 the four runs corrected no slip at all. The runs do not
+separate the two changes, so whether the window of 15 alone would have
+kept seed 8304 from its false lock was not run.
 
 Restarts and recovery
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2194,17 +2279,6 @@ output SNR in their first whole superframe at the reset of 6 against 8
 (``Blind16qam`` 20.74 / 20.61 dB against 21.26 / 21.04 dB), because the
 tracker gains spread more.
 
-Phase-search lock count
-~~~~~~~~~~~~~~~~~~~~~~~
-
-zm_cpr locks after ``CPR_CTRL.LOCK_REFS`` (reset 2) agreeing reference
-beats in a row. On the accuracy channel it locked on two chance
-agreements of an X output whose references disagreed on five of the
-seven before, because at a high quarter-turn error rate two agreements in
-a row come within a few pilots. A larger count would keep CPR from locking
-on such an output, but the sequencer would then time out in CPR, so the
-reset was left at 2.
-
 Float receiver decision loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2279,21 +2353,25 @@ start tap 1/sqrt(2)         17.19 / 17.20    17.07 / 17.19
 both                        17.06 / 17.06    16.95 / 17.08
 =========================== ================ ================
 
-Cycle-slip target on seed 8304
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Half turn at a reference
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cycle-slip target is not met on one seed
-(``test_top_cycle_slips[8304]``, an expected failure, in
-``make targets``). Seeds 8301, 8302 and 8303 run 10^6 symbols at 16 dB
-without a rotated block. Seed 8304 enters LOCKED at 4.06 superframes,
-restarts from LOCKED on the pilot EVM (CAUSE 0x00010085) at 4.29 and then
-holds lock from 6.04 to the end. The run ends with 59 whole output
-superframes of the 61 that 10^6 symbols need, so its slip check does not
-run. Seed 8303 restarts once from DD on an uncorrectable slip (CAUSE
-0x00010073) at 4.96 superframes before it locks at 6.94, which the target
-allows because it sets no acquisition time. The slip runs raise
-``MON_LOL.EVM_MAX`` to 25 %, because a 16 dB link sits close to the reset
-18.75 %.
+A reference error of two quarter turns while locked still clears the lock
+of zm_cpr, and zm_mon restarts the sequencer from LOCKED with cause SLIP,
+although the rotation at the reference is known. Only the places of the
+two quarter-turn slips between the references are not. On seed 8301 at
+the reset ``CPR_CTRL.HALF`` of 8 one half turn came 30.1 superframes after
+the first LOCKED, and the restart cost 3.88 superframes to the next
+LOCKED, where a correction at the reference would have lost at most the
+64 + P symbols of one pilot interval on one polarization. The only other
+half turn seen followed the false lock of the former lock rule (seed
+8304), where a correction would have kept the lock on an X output that
+changed quadrant every four to five pilots. With the slip score and the
+16 dB window (``HALF`` 15) no half turn came after the first LOCKED in the
+4 x 10^6 symbols of the slip runs, so the restart rule never acted there
+and was kept. A correction needs zm_mon to count the half turn without a
+loss-of-lock cause and the sequencer table to change with it, and a
+corrected half turn still counts against the cycle-slip target.
 
 Targets outside CI
 ~~~~~~~~~~~~~~~~~~

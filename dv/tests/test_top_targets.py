@@ -11,12 +11,8 @@ ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 ACCURACY_SEEDS = [8102, 8103, 8104, 7001]
 
-# Known issue: one of the four slip seeds restarts after its first lock, so the run ends short of 10^6 symbols.
-SLIP_MISS = {
-    8304: "LOCKED at 4.06 superframes, then a restart from LOCKED on the pilot EVM (CAUSE 0x00010085) at 4.29 and "
-    "LOCKED again at 6.04, held to the end, but the run ends with 59 whole output superframes of the 61 that "
-    "10^6 symbols need, so the slip check does not run",
-}
+# Known issues of the slip seeds, kept in the suite as expected failures (none at present).
+SLIP_MISS = {}
 # The 20 acquisition runs and the 10^6-symbol runs take far longer than the
 # CI budget, so they run from their own make target (make targets).
 LONG = pytest.mark.skipif(os.environ.get("ZM_RUN_TARGETS") != "1",

@@ -99,8 +99,8 @@ conditions and the rest of the figures.
 | Target or check | Figure | Make target or test |
 |---|---|---|
 | [Accuracy](doc/verification.rst#requirement-targets), 16QAM at 18 dB, within 0.4 dB of the float model and 1.2 dB of the channel | met: 16.95 / 17.12 dB against 17.08 / 17.08 dB for the float model (seed 8101), and met on seeds 8102, 8103, 8104 and 7001 | `test_top_accuracy`, `make targets` (`test_top_accuracy_seeds`) |
-| [Acquisition](doc/verification.rst#requirement-targets), lock within four superframes on 19 of 20 seeds | met: 20 of 20, the last two (8200, 8211) at 3.94 superframes | `make targets` (`test_top_acquisition_19_of_20`) |
-| [Cycle slips](doc/verification.rst#requirement-targets), none uncorrected in 10^6 symbols per seed at 16 dB | not met: 8301 to 8303 pass, 8304 ends with 59 of the 61 output superframes needed (expected failure) | `make targets` (`test_top_cycle_slips`) |
+| [Acquisition](doc/verification.rst#requirement-targets), lock within four superframes on 19 of 20 seeds | met: 20 of 20, the last two (8200, 8211) at 3.94 superframes, unchanged by the slip score of zm_cpr | `make targets` (`test_top_acquisition_19_of_20`) |
+| [Cycle slips](doc/verification.rst#requirement-targets), none uncorrected in 10^6 symbols per seed at 16 dB | met: 8301 to 8304 pass, each from its first LOCKED with no restart, no half turn and no rotated block, at `MON_LOL.EVM_MAX` 25 % and `CPR_CTRL.HALF` 15 for a 16 dB link | `make targets` (`test_top_cycle_slips`) |
 | [Reconfiguration](doc/verification.rst#requirement-targets), 50 random commits at 22 dB | not met: no loss of lock, every commit on its programmed superframe, every boundary bit-exact, but 3 symbol errors in 51 output superframes (expected failure) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | [Coverage](doc/verification.rst#coverage) (90 %) | 99.2 % of lines, 98.9 % of branches, 8 of 8 cover properties, every unit at 93 % or more (counters in the P=8 builds only) | `make coverage` |
 | [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound and token order proved (unbounded) | `make formal` |
@@ -128,7 +128,7 @@ expected failure (which still runs), a test left out of CI, a feature not
 yet built or a limit, with its reason. Each title links to its detail in
 the verification document.
 
-- [Cycle-slip target on seed 8304](doc/verification.rst#cycle-slip-target-on-seed-8304). Not met (expected failure), because the run restarts on the pilot EVM after its first lock and ends 2 superframes short of 10^6 symbols, so its slip check does not run.
+- [Half turn at a reference](doc/verification.rst#half-turn-at-a-reference). zm_cpr still ends its lock on a half-turn reference error and the sequencer restarts, which cost 3.88 superframes once at the reset phase-search window on a 16 dB link where a correction would lose one pilot interval, because the correction needs zm_mon and the sequencer to change as well.
 - [Symbol errors under random commits](doc/verification.rst#symbol-errors-under-random-commits). The reconfiguration target is not met (expected failure), because 3 symbol errors fall in 51 superframes, all far from any commit and at a rate that white noise at the present implementation loss explains.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
 - [Float receiver start tap and DD step](doc/verification.rst#float-receiver-start-tap-and-dd-step). The float model of the accuracy bound starts its FIR at a unit tap and steps its DD update by 0.2 and then 0.08 per block, which are not the images of the zm_adapt reset values, so `test_adapt_trajectory` sets the images in its own options.
@@ -139,7 +139,6 @@ the verification document.
 - [P=64 top level in CI](doc/verification.rst#p-64-top-level). It runs once and without coverage, because its build takes about 1,200 s of CPU and 6.7 GB.
 - [Verilator cost of the Booth rows](doc/verification.rst#p-64-top-level). The radix-8 Booth rows of zm_mimo halve its cells but raise the Verilator memory, so CI starts the P=64 top level only after the P=64 lint (350 s of CPU, 6.8 GB) has ended.
 - [Step sizes that lose lock](doc/verification.rst#step-sizes-that-lose-lock). A faster `MU_TRK` or `MU_DD` than the reset value can lose lock in 16QAM, because the tracker gains spread more, so the 50-commit run draws only slower shifts.
-- [Phase-search lock count](doc/verification.rst#phase-search-lock-count). zm_cpr can lock on two chance agreements, and `LOCK_REFS` stays at 2 because a larger count makes the sequencer time out in CPR.
 - [Fixed taps across a frequency sign change](doc/verification.rst#fixed-taps-across-a-frequency-sign-change). Fixed taps serve one band only, so the sign-change test writes one tap set for both signs, and each turn costs one restart with cause SLIP.
 - [Word-path compensation](doc/verification.rst#word-path-compensation). The timing loop is compensated exactly only when `TR_PATH` matches the word path, because the compensation assumes that path.
 - [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, and at the edge or far beyond the ppm range the word rails or the phase can be lost, so clear `TR_CTRL.AID` where the PI loop alone pulls in.
