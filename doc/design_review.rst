@@ -210,7 +210,9 @@ with the case that failed before it.
        of the reference error and falls by 1 at every steady reference. The
        unit locks only while both scores are at most
        ``CPR_CTRL.LOCK_SCORE`` (reset 24), so a steady output still locks
-       two references after its quadrant report.
+       two references after its quadrant report. An output that keeps
+       slipping stays in CPR instead, so a 16 dB link takes
+       ``CPR_CTRL.HALF`` 15 (a known issue).
      - ``test_cpr`` (``lock_after_steady_references`` and the bit-exact
        cases), ``test_top_cycle_slips`` and
        ``test_top_acquisition_19_of_20`` in ``make targets``.

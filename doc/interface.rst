@@ -552,9 +552,12 @@ QPSK near 10 dB                   0x80, 50 %       ``test_top_mon[TrainingBer]``
 ================================= ================ ==========================================
 
 A link near 16 dB also needs the longest phase-search window. At the
-reset half-length ``CPR_CTRL.HALF`` of 8 the search of zm_cpr turns by a
-half turn between two pilots about once in 5 x 10^5 symbols on such a
-link, and zm_cpr cannot place that turn, so the sequencer restarts.
+reset half-length ``CPR_CTRL.HALF`` of 8, one run of such a link saw the
+search of zm_cpr turn by a half turn between two pilots after about
+5 x 10^5 symbols. zm_cpr cannot place that turn, so the sequencer
+restarted, and another seed stayed in CPR because its slip score did not
+fall. At ``HALF`` 15 the four runs of 10^6 symbols locked within four
+superframes and corrected no slip at all (Verification, Cycle-slip runs).
 
 ================================= ================ ==========================================
 Link                              ``CPR_CTRL``     Used by

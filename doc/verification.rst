@@ -475,8 +475,8 @@ changes. The slip score (``CPR_CTRL.LOCK_SCORE``) was chosen. It sits at
 its ceiling of 63 on the X output of seed 8304 and at 0 to 9 when the six
 good locks were taken. The slip runs, which use the 16 dB window, lock
 seed 8304 at 3.94 superframes and hold LOCKED for its 10^6 symbols (see
-the cycle-slip runs below). Seed 8304 has not been run with the slip
-score at the reset window.
+the cycle-slip runs below). At the reset window the slip score keeps the
+same seed in CPR (see the phase-search lock count in the known issues).
 
 Cycle-slip runs
 ~~~~~~~~~~~~~~~
@@ -2278,6 +2278,22 @@ the test suite), because from FOE entry only the tracker follows the
 output SNR in their first whole superframe at the reset of 6 against 8
 (``Blind16qam`` 20.74 / 20.61 dB against 21.26 / 21.04 dB), because the
 tracker gains spread more.
+
+Phase-search lock count
+~~~~~~~~~~~~~~~~~~~~~~~
+
+zm_cpr locks only while both slip scores are at most
+``CPR_CTRL.LOCK_SCORE``, and the equalizer leaves CMA only after that
+lock (RDE and DD follow CPR). On the 16 dB slip channel at the reset
+``CPR_CTRL.HALF`` of 8, seed 8304 entered CPR at 3.06 superframes and was
+still there at 8.13, the end of a trace run outside ``make targets``,
+because its X search kept changing quadrant every few pilots. The former
+rule locked there on chance agreements, restarted from LOCKED nine pilots
+later and locked at 5.94 superframes with the taps it kept. At ``HALF``
+15 the seed locks at 3.94 superframes, so the interface specification
+gives that window for a 16 dB link. Only ``SEQ_TO_CPR`` (reset 0x2000,
+about 1,000 superframes at P = 8) bounds such a stay. The acquisition
+target at 18 dB is not affected (20 of 20, the same lock times as before).
 
 Float receiver decision loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -28,7 +28,7 @@ SLIP_ACQUIRE_FRAMES = 8
 # so the slip runs raise MON_LOL.EVM_MAX to 25 %, as a host would for a link near that limit.
 SLIP_MON_LOL = 0x0006_4003
 # A 16 dB link also takes the longest phase-search window (CPR_CTRL.HALF 15), because at the reset
-# half-length of 8 the search slips a half turn between two pilots about once in 5 x 10^5 symbols.
+# half-length of 8 the search slipped a half turn between two pilots after about 5 x 10^5 symbols.
 SLIP_CPR_CTRL = (regs._DEFAULT["ZM_RST_CPR_CTRL"] & ~0xF) | 15
 
 # The STATUS poll of wait_lock runs every 256 clocks, so it may see LOCKED up to an eighth of a superframe

@@ -139,6 +139,7 @@ the verification document.
 - [P=64 top level in CI](doc/verification.rst#p-64-top-level). It runs once and without coverage, because its build takes about 1,200 s of CPU and 6.7 GB.
 - [Verilator cost of the Booth rows](doc/verification.rst#p-64-top-level). The radix-8 Booth rows of zm_mimo halve its cells but raise the Verilator memory, so CI starts the P=64 top level only after the P=64 lint (350 s of CPU, 6.8 GB) has ended.
 - [Step sizes that lose lock](doc/verification.rst#step-sizes-that-lose-lock). A faster `MU_TRK` or `MU_DD` than the reset value can lose lock in 16QAM, because the tracker gains spread more, so the 50-commit run draws only slower shifts.
+- [Phase-search lock count](doc/verification.rst#phase-search-lock-count). At the reset phase-search window a 16 dB link can stay in CPR, because the slip score keeps zm_cpr from locking while one polarization slips every few pilots and the equalizer leaves CMA only after the lock, so such a link needs `CPR_CTRL.HALF` 15.
 - [Fixed taps across a frequency sign change](doc/verification.rst#fixed-taps-across-a-frequency-sign-change). Fixed taps serve one band only, so the sign-change test writes one tap set for both signs, and each turn costs one restart with cause SLIP.
 - [Word-path compensation](doc/verification.rst#word-path-compensation). The timing loop is compensated exactly only when `TR_PATH` matches the word path, because the compensation assumes that path.
 - [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, and at the edge or far beyond the ppm range the word rails or the phase can be lost, so clear `TR_CTRL.AID` where the PI loop alone pulls in.
