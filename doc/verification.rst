@@ -154,8 +154,8 @@ Requirement targets
        3.94 superframes, no restart and no half turn after it, no slip
        corrected, 62 whole output superframes without a framing error,
        largest symbol error ratio of a data block 0.111, 0.111, 0.111 and
-       0.127 (a rotated block gives 0.25 or more), 198 to 208 s of CPU per
-       seed
+       0.127 (a rotated block gives 0.25 or more), 222 to 267 s of CPU per
+       seed, 572 s of wall time for the four with two workers
      - ``make targets`` (``test_top_cycle_slips``)
    * - 50 random commits at 22 dB after blind acquisition (seed 4101; format
        19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains
@@ -495,10 +495,10 @@ constellation gives 0.25 or more).
 Seed   First LOCKED  After it                         cpr slips   Worst block  CPU
                                                       corrected
 ====== ============= ================================ =========== ============ ========
-8301   2.94          no restart, no half turn          0           0.111        198 s
-8302   3.94          no restart, no half turn          0           0.111        203 s
-8303   3.94          no restart, no half turn          0           0.111        208 s
-8304   3.94          no restart, no half turn          0           0.127        202 s
+8301   2.94          no restart, no half turn          0           0.111        239 s
+8302   3.94          no restart, no half turn          0           0.111        236 s
+8303   3.94          no restart, no half turn          0           0.111        267 s
+8304   3.94          no restart, no half turn          0           0.127        222 s
 ====== ============= ================================ =========== ============ ========
 
 First LOCKED is in superframes from the start of acquisition, and CPU is
