@@ -183,11 +183,11 @@ Second review
      - ``test_tr_unit`` (``pull_in`` from -200 to +200 ppm at P=4, 8, 16
        and 64 with the frequency aid, ``recentering`` and ``ramp``).
 
-Interface changes
------------------
+Later changes
+-------------
 
-A change of a port or a register after the reviews is listed here with
-the case that called for it.
+A later change of a port, a register or a loop's decision rule is listed
+here in the same form, with the case that called for it.
 
 .. list-table::
    :header-rows: 1
@@ -215,3 +215,21 @@ the case that called for it.
        ``beyond_pull_range`` at 300 ppm; ``forced_slip`` 100 ppm past the
        rail), ``test_top_directed[PullInUp]``, ``[PullInDown]`` and
        ``[InterpolatorSlipOnBlockBoundary]``.
+   * - L1
+     - zm_cpr locked after two agreeing references in a row. On the 16 dB
+       slip channel (seed 8304) the X reference error changed on 55 of 240
+       references during CPR, so two agreements came by chance two pilots
+       after the quadrant report. LOCKED followed at 3.99 superframes and a
+       half-turn error nine pilots later restarted the sequencer from
+       LOCKED (cause SLIP).
+     - high
+     - Each polarization keeps a slip score that rises by 8 at every change
+       of the reference error and falls by 1 at every steady reference. The
+       unit locks only while both scores are at most
+       ``CPR_CTRL.LOCK_SCORE`` (reset 24), so a steady output still locks
+       two references after its quadrant report. An output that keeps
+       slipping stays in CPR instead, so a 16 dB link takes
+       ``CPR_CTRL.HALF`` 15 (a known issue).
+     - ``test_cpr`` (``lock_after_steady_references`` and the bit-exact
+       cases), ``test_top_cycle_slips`` and
+       ``test_top_acquisition_19_of_20`` in ``make targets``.

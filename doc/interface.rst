@@ -545,8 +545,8 @@ SLIP, and so does a step of the offset between superframes (for example
 from +0.24 to -0.24 Rs). The fastest rate that the loop follows falls
 with P, because the frequency aid acts once per block of beats.
 
-Loss-of-lock limit for the link
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Settings for the link
+~~~~~~~~~~~~~~~~~~~~~
 
 The pilot EVM cause compares the RMS pilot error of each block with
 ``MON_LOL.EVM_MAX`` (units of 4, that is 0.39 % of the unit amplitude
@@ -559,6 +559,21 @@ Link                              ``EVM_MAX``      Used by
 pilot SNR about 14.5 dB or more   0x30, 18.75 %    the reset value
 16QAM near 16 dB                  0x40, 25 %       the cycle-slip runs (``make targets``)
 QPSK near 10 dB                   0x80, 50 %       ``test_top_mon[TrainingBer]``
+================================= ================ ==========================================
+
+A link near 16 dB also needs the longest phase-search window. At the
+reset half-length ``CPR_CTRL.HALF`` of 8, one run of such a link saw the
+search of zm_cpr turn by a half turn between two pilots after about
+5 x 10^5 symbols. zm_cpr cannot place that turn, so the sequencer
+restarted, and another seed stayed in CPR because its slip score did not
+fall. At ``HALF`` 15 the four runs of 10^6 symbols locked within four
+superframes and corrected no slip at all (Verification, Cycle-slip runs).
+
+================================= ================ ==========================================
+Link                              ``CPR_CTRL``     Used by
+================================= ================ ==========================================
+18 dB or more                     0x1800_0208      the reset value (``HALF`` 8)
+16QAM near 16 dB                  0x1800_020F      the cycle-slip runs (``HALF`` 15)
 ================================= ================ ==========================================
 
 Timeouts
