@@ -30,12 +30,7 @@ TESTS = [
 
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {
-    "TimingRangeEdgeUp": "at exactly +200 ppm the word sits at its rail, where the recentering stops, and the "
-    "interpolator offset stays at -1.13 to -1.16 samples after block 800, beyond the one-sample pull-in bound",
-    "TimingRangeEdgeDown": "at exactly -200 ppm the word sits at its rail, where the recentering stops, and the "
-    "interpolator offset stays at +1.09 to +1.13 samples after block 800, beyond the one-sample pull-in bound",
-}
+KNOWN = {}
 
 
 def cases():

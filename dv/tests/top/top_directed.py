@@ -236,15 +236,15 @@ class TimingRangeEdgeDown(TimingRangeEdge):
 
 @pyuvm.test()
 class TimingBeyondRange(Directed):
-    """Locked at +190 ppm, the sender clock moves 100 ppm beyond the synthesizer range and later back.
+    """Locked at +190 ppm, the sender clock jumps 100 ppm past the rail of the synthesizer word and later back.
 
-    The word rails and the interpolator offset walks to the edge of its
-    elastic range and then slips every 39 blocks. Each loss restarts the
-    sequencer with a cause from the recovery table and its interrupt, and
-    the sequencer tries again without a host write. Back inside the range
-    the word can stay at its rail, so the acquisition states time out after
-    four superframes here, and the sequencer must lock again within that
-    timeout and the acquisition bound.
+    The jump first costs the pilots (EVM) or a slip in LOCKED. Past the rail
+    the interpolator offset walks to the edge of its elastic range and then
+    slips every 39 blocks. Each loss restarts the sequencer with a cause
+    from the recovery table and its interrupt, and the sequencer tries again
+    without a host write. The acquisition states time out after four
+    superframes here, and after the return the sequencer must lock again
+    within that timeout and the acquisition bound.
     """
 
     CHANNEL = channel.ChannelConfig(snr_db=20.0, clock_ppm=INSIDE_PPM, **QUIET)
@@ -299,11 +299,14 @@ class TimingBeyondRange(Directed):
                   f"IRQ_STATUS 0x{pending:08x}, irq {int(bench.dut.irq.value)}")
         bench.log(f"states beyond the range (block, state): {path}")
 
-        # the first loss is a slip in LOCKED, and the sequencer tries again after every restart
+        # the jump costs the pilots or a slip in LOCKED first, a slip past the rail restarts the
+        # sequencer later, and the sequencer tries again after every restart
         assert restarts, "no restart beyond the range"
         _, _, code, left = restarts[0]
-        assert code == REGS["ZM_CAUSE_SLIP"] and left == regs.SEQ_LOCKED, \
-            f"first restart cause {code} from {state_name(left)}, expected SLIP from LOCKED"
+        assert code in (REGS["ZM_CAUSE_SLIP"], REGS["ZM_CAUSE_EVM"]) and left == regs.SEQ_LOCKED, \
+            f"first restart cause {code} from {state_name(left)}, expected SLIP or EVM from LOCKED"
+        assert any(code == REGS["ZM_CAUSE_SLIP"] for _, _, code, _ in restarts), \
+            f"no restart with cause SLIP beyond the range: {restarts}"
         assert all(new == 1 for _, new, _, _ in restarts), "two restarts between reads of CAUSE"
         allowed = {REGS[f"ZM_CAUSE_{name}"] for name in ("SLIP", "FRAME", "EVM", "TIMEOUT")}
         assert all(code in allowed for _, _, code, _ in restarts), f"restart causes {restarts}"
