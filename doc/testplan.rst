@@ -166,9 +166,9 @@ coarse frame search            codes on both sides of each decision edge, a     
                                quarter turn of the codes, a tie of the coarse    (``coarse_tie_goes_to_xx``)
                                sums won by XX with the full precision sum of XX
 timing pull-in                 +200 ppm and -200 ppm through the synthesizer     ``PullInUp``, ``PullInDown``                 written
-timing range edge              sender at exactly +200 and -200 ppm, ten          ``TimingRangeEdgeUp``,                       written,
-                               superframes held after lock, no slip or restart,  ``TimingRangeEdgeDown``                      expected
-                               word within 5 ppm from block 400, offset within                                                failure
+timing range edge              sender at exactly +200 and -200 ppm, ten          ``TimingRangeEdgeUp``,                       written
+                               superframes held after lock, no slip or restart,  ``TimingRangeEdgeDown``
+                               word within 5 ppm from block 400, offset within
                                one sample from block 800 and within 0.2 samples
                                of the word-path compensation from block 820,
                                tr bit-exact
@@ -453,10 +453,10 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                ``fo_lock`` low during the ramp, zero bit errors in the five
                                superframes of the ramp and after it, 19.68/19.73 dB, foe and
                                cpr bit-exact
-``TimingRangeEdgeUp``,         expected failures (run on their own). Lock after 2.79
-``TimingRangeEdgeDown``        superframes and ten superframes held with no slip or restart,
-                               tr bit-exact, but the word sits at its rail and the offset stays
-                               at -1.13 to -1.16 and +1.09 to +1.13 samples after block 800
+``TimingRangeEdgeUp``,         pass (run on their own), ten superframes held after lock with no
+``TimingRangeEdgeDown``        slip or restart, tr bit-exact, offset within 0.30 samples from
+                               block 800 and within 0.05 samples of the word-path compensation
+                               from block 820
 ``TimingBeyondRange``          pass (run on its own), restarts SLIP from LOCKED at 300 ppm, two
                                timing slips in 259 blocks, a new attempt after each restart,
                                and after the return to +190 ppm a CPR timeout and a relock 6.96

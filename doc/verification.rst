@@ -44,7 +44,7 @@ other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, 
 ``SlipWhileMissCounted``
 ``FrequencyRampThroughZero``           foe, cpr                   the word, the aid and the references through
                                                                   the ramp
-``TimingRangeEdgeUp``, ``...Down``     tr                         the word at its rail and the offset
+``TimingRangeEdgeUp``, ``...Down``     tr                         the word, the offset and the recentering
 ``FormatChangeUnderTraffic``           adapt, cpr, demap, mon     every unit that takes the format
 ``FormatChangeOnTarget``               cpr, demap, mon            the switch of the LLR format
 ``PhaseCountUnderTraffic``             cpr                        the test-phase count
@@ -430,12 +430,10 @@ Timing recovery
      - ``test_top_directed[InterpolatorSlipOnBlockBoundary]``
    * - Sender clock at exactly +200 / -200 ppm, held ten superframes after
        lock (seeds 5203, 5204)
-     - lock after 2.79 superframes, no restart and no slip up to block
-       826, word at its rail (+199.93 to +199.99 / -199.97 to -200.00 ppm),
-       but the interpolator offset stays at -1.13 to -1.16 / +1.09 to +1.13
-       samples, 0.85 / 0.81 samples from the word-path compensation, where
-       the pull-in bound is one sample after block 800 (expected failure),
-       tr equal to its model over 31,266 clocks (90 / 84 s of CPU)
+     - lock, no restart and no slip, word within 0.60 / 0.55 ppm of the
+       sender from block 400, interpolator offset within 0.258 / 0.301
+       samples from block 800 and within 0.049 / 0.007 samples of the
+       word-path compensation from block 820, tr equal to its model
      - ``test_top_directed[TimingRangeEdgeUp]``, ``[TimingRangeEdgeDown]``
    * - Locked at +190 ppm, then the sender at 300 ppm for 259 blocks and back
        at +190 ppm, acquisition state timeouts of four superframes (seed
@@ -2945,30 +2943,6 @@ the loop is left with its proportional path, and it can lose the timing
 phase without a slip flag. This limit follows from the formats and has
 not been run. The model at 600 ppm (P = 8, run outside the test suite)
 slipped once per symbol of drift past the rail with the phase held.
-
-Timing range edge
-~~~~~~~~~~~~~~~~~
-
-``test_top_directed[TimingRangeEdgeUp]`` and ``[TimingRangeEdgeDown]``
-are expected failures. With the sender at exactly +200 or -200 ppm the
-sequencer locks after 2.79 superframes and holds lock for ten
-superframes with no slip and no restart, and zm_tr equals its model. The
-word sits at its rail from about block 190 on, though, where the
-recentering term is not applied, so the interpolator offset stays where
-the pull-in left it. It reads -1.13 to -1.16 samples at +200 ppm and
-+1.09 to +1.13 samples at -200 ppm up to the end of the run, against the
-pull-in bound of one sample after block 800 and the recentering to the
-word-path compensation (-0.31 and +0.31 samples at P = 8).
-
-The tr model in closed loop on the unit channel at P = 8 with the top
-level's word path (``loop_with_word_path`` of ``test_model_tr``, 840
-blocks, run outside the test suite) shows the same. With the word at
-+200 ppm the offset stays at -0.78 to -0.81 samples, and at -200 ppm at
-+1.05 to +1.09 samples, from block 100 to 800. The fault therefore lies
-in the rule, not in the RTL. The pull-in bounds are stated up to
-+/-200 ppm, but the recentering stops at a rail and the word's full scale
-is that same 200 ppm. A word whose range reaches beyond the pull-in
-range would remove it.
 
 Frequency ramp rate by P
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -117,6 +117,7 @@ conditions and the rest of the figures.
 | [Blind acquisition](doc/verification.rst#acquisition-and-smoke-tests) | QPSK at 20 dB 19.51 / 19.42 dB with 0 bit errors, 16QAM at 22 dB 20.74 / 20.61 dB | `test_top_blind` |
 | [Adaptation options](doc/verification.rst#equalization-and-adaptation) after blind acquisition | centering from taps three symbols off centre: three shifts in CMA, centroid within 0.105 taps after them, 0 bit errors; leakage: tap energy 0.009 dB from the leakage rule (tolerance 0.25 dB); blocks of four beats: zm_mimo and zm_adapt bit-exact, output SNR 0.03 / 0.07 dB short of the blind margin (expected failure) | `test_top_blind` |
 | [Smoke tests](doc/verification.rst#acquisition-and-smoke-tests) at P=4, 16 and 64 | lock, every boundary bit-exact, 0 bit errors | `test_top_smoke`, `make test-p64-top` |
+| [Timing range](doc/verification.rst#timing-recovery), sender at exactly +/-200 ppm, ten superframes after lock | no restart or slip, word within 0.60 ppm of the sender, interpolator offset within 0.30 samples and recentred within 0.05 samples | `test_top_directed[TimingRangeEdgeUp]`, `[TimingRangeEdgeDown]` |
 | [Recovery](doc/verification.rst#restarts-and-recovery) from LOS, watchdog, frame loss, pilot EVM, singularity and slips | each restarts with its cause and relocks within 1.65 to 3.30 superframes | `test_top_recovery`, `test_top_directed`, `test_top_blind` |
 | [Cause order](doc/verification.rst#restarts-and-recovery) of a dead input between gaps, a weak input and a slip while a miss is counted | WAIT 7 clocks after the fourth dead beat with cause LOS; a SLIP restart, then WAIT 3 clocks after the first low-power strobe with cause LOS; the held slip restarts the sequencer 5 clocks after the next training check passes | `test_top_causes` |
 | [Frequency ramp](doc/verification.rst#frequency-and-phase-recovery) from +0.05 to -0.05 Rs over four superframes while locked, blind | no restart, no uncorrectable or timing slip, 0 bit errors | `test_top_directed[FrequencyRampThroughZero]` |
@@ -146,7 +147,6 @@ the verification document.
 - [Fixed taps across a frequency sign change](doc/verification.rst#fixed-taps-across-a-frequency-sign-change). Fixed taps serve one band only, so the sign-change test writes one tap set for both signs, and each turn costs one restart with cause SLIP.
 - [Word-path compensation](doc/verification.rst#word-path-compensation). The timing loop is compensated exactly only when `TR_PATH` matches the word path, because the compensation assumes that path.
 - [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, so clear `TR_CTRL.AID` where the PI loop alone pulls in, and far past the rails of the synthesizer word (about 890 ppm) the timing phase can be lost without a slip flag.
-- [Timing range edge](doc/verification.rst#timing-range-edge). `TimingRangeEdgeUp` and `TimingRangeEdgeDown` are expected failures, because at exactly +/-200 ppm the synthesizer word sits at its rail, where the recentering stops, and the interpolator offset stays at about 1.1 samples, beyond the one-sample pull-in bound.
 - [Frequency ramp rate by P](doc/verification.rst#frequency-ramp-rate-by-p). The ramp through zero runs at P=8 only, and by the rule of the zm_foe aid the fastest ramp it follows falls with P, to about 0.031 Rs a superframe at P=64 against the 0.025 of the case, which has not been run.
 - [Return from beyond the timing range](doc/verification.rst#return-from-beyond-the-timing-range). After four superframes at 300 ppm and the return to +190 ppm the word stays at its rail and the sequencer in CPR until its timeout, so `TimingBeyondRange` sets the acquisition timeouts to four superframes, where the reset timeouts last 1,024 superframes at P=8.
 - [Distance precision of the phase search](doc/verification.rst#distance-precision-of-the-phase-search). The cpr distance lanes keep the 12-bit rotation, because a 7- or 8-bit rotation lost 0.18 dB on Y at 16 dB in the float receiver, and the mirror-phase sharing that made them 30 % smaller rests on an exhaustive simulation against the former RTL that is not kept, because no proof finished.
