@@ -333,3 +333,8 @@ phases. The window needs ``HB`` later beats and the hold ``H`` later beats, so a
 leaves only after ``HB + H`` further valid beats have arrived. The
 pre-hold outputs leave ``L - H - 1`` clocks after the input under the same
 condition with ``HB`` in place of ``HB + H``.
+
+Note that L counts from the clock in which a beat is driven at the input
+to the clock before it is seen at the output, as the unit test measures
+it. In register stages, the count that the other units give, the output
+follows the input by L + 1 clocks.
