@@ -13,8 +13,9 @@ from . import coeffs, framing
 class RxConfig:
     """Receiver settings of the float model.
 
-    The known_* options replace one loop of the blind receiver by the truth
-    that the channel generator keeps, and the link must be built with
+    The defaults are the float images of the reset settings of the chain at
+    P = 8. The known_* options replace one loop of the blind receiver by the
+    truth that the channel generator keeps, and the link must be built with
     keep_truth=True for known_carrier. known_timing moves the ADC sampling
     to the phase where the band-edge detector settles on the known channel
     and holds the interpolator at zero phase, with the loop and the
@@ -24,11 +25,8 @@ class RxConfig:
     the coarse NCO, the fine loop and the phase search. known_fir loads the
     MMSE taps of the known channel, turns them with the true SOP rotation on
     every beat (unless known_polarization undoes it) and stops the FIR
-    adaptation.
-    known_polarization holds the rotation stage at the inverse of the true
-    SOP rotation and the tracker at identity. dd_delay_blocks applies each
-    decision-directed FIR update that many blocks late. start_tap is the
-    centre tap of hxx and hyy at the start.
+    adaptation. known_polarization holds the rotation stage at the inverse
+    of the true SOP rotation and the tracker at identity.
     """
 
     p: int = 8
@@ -38,24 +36,31 @@ class RxConfig:
     skew: tuple = (0, 0, 0, 0)
     cd_ps_nm: float = 0.0
     cd_band: float = 0.62
-    stat_weight: float = 1.0 / 64
+    # ingress DC_SHIFT and GSOP_SHIFT, and the full-step updates after reset
+    dc_shift: int = 2
+    gsop_shift: int = 2
+    gsop_full_updates: int = 4
+    ingress_exact_root: bool = False
     tr_kp: float = 0.05
     tr_ki: float = 5e-5
     tr_window: float = 4.0
     tr_enable: bool = True
     taps: np.ndarray = None
-    # The blind steps follow the CMA and RDE shifts of zm_adapt (6 and 8) and a tracker shift of 8. The
-    # reset tracker shift of 6 raises the float output SNR of the accuracy channel by 0.05 dB at most on
-    # its five seeds, so the bound keeps the slower step. The FIR steps are halved because the hardware
-    # regressors carry half the unit power.
+    # The steps are the reset shifts of zm_adapt (MU_CMA 6, MU_RDE 8, MU_DD 6, MU_TRK 6). The FIR steps are
+    # halved, and the start tap is 1/sqrt(2), because the hardware regressors carry half the unit power.
     cma_mu: float = 2.0**-7
     rde_mu: float = 2.0**-9
-    dd_mu: float = 0.08
-    dd_mu_acquire: float = 0.2
-    dd_acquire_blocks: int = 64
-    trk_mu: float = 2.0**-8
-    rot_mu: float = 2.0**-8
-    leak: float = 1e-6
+    dd_mu: float = 2.0**-7
+    trk_mu: float = 2.0**-6
+    rot_mu: float = 2.0**-6
+    start_tap: float = 2.0**-0.5
+    leak: float = 0.0
+    # Each loop update is used from this many output beats after the beat whose error it carries. These are
+    # the zm_adapt loop latencies at P = 8 plus the zm_mimo stages from where the set is used to the output.
+    blind_delay: int = 15 + 12
+    trk_delay: int = 10 + 5
+    rot_delay: int = 17 + 18
+    dd_delay: int = 46 + 12
     adapt_lanes: tuple = None
     adapt_after: int = 64
     rde_after: int = 1024
@@ -71,22 +76,46 @@ class RxConfig:
     known_carrier: bool = False
     known_fir: bool = False
     known_polarization: bool = False
-    dd_delay_blocks: int = 0
-    start_tap: float = 1.0
 
 
 class Ingress:
-    """Deskew, DC removal, Gram-Schmidt orthogonalization and AGC per beat."""
+    """Deskew, DC removal, Gram-Schmidt orthogonalization and AGC with coefficients from block statistics.
+
+    The beats are counted in periods of 2H beats. The statistics are taken over
+    the first H beats of a period, on the first min(2P, 16) samples of each
+    lane, and the coefficients computed from them are used through the next
+    period, so every period holds its coefficients. The output is at unit power
+    per polarization, the float image of the AGC target.
+    """
 
     MAX_SKEW = 16
+    BLOCK_SAMPLES = 8192
+    # the reset gain maps one ADC step to 16 output LSB, where unit power is 2^19 LSB^2
+    RESET_GAIN = 16.0 / np.sqrt(2.0**19)
+    # lane powers below one ADC LSB^2 and output powers below 2^8 LSB^2 hold the coefficients
+    GSOP_MIN = 1.0
+    AGC_MIN = 2.0**8 / 2.0**19
 
     def __init__(self, cfg):
         self.cfg = cfg
         self.history = np.zeros((4, self.MAX_SKEW))
-        self.dc = None
-        self.moments = None
-        self.power = None
+        self.lanes = min(2 * cfg.p, 16)
+        self.half = self.BLOCK_SAMPLES // self.lanes
         self.beats = 0
+        self.dc = np.zeros(4)
+        self.gsop_a = np.ones(2)
+        self.gsop_b = np.zeros(2)
+        self.gain = np.full(2, self.RESET_GAIN)
+        self.gsop_updates = 0
+        self.pending = None
+        self.clear_sums()
+
+    def clear_sums(self):
+        self.sum_dc = np.zeros(4)
+        self.sum_ii = np.zeros(2)
+        self.sum_qq = np.zeros(2)
+        self.sum_iq = np.zeros(2)
+        self.sum_out = np.zeros(2)
 
     def deskew(self, beat):
         x = np.concatenate([self.history, beat.astype(float)], axis=1)
@@ -96,32 +125,64 @@ class Ingress:
             [x[k, self.MAX_SKEW - d: self.MAX_SKEW - d + width] for k, d in enumerate(self.cfg.skew)]
         )
 
+    def ratio_root(self, num, den):
+        """Square root of num / den, by (3r + 1) / (r + 3) unless the exact root is asked for."""
+        if self.cfg.ingress_exact_root:
+            return np.sqrt(num / den)
+        return (3 * num + den) / (num + 3 * den)
+
+    def update(self, count):
+        """Coefficients for the next period from the sums of the measurement block."""
+        cfg = self.cfg
+        dc = self.dc + (self.sum_dc / count - self.dc) * 2.0**-cfg.dc_shift
+
+        # orthogonalize, with full steps for the first updates after reset
+        ii, qq, iq = self.sum_ii / count, self.sum_qq / count, self.sum_iq / count
+        a, b = self.gsop_a, self.gsop_b
+        if np.all(ii >= self.GSOP_MIN) and np.all(qq >= self.GSOP_MIN):
+            shift = 0 if self.gsop_updates < cfg.gsop_full_updates else cfg.gsop_shift
+            step = 2.0**-shift
+            correlation = -iq / ii * step
+            balance = 1.0 + (self.ratio_root(ii, qq) - 1.0) * step
+            a = np.clip(balance * a, 0.25, 2.0)
+            b = np.clip(balance * (b + correlation), -2.0, 2.0)
+            self.gsop_updates += 1
+
+        # scale towards unit power, holding the gain on a quiet input
+        out = self.sum_out / count
+        gain = self.gain
+        if np.all(out >= self.AGC_MIN):
+            gain = np.clip(self.ratio_root(1.0, out) * gain, self.RESET_GAIN / 1024, self.RESET_GAIN * 64)
+        return dc, a, b, gain
+
     def process(self, beat):
         lanes = self.deskew(beat)
+        phase = self.beats % (2 * self.half)
         self.beats += 1
-        weight = max(self.cfg.stat_weight, 1.0 / self.beats)
 
-        # remove DC
-        mean = lanes.mean(axis=1)
-        self.dc = mean if self.dc is None else self.dc + weight * (mean - self.dc)
-        lanes = lanes - self.dc[:, None]
+        # take the coefficients of the last block at the period start
+        if phase == 0 and self.pending is not None:
+            self.dc, self.gsop_a, self.gsop_b, self.gain = self.pending
+            self.pending = None
 
-        # orthogonalize Q against I
-        i_lane, q_lane = lanes[0::2], lanes[1::2]
-        moments = np.stack(
-            [np.mean(i_lane**2, axis=1), np.mean(i_lane * q_lane, axis=1), np.mean(q_lane**2, axis=1)]
-        )
-        self.moments = moments if self.moments is None else self.moments + weight * (moments - self.moments)
-        ii = np.maximum(self.moments[0], 1e-9)
-        iq = self.moments[1]
-        qq_perp = np.maximum(self.moments[2] - iq**2 / ii, 1e-9)
-        q_perp = q_lane - (iq / ii)[:, None] * i_lane
-        z = i_lane / np.sqrt(ii)[:, None] + 1j * q_perp / np.sqrt(qq_perp)[:, None]
+        # remove DC and orthogonalize Q against I
+        v = lanes - self.dc[:, None]
+        i_lane = v[0::2]
+        q_lane = self.gsop_a[:, None] * v[1::2] + self.gsop_b[:, None] * v[0::2]
+        z = self.gain[:, None] * (i_lane + 1j * q_lane)
 
-        # set unit power per polarization
-        power = np.mean(np.abs(z) ** 2, axis=1)
-        self.power = power if self.power is None else self.power + weight * (power - self.power)
-        return z / np.sqrt(np.maximum(self.power, 1e-12))[:, None]
+        # sum the statistics over the measurement block
+        if phase < self.half:
+            n = self.lanes
+            self.sum_dc += lanes[:, :n].sum(axis=1)
+            self.sum_ii += np.sum(i_lane[:, :n] ** 2, axis=1)
+            self.sum_qq += np.sum(q_lane[:, :n] ** 2, axis=1)
+            self.sum_iq += np.sum(i_lane[:, :n] * q_lane[:, :n], axis=1)
+            self.sum_out += np.sum(np.abs(z[:, :n]) ** 2, axis=1)
+            if phase == self.half - 1:
+                self.pending = self.update(self.half * n)
+                self.clear_sums()
+        return z
 
 
 class KnownIngress(Ingress):
@@ -435,8 +496,9 @@ class AdaptiveEqualizer:
     """Rotation stage, 2x2 T/2 butterfly FIR and one-tap tracker, adapted blind or decision directed.
 
     The FIR runs CMA, then radius-directed updates (16QAM), then takes the
-    decision-directed errors of the carrier stage. The rotation stage and the
-    tracker follow the CMA error on every beat throughout.
+    decision-directed errors of the carrier stage, one update per beat. The
+    rotation stage and the tracker follow the CMA error on every beat
+    throughout. Every update waits for the loop delay of its loop.
     """
 
     def __init__(self, cfg):
@@ -451,17 +513,19 @@ class AdaptiveEqualizer:
         self.centre = (n - 1) // 2 - ((n - 1) // 2) % 2
         self.taps[0, 0, self.centre] = cfg.start_tap
         self.taps[1, 1, self.centre] = cfg.start_tap
-        self.lanes = slice(None) if cfg.adapt_lanes is None else np.asarray(cfg.adapt_lanes)
+        lanes = range(min(cfg.p, 16)) if cfg.adapt_lanes is None else cfg.adapt_lanes
+        self.lanes = np.asarray(lanes)
         self.beats = 0
         self.decision_directed = False
         self.records = {}
+        # updates in flight, each with the beat from which it is in use
+        self.in_flight = deque()
         points = framing.constellation(cfg.fmt)
         self.radius2 = np.mean(np.abs(points) ** 4) / np.mean(np.abs(points) ** 2)
         self.rings2 = np.unique(np.round(np.abs(points) ** 2, 9))
         self.ring_edges = (self.rings2[1:] + self.rings2[:-1]) / 2
         self.reseeds = 0
         self.yshift = 0
-        self.decided_blocks = 0
 
     def blind_error(self, u):
         rde = (self.cfg.fmt == framing.QAM16 and self.cfg.rde_after is not None
@@ -483,11 +547,31 @@ class AdaptiveEqualizer:
         self.records[first_symbol] = (regressor, self.tracker.copy())
         self.records.pop(first_symbol - 128 * y.shape[1], None)
         if self.beats >= self.cfg.adapt_after:
-            self.adapt_blind(u, y, windows, regressor)
+            self.adapt_blind(u, y, regressor)
         self.beats += 1
+        self.apply_due(self.beats)
         return u
 
-    def adapt_blind(self, u, y, windows, regressor):
+    def schedule(self, delay, kind, update):
+        """Hold an update of this beat until the beat that first uses it."""
+        self.in_flight.append((self.beats + max(delay, 1), kind, update))
+
+    def apply_due(self, beat):
+        """Apply, in order, every update in use from beat or earlier."""
+        cfg = self.cfg
+        due = sorted((item for item in self.in_flight if item[0] <= beat), key=lambda item: item[0])
+        if not due:
+            return
+        self.in_flight = deque(item for item in self.in_flight if item[0] > beat)
+        for _, kind, update in due:
+            if kind == "tracker":
+                self.tracker = unitary(self.tracker - cfg.trk_mu * update)
+            elif kind == "rotation":
+                self.rotation = unitary(self.rotation - cfg.rot_mu * update @ self.rotation)
+            else:
+                self.taps = (1.0 - cfg.leak) * self.taps - update
+
+    def adapt_blind(self, u, y, regressor):
         cfg = self.cfg
         lanes = self.lanes
         error, rde = self.blind_error(u[:, lanes])
@@ -498,46 +582,37 @@ class AdaptiveEqualizer:
         power = np.abs(u[:, lanes]) ** 2
         constant = u[:, lanes] * (power - self.radius2)
 
-        # update the tracker
+        # step the tracker
         if not cfg.known_polarization:
-            self.tracker = unitary(self.tracker - cfg.trk_mu * (constant @ y[:, lanes].conj().T) / count)
+            self.schedule(cfg.trk_delay, "tracker", constant @ y[:, lanes].conj().T / count)
 
-        # update the rotation stage through the tracker and the flat response of the FIR
+        # step the rotation stage through the tracker and the flat response of the FIR
         if not cfg.known_polarization:
             response = self.tracker @ self.taps.sum(axis=2)
             centre = regressor[:, lanes, self.centre]
-            gradient = response.conj().T @ constant @ centre.conj().T / count
-            self.rotation = unitary(self.rotation - cfg.rot_mu * gradient @ self.rotation)
+            self.schedule(cfg.rot_delay, "rotation", response.conj().T @ constant @ centre.conj().T / count)
 
-        # update the FIR until decisions take over
+        # step the FIR until decisions take over
         if not self.decision_directed and not cfg.known_fir:
             mu = cfg.rde_mu if rde else cfg.cma_mu
             back = self.tracker.conj().T @ error
             gradient = np.einsum("ok,ikn->oin", back, regressor[:, lanes].conj()) / count
-            self.taps = (1.0 - cfg.leak) * self.taps - mu * gradient
+            self.schedule(cfg.blind_delay, "fir", mu * gradient)
 
     def adapt_decided(self, first_symbol, error):
-        """FIR update from decision errors (2 x len, back at the tracker output) of the symbols from first_symbol."""
-        if self.cfg.known_fir:
+        """Schedule the FIR update of the beat from first_symbol with its decision errors (2 x P, back at the
+        tracker output), to be used from the beat that the DD loop delay names."""
+        if self.cfg.known_fir or first_symbol not in self.records:
             return
-        width = next(iter(self.records.values()))[0].shape[1]
-        gradient = np.zeros_like(self.taps)
-        count = 0
-        for start in range(first_symbol - first_symbol % width, first_symbol + error.shape[1], width):
-            if start not in self.records:
-                continue
-            regressor, tracker = self.records[start]
-            lanes = np.arange(width) if self.cfg.adapt_lanes is None else np.asarray(self.cfg.adapt_lanes)
-            index = start + lanes - first_symbol
-            keep = (index >= 0) & (index < error.shape[1])
-            back = tracker.conj().T @ error[:, index[keep]]
-            gradient += np.einsum("ok,ikn->oin", back, regressor[:, lanes[keep]].conj())
-            count += int(keep.sum())
-        if count:
-            fast = self.decided_blocks < self.cfg.dd_acquire_blocks
-            mu = self.cfg.dd_mu_acquire if fast else self.cfg.dd_mu
-            self.taps = (1.0 - self.cfg.leak) * self.taps - mu * gradient / count
-            self.decided_blocks += 1
+        regressor, tracker = self.records[first_symbol]
+        back = tracker.conj().T @ error[:, self.lanes]
+        gradient = np.einsum("ok,ikn->oin", back, regressor[:, self.lanes].conj()) / self.lanes.size
+        beat = first_symbol // regressor.shape[1]
+        self.in_flight.append((beat + max(self.cfg.dd_delay, 1), "fir", self.cfg.dd_mu * gradient))
+
+    def discard(self):
+        """Drop the updates in flight, as a row operation suspends the loops."""
+        self.in_flight.clear()
 
     def singular(self):
         """Compare the determinant of the summed 2x2 response with its row powers."""
@@ -547,6 +622,7 @@ class AdaptiveEqualizer:
 
     def reseed(self):
         """Rebuild the Y row from the X row under the orthogonality constraint."""
+        self.discard()
         flip = self.taps[:, :, ::-1]
         self.taps[1, 1] = np.conj(flip[0, 0])
         self.taps[1, 0] = -np.conj(flip[0, 1])
@@ -555,12 +631,14 @@ class AdaptiveEqualizer:
         self.reseeds += 1
 
     def exchange(self):
+        self.discard()
         self.taps = self.taps[::-1].copy()
         self.tracker = SWAP @ self.tracker @ SWAP
         self.records = {k: (r, SWAP @ m @ SWAP) for k, (r, m) in self.records.items()}
 
     def shift_y(self, symbols):
         """Move the Y output earlier by whole symbols (later for a negative count)."""
+        self.discard()
         shifted = np.zeros_like(self.taps[1])
         k = 2 * symbols
         if k >= 0:
@@ -768,9 +846,10 @@ class BlindReceiver:
         self.count = 0
         # row operations of the last beat, for a model run beside this one
         self.events = []
-        # ADC time of every beat, and the decision errors waiting for their FIR update
+        # ADC time of every beat, and the decision errors of the stream with the first beat still to update from
         self.beat_times = []
-        self.pending = deque()
+        self.decision_errors = np.zeros((2, beats * p), dtype=complex)
+        self.decided_beat = None
         # SOP rotation that the known taps now undo, from the design at angle zero
         self.fir_rotation = np.eye(2)
 
@@ -813,9 +892,15 @@ class BlindReceiver:
         while self.carrier is not None and self.carrier.ready(done):
             start, out, back = self.carrier.block(self.stream)
             self.recovered[:, start: start + framing.BLK_LEN] = out
-            self.pending.append((start, back))
-            if len(self.pending) > cfg.dd_delay_blocks:
-                self.equalizer.adapt_decided(*self.pending.popleft())
+            self.decision_errors[:, start: start + framing.BLK_LEN] = back
+            if self.decided_beat is None:
+                self.decided_beat = -(-start // p)
+
+            # update the FIR from every whole beat of decisions
+            while (self.decided_beat + 1) * p <= self.carrier.next:
+                first = self.decided_beat * p
+                self.equalizer.adapt_decided(first, self.decision_errors[:, first: first + p])
+                self.decided_beat += 1
         return z
 
     def input_grid(self, symbol):
