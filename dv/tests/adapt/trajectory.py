@@ -14,12 +14,6 @@ INPUT_SCALE = 1024 / np.sqrt(2.0)
 OUTPUT_ONE = 1024.0
 ACC_ONE = float(1 << 22)
 RESET_MU = 0x6686
-# the float tracker and rotation steps that match the tracker shift of RESET_MU
-FLOAT_TRK_MU = 2.0 ** -((RESET_MU >> 12) & 0xF)
-# Start the float FIR at 1/sqrt(2) and take its DD step from the DD shift of RESET_MU, because the reset unit tap
-# and the per-beat step of zm_adapt act on regressors at half the unit power. With the float defaults (unit tap,
-# DD step 0.2 then 0.08 per block) the float tap energy starts 3 dB higher and only the DD loop drains it.
-FLOAT_START_TAP = 2.0 ** -0.5
 CTRL_ADAPT = 0x3
 
 # each decision beat waits this many beats at least, so the carrier stage can start in the past
@@ -230,11 +224,8 @@ def snr_of(link, cfg, recovered, start, stop, skip_frames=1):
 def run(channel_cfg, seed, fmt, frames, log=print):
     """Float receiver and bit-exact equalizer on the same timing recovery output; sampled trajectories."""
     link = channel.Link(channel_cfg, seed, fmt, SynthModel(0))
-    p = 8
-    dd_mu = 2.0 ** -(((RESET_MU >> 8) & 0xF) + 1) * framing.BLK_LEN / p
-    cfg = float_rx.RxConfig(p=p, fmt=fmt, cd_ps_nm=channel_cfg.cd_ps_nm, cd_band=coeffs.signal_band(channel_cfg),
-                            trk_mu=FLOAT_TRK_MU, rot_mu=FLOAT_TRK_MU, start_tap=FLOAT_START_TAP, dd_mu=dd_mu,
-                            dd_acquire_blocks=0)
+    # the float defaults are the images of the reset start tap and of the steps of RESET_MU
+    cfg = float_rx.RxConfig(p=8, fmt=fmt, cd_ps_nm=channel_cfg.cd_ps_nm, cd_band=coeffs.signal_band(channel_cfg))
     beats = frames * framing.SF_LEN // cfg.p
     receiver = float_rx.BlindReceiver(link, cfg, beats)
     model = ModelEqualizer(cfg, beats)
