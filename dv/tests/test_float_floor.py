@@ -48,17 +48,26 @@ ROWS = (
     ("every loop known", ALL_KNOWN, {}),
     ("no noise, every loop real", {}, NOISELESS),
     ("no noise, every loop known", ALL_KNOWN, NOISELESS),
-    ("tracker and rotation step 2^-6", {"trk_mu": 2.0**-6, "rot_mu": 2.0**-6}, {}),
-    ("tracker and rotation step 2^-10", {"trk_mu": 2.0**-10, "rot_mu": 2.0**-10}, {}),
-    ("DD step 0.04", {"dd_mu": 0.04}, {}),
-    ("DD step 0.16", {"dd_mu": 0.16}, {}),
-    ("DD update 5 blocks late", {"dd_delay_blocks": 5}, {}),
+    ("tracker and rotation step 2^-5", {"trk_mu": 2.0**-5, "rot_mu": 2.0**-5}, {}),
+    ("tracker and rotation step 2^-8", {"trk_mu": 2.0**-8, "rot_mu": 2.0**-8}, {}),
+    ("DD step 2^-6", {"dd_mu": 2.0**-6}, {}),
+    ("DD step 2^-8", {"dd_mu": 2.0**-8}, {}),
+    ("DD update without loop delay", {"dd_delay": 1}, {}),
+    ("every loop without delay", {"blind_delay": 1, "trk_delay": 1, "rot_delay": 1, "dd_delay": 1}, {}),
     ("cpr half window 4", {"bps_half_window": 4}, {}),
     ("cpr half window 16", {"bps_half_window": 16}, {}),
-    ("ingress averaging 2^-12", {"stat_weight": 2.0**-12}, {}),
+    ("Gram-Schmidt full step", {"gsop_shift": 0}, {}),
+    ("ingress DC_SHIFT 4", {"dc_shift": 4}, {}),
+    ("ingress exact square root", {"ingress_exact_root": True}, {}),
 )
 
-# The 51 runs of about 25 s each take far longer than the CI budget, so
+# A DD shift of 5 loses lock in 16QAM (see the zm_adapt step sizes), so
+# its float image must fall this far below every loop real on at least
+# one polarization.
+LOSES_TRACK = ("DD step 2^-6",)
+LOST_MARGIN_DB = 3.0
+
+# The 60 runs of 30 to 120 s each take far longer than the CI budget, so
 # they run from their own make target (make floor).
 FLOOR = pytest.mark.skipif(os.environ.get("ZM_RUN_FLOOR") != "1",
                            reason="the floor study runs from make floor (ZM_RUN_FLOOR=1)")
@@ -119,7 +128,10 @@ def test_float_floor(name):
     failures = []
     real = rows["every loop real"].snr_db
     for row in rows.values():
-        if row.lock_frames >= LOCK_FRAMES or row.ber >= 1e-2:
+        if row.label in LOSES_TRACK:
+            if np.all(real - row.snr_db < LOST_MARGIN_DB):
+                failures.append(f"{row.label}: {np.round(row.snr_db, 2)} dB, where this step loses lock")
+        elif row.lock_frames >= LOCK_FRAMES or row.ber >= 1e-2:
             failures.append(f"{row.label}: tracking from superframe {row.lock_frames:.2f}, BER {row.ber:.1e}")
     for label in IDEAL_ROWS:
         loss = real - rows[label].snr_db
