@@ -425,7 +425,7 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                to the end, every boundary bit-exact, zero bit errors in three
                                output superframes, 18.53/18.44 dB against 17.68/17.72 dB
 ``AccuracyTarget``             pass at the reset settings: LOCKED at 3.94 superframes with no
-                               restart, 16.95/17.12 dB against the float 17.08/17.08 dB, mimo,
+                               restart, 16.99/17.15 dB against the float 17.27/17.23 dB, mimo,
                                adapt, foe, cpr and demap equal to their models. The four
                                other seeds (``make targets``) pass as well
 acquisition target             pass (``make targets``): 20 of 20 seeds enter LOCKED within
@@ -449,15 +449,16 @@ The float receiver adapts blind: CMA, then radius-directed updates in
 16QAM, then decision-directed LMS from the carrier-recovered symbols, with
 a rotation stage ahead of the FIR and a tracker after it, and it re-seeds
 the Y row of a singular response. Its frame search, coarse estimate and
-carrier recovery follow the same algorithms, with one block of delay in
-the decision loop instead of the hardware pipeline. It gives the accuracy
+carrier recovery follow the same algorithms, and every adaptive loop waits
+for the zm_adapt loop delay of P = 8. It gives the accuracy
 bound on the full accuracy channel. Its rotation stage and tracker follow
 the CMA error in every state, as those of zm_adapt do, because the float
 loops driven by the radius-directed error lost track on three of four
 16QAM channels tried. Both are special unitary, and the rotation stage is
 stepped through the tracker and the flat FIR response with the centre-tap
-regressor, as in zm_adapt. Its blind step sizes follow the reset step-size
-shifts of zm_adapt, with the FIR steps halved because the hardware
-regressors carry half the unit power. The fixed taps assume that the timing loop
+regressor, as in zm_adapt. Its ingress forms the zm_ingress block
+estimates per period, and its start tap and step sizes follow the reset
+values of zm_adapt, with the start tap at 1/sqrt(2) and the FIR steps
+halved because the hardware regressors carry half the unit power. The fixed taps assume that the timing loop
 settles with the symbol instant on the even sample of each pair, which is
 where a band-edge detector settles for a symmetric pulse.

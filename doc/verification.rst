@@ -116,28 +116,29 @@ Requirement targets
      - Result
      - Test or target
    * - Accuracy channel (16QAM, 18 dB, seed 8101) at the reset settings
-     - LOCKED at 3.94 superframes, no restart, output SNR 16.95 / 17.12 dB
-       against 17.08 / 17.08 dB for the float model (target met, 0.15 dB
-       above the channel bound on X), mimo, adapt, foe, cpr and demap equal
-       to their models over 17,352 clocks
+     - LOCKED at 3.94 superframes, no restart, output SNR 16.99 / 17.15 dB
+       against 17.27 / 17.23 dB for the float model (target met, 0.28 dB
+       below the float model and 0.19 dB above the channel bound on X),
+       mimo, adapt, foe, cpr and demap equal to their models over 17,352
+       clocks
      - ``test_top_accuracy``
    * - Accuracy channel at the reset settings, seeds 8102, 8103, 8104 and
        7001
-     - LOCKED at 3.94, 3.94, 2.94 and 4.94 superframes, no restart, output
-       SNR 17.16 / 17.31, 17.15 / 17.21, 17.42 / 17.24 and 17.21 / 17.28 dB
-       against 17.14 / 17.13, 17.00 / 16.98, 16.93 / 17.16 and 16.99 / 17.10
+     - LOCKED at 3.94, 3.94, 2.94 and 3.94 superframes, no restart, output
+       SNR 17.16 / 17.32, 17.12 / 17.19, 17.41 / 17.25 and 17.16 / 17.21 dB
+       against 17.25 / 17.22, 17.20 / 17.18, 17.10 / 17.15 and 17.15 / 17.36
        dB for the float model, target met on all four, foe equal to its
        model
      - ``make targets`` (``test_top_accuracy_seeds``)
-   * - Float receiver on the accuracy channel, blind, RDE rings decided on
-       the raw output power
-     - 17.08 / 17.08 dB output SNR (seed 8101), 16.97 / 17.09 dB (seed
+   * - Float receiver on the accuracy channel, blind, at the reset settings
+       of zm_ingress and zm_adapt, RDE rings decided on the raw output power
+     - 17.27 / 17.23 dB output SNR (seed 8101), 17.16 / 17.37 dB (seed
        7001), tracking from 2.00 superframes
      - ``test_channel::test_float_receiver_accuracy_channel``,
        ``test_float_receiver_accuracy_channel_other_seed``
    * - Sequencer state times on the accuracy channel (seed 8101)
-     - CMA left at 1.10 superframes, FRAME with a Y row shift to 2.92, FOE
-       to 3.10, CPR to 3.92, then RDE and DD, LOCKED at 3.94 with no restart
+     - CMA left at 1.10 superframes, FRAME with a Y row shift to 2.93, FOE
+       to 3.12, CPR to 3.92, then RDE and DD, LOCKED at 3.94 with no restart
      - ``test_top_accuracy`` (state entries in its log)
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
@@ -279,13 +280,11 @@ Equalization and adaptation
        ``zm_adapt_sva`` in every simulation
    * - Bit-exact zm_mimo and zm_adapt models beside the float receiver on
        the accuracy channel (seed 8101, five superframes, float carrier
-       stage and timing, tracker shift 6 and float tracker and rotation
-       steps of 2^-6)
+       stage and timing, reset step sizes, float receiver on its defaults)
      - tracker and rotation keep unit gain and no common phase (largest
-       departure 0.000), output gains within 0.35 dB and tap energy within
-       0.24 dB of the float from one superframe after tracking (limit
-       0.5 dB), output SNR 16.65 / 16.89 dB against 16.78 / 17.05 dB, with
-       the float start tap at 1/sqrt(2) and its DD step at 1/16 per block
+       departure 0.000), output gains within 0.45 dB and tap energy within
+       0.09 dB of the float from one superframe after tracking (limit
+       0.5 dB), output SNR 17.12 / 17.29 dB against 16.94 / 17.16 dB
      - ``test_adapt_trajectory``
 
 Timing recovery
@@ -2205,79 +2204,20 @@ a row come within a few pilots. A larger count would keep CPR from locking
 on such an output, but the sequencer would then time out in CPR, so the
 reset was left at 2.
 
-Float receiver decision loop
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Float receiver timing and modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The decision-directed FIR update of the float receiver is block-wise, once
-per 64-symbol block with one block of delay, against a 46-clock loop in
-hardware at P = 8. Its RDE ring is decided on the raw output power between
-fixed edges, as in zm_adapt.
-
-Float receiver start tap and DD step
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The float receiver of the accuracy bound starts its FIR with a unit
-centre tap and steps its decision-directed update by 0.2 per 64-symbol
-block for the first 64 blocks and by 0.08 after them. Neither is the float
-image of zm_adapt at reset. The regressors of zm_adapt arrive at half the
-unit power, so its reset unit tap acts as a float tap of 1/sqrt(2), and the
-reset DD shift of 6 acts as a float step of 1/16 per block at P = 8
-(2^-7 per beat on the lane average, over eight beats).
-``test_adapt_trajectory`` therefore runs the float receiver with a start
-tap of 1/sqrt(2) and a DD step of 1/16 from the first block, in its own
-copy of the options, as it does for the tracker and rotation steps.
-
-With the float defaults the test was an expected failure. The float FIR
-starts 3 dB higher, and the blind loops pull only the signal band to the
-CMA radius. The part of the taps outside the signal band sees only noise
-and drains slowly, so the bit-exact tap energy stays about 1.03 dB below
-the float one through the blind stages. The fast float DD step drained
-most of the excess after tracking began, which left a largest gap of
-0.507 dB at beat 6192. Note that the bit-exact energy was below the float
-one, not above it.
-
-Each option was changed alone on seed 8101 over five superframes. The gap
-is the bit-exact tap energy minus the float one, in dB, with the blind
-columns over beats 768 to 2816 and the others from beat 6151, one
-superframe after tracking began. The largest gap is given as a size, with
-the beat where it occurs.
-
-=========================== ================ ========== ============= ==================
-Float options               Blind gap        Mean gap   Largest gap   Float SNR X / Y
-=========================== ================ ========== ============= ==================
-defaults                    -1.06 to -1.02   -0.105     0.507 (6192)  16.75 / 16.98
-start tap 1/sqrt(2)         +0.01 to +0.03   +0.211     0.398 (6272)  16.96 / 17.19
-DD step 1/16                -1.06 to -1.02   -0.497     0.944 (6192)  16.46 / 16.70
-both                        +0.01 to +0.03   -0.001     0.241 (8240)  16.78 / 17.05
-both, float leakage off     0.00 to +0.03    -0.004     0.244 (8240)  16.80 / 17.05
-=========================== ================ ========== ============= ==================
-
-With both options the test passes. The tap energy stays within 0.28 dB of
-the float over the whole run and within 0.24 dB from beat 6151, the output
-gains within 0.35 dB from beat 6151, and the tracker and rotation depart
-by 0.000. The output SNR is 16.65 / 16.89 dB against 16.78 / 17.05 dB for
-the float. The remaining gap changes sign and averages zero, so the
-gradient rounding of zm_adapt, its DD update on every beat against the
-block update of the float and the float leakage of 10^-6 per update add no
-measurable drift. The error clipping and tap centering were not varied.
-
-The accuracy bound keeps the float defaults, and also its tracker and
-rotation step of 2^-8, because 2^-6 raises its output SNR by 0.05 dB at
-most on the five accuracy seeds (run outside the test suite). Taking both
-options as defaults would move it by 0.02 dB at most at P = 8, as the table
-below shows (``test_channel`` settings, six superframes with two skipped,
-run outside the test suite). The image of the DD shift depends on P,
-because a beat at P = 64 is a whole block with 16 adaptation lanes, so the
-float step would be 2^-7 per block there. The floor study and the P = 64
-float figures were not rerun with these options.
-
-=========================== ================ ================
-Float options               Seed 8101        Seed 7001
-=========================== ================ ================
-defaults                    17.08 / 17.08    16.97 / 17.09
-start tap 1/sqrt(2)         17.19 / 17.20    17.07 / 17.19
-both                        17.06 / 17.06    16.95 / 17.08
-=========================== ================ ================
+The float receiver of the accuracy bound follows the zm_ingress and
+zm_adapt rules at their reset settings, in floating point. Each of its
+adaptive loops uses an update from a fixed number of output beats after the
+beat whose error it carries: 15 for the tracker, 35 for the rotation
+stage, 27 for the blind FIR and 58 for the decision-directed FIR. These are
+the zm_adapt loop latencies at P = 8 (10, 17, 15 and 46 clocks) plus the
+zm_mimo stages from where the set is used to the output, and the float
+receiver uses the same beat counts at every P, so its bound at another P
+is approximate. It changes the FIR error from CMA to RDE at a fixed beat
+and to the decision error on its own frame search rather than by the
+sequencer, and it has no tap centering and no error saturation.
 
 Cycle-slip target on seed 8304
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

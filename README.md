@@ -98,7 +98,7 @@ conditions and the rest of the figures.
 
 | Target or check | Figure | Make target or test |
 |---|---|---|
-| [Accuracy](doc/verification.rst#requirement-targets), 16QAM at 18 dB, within 0.4 dB of the float model and 1.2 dB of the channel | met: 16.95 / 17.12 dB against 17.08 / 17.08 dB for the float model (seed 8101), and met on seeds 8102, 8103, 8104 and 7001 | `test_top_accuracy`, `make targets` (`test_top_accuracy_seeds`) |
+| [Accuracy](doc/verification.rst#requirement-targets), 16QAM at 18 dB, within 0.4 dB of the float model and 1.2 dB of the channel | met: 16.99 / 17.15 dB against 17.27 / 17.23 dB for the float model at the reset settings (seed 8101), and met on seeds 8102, 8103, 8104 and 7001 | `test_top_accuracy`, `make targets` (`test_top_accuracy_seeds`) |
 | [Acquisition](doc/verification.rst#requirement-targets), lock within four superframes on 19 of 20 seeds | met: 20 of 20, the last two (8200, 8211) at 3.94 superframes | `make targets` (`test_top_acquisition_19_of_20`) |
 | [Cycle slips](doc/verification.rst#requirement-targets), none uncorrected in 10^6 symbols per seed at 16 dB | not met: 8301 to 8303 pass, 8304 ends with 59 of the 61 output superframes needed (expected failure) | `make targets` (`test_top_cycle_slips`) |
 | [Reconfiguration](doc/verification.rst#requirement-targets), 50 random commits at 22 dB | not met: no loss of lock, every commit on its programmed superframe, every boundary bit-exact, but 3 symbol errors in 51 output superframes (expected failure) | `make targets` (`test_top_reconfig[RandomCommits]`) |
@@ -131,7 +131,6 @@ the verification document.
 - [Cycle-slip target on seed 8304](doc/verification.rst#cycle-slip-target-on-seed-8304). Not met (expected failure), because the run restarts on the pilot EVM after its first lock and ends 2 superframes short of 10^6 symbols, so its slip check does not run.
 - [Symbol errors under random commits](doc/verification.rst#symbol-errors-under-random-commits). The reconfiguration target is not met (expected failure), because 3 symbol errors fall in 51 superframes, all far from any commit and at a rate that white noise at the present implementation loss explains.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
-- [Float receiver start tap and DD step](doc/verification.rst#float-receiver-start-tap-and-dd-step). The float model of the accuracy bound starts its FIR at a unit tap and steps its DD update by 0.2 and then 0.08 per block, which are not the images of the zm_adapt reset values, so `test_adapt_trajectory` sets the images in its own options.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and two acquisition seeds lock at 3.94 superframes, close to the bound.
 - [CI time](doc/verification.rst#measured-runs). CI takes 8,831 s of CPU against the aim of 7,200 s, and 77 minutes on two cores, because the top-level builds and the Python replay of the unit boundaries take most of the CPU.
@@ -154,7 +153,7 @@ the verification document.
 - [Regressor lane overlap](doc/verification.rst#regressor-lane-overlap). zm_adapt gives wrong FIR gradients on a regressor bus without the lane overlap of zm_mimo, as the specification states.
 - [Adaptation features left out of top-level runs](doc/verification.rst#adaptation-features-left-out-of-top-level-runs). Tap centering, longer blocks and leakage are checked only by the unit-level rules, because no top-level run uses them.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
-- [Float receiver decision loop](doc/verification.rst#float-receiver-decision-loop). The float model updates its DD taps once per 64-symbol block with one block of delay, where the hardware closes a 46-clock loop.
+- [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, and has no tap centering.
 - [Ingress residual bounds](doc/verification.rst#ingress-residual-bounds). The I/Q residual bounds were widened to 0.4 dB and 0.04, because one estimate varies by about 0.1 dB.
 - [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
