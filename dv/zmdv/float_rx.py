@@ -106,7 +106,7 @@ class Ingress:
         self.gsop_a = np.ones(2)
         self.gsop_b = np.zeros(2)
         self.gain = np.full(2, self.RESET_GAIN)
-        self.gsop_updates = 0
+        self.gsop_updates = np.zeros(2, dtype=np.int64)
         self.pending = None
         self.clear_sums()
 
@@ -138,21 +138,19 @@ class Ingress:
 
         # orthogonalize, with full steps for the first updates after reset
         ii, qq, iq = self.sum_ii / count, self.sum_qq / count, self.sum_iq / count
-        a, b = self.gsop_a, self.gsop_b
-        if np.all(ii >= self.GSOP_MIN) and np.all(qq >= self.GSOP_MIN):
-            shift = 0 if self.gsop_updates < cfg.gsop_full_updates else cfg.gsop_shift
-            step = 2.0**-shift
-            correlation = -iq / ii * step
-            balance = 1.0 + (self.ratio_root(ii, qq) - 1.0) * step
-            a = np.clip(balance * a, 0.25, 2.0)
-            b = np.clip(balance * (b + correlation), -2.0, 2.0)
-            self.gsop_updates += 1
+        active = (ii >= self.GSOP_MIN) & (qq >= self.GSOP_MIN)
+        ii, qq = np.maximum(ii, self.GSOP_MIN), np.maximum(qq, self.GSOP_MIN)
+        step = 2.0 ** -np.where(self.gsop_updates < cfg.gsop_full_updates, 0, cfg.gsop_shift)
+        balance = 1.0 + (self.ratio_root(ii, qq) - 1.0) * step
+        a = np.where(active, np.clip(balance * self.gsop_a, 0.25, 2.0), self.gsop_a)
+        b = np.where(active, np.clip(balance * (self.gsop_b - iq / ii * step), -2.0, 2.0), self.gsop_b)
+        self.gsop_updates += active
 
         # scale towards unit power, holding the gain on a quiet input
         out = self.sum_out / count
-        gain = self.gain
-        if np.all(out >= self.AGC_MIN):
-            gain = np.clip(self.ratio_root(1.0, out) * gain, self.RESET_GAIN / 1024, self.RESET_GAIN * 64)
+        scaled = np.clip(self.ratio_root(1.0, np.maximum(out, self.AGC_MIN)) * self.gain, self.RESET_GAIN / 1024,
+                         self.RESET_GAIN * 64)
+        gain = np.where(out >= self.AGC_MIN, scaled, self.gain)
         return dc, a, b, gain
 
     def process(self, beat):
