@@ -1094,78 +1094,95 @@ every loop known                    all five at once
 
 The table gives the output SNR of X / Y in dB and, in parentheses, the
 symbol errors in the three superframes. The real receiver uses the float
-model's defaults: tracker and rotation steps of 2^-8, a DD step of 0.08, a
-cpr half window of 8 and an ingress averaging weight of 1/64.
+model's defaults, which are the images of the reset settings: ingress
+coefficients from one 8,192-sample block per period with ``DC_SHIFT`` 2
+and a Gram-Schmidt step of 2^-2 after the first four updates, tracker and
+rotation steps of 2^-6, a DD step of 2^-7 on every beat, the zm_adapt loop
+delays of P = 8 (58 output beats for the DD update) and a cpr half window
+of 8. The DD step of 2^-6 must lose lock, as a DD shift of 5 does in
+zm_adapt (see the zm_adapt step sizes).
 
 ==================================== ===================== ===================== ======================
 Run                                  22 dB, seed 4201      22 dB, seed 4101      18 dB, seed 8101
 ==================================== ===================== ===================== ======================
-every loop real                      20.45 / 20.34 (1)     20.41 / 20.30 (2)     17.10 / 16.70 (343)
-known timing phase                   20.48 / 20.37 (0)     20.43 / 20.34 (1)     17.13 / 17.18 (282)
-known DC, IQ and gain                21.37 / 21.20 (0)     21.32 / 21.22 (0)     17.47 / 17.50 (204)
-known carrier phase                  20.45 / 20.34 (1)     20.40 / 20.30 (1)     17.03 / 17.07 (239)
-FIR at the known channel             20.66 / 20.56 (2)     20.66 / 20.50 (1)     17.26 / 17.33 (265)
-tracker and rotation at the true SOP 20.45 / 20.34 (1)     20.42 / 20.32 (1)     17.24 / 16.82 (304)
+every loop real                      20.89 / 20.77 (0)     20.85 / 20.78 (0)     17.26 / 17.30 (242)
+known timing phase                   20.96 / 20.81 (0)     20.90 / 20.84 (0)     17.31 / 17.33 (228)
+known DC, IQ and gain                20.95 / 20.78 (0)     20.88 / 20.82 (1)     17.25 / 17.28 (254)
+known carrier phase                  20.90 / 20.77 (0)     20.85 / 20.79 (0)     17.17 / 17.21 (209)
+FIR at the known channel             21.40 / 21.24 (0)     21.34 / 21.16 (0)     17.34 / 16.94 (272)
+tracker and rotation at the true SOP 21.26 / 21.16 (0)     21.23 / 21.14 (0)     17.52 / 17.53 (166)
 every loop known                     22.01 / 21.84 (0)     21.97 / 21.85 (0)     17.76 / 17.79 (80)
-no noise, every loop real            26.29 / 26.18 (0)     26.30 / 26.03 (0)     24.43 / 24.42 (0)
+no noise, every loop real            28.64 / 28.74 (0)     28.40 / 28.35 (0)     26.34 / 26.77 (0)
 no noise, every loop known           39.02 / 38.94 (0)     39.05 / 39.00 (0)     31.64 / 31.71 (0)
-tracker and rotation step 2^-6       20.37 / 20.27 (1)     20.33 / 20.23 (1)     17.13 / 16.72 (351)
-tracker and rotation step 2^-10      20.45 / 20.34 (1)     20.42 / 20.32 (1)     17.05 / 17.10 (320)
-DD step 0.04                         20.10 / 19.99 (2)     20.09 / 19.95 (2)     16.74 / 16.82 (434)
-DD step 0.16                         20.65 / 20.55 (1)     20.60 / 20.52 (2)     17.21 / 17.23 (268)
-DD update 5 blocks late              19.96 / 19.87 (2)     19.99 / 19.91 (2)     16.81 / 16.90 (400)
-cpr half window 4                    20.57 / 20.46 (2)     20.54 / 20.44 (3)     16.04 / 16.31 (674)
-cpr half window 16                   20.30 / 20.19 (1)     20.28 / 20.18 (1)     17.02 / 17.06 (276)
-ingress averaging 2^-12              21.34 / 21.19 (0)     21.28 / 21.20 (0)     17.45 / 17.48 (199)
+tracker and rotation step 2^-5       19.38 / 19.34 (20)    19.84 / 19.72 (13)    16.56 / 16.57 (636)
+tracker and rotation step 2^-8       21.23 / 21.13 (0)     21.20 / 21.12 (0)     17.29 / 17.32 (238)
+DD step 2^-6                         13.20 / 10.93 (5080)  13.12 / 11.44 (5179)  13.99 / 14.15 (3550)
+DD step 2^-8                         20.83 / 20.70 (0)     20.79 / 20.69 (2)     17.15 / 17.21 (262)
+DD update without loop delay         21.26 / 21.14 (0)     21.20 / 21.12 (1)     17.46 / 17.50 (175)
+every loop without delay             21.29 / 21.16 (0)     21.22 / 21.14 (0)     17.46 / 17.51 (195)
+cpr half window 4                    21.05 / 20.92 (1)     21.01 / 20.93 (1)     16.69 / 16.91 (472)
+cpr half window 16                   20.73 / 20.61 (0)     20.69 / 20.64 (0)     17.17 / 17.20 (238)
+Gram-Schmidt full step               20.83 / 20.73 (0)     20.82 / 20.74 (1)     17.23 / 17.28 (246)
+ingress ``DC_SHIFT`` 4               20.22 / 20.61 (0)     20.31 / 20.61 (0)     17.26 / 17.30 (241)
+ingress exact square root            20.89 / 20.78 (0)     20.85 / 20.79 (0)     17.26 / 17.30 (242)
 ==================================== ===================== ===================== ======================
 
-With every loop real the receiver loses about 1.6 dB on the 22 dB channel,
-which is a floor near 25 dB, and it reaches 26.3 dB when the channel has no
-noise at all. With every loop known it comes within 0.2 dB of the channel
-SNR and reaches 39 dB without noise, close to the quantization noise of the
-ADC at 28 codes RMS (about 43 dB). The floor is therefore held by the
-adaptive loops, and the CD filter and the 15-tap FIR are not part of it.
+With every loop real the receiver loses 1.1 to 1.2 dB on the 22 dB channel,
+which is a floor near 27 dB, and it reaches 28.4 to 28.7 dB when the
+channel has no noise at all. With every loop known it comes within 0.2 dB
+of the channel SNR and reaches 39 dB without noise, close to the
+quantization noise of the ADC at 28 codes RMS (about 43 dB). The floor is
+therefore held by the adaptive loops, and the CD filter and the 15-tap FIR
+are not part of it.
 
-The ingress holds the largest share. Known DC, IQ and gain raise the output
-by 0.9 dB on both 22 dB seeds and remove every symbol error, and averaging
-the real ingress estimates over 2^-12 in place of 1/64 gives almost the
-same. At 1/64 per beat the DC, IQ correlation and power estimates carry the
-randomness of the data itself, so their error does not fall with the
-channel noise. The FIR adaptation comes next. The known FIR gains 0.2 dB, a
-DD step of 0.16 gains the same, a step of 0.04 loses 0.35 dB, and a DD
-update five blocks late, which is about the 46-clock DD loop at P = 8,
-loses 0.45 dB. The timing, carrier and polarization loops each change the
-22 dB result by less than 0.05 dB. The reconfiguration channel has no SOP
-rotation, so the tracker sees nothing but the CMA self-noise of 16QAM, and
-its step changes the output by less than 0.1 dB. A cpr half window of 4
-gains 0.12 dB there and one of 16 loses 0.15 dB.
+The ingress is not part of it either. Known DC, IQ and gain raise the
+output by 0.06 dB at most, and the full Gram-Schmidt step and the exact square root change
+the output by 0.06 dB or less. The 0.9 dB that the ingress held in the
+earlier float study came from the per-beat averaging of the earlier float
+ingress, which zm_ingress does not have. A ``DC_SHIFT`` of 4 loses up to
+0.67 dB on X and 0.17 dB on Y only because its DC estimate, with a time constant of eight
+superframes at P = 8, has not settled by the measured superframes.
+
+The floor now comes from the equalizer loops. The FIR at the known channel
+gains 0.38 to 0.51 dB. Most of this is the delay of the DD loop, because
+the DD update without its 58-beat delay gains 0.34 to 0.37 dB, and without
+the delay of every loop the receiver gains only 0.02 to 0.03 dB more. The DD step
+cannot be raised to shorten the loop, because a step of 2^-6 loses lock
+and 2^-8 loses 0.06 to 0.09 dB. The tracker and rotation at the true SOP
+gain 0.36 to 0.39 dB. The reconfiguration channel has no SOP rotation, so
+this is the self-noise of their CMA gradient at the reset shift of 6. A
+step of 2^-8 gains about the same there, and 2^-5 loses 1.0 to 1.5 dB with
+symbol errors. The timing and carrier loops change the 22 dB result by
+0.07 dB or less. A cpr half window of 4 gains about 0.15 dB there and one
+of 16 loses as much.
 
 On the 18 dB accuracy channel, which adds a 1 Mrad/s SOP rotation and
-1,000 ps/nm, the real receiver loses 0.9 dB on X and 1.3 dB on Y, and every
-loop known loses 0.2 dB. The ingress again gives the most (0.4 and 0.8 dB),
-the known FIR gives 0.2 and 0.6 dB and the known timing 0.5 dB on Y. Without
-noise the real receiver reaches 24.4 dB and every loop known 31.7 dB. The
-second figure is set by the 17-tap CD filter and the 15-tap FIR at
-1,000 ps/nm, whose MMSE bound without noise is 34.8 dB. A cpr half window of
-4 loses about 0.9 dB at 18 dB, so the window cannot be shortened for the
-22 dB channel alone.
+1,000 ps/nm, the real receiver loses 0.74 dB on X and 0.70 dB on Y, and
+every loop known loses 0.24 and 0.21 dB. The tracker and rotation at the
+true SOP give the most (0.26 and 0.23 dB) and the DD update without delay
+0.20 dB. A tracker step of 2^-8 is no worse here than 2^-6 (0.02 to
+0.03 dB better), although the accuracy channel rotates the SOP. The ingress, the
+timing and the carrier loops each change the result by 0.09 dB or less,
+and a cpr half window of 4 loses 0.4 to 0.6 dB, so the window cannot be
+shortened for the 22 dB channel alone. The FIR at the known channel is
+0.36 dB below every loop real on Y (see Known issues in detail). Without
+noise the real receiver reaches 26.3 to 26.8 dB and every loop known
+31.7 dB. The second figure is set by the 17-tap CD filter and the 15-tap
+FIR at 1,000 ps/nm, whose MMSE bound without noise is 34.8 dB.
 
-Note that these are float-model settings. This study does not show which
-of them the RTL shares, so a change to zm_ingress or zm_adapt must be
-measured at the top level. The float ingress averages with a weight of 1/64
-per beat, about 1,000 samples at P = 8, while zm_ingress computes its
-Gram-Schmidt and AGC coefficients from blocks of 8,192 samples and filters
-its DC estimate over ``2^DC_SHIFT`` periods (see the zm_ingress unit
-document). The float study therefore overstates the share of the RTL
-ingress, and the symbol errors of the reconfiguration runs may come mostly
-from the DD loop. The bit-exact ingress has not been compared with the
-float ingress on the same input.
+Note that these are float-model figures. The float receiver follows the
+zm_ingress and zm_adapt rules at their reset settings, but not bit for bit
+(see Float receiver timing and modes), so a change to a reset value must
+still be measured at the top level.
 
-The test asserts that every run tracks within four superframes with a bit
-error ratio below 10^-2, that no ideal run is more than 0.2 dB below the
-real one, that every loop known comes within
-0.5 dB of the channel SNR and that every loop known without noise reaches
-30 dB. ``make floor`` takes about 9.5 minutes with two processes.
+The test asserts that every run except the DD step of 2^-6 tracks within
+four superframes with a bit error ratio below 10^-2, that the DD step of
+2^-6 falls at least 3 dB below every loop real on one polarization, that no
+ideal run is more than 0.2 dB below the real one, that every loop known
+comes within 0.5 dB of the channel SNR and that every loop known without
+noise reaches 30 dB. ``make floor`` took 28 minutes and 2,260 s of CPU
+with two processes on the shared machine, where a run took 15 to 100 s.
+The accuracy channel is an expected failure, and both 22 dB channels pass.
 
 Synthesis and timing
 --------------------
@@ -2203,6 +2220,22 @@ seven before, because at a high quarter-turn error rate two agreements in
 a row come within a few pilots. A larger count would keep CPR from locking
 on such an output, but the sequencer would then time out in CPR, so the
 reset was left at 2.
+
+Ideal FIR run on the accuracy channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floor study on the accuracy channel (``test_float_floor[accuracy8101]``,
+in ``make floor``) is an expected failure. Its run with the FIR at the
+known channel reaches 17.34 / 16.94 dB against 17.26 / 17.30 dB with
+every loop real, 0.36 dB below on Y, where the test allows 0.2 dB. That
+run turns the known taps with the true SOP rotation on every beat but
+leaves the tracker and rotation loops running at their reset step of
+2^-6, so these two loops only add the noise of their CMA gradient to taps
+that already follow the SOP. With tracker and rotation steps of 2^-8 the
+same run reaches 17.62 / 17.68 dB, and with the tracker and rotation also
+at the true SOP 17.65 / 17.70 dB (both run alone on seed 8101 outside the
+test suite). The ideal run, not the receiver, is at fault, and the study
+has not been changed to hold the two loops in that run.
 
 Float receiver timing and modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

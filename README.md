@@ -153,6 +153,7 @@ the verification document.
 - [Regressor lane overlap](doc/verification.rst#regressor-lane-overlap). zm_adapt gives wrong FIR gradients on a regressor bus without the lane overlap of zm_mimo, as the specification states.
 - [Adaptation features left out of top-level runs](doc/verification.rst#adaptation-features-left-out-of-top-level-runs). Tap centering, longer blocks and leakage are checked only by the unit-level rules, because no top-level run uses them.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
+- [Ideal FIR run on the accuracy channel](doc/verification.rst#ideal-fir-run-on-the-accuracy-channel). The floor study on the accuracy channel is an expected failure, because its run with the FIR at the known channel falls 0.36 dB below every loop real on Y while the tracker and rotation keep adding their CMA noise.
 - [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, and has no tap centering.
 - [Ingress residual bounds](doc/verification.rst#ingress-residual-bounds). The I/Q residual bounds were widened to 0.4 dB and 0.04, because one estimate varies by about 0.1 dB.
 - [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
