@@ -13,8 +13,8 @@ from . import coeffs, framing
 class RxConfig:
     """Receiver settings of the float model.
 
-    The defaults are the float images of the reset settings of the chain at
-    P = 8. The known_* options replace one loop of the blind receiver by the
+    The ingress and adaptation defaults are the float images of the
+    zm_ingress and zm_adapt reset settings at P = 8. The known_* options replace one loop of the blind receiver by the
     truth that the channel generator keeps, and the link must be built with
     keep_truth=True for known_carrier. known_timing moves the ADC sampling
     to the phase where the band-edge detector settles on the known channel
