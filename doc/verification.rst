@@ -1180,8 +1180,8 @@ four superframes with a bit error ratio below 10^-2, that the DD step of
 2^-6 falls at least 3 dB below every loop real on one polarization, that no
 ideal run is more than 0.2 dB below the real one, that every loop known
 comes within 0.5 dB of the channel SNR and that every loop known without
-noise reaches 30 dB. ``make floor`` took 28 minutes and 2,260 s of CPU
-with two processes on the shared machine, where a run took 15 to 100 s.
+noise reaches 30 dB. ``make floor`` took 21 minutes and 2,385 s of CPU
+with two processes on the shared machine, where a run took 10 to 62 s.
 The accuracy channel is an expected failure, and both 22 dB channels pass.
 
 Synthesis and timing

@@ -67,7 +67,7 @@ ROWS = (
 LOSES_TRACK = ("DD step 2^-6",)
 LOST_MARGIN_DB = 3.0
 
-# The 60 runs of 30 to 120 s each take far longer than the CI budget, so
+# The 60 runs of 10 to 60 s each take far longer than the CI budget, so
 # they run from their own make target (make floor).
 FLOOR = pytest.mark.skipif(os.environ.get("ZM_RUN_FLOOR") != "1",
                            reason="the floor study runs from make floor (ZM_RUN_FLOOR=1)")
