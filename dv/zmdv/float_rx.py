@@ -112,6 +112,8 @@ class Ingress:
 
     def clear_sums(self):
         self.sum_dc = np.zeros(4)
+        self.sum_i = np.zeros(2)
+        self.sum_q = np.zeros(2)
         self.sum_ii = np.zeros(2)
         self.sum_qq = np.zeros(2)
         self.sum_iq = np.zeros(2)
@@ -136,8 +138,11 @@ class Ingress:
         cfg = self.cfg
         dc = self.dc + (self.sum_dc / count - self.dc) * 2.0**-cfg.dc_shift
 
-        # orthogonalize, with full steps for the first updates after reset
-        ii, qq, iq = self.sum_ii / count, self.sum_qq / count, self.sum_iq / count
+        # orthogonalize on the moments about the block means, with full steps for the first updates after reset
+        mean_i, mean_q = self.sum_i / count, self.sum_q / count
+        ii = np.maximum(self.sum_ii / count - mean_i**2, 0.0)
+        qq = np.maximum(self.sum_qq / count - mean_q**2, 0.0)
+        iq = self.sum_iq / count - mean_i * mean_q
         active = (ii >= self.GSOP_MIN) & (qq >= self.GSOP_MIN)
         ii, qq = np.maximum(ii, self.GSOP_MIN), np.maximum(qq, self.GSOP_MIN)
         step = 2.0 ** -np.where(self.gsop_updates < cfg.gsop_full_updates, 0, cfg.gsop_shift)
@@ -173,6 +178,8 @@ class Ingress:
         if phase < self.half:
             n = self.lanes
             self.sum_dc += lanes[:, :n].sum(axis=1)
+            self.sum_i += np.sum(i_lane[:, :n], axis=1)
+            self.sum_q += np.sum(q_lane[:, :n], axis=1)
             self.sum_ii += np.sum(i_lane[:, :n] ** 2, axis=1)
             self.sum_qq += np.sum(q_lane[:, :n] ** 2, axis=1)
             self.sum_iq += np.sum(i_lane[:, :n] * q_lane[:, :n], axis=1)
