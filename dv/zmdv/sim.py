@@ -130,11 +130,12 @@ class _Verilator(Verilator):
 
 
 # Module depth whose nets the benches read: the nets of the top module,
-# and one level down for the ingress and sync benches. Each level more
+# and one level down for the ingress, sync and tr benches (the tr bench
+# reads the loop integrator against the word). Each level more
 # gives VPI the nets of the blocks below and keeps Verilator from
 # optimizing them, and at depth 2 the P=16 phase search alone is 465 MB of
 # C++ (95 MB at depth 1).
-PUBLIC_DEPTH = {"zm_ingress": 2, "zm_sync": 2}
+PUBLIC_DEPTH = {"zm_ingress": 2, "zm_sync": 2, "zm_tr": 2}
 PUBLIC_DEPTH_DEFAULT = 1
 
 
