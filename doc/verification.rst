@@ -1917,6 +1917,10 @@ inputs         max 500 ps,   driven from a register of another unit through a
                min 100 ps    ``BUFx2`` driver; the minimum stands for the
                              driving unit's own clock insertion delay (about
                              95 ps at BC for a unit of zm_ctl's size)
+inputs of      max 500 ps,   launched at the clock arrival of a register of
+zm_mon and     min 0 ps,     the unit (``-reference_pin``), because their
+zm_demap       from a        trees are balanced to macros or wide input banks
+               register      and the driving unit sits on the same tree
 outputs        max 500 ps,   captured by a register of another unit, with a
                min 0 ps      2 fF load
 ``rst_n``      as an input   the output of the reset synchronizer of zm_top
@@ -2072,9 +2076,9 @@ enters zm_ctl only as a constant of the build register.
    * - zm_mon
      - P=4, two fakeram7_256x256
      - The capture banks are the only macros of the block
-     - Miss: stops in clock tree synthesis on hold repair (two attempts, see
-       below)
-     - ``make pnr PNR_UNITS=zm_mon``
+     - Miss: routed, hold -22.0 ps at BC and -3.6 ps at WC (three attempts,
+       see below)
+     - ``make pnr PNR_UNITS=zm_mon NUM_CORES=3``
 
 
 Modules laid out alone
@@ -2122,23 +2126,45 @@ the thread count (4.6 and 4.5 GB at 10 %). zm_adapt_grad_coef peaked at
 zm_mon layout
 ~~~~~~~~~~~~~
 
-zm_mon stops in clock tree synthesis, where hold repair reaches the flow's
-buffer limit (6,130 buffers) with -117 ps left. It starts from 1,355
-endpoints below zero, the worst at -277 ps on ``u_ber.br_sym_s1``, the
-first register of the symbol inputs. Its register tree is balanced
-against the clock pins of the two capture macros, so its registers see a
-larger insertion delay than the 100 ps that the minimum input delay
-assumes, and the paths from the symbol inputs to their first registers
-(``u_ber.br_sym_s1``, ``u_dead.dd_x_s1``) need the difference in hold
-buffers. A constraint that takes the input launch from the clock arrival
-at a register of the unit (``set_input_delay -reference_pin``) would model
-the balanced top-level tree, but it has not been tried.
+zm_mon is routed but misses hold by a few picoseconds. Its register tree
+is balanced against the clock pins of the two capture macros, so its
+registers see a larger insertion delay than the 100 ps that the fixed
+minimum input delay assumes. zm_mon and zm_demap therefore take their
+input launch from the clock pin of one of their own registers
+(``ZM_INPUT_LAUNCH = register`` in ``syn/pnr/config.mk``, which applies
+``set_input_delay -reference_pin`` with a minimum of 0 ps), because inside
+zm_top the driving unit sits on the same balanced tree.
 
-zm_mon stopped in the same way with the earlier constraint, in which the
-minimum input delay was 50 ps measured from the ideal clock (two attempts
-in all). With that constraint zm_ctl missed BC hold by 3.0 ps after its
-routing, and a run with a 20 ps hold repair margin stopped in clock tree
-synthesis at the flow's buffer limit.
+With that constraint clock tree synthesis adds 575 hold buffers for 339
+endpoints and passes (+760 ps of WC setup slack on estimated parasitics).
+The routed block has 28,844 cells, 9,318.2 um2, 29,886 nets, none of them
+unrouted, and no router DRC violation. Setup passes at both corners
+(+764.0 ps WC, +1,172.6 ps BC), but hold does not.
+
+=============================================== ========== ==========
+Worst hold path                                 Corner     Slack
+=============================================== ========== ==========
+``u_cap.ca_row_s1`` to a 256 x 256 capture      BC         -21.96 ps
+macro
+``rst_n`` to ``u_ber.br_errors_x`` (removal)    BC         -5.13 ps
+worst at WC                                     WC         -3.6 ps
+=============================================== ========== ==========
+
+The first path is internal to the unit, from the capture row register to
+the data pins of a macro. The second comes from the new constraint,
+because ``rst_n`` is launched with the other inputs at 0 ps from the
+reference register. A hold repair margin in the flow was not tried with
+this constraint. The router took 14.3 GB and 55 minutes on three threads
+(``make pnr PNR_UNITS=zm_mon NUM_CORES=3``), and its first run was stopped
+at 13.9 GB to leave memory for other work, then resumed from global
+routing.
+
+Before this constraint, zm_mon stopped in clock tree synthesis in two
+attempts, once with a minimum input delay of 50 ps and once with 100 ps,
+both measured from the ideal clock. Hold repair reached the flow's buffer
+limit (6,130 buffers) with -117 ps left, from 1,355 endpoints below zero,
+the worst at -277 ps on ``u_ber.br_sym_s1``, the first register of the
+symbol inputs.
 
 zm_cdeq layout
 ~~~~~~~~~~~~~~
