@@ -1636,13 +1636,17 @@ placement.
      - Result
      - Test or target
    * - Synthesis at the slow corner, 2.5 ns, before placement, flat
-     - zm_ctl 6,786 cells, +1,238 ps; zm_mon 36,243 cells with two
-       fakeram7_2048x39, +785 ps; zm_foe 169,941 cells, 23,276 um2, +997 ps
-       (polarization-alignment product), 0 of 15,054 endpoints failing;
-       zm_ingress 367,554 cells, 46,965 um2, +822 ps (clip count of the
-       polarization stage), 0 of 16,306 endpoints failing; zm_tr 344,391
-       cells, 49,328 um2, +1,081 ps (Farrow interpolator), 0 of 36,002
-       endpoints failing; zm_sync 247,179 cells, 40,496 um2, +1,175 ps
+     - zm_ctl 7,914 cells, 1,084 um2, +1,190 ps (APB address to a
+       configuration register), 0 of 2,103 endpoints failing; zm_mon 36,243
+       cells with two fakeram7_2048x39, +785 ps; zm_foe 169,941 cells,
+       23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054
+       endpoints failing; zm_ingress with the filtered Gram-Schmidt update
+       and zm_ingress_sample 379,058 cells, 48,953 um2, +768 ps
+       (Gram-Schmidt coefficient to its product in zm_ingress_sample), 0 of
+       17,903 endpoints failing; zm_tr with the 17-bit synthesizer word
+       338,904 cells, 49,129 um2, +1,092 ps (Farrow interpolator), 0 of
+       36,782 endpoints failing (these three rerun on the present RTL by
+       ``syn/synth.sh main zm_ingress zm_tr zm_ctl``); zm_sync 247,179 cells, 40,496 um2, +1,175 ps
        (flywheel beat counter to superframe count), 0 of 52,370 endpoints
        failing; zm_ctl at P=64 6,757 cells, +1,142 ps
      - ``make synth SYNTH_UNITS=<unit>``
