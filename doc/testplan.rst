@@ -172,9 +172,10 @@ timing range edge              sender at exactly +200 and -200 ppm, ten         
                                one sample from block 800 and within 0.2 samples
                                of the word-path compensation from block 820,
                                tr bit-exact
-timing beyond the range        locked at +190 ppm, then 300 ppm for four         ``TimingBeyondRange``                        written
-                               superframes, first restart SLIP from LOCKED with
-                               its interrupt, every restart a cause of the
+timing beyond the range        locked at +190 ppm, then 500 ppm for four         ``TimingBeyondRange``                        written
+                               superframes, first restart SLIP or EVM from
+                               LOCKED, a SLIP restart with its interrupt, every
+                               restart a cause of the
                                recovery table, a new attempt after each one,
                                relock at +190 ppm without a host write
 coarse FOE range               +0.24 Rs, -0.24 Rs, sign change between           ``FrequencyEdgeUp``, ``FrequencyEdgeDown``,  written
@@ -457,9 +458,9 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 ``TimingRangeEdgeDown``        slip or restart, tr bit-exact, offset within 0.30 samples from
                                block 800 and within 0.05 samples of the word-path compensation
                                from block 820
-``TimingBeyondRange``          pass (run on its own), restarts SLIP from LOCKED at 300 ppm, two
+``TimingBeyondRange``          pass, restarts EVM and then SLIP from LOCKED at 500 ppm, three
                                timing slips in 259 blocks, a new attempt after each restart,
-                               and after the return to +190 ppm a CPR timeout and a relock 6.96
+                               and after the return to +190 ppm a CPR timeout and a relock 5.93
                                superframes later with zero bit errors
 ``test_top_causes``            pass (run on their own). ``LosDeadInputBetweenGaps``: WAIT 7
                                clocks after the fourth dead beat (beats 13, 6 and 3 clocks

@@ -434,15 +434,16 @@ Timing recovery
        samples from block 800 and within 0.049 / 0.007 samples of the
        word-path compensation from block 820, tr equal to its model
      - ``test_top_directed[TimingRangeEdgeUp]``, ``[TimingRangeEdgeDown]``
-   * - Locked at +190 ppm, then the sender at 300 ppm for 259 blocks and back
-       at +190 ppm, acquisition state timeouts of four superframes (seed
-       5602)
-     - restart SLIP from LOCKED (an uncorrectable slip) at block 21, LOCKED
+   * - Locked at +190 ppm, then the sender at 500 ppm (100 ppm past the rail
+       of the word) for 259 blocks and back at +190 ppm, acquisition state
+       timeouts of four superframes (seed 5602)
+     - restart EVM from LOCKED at block 12 (the jump of 310 ppm), LOCKED
        again at block 124, the first timing slip and a restart SLIP from
-       LOCKED at block 187, a second timing slip at block 225, SLIP
-       interrupt and ``irq``; after the return the word stays at +200 ppm
-       and the sequencer in CPR until its timeout (cause TIMEOUT), then
-       LOCKED 6.96 superframes after the return, 0 bit errors (87 s of CPU)
+       LOCKED at block 170 to 174, two more timing slips at blocks 212 and
+       251, SLIP interrupt and ``irq``; after the return the integrator
+       unwinds from past the rail (word +360 to +206 ppm) while the
+       sequencer waits in CPR until its timeout (cause TIMEOUT), then
+       LOCKED 5.93 superframes after the return, 0 bit errors
      - ``test_top_directed[TimingBeyondRange]``
 
 Frame search
@@ -2963,18 +2964,17 @@ Return from beyond the timing range
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In ``test_top_directed[TimingBeyondRange]`` the sender clock returns
-from 300 ppm to +190 ppm after 259 blocks beyond the range. The
-integrator then stays beyond the rail and the word at +200 ppm, so the
-recentering does not act, and the interpolator offset walks from -6.0 to
--4.9 samples at the remaining 10 ppm. The sequencer reaches CPR and stays
-there without ``cp_lock`` (run outside the test suite for 9.8 superframes
-after the return with the reset timeouts). The case therefore sets the
-timeouts of FRAME to DD to four superframes, and the CPR timeout restarts
-the sequencer at WAIT, which returns the timing loop to reset, and it
-locks 6.96 superframes after the return. With the reset timeouts of
-1,024 superframes at P = 8 the sequencer would leave CPR only after that
-long. Why zm_cpr does not lock while the word is held at the rail was not
-investigated.
+from 500 ppm, 100 ppm past the rail of the synthesizer word, to +190 ppm
+after 259 blocks. The integrator has run on past the rail by then, and it
+takes about three superframes to unwind (the word reads +360 ppm a
+quarter superframe after the return and +206 ppm after 2.84
+superframes). The sequencer reaches CPR in that time and stays there
+without ``cp_lock``. The case therefore sets the timeouts of FRAME to DD
+to four superframes, and the CPR timeout restarts the sequencer at WAIT,
+which returns the timing loop to reset, and it locks 5.93 superframes
+after the return. With the reset timeouts of 1,024 superframes at P = 8
+the sequencer would leave CPR only after that long. Why zm_cpr does not
+lock while the word unwinds was not investigated.
 
 Register header kept by hand
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

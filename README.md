@@ -147,7 +147,7 @@ the verification document.
 - [Word-path compensation](doc/verification.rst#word-path-compensation). The timing loop is compensated exactly only when `TR_PATH` matches the word path, because the compensation assumes that path.
 - [Timing aid](doc/verification.rst#timing-aid). The aid slows lock at P=4 to 16 to about 100 blocks, so clear `TR_CTRL.AID` where the PI loop alone pulls in, and far past the rails of the synthesizer word (about 890 ppm) the timing phase can be lost without a slip flag.
 - [Frequency ramp rate by P](doc/verification.rst#frequency-ramp-rate-by-p). The ramp through zero runs at P=8 only, and by the rule of the zm_foe aid the fastest ramp it follows falls with P, to about 0.031 Rs a superframe at P=64 against the 0.025 of the case, which has not been run.
-- [Return from beyond the timing range](doc/verification.rst#return-from-beyond-the-timing-range). After four superframes at 300 ppm and the return to +190 ppm the word stays at its rail and the sequencer in CPR until its timeout, so `TimingBeyondRange` sets the acquisition timeouts to four superframes, where the reset timeouts last 1,024 superframes at P=8.
+- [Return from beyond the timing range](doc/verification.rst#return-from-beyond-the-timing-range). After four superframes at 500 ppm, past the rail of the synthesizer word, and the return to +190 ppm the integrator takes about three superframes to unwind and the sequencer waits in CPR until its timeout, so `TimingBeyondRange` sets the acquisition timeouts to four superframes, where the reset timeouts last 1,024 superframes at P=8.
 - [Distance precision of the phase search](doc/verification.rst#distance-precision-of-the-phase-search). The cpr distance lanes keep the 12-bit rotation, because a 7- or 8-bit rotation lost 0.18 dB on Y at 16 dB in the float receiver, and the mirror-phase sharing that made them 30 % smaller rests on an exhaustive simulation against the former RTL that is not kept, because no proof finished.
 - [Place of the interpolator slip](doc/verification.rst#place-of-the-interpolator-slip). The test lands the slip on a timing block boundary but does not choose its place in the frame.
 - [Synthesizer word in the testbench](doc/verification.rst#synthesizer-word-in-the-testbench). A word can reach the samples up to eight beats late, because the ADC driver makes beats eight at a time, and the word-path unit tests leave this out.
