@@ -2401,6 +2401,20 @@ the energy output of ``zm_adapt_cent`` is swapped for a NAND2, run as the
 piece ``zm_adapt/zm_adapt_cent``, fails at the adapt boundary (centroid,
 expected 0, seen 1048576), so the test does see the pieces' netlists.
 
+``make gates-blind`` (the last step of ``make gates``) runs the pieces
+again in the blind QPSK acquisition ``BlindQpsk`` of the small build, with
+the adaptation on from reset (20 dB, metro channel) and the zm_adapt
+boundary replayed against its model. The first piece passes. It locks
+after 2.03 superframes, ends in DD with no bit error at 19.32 / 19.24 dB,
+and the adapt boundary matches the model over 25,928 clocks (17,519 tap
+loads, 17,519 tracker loads, 17,512 rotation loads and 17,316 error
+changes), so the blind and decision-directed errors, the trackers, the
+back rotation and the tap store of that piece compute in gates as in the
+RTL. The whole call took 57 minutes with one compile job and peaked at
+2.4 GB. The second and third pieces (the gradient and the history) were
+not run in the blind case, so their arithmetic is still checked at gate
+level only through the outputs that the fixed-tap test sees.
+
 For zm_sync the library build time and the peak memory were not
 recorded. The whole top level as one netlist has not been run.
 

@@ -111,7 +111,7 @@ conditions and the rest of the figures.
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and ten repeated modules pass, among them zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap misses (memory) and zm_mon misses hold by 22.0 ps at BC after routing | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 4,622 s (77 minutes) on two cores (`taskset -c 0,1`) at commit 05a8e1e, 8,831 s of CPU; 1,858 s on 8 cores at 35e41ee | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
-| [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_adapt in three pieces (2,928,315 cells in all) | `make gates` |
+| [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_adapt in three pieces (2,928,315 cells in all); the first zm_adapt piece (747,490 cells) also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model | `make gates`, `make gates-blind` |
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
 | [Fixed-tap acquisition](doc/verification.rst#acquisition-and-smoke-tests), QPSK and 16QAM at 20 dB | lock after 2.79 superframes, every unit boundary bit-exact, 0 bit errors in QPSK and bit errors within the white-noise bound in 16QAM | `test_top_acquire` |
 | [Blind acquisition](doc/verification.rst#acquisition-and-smoke-tests) | QPSK at 20 dB 19.51 / 19.42 dB with 0 bit errors, 16QAM at 22 dB 20.74 / 20.61 dB | `test_top_blind` |
@@ -168,7 +168,7 @@ the verification document.
 - [zm_cdeq layout](doc/verification.rst#zm-cdeq-layout). zm_cdeq is represented by one FFT stage and one coefficient bin laid out alone, because the whole unit is past 40,000 cells at P=4.
 - [Modules laid out alone](doc/verification.rst#modules-laid-out-alone). A repeated module laid out alone is checked only up to its ports, so fan-out nets and the zm_foe alignment product are in no layout, and zm_ingress is represented by its lanes only.
 - [Gate-level reset check](doc/verification.rst#gate-level-reset-check). The mimo lanes and the adapt modules without reset drive X in the check, because those netlists would need 13 to 33 GB in Icarus.
-- [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). The fixed-tap smoke test keeps the adaptation off, so the gate-level run of zm_adapt shows that its loop builds, resets and holds its outputs but not that its arithmetic is right, and the whole top level as one netlist has not been run, because each netlist is run in place of its unit instead.
+- [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). Of the three zm_adapt pieces only the first has run in the blind acquisition with adaptation on, so the arithmetic of the gradient and history netlists is not checked at gate level, and the whole top level as one netlist has not been run, because each netlist is run in place of its unit instead.
 - [Mutant proofs and waivers](doc/verification.rst#status). Rows 08, 09, 11 and 25 rest on eqy proofs that CI does not rerun, rows 13 and 28 are waived, and rows 18 and 29 apply their fault to rewritten lines.
 - [Token-order proof in parts](doc/verification.rst#limits). Each unit is proved on its RTL at the small build only, and the whole chain on a model whose composition with the unit proofs is argued, not proved. `zm_token_chk` checks the whole chain in every top-level simulation.
 - [Recorder sampling edge](doc/verification.rst#recorder-sampling-edge). An input changed in the first half of a clock shows in that clock's record, because the recorder samples on the falling edge.
