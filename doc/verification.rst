@@ -126,11 +126,13 @@ Requirement targets
      - Result
      - Test or target
    * - Accuracy channel (16QAM, 18 dB, seed 8101) at the reset settings
-     - LOCKED at 3.94 superframes, no restart, output SNR 16.99 / 17.15 dB
-       against 17.27 / 17.23 dB for the float model (target met, 0.28 dB
-       below the float model and 0.19 dB above the channel bound on X),
-       mimo, adapt, foe, cpr and demap equal to their models over 17,352
-       clocks
+     - LOCKED at 4.06 superframes, no restart, output SNR 17.04 / 17.17 dB
+       against 17.27 / 17.23 dB for the float model (target met, 0.23 dB
+       below the float model and 0.24 dB above the channel bound on X),
+       with the filtered Gram-Schmidt update of zm_ingress and the slip
+       score of zm_cpr; before them 16.99 / 17.15 dB with LOCKED at 3.94
+       superframes and mimo, adapt, foe, cpr and demap equal to their
+       models over 17,352 clocks
      - ``test_top_accuracy``
    * - Accuracy channel at the reset settings, seeds 8102, 8103, 8104 and
        7001
@@ -138,7 +140,8 @@ Requirement targets
        SNR 17.16 / 17.32, 17.12 / 17.19, 17.41 / 17.25 and 17.16 / 17.21 dB
        against 17.25 / 17.22, 17.20 / 17.18, 17.10 / 17.15 and 17.15 / 17.36
        dB for the float model, target met on all four, foe equal to its
-       model
+       model (run before the filtered Gram-Schmidt update of zm_ingress and
+       the slip score of zm_cpr, not rerun)
      - ``make targets`` (``test_top_accuracy_seeds``)
    * - Float receiver on the accuracy channel, blind, at the reset settings
        of zm_ingress and zm_adapt, RDE rings decided on the raw output power
