@@ -1962,6 +1962,7 @@ zm_cpr_dist_lane     805      100.0      1,342.2    70.8      1,677.9    24.8
 zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8
 zm_tr_farrow_lane    6,435    815.1      739.0      18.5      1,397.1    8.1
 zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4
+zm_ingress_sample    11,522   1,403.8    702.7      39.0      1,391.8    11.1
 zm_foe_lane          11,120   1,350.7    674.6      38.9      1,385.9    12.2
 zm_sync_lane         17,520   2,252.3    1,401.7    34.4      1,712.6    15.8
 zm_cdeq_fft_stage    30,513   3,948.5    407.0      38.9      1,275.3    6.6
@@ -2038,10 +2039,17 @@ enters zm_ctl only as a constant of the build register.
        copies, 3,898 cells each in the flow synthesis; it stands for the
        front end only, because the polarization stage zm_ingress_pol (2
        copies, 117,905 cells each in the flow synthesis) holds most of
-       zm_ingress. Its per-sample Gram-Schmidt and AGC datapath is now the
-       module zm_ingress_sample, which has not been laid out
+       zm_ingress
      - Passes
      - ``make pnr PNR_UNITS=zm_ingress_lane NUM_CORES=4``
+   * - zm_ingress_sample
+     - STAT=1
+     - The Gram-Schmidt and AGC datapath of one sample with its block-sum
+       terms, 16 copies at P=4 (8 sample lanes x 2 polarizations), most of
+       zm_ingress_pol; the coefficient updates and the shared reciprocal
+       are not in it
+     - Passes (35 minutes, 4.2 GB)
+     - ``make pnr PNR_UNITS=zm_ingress_sample NUM_CORES=2``
    * - zm_foe_lane
      - P=4
      - The NCO rotation of one lane (phase sum, quarter-wave sine table and
@@ -2107,12 +2115,11 @@ zm_tr_farrow_lane leaves out the timing detector and the loop of zm_tr,
 zm_foe_lane the polarization-alignment product of zm_foe (its worst path
 in synthesis), and zm_sync_lane the peak pick and the full-precision sum
 of zm_sync. The polarization-alignment product of zm_foe is therefore in
-no layout. zm_ingress is represented by zm_ingress_lane only, the deskew
-and DC removal of one ADC component. Its polarization stage
-zm_ingress_pol is 117,905 cells at P = 4 in the flow's own synthesis.
-The Gram-Schmidt and AGC datapath of each sample, which holds most of the
-unit, is the module zm_ingress_sample, one instance per sample lane and
-polarization, and has not been laid out alone.
+no layout. zm_ingress is represented by zm_ingress_lane, the deskew and
+DC removal of one ADC component, and by zm_ingress_sample, the
+Gram-Schmidt and AGC datapath of one sample, which holds most of the
+unit. The coefficient updates of zm_ingress_pol and the shared reciprocal
+are in no layout.
 
 zm_demap layout
 ~~~~~~~~~~~~~~~

@@ -108,7 +108,7 @@ conditions and the rest of the figures.
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,260 s and elab 613 s of wall time in the last CI run | `make lint`, `make elab` |
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr +858 ps with the slip search in its own stage (search paths +1,266 and +1,996 ps) | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +680 ps (zm_cpr window argmin), zm_cpr slip correction +859 ps, zm_adapt 6,013,523 cells +1,026 ps; zm_cpr 2,365,427 um2 before and 2,000,220 um2 (Yosys area, timing not finished) after its mirror test phases shared their rotation products | `make synth SYNTH_BUILDS=default` |
-| [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and ten repeated modules pass, among them zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap misses (memory) and zm_mon misses hold by 22.0 ps at BC after routing | `make pnr` |
+| [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps),, among them zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap misses (memory) and zm_mon misses hold by 22.0 ps at BC after routing | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 4,622 s (77 minutes) on two cores (`taskset -c 0,1`) at commit 05a8e1e, 8,831 s of CPU; 1,858 s on 8 cores at 35e41ee | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_adapt in three pieces (2,928,315 cells in all); the first zm_adapt piece (747,490 cells) also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model | `make gates`, `make gates-blind` |
@@ -166,7 +166,7 @@ the verification document.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout routes with no DRC violation and meets setup, but misses hold by 22.0 ps at BC and 3.6 ps at WC (capture row register to a capture macro, and the removal check of `rst_n`).
 - [zm_cdeq layout](doc/verification.rst#zm-cdeq-layout). zm_cdeq is represented by one FFT stage and one coefficient bin laid out alone, because the whole unit is past 40,000 cells at P=4.
-- [Modules laid out alone](doc/verification.rst#modules-laid-out-alone). A repeated module laid out alone is checked only up to its ports, so fan-out nets and the zm_foe alignment product are in no layout, and zm_ingress is represented by its lanes only.
+- [Modules laid out alone](doc/verification.rst#modules-laid-out-alone). A repeated module laid out alone is checked only up to its ports, so fan-out nets, the zm_foe alignment product and the zm_ingress coefficient updates are in no layout.
 - [Gate-level reset check](doc/verification.rst#gate-level-reset-check). The mimo lanes and the adapt modules without reset drive X in the check, because those netlists would need 13 to 33 GB in Icarus.
 - [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). Of the three zm_adapt pieces only the first has run in the blind acquisition with adaptation on, so the arithmetic of the gradient and history netlists is not checked at gate level, and the whole top level as one netlist has not been run, because each netlist is run in place of its unit instead.
 - [Mutant proofs and waivers](doc/verification.rst#status). Rows 08, 09, 11 and 25 rest on eqy proofs that CI does not rerun, rows 13 and 28 are waived, and rows 18 and 29 apply their fault to rewritten lines.
