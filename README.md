@@ -108,7 +108,7 @@ conditions and the rest of the figures.
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,260 s and elab 613 s of wall time in the last CI run | `make lint`, `make elab` |
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr +858 ps with the slip search in its own stage (search paths +1,266 and +1,996 ps) | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +680 ps (zm_cpr window argmin), zm_cpr slip correction +859 ps, zm_adapt 6,013,523 cells +1,026 ps; zm_cpr 2,365,427 um2 before and 2,000,220 um2 (Yosys area, timing not finished) after its mirror test phases shared their rotation products | `make synth SYNTH_BUILDS=default` |
-| [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps),, among them zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap misses (memory) and zm_mon misses hold by 22.0 ps at BC after routing | `make pnr` |
+| [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap misses (memory) and zm_mon misses hold by 22.0 ps at BC after routing | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 4,622 s (77 minutes) on two cores (`taskset -c 0,1`) at commit 05a8e1e, 8,831 s of CPU; 1,858 s on 8 cores at 35e41ee | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_adapt in three pieces (2,928,315 cells in all); the first zm_adapt piece (747,490 cells) also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model | `make gates`, `make gates-blind` |
