@@ -135,13 +135,10 @@ Requirement targets
        models over 17,352 clocks
      - ``test_top_accuracy``
    * - Accuracy channel at the reset settings, seeds 8102, 8103, 8104 and
-       7001
-     - LOCKED at 3.94, 3.94, 2.94 and 3.94 superframes, no restart, output
-       SNR 17.16 / 17.32, 17.12 / 17.19, 17.41 / 17.25 and 17.16 / 17.21 dB
-       against 17.25 / 17.22, 17.20 / 17.18, 17.10 / 17.15 and 17.15 / 17.36
-       dB for the float model, target met on all four, foe equal to its
-       model (run before the filtered Gram-Schmidt update of zm_ingress and
-       the slip score of zm_cpr, not rerun)
+       7001, on the present RTL
+     - output SNR 17.17 / 17.33, 17.15 / 17.22, 17.15 / 17.33 and
+       17.17 / 17.23 dB against 17.26 / 17.21, 17.20 / 17.19, 17.10 / 17.16
+       and 17.15 / 17.36 dB for the float model, target met on all four
      - ``make targets`` (``test_top_accuracy_seeds``)
    * - Float receiver on the accuracy channel, blind, at the reset settings
        of zm_ingress and zm_adapt, RDE rings decided on the raw output power
