@@ -109,7 +109,7 @@ conditions and the rest of the figures.
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr +858 ps with the slip search in its own stage (search paths +1,266 and +1,996 ps) | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +680 ps (zm_cpr window argmin), zm_cpr slip correction +859 ps, zm_adapt 6,013,523 cells +1,026 ps; zm_cpr 2,365,427 um2 before and 2,000,220 um2 (Yosys area, timing not finished) after its mirror test phases shared their rotation products | `make synth SYNTH_BUILDS=default` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap misses (memory) and zm_mon misses hold by 22.0 ps at BC after routing | `make pnr` |
-| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 4,622 s (77 minutes) on two cores (`taskset -c 0,1`) at commit 05a8e1e, 8,831 s of CPU; 1,858 s on 8 cores at 35e41ee | `.ci/run` |
+| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 2,500 s on 8 cores and 17,176 s of CPU on a machine where the bench ran about 2.7 times slower than before (the former commit measured 1,174 against 3,177 beats per second beside it); 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_adapt in three pieces (2,928,315 cells in all); the first zm_adapt piece (747,490 cells) also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model | `make gates`, `make gates-blind` |
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
@@ -137,7 +137,7 @@ the verification document.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and two acquisition seeds lock at 3.94 superframes, close to the bound.
-- [CI time](doc/verification.rst#measured-runs). CI takes 8,831 s of CPU against the aim of 7,200 s, and 77 minutes on two cores, because the top-level builds and the Python replay of the unit boundaries take most of the CPU.
+- [CI time](doc/verification.rst#measured-runs). The last CI run took 17,176 s of CPU against the aim of 7,200 s, on a machine where the bench ran about 2.7 times slower than in the earlier two-core run (77 minutes, 8,831 s), and the cases added since (about 1,000 s of CPU on that earlier machine) have not been measured on two cores.
 - [Cases outside CI](doc/verification.rst#continuous-integration). The P=64 cdeq cases (`make test-p64`) and the P=4 and P=16 top-level smoke tests (`make test-sizes`) run outside CI to cut its CPU time, and both targets passed before the move.
 - [P=64 top level in CI](doc/verification.rst#p-64-top-level). It runs once and without coverage, because its build takes about 1,200 s of CPU and 6.7 GB.
 - [Verilator cost of the Booth rows](doc/verification.rst#p-64-top-level). The radix-8 Booth rows of zm_mimo halve its cells but raise the Verilator memory, so CI starts the P=64 top level only after the P=64 lint (350 s of CPU, 6.8 GB) has ended.
