@@ -2553,6 +2553,15 @@ elab-small with ``make elab-small``, each under ``/usr/bin/time``.
 Measured runs
 ~~~~~~~~~~~~~
 
+The last run, on a clean clone with an empty HOME and 8 cores, passed 421
+checks with 0 failures in 2,500 s of wall time, with 17,176 s of CPU (test
+11,902 s, P=64 top level 2,286 s, mutants 1,739 s, lint 795 s, elab
+242 s, formal 181 s) and at most 15.4 GB in use. The machine was slower
+than in the runs below. ``make speed`` on the former commit beside it
+gave 1,174 beats per process second against 3,177 in the Testbench
+section, so the CPU figures of the two runs do not compare. No two-core
+run was made of this commit.
+
 The last run of ``.ci/run`` restricted to two cores was made on a clean
 clone of commit ``05a8e1e`` with an empty HOME, under ``taskset -c 0,1``,
 while other jobs kept the machine's six other cores busy. 402 checks
