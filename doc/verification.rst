@@ -979,7 +979,8 @@ Unit proofs
 Each unit between the injection at the ingress input and the ``dm_tok``
 report of zm_demap has its own proof at the small build (P = 4, NTAPS 25,
 NPHASES 16). The wrapper drives every input port of the unit freely and
-keeps a reference of the input beats: for a unit with no held beats, a
+keeps a reference of the input beats (``zm_token_ref`` in
+``rtl/common``): for a unit with no held beats, a
 delay line of the unit latency, and for a unit that holds beats back, the
 last ``HELD`` valid beats, of which every new valid beat releases the
 oldest into the delay line. The wrapper asserts that
@@ -1052,8 +1053,8 @@ less than the register stages counted here and in the other units. The
 chain model uses the register stages.
 
 The same properties run in simulation as concurrent SVA.
-``zm_token_unit_chk`` (``rtl/common``) holds the reference and the
-assertions and is bound to ingress, cdeq, tr, sync, foe, cpr (output and
+``zm_token_unit_chk`` (``rtl/common``) holds the same ``zm_token_ref``
+and the assertions and is bound to ingress, cdeq, tr, sync, foe, cpr (output and
 pre-hold output) and demap by a ``zm_<unit>_token_chk.sv`` file in the
 unit's ``sva.f``. ``zm_mimo_token_chk`` checks the placement by the shift
 on ``mi_shift``. They run in every unit and top-level simulation that

@@ -11,8 +11,8 @@ mode prove
 abc pdr
 
 [script]
-pre: read_slang -D FORMAL -G P=4 -G NPHASES=16 -F common/common.f -F cpr/cpr.f zm_token_ref_fv.sv zm_cpr_token_fv.sv --top zm_cpr_token_fv
-hold: read_slang -D FORMAL -D CPR_HOLD -G P=4 -G NPHASES=16 -F common/common.f -F cpr/cpr.f zm_token_ref_fv.sv zm_cpr_token_fv.sv --top zm_cpr_token_fv
+pre: read_slang -D FORMAL -G P=4 -G NPHASES=16 -F common/common.f -F cpr/cpr.f common/zm_token_ref.sv zm_cpr_token_fv.sv --top zm_cpr_token_fv
+hold: read_slang -D FORMAL -D CPR_HOLD -G P=4 -G NPHASES=16 -F common/common.f -F cpr/cpr.f common/zm_token_ref.sv zm_cpr_token_fv.sv --top zm_cpr_token_fv
 hierarchy -top zm_cpr_token_fv
 cutpoint w:u_cpr.cp_sym_s0 w:u_cpr.cp_dist_x w:u_cpr.cp_dist_y w:u_cpr.cp_win_index_x w:u_cpr.cp_win_index_y
 opt_clean
@@ -24,5 +24,4 @@ opt_clean
 ../../rtl/include
 ../../rtl/common
 ../../rtl/cpr
-zm_token_ref_fv.sv
 zm_cpr_token_fv.sv

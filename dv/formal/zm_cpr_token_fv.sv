@@ -122,7 +122,7 @@ module zm_cpr_token_fv #(
   assign fv_win_in_tok   = u_cpr.u_window.wn_pre_beat_q[PREFIX_LAT-1][SYM_W+TAG_TOK];
   assign fv_win_in_moved = u_cpr.u_window.wn_pre_beat_q[PREFIX_LAT-1][SYM_W+TAG_MOVED];
 
-  zm_token_ref_fv #(
+  zm_token_ref #(
       .LAT   (WINDOW_IN_LAT),
       .HELD  (0),
       .LANE_W(1)
@@ -137,7 +137,7 @@ module zm_cpr_token_fv #(
       .rf_out_lane (fv_win_moved)
   );
 
-  zm_token_ref_fv #(
+  zm_token_ref #(
       .LAT   (WINDOW_LAT),
       .HELD  (WINDOW_HELD),
       .LANE_W(1)
@@ -161,7 +161,7 @@ module zm_cpr_token_fv #(
   reg  fv_entry_tok_q;
   reg  fv_entry_moved_q;
 
-  zm_token_ref_fv #(
+  zm_token_ref #(
       .LAT   (HOLD_LAT),
       .HELD  (HOLD_HELD),
       .LANE_W(1)

@@ -70,7 +70,7 @@ module zm_demap_token_fv #(
   wire fv_tok;
   wire fv_unused;
 
-  zm_token_ref_fv #(
+  zm_token_ref #(
       .LAT   (LAT),
       .HELD  (0),
       .LANE_W(1)

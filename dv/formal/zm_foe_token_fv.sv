@@ -85,7 +85,7 @@ module zm_foe_token_fv #(
   wire fv_tok;
   wire fv_moved;
 
-  zm_token_ref_fv #(
+  zm_token_ref #(
       .LAT   (LAT),
       .HELD  (0),
       .LANE_W(1)

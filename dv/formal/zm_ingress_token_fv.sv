@@ -82,7 +82,7 @@ module zm_ingress_token_fv #(
   end
 
   // expected output beat
-  zm_token_ref_fv #(
+  zm_token_ref #(
       .LAT   (LAT),
       .HELD  (0),
       .LANE_W(6)

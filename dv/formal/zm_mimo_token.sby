@@ -7,7 +7,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -G P=4 -G NTAPS=25 -F common/common.f -F mimo/mimo.f zm_token_ref_fv.sv zm_mimo_token_fv.sv --top zm_mimo_token_fv
+read_slang -D FORMAL -G P=4 -G NTAPS=25 -F common/common.f -F mimo/mimo.f common/zm_token_ref.sv zm_mimo_token_fv.sv --top zm_mimo_token_fv
 hierarchy -top zm_mimo_token_fv
 cutpoint w:u_mimo.mi_rot_beat_s5
 opt_clean
@@ -17,5 +17,4 @@ prep -top zm_mimo_token_fv
 ../../rtl/include
 ../../rtl/common
 ../../rtl/mimo
-zm_token_ref_fv.sv
 zm_mimo_token_fv.sv

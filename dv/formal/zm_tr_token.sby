@@ -7,7 +7,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -G P=4 -F common/common.f -F tr/tr.f zm_token_ref_fv.sv zm_tr_token_fv.sv --top zm_tr_token_fv
+read_slang -D FORMAL -G P=4 -F common/common.f -F tr/tr.f common/zm_token_ref.sv zm_tr_token_fv.sv --top zm_tr_token_fv
 prep -top zm_tr_token_fv
 cutpoint w:u_tr.tr_slip_in
 opt_clean
@@ -16,5 +16,4 @@ opt_clean
 ../../rtl/include
 ../../rtl/common
 ../../rtl/tr
-zm_token_ref_fv.sv
 zm_tr_token_fv.sv

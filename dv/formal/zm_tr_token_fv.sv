@@ -81,7 +81,7 @@ module zm_tr_token_fv #(
   wire       fv_tok;
   wire [5:0] fv_lane;
 
-  zm_token_ref_fv #(
+  zm_token_ref #(
       .LAT   (LAT),
       .HELD  (0),
       .LANE_W(6)

@@ -17,52 +17,26 @@ module zm_token_unit_chk #(
     input logic [FIELD_W-1:0] out_field
 );
 
-  localparam int ENTRY_W = 2 + FIELD_W;
-  localparam int SEEN_W = $clog2(HELD + 2);
-
-  logic [ENTRY_W-1:0] release_beat;
-  logic [ENTRY_W-1:0] pipe_q       [LAT];
   logic               ref_valid;
   logic               ref_tok;
   logic [FIELD_W-1:0] ref_field;
 
-  // pick the input beat that this beat releases
-  if (HELD == 0) begin : g_direct
-    assign release_beat = {in_field, in_valid && in_tok, in_valid};
-  end else begin : g_held
-    logic [ SEEN_W-1:0] seen_q;
-    logic [ENTRY_W-2:0] hist_q [HELD];
+  // expected output beat
+  zm_token_ref #(
+      .LAT   (LAT),
+      .HELD  (HELD),
+      .LANE_W(FIELD_W)
+  ) u_ref (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rf_in_valid (in_valid),
+      .rf_in_tok   (in_tok),
+      .rf_in_lane  (in_field),
+      .rf_out_valid(ref_valid),
+      .rf_out_tok  (ref_tok),
+      .rf_out_lane (ref_field)
+  );
 
-    // keep the last HELD valid beats
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        seen_q <= '0;
-        hist_q <= '{default: '0};
-      end else if (in_valid) begin
-        if (seen_q != SEEN_W'(HELD)) seen_q <= seen_q + 1'b1;
-        hist_q[0] <= {in_field, in_tok};
-        for (int stage = 1; stage < HELD; stage++) hist_q[stage] <= hist_q[stage-1];
-      end
-    end
-
-    assign release_beat = (in_valid && seen_q == SEEN_W'(HELD)) ? {hist_q[HELD-1], 1'b1} : '0;
-  end
-
-  // delay the released beat by the unit latency
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_q <= '{default: '0};
-    end else begin
-      pipe_q[0] <= release_beat;
-      for (int stage = 1; stage < LAT; stage++) pipe_q[stage] <= pipe_q[stage-1];
-    end
-  end
-
-  assign ref_valid = pipe_q[LAT-1][0];
-  assign ref_tok   = pipe_q[LAT-1][1];
-  assign ref_field = pipe_q[LAT-1][2+:FIELD_W];
-
-  // the beat leaves at the stated latency
   if (CHECK_VALID) begin : g_valid
     a_beat_latency :
     assert property (@(posedge clk) disable iff (!rst_n) out_valid == ref_valid);

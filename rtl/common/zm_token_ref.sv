@@ -1,6 +1,6 @@
-// Token reference for unit proofs
+// Token reference of a unit
 
-module zm_token_ref_fv #(
+module zm_token_ref #(
     parameter LAT = 1,
     parameter HELD = 0,
     parameter LANE_W = 6
