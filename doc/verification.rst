@@ -1573,7 +1573,8 @@ boundary is only timed inside each unit. Each unit gets
 endpoint's slack and up to 200 failing paths, and
 ``build/syn/report.txt`` sums them up per unit: cells, area, register
 area, worst slack, failing endpoints and each failing path with its start
-and end register.
+and end register. ``make synth`` fails when any endpoint has negative
+slack, as it does when a report is missing or cannot be read.
 
 ``read_slang`` flattens a unit into one module, and a flat zm_cpr or
 zm_cdeq at P = 8 does not fit in 7 GB during techmap. The units named in

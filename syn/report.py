@@ -118,7 +118,7 @@ def main():
         print(" ".join(parts(Path(sys.argv[2]), sys.argv[3], int(sys.argv[4]))))
         return
     root = Path(sys.argv[1]) if len(sys.argv) > 1 else Path("build/syn")
-    lines, problems = [], []
+    lines, problems, failing_units = [], [], []
     for build in ("main", "default"):
         folder = root / build
         if not folder.is_dir():
@@ -136,6 +136,8 @@ def main():
                 problems.append(f"{build} {unit.name}: {error}")
                 continue
             bad = sum(1 for slack in slacks if slack < 0)
+            if bad:
+                failing_units.append(f"{build} {unit.name}: {bad} endpoints, worst {min(slacks):.0f} ps")
             rows.append((unit.name, cells, total, registers, min(slacks), bad, len(slacks)))
             details.append((unit.name, paths, worst, modules))
         for name, cells, total, registers, low, bad, count in rows:
@@ -159,10 +161,12 @@ def main():
         lines.append("")
     for problem in problems:
         lines.append(f"synth: missing or unreadable result: {problem}")
+    for unit in failing_units:
+        lines.append(f"synth: negative slack in {unit}")
     text = "\n".join(lines) + "\n"
     (root / "report.txt").write_text(text)
     print(text, end="")
-    sys.exit(1 if problems else 0)
+    sys.exit(1 if problems or failing_units else 0)
 
 
 if __name__ == "__main__":

@@ -46,8 +46,6 @@ lint_off -rule UNUSEDSIGNAL -file "*demap/zm_demap.v" -match "*dm_rc_busy_*"
 lint_off -rule UNUSEDSIGNAL -file "*mon/zm_mon.v" -match "*'ig_power_?'*"
 // mon: MON_WATCHDOG and MON_LOL leave their upper bits unused
 lint_off -rule UNUSEDSIGNAL -file "*mon/zm_mon.v" -match "*'cfg_mon_*"
-// mon: the capture buffer is not built, so window writes and addresses are not used
-lint_off -rule UNUSEDSIGNAL -file "*mon/zm_mon.v" -match "*'mo_win_*"
 // ingress and tr: the shared and unit include files declare constants that each module uses only in part
 lint_off -rule UNUSEDPARAM -file "*ingress/zm_ingress*"
 lint_off -rule UNUSEDPARAM -file "*tr/zm_tr*"
