@@ -170,10 +170,11 @@ using the state before the update:
 #. ``synth_freq = f' >>> 16`` is loaded and ``synth_valid`` is high for
    one clock.
 
-``synth_valid`` for block b is high 21 clocks after the clock in which the
-last beat of block b is on ``cd_*``. An update that is still in this
-pipeline when the loop stops is dropped, with its word, lock and slip
-results (see Sequencer states and control).
+``synth_valid`` for block b is high 20, 21, 21 or 22 clocks (at P = 4, 8,
+16 and 64) after the clock in which the last beat of block b is on
+``cd_*``, because the detector's adder tree grows with P. An update that
+is still in this pipeline when the loop stops is dropped, with its word,
+lock and slip results (see Sequencer states and control).
 
 While the aid entry of the update is active (see Frequency aid below),
 steps 2 and 3 are replaced by ``step = p - v + d`` and ``s = g - c``, where c
@@ -365,9 +366,10 @@ does anywhere else in the pull range. The synthesizer must follow the word
 over its whole range. The word is loaded once per block while the loop
 runs, so the update rate is one word per 512 samples.
 
-A word leaves zm_tr 21 clocks after the last beat of its block. At the top
-level the synthesizer must act on the ADC samples within 512 / P clocks
-(two blocks) of ``synth_valid``, and a sample reaches ``cd_*`` 8L + 12
+A word leaves zm_tr 20 to 22 clocks after the last beat of its block (see
+Loop update). At the top level the synthesizer must act on the ADC
+samples within 512 / P clocks (two blocks) of ``synth_valid``, and a
+sample reaches ``cd_*`` 8L + 12
 clocks after it enters ``adc_*`` (7 clocks in zm_ingress and 8L + 5 in
 zm_cdeq, with L = log2(4P)). A word therefore acts on the detector sums
 within the following delays after the last beat of its block. The middle
@@ -376,10 +378,10 @@ term of the sum is the reset of ``TR_PATH.CLOCKS``.
 === ========================== ================== ====
 P   Word path (clocks)         Word path (blocks) M
 === ========================== ================== ====
-4   21 + 172 = 193             3.0                2
+4   20 + 172 = 192             3.0                2
 8   21 + 116 = 137             4.3                3
 16  21 + 92 = 113              7.1                5
-64  21 + 84 = 105              26.3               20
+64  22 + 84 = 106              26.5               20
 === ========================== ================== ====
 
 At P = 64 the path holds 26 updates against the 7 of the interpolator
