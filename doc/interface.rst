@@ -54,9 +54,10 @@ every pipeline and cancels an armed or in-flight commit. After reset each
 unit uses the reset values of the active bank.
 
 A transfer whose ``psel`` is high in the first clock after reset is
-served normally, whether it is in its setup or its access phase. The
-sequencer leaves IDLE in the first clock after reset when ``CTRL.SEQ_EN``
-is set, which it is at reset.
+served normally, with that clock as its setup phase, whether it is in its
+setup or its access phase. ``pready`` of a register access therefore
+comes two clocks later. The sequencer leaves IDLE in the first clock
+after reset when ``CTRL.SEQ_EN`` is set, which it is at reset.
 
 APB transfers
 -------------
@@ -189,7 +190,7 @@ Address Name                Access Reset          Contents
 Every other address is unmapped. The unit configuration registers are
 32-bit words driven on the ``cfg_*`` port of the same name, and their
 fields are given in the unit specifications. The live status registers
-show their input in the clock of the read.
+show their input as it was in the first access clock of the read.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -250,9 +251,9 @@ Interrupts
 ~~~~~~~~~~
 
 ``IRQ_STATUS`` bits are set by the events below and cleared by writing
-one. An event in the same clock as the clear of its bit leaves the bit
-set. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
-``IRQ_ENABLE``.
+one. An event in the first access clock or the ``pready`` clock of the
+clearing write leaves the bit set. ``irq`` is high while any bit is set
+in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 
 === ================ ========================================================
 Bit Name             Set when
@@ -401,23 +402,24 @@ would have met is deferred.
 Commit outcomes
 ~~~~~~~~~~~~~~~
 
-========================================================= ================================================================================
-Request                                                   Outcome
-========================================================= ================================================================================
-``COMMIT`` with no commit armed or in flight              accepted, pending bank loaded, ``cm_bank_lock`` high from the ``pready`` clock
-``COMMIT`` while armed or in flight                       PSLVERR, REFUSED set, ``COMMIT_REFUSE`` raised, the first commit goes on unchanged
-``COMMIT_CANCEL`` bit 0 set while armed                   accepted, CANCELLED set, no token, ``cm_bank_lock`` low, the active bank unchanged
-``COMMIT_CANCEL`` in flight or in the injection clock     PSLVERR, the commit completes
-``COMMIT_CANCEL`` with nothing armed, or bit 0 clear      accepted, no effect
-shadow write while armed or in flight                     accepted, the pending bank is not affected
-commit while the sequencer is not LOCKED                  applied on the flywheel count of sync, UNLOCKED set
-rebase while armed                                        checked again, deferred where the boundary has passed
-rebase while the token is in flight                       token never dropped, zm_mimo moves it, OFFBOUND set, done as usual
-CD window write before acceptance or after done           forwarded, refused by zm_cdeq only if it targets the active bank
-CD window write from acceptance until done                refused by zm_cdeq (``cm_bank_lock``), PSLVERR
-reset while armed or in flight                            the commit is dropped with every bank at its reset value
-``CTRL.SEQ_EN`` cleared while in flight                   the commit completes, UNLOCKED set
-========================================================= ================================================================================
+======================================================================================== ================================================================================
+Request                                                                                  Outcome
+======================================================================================== ================================================================================
+``COMMIT`` with no commit armed or in flight                                             accepted, pending bank loaded, ``cm_bank_lock`` high from the ``pready`` clock
+``COMMIT`` while armed or in flight                                                      PSLVERR, REFUSED set, ``COMMIT_REFUSE`` raised, the first commit goes on unchanged
+``COMMIT_CANCEL`` bit 0 set while armed, first access clock before the injection clock   accepted, CANCELLED set, no token, ``cm_bank_lock`` low, the active bank unchanged
+``COMMIT_CANCEL`` in flight, or with its first access clock in the injection clock       PSLVERR, the commit completes
+``COMMIT_CANCEL`` with nothing armed or in flight                                        accepted, no effect
+``COMMIT_CANCEL`` bit 0 clear while armed, first access clock before the injection clock accepted, no effect
+shadow write while armed or in flight                                                    accepted, the pending bank is not affected
+commit while the sequencer is not LOCKED                                                 applied on the flywheel count of sync, UNLOCKED set
+rebase while armed                                                                       checked again, deferred where the boundary has passed
+rebase while the token is in flight                                                      token never dropped, zm_mimo moves it, OFFBOUND set, done as usual
+CD window write before acceptance or after done                                          forwarded, refused by zm_cdeq only if it targets the active bank
+CD window write from acceptance until done                                               refused by zm_cdeq (``cm_bank_lock``), PSLVERR
+reset while armed or in flight                                                           the commit is dropped with every bank at its reset value
+``CTRL.SEQ_EN`` cleared while in flight                                                  the commit completes, UNLOCKED set
+======================================================================================== ================================================================================
 
 Acquisition sequencer
 ---------------------
