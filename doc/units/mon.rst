@@ -336,6 +336,10 @@ sign extended to 32 bits. Both are registered from the same clock, so in
 every clock their sum modulo 2^24 is F of the previous clock. To convert,
 multiply by ``Rs / 2^24``.
 
+While the sequencer is LOCKED on a link at 18 dB with a
+linewidth-symbol-period product of 2e-5, a single read of ``MON_FREQ`` or
+``FOE_FREQ`` can lie up to about 2.4e-4 Rs from the carrier offset.
+
 Capture buffer
 --------------
 
@@ -603,7 +607,7 @@ EN_LOL     4     0     trigger on the rise of ``mo_lol``
 EN_SLIP    5     0     trigger on a slip tag or an uncorrectable slip
 EN_LOS     6     0     trigger on the rise of the OR of ``mo_los`` and ``mo_watchdog``
 EN_COMMIT  7     0     trigger when a commit is done
-PRE        24:16 0     pre-trigger depth in beats, values from R up read as R - 1
+PRE        24:16 0     pre-trigger depth in beats, values from R up act as R - 1
 ========== ===== ===== ==================================================
 
 ``MON_CAP_CMD`` (write only, reads zero):
