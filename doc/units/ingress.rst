@@ -177,12 +177,14 @@ Published statistics
 ~~~~~~~~~~~~~~~~~~~~
 
 At the end of every measurement block ``ig_power_p = S_raw >>> (Q - 8)``
-and ``ig_clip_p = min(clip, 65535)`` are loaded, and ``ig_stat_valid`` is high for
-one clock in the clock where they change. The values hold until the next
-block. At the default operating point the power is the mean of
-``xi^2 + xq^2`` in ADC LSB^2 with 8 fraction bits, and a full-scale
-square wave on both lanes reads 2 * 128^2 * 256 = 2^23. After reset both
-are zero.
+and ``ig_clip_p = min(clip, 65535)`` are loaded, and ``ig_stat_valid`` is
+high for one clock in the clock where they change. That clock comes 7, 7,
+8 or 9 clocks (at P = 4, 8, 16 and 64) after the last beat of the block
+is presented at ``adc_*``, because the tree that sums the clip count over
+all 2P lanes grows with P. The values hold until the next block. At the
+default operating point the power is the mean of ``xi^2 + xq^2`` in ADC
+LSB^2 with 8 fraction bits, and a full-scale square wave on both lanes
+reads 2 * 128^2 * 256 = 2^23. After reset both are zero.
 
 Ratio
 ~~~~~
@@ -395,8 +397,8 @@ progress. While ``rst_n`` is low the unit takes no beat. The first valid
 beat after reset is beat 0 of period 0 and is taken in the first clock
 after reset. The sample datapath has no reset, and its contents are never
 used without a valid bit. ``ig_sb`` is zero whenever ``ig_valid`` is low,
-and ``ig_power_x`` to ``ig_clip_y`` read zero from reset until the first
-statistics period has closed.
+and ``ig_power_x`` to ``ig_clip_y`` read zero from reset until the end of
+the first measurement block.
 
 Verification
 ------------
