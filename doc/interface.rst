@@ -79,7 +79,13 @@ window access refused by the unit          PSLVERR, ``prdata`` zero
 
 ``pstrb`` selects the byte lanes of a register write, and the range check
 applies to the word that results. A register write with ``pstrb`` zero
-changes nothing. The unit configuration registers hold all 32 bits. In
+changes nothing: no register, flag, interrupt or command takes effect,
+and a ``COMMIT`` write of that kind neither arms a commit nor sets
+REFUSED. Its PSLVERR answer is the one that the address and state give
+without regard to the strobes, so such a write to a read-only register,
+to ``COMMIT`` while a commit is armed or in flight, or to
+``COMMIT_CANCEL`` while the token is in flight is still answered with
+PSLVERR. The unit configuration registers hold all 32 bits. In
 the other registers reserved bits read as zero and ignore writes, except
 in range-checked registers, where a set reserved bit refuses the write.
 ``pprot`` and bits 1:0 of ``paddr`` are ignored.
@@ -406,6 +412,7 @@ Request                                                   Outcome
 ========================================================= ================================================================================
 ``COMMIT`` with no commit armed or in flight              accepted, pending bank loaded, ``cm_bank_lock`` high from the ``pready`` clock
 ``COMMIT`` while armed or in flight                       PSLVERR, REFUSED set, ``COMMIT_REFUSE`` raised, the first commit goes on unchanged
+``COMMIT`` with ``pstrb`` zero                            no request, no flag and no interrupt, PSLVERR only while armed or in flight
 ``COMMIT_CANCEL`` bit 0 set while armed                   accepted, CANCELLED set, no token, ``cm_bank_lock`` low, the active bank unchanged
 ``COMMIT_CANCEL`` in flight or in the injection clock     PSLVERR, the commit completes
 ``COMMIT_CANCEL`` with nothing armed, or bit 0 clear      accepted, no effect

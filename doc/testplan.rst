@@ -315,6 +315,11 @@ EVM block at DD entry          one pilot per clock, turned in CPR up to DD and  
                                correct after it, gives no EVM cause. Five        ``test_model_mon``
                                turned pilots inside the first DD block set
                                ``LOL_EVM`` when the block ends
+``COMMIT`` without strobes     a ``COMMIT`` write with ``pstrb`` zero arms       ``refusal`` (ctl unit),                      unit
+                               nothing when idle, and while armed answers        ``test_top_causes[CommitStrobeZero]``        written,
+                               PSLVERR without REFUSED or ``COMMIT_REFUSE``.                                                  top not
+                               At the top level, after a cancelled commit,                                                    yet
+                               ``COMMIT_STATUS`` and ``cm_bank_lock`` unchanged
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps
                                against the bit-exact model, load clocks, CMA

@@ -68,7 +68,9 @@ The register file decodes the held address in DECODE. The strobed word is
 formed from the current value and the write data, and every range check
 is made on that word, so a refused write changes nothing. A refused
 commit request still reaches the commit engine so that it can flag the
-refusal.
+refusal. Every command (commit, cancel, restart, capture command) needs
+at least one strobe, because the strobed word of a write without strobes
+is the old value. The error answer does not depend on the strobes.
 
 Commit engine
 -------------
@@ -131,7 +133,7 @@ The bound checkers in ``rtl/ctl/sva.f`` run in every simulation.
 Checker                     Properties
 =========================== ====================================================================
 ``zm_ctl_apb_chk``          no ``pready`` in reset, ``pready`` only in an access phase, PSLVERR only with ``pready``, requester holds a waiting access, one window request at a time, window request held until acknowledged and dropped after it, no acknowledge in the clock the request rises
-``zm_ctl_regs_chk``         ``irq`` follows enabled status, an event is never lost to a clear, a refused access writes nothing
+``zm_ctl_regs_chk``         ``irq`` follows enabled status, an event is never lost to a clear, a refused access writes nothing, a write without strobes requests no command
 ``zm_ctl_commit_chk``       token only with a beat, when armed and on the target position, one token per commit, refusal when busy, deferral moves forward, target changes only on acceptance or deferral, done only in flight, beat count never under- or overflows
 ``zm_ctl_seq_chk``          legal state, legal steps, ``seq_clear`` only in WAIT, ``seq_reseed`` only in CMA, IDLE when disabled, each timed state left within 256 x TO clocks
 ``zm_ctl_chk``              token qualified by ``adc_valid`` and the bank lock, pending bank frozen while locked, lock from acceptance to done
@@ -155,8 +157,8 @@ Module         Tests                                                            
                after reset
 ``ctl_commit`` token on beat 0 with gaps in ``adc_valid``, long gaps, deferral (past, far    main, mid, default
                past, too close, during training), refusal while armed and in flight,
-               cancel, CD bank lock, rebase while armed, in flight and in the token
-               clock, unlocked
+               a ``COMMIT`` write without strobes idle and armed, cancel, CD bank lock,
+               rebase while armed, in flight and in the token clock, unlocked
 ``ctl_seq``    acquisition path in QPSK and 16QAM, every timeout with ``adc_valid`` low,    main, default
                watchdog and LOS in every state, every recovery from LOCKED, loss of lock
                in DD (EVM holds, frame miss and slip restart), causes that meet in one

@@ -602,9 +602,10 @@ module zm_ctl_regs #(
     end
   end
 
-  // A refused commit still reaches the engine so that it flags the refusal.
+  // A refused commit still reaches the engine so that it flags the refusal,
+  // but a write without strobes is no request and flags nothing.
   assign rg_wr = ap_reg_req && ap_write && !rg_err;
-  assign cm_commit_req = ap_reg_req && ap_write && (ap_addr == ZM_REG_COMMIT);
+  assign cm_commit_req = ap_reg_req && ap_write && (ap_strb != 4'd0) && (ap_addr == ZM_REG_COMMIT);
   assign cm_cancel_req = rg_wr && (ap_addr == ZM_REG_COMMIT_CANCEL) &&
       rg_merged[ZM_COMMIT_CANCEL_REQ];
   assign sq_restart = rg_wr && (ap_addr == ZM_REG_CTRL) && rg_merged[ZM_CTRL_RESTART];

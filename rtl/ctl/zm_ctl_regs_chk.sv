@@ -1,11 +1,18 @@
 // Register file checker
 
 module zm_ctl_regs_chk #(
-    parameter int IRQ_W = 11
+    parameter int IRQ_W = 11,
+    parameter int CMD_W = 3
 ) (
     input logic             clk,
     input logic             rst_n,
     input logic             ap_reg_req,
+    input logic             ap_write,
+    input logic [      3:0] ap_strb,
+    input logic             cm_commit_req,
+    input logic             cm_cancel_req,
+    input logic             sq_restart,
+    input logic [CMD_W-1:0] cfg_mon_cap_cmd,
     input logic             rg_err,
     input logic             rg_wr,
     input logic [IRQ_W-1:0] rg_irq_set,
@@ -41,14 +48,26 @@ module zm_ctl_regs_chk #(
   a_refused_no_write :
   assert property (@(posedge clk) disable iff (!rst_n) ap_reg_req && rg_err |-> !rg_wr);
 
+  // a write without strobes requests nothing
+  a_no_strobe_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) ap_reg_req && ap_write && (ap_strb == 4'd0)
+      |-> !cm_commit_req && !cm_cancel_req && !sq_restart && (cfg_mon_cap_cmd == '0));
+
 endmodule
 
 bind zm_ctl_regs zm_ctl_regs_chk #(
-    .IRQ_W(ZM_IRQ_W)
+    .IRQ_W(ZM_IRQ_W),
+    .CMD_W(ZM_MON_CMD_W)
 ) u_regs_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .ap_reg_req     (ap_reg_req),
+    .ap_write       (ap_write),
+    .ap_strb        (ap_strb),
+    .cm_commit_req  (cm_commit_req),
+    .cm_cancel_req  (cm_cancel_req),
+    .sq_restart     (sq_restart),
+    .cfg_mon_cap_cmd(cfg_mon_cap_cmd),
     .rg_err         (rg_err),
     .rg_wr          (rg_wr),
     .rg_irq_set     (rg_irq_set),

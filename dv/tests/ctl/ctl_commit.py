@@ -204,11 +204,24 @@ async def refusal(dut):
     await env.start()
     await env.apb.write(REG["IRQ_ENABLE"], cm.IRQ_MASK)
     await acquire(env)
+    # a COMMIT write without strobes is no request, so nothing is armed
+    idle = await env.apb.read(REG["COMMIT_STATUS"])
+    await env.apb.write(REG["COMMIT"], rng.getrandbits(32), strb=0)
+    assert await env.apb.read(REG["COMMIT_STATUS"]) == idle, "a write without strobes armed a commit"
+    assert int(env.dut.cm_bank_lock.value) == 0, "bank lock after a write without strobes"
+    irq = await env.apb.read(REG["IRQ_STATUS"])
+    assert not irq & (1 << cm.IRQ_COMMIT_DEFER | 1 << cm.IRQ_COMMIT_REFUSE), f"IRQ_STATUS {irq:#x}"
     shadow = await random_shadow(env, rng)
     sf, _ = await frame(env)
     target = (sf + 2) & 0xFFFF
     ready = await commit(env, target)
     await random_shadow(env, rng)
+    # while armed it is answered as busy but refuses nothing
+    await env.apb.write(REG["COMMIT"], (target + 1) & 0xFFFF, strb=0, expect_err=True)
+    status = await env.apb.read(REG["COMMIT_STATUS"])
+    assert status & 0xFF == 1 << cm.CS_ARMED, flags(status)
+    irq = await env.apb.read(REG["IRQ_STATUS"])
+    assert not irq >> cm.IRQ_COMMIT_REFUSE & 1, f"IRQ_STATUS {irq:#x}"
     await commit(env, (target + 1) & 0xFFFF, expect_err=True)
     status = await env.apb.read(REG["COMMIT_STATUS"])
     assert status >> cm.CS_REFUSED & 1 and status >> cm.CS_ARMED & 1, flags(status)
