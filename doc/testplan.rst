@@ -315,6 +315,11 @@ EVM block at DD entry          one pilot per clock, turned in CPR up to DD and  
                                correct after it, gives no EVM cause. Five        ``test_model_mon``
                                turned pilots inside the first DD block set
                                ``LOL_EVM`` when the block ends
+EVM block length lowered       ``EVM_SHIFT`` lowered below the pilots of the     ``evm_shift_lowered`` (mon unit),            unit
+                               open block drops it, and every later pilot is a   ``test_top_causes[EvmShiftLowered]``         written,
+                               block. At the top level, ``EVM_SHIFT`` 0 or 1                                                  top not
+                               written in LOCKED on a healthy link gives                                                      yet
+                               results under the limit and no restart
 ``COMMIT`` without strobes     a ``COMMIT`` write with ``pstrb`` zero arms       ``refusal`` (ctl unit),                      unit
                                nothing when idle, and while armed answers        ``test_top_causes[CommitStrobeZero]``        written,
                                PSLVERR without REFUSED or ``COMMIT_REFUSE``.                                                  top not

@@ -96,9 +96,13 @@ Each reference beat adds one term to the block sum of each polarization:
 the error power of lane 0 for a pilot beat, and the sum of the error
 powers of the P lanes shifted right by ``log2(P)`` for a training beat.
 A block is ``2^K`` reference beats, where ``K`` is
-``DEMAP_CTRL.SIGMA_SHIFT`` limited to 5 to 10. At the end of a block
+``DEMAP_CTRL.SIGMA_SHIFT`` limited to 5 to 10, taken as it was one clock
+before the term of a beat is summed. At the end of a block
 ``S = sum >> K``, the sum and the beat count restart from zero, and the
-reciprocal of ``S`` is started for each polarization. The block ends when
+reciprocal of ``S`` is started for each polarization. When a term arrives
+while the open block already holds ``2^K`` beats or more, because K was
+lowered, that block is dropped without an estimate and the beat starts a
+new one, so blocks of the new length follow from that beat on. The block ends when
 the error power of its last beat is summed, ``5 + ceil(log2(P) / 2)``
 clocks after that beat entered demap (7 at P = 8), and the reciprocal
 starts on the next clock. ``R`` takes the result when ``zm_recip``

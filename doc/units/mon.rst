@@ -133,7 +133,13 @@ frame check, the held results and the EVM block are cleared.
   ``16 * EVM_MAX^2``, and the result is over when either mean is greater.
   ``EVM_MAX`` is therefore the RMS error limit in units of 4 (0.39 % of
   the unit amplitude 1024). An ``EVM_MAX`` of zero makes every result
-  clear.
+  clear. When a pilot term arrives while the open block already holds
+  ``2^EVM_SHIFT`` pilots or more, because ``EVM_SHIFT`` was lowered, that
+  block is dropped without a result and the pilot starts a new one. A
+  block whose count is still below the new length ends when it reaches
+  it, and a higher ``EVM_SHIFT`` lets the open block run on to the new
+  length. Blocks of the new length therefore follow from the first pilot
+  term after the change.
 * Uncorrectable slips: a ``cp_uncorrectable`` pulse sets the cause, which
   stays set until it is cleared by a state change or ``seq_clear``.
 
@@ -185,8 +191,10 @@ a cause seen in clock c                           ``mo_lol`` and ``MON_STATUS.LO
 N is the latency of the pilot error power, ``5 + ceil(log2(P) / 2)``
 clocks (6, 7, 7 and 8 at P = 4, 8, 16 and 64), and doubt is judged in the
 clock in which a result is taken. The block length and the limit are
-taken from ``MON_LOL`` as it was one clock before the result, and the
-test of ``EVM_MAX`` for zero from the clock of the result.
+taken from ``MON_LOL`` as it was one clock before the clock in which a
+pilot term arrives, which for the term that ends a block is the clock of
+the result. The test of ``EVM_MAX`` for zero is taken from the clock of
+the result.
 
 The reset ``EVM_MAX`` of 18.75 % stands for a pilot SNR of about 14.5 dB.
 Below that the EVM cause stays set, and the sequencer never leaves DD for

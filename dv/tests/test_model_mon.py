@@ -227,6 +227,23 @@ def test_pilots_before_dd_not_in_evm():
     assert first == [40 + 63 + mon.term_latency(P) + 1]
 
 
+def test_evm_shift_lowered_inside_a_block():
+    """Lowering EVM_SHIFT below the pilots of the open block drops it, and blocks of the new length follow."""
+    rng = np.random.default_rng(9)
+    records = []
+    for index, beat in enumerate(range(8, 8 + 8 * 60, 8)):
+        turn = (2, 0) if index == 45 else (0, 0)
+        rec = turned_pilot_record(beat, rng, turn, 8)
+        rec["cfg_mon_lol"] = 0x0006_3003 if index < 40 else 0x0000_3003
+        records.append(rec)
+    model, status = statuses(records + [idle()] * 20)
+    evm = bit(status, mon.ST_LOL_EVM)
+    print("EVM cause rises at", rises(evm), "falls at", rises([1 - value for value in evm]))
+    # every pilot is a block from pilot 41 on, so the turned pilot 46 alone sets the cause and the next clears it
+    assert rises(evm) == [45 + mon.term_latency(P) + 1]
+    assert evm[46 + mon.term_latency(P) + 1] == 0
+
+
 # Pilot SNR, training BER, frequency split and capture. Expected values are
 # formed here from the specification's formulas, not from the model's helpers.
 

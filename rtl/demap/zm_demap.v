@@ -99,6 +99,8 @@ module zm_demap #(
   wire [SUM_W-1:0] dm_sum_x_next;
   wire [SUM_W-1:0] dm_sum_y_next;
   wire [COUNT_W-1:0] dm_count_next;
+  wire [COUNT_W-1:0] dm_block_len;
+  wire dm_block_stale;
   wire dm_block_end;
   wire dm_rc_busy_x;
   wire dm_rc_busy_y;
@@ -327,11 +329,17 @@ module zm_demap #(
     end
   end
 
-  assign dm_sum_x_next = dm_sum_x_q + {{(SUM_W - POW_W) {1'b0}}, dm_term_x};
-  assign dm_sum_y_next = dm_sum_y_q + {{(SUM_W - POW_W) {1'b0}}, dm_term_y};
-  assign dm_count_next = dm_count_q + 1'b1;
-  assign dm_block_end = dm_term_valid && dm_counting &&
-      (dm_count_next == ({{(COUNT_W - 1) {1'b0}}, 1'b1} << dm_shift_q));
+  // A block that already holds the length, because the length was lowered,
+  // is dropped without an estimate, and the next reference beat starts a
+  // new one.
+  assign dm_block_len = {{(COUNT_W - 1) {1'b0}}, 1'b1} << dm_shift_q;
+  assign dm_block_stale = (dm_count_q >= dm_block_len);
+  assign dm_sum_x_next = (dm_block_stale ? {SUM_W{1'b0}} : dm_sum_x_q) +
+      {{(SUM_W - POW_W) {1'b0}}, dm_term_x};
+  assign dm_sum_y_next = (dm_block_stale ? {SUM_W{1'b0}} : dm_sum_y_q) +
+      {{(SUM_W - POW_W) {1'b0}}, dm_term_y};
+  assign dm_count_next = (dm_block_stale ? {COUNT_W{1'b0}} : dm_count_q) + 1'b1;
+  assign dm_block_end = dm_term_valid && dm_counting && (dm_count_next == dm_block_len);
 
   // average the error power over a block
   always @(posedge clk or negedge rst_n) begin

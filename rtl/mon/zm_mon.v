@@ -125,6 +125,8 @@ module zm_mon #(
   wire [SUM_W-1:0] mo_sum_x_next;
   wire [SUM_W-1:0] mo_sum_y_next;
   wire [COUNT_W-1:0] mo_count_next;
+  wire [COUNT_W-1:0] mo_block_len;
+  wire mo_block_stale;
   wire mo_block_end;
   wire [SUM_W-1:0] mo_mean_x;
   wire [SUM_W-1:0] mo_mean_y;
@@ -294,11 +296,16 @@ module zm_mon #(
     end
   end
 
-  assign mo_sum_x_next = mo_sum_x_q + {{(SUM_W - POW_W) {1'b0}}, mo_term_x};
-  assign mo_sum_y_next = mo_sum_y_q + {{(SUM_W - POW_W) {1'b0}}, mo_term_y};
-  assign mo_count_next = mo_count_q + 1'b1;
-  assign mo_block_end = mo_term_valid && mo_lol_state &&
-      (mo_count_next == ({{(COUNT_W - 1) {1'b0}}, 1'b1} << mo_evm_shift_q));
+  // A block that already holds the length, because the length was lowered,
+  // is dropped without a result, and the next pilot starts a new one.
+  assign mo_block_len = {{(COUNT_W - 1) {1'b0}}, 1'b1} << mo_evm_shift_q;
+  assign mo_block_stale = (mo_count_q >= mo_block_len);
+  assign mo_sum_x_next = (mo_block_stale ? {SUM_W{1'b0}} : mo_sum_x_q) +
+      {{(SUM_W - POW_W) {1'b0}}, mo_term_x};
+  assign mo_sum_y_next = (mo_block_stale ? {SUM_W{1'b0}} : mo_sum_y_q) +
+      {{(SUM_W - POW_W) {1'b0}}, mo_term_y};
+  assign mo_count_next = (mo_block_stale ? {COUNT_W{1'b0}} : mo_count_q) + 1'b1;
+  assign mo_block_end = mo_term_valid && mo_lol_state && (mo_count_next == mo_block_len);
   assign mo_mean_x = mo_sum_x_next >> mo_evm_shift_q;
   assign mo_mean_y = mo_sum_y_next >> mo_evm_shift_q;
   assign mo_evm_over = (mo_evm_max != {ZM_MON_EVM_MAX_W{1'b0}}) &&

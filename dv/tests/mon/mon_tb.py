@@ -374,15 +374,20 @@ def turned_pilots(bench, plan):
     return make
 
 
-async def pilot_states(bench, plan, states):
-    """Drive one pilot per clock in the given sequencer states, then idle, and return MON_STATUS by clock."""
+async def pilot_states(bench, plan, states, lol_words=None):
+    """Drive one pilot per clock in the given sequencer states, then idle, and return MON_STATUS by clock.
+
+    lol_words gives MON_LOL for each of those clocks, where it changes.
+    """
     dut = bench.dut
     bench.sym_beat = 0
     make = turned_pilots(bench, plan)
     status = {}
     first = bench.clock
-    for state in states:
+    for index, state in enumerate(states):
         dut.seq_state.value = state
+        if lol_words is not None:
+            dut.cfg_mon_lol.value = lol_words[index]
         await bench.step(0.0, 1.0, symbols_fn=make)
         status[bench.clock] = int(dut.mo_status.value)
     for _ in range(20):
@@ -414,6 +419,22 @@ async def pilots_before_dd(dut):
     want = first + 40 + 63 + latency + 1
     assert rise == want, f"LOL_EVM rose in clock {rise}, expected {want}"
     log(dut, f"P={p}: five turned pilots in DD set LOL_EVM {rise - first - 103} clocks after the block's last pilot")
+
+
+@cocotb.test()
+async def evm_shift_lowered(dut):
+    """Lowering EVM_SHIFT below the pilots of the open block drops it, and every later pilot is a block."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    p = bench.p
+    latency = 5 + (max(1, (p - 1).bit_length()) + 1) // 2
+    plan = [(0, 0)] * 45 + [(2, 0)] + [(0, 0)] * 14
+    words = [0x0006_3003] * 40 + [0x0000_3003] * 20
+    first, status = await pilot_states(bench, plan, [8] * 60, words)
+    evm = [clock - first for clock, word in status.items() if word >> 6 & 1]
+    log(dut, f"P={p}: EVM_SHIFT 6 to 0 after 40 pilots, LOL_EVM in clocks {evm}")
+    # the turned 46th pilot is a block of its own, and the next pilot clears the cause
+    assert evm == [45 + latency + 1], f"LOL_EVM in clocks {evm}"
 
 
 @cocotb.test()

@@ -136,10 +136,14 @@ class DemapModel(UnitModel):
     def noise(self, beat, tag, fmt, ctrl, t):
         if not (tag.trn or tag.plt):
             return
+        shift = min(10, max(5, fxp.field(ctrl, 8, 4)))
+        # a block that already holds the length, which was lowered, is dropped
+        if self.count >= 1 << shift:
+            self.block = [0, 0]
+            self.count = 0
         for pol in range(2):
             self.block[pol] += reference_term(beat.data, tag, pol, self.p, fmt)
         self.count += 1
-        shift = min(10, max(5, fxp.field(ctrl, 8, 4)))
         if self.count < (1 << shift):
             return
         means = tuple(min(self.block[pol] >> shift, S_MAX) for pol in range(2))

@@ -331,6 +331,10 @@ class MonModel(UnitModel):
         term = None
         if self.terms and self.terms[0][0] == t:
             term = self.terms.pop(0)[1]
+        # a block that already holds the length, which was lowered, is dropped
+        if term is not None and self.count >= 1 << self.evm_shift:
+            self.block = [0, 0]
+            self.count = 0
         block_end = over = False
         if term is not None and lol_state and self.count + 1 == 1 << self.evm_shift:
             block_end = True
