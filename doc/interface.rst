@@ -449,8 +449,22 @@ FRAME   ``sy_found``                                                            
 FOE     ``fo_coarse_done`` and ``fo_lock``                                      CPR
 CPR     ``cp_lock``                                                             RDE in 16QAM, DD in QPSK
 RDE     ``ad_converged``                                                        DD
-DD      ``ad_converged``, ``cp_lock``, ``fo_lock`` and no ``mo_lol``            LOCKED
+DD      ``ad_converged``, ``cp_lock``, ``fo_lock``, EVM_VALID, no ``mo_lol``    LOCKED
 ======= ======================================================================= ===========
+
+EVM_VALID is ``MON_STATUS.EVM_VALID``. zm_mon sets it with the first
+pilot EVM result after DD is entered and clears it in every other state
+than DD and LOCKED, so DD is left for LOCKED only after a result under
+``MON_LOL.EVM_MAX``. To keep this wait short, a pilot EVM block in DD is
+``2^min(EVM_SHIFT, 3)`` pilots, where LOCKED takes ``2^EVM_SHIFT``. The
+first block holds the first pilots whose beats are at the zm_mon input
+while ``seq_state`` is DD. If c is the clock in which its last pilot beat
+is at the zm_mon input, EVM_VALID and the ``mo_lol`` of that result are seen
+in c + N + 2, where N is the pilot error latency of the zm_mon
+specification (7 at P = 8), and with the other conditions met the
+sequencer enters LOCKED in c + N + 4. The eight pilots take 64 beats at
+P = 8. A result taken while the frame is in doubt comes when the doubt
+ends.
 
 The format that selects RDE is the active format (``ACT_FORMAT``). While
 the host owns the taps, ``ad_converged`` is high, so CMA and RDE pass as
@@ -490,7 +504,9 @@ entered, so the LLRs after a relock are never scaled by an estimate of
 the lost lock. zm_mon holds the frame-miss and uncorrectable-slip
 causes until the state changes, and DD is left for LOCKED only without
 ``mo_lol``, so these causes also restart DD at FRAME. The pilot EVM cause
-only keeps DD from locking. A singularity pulses ``seq_reseed`` in the first
+only keeps DD from locking: DD waits for its first EVM result and stays
+while the results are over the limit, with no restart before its
+timeout. A singularity pulses ``seq_reseed`` in the first
 clock of CMA, and CMA is not left before ``ad_reseed_done``. A status
 change reaches ``seq_state`` two clocks after it appears at the input.
 
@@ -512,7 +528,7 @@ Code         Decided by                                        Decided
 3 SLIP       slip tag from zm_tr on a beat leaving zm_sync     on that beat, in LOCKED
 4 FRAME      zm_mon frame misses, or ``sy_found`` low          ``MON_LOL.MISS_MAX`` failed training checks in a row
 3 SLIP       zm_mon, a ``cp_uncorrectable`` pulse              at once, or when the frame is no longer in doubt
-5 EVM        zm_mon, a block of ``2^EVM_SHIFT`` pilots         at the block end, or when the frame is no longer in doubt
+5 EVM        zm_mon, a pilot block, eight at most in DD        at the block end, or when the frame is no longer in doubt
 7 TIMEOUT    sequencer                                         256 x ``SEQ_TO_<state>`` clocks after the state entry
 ============ ================================================= ==========================================================
 
@@ -558,7 +574,12 @@ Settings for the link
 The pilot EVM cause compares the RMS pilot error of each block with
 ``MON_LOL.EVM_MAX`` (units of 4, that is 0.39 % of the unit amplitude
 1024). Set it for the pilot SNR of your link, because below the limit's
-SNR the cause stays set and the sequencer never reaches LOCKED.
+SNR the cause stays set and the sequencer stays in DD. Leave a margin of
+about 3 dB, because a DD block of eight pilots is a noisy estimate. For
+Gaussian pilot errors, a link 2 dB under the limit's SNR passes about one
+DD block in 50 and 3 dB under it one in 370 (computed, not simulated),
+and such a pass enters LOCKED, which the first block of ``2^EVM_SHIFT``
+pilots then ends with cause EVM.
 
 ================================= ================ ==========================================
 Link                              ``EVM_MAX``      Used by

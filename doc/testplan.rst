@@ -313,8 +313,14 @@ dead input and held results    dead beats (zero, low, saturated, with gaps),    
                                ``MON_STATUS`` bit clock for clock
 EVM block at DD entry          one pilot per clock, turned in CPR up to DD and   ``pilots_before_dd`` (mon unit),             written
                                correct after it, gives no EVM cause. Five        ``test_model_mon``
-                               turned pilots inside the first DD block set
-                               ``LOL_EVM`` when the block ends
+                               turned pilots after the 20th DD pilot set
+                               ``LOL_EVM`` when their block of eight ends
+EVM result before LOCKED       DD waits for ``EVM_VALID`` with every lock level  ``acquisition_path`` (ctl unit),             unit
+                               high, which rises N + 2 clocks after the eighth   ``evm_result_in_dd`` (mon unit),             written,
+                               DD pilot. At the top level, ``EVM_MAX`` 1         ``test_top_causes[EvmBeforeLock]``           top not
+                               written in LOCKED gives one EVM restart and DD                                                 yet
+                               then holds with no LOCKED interrupt until
+                               ``EVM_MAX`` is raised
 EVM block length lowered       ``EVM_SHIFT`` lowered below the pilots of the     ``evm_shift_lowered`` (mon unit),            unit
                                open block drops it, and every later pilot is a   ``test_top_causes[EvmShiftLowered]``         written,
                                block. At the top level, ``EVM_SHIFT`` 0 or 1                                                  top not

@@ -153,10 +153,11 @@ Requirement targets
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
        offset)
-     - 20 of 20 locked with the slip score of zm_cpr; LOCKED entered at
-       1.94 superframes (8206, 8213, 8214), 2.94 to 2.95 (15 seeds) and
-       3.94 (8200, 8211), taken from the sequencer state net, the same
-       times as with the former lock rule; 689 s of CPU for the 20 runs
+     - 20 of 20 locked with the slip score of zm_cpr and DD waiting for
+       its first pilot EVM result; LOCKED entered at 1.97 superframes
+       (8206, 8213, 8214), 2.97 to 3.03 (15 seeds), 3.97 (8211) and 4.00
+       (8200, beat 8189 of the bound of 8192), taken from the sequencer
+       state net; 258 s of CPU for the 20 runs
      - ``make targets`` (``test_top_acquisition_19_of_20``)
    * - 10^6 symbols at 16 dB on the accuracy channel, seeds 8301 to 8304,
        counted from the first LOCKED, ``MON_LOL.EVM_MAX`` at 25 % and
@@ -2723,8 +2724,12 @@ corrected half turn still counts against the cycle-slip target.
 Targets outside CI
 ~~~~~~~~~~~~~~~~~~
 
-The acquisition target is met (20 of 20), but seeds 8200 and 8211 enter
-LOCKED at 3.94 superframes, close to the bound. The acquisition and
+The acquisition target is met (20 of 20), but seed 8200 enters LOCKED at
+beat 8189, 3 beats inside the bound of 8,192, and seed 8211 at 3.97
+superframes. DD waits for its first pilot EVM result, a block of eight
+pilots. DD entry is at 3.93 superframes on both seeds, and the first
+block of seed 8200 did not pass, so it waited for a second one. Without
+the wait, both entered LOCKED at 3.94 superframes. The acquisition and
 cycle-slip targets run from ``make targets``, outside CI, because 20
 acquisitions and four 10^6-symbol runs do not fit the CI time. In
 ``make test`` they show as skipped. ``test_top_reconfig[RandomCommits]``

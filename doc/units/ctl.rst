@@ -111,7 +111,9 @@ entered, so the timeout is a compare of that counter with the register of
 the current state. The prescaler restarts at one on every entry, which
 makes a state last exactly 256 x TO clocks. The settle flag is set on the
 16th clock of a state (``ZM_SEQ_SETTLE``), and normal exits and the frame
-loss check wait for it. A re-seed request is outstanding from the
+loss check wait for it. DD also waits for ``MON_STATUS.EVM_VALID``,
+registered with the other status inputs, so LOCKED follows an EVM result
+of the present DD stay. A re-seed request is outstanding from the
 ``seq_reseed`` pulse until ``ad_reseed_done``, a restart at WAIT, or IDLE.
 
 The restart choice is one priority chain in the order of the recovery
@@ -159,7 +161,8 @@ Module         Tests                                                            
                past, too close, during training), refusal while armed and in flight,
                a ``COMMIT`` write without strobes idle and armed, cancel, CD bank lock,
                rebase while armed, in flight and in the token clock, unlocked
-``ctl_seq``    acquisition path in QPSK and 16QAM, every timeout with ``adc_valid`` low,    main, default
+``ctl_seq``    acquisition path in QPSK and 16QAM with DD held until ``EVM_VALID``,     main, default
+               every timeout with ``adc_valid`` low,
                watchdog and LOS in every state, every recovery from LOCKED, loss of lock
                in DD (EVM holds, frame miss and slip restart), causes that meet in one
                clock, host control, reset while locked

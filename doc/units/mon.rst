@@ -128,22 +128,30 @@ frame check, the held results and the EVM block are cleared.
   which its beat is at the unit input. Its term reaches the block N clocks
   later (see Timing), so the first block after DD is entered holds no
   pilot from CPR, where zm_cpr can still be resolving the quadrant.
-  A block is ``2^MON_LOL.EVM_SHIFT`` pilots. At the end of a block the
-  mean ``M = sum >> EVM_SHIFT`` of each polarization is compared with
+  A block is ``2^K`` pilots, where K is ``MON_LOL.EVM_SHIFT`` limited to
+  10 in LOCKED and to 3 in DD. At the end of a block the mean
+  ``M = sum >> K`` of each polarization is compared with
   ``16 * EVM_MAX^2``, and the result is over when either mean is greater.
   ``EVM_MAX`` is therefore the RMS error limit in units of 4 (0.39 % of
   the unit amplitude 1024). An ``EVM_MAX`` of zero makes every result
-  clear. When a pilot term arrives while the open block already holds
-  ``2^EVM_SHIFT`` pilots or more, because ``EVM_SHIFT`` was lowered, that
-  block is dropped without a result and the pilot starts a new one. A
-  block whose count is still below the new length ends when it reaches
-  it, and a higher ``EVM_SHIFT`` lets the open block run on to the new
-  length. Blocks of the new length therefore follow from the first pilot
-  term after the change.
+  clear. Blocks are short in DD because the sequencer leaves DD for
+  LOCKED only after a result, which then comes at most eight pilots after
+  the DD entry unless the frame is in doubt.
+  When a pilot term arrives while the open block already holds ``2^K``
+  pilots or more, because K was lowered, that block is dropped without a
+  result and the pilot starts a new one. A block whose count is still
+  below the new length ends when it reaches it, and a higher K lets the
+  open block run on to the new length. Blocks of the new length therefore
+  follow from the first pilot term after the change.
 * Uncorrectable slips: a ``cp_uncorrectable`` pulse sets the cause, which
   stays set until it is cleared by a state change or ``seq_clear``.
 
 ``mo_lol`` is the registered OR of the three causes.
+``MON_STATUS.EVM_VALID`` is set in the clock after the first EVM result
+since DD was entered sets or clears the EVM cause, the clock in which that
+result reaches ``mo_lol``, so the sequencer never sees it ahead of the
+cause. It is cleared with the causes and, like ``mo_lol``, falls one
+clock after them.
 
 Held results
 ~~~~~~~~~~~~
@@ -184,21 +192,22 @@ Event at the unit input in clock c               Seen in
 ``sy_frame_miss``, ``sy_frame_ok``                miss count and ``LOL_HOLD`` in c + 1, ``LOL_MISS`` in c + 2
 ``cp_uncorrectable`` without doubt                ``LOL_SLIP`` in c + 1
 valid ``sof`` and ``trn`` beat                    ``LOL_HOLD`` in c + 1
-pilot beat that ends an EVM block                 the block result is taken in c + N, ``LOL_EVM`` in c + N + 1
+pilot beat that ends an EVM block                 the block result is taken in c + N, ``LOL_EVM`` in c + N + 1, ``EVM_VALID`` in c + N + 2
 a cause seen in clock c                           ``mo_lol`` and ``MON_STATUS.LOL`` in c + 1
 ================================================ ==========================================================
 
 N is the latency of the pilot error power, ``5 + ceil(log2(P) / 2)``
 clocks (6, 7, 7 and 8 at P = 4, 8, 16 and 64), and doubt is judged in the
-clock in which a result is taken. The block length and the limit are
-taken from ``MON_LOL`` as it was one clock before the clock in which a
-pilot term arrives, which for the term that ends a block is the clock of
-the result. The test of ``EVM_MAX`` for zero is taken from the clock of
-the result.
+clock in which a result is taken. The block length (from ``MON_LOL`` and
+``seq_state``) and the limit are taken as they were one clock before the
+clock in which a pilot term arrives, which for the term that ends a block
+is the clock of the result. The test of ``EVM_MAX`` for zero is taken
+from the clock of the result.
 
 The reset ``EVM_MAX`` of 18.75 % stands for a pilot SNR of about 14.5 dB.
-Below that the EVM cause stays set, and the sequencer never leaves DD for
-LOCKED, so you must raise ``EVM_MAX`` to run a link at a lower SNR (for
+Below that the EVM cause is set by nearly every block, and the sequencer
+stays in DD (the interface specification gives the margin that the short
+DD blocks need), so you must raise ``EVM_MAX`` to run a link at a lower SNR (for
 example ``0x80``, 50 %, for a QPSK link at 10 dB). This fast EVM check
 is separate from the SNR and EVM measurement below, which the host reads.
 
@@ -544,7 +553,7 @@ Field      Bits  Reset Meaning
 ========== ===== ===== ==================================================
 MISS_MAX   3:0   3     consecutive frame misses for loss of lock
 EVM_MAX    15:8  0x30  RMS pilot error limit, units of 4 (18.75 %)
-EVM_SHIFT  19:16 6     EVM block of ``2^EVM_SHIFT`` pilots, values above 10 act as 10
+EVM_SHIFT  19:16 6     EVM block of ``2^EVM_SHIFT`` pilots, values above 10 act as 10, above 3 as 3 in DD
 ========== ===== ===== ==================================================
 
 ``MON_STATUS`` (read only):
@@ -563,6 +572,7 @@ LOL_SLIP  7     uncorrectable-slip cause
 MISSES    11:8  consecutive frame misses, saturating at 15
 LOS_DEAD  12    dead input cause
 LOL_HOLD  13    the frame is in doubt, slip and EVM results are held
+EVM_VALID 14    an EVM result has been taken since DD was entered
 UNCORR    23:16 ``cp_uncorrectable`` pulses since reset, saturating at 255
 CAPTURE   24    the capture is DONE
 ========= ===== ======================================================

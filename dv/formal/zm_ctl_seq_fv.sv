@@ -27,7 +27,8 @@ module zm_ctl_seq_fv #(
     input wire fo_lock,
     input wire cp_lock,
     input wire mo_lol_miss,
-    input wire mo_lol_slip
+    input wire mo_lol_slip,
+    input wire mo_evm_valid
 );
 
   `include "zm_params.vh"
@@ -69,6 +70,7 @@ module zm_ctl_seq_fv #(
       .cp_lock        (cp_lock),
       .mo_lol_miss    (mo_lol_miss),
       .mo_lol_slip    (mo_lol_slip),
+      .mo_evm_valid   (mo_evm_valid),
       .seq_state      (seq_state),
       .seq_clear      (seq_clear),
       .seq_reseed     (seq_reseed),

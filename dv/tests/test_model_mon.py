@@ -211,7 +211,7 @@ def pilot_run(turns):
 
 def test_pilots_before_dd_not_in_evm():
     """Pilots turned in CPR, right up to DD, stay out of the first EVM block, as at P=64 where every beat is a pilot."""
-    # turned X by 90 degrees and Y by 180 in CPR, correct from DD on: two blocks of 64 pass
+    # turned X by 90 degrees and Y by 180 in CPR, correct from DD on: blocks of 8 in DD and 64 in LOCKED pass
     turns = [((1, 2), 5)] * 40 + [((0, 0), 7)] * 64 + [((0, 0), 8)] * 64
     model, status = pilot_run(turns)
     assert not any(bit(status, mon.ST_LOL_EVM)), "pilots from CPR reached an EVM block"
@@ -223,8 +223,8 @@ def test_pilots_before_dd_not_in_evm():
     _, status = pilot_run(turns)
     first = rises(bit(status, mon.ST_LOL_EVM))
     print("EVM cause rises at", first)
-    # the 64th DD pilot enters in clock 40 + 63
-    assert first == [40 + 63 + mon.term_latency(P) + 1]
+    # a DD block is eight pilots, and the third, DD pilots 17 to 24, ends in clock 40 + 23
+    assert first == [40 + 23 + mon.term_latency(P) + 1]
 
 
 def test_evm_shift_lowered_inside_a_block():
@@ -242,6 +242,17 @@ def test_evm_shift_lowered_inside_a_block():
     # every pilot is a block from pilot 41 on, so the turned pilot 46 alone sets the cause and the next clears it
     assert rises(evm) == [45 + mon.term_latency(P) + 1]
     assert evm[46 + mon.term_latency(P) + 1] == 0
+
+
+def test_evm_result_in_dd():
+    """EVM_VALID rises with the first result after DD is entered, a block of eight pilots, and clears outside DD and LOCKED."""
+    turns = [((0, 0), 5)] * 10 + [((0, 0), 7)] * 20 + [((0, 0), 8)] * 10 + [((0, 0), 4)] * 4
+    _, status = pilot_run(turns)
+    valid = bit(status, mon.ST_EVM_VALID)
+    print("EVM_VALID rises at", rises(valid))
+    # the eighth DD pilot enters in clock 10 + 7, and EVM_VALID follows LOL_EVM by a clock, as mo_lol does
+    assert rises(valid) == [10 + 7 + mon.term_latency(P) + 2]
+    assert valid[40 + 1] == 1 and valid[40 + 2] == 0 and not any(bit(status, mon.ST_LOL_EVM))
 
 
 # Pilot SNR, training BER, frequency split and capture. Expected values are

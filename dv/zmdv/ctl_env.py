@@ -308,9 +308,10 @@ def status_values(seed):
         if name == "mo_regs":
             width = 32 * len(cm.MON_RO_WORDS)
         values[name] = rng.getrandbits(width)
-    # keep the sequencer inputs of mo_status quiet
+    # keep the sequencer inputs of mo_status quiet, with an EVM result taken
     values["mo_status"] &= ~((1 << cm.MON_ST_LOL_MISS) | (1 << cm.MON_ST_LOL_SLIP) |
                              (1 << cm.MON_ST_CAPTURE))
+    values["mo_status"] |= 1 << cm.MON_ST_EVM_VALID
     return values
 
 

@@ -519,6 +519,7 @@ module zm_ctl #(
       .cp_lock(cp_lock),
       .mo_lol_miss(mo_status[ZM_MON_ST_LOL_MISS]),
       .mo_lol_slip(mo_status[ZM_MON_ST_LOL_SLIP]),
+      .mo_evm_valid(mo_status[ZM_MON_ST_EVM_VALID]),
       .seq_state(seq_state),
       .seq_clear(seq_clear),
       .seq_reseed(seq_reseed),

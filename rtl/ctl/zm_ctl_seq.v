@@ -29,6 +29,7 @@ module zm_ctl_seq #(
     input wire cp_lock,
     input wire mo_lol_miss,
     input wire mo_lol_slip,
+    input wire mo_evm_valid,
 
     output wire [  SEQ_W-1:0] seq_state,
     output wire               seq_clear,
@@ -72,6 +73,7 @@ module zm_ctl_seq #(
   reg                sq_cp_lock_q;
   reg                sq_lol_miss_q;
   reg                sq_lol_slip_q;
+  reg                sq_evm_valid_q;
   reg                sq_restart_q;
 
   // time in state
@@ -109,6 +111,7 @@ module zm_ctl_seq #(
       sq_cp_lock_q <= 1'b0;
       sq_lol_miss_q <= 1'b0;
       sq_lol_slip_q <= 1'b0;
+      sq_evm_valid_q <= 1'b0;
       sq_restart_q <= 1'b0;
     end else begin
       sq_los_q <= mo_los;
@@ -125,6 +128,7 @@ module zm_ctl_seq #(
       sq_cp_lock_q <= cp_lock;
       sq_lol_miss_q <= mo_lol_miss;
       sq_lol_slip_q <= mo_lol_slip;
+      sq_evm_valid_q <= mo_evm_valid;
       sq_restart_q <= sq_restart;
     end
   end
@@ -203,7 +207,7 @@ module zm_ctl_seq #(
         sq_exit_state = ZM_SEQ_DD;
       end
       ZM_SEQ_DD: begin
-        sq_exit = sq_converged_q && sq_cp_lock_q && sq_fo_lock_q && !sq_lol_q;
+        sq_exit = sq_converged_q && sq_cp_lock_q && sq_fo_lock_q && sq_evm_valid_q && !sq_lol_q;
         sq_exit_state = ZM_SEQ_LOCKED;
       end
       default: begin

@@ -312,6 +312,7 @@ localparam ZM_MON_ST_LOL_SLIP = 7;
 localparam ZM_MON_ST_MISSES = 8;
 localparam ZM_MON_ST_LOS_DEAD = 12;
 localparam ZM_MON_ST_LOL_HOLD = 13;
+localparam ZM_MON_ST_EVM_VALID = 14;
 localparam ZM_MON_ST_UNCORR = 16;
 localparam ZM_MON_ST_CAPTURE = 24;
 

@@ -68,6 +68,7 @@ module zm_mon #(
   localparam COUNT_W = 11;
   localparam THRESH_W = 2 * ZM_MON_EVM_MAX_W + 4;
   localparam SHIFT_MAX = 10;
+  localparam DD_SHIFT_MAX = 3;
   localparam UNCORR_W = 8;
   localparam FREQ_W = 24;
   localparam COARSE_LAT = 9;
@@ -89,10 +90,13 @@ module zm_mon #(
 
   // lock causes
   wire mo_lol_state;
+  wire [3:0] mo_evm_shift;
   reg [MISS_W-1:0] mo_misses_q;
   reg mo_lol_miss_q;
   reg mo_lol_evm_q;
   reg mo_lol_slip_q;
+  reg mo_evm_seen_q;
+  reg mo_evm_valid_q;
   reg [UNCORR_W-1:0] mo_uncorr_q;
   reg mo_check_q;
   reg [WAIT_W-1:0] mo_trn_wait_q;
@@ -284,14 +288,23 @@ module zm_mon #(
 
   assign mo_evm_square = {{ZM_MON_EVM_MAX_W{1'b0}}, mo_evm_max} * {{ZM_MON_EVM_MAX_W{1'b0}}, mo_evm_max};
 
+  // Blocks in DD are at most eight pilots, so that the first result after
+  // DD is entered, which the sequencer waits for, costs little lock time.
+  assign mo_evm_shift = cfg_mon_lol[ZM_MON_EVM_SHIFT+:ZM_MON_EVM_SHIFT_W];
+
   // hold the EVM limit and block length
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mo_evm_shift_q  <= 4'd0;
       mo_evm_thresh_q <= {THRESH_W{1'b0}};
     end else begin
-      mo_evm_shift_q <= (cfg_mon_lol[ZM_MON_EVM_SHIFT+:ZM_MON_EVM_SHIFT_W] > SHIFT_MAX) ?
-          SHIFT_MAX : cfg_mon_lol[ZM_MON_EVM_SHIFT+:ZM_MON_EVM_SHIFT_W];
+      if ((seq_state == ZM_SEQ_DD) && (mo_evm_shift > DD_SHIFT_MAX)) begin
+        mo_evm_shift_q <= DD_SHIFT_MAX;
+      end else if (mo_evm_shift > SHIFT_MAX) begin
+        mo_evm_shift_q <= SHIFT_MAX;
+      end else begin
+        mo_evm_shift_q <= mo_evm_shift;
+      end
       mo_evm_thresh_q <= {mo_evm_square, 4'd0};
     end
   end
@@ -389,19 +402,27 @@ module zm_mon #(
       mo_lol_miss_q <= 1'b0;
       mo_lol_evm_q <= 1'b0;
       mo_lol_slip_q <= 1'b0;
+      mo_evm_seen_q <= 1'b0;
+      mo_evm_valid_q <= 1'b0;
       mo_lol <= 1'b0;
     end else begin
+      // Show a result with its effect on mo_lol, so the sequencer never
+      // sees it before the EVM cause that it sets.
       mo_lol <= mo_lol_miss_q || mo_lol_evm_q || mo_lol_slip_q;
+      mo_evm_valid_q <= mo_evm_seen_q;
       if (seq_clear || !mo_lol_state) begin
         mo_lol_miss_q <= 1'b0;
         mo_lol_evm_q  <= 1'b0;
         mo_lol_slip_q <= 1'b0;
+        mo_evm_seen_q <= 1'b0;
       end else begin
         mo_lol_miss_q <= (mo_miss_max != {MISS_W{1'b0}}) && (mo_misses_q >= mo_miss_max);
         if (!mo_doubt && mo_block_end) begin
-          mo_lol_evm_q <= mo_evm_over;
+          mo_lol_evm_q  <= mo_evm_over;
+          mo_evm_seen_q <= 1'b1;
         end else if (!mo_doubt && mo_held_evm_valid_q) begin
-          mo_lol_evm_q <= mo_held_evm_q;
+          mo_lol_evm_q  <= mo_held_evm_q;
+          mo_evm_seen_q <= 1'b1;
         end
         if (!mo_doubt && (cp_uncorrectable || mo_held_slip_q)) begin
           mo_lol_slip_q <= 1'b1;
@@ -423,7 +444,8 @@ module zm_mon #(
     7'd0,
     mo_cap_done,
     mo_uncorr_q,
-    2'd0,
+    1'b0,
+    mo_evm_valid_q,
     mo_doubt,
     mo_los_dead,
     mo_misses_q,

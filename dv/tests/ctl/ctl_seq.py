@@ -109,7 +109,13 @@ async def acquisition_path(dut):
         mark = mon.mark()
         levels = dict(PASS_LEVELS[state])
         if state == cm.DD:
-            levels = {"ad_converged": 1}
+            # hold DD with every lock level high until an EVM result is taken
+            status_base = env.status["mo_status"]
+            env.set(ad_converged=1, mo_status=status_base & ~(1 << cm.MON_ST_EVM_VALID))
+            await env.clocks(cm.SETTLE + 40)
+            assert env.state() == cm.DD, "left DD without an EVM result"
+            mark = mon.mark()
+            levels = {"mo_status": status_base}
         env.set(**levels)
         await env.wait_state(following, 8)
         if state == cm.CMA:

@@ -412,13 +412,32 @@ async def pilots_before_dd(dut):
     assert not lol, f"loss of lock in clocks {lol[:5]} from pilots before DD"
     log(dut, f"P={p}: 40 turned pilots in CPR, 128 in DD and LOCKED, no EVM cause")
 
-    # five turned pilots inside the first DD block set the cause when it ends
+    # five turned pilots after the 20th in DD set the cause when their block of eight ends
     plan = [(1, 2)] * 40 + [(0, 0)] * 20 + [(1, 2)] * 5 + [(0, 0)] * 64
     first, status = await pilot_states(bench, plan, [5] * 40 + [7] * 89)
     rise = min(clock for clock, word in status.items() if word >> 6 & 1)
-    want = first + 40 + 63 + latency + 1
+    want = first + 40 + 23 + latency + 1
     assert rise == want, f"LOL_EVM rose in clock {rise}, expected {want}"
-    log(dut, f"P={p}: five turned pilots in DD set LOL_EVM {rise - first - 103} clocks after the block's last pilot")
+    log(dut, f"P={p}: five turned pilots in DD set LOL_EVM {rise - first - 63} clocks after the block's last pilot")
+
+
+@cocotb.test()
+async def evm_result_in_dd(dut):
+    """EVM_VALID rises a clock after the result of the first DD block of eight pilots and falls outside DD and LOCKED."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    p = bench.p
+    latency = 5 + (max(1, (p - 1).bit_length()) + 1) // 2
+    dut.cfg_mon_lol.value = 0x0006_3003
+    plan = [(0, 0)] * 44
+    first, status = await pilot_states(bench, plan, [5] * 10 + [7] * 20 + [8] * 10 + [4] * 4)
+    valid = [clock for clock, word in status.items() if word >> 14 & 1]
+    log(dut, f"P={p}: EVM_VALID from clock {valid[0] - first} to {valid[-1] - first}")
+    assert valid[0] == first + 10 + 7 + latency + 2, f"EVM_VALID rose in clock {valid[0] - first}"
+    assert valid[-1] == first + 40 + 1, f"EVM_VALID fell after clock {valid[-1] - first}"
+    assert len(valid) == valid[-1] - valid[0] + 1, "EVM_VALID fell inside DD or LOCKED"
+    lol = [clock for clock, word in status.items() if word >> 6 & 1]
+    assert not lol, f"EVM cause in clocks {lol[:5]} on clean pilots"
 
 
 @cocotb.test()

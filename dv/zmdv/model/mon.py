@@ -9,7 +9,8 @@ from .base import UnitModel
 from .commit import CommitStage
 from .demap import reference_term
 
-LOL_STATES = (7, 8)
+DD, LOCKED = 7, 8
+LOL_STATES = (DD, LOCKED)
 WATCHDOG_MAX = (1 << 24) - 1
 
 # dead input check: sample lanes checked, consecutive dead beats, clocks from the beat to its class
@@ -21,13 +22,16 @@ ADC_RAILS = (-128, 127)
 # frame doubt: clocks after the last training beat that a check stays open without a result
 CHECK_WAIT = 16
 EVM_SHIFT_MAX = 10
+# longest EVM block in DD, as a shift
+DD_EVM_SHIFT_MAX = 3
 
 # MON_STATUS fields checked clock for clock
 ST_LOS, ST_LOS_LOW, ST_LOS_CLIP, ST_WATCHDOG, ST_LOL, ST_LOL_MISS, ST_LOL_EVM, ST_LOL_SLIP = range(8)
 ST_MISSES = 8
 ST_LOS_DEAD = 12
 ST_LOL_HOLD = 13
-STATUS_CHECKED = 0x3FFF
+ST_EVM_VALID = 14
+STATUS_CHECKED = 0x7FFF
 
 # measurement windows
 SNR_MAX = (1 << 24) - 1
@@ -216,6 +220,7 @@ class MonModel(UnitModel):
         self.watchdog = 0
         self.shown = {}
         self.lol = 0
+        self.evm_valid = 0
         self.terms = []
         self.evm_shift = 0
         self.evm_thresh = 0
@@ -262,6 +267,7 @@ class MonModel(UnitModel):
         self.cause_miss = 0
         self.cause_evm = 0
         self.cause_slip = 0
+        self.evm_seen = 0
         self.block = [0, 0]
         self.count = 0
         self.check = 0
@@ -343,6 +349,7 @@ class MonModel(UnitModel):
 
         # next state, from the registers of this clock
         self.lol = int(self.cause_miss or self.cause_evm or self.cause_slip)
+        self.evm_valid = self.evm_seen
         uncorrectable = bool(rec["cp_uncorrectable"])
         if clear or block_end:
             self.block = [0, 0]
@@ -351,7 +358,7 @@ class MonModel(UnitModel):
             self.block = [self.block[pol] + term[pol] for pol in range(2)]
             self.count += 1
         if clear:
-            self.cause_miss = self.cause_evm = self.cause_slip = 0
+            self.cause_miss = self.cause_evm = self.cause_slip = self.evm_seen = 0
             self.held_slip = 0
             self.held_evm = None
             self.misses = 0
@@ -361,8 +368,10 @@ class MonModel(UnitModel):
             self.cause_miss = int(miss_max != 0 and self.misses >= miss_max)
             if not doubt and block_end:
                 self.cause_evm = int(over)
+                self.evm_seen = 1
             elif not doubt and self.held_evm is not None:
                 self.cause_evm = self.held_evm
+                self.evm_seen = 1
             if not doubt and (uncorrectable or self.held_slip):
                 self.cause_slip = 1
             if doubt:
@@ -384,7 +393,7 @@ class MonModel(UnitModel):
             elif result:
                 self.check = 0
             self.trn_wait = wait
-        self.evm_shift = min(fxp.field(lol, 16, 4), EVM_SHIFT_MAX)
+        self.evm_shift = min(fxp.field(lol, 16, 4), DD_EVM_SHIFT_MAX if rec["seq_state"] == DD else EVM_SHIFT_MAX)
         self.evm_thresh = 16 * evm_max * evm_max
 
     def pilot_term(self, rec, beat, tag, fmt):
@@ -591,7 +600,7 @@ class MonModel(UnitModel):
                        | self.watchdog << ST_WATCHDOG | self.lol << ST_LOL | self.cause_miss << ST_LOL_MISS
                        | self.cause_evm << ST_LOL_EVM | self.cause_slip << ST_LOL_SLIP
                        | self.misses << ST_MISSES | self.los_dead << ST_LOS_DEAD
-                       | int(self.doubt(lol)) << ST_LOL_HOLD)
+                       | int(self.doubt(lol)) << ST_LOL_HOLD | self.evm_valid << ST_EVM_VALID)
 
         # loss of signal from the ingress statistics
         if rec["ig_stat_valid"]:
