@@ -80,7 +80,13 @@ window access refused by the unit          PSLVERR, ``prdata`` zero
 
 ``pstrb`` selects the byte lanes of a register write, and the range check
 applies to the word that results. A register write with ``pstrb`` zero
-changes nothing. The unit configuration registers hold all 32 bits. In
+changes nothing: no register, flag, interrupt or command takes effect,
+and a ``COMMIT`` write of that kind neither arms a commit nor sets
+REFUSED. Its PSLVERR answer is the one that the address and state give
+without regard to the strobes, so such a write to a read-only register,
+to ``COMMIT`` while a commit is armed or in flight, or to
+``COMMIT_CANCEL`` while the token is in flight is still answered with
+PSLVERR. The unit configuration registers hold all 32 bits. In
 the other registers reserved bits read as zero and ignore writes, except
 in range-checked registers, where a set reserved bit refuses the write.
 ``pprot`` and bits 1:0 of ``paddr`` are ignored.
@@ -407,6 +413,7 @@ Request                                                                         
 ======================================================================================== ================================================================================
 ``COMMIT`` with no commit armed or in flight                                             accepted, pending bank loaded, ``cm_bank_lock`` high from the ``pready`` clock
 ``COMMIT`` while armed or in flight                                                      PSLVERR, REFUSED set, ``COMMIT_REFUSE`` raised, the first commit goes on unchanged
+``COMMIT`` with ``pstrb`` zero                                                           no request, no flag and no interrupt, PSLVERR only while armed or in flight
 ``COMMIT_CANCEL`` bit 0 set while armed, first access clock before the injection clock   accepted, CANCELLED set, no token, ``cm_bank_lock`` low, the active bank unchanged
 ``COMMIT_CANCEL`` in flight, or with its first access clock in the injection clock       PSLVERR, the commit completes
 ``COMMIT_CANCEL`` with nothing armed or in flight                                        accepted, no effect
@@ -444,8 +451,22 @@ FRAME   ``sy_found``                                                            
 FOE     ``fo_coarse_done`` and ``fo_lock``                                      CPR
 CPR     ``cp_lock``                                                             RDE in 16QAM, DD in QPSK
 RDE     ``ad_converged``                                                        DD
-DD      ``ad_converged``, ``cp_lock``, ``fo_lock`` and no ``mo_lol``            LOCKED
+DD      ``ad_converged``, ``cp_lock``, ``fo_lock``, EVM_VALID, no ``mo_lol``    LOCKED
 ======= ======================================================================= ===========
+
+EVM_VALID is ``MON_STATUS.EVM_VALID``. zm_mon sets it with the first
+pilot EVM result after DD is entered and clears it in every other state
+than DD and LOCKED, so DD is left for LOCKED only after a result under
+``MON_LOL.EVM_MAX``. To keep this wait short, a pilot EVM block in DD is
+``2^min(EVM_SHIFT, 3)`` pilots, where LOCKED takes ``2^EVM_SHIFT``. The
+first block holds the first pilots whose beats are at the zm_mon input
+while ``seq_state`` is DD. If c is the clock in which its last pilot beat
+is at the zm_mon input, EVM_VALID and the ``mo_lol`` of that result are seen
+in c + N + 2, where N is the pilot error latency of the zm_mon
+specification (7 at P = 8), and with the other conditions met the
+sequencer enters LOCKED in c + N + 4. The eight pilots take 64 beats at
+P = 8. A result taken while the frame is in doubt comes when the doubt
+ends.
 
 The format that selects RDE is the active format (``ACT_FORMAT``). While
 the host owns the taps, ``ad_converged`` is high, so CMA and RDE pass as
@@ -485,7 +506,9 @@ entered, so the LLRs after a relock are never scaled by an estimate of
 the lost lock. zm_mon holds the frame-miss and uncorrectable-slip
 causes until the state changes, and DD is left for LOCKED only without
 ``mo_lol``, so these causes also restart DD at FRAME. The pilot EVM cause
-only keeps DD from locking. A singularity pulses ``seq_reseed`` in the first
+only keeps DD from locking: DD waits for its first EVM result and stays
+while the results are over the limit, with no restart before its
+timeout. A singularity pulses ``seq_reseed`` in the first
 clock of CMA, and CMA is not left before ``ad_reseed_done``. A status
 change reaches ``seq_state`` two clocks after it appears at the input.
 
@@ -507,7 +530,7 @@ Code         Decided by                                        Decided
 3 SLIP       slip tag from zm_tr on a beat leaving zm_sync     on that beat, in LOCKED
 4 FRAME      zm_mon frame misses, or ``sy_found`` low          ``MON_LOL.MISS_MAX`` failed training checks in a row
 3 SLIP       zm_mon, a ``cp_uncorrectable`` pulse              at once, or when the frame is no longer in doubt
-5 EVM        zm_mon, a block of ``2^EVM_SHIFT`` pilots         at the block end, or when the frame is no longer in doubt
+5 EVM        zm_mon, a pilot block, eight at most in DD        at the block end, or when the frame is no longer in doubt
 7 TIMEOUT    sequencer                                         256 x ``SEQ_TO_<state>`` clocks after the state entry
 ============ ================================================= ==========================================================
 
@@ -553,7 +576,12 @@ Settings for the link
 The pilot EVM cause compares the RMS pilot error of each block with
 ``MON_LOL.EVM_MAX`` (units of 4, that is 0.39 % of the unit amplitude
 1024). Set it for the pilot SNR of your link, because below the limit's
-SNR the cause stays set and the sequencer never reaches LOCKED.
+SNR the cause stays set and the sequencer stays in DD. Leave a margin of
+about 3 dB, because a DD block of eight pilots is a noisy estimate. For
+Gaussian pilot errors, a link 2 dB under the limit's SNR passes about one
+DD block in 50 and 3 dB under it one in 370 (computed, not simulated),
+and such a pass enters LOCKED, which the first block of ``2^EVM_SHIFT``
+pilots then ends with cause EVM.
 
 ================================= ================ ==========================================
 Link                              ``EVM_MAX``      Used by

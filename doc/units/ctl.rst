@@ -68,7 +68,9 @@ The register file decodes the held address in DECODE. The strobed word is
 formed from the current value and the write data, and every range check
 is made on that word, so a refused write changes nothing. A refused
 commit request still reaches the commit engine so that it can flag the
-refusal.
+refusal. Every command (commit, cancel, restart, capture command) needs
+at least one strobe, because the strobed word of a write without strobes
+is the old value. The error answer does not depend on the strobes.
 
 Commit engine
 -------------
@@ -109,7 +111,9 @@ entered, so the timeout is a compare of that counter with the register of
 the current state. The prescaler restarts at one on every entry, which
 makes a state last exactly 256 x TO clocks. The settle flag is set on the
 16th clock of a state (``ZM_SEQ_SETTLE``), and normal exits and the frame
-loss check wait for it. A re-seed request is outstanding from the
+loss check wait for it. DD also waits for ``MON_STATUS.EVM_VALID``,
+registered with the other status inputs, so LOCKED follows an EVM result
+of the present DD stay. A re-seed request is outstanding from the
 ``seq_reseed`` pulse until ``ad_reseed_done``, a restart at WAIT, or IDLE.
 
 The restart choice is one priority chain in the order of the recovery
@@ -131,7 +135,7 @@ The bound checkers in ``rtl/ctl/sva.f`` run in every simulation.
 Checker                     Properties
 =========================== ====================================================================
 ``zm_ctl_apb_chk``          no ``pready`` in reset, ``pready`` only in an access phase, PSLVERR only with ``pready``, requester holds a waiting access, one window request at a time, window request held until acknowledged and dropped after it, no acknowledge in the clock the request rises
-``zm_ctl_regs_chk``         ``irq`` follows enabled status, an event is never lost to a clear, a refused access writes nothing
+``zm_ctl_regs_chk``         ``irq`` follows enabled status, an event is never lost to a clear, a refused access writes nothing, a write without strobes requests no command
 ``zm_ctl_commit_chk``       token only with a beat, when armed and on the target position, one token per commit, refusal when busy, deferral moves forward, target changes only on acceptance or deferral, done only in flight, beat count never under- or overflows
 ``zm_ctl_seq_chk``          legal state, legal steps, ``seq_clear`` only in WAIT, ``seq_reseed`` only in CMA, IDLE when disabled, each timed state left within 256 x TO clocks
 ``zm_ctl_chk``              token qualified by ``adc_valid`` and the bank lock, pending bank frozen while locked, lock from acceptance to done
@@ -155,9 +159,10 @@ Module         Tests                                                            
                after reset
 ``ctl_commit`` token on beat 0 with gaps in ``adc_valid``, long gaps, deferral (past, far    main, mid, default
                past, too close, during training), refusal while armed and in flight,
-               cancel, CD bank lock, rebase while armed, in flight and in the token
-               clock, unlocked
-``ctl_seq``    acquisition path in QPSK and 16QAM, every timeout with ``adc_valid`` low,    main, default
+               a ``COMMIT`` write without strobes idle and armed, cancel, CD bank lock,
+               rebase while armed, in flight and in the token clock, unlocked
+``ctl_seq``    acquisition path in QPSK and 16QAM with DD held until ``EVM_VALID``,     main, default
+               every timeout with ``adc_valid`` low,
                watchdog and LOS in every state, every recovery from LOCKED, loss of lock
                in DD (EVM holds, frame miss and slip restart), causes that meet in one
                clock, host control, reset while locked
