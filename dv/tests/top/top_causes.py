@@ -1,4 +1,4 @@
-"""Order of the restart causes: a dead input between short gaps, a weak input and a slip while a miss is counted."""
+"""Restart causes and their limits: dead, weak and slipping inputs, the pilot EVM block and COMMIT strobes."""
 
 import numpy as np
 import pyuvm
@@ -12,6 +12,9 @@ from .top_recovery import CAUSE_COUNT_SHIFT, CAUSE_STATE_SHIFT, RecoveryMonitor,
 SEED_DEAD_GAPS = 6301
 SEED_WEAK = 6302
 SEED_SLIP_MISS = 6303
+SEED_COMMIT_STROBE = 6304
+SEED_EVM_SHIFT = 6305
+SEED_EVM_LOCK = 6306
 
 QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
 LOCK_BOUND = 4
@@ -19,6 +22,9 @@ LOCK_BOUND = 4
 REGS = regs.load()
 SEQ_WAIT = REGS["ZM_SEQ_WAIT"]
 SEQ_FRAME = REGS["ZM_SEQ_FRAME"]
+SEQ_FOE = REGS["ZM_SEQ_FOE"]
+SEQ_CPR = REGS["ZM_SEQ_CPR"]
+SEQ_DD = REGS["ZM_SEQ_DD"]
 SEQ_LOCKED = REGS["ZM_SEQ_LOCKED"]
 CAUSE_LOS = REGS["ZM_CAUSE_LOS"]
 CAUSE_SLIP = REGS["ZM_CAUSE_SLIP"]
@@ -46,6 +52,46 @@ HELD_DELAY = 2
 # clocks with adc_valid low before each beat of the dead input, 1 to 12 and well under the chain latency
 SHORT_GAPS = (5, 2, 11, 7, 3, 9, 1, 12)
 GAP_BEATS = 512
+
+# commit flags and interrupts of the interface specification
+COMMIT_INFLIGHT = 1 << REGS["ZM_COMMIT_INFLIGHT"]
+COMMIT_CANCELLED = 1 << REGS["ZM_COMMIT_CANCELLED"]
+STATUS_ARMED = 1 << REGS["ZM_STATUS_ARMED"]
+STATUS_INFLIGHT = 1 << REGS["ZM_STATUS_INFLIGHT"]
+IRQ_LOCKED = 1 << REGS["ZM_IRQ_LOCKED"]
+IRQ_LOL = 1 << REGS["ZM_IRQ_LOL"]
+IRQ_COMMIT_DONE = 1 << REGS["ZM_IRQ_COMMIT_DONE"]
+IRQ_COMMIT_DEFER = 1 << REGS["ZM_IRQ_COMMIT_DEFER"]
+IRQ_COMMIT_REFUSE = 1 << REGS["ZM_IRQ_COMMIT_REFUSE"]
+IRQ_COMMITS = IRQ_COMMIT_DONE | IRQ_COMMIT_DEFER | IRQ_COMMIT_REFUSE
+IRQ_RESTARTS = sum(1 << REGS[f"ZM_IRQ_{name}"] for name in ("LOS", "LOL", "SLIP", "SINGULAR", "FRAME_LOSS", "TIMEOUT"))
+REG_MON_LOL = REGS["ZM_REG_MON_LOL"]
+REG_ACT_NPHASE = REGS["ZM_REG_SH_NPHASE"] + regs.ACTIVE_OFFSET
+TAG_PLT = REGS["ZM_TAG_PLT"]
+
+# MON_LOL words: MISS_MAX 3 in every one, EVM_MAX in bits 15:8, EVM_SHIFT in bits 19:16
+LOL_RESET = REGS["ZM_RST_MON_LOL"]
+LOL_SHIFT_1 = 0x0001_3003
+LOL_TIGHT_SHIFT_0 = 0x0000_0103
+LOL_TIGHT_SHIFT_6 = 0x0006_0103
+RESET_EVM_SHIFT = 6
+
+# A 30 dB link sits far inside the reset EVM limit of 18.75 %, so even
+# blocks of two pilots stay under it.
+CLEAN = channel.ChannelConfig(snr_db=30.0, **QUIET)
+# pilots in the open block when EVM_SHIFT is lowered, half the reset block
+OPEN_PILOTS = 32
+# clocks from a MON_LOL write to the EVM restart with blocks of one pilot:
+# the next pilot (8 clocks, 16 across a training), the held result until the
+# training check passes (16), N (7) and three clocks to seq_state, with margin
+ONE_PILOT_RESTART = 96
+# superframes watched for a restart after EVM_SHIFT 1 is written, longer
+# than 2,048 pilots (8.03 superframes), twice the longest block
+SHIFT_WATCH_FRAMES = 10
+# superframes watched in DD with every pilot over the limit
+DD_WATCH_FRAMES = 3
+# clocks an LLR beat that entered demap in LOCKED takes to leave it, with margin
+LLR_DRAIN = 8
 
 
 def cause_name(code):
@@ -339,4 +385,313 @@ class SlipWhileMissCounted(CauseOrder):
         assert lol == first_slip + 1, f"mo_lol at clock {lol}, LOL_SLIP at {first_slip}"
         assert restart == lol + SEQ_DELAY, f"restart at clock {restart}, expected {lol + SEQ_DELAY}"
         assert restart - slip <= bench.beats_per_frame + 64 // p + 16, "slip reported more than one superframe late"
+        bench.check_boundaries()
+
+
+class PilotCounter:
+    """Pilots of the open EVM block at the zm_mon input, by the rule of the zm_mon specification.
+
+    A valid cpr output beat with the plt tag counts while seq_state is DD or
+    LOCKED, and leaving those states empties the block. The count is of
+    pilots since DD was entered, so the open block holds the count modulo
+    the block length while the length is unchanged. The counter also keeps
+    the clocks with llr_valid high.
+    """
+
+    def __init__(self, dut, decoder):
+        self.decoder = decoder
+        self.state = dut.seq_state
+        self.valid = dut.cp_valid
+        self.read_tag = dut.cp_tag._handle.get_signal_val_binstr
+        self.llr_valid = dut.llr_valid
+        self.pilots = 0
+        self.llr_clocks = []
+
+    def sample(self):
+        if int(self.llr_valid.value):
+            self.llr_clocks.append(self.decoder.clock)
+        if int(self.state.value) not in (SEQ_DD, SEQ_LOCKED):
+            self.pilots = 0
+            return
+        if int(self.valid.value) and self.read_tag()[-1 - TAG_PLT] == "1":
+            self.pilots += 1
+
+
+def changes_since(monitor, clock):
+    """(clock, state) of every seq_state change from clock on."""
+    return [(c, s) for c, s in monitor.changes if c >= clock]
+
+
+def path_text(monitor, since):
+    return ", ".join(f"{state_name(s)} at +{c - since}" for c, s in changes_since(monitor, since))
+
+
+@pyuvm.test()
+class CommitStrobeZero(CauseOrder):
+    """COMMIT writes with pstrb zero, after a cancel and while a commit is armed or in flight, change nothing.
+
+    The shadow test-phase count is 16 throughout, so a commit that the
+    write started would show in ACT_NPHASE.
+    """
+
+    SEED = SEED_COMMIT_STROBE
+    PROBE = False
+    CLOCKS = 14 * 2048 * 3
+
+    async def commit_state(self):
+        """COMMIT_STATUS, the COMMIT word, the commit bits of STATUS and IRQ_STATUS."""
+        apb = self.bench.apb
+        status = await apb.read_ok(regs.REG_COMMIT_STATUS)
+        word = await apb.read_ok(regs.REG_COMMIT)
+        armed = (await apb.read_ok(regs.REG_STATUS)) & (STATUS_ARMED | STATUS_INFLIGHT)
+        irq_status = await apb.read_ok(regs.REG_IRQ_STATUS)
+        return status, word, armed, irq_status
+
+    async def strobe_zero(self, data):
+        result = await self.bench.apb.write(regs.REG_COMMIT, data, strb=0)
+        clock = self.bench.decoder.clock
+        self.bench.log(f"clock {clock}: COMMIT 0x{data:08x} written with pstrb 0, pslverr {int(result.slverr)}")
+        return result, clock
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        await bench.apb.write_ok(regs.REG_IRQ_ENABLE, IRQ_COMMITS)
+        await bench.apb.write_ok(regs.REG_SH_NPHASE, 16)
+        lock_handle = getattr(bench.dut, "cm_bank_lock", None)
+
+        # arm a commit three superframes ahead and cancel it
+        sf = await bench.frame_index()
+        cancelled = (sf + 3) & 0xFFFF
+        await bench.apb.write_ok(regs.REG_COMMIT, cancelled)
+        await bench.apb.write_ok(regs.REG_COMMIT_CANCEL, 1)
+        await bench.apb.write_ok(regs.REG_IRQ_STATUS, (1 << REGS["ZM_IRQ_W"]) - 1)
+        before = await self.commit_state()
+        bench.log(f"commit for superframe {cancelled} cancelled: COMMIT_STATUS 0x{before[0]:08x}, COMMIT 0x{before[1]:08x}")
+        assert before[0] == COMMIT_CANCELLED | cancelled << 16, f"COMMIT_STATUS 0x{before[0]:08x} after the cancel"
+
+        # a write with no strobe answers without error and changes nothing
+        result, written = await self.strobe_zero((sf + 2) & 0xFFFF)
+        after = await self.commit_state()
+        bank_lock = int(lock_handle.value) if lock_handle is not None else None
+        bench.log(f"after it: COMMIT_STATUS 0x{after[0]:08x}, COMMIT 0x{after[1]:08x}, STATUS commit bits 0x{after[2]:x}, "
+                  f"IRQ_STATUS 0x{after[3]:08x}, cm_bank_lock {bank_lock}")
+        assert not result.slverr, "COMMIT write with pstrb 0 refused"
+        assert after[0] == before[0], f"COMMIT_STATUS 0x{before[0]:08x} became 0x{after[0]:08x}"
+        assert after[1] == before[1], f"COMMIT reads 0x{after[1]:08x}, was 0x{before[1]:08x}"
+        assert after[2] == 0, f"STATUS shows a commit armed or in flight (0x{after[2]:x})"
+        assert after[3] & IRQ_COMMITS == 0, f"commit interrupt raised, IRQ_STATUS 0x{after[3]:08x}"
+        assert bank_lock in (None, 0), "cm_bank_lock high"
+
+        # nothing is applied on either target
+        await bench.run_frames(3.2)
+        later = await self.commit_state()
+        active = await bench.apb.read_ok(REG_ACT_NPHASE)
+        bench.log(f"3.2 superframes later: COMMIT_STATUS 0x{later[0]:08x}, IRQ_STATUS 0x{later[3]:08x}, ACT_NPHASE {active}")
+        assert later[0] == before[0], f"COMMIT_STATUS 0x{before[0]:08x} became 0x{later[0]:08x}"
+        assert active == 32, f"ACT_NPHASE {active}, a commit was applied"
+        assert later[3] & IRQ_COMMITS == 0, f"commit interrupt raised, IRQ_STATUS 0x{later[3]:08x}"
+        rises = [c for c in self.monitor.irq_rises if c >= written]
+        assert not rises, f"irq rose at clocks {rises}"
+
+        # while a commit is armed, a write with no strobe is not refused and keeps the target
+        sf = await bench.frame_index()
+        target = (sf + 3) & 0xFFFF
+        await bench.apb.write_ok(regs.REG_COMMIT, target)
+        result, _ = await self.strobe_zero((sf + 2) & 0xFFFF)
+        status = await bench.apb.read_ok(regs.REG_COMMIT_STATUS)
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        bench.log(f"commit armed for superframe {target}: COMMIT_STATUS 0x{status:08x}, IRQ_STATUS 0x{irq_status:08x}")
+        assert status == regs.COMMIT_ARMED | target << 16, f"COMMIT_STATUS 0x{status:08x}, expected ARMED for {target}"
+        assert not irq_status & IRQ_COMMIT_REFUSE, f"COMMIT_REFUSE raised, IRQ_STATUS 0x{irq_status:08x}"
+
+        # and again while its token is in flight
+        for _ in range(4 * bench.beats_per_frame):
+            status = await bench.apb.read_ok(regs.REG_COMMIT_STATUS)
+            if status & (COMMIT_INFLIGHT | regs.COMMIT_DONE):
+                break
+        assert status & COMMIT_INFLIGHT, f"token never seen in flight, COMMIT_STATUS 0x{status:08x}"
+        result, written = await self.strobe_zero((target + 1) & 0xFFFF)
+        status = await bench.apb.read_ok(regs.REG_COMMIT_STATUS)
+        assert not status & regs.COMMIT_REFUSED, f"REFUSED set in flight, COMMIT_STATUS 0x{status:08x}"
+
+        # the commit completes on its target
+        for _ in range(8):
+            status = await bench.apb.read_ok(regs.REG_COMMIT_STATUS)
+            if status & regs.COMMIT_DONE:
+                break
+            await bench.clocks(bench.beats_per_frame // 4)
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        active = await bench.apb.read_ok(REG_ACT_NPHASE)
+        rises = [c for c in self.monitor.irq_rises if c >= written - 1]
+        bench.log(f"commit done: COMMIT_STATUS 0x{status:08x}, IRQ_STATUS 0x{irq_status:08x}, ACT_NPHASE {active}, "
+                  f"irq rose at {rises}")
+        assert status == regs.COMMIT_DONE | target << 16, f"COMMIT_STATUS 0x{status:08x}, expected DONE for {target}"
+        assert irq_status & IRQ_COMMITS == IRQ_COMMIT_DONE, f"IRQ_STATUS 0x{irq_status:08x}, expected COMMIT_DONE only"
+        assert rises and rises[0] > written, "the commit was done before the write in flight"
+        assert active == 16, f"ACT_NPHASE {active}, expected the committed 16"
+        value, _ = await bench.status()
+        assert value & regs.STATUS_LOCKED, "lock lost"
+
+
+class EvmLimit(CauseOrder):
+    """Fixed-tap lock in QPSK at 30 dB, then MON_LOL writes, with the pilots of the open EVM block counted."""
+
+    CHANNEL = CLEAN
+
+    async def lock(self):
+        self.counter = PilotCounter(self.bench.dut, self.bench.decoder)
+        self.bench.adc.monitors.append(self.counter)
+        await super().lock()
+
+    async def wait_pilots(self, predicate, limit=4096):
+        """Wait clock by clock until predicate(pilots since DD entry) holds."""
+        clk = self.bench.dut.clk
+        for _ in range(limit):
+            if predicate(self.counter.pilots):
+                return self.counter.pilots
+            await ClockCycles(clk, 1)
+        raise AssertionError(f"pilot count {self.counter.pilots} not reached within {limit} clocks")
+
+    async def cause(self):
+        value = await self.bench.apb.read_ok(regs.REG_CAUSE)
+        return value & regs.CAUSE_CODE_MASK, (value >> CAUSE_STATE_SHIFT) & 0xF, value >> CAUSE_COUNT_SHIFT
+
+
+@pyuvm.test()
+class EvmShiftLowered(EvmLimit):
+    """EVM_SHIFT lowered while the open block holds more pilots than the new block.
+
+    First to 1 at the reset EVM_MAX, which must leave the lock alone, then
+    to 0 with EVM_MAX 1, where the next pilot alone must end a block over
+    the limit and restart the sequencer with cause EVM.
+    """
+
+    SEED = SEED_EVM_SHIFT
+    CLOCKS = 20 * 2048 * 3
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        count = self.before >> CAUSE_COUNT_SHIFT
+        block = 1 << RESET_EVM_SHIFT
+
+        # lower the block to two pilots in the middle of a block of 64
+        await self.wait_pilots(lambda pilots: pilots % block == OPEN_PILOTS)
+        await bench.apb.write_ok(REG_MON_LOL, LOL_SHIFT_1)
+        start = bench.decoder.clock
+        held = self.counter.pilots % block
+        bench.log(f"clock {start}: MON_LOL 0x{LOL_SHIFT_1:08x} written with {held} pilots in the open block")
+        assert held > 2, f"{held} pilots in the open block at the write"
+
+        # a healthy link stays locked with blocks of two pilots
+        seen = await self.watch_causes(SHIFT_WATCH_FRAMES * bench.beats_per_frame, step=256, stop=lambda s: True)
+        if seen:
+            clock, code, left = seen[0]
+            raise AssertionError(f"restart with cause {cause_name(code)} from {state_name(left)} "
+                                 f"{(clock - start) / bench.beats_per_frame:.2f} superframes after EVM_SHIFT 1 was "
+                                 f"written on a link inside the limit")
+        assert not changes_since(self.monitor, start), f"sequencer left LOCKED: {path_text(self.monitor, start)}"
+        status = await bench.apb.read_ok(REG_MON_STATUS)
+        bench.log(f"no restart in {SHIFT_WATCH_FRAMES} superframes, MON_STATUS 0x{status:08x}")
+
+        # back to blocks of 64, then to one pilot with every pilot over the limit
+        await bench.apb.write_ok(REG_MON_LOL, LOL_RESET)
+        mark = self.counter.pilots
+        await self.wait_pilots(lambda pilots: pilots - mark >= OPEN_PILOTS + 8)
+        await bench.apb.write_ok(REG_MON_LOL, LOL_TIGHT_SHIFT_0)
+        start = bench.decoder.clock
+        held = self.counter.pilots - mark
+        bench.log(f"clock {start}: MON_LOL 0x{LOL_TIGHT_SHIFT_0:08x} written, {held} pilots since EVM_SHIFT 6")
+        await bench.clocks(ONE_PILOT_RESTART)
+        left = [c for c, s in changes_since(self.monitor, start) if s != SEQ_LOCKED]
+        code, state, now = await self.cause()
+        bench.log(f"states after the write: {path_text(self.monitor, start) or 'LOCKED'}, CAUSE {cause_name(code)} "
+                  f"from {state_name(state)}, count {now}")
+        assert left, f"still LOCKED {ONE_PILOT_RESTART} clocks after EVM_MAX 1 with blocks of one pilot"
+        assert code == CAUSE_EVM and state == SEQ_LOCKED, f"cause {cause_name(code)} from {state_name(state)}, " \
+            "expected EVM from LOCKED"
+        assert now == count + 1, f"{now - count} restarts, expected one"
+        bench.log(f"EVM restart {left[0] - start} clocks after the write")
+        bench.check_boundaries()
+
+
+@pyuvm.test()
+class EvmBeforeLock(EvmLimit):
+    """EVM_MAX 1 restarts a lock with cause EVM, DD then waits without locking, and a raised limit locks.
+
+    While every pilot is over the limit, the pilot EVM cause keeps DD from
+    locking: no LOCKED state, interrupt or LLR beat and no second restart.
+    """
+
+    SEED = SEED_EVM_LOCK
+    CLOCKS = 16 * 2048 * 3
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        monitor = self.monitor
+        count = self.before >> CAUSE_COUNT_SHIFT
+        await bench.apb.write_ok(regs.REG_IRQ_ENABLE, IRQ_LOCKED | IRQ_RESTARTS)
+
+        # every pilot over the limit ends the lock at the next block
+        await bench.apb.write_ok(REG_MON_LOL, LOL_TIGHT_SHIFT_6)
+        start = bench.decoder.clock
+        bench.log(f"clock {start}: MON_LOL 0x{LOL_TIGHT_SHIFT_6:08x} written")
+        seen = await self.watch_causes(2 * bench.beats_per_frame, stop=lambda s: True)
+        assert seen, "no restart within two superframes of EVM_MAX 1"
+        _, code, left = seen[0]
+        assert code == CAUSE_EVM and left == SEQ_LOCKED, f"cause {cause_name(code)} from {state_name(left)}, " \
+            "expected EVM from LOCKED"
+        restart = changes_since(monitor, start)[0][0]
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        bench.log(f"EVM restart at clock {restart}, IRQ_STATUS 0x{irq_status:08x}")
+        assert irq_status & (IRQ_LOCKED | IRQ_RESTARTS) == IRQ_LOL, f"IRQ_STATUS 0x{irq_status:08x}, expected LOL only"
+        await bench.apb.write_ok(regs.REG_IRQ_STATUS, irq_status)
+        cleared = bench.decoder.clock
+
+        # DD waits while the limit is exceeded
+        end = restart + DD_WATCH_FRAMES * bench.beats_per_frame
+        now = count + 1
+        while bench.decoder.clock < end and monitor.last_state != SEQ_LOCKED and now == count + 1:
+            await bench.clocks(256)
+            _, _, now = await self.cause()
+        path = changes_since(monitor, restart)
+        bench.log(f"states after the restart: {path_text(monitor, restart)}")
+        locked = [c for c, s in path if s == SEQ_LOCKED]
+        assert not locked, f"LOCKED entered {locked[0] - restart} clocks after the EVM restart with every pilot " \
+            "over the limit"
+        assert now == count + 1, f"restart count {now}, expected {count + 1}"
+        order = [SEQ_FRAME, SEQ_FOE, SEQ_CPR, SEQ_DD]
+        assert [s for _, s in path if s in order] == order, "state path is not FRAME, FOE, CPR, DD"
+        assert monitor.last_state == SEQ_DD, f"in {state_name(monitor.last_state)}, expected DD"
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        assert irq_status & (IRQ_LOCKED | IRQ_RESTARTS) == 0, f"IRQ_STATUS 0x{irq_status:08x} while waiting in DD"
+        rises = [c for c in monitor.irq_rises if c > cleared]
+        assert not rises, f"irq rose at clocks {rises} while waiting in DD"
+        beats = [c for c in self.counter.llr_clocks if c > restart + LLR_DRAIN]
+        assert not beats, f"{len(beats)} LLR beats while waiting in DD, the first at clock {beats[0]}"
+
+        # the reset limit lets DD lock
+        await bench.apb.write_ok(REG_MON_LOL, LOL_RESET)
+        raised = bench.decoder.clock
+        limit = raised + 2 * bench.beats_per_frame
+        while bench.decoder.clock < limit and monitor.last_state != SEQ_LOCKED:
+            await bench.clocks(256)
+        bench.log(f"states after EVM_MAX 0x30: {path_text(monitor, raised)}")
+        assert monitor.last_state == SEQ_LOCKED, \
+            f"in {state_name(monitor.last_state)} two superframes after EVM_MAX was raised, expected LOCKED"
+        assert [s for _, s in changes_since(monitor, raised)] == [SEQ_LOCKED], "DD was left other than for LOCKED"
+        locked_at = monitor.changes[-1][0]
+        await bench.run_frames(0.3)
+        code, _, now = await self.cause()
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        rises = [c for c in monitor.irq_rises if c >= locked_at]
+        beats = [c for c in self.counter.llr_clocks if c > locked_at]
+        bench.log(f"LOCKED {(locked_at - raised) / bench.beats_per_frame:.2f} superframes after the raise, "
+                  f"IRQ_STATUS 0x{irq_status:08x}, irq rose at {rises[:1]}, {len(beats)} LLR beats since")
+        assert now == count + 1, f"restart count {now}, expected {count + 1}"
+        assert irq_status & (IRQ_LOCKED | IRQ_RESTARTS) == IRQ_LOCKED, f"IRQ_STATUS 0x{irq_status:08x}, expected LOCKED"
+        assert rises, "irq did not rise on LOCKED"
+        assert beats, "no LLR beat after the lock"
         bench.check_boundaries()
