@@ -222,6 +222,26 @@ slip while a miss is counted   corrupted training and a half-turn pulse over one
                                slip held with one miss counted, ``LOL_SLIP`` two
                                clocks after the next training check passes, one
                                restart SLIP from LOCKED, mon bit-exact
+COMMIT write without strobes   ``COMMIT`` written with ``pstrb`` 0 after a       ``CommitStrobeZero``                         expected
+                               cancel, while armed and while in flight,                                                       failure
+                               ``COMMIT_STATUS``, ``COMMIT``, the commit bits of
+                               ``STATUS`` and ``IRQ_STATUS`` unchanged, no
+                               ``cm_bank_lock``, no commit applied in three
+                               superframes, no REFUSED or ``COMMIT_REFUSE``, the
+                               armed commit done on its target
+EVM block length lowered       QPSK at 30 dB, ``EVM_SHIFT`` 6 to 1 with 32       ``EvmShiftLowered``                          expected
+                               pilots in the open block, no restart in ten                                                    failure
+                               superframes, then ``EVM_SHIFT`` 0 with
+                               ``EVM_MAX`` 1 after 40 pilots of a block of 64,
+                               one restart EVM from LOCKED within 96 clocks,
+                               mon bit-exact
+pilot EVM cause in DD          QPSK at 30 dB, ``EVM_MAX`` 1, one restart EVM     ``EvmBeforeLock``                            expected
+                               from LOCKED with only the ``LOL`` interrupt, then                                              failure
+                               FRAME, FOE, CPR and DD with no LOCKED, interrupt,
+                               LLR beat or restart for three superframes,
+                               LOCKED within two superframes of ``EVM_MAX``
+                               0x30 with its interrupt and LLR beats, mon
+                               bit-exact
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
                                blind float receiver on the same channel          (``make targets``)
