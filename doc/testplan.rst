@@ -222,21 +222,21 @@ slip while a miss is counted   corrupted training and a half-turn pulse over one
                                slip held with one miss counted, ``LOL_SLIP`` two
                                clocks after the next training check passes, one
                                restart SLIP from LOCKED, mon bit-exact
-COMMIT write without strobes   ``COMMIT`` written with ``pstrb`` 0 after a       ``CommitStrobeZero``                         expected
-                               cancel, while armed and while in flight,                                                       failure
+COMMIT write without strobes   ``COMMIT`` written with ``pstrb`` 0 after a       ``CommitStrobeZero``                         written
+                               cancel, while armed and while in flight,
                                ``COMMIT_STATUS``, ``COMMIT``, the commit bits of
                                ``STATUS`` and ``IRQ_STATUS`` unchanged, no
                                ``cm_bank_lock``, no commit applied in three
                                superframes, no REFUSED or ``COMMIT_REFUSE``, the
                                armed commit done on its target
-EVM block length lowered       QPSK at 30 dB, ``EVM_SHIFT`` 6 to 1 with 32       ``EvmShiftLowered``                          expected
-                               pilots in the open block, no restart in ten                                                    failure
+EVM block length lowered       QPSK at 30 dB, ``EVM_SHIFT`` 6 to 1 with 32       ``EvmShiftLowered``                          written
+                               pilots in the open block, no restart in ten
                                superframes, then ``EVM_SHIFT`` 0 with
                                ``EVM_MAX`` 1 after 40 pilots of a block of 64,
                                one restart EVM from LOCKED within 96 clocks,
                                mon bit-exact
-pilot EVM cause in DD          QPSK at 30 dB, ``EVM_MAX`` 1, one restart EVM     ``EvmBeforeLock``                            expected
-                               from LOCKED with only the ``LOL`` interrupt, then                                              failure
+pilot EVM cause in DD          QPSK at 30 dB, ``EVM_MAX`` 1, one restart EVM     ``EvmBeforeLock``                            written
+                               from LOCKED with only the ``LOL`` interrupt, then
                                FRAME, FOE, CPR and DD with no LOCKED, interrupt,
                                LLR beat or restart for three superframes,
                                LOCKED within two superframes of ``EVM_MAX``
@@ -335,21 +335,21 @@ EVM block at DD entry          one pilot per clock, turned in CPR up to DD and  
                                correct after it, gives no EVM cause. Five        ``test_model_mon``
                                turned pilots after the 20th DD pilot set
                                ``LOL_EVM`` when their block of eight ends
-EVM result before LOCKED       DD waits for ``EVM_VALID`` with every lock level  ``acquisition_path`` (ctl unit),             unit
-                               high, which rises N + 2 clocks after the eighth   ``evm_result_in_dd`` (mon unit),             written,
-                               DD pilot. At the top level, ``EVM_MAX`` 1         ``test_top_causes[EvmBeforeLock]``           top not
-                               written in LOCKED gives one EVM restart and DD                                                 yet
+EVM result before LOCKED       DD waits for ``EVM_VALID`` with every lock level  ``acquisition_path`` (ctl unit),             written
+                               high, which rises N + 2 clocks after the eighth   ``evm_result_in_dd`` (mon unit),
+                               DD pilot. At the top level, ``EVM_MAX`` 1         ``test_top_causes[EvmBeforeLock]``
+                               written in LOCKED gives one EVM restart and DD
                                then holds with no LOCKED interrupt until
                                ``EVM_MAX`` is raised
-EVM block length lowered       ``EVM_SHIFT`` lowered below the pilots of the     ``evm_shift_lowered`` (mon unit),            unit
-                               open block drops it, and every later pilot is a   ``test_top_causes[EvmShiftLowered]``         written,
-                               block. At the top level, ``EVM_SHIFT`` 0 or 1                                                  top not
-                               written in LOCKED on a healthy link gives                                                      yet
+EVM block length lowered       ``EVM_SHIFT`` lowered below the pilots of the     ``evm_shift_lowered`` (mon unit),            written
+                               open block drops it, and every later pilot is a   ``test_top_causes[EvmShiftLowered]``
+                               block. At the top level, ``EVM_SHIFT`` 0 or 1
+                               written in LOCKED on a healthy link gives
                                results under the limit and no restart
-``COMMIT`` without strobes     a ``COMMIT`` write with ``pstrb`` zero arms       ``refusal`` (ctl unit),                      unit
-                               nothing when idle, and while armed answers        ``test_top_causes[CommitStrobeZero]``        written,
-                               PSLVERR without REFUSED or ``COMMIT_REFUSE``.                                                  top not
-                               At the top level, after a cancelled commit,                                                    yet
+``COMMIT`` without strobes     a ``COMMIT`` write with ``pstrb`` zero arms       ``refusal`` (ctl unit),                      written
+                               nothing when idle, and while armed answers        ``test_top_causes[CommitStrobeZero]``
+                               PSLVERR without REFUSED or ``COMMIT_REFUSE``.
+                               At the top level, after a cancelled commit,
                                ``COMMIT_STATUS`` and ``cm_bank_lock`` unchanged
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps

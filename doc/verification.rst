@@ -2882,46 +2882,6 @@ fourth dead beat and WAIT two clocks later, with no loss-of-lock cause
 before it. The order for such gaps is neither specified nor in the
 suite.
 
-COMMIT write without strobes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``test_top_causes[CommitStrobeZero]`` is an expected failure. On a QPSK
-link at 20 dB (seed 6304) a commit for superframe 8 is armed and
-cancelled (``COMMIT_STATUS`` 0x0008_0080), and ``COMMIT`` is then written
-with ``pstrb`` 0 and data 7. The write answers without PSLVERR, but
-``COMMIT_STATUS`` reads 0x0008_0001 and ``STATUS.ARMED`` is set, so a
-commit is armed on the old ``COMMIT`` word, where a register write with no
-strobe changes nothing. The test stops there (8 to 14 s wall time). Run on
-its own outside the test suite, the part with a commit armed for
-superframe 8 fails too: the write with ``pstrb`` 0 answers PSLVERR,
-``COMMIT_STATUS`` reads 0x0008_0011 (REFUSED) and ``IRQ_STATUS`` has
-``COMMIT_REFUSE`` set.
-
-Lowered EVM block length
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-``test_top_causes[EvmShiftLowered]`` is an expected failure. On a QPSK
-link at 30 dB (seed 6305) ``MON_LOL`` is written with ``EVM_SHIFT`` 1
-and the other fields at reset while the open block holds 32 pilots. The
-sequencer restarts with cause EVM from LOCKED 8.00 superframes (2,048
-pilots) later, where blocks of two pilots from the next pilot on stay far
-inside the limit on this link. The test stops there (19 to 29 s wall
-time). Run on its own outside the test suite, the second part fails too:
-with ``EVM_SHIFT`` 0 and ``EVM_MAX`` 1 written after 40 pilots of a block
-of 64, the sequencer is still LOCKED 96 clocks later, the bound of the
-test for a block of one pilot over the limit.
-
-Lock before the first EVM result
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``test_top_causes[EvmBeforeLock]`` is an expected failure. On a QPSK link
-at 30 dB (seed 6306) ``MON_LOL.EVM_MAX`` is written with 1, so every pilot
-is over the limit. The first block ends the lock with cause EVM and only
-the ``LOL`` interrupt, and the sequencer passes FRAME, FOE and CPR and
-enters DD 2,550 clocks after the restart. It enters LOCKED 16 clocks
-later, before any pilot EVM result, where the pilot EVM cause must keep
-DD from locking (10 to 22 s wall time).
-
 Loss-of-lock EVM limit at low SNR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

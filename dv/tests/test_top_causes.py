@@ -10,15 +10,7 @@ TESTS = ["LosDeadInputBetweenGaps", "LosWeakInput", "SlipWhileMissCounted", "Com
          "EvmBeforeLock"]
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {
-    "CommitStrobeZero": "a COMMIT write with pstrb 0 after a cancelled commit arms a commit on the old COMMIT word "
-    "(COMMIT_STATUS 0x0008_0080 becomes 0x0008_0001), where a register write with no strobe changes nothing",
-    "EvmShiftLowered": "MON_LOL.EVM_SHIFT lowered from 6 to 1 with 32 pilots in the open block stops the EVM results "
-    "until the block count wraps, and the sequencer restarts with cause EVM from LOCKED 8.00 superframes later on a "
-    "30 dB link inside the limit",
-    "EvmBeforeLock": "with MON_LOL.EVM_MAX 1 the sequencer enters LOCKED 16 clocks after DD, before any pilot EVM "
-    "result, 2,566 clocks after the first EVM restart, where the pilot EVM cause must keep DD from locking",
-}
+KNOWN = {}
 
 
 def cases():

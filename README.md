@@ -154,9 +154,6 @@ the verification document.
 - [Frequency aid at low SNR](doc/verification.rst#frequency-aid-at-low-snr). The foe aid stays on and the word jitters by about 1e-4 Rs, because the lock count cannot fill.
 - [Loss-of-lock EVM limit at low SNR](doc/verification.rst#loss-of-lock-evm-limit-at-low-snr). The reset `MON_LOL.EVM_MAX` keeps the sequencer out of LOCKED below about 14.5 dB pilot SNR, so the host must raise it for such links.
 - [Cause order with long gaps](doc/verification.rst#cause-order-with-long-gaps). The three cause-order rules run in `test_top_causes`, but the specification states no order of LOS against a slip for a dead input whose beats arrive further apart than the chain latency to zm_cpr, and such gaps were run only once, outside the suite.
-- [COMMIT write without strobes](doc/verification.rst#commit-write-without-strobes). `CommitStrobeZero` is an expected failure, because a `COMMIT` write with `pstrb` 0 arms a commit on the old `COMMIT` word after a cancel, and sets REFUSED and raises `COMMIT_REFUSE` while a commit is armed.
-- [Lowered EVM block length](doc/verification.rst#lowered-evm-block-length). `EvmShiftLowered` is an expected failure, because a `MON_LOL.EVM_SHIFT` lowered below the pilots of the open block stops the EVM results for 2,048 pilots, after which a healthy lock restarts with cause EVM.
-- [Lock before the first EVM result](doc/verification.rst#lock-before-the-first-evm-result). `EvmBeforeLock` is an expected failure, because DD enters LOCKED before any pilot EVM result, so a link over the EVM limit locks again and restarts again.
 - [Monitor windows and capture depth](doc/verification.rst#monitor-windows-and-capture-depth). The P=64 capture macros are used at half depth, because no shallower macro exists, and the 16QAM training BER reads about two thirds of the data BER.
 - [Coarse frame search margin](doc/verification.rst#coarse-frame-search-margin). The training clears the threshold by only 0.14 at 10 dB, because the three-bit code search lowers the ratio by about 0.1, and the Y row shift corrects only offsets of one or two symbols.
 - [Regressor lane overlap](doc/verification.rst#regressor-lane-overlap). zm_adapt gives wrong FIR gradients on a regressor bus without the lane overlap of zm_mimo, as the specification states.
