@@ -90,7 +90,12 @@ Port                       Dir Width               Meaning
 
 NADAPT is ``ZM_NADAPT``, min(P, 16), and the adaptation lanes are lanes 0
 to NADAPT - 1 of every aligned beat, so lane 0, which carries the pilots,
-is always one of them. ``a = log2(NADAPT)`` below. ``fo_phase`` is an
+is always one of them. ``a = log2(NADAPT)`` below, and the step shifts
+use ``a8 = max(a, 3)``, so that below eight lanes every loop takes the
+step per symbol of P = 8. With the shifts of P = 8, the loops at P = 4
+would take twice that step, and in 16QAM their gradient noise would
+leave the output SNR about 0.5 dB lower and could hold acquisition in
+CPR. ``fo_phase`` is an
 added output of zm_foe: the table index ``idx_l`` of lane l that rotated
 the symbols of the same output beat.
 
@@ -305,7 +310,7 @@ accumulator is written, real and imaginary parts separately, as
 
 ::
 
-   s    = m + a + b - 2
+   s    = m + a8 + b - 2
    leak = floor(acc / 2^L) if L > 0, else 0
    acc  = sat24(acc - leak + rnd_s(A[f][n]))     for an active tap
    acc  = 0                                       for an inactive tap
@@ -314,7 +319,7 @@ where m is the step-size shift of the mode (``MU_CMA``, ``MU_RDE`` or
 ``MU_DD``) of the last beat of the block and L is ``ADAPT_CTRL.LEAK``. A
 tap is active under the same rule and the same committed count as in
 zm_mimo. This is an LMS step of ``2^-m`` on the gradient averaged over
-the lanes and beats of the block.
+the lanes and beats of the block, halved at P = 4.
 
 Tracker update
 ~~~~~~~~~~~~~~
@@ -351,7 +356,7 @@ tracker in clock t + 6:
    q    = sat16(rne_(9 + a)(sum over k of z(k)))                 (each part, 1.0 = 2^14)
    Da   = -(q * conj(b16))                                       (exact, 1.0 = 2^28)
    Db   = q * conj(a16)
-   a    = sat24(a + rne_s(Da) + Ca),  b = sat24(b + rne_s(Db) + Cb),  s = MU_TRK + 6
+   a    = sat24(a + rne_s(Da) + Ca),  b = sat24(b + rne_s(Db) + Cb),  s = MU_TRK + 6 + a8 - log2(NADAPT)
 
 on each part, where Ca and Cb are the corrections of the Renormalization
 section. The two floors of dp err by the same distribution in px and py,
@@ -378,7 +383,7 @@ the same beat:
    q2      = sat16(rne_14(Re K01 - Re K10)) + j sat16(rne_14(Im K01 + Im K10))
    Dc      = j p2 c16 - q2 conj(d16)                                    (exact)
    Dd      = j p2 d16 + q2 conj(c16)
-   c       = sat24(c + rne_s(Dc) + Cc),  d = sat24(d + rne_s(Dd) + Cd),  s = MU_TRK + 7
+   c       = sat24(c + rne_s(Dc) + Cc),  d = sat24(d + rne_s(Dd) + Cd),  s = MU_TRK + 7 + a8 - log2(NADAPT)
 
 on each part. G is the 2x2 response ``g_f`` of the singularity detector
 (1.0 = 4096), and Q approximates ``(M G)^H`` (the imaginary part is

@@ -520,6 +520,8 @@ class AdaptiveEqualizer:
         self.taps[1, 1, self.centre] = cfg.start_tap
         lanes = range(min(cfg.p, 16)) if cfg.adapt_lanes is None else cfg.adapt_lanes
         self.lanes = np.asarray(lanes)
+        # below eight lanes every step shrinks with the lanes, to the per-symbol steps of P = 8
+        self.step_scale = min(self.lanes.size, 8) / 8
         self.beats = 0
         self.decision_directed = False
         self.records = {}
@@ -570,11 +572,11 @@ class AdaptiveEqualizer:
         self.in_flight = deque(item for item in self.in_flight if item[0] > beat)
         for _, kind, update in due:
             if kind == "tracker":
-                self.tracker = unitary(self.tracker - cfg.trk_mu * update)
+                self.tracker = unitary(self.tracker - self.step_scale * cfg.trk_mu * update)
             elif kind == "rotation":
-                self.rotation = unitary(self.rotation - cfg.rot_mu * update @ self.rotation)
+                self.rotation = unitary(self.rotation - self.step_scale * cfg.rot_mu * update @ self.rotation)
             else:
-                self.taps = (1.0 - cfg.leak) * self.taps - update
+                self.taps = (1.0 - cfg.leak) * self.taps - self.step_scale * update
 
     def adapt_blind(self, u, y, regressor):
         cfg = self.cfg

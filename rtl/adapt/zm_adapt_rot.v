@@ -40,7 +40,9 @@ module zm_adapt_rot #(
   localparam MP_W = 2 * W;
   localparam V_W = MP_W + 2;
   localparam STEP_W = 27;
-  localparam MU_BASE = 7;
+  // Below eight lanes the step shrinks with the lanes, so every P takes the per-symbol step of P = 8.
+  localparam STEP_BITS = (LANE_BITS < 3) ? 3 : LANE_BITS;
+  localparam MU_BASE = 7 + STEP_BITS - LANE_BITS;
   // valid from the lane products to the rounded step
   localparam LAT = 10;
 

@@ -31,7 +31,9 @@ module zm_adapt_trk #(
   localparam PROD_W = 2 * W;
   localparam V_W = PROD_W + 1;
   localparam STEP_W = 27;
-  localparam MU_BASE = 6;
+  // Below eight lanes the step shrinks with the lanes, so every P takes the per-symbol step of P = 8.
+  localparam STEP_BITS = (LANE_BITS < 3) ? 3 : LANE_BITS;
+  localparam MU_BASE = 6 + STEP_BITS - LANE_BITS;
   // valid through z, lane sum, q, products, step
   localparam LAT = 6;
 

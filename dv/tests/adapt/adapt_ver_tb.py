@@ -46,6 +46,9 @@ class Unit:
         self.p, self.ntaps = params["P"], params["NTAPS"]
         self.lanes = min(self.p, 16)
         self.lanes_log2 = self.lanes.bit_length() - 1
+        self.step_log2 = adapt.step_log2(self.lanes_log2)
+        # extra shift of the tracker and rotation steps below eight lanes
+        self.slow = self.step_log2 - self.lanes_log2
         self.centre = (self.ntaps - 1) // 2
         self.rng = np.random.default_rng(5101)
         self.clock = 0
@@ -189,7 +192,7 @@ def blind_fir_expectation(unit, beats, block_log2, leak=0, fmt=0, mode=adapt.MOD
         sum_im += g_im
         power += adapt.error_power(ex, ey)
         if (index + 1) % (1 << block_log2) == 0:
-            acc_re, acc_im = adapt.fir_write(acc_re, acc_im, sum_re, sum_im, mu, unit.lanes_log2, block_log2,
+            acc_re, acc_im = adapt.fir_write(acc_re, acc_im, sum_re, sum_im, mu, unit.step_log2, block_log2,
                                              leak, active)
             results.append((index, acc_re.copy(), acc_im.copy(), adapt.block_power(power, unit.lanes_log2, block_log2)))
             sum_re[:] = 0
@@ -297,7 +300,7 @@ async def tracker_single_lane(dut):
     x, y = lane_pairs(symbols, unit.lanes)
     q = adapt.tracker_q(x, y, unit.lanes_log2)
     assert q[1] != 0, "stimulus gives no tracker step"
-    (re, im), = matrix_loop(40, 1, 6, 8, MU_TRK + 6, lambda index, views: adapt.tracker_step(q, *views))
+    (re, im), = matrix_loop(40, 1, 6, 8, MU_TRK + 6 + unit.slow, lambda index, views: adapt.tracker_step(q, *views))
     loads = unit.loads_of("trk")
     unit.log(f"tracker single lane: loads {[(c, list(r), list(i)) for c, _, r, i, _ in loads]}, "
              f"model {list(re)} {list(im)}")
@@ -342,7 +345,7 @@ async def tracker_update(dut):
         x, y = lane_pairs(beats[index][0], unit.lanes)
         return adapt.tracker_step(adapt.tracker_q(x, y, unit.lanes_log2), *views)
 
-    expected = matrix_loop(first, count, 6, 8, MU_TRK + 6, tracker_step)
+    expected = matrix_loop(first, count, 6, 8, MU_TRK + 6 + unit.slow, tracker_step)
     loads = unit.loads_of("trk")
     assert len(loads) == count, f"{len(loads)} tracker loads, expected {count}"
     for index, (load, (re, im)) in enumerate(zip(loads, expected)):
@@ -376,7 +379,7 @@ async def rotation_update(dut):
         uy = (regs4[2][:, unit.centre], regs4[3][:, unit.centre])
         return adapt.rotation_step(ex, ey, ux, uy, q_re, q_im, *views, unit.lanes_log2)
 
-    expected = matrix_loop(first, count, 12, 15, MU_TRK + 7, rotation_step)
+    expected = matrix_loop(first, count, 12, 15, MU_TRK + 7 + unit.slow, rotation_step)
     loads = unit.loads_of("rot")
     assert len(loads) == count, f"{len(loads)} rotation loads, expected {count}"
     for index, (load, (re, im)) in enumerate(zip(loads, expected)):
@@ -406,9 +409,9 @@ async def loops_take_cma_in_rde_mode(dut):
 
     def expected(mode):
         ex, ey = adapt.blind_error(*x, mode, adapt.QAM16), adapt.blind_error(*y, mode, adapt.QAM16)
-        trk = matrix_loop(40, 1, 6, 8, MU_TRK + 6,
+        trk = matrix_loop(40, 1, 6, 8, MU_TRK + 6 + unit.slow,
                           lambda index, views: adapt.tracker_step(adapt.tracker_q(x, y, unit.lanes_log2), *views))
-        rot = matrix_loop(40, 1, 12, 15, MU_TRK + 7,
+        rot = matrix_loop(40, 1, 12, 15, MU_TRK + 7 + unit.slow,
                           lambda index, views: adapt.rotation_step(ex[:2], ey[:2], ux, uy, q_re, q_im, *views,
                                                                    unit.lanes_log2))
         return [trk[0], rot[0]]
@@ -466,7 +469,7 @@ async def fir_decision_update(dut):
                             nco + phase_y[:lanes])[:2]
         ex, ey = adapt.error_at_fir(ex, ey, *IDENTITY)
         g_re, g_im = adapt.fir_gradient(ex, ey, (regs4[0], regs4[1]), (regs4[2], regs4[3]))
-        acc_re, acc_im = adapt.fir_write(acc_re, acc_im, g_re, g_im, MU_DD, unit.lanes_log2, 0, 0, active)
+        acc_re, acc_im = adapt.fir_write(acc_re, acc_im, g_re, g_im, MU_DD, unit.step_log2, 0, 0, active)
         expected.append((pre_clock + DECISION_LOAD, acc_re.copy(), acc_im.copy()))
     await unit.wait_until(first + 40 * 4 + 40)
     loads = unit.loads_of("taps")

@@ -79,6 +79,8 @@ class AdaptModel(UnitModel):
         self.centre = (ntaps - 1) // 2
         self.lanes = min(p, 16)
         self.lanes_log2 = self.lanes.bit_length() - 1
+        self.step_log2 = step_log2(self.lanes_log2)
+        self.matrix_shift = self.step_log2 - self.lanes_log2
         self.reset()
 
     def reset(self):
@@ -510,19 +512,19 @@ class AdaptModel(UnitModel):
             active = active_taps(self.ntaps, count)
             leak = fxp.field(adapt_ctrl, ADAPT_LEAK, 4)
             self.taps_re, self.taps_im = fir_write(self.taps_re, self.taps_im, sum_re, sum_im, shift,
-                                                   self.lanes_log2, block_log2, leak, active)
+                                                   self.step_log2, block_log2, leak, active)
             self.load(t + 1, "taps")
         if "trk" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_TRK_EN, 1):
             (step_re, step_im), mu_trk = writes["trk"]
             correction = renormalization(*self.past(t - 5, t)["trk_view"])
-            self.trk_re, self.trk_im = matrix_write(self.trk_re, self.trk_im, step_re, step_im, mu_trk + 6,
-                                                    correction)
+            shift = mu_trk + 6 + self.matrix_shift
+            self.trk_re, self.trk_im = matrix_write(self.trk_re, self.trk_im, step_re, step_im, shift, correction)
             self.load(t + 1, "trk")
         if "rot" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_ROT_EN, 1):
             (step_re, step_im), mu_trk = writes["rot"]
             correction = renormalization(*self.past(t - 5, t)["rot_view"])
-            self.rot_re, self.rot_im = matrix_write(self.rot_re, self.rot_im, step_re, step_im, mu_trk + 7,
-                                                    correction)
+            shift = mu_trk + 7 + self.matrix_shift
+            self.rot_re, self.rot_im = matrix_write(self.rot_re, self.rot_im, step_re, step_im, shift, correction)
             self.load(t + 1, "rot")
 
         # requests of this clock become pending from the next one
@@ -721,6 +723,11 @@ def fir_gradient(ex, ey, reg_x, reg_y):
 def active_taps(ntaps, count):
     centre = (ntaps - 1) // 2
     return np.abs(np.arange(ntaps) - centre) <= count // 2
+
+
+def step_log2(lanes_log2):
+    """Lanes of the step normalization, never fewer than eight, so that every P takes the steps per symbol of P = 8."""
+    return max(lanes_log2, 3)
 
 
 def fir_write(acc_re, acc_im, sum_re, sum_im, mu, lanes_log2, block_log2, leak, active):
