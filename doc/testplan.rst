@@ -225,6 +225,9 @@ slip while a miss is counted   corrupted training and a half-turn pulse over one
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
                                blind float receiver on the same channel          (``make targets``)
+accuracy by build              the accuracy channel without CD at P=4 and P=64,  ``test_top_accuracy_small`` (8111),          written
+                               lock within four superframes, no restart and      ``test_top_accuracy_small_seeds`` and
+                               16.8 dB on each polarization                      ``test_top_accuracy_p64`` (``make targets``)
 acquisition target             19 of 20 seeded channels lock blind within four   ``test_top_acquisition_19_of_20``            written,
                                superframes, misses printed                       (``make targets``)                           own target
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds from  ``CycleSlipsSeed8301`` to ``8304``           written,

@@ -150,6 +150,21 @@ Requirement targets
      - CMA left at 1.10 superframes, FRAME with a Y row shift to 2.93, FOE
        to 3.12, CPR to 3.92, then RDE and DD, LOCKED at 3.94 with no restart
      - ``test_top_accuracy`` (state entries in its log)
+   * - Accuracy channel without CD, ADC at 32 LSB rms, at the small build
+       (P = 4), seeds 8111 to 8114, reset settings
+     - LOCKED at 2.01 superframes on all four, no restart, output SNR
+       17.30 / 17.35, 17.38 / 17.30, 17.41 / 17.38 and 17.33 / 17.32 dB in
+       the last whole superframe 2.2 superframes after the lock (target
+       met), against 17.38 / 17.43, 17.43 / 17.44, 17.44 / 17.36 and
+       17.40 / 17.36 dB for the float receiver. With the step shifts of
+       P = 8 at P = 4, 8111 and 8112 stayed in CPR past four superframes
+       and 8113 and 8114 read 16.91 / 16.90 and 16.96 / 16.84 dB
+     - ``test_top_accuracy_small`` (8111, in CI), ``make targets``
+       (``test_top_accuracy_small_seeds``)
+   * - The same channel at the default build (P = 64), seeds 8111 to 8114
+     - not met (expected failure): no LOCKED within four superframes on any
+       seed; see Accuracy at P = 64
+     - ``make targets`` (``test_top_accuracy_p64``)
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
        offset)
@@ -2517,6 +2532,10 @@ Cases                               Target               Why they are left out
                                                          with coverage on
 =================================== ==================== ==========================================
 
+``test_top_accuracy_small`` runs in CI and so builds the small top level
+there, which took 181 and 221 s of CPU in two builds on two compile jobs,
+and its run took 9 to 14 s of CPU.
+
 Memory and disk set the limits of the parallel steps as much as the cores
 do. With the default build's lint beside the first builds of the test
 step, an 8-core machine with 24 GB once ran out of memory, so the two
@@ -2685,6 +2704,63 @@ at the true SOP 17.65 / 17.70 dB (both run alone on seed 8101 outside the
 test suite). The ideal run, not the receiver, is at fault, and the study
 has not been changed to hold the two loops in that run.
 
+Accuracy at P = 64
+~~~~~~~~~~~~~~~~~~
+
+``test_top_accuracy_p64`` (``make targets``) runs the channel of
+``test_top_accuracy_small`` at the default build and is an expected
+failure. No seed enters LOCKED within four superframes. Seeds 8111, 8113
+and 8114 enter CPR at 2.23, 2.46 and 2.19 superframes and stay there,
+and 8112 passes RDE and DD at 2.95 superframes and restarts with cause
+0x0001_0073.
+
+zm_adapt steps every loop once per beat on the mean gradient of 16
+lanes, so at P = 64 a loop moves eight times less per symbol than at
+P = 8. The runs below were made outside the test suite on seeds 8111
+and 8112, with one channel condition removed or ``SH_MU`` committed with
+the format:
+
+=================================================== =====================================================
+Run at P = 64                                       Result
+=================================================== =====================================================
+no SOP rotation                                     LOCKED at 3.04 superframes on both, no restart,
+                                                    16.73 / 16.86 and 16.79 / 16.83 dB
+no DGD                                              LOCKED at 3.61 and 3.04 superframes, then a restart
+                                                    (EVM on 8111, frame on 8112)
+no laser linewidth (8111)                           stays in CPR
+``SH_MU`` 0x5575, 0x4464 or 0x3353 (every step      no lock within four superframes, at 0x3353 not
+two, four or eight times larger)                    even past CMA
+``SH_MU`` 0x5686 or 0x3686 (tracker step twice      no lock within four superframes, except 8112 at
+or eight times larger), 0x5586 (tracker and DD      0x5686, LOCKED at 3.98 and restarted on the EVM
+step twice larger)
+=================================================== =====================================================
+
+The float receiver misses at P = 64 as well, so the algorithm, not the
+RTL, falls short there. It ran with ``float_rx.measure_blind`` outside
+the test suite, with its RDE change at 256 beats and its frame search at
+512 beats so that it enters DD at about the time of the RTL:
+
+=================================================== =====================================================
+Float receiver, seed 8111 unless stated             Output SNR X / Y
+=================================================== =====================================================
+every loop real, P = 64                             -0.62 / -0.67 dB, track lost (8112: 4.53 / 2.99 dB)
+known carrier phase                                 15.35 / 15.28 dB (8112: 15.39 / 15.30 dB)
+FIR at the known channel                            17.93 / 17.85 dB (8112: 17.83 / 17.87 dB)
+tracker and rotation at the true SOP                17.08 / 17.05 dB
+no SOP rotation                                     16.95 / 16.97 dB
+no DGD                                              15.88 / 15.93 dB
+every loop real, P = 8                              17.56 / 17.54 dB
+=================================================== =====================================================
+
+The polarization loops are the ones that fall short. With the rotation
+stage at the true SOP the float receiver meets the target, and with the
+real loops it loses track. Steps large enough to follow a 1 Mrad/s
+rotation at P = 64 add the gradient noise of only 16 of the 64 symbols of
+a beat and act over loop delays of 10 to 60 beats, and no ``SH_MU``
+setting tried locked. A change of the loops at P = 64 (more adaptation
+lanes, or a rotation update that is not driven by the CMA error) has not
+been made.
+
 Float receiver timing and modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2696,7 +2772,8 @@ stage, 27 for the blind FIR and 58 for the decision-directed FIR. These are
 the zm_adapt loop latencies at P = 8 (10, 17, 15 and 46 clocks) plus the
 zm_mimo stages from where the set is used to the output, and the float
 receiver uses the same beat counts at every P, so its bound at another P
-is approximate. It changes the FIR error from CMA to RDE at a fixed beat
+is approximate. Below eight lanes it scales every step by the lanes over
+eight, as zm_adapt does. It changes the FIR error from CMA to RDE at a fixed beat
 and to the decision error on its own frame search rather than by the
 sequencer, and it has no tap centering and no error saturation.
 

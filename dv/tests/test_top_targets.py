@@ -1,4 +1,4 @@
-"""zm_top at P=8: the stated accuracy, acquisition and cycle-slip targets."""
+"""zm_top: the stated accuracy, acquisition and cycle-slip targets, at P=8 unless a case names its build."""
 
 import os
 from concurrent.futures import ThreadPoolExecutor
@@ -10,6 +10,9 @@ from zmdv.sim import BUILDS, run
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 ACCURACY_SEEDS = [8102, 8103, 8104, 7001]
+ACCURACY_BUILD_SEEDS = [8111, 8112, 8113, 8114]
+# one seed of the accuracy channel at the small build runs in CI, the rest from make targets
+ACCURACY_SMALL_CI_SEED = 8111
 
 # Known issues of the slip seeds, kept in the suite as expected failures (none at present).
 SLIP_MISS = {}
@@ -27,6 +30,38 @@ def test_top_accuracy():
 @pytest.mark.parametrize("seed", ACCURACY_SEEDS)
 def test_top_accuracy_seeds(seed):
     run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase=f"AccuracySeed{seed}")
+
+
+@pytest.mark.parametrize("seed", [ACCURACY_SMALL_CI_SEED])
+def test_top_accuracy_small(seed):
+    run("zm_top", "top.top_targets", BUILDS["small"], "top_small", testcase=f"AccuracyBuild{seed}")
+
+
+@LONG
+@pytest.mark.parametrize("seed", [s for s in ACCURACY_BUILD_SEEDS if s != ACCURACY_SMALL_CI_SEED])
+def test_top_accuracy_small_seeds(seed):
+    run("zm_top", "top.top_targets", BUILDS["small"], "top_small", testcase=f"AccuracyBuild{seed}")
+
+
+# Known issue of the accuracy channel at P=64, kept as an expected failure.
+ACCURACY_P64_MISS = {
+    "all": "at P=64 the sequencer stays in CPR or restarts from DD past four superframes, because the "
+           "adaptation loops step once per 64-symbol beat on 16 lanes and follow the 1 Mrad/s rotation too slowly",
+}
+
+
+def accuracy_p64_cases():
+    marks = [pytest.mark.xfail(reason=ACCURACY_P64_MISS["all"], strict=False)] if ACCURACY_P64_MISS else []
+    for seed in ACCURACY_BUILD_SEEDS:
+        yield pytest.param(seed, marks=marks, id=str(seed))
+
+
+# The P=64 build takes about 1,200 s of CPU, so its accuracy runs come from make targets only.
+@LONG
+@pytest.mark.p64top
+@pytest.mark.parametrize("seed", list(accuracy_p64_cases()))
+def test_top_accuracy_p64(seed):
+    run("zm_top", "top.top_targets", BUILDS["default"], "top_default", testcase=f"AccuracyBuild{seed}")
 
 
 def acquire_seed(seed):

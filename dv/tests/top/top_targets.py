@@ -10,7 +10,7 @@ from zmdv import boundary, channel, coeffs, float_rx, framing, regs
 from zmdv.model import foe
 from zmdv.synth import SynthModel
 
-from .bench import TopTest
+from .bench import TopTest, build_params
 from .top_blind import adapt_state, blind_acquire
 from .trace import StateTimes, state_name
 
@@ -95,6 +95,90 @@ class AccuracySpread(AccuracyTarget):
 for _seed in SEEDS_ACCURACY_SPREAD:
     _name = f"AccuracySeed{_seed}"
     globals()[_name] = pyuvm.test()(type(_name, (AccuracySpread,), {"SEED": _seed}))
+
+
+# The accuracy channel without CD at the ADC level of the link settings, on its own fixed seeds. The
+# seed draws the static polarization rotation, and its parity the sign of the carrier offset.
+SEEDS_ACCURACY_BUILD = (8111, 8112, 8113, 8114)
+ACCURACY_MARGIN_DB = 1.2
+
+
+def build_accuracy_channel(seed):
+    rng = np.random.default_rng(seed)
+    return dataclasses.replace(
+        ACCURACY,
+        cd_ps_nm=0.0,
+        adc_rms=32.0,
+        freq_offset=0.08 if seed % 2 == 0 else -0.08,
+        jones_theta=float(rng.uniform(0.0, np.pi)),
+        jones_phi=float(rng.uniform(0.0, 2 * np.pi)),
+    )
+
+
+def frame_snr(bench):
+    """SNR of the data and of the pilots of the last whole cpr output superframe, per polarization."""
+    symbols, beat_index = bench.symbols.symbols()
+    starts = [s for s in np.flatnonzero(beat_index == 0) if s + bench.beats_per_frame <= beat_index.size]
+    if not starts:
+        return None, None
+    rx = symbols[:, starts[-1] * bench.p: starts[-1] * bench.p + framing.SF_LEN]
+    scores = [abs(np.vdot(f.symbols[0, framing.DATA_POS[:512]], rx[0, framing.DATA_POS[:512]]))
+              for f in bench.link.optical.frames]
+    sent = bench.link.optical.frames[int(np.argmax(scores))].symbols
+    result = []
+    for positions in (framing.DATA_POS, framing.PILOT_POS):
+        error = np.mean(np.abs(rx[:, positions] - sent[:, positions]) ** 2, axis=1)
+        result.append(10 * np.log10(np.mean(np.abs(sent[:, positions]) ** 2, axis=1) / error))
+    return result
+
+
+class AccuracyBuild(TopTest):
+    """16QAM at 18 dB on the accuracy channel at any build, blind from reset at the reset settings.
+
+    The run must lock within four superframes, hold LOCKED without a
+    restart and reach the channel SNR less 1.2 dB on each polarization in
+    the last whole output superframe, 2.2 superframes after the lock.
+    """
+
+    FORMAT = framing.QAM16
+    PROBE = False
+    LOCK_FRAMES = 4
+    AFTER_FRAMES = 2.2
+
+    def build_phase(self):
+        self.CLOCKS = int((self.LOCK_FRAMES + LOCK_POLL_SLACK + self.AFTER_FRAMES + 1) * framing.SF_LEN * 3
+                          // build_params()["P"])
+        super().build_phase()
+
+    async def body(self):
+        bench = self.bench
+        times = StateTimes(bench)
+        restarts = cocotb.start_soon(watch_restarts(bench))
+        try:
+            await blind_acquire(bench, frames=self.LOCK_FRAMES + LOCK_POLL_SLACK)
+            await bench.run_frames(self.AFTER_FRAMES)
+        finally:
+            restarts.cancel()
+            rows = times.report()
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        locked = [k for k, row in enumerate(rows) if row[0] == "LOCKED"]
+        assert locked, "LOCKED never entered"
+        lock_frames = rows[locked[0]][2] / bench.beats_per_frame
+        data_db, pilot_db = frame_snr(bench)
+        bench.log(f"seed {self.SEED} at P={bench.p}: LOCKED after {lock_frames:.2f} superframes, "
+                  f"{len(rows) - locked[0] - 1} state changes after it, CAUSE 0x{cause:08x}; "
+                  f"output SNR X/Y {data_db[0]:.2f}/{data_db[1]:.2f} dB, "
+                  f"pilot SNR {pilot_db[0]:.2f}/{pilot_db[1]:.2f} dB, channel {bench.cfg.snr_db} dB")
+        assert lock_frames <= self.LOCK_FRAMES, f"LOCKED entered after {self.LOCK_FRAMES} superframes"
+        assert len(rows) == locked[0] + 1, f"restart after the first LOCKED, CAUSE 0x{cause:08x}"
+        assert np.all(data_db >= bench.cfg.snr_db - ACCURACY_MARGIN_DB), \
+            f"more than {ACCURACY_MARGIN_DB} dB below the channel SNR"
+
+
+for _seed in SEEDS_ACCURACY_BUILD:
+    _name = f"AccuracyBuild{_seed}"
+    globals()[_name] = pyuvm.test()(
+        type(_name, (AccuracyBuild,), {"CHANNEL": build_accuracy_channel(_seed), "SEED": _seed}))
 
 
 LEVELS = ("sy_found", "fo_coarse_done", "fo_lock", "cp_lock", "tr_lock", "ad_converged")
