@@ -2749,15 +2749,17 @@ FIR at the known channel                            17.93 / 17.85 dB (8112: 17.8
 tracker and rotation at the true SOP                17.08 / 17.05 dB
 no SOP rotation                                     16.95 / 16.97 dB
 no DGD                                              15.88 / 15.93 dB
+rotation step twice larger                          15.68 / 15.60 dB (8112: 15.77 / 15.73 dB)
+rotation step four or eight times larger            8.12 / 8.81 and 3.51 / 3.27 dB
 every loop real, P = 8                              17.56 / 17.54 dB
 =================================================== =====================================================
 
 The polarization loops are the ones that fall short. With the rotation
 stage at the true SOP the float receiver meets the target, and with the
-real loops it loses track. Steps large enough to follow a 1 Mrad/s
-rotation at P = 64 add the gradient noise of only 16 of the 64 symbols of
-a beat and act over loop delays of 10 to 60 beats, and no ``SH_MU``
-setting tried locked. A change of the loops at P = 64 (more adaptation
+real loops it loses track. A rotation step twice larger keeps track but
+stays 1 dB short, and larger steps add more gradient noise, because each
+beat feeds only 16 of its 64 symbols to the loops. No ``SH_MU`` setting
+tried locked the RTL. A change of the loops at P = 64 (more adaptation
 lanes, or a rotation update that is not driven by the CMA error) has not
 been made.
 
