@@ -158,7 +158,9 @@ Requirement targets
        met), against 17.38 / 17.43, 17.43 / 17.44, 17.44 / 17.36 and
        17.40 / 17.36 dB for the float receiver. With the step shifts of
        P = 8 at P = 4, 8111 and 8112 stayed in CPR past four superframes
-       and 8113 and 8114 read 16.91 / 16.90 and 16.96 / 16.84 dB
+       and 8113 and 8114 read 16.91 / 16.90 and 16.96 / 16.84 dB. A run of
+       8113 with the probe on, outside the test suite, had mimo, adapt, foe
+       and cpr equal to their models over 25,928 clocks (17,515 tap loads)
      - ``test_top_accuracy_small`` (8111, in CI), ``make targets``
        (``test_top_accuracy_small_seeds``)
    * - The same channel at the default build (P = 64), seeds 8111 to 8114
