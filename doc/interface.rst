@@ -519,13 +519,26 @@ Three rules follow from the zm_mon specification:
   the ADC port to the cpr hold takes about 115 clocks at P = 8 (85 beats
   to the sync output as ``COMMIT_LEAD`` reads, 7 clocks in zm_foe and 22
   in zm_cpr before its hold).
-* A corrupted training is FRAME. While the training check of a
-  superframe is open or misses are counted, zm_mon holds uncorrectable
-  slips and EVM results, and the training beats do not count in the EVM.
-  zm_foe takes no frequency update from a training that does not
-  correlate, and a phase error that a partly corrupted training still
-  causes does not end the lock before ``MISS_MAX`` misses do. The held results are
-  dropped with the restart.
+* A corrupted training is FRAME. zm_cpr judges a training in its hold
+  before the training check exists, so while locked it keeps what the
+  training references found until the first pilot after the training,
+  and drops it when that pilot agrees with the offset from before the
+  training (Phase recovery, Training references while locked). zm_foe
+  takes no frequency update from a training that does not correlate.
+  While the training check of a superframe is open or misses are counted,
+  zm_mon holds uncorrectable slips and EVM results, and the training beats
+  do not count in the EVM, so a phase error that a partly corrupted
+  training still causes does not end the lock before ``MISS_MAX`` misses
+  do. The held results are dropped with the restart.
+* A training whose 64 symbols of both polarizations are replaced by random
+  corners, on a link locked with no other fault, gives one
+  ``sy_frame_miss``. ``SYNC_MISSES`` and ``MON_STATUS.MISSES`` rise by
+  one, the next passing check clears ``MISSES``, and there is no restart.
+  ``CPR_STATUS.SLIPS`` and ``CPR_STATUS.UNCORR`` do not change and
+  ``cp_uncorrectable`` does not pulse. ``MISS_MAX`` such trainings in a
+  row set ``MON_STATUS.LOL_MISS`` and restart the sequencer with cause
+  FRAME from the state it is in, which raises ``FRAME_LOSS`` and neither
+  ``SLIP`` nor ``LOL``.
 * Pilot EVM is EVM, and an uncorrectable slip is SLIP. A result held
   while the frame is in doubt is applied when the doubt ends, so one found
   during a training check is reported when that check passes, and one

@@ -553,6 +553,14 @@ Frequency and phase recovery
        (two references after it without the slip score), 0 symbol errors
        after the lock
      - ``test_cpr_main[lock_after_steady_references]``
+   * - cpr locked through a training of random QPSK corners on every
+       training symbol of both polarizations, 24 dB, QPSK
+     - lock kept, no slip and no uncorrectable error counted, 0 symbol
+       errors in the 1,920 symbols after the training, every beat equal to
+       the model (2,304 at P=8, 4,608 at P=4, 1,152 at P=16)
+     - ``test_cpr_main[corrupted_training_model]``,
+       ``test_cpr_range[corrupted_training_model-small]`` and
+       ``[corrupted_training_model-mid]``
    * - cpr slip correction at the top level, 50 degree steps at symbol
        16,330 and next to the pilots of blocks 0, 2, 100 and 254 (seed 5501)
      - 9 corrected slips for 5 steps, no restart, no wrong symbol more than

@@ -191,11 +191,12 @@ While locked, a reference error ``e`` of 1 or 3 on a polarization adds
 ``off``, unless ``CPR_CTRL.NO_CORR`` is set. The correction is seen by the
 beat leaving in the same clock, so every symbol of the interval is
 corrected before it leaves. Lanes after the reference lane enter with the
-new ``off``. Every error of 1 or 3 found while locked counts one slip in
-``CPR_STATUS.SLIPS``, also when ``NO_CORR`` is set.
+new ``off``. Every error of 1 or 3 found at a pilot reference while locked
+counts one slip in ``CPR_STATUS.SLIPS``, also when ``NO_CORR`` is set.
+Training references are counted as the next section describes.
 
-A reference error of 2 on a polarization while locked corrects nothing on
-that polarization, pulses ``cp_uncorrectable``, counts in
+A pilot reference error of 2 on a polarization while locked corrects
+nothing on that polarization, pulses ``cp_uncorrectable``, counts in
 ``CPR_STATUS.UNCORR`` and clears both the lock and the resolved state. A
 slip found on the other polarization by the same reference is still
 corrected and counted.
@@ -206,6 +207,66 @@ superframe and at most 63 + P symbols apart across a superframe boundary
 (last pilot to lane P-1 of the first training beat), and both intervals
 still sit in the hold when their closing reference enters, so no symbol
 of a corrected interval is delivered uncorrected.
+
+Training references while locked
+--------------------------------
+
+A training reference is judged when it enters the hold, long before
+zm_sync has checked the training at the output. A training that fails
+that check (one of random corners, for example) gives random reference
+errors, so while locked the unit corrects with a training reference but
+takes no decision from it until the next pilot. Each polarization keeps
+three values from its training references:
+
+========= ==================================================================
+Value     Meaning
+========= ==================================================================
+``m``     sum modulo 4 of the errors of 1 or 3 added to ``off``
+slips     count of the errors of 1 or 3 found, saturating at 255
+half-turn an error of 2 was found
+========= ==================================================================
+
+At a used training reference while locked, an error of 1 or 3 corrects
+the open symbols and ``off`` as above (unless ``NO_CORR`` is set), adds
+to ``m`` what it added to ``off`` and adds one to the slips, but counts
+nothing in ``CPR_STATUS.SLIPS``. An error of 2 sets the half-turn flag,
+corrects nothing and leaves the lock and the resolved state as they are.
+Once the half-turn flag of either polarization is set, the later training
+references of both polarizations find nothing. A training reference
+while locked does not feed the slip score.
+
+The next used pilot reference of the polarization while locked settles
+the three values with its own error ``e``:
+
+* When ``(e + m) mod 4`` is 0, the pilot agrees with the offset that the
+  polarization had before the training, and the training is dropped.
+  ``m`` is subtracted from ``off`` and from ``t`` of every open symbol of
+  the polarization up to and including the pilot lane, the later lanes of
+  the pilot beat enter with the new ``off``, the slips and the half-turn
+  flag are discarded, and the pilot counts as an error of 0.
+* Otherwise the training stands, and its slips are counted in
+  ``CPR_STATUS.SLIPS``. If its half-turn flag is set, the pilot pulses
+  ``cp_uncorrectable``, counts in ``CPR_STATUS.UNCORR`` and clears the
+  lock and the resolved state, and neither polarization acts on its own
+  error at this pilot. Otherwise the pilot acts on ``e`` as any reference
+  while locked.
+
+The values are then cleared. When the lock ends without a pilot of the
+polarization (an uncorrectable error on the other polarization, or the
+sequencer leaving the reference states), the training of the
+polarization stands as well: its slips are counted and ``off`` is kept.
+``seq_clear`` clears the values without counting them. Without a pilot
+between them, the references of two trainings add to the same values.
+
+A training of random corners on a locked link with no phase error
+therefore leaves nothing behind once its first pilot has entered, which
+is the first beat after the training: no slip, no uncorrectable error, no
+change of ``off`` or of the lock, and no slip score. Its references can
+still have turned the symbols that left the hold before that pilot, that
+is the data after the last pilot of the previous superframe and the
+training symbols. A training that corrected a real slip is confirmed by
+its pilot, which sees no error, so its symbols, ``off`` and slips are the
+same as if the training had been trusted at once.
 
 Lock
 ----
@@ -237,9 +298,11 @@ come by chance within a few pilots when the error changes every few
 references, and a lock on such an output ends in a half-turn error soon
 after. Each polarization keeps a score (0 to 63) and the error ``e`` of
 its last used reference. At every used reference of the polarization in
-a reference state, locked or not, the score rises by 8 (saturating at 63)
+a reference state, locked or not, apart from a training reference while
+locked, the score rises by 8 (saturating at 63)
 when a last error is kept and differs from ``e``, and otherwise falls by 1
-(stopping at 0). The reference's ``e`` then becomes the last error. The
+(stopping at 0). The reference's ``e`` then becomes the last error. A
+pilot that drops a training counts as ``e = 0`` here. The
 application of quadrants forgets the last error, so the reference on which
 they are applied counts as steady. The scores and the last errors are
 cleared when the unit leaves the reference states and by ``seq_clear``.
@@ -259,7 +322,8 @@ is there:
   starts from ``a = 0`` and ``u = 0``.
 * The hold entry sets ``off`` and the anchors to zero and clears the open
   bits, the lock, the resolved state, the agreement count, the slip
-  scores and a recorded quadrant.
+  scores, the values kept from training references and a recorded
+  quadrant.
 
 The hold contents are kept and still leave. The outputs of beats that are
 inside the unit at the clear are not defined, and the quadrant is unknown
@@ -273,7 +337,8 @@ The unit has one clock domain and one reset. While ``rst_n`` is low no
 input beat is taken, ``cp_valid``, ``cp_pre_valid``, ``cp_lock`` and
 ``cp_uncorrectable`` are low and ``cp_status`` is zero. Reset empties the
 window and the hold, so beats inside the unit are dropped, and clears the
-offsets, anchors, carries, counts, slip scores and committed fields. A
+offsets, anchors, carries, counts, slip scores, the values kept from
+training references and the committed fields. A
 beat presented in the first clock after reset is taken, and its window
 counts the symbols before it as zero. ``cp_xi`` to ``cp_yq``, ``cp_tag`` and the ``cp_pre_*`` payloads have
 no reset and are defined only while their valid is high.
@@ -311,7 +376,7 @@ LOCK     0     ``cp_lock``
 RESOLVED 1     quadrants applied since the last clear
 OFF_X    3:2   quadrant offset of X
 OFF_Y    5:4   quadrant offset of Y
-SLIPS    15:8  corrected quarter-turn slips, both polarizations, saturating at 255
+SLIPS    15:8  quarter-turn slips found while locked, both polarizations, saturating at 255
 UNCORR   23:16 uncorrectable reference errors, saturating at 255
 ======== ===== ==============================================================
 

@@ -142,7 +142,8 @@ frame check, the held results and the EVM block are cleared.
 Held results
 ~~~~~~~~~~~~
 
-A corrupted training ends the lock by frame misses. zm_foe drops the
+A corrupted training ends the lock by frame misses. zm_cpr drops what
+the references of a corrupted training found, and zm_foe drops the
 update of a training that does not correlate, but a training that is only
 partly corrupted can still move its frequency word, and the phase error
 that follows can show as an uncorrectable slip or a bad EVM block within

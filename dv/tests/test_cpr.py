@@ -16,6 +16,7 @@ TESTS = [
     "slips_model",
     "states_and_clear_model",
     "lock_after_steady_references",
+    "corrupted_training_model",
 ]
 
 
@@ -30,7 +31,8 @@ def test_cpr_main(testcase):
 
 @pytest.mark.parametrize("build", ["small", "mid"])
 @pytest.mark.parametrize(
-    "testcase", ["steady_tracking", "latency_back_to_back", "slips_corrected", "bitexact_model"]
+    "testcase",
+    ["steady_tracking", "latency_back_to_back", "slips_corrected", "bitexact_model", "corrupted_training_model"],
 )
 def test_cpr_range(build, testcase):
     # Leave the P=16 model without coverage counters, whose phase search then

@@ -16,6 +16,7 @@ module zm_cpr_chk #(
     input logic cp_uncorrectable,
     input logic cp_apply_quad,
     input logic cp_calm,
+    input logic cp_training_kept,
     input logic [63/P:0] hold_beats,
     input logic hold_valid,
     input logic hold_ref_last,
@@ -91,6 +92,10 @@ module zm_cpr_chk #(
 
   a_uncorrectable_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cp_uncorrectable |=> !cp_uncorrectable);
+
+  // what the training references found is settled before the lock ends
+  a_training_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) !cp_lock |-> !cp_training_kept);
 
   // search the hold as it stands, the way the slip rule reads
   always_comb begin
@@ -169,6 +174,8 @@ bind zm_cpr zm_cpr_chk #(
     .cp_uncorrectable(cp_uncorrectable),
     .cp_apply_quad(cp_apply_quad),
     .cp_calm(cp_calm_x && cp_calm_y),
+    .cp_training_kept((cp_toff_x_q != 2'd0) || (cp_toff_y_q != 2'd0) || (cp_tslips_x_q != 8'd0) ||
+                      (cp_tslips_y_q != 8'd0) || cp_tuncorr_x_q || cp_tuncorr_y_q),
     .hold_beats(u_hold.ho_slot_beat_q),
     .hold_valid(u_hold.ho_valid),
     .hold_ref_last(u_hold.ho_ref_last),

@@ -32,6 +32,8 @@ module zm_cpr_hold #(
     input  wire [                      1:0] ho_quad_y,
     input  wire                             ho_corr_x,
     input  wire                             ho_corr_y,
+    input  wire [                      1:0] ho_back_x,
+    input  wire [                      1:0] ho_back_y,
     input  wire [               SIDE_W-1:0] ho_side,
     output wire [                      1:0] ho_err_x,
     output wire [                      1:0] ho_err_y,
@@ -92,6 +94,7 @@ module zm_cpr_hold #(
   wire [1:0] ho_quad[0:1];
   wire [1:0] ho_qref[0:1];
   wire ho_corr[0:1];
+  wire [1:0] ho_back[0:1];
   wire ho_ref[0:1];
   wire [1:0] ho_err[0:1];
   wire ho_usable[0:1];
@@ -119,6 +122,8 @@ module zm_cpr_hold #(
   assign ho_ref[1] = ho_ref_y;
   assign ho_corr[0] = ho_corr_x;
   assign ho_corr[1] = ho_corr_y;
+  assign ho_back[0] = ho_back_x;
+  assign ho_back[1] = ho_back_y;
   assign ho_ref_i[0] = ho_xi;
   assign ho_ref_q[0] = ho_xq;
   assign ho_ref_i[1] = ho_yi;
@@ -271,6 +276,9 @@ module zm_cpr_hold #(
       for (lane = 0; lane < P; lane = lane + 1) begin
         ho_in_open[pol][lane]   = 1'b1;
         ho_in_t[pol][lane*2+:2] = ho_quarter[pol][lane*2+:2] + ho_off[pol] + ho_quad[pol];
+        if (ho_ref[pol]) begin
+          ho_in_t[pol][lane*2+:2] = ho_in_t[pol][lane*2+:2] + ho_back[pol];
+        end
         if (ho_ref[pol] && ho_corr[pol] && !(ho_ref_last && ho_keep[pol][SLOTS*P+lane])) begin
           ho_in_t[pol][lane*2+:2] = ho_in_t[pol][lane*2+:2] + ho_err[pol];
         end
@@ -285,6 +293,9 @@ module zm_cpr_hold #(
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         for (lane = 0; lane < P; lane = lane + 1) begin
           ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t_q[pol][slot][lane*2+:2] + ho_quad[pol];
+          if (ho_ref[pol] && ho_slot_open_q[pol][slot][lane]) begin
+            ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t[pol][slot][lane*2+:2] + ho_back[pol];
+          end
           if (ho_ref[pol] && ho_corr[pol] && ho_slot_open_q[pol][slot][lane] &&
               !ho_keep[pol][(SLOTS-1-slot)*P+lane]) begin
             ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t[pol][slot][lane*2+:2] + ho_err[pol];

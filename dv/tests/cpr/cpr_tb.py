@@ -458,6 +458,53 @@ async def slips_model(dut):
 
 
 @cocotb.test()
+async def corrupted_training_model(dut):
+    """A training of random corners while locked leaves no slip, no half-turn error and no turn."""
+    from zmdv.model.base import compare_event
+    from zmdv.model.cpr import CprModel
+
+    params = params_from_env()
+    p, nphases = params["P"], params["NPHASES"]
+    look, hold, _ = geometry(p, nphases)
+    start = 16384 - 1024
+    stream = Stream(p=p, beats=(2 * 16384 + 64 * 16 - start) // p + look + hold, start=start, snr_db=24.0,
+                    offset_deg=10.0, linewidth=0.0, seed=31, fmt=frame.FMT_QPSK, corrupt=(2,))
+    bench = CprBench(dut, stream, gap=0.2, seed=10)
+    bench.model = CprModel(p, nphases=nphases)
+    await bench.start()
+    await bench.run()
+    check_tags(bench)
+
+    spoilt = 2 * 16384 - start
+    dut._log.info(f"training of random corners at input symbol {spoilt}")
+
+    expected = bench.model.expect["stream"]
+    assert len(expected) >= len(bench.out), f"model gave {len(expected)} beats, unit {len(bench.out)}"
+    compared = 0
+    for k, row in enumerate(bench.out):
+        if expected[k].get("_skip"):
+            continue
+        diff = compare_event(expected[k], bench.model.observe("stream", row[5]))
+        assert diff is None, f"output beat {k} differs from the model: {diff}"
+        compared += 1
+    status = int(dut.cp_status.value)
+    slips = (status >> 8) & 0xFF
+    uncorr = (status >> 16) & 0xFF
+    dut._log.info(f"{compared} beats equal to the model, locks {bench.locks}, slips {slips}, uncorrectable {uncorr}")
+    assert bench.locks == [0, 1], f"lock changes {bench.locks}"
+    assert slips == bench.model.slips == 0, f"{slips} slips counted, model {bench.model.slips}"
+    assert uncorr == bench.model.uncorr == 0, f"{uncorr} uncorrectable errors, model {bench.model.uncorr}"
+    assert not bench.model.expect["uncorrectable"], "the model pulsed cp_uncorrectable"
+
+    # every symbol from the first pilot after the training on is right
+    first = lock_beat(bench)
+    assert spoilt // p > first + 2 * hold, "the corrupted training falls before the lock"
+    errors, total, where = symbol_errors(bench, (spoilt + 64) // p)
+    dut._log.info(f"{errors} errors in {total} symbols after the training")
+    assert errors == 0, f"{errors} wrong symbols after the corrupted training, first at {where}"
+
+
+@cocotb.test()
 async def states_and_clear_model(dut):
     """Leaving the reference states, a clear and a second lock, against the model."""
     from zmdv.model.base import compare_event

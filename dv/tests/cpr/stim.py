@@ -54,6 +54,7 @@ class Stream:
     counts: dict = field(default_factory=dict)
     fmt: int = frame.FMT_16QAM
     seed: int = 1
+    corrupt: tuple = ()
 
     def __post_init__(self):
         rng = np.random.default_rng(self.seed)
@@ -85,6 +86,14 @@ class Stream:
             corner = np.where(sym_fmt == frame.FMT_16QAM, 972, 724)
             ref = np.where(signs[symbol] == 1, -corner[:, None], corner[:, None])
             self.tx[pol] = np.where(is_ref[symbol][:, None], ref, data)
+
+        # replace the training of the listed superframes by random corners
+        spoil = np.random.default_rng(self.seed + 1000)
+        hit = np.isin(sf, self.corrupt) & (symbol < 64)
+        for pol in ("x", "y"):
+            signs = spoil.choice([-1, 1], (int(hit.sum()), 2))
+            corner = np.where(sym_fmt[hit] == frame.FMT_16QAM, 972, 724)
+            self.tx[pol][hit] = signs * corner[:, None]
 
         # carrier phase: offset, Wiener walk and forced steps
         walk = np.cumsum(rng.normal(0.0, np.sqrt(2 * np.pi * self.linewidth), n))
