@@ -538,7 +538,12 @@ Three rules follow from the zm_mon specification:
   ``cp_uncorrectable`` does not pulse. ``MISS_MAX`` such trainings in a
   row set ``MON_STATUS.LOL_MISS`` and restart the sequencer with cause
   FRAME from the state it is in, which raises ``FRAME_LOSS`` and neither
-  ``SLIP`` nor ``LOL``.
+  ``SLIP`` nor ``LOL``. The references of such a training can still turn
+  the data symbols between the last pilot of the superframe before it and
+  the training (up to 63 per polarization), because they leave zm_cpr
+  before any later reference could judge them, so the LLRs of those
+  symbols can be wrong. The training symbols can be turned as well, and
+  every symbol after the training is unaffected.
 * Pilot EVM is EVM, and an uncorrectable slip is SLIP. A result held
   while the frame is in doubt is applied when the doubt ends, so one found
   during a training check is reported when that check passes, and one
