@@ -256,6 +256,10 @@ corrupted training in foe      random symbols in every lane but the last of     
                                three trainings while locked, the word held       (foe unit), ``test_model_foe``
                                within 1e-4 Rs and the lock kept, equal to the
                                model
+corrupted training in cpr      random corners on every training symbol while     ``corrupted_training_model``                 written
+                               locked at P=4, 8 and 16, the lock kept, no slip   (cpr unit)
+                               or uncorrectable error counted, no symbol error
+                               after the training, equal to the model
 noise estimate at a restart    a restart from LOCKED to FRAME, CMA or WAIT       ``test_model_demap`` (both restart cases),   written
                                with S above 1e6 gives S and R of 16,384 in       ``test_unit_against_model[demap-*]``,
                                its first clock, a block ending after the         ``a_estimate_dropped`` (demap checker)
