@@ -1679,11 +1679,13 @@ placement.
      - ``make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>``
    * - Synthesis of zm_cpr at the slow corner, 2.5 ns, module by module,
        timed in parts (main build)
-     - 2,265,981 cells, 314,642 um2 (82,101 um2 registers); worst slack +977
-       ps on the slip correction (training tag through the midpoint search
-       to the quarter counts of the hold), 0 endpoints failing; distance
-       lanes +1,498 ps, window phases and their prefix sums +1,708 ps, phase
-       decision +1,559 ps
+     - 1,946,739 cells, 269,407 um2 (74,459 um2 registers); worst slack
+       +636 ps on the slip correction (training tag through the reference
+       error and the settling of the training values to the quarter counts
+       of the hold), 0 of 69,255 endpoints failing; distance lanes +1,505
+       ps, window +1,537 ps, window phases and their prefix sums +1,719 ps.
+       The same flow gave +897 ps on the RTL before the training values were
+       kept until the next pilot.
      -
        ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr``
    * - Synthesis of the cpr distance path (zm_cpr_dist, 8 lanes x 32 test
@@ -1692,9 +1694,7 @@ placement.
        delay to a lane distance), 0 of 42,291 endpoints failing. The 15
        rotation pairs map to 157 to 324 um2 each and the 256 lane distances
        to 75 um2 each. With a rotation of its own for every test phase the
-       same run gave 549,651 cells, 77,401 um2 and +1,123 ps. The zm_cpr row
-       above was measured with the former rotations and was not rerun.
-       In this run phase 0 was rotated by a ``zm_cmul`` of its own. It is
+       same run gave 549,651 cells, 77,401 um2 and +1,123 ps. In this run phase 0 was rotated by a ``zm_cmul`` of its own. It is
        now a pair like the others, with a zero sine and its mirror outputs
        unused, which forms the same products, and was not resynthesized.
      -

@@ -154,6 +154,9 @@ module zm_cpr #(
   reg [COUNT_W-1:0] cp_tslips_y_q;
   reg cp_tuncorr_x_q;
   reg cp_tuncorr_y_q;
+  reg [1:0] cp_pfound_q;
+  reg [COUNT_W-1:0] cp_commit_slips_x_q;
+  reg [COUNT_W-1:0] cp_commit_slips_y_q;
   reg [COUNT_W:0] cp_slip_step_q;
   wire cp_agree;
   wire [P*2-1:0] cp_entry_t_x;
@@ -578,15 +581,20 @@ module zm_cpr #(
     end
   end
 
-  // Register the slips of a clock before they are counted, so the wide
-  // training sums stay off the reference path.
+  // Register the slips of a clock twice before they are counted, so the
+  // wide training sums stay off the reference path.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cp_pfound_q <= 2'b00;
+      cp_commit_slips_x_q <= {COUNT_W{1'b0}};
+      cp_commit_slips_y_q <= {COUNT_W{1'b0}};
       cp_slip_step_q <= {(COUNT_W + 1) {1'b0}};
     end else begin
-      cp_slip_step_q <= {{COUNT_W{1'b0}}, cp_pfound_x} + {{COUNT_W{1'b0}}, cp_pfound_y} +
-          {1'b0, cp_commit_x ? cp_tslips_x_q : {COUNT_W{1'b0}}} +
-          {1'b0, cp_commit_y ? cp_tslips_y_q : {COUNT_W{1'b0}}};
+      cp_pfound_q <= {cp_pfound_y, cp_pfound_x};
+      cp_commit_slips_x_q <= cp_tslips_x_q & {COUNT_W{cp_commit_x}};
+      cp_commit_slips_y_q <= cp_tslips_y_q & {COUNT_W{cp_commit_y}};
+      cp_slip_step_q <= {{COUNT_W{1'b0}}, cp_pfound_q[0]} + {{COUNT_W{1'b0}}, cp_pfound_q[1]} +
+          {1'b0, cp_commit_slips_x_q} + {1'b0, cp_commit_slips_y_q};
     end
   end
 
