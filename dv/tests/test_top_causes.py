@@ -1,4 +1,4 @@
-"""zm_top at P=8: the order of restart causes around a dead input, a weak input and a held slip."""
+"""zm_top at P=8: the order of restart causes around a dead input, a weak input, a held slip and corrupted trainings."""
 
 import time
 
@@ -6,10 +6,16 @@ import pytest
 
 from zmdv.sim import BUILDS, run
 
-TESTS = ["LosDeadInputBetweenGaps", "LosWeakInput", "SlipWhileMissCounted"]
+TESTS = ["LosDeadInputBetweenGaps", "LosWeakInput", "SlipWhileMissCounted", "CorruptedTraining",
+         "CorruptedTrainingThrice"]
 
 # Known issues, kept in the suite: each case still runs.
-KNOWN = {}
+KNOWN = {
+    "CorruptedTraining": "a half-turn reference error from the corrupted training pulses cp_uncorrectable before "
+                         "zm_mon opens the training check, so the lock ends with cause SLIP and no miss is counted",
+    "CorruptedTrainingThrice": "the first corrupted training already ends the lock with cause SLIP, before any miss "
+                               "is counted, so the restart with cause FRAME never comes",
+}
 
 
 def cases():

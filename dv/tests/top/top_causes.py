@@ -1,4 +1,4 @@
-"""Order of the restart causes: a dead input between short gaps, a weak input and a slip while a miss is counted."""
+"""Order of the restart causes: a dead input between gaps, a weak input, a slip while a miss is counted, corrupted trainings."""
 
 import numpy as np
 import pyuvm
@@ -7,11 +7,14 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from zmdv import channel, framing, regs
 
 from .bench import TopTest
-from .top_recovery import CAUSE_COUNT_SHIFT, CAUSE_STATE_SHIFT, RecoveryMonitor, state_name
+from .top_recovery import (CAUSE_COUNT_SHIFT, CAUSE_STATE_SHIFT, IRQ_DELAY, IRQ_FRAME_LOSS, IRQ_RESTARTS,
+                           RecoveryMonitor, state_name)
 
 SEED_DEAD_GAPS = 6301
 SEED_WEAK = 6302
 SEED_SLIP_MISS = 6303
+SEED_CORRUPT_ONCE = 6304
+SEED_CORRUPT_THRICE = 6305
 
 QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
 LOCK_BOUND = 4
@@ -23,18 +26,26 @@ SEQ_LOCKED = REGS["ZM_SEQ_LOCKED"]
 CAUSE_LOS = REGS["ZM_CAUSE_LOS"]
 CAUSE_SLIP = REGS["ZM_CAUSE_SLIP"]
 CAUSE_EVM = REGS["ZM_CAUSE_EVM"]
+CAUSE_FRAME = REGS["ZM_CAUSE_FRAME"]
 CAUSE_NAMES = {REGS[f"ZM_CAUSE_{n}"]: n for n in ("LOS", "WATCHDOG", "SINGULAR", "SLIP", "FRAME", "EVM", "TIMEOUT", "HOST")}
 REG_MON_STATUS = REGS["ZM_REG_MON_STATUS"]
 REG_MON_LOS = REGS["ZM_REG_MON_LOS"]
+REG_MON_LOL = REGS["ZM_REG_MON_LOL"]
+REG_CPR_STATUS = REGS["ZM_REG_CPR_STATUS"]
+REG_SYNC_MISSES = REGS["ZM_REG_SYNC_MISSES"]
 
 # MON_STATUS fields of the zm_mon specification
 ST_LOS = 1 << 0
 ST_LOS_LOW = 1 << 1
 ST_LOL = 1 << 4
+ST_LOL_MISS = 1 << 5
+ST_LOL_EVM = 1 << 6
 ST_LOL_SLIP = 1 << 7
 ST_LOS_DEAD = 1 << 12
 ST_LOL_HOLD = 1 << 13
 ST_MISSES_SHIFT = 8
+# CPR_STATUS field of the zm_cpr specification
+CPR_UNCORR_SHIFT = REGS["ZM_CPR_ST_UNCORR"]
 
 # clocks from a cause at the sequencer input to seq_state, from the interface specification
 SEQ_DELAY = 2
@@ -42,6 +53,9 @@ SEQ_DELAY = 2
 # the held slip cause (doubt ends in the next clock, which sets the cause), from the zm_mon specification
 DEAD_DELAY = 5
 HELD_DELAY = 2
+# clocks from sy_frame_miss to the miss count and to the frame-miss cause, from the zm_mon specification
+MISS_COUNT_DELAY = 1
+MISS_CAUSE_DELAY = 2
 
 # clocks with adc_valid low before each beat of the dead input, 1 to 12 and well under the chain latency
 SHORT_GAPS = (5, 2, 11, 7, 3, 9, 1, 12)
@@ -56,12 +70,26 @@ def status_of(rec):
     return int(rec.get("mo_status", 0))
 
 
+def misses_in(status):
+    return (status >> ST_MISSES_SHIFT) & 0xF
+
+
+def misses_of(rec):
+    return misses_in(status_of(rec))
+
+
 def first_clock(records, predicate, since=0):
     """Index of the first record from since on that meets predicate, or None."""
     for clock in range(max(since, 0), len(records)):
         if predicate(records[clock]):
             return clock
     return None
+
+
+def all_clocks(records, predicate, since=0, until=None):
+    """Indices of the records from since up to until (excluded) that meet predicate."""
+    end = len(records) if until is None else min(until, len(records))
+    return [clock for clock in range(max(since, 0), end) if predicate(records[clock])]
 
 
 def state_path(records, since=0):
@@ -339,4 +367,197 @@ class SlipWhileMissCounted(CauseOrder):
         assert lol == first_slip + 1, f"mo_lol at clock {lol}, LOL_SLIP at {first_slip}"
         assert restart == lol + SEQ_DELAY, f"restart at clock {restart}, expected {lol + SEQ_DELAY}"
         assert restart - slip <= bench.beats_per_frame + 64 // p + 16, "slip reported more than one superframe late"
+        bench.check_boundaries()
+
+
+class TrainingCorruption(CauseOrder):
+    """Fixed-tap lock in QPSK at 30 dB, then whole trainings replaced by random corners on both polarizations."""
+
+    CHANNEL = channel.ChannelConfig(snr_db=30.0, **QUIET)
+    PROBE_UNITS = ("cpr", "mon")
+    CORRUPTED = 1
+
+    async def lock(self):
+        await super().lock()
+        bench = self.bench
+        await bench.apb.write_ok(regs.REG_IRQ_ENABLE, IRQ_RESTARTS)
+        self.cpr_before = await bench.apb.read_ok(REG_CPR_STATUS)
+        self.misses_before = await bench.apb.read_ok(REG_SYNC_MISSES)
+        status = await bench.apb.read_ok(REG_MON_STATUS)
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        bench.log(f"before the corruption: CPR_STATUS 0x{self.cpr_before:08x}, SYNC_MISSES {self.misses_before}, "
+                  f"MON_STATUS 0x{status:08x}, IRQ_STATUS 0x{irq_status:08x}")
+        assert not irq_status & IRQ_RESTARTS, f"restart interrupt before the corruption: IRQ_STATUS 0x{irq_status:08x}"
+        assert misses_in(status) == 0 and not status & ST_LOL, \
+            f"miss or LOL cause before the corruption, MON_STATUS 0x{status:08x}"
+
+    def corrupt(self):
+        """Replace the training of the next CORRUPTED sent superframes; return the index of the first."""
+        bench = self.bench
+        rng = np.random.default_rng(self.SEED + 10)
+        first = len(bench.link.optical.frames)
+        plain = bench.link.tx.next_frame
+
+        def next_frame():
+            frame = plain()
+            if first <= frame.index < first + self.CORRUPTED:
+                bits = rng.integers(0, 2, size=(2, framing.TRN_LEN, 2))
+                frame.symbols[:, framing.TRN_POS] = framing.corner(bits[..., 0], bits[..., 1], frame.fmt)
+                bench.log(f"sent superframe {frame.index}: the 64 training symbols of X and Y replaced "
+                          "by random corners")
+            return frame
+
+        bench.link.tx.next_frame = next_frame
+        return first
+
+    def uncorrectable(self, cpr_status):
+        return ((cpr_status >> CPR_UNCORR_SHIFT) & 0xFF) - ((self.cpr_before >> CPR_UNCORR_SHIFT) & 0xFF)
+
+    def check_data(self, corrupted):
+        """No bit error in the data of a whole output superframe, the corrupted ones among them."""
+        bench = self.bench
+        bench.check_decoder(min_frames=1, max_ber=0.0)
+        whole = [k for k, f in enumerate(bench.decoder.frames) if f["beats"] == bench.beats_per_frame]
+        sent = {bench.decoder.compare(bench.link.optical.frames, k)[0] for k in whole}
+        missing = sorted(set(corrupted) - sent)
+        assert not missing, f"sent superframes {missing} not among the whole output superframes {sorted(sent)}"
+
+
+@pyuvm.test()
+class CorruptedTraining(TrainingCorruption):
+    """One training replaced by random corners on both polarizations, with its pilots and data unchanged.
+
+    The training check fails once, so zm_mon counts one miss, and the next
+    check passes and clears it. The corrupted references reach zm_cpr
+    before the check closes, and none of them may end the lock: no restart,
+    no slip cause, no uncorrectable slip and no bit error in the data.
+    """
+
+    SEED = SEED_CORRUPT_ONCE
+    CORRUPTED = 1
+    WATCH_FRAMES = 4
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        target = self.corrupt()
+        start = bench.decoder.clock
+
+        # watch CAUSE over the corrupted training, the next good one and the data after them
+        seen = await self.watch_causes(self.WATCH_FRAMES * bench.beats_per_frame)
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        cpr_status = await bench.apb.read_ok(REG_CPR_STATUS)
+        misses = await bench.apb.read_ok(REG_SYNC_MISSES)
+        status = await bench.apb.read_ok(REG_MON_STATUS)
+        bench.log(f"after {self.WATCH_FRAMES} superframes: CAUSE 0x{cause:08x}, IRQ_STATUS 0x{irq_status:08x}, "
+                  f"CPR_STATUS 0x{cpr_status:08x}, SYNC_MISSES {misses}, MON_STATUS 0x{status:08x}")
+
+        # expect no restart, cause or interrupt
+        assert not seen, "restarts after the corrupted training, expected none: " \
+            f"{[(c, cause_name(k), state_name(s)) for c, k, s in seen]}"
+        assert cause == self.before, f"CAUSE 0x{cause:08x}, 0x{self.before:08x} before the corrupted training"
+        assert not irq_status & IRQ_RESTARTS, f"restart interrupts 0x{irq_status & IRQ_RESTARTS:x}, expected none"
+        rises = [c for c in self.monitor.irq_rises if c >= start]
+        assert not rises, f"irq rose at clocks {rises[:4]}"
+        assert self.uncorrectable(cpr_status) == 0, \
+            f"CPR_STATUS.UNCORR rose by {self.uncorrectable(cpr_status)} on the corrupted training"
+
+        # expect one miss, cleared by the next training
+        assert misses - self.misses_before == 1, f"SYNC_MISSES rose by {misses - self.misses_before}, expected 1"
+        assert misses_in(status) == 0, f"MON_STATUS.MISSES {misses_in(status)} at the end"
+        records, start = self.records(start)
+        miss_clocks = all_clocks(records, lambda r: r.get("sy_frame_miss"), since=start)
+        assert len(miss_clocks) == 1, f"training misses at clocks {miss_clocks}, expected one"
+        miss = miss_clocks[0]
+        passed = first_clock(records, lambda r: r.get("sy_frame_ok"), since=miss)
+        uncorrectable = all_clocks(records, lambda r: r.get("cp_uncorrectable"), since=start)
+        bench.log(f"training miss at clock {miss}, next check passed at {passed}, "
+                  f"cp_uncorrectable at {uncorrectable[:4]}")
+        assert passed is not None and passed + MISS_COUNT_DELAY < len(records), "no passing check after the miss"
+        counted = misses_of(records[miss + MISS_COUNT_DELAY])
+        cleared = misses_of(records[passed + MISS_COUNT_DELAY])
+        assert counted == 1, f"MON_STATUS.MISSES {counted} after the miss, expected 1"
+        assert cleared == 0, f"MON_STATUS.MISSES {cleared} after the next check passed, expected 0"
+        causes = all_clocks(records, lambda r: status_of(r) & (ST_LOL | ST_LOL_MISS | ST_LOL_EVM | ST_LOL_SLIP),
+                            since=start)
+        assert not causes, f"LOL cause in MON_STATUS 0x{status_of(records[causes[0]]):08x} at clock {causes[0]}"
+
+        # check the data around the corrupted training, then the unit models
+        self.check_data([target, target + 1])
+        bench.check_boundaries()
+
+
+@pyuvm.test()
+class CorruptedTrainingThrice(TrainingCorruption):
+    """MISS_MAX trainings in a row replaced by random corners, at the reset MON_LOL.
+
+    The last miss sets the frame-miss cause, and the sequencer restarts at
+    FRAME with cause FRAME and the FRAME_LOSS interrupt. No slip or EVM
+    cause comes before it, the held results go with the restart, and the
+    link relocks within four superframes.
+    """
+
+    SEED = SEED_CORRUPT_THRICE
+    CORRUPTED = 3
+
+    async def body(self):
+        bench = self.bench
+        lol_word = await bench.apb.read_ok(REG_MON_LOL)
+        miss_max = lol_word & 0xF
+        assert miss_max == self.CORRUPTED, f"MON_LOL 0x{lol_word:08x}, MISS_MAX {miss_max} at reset"
+        await self.lock()
+        first = self.corrupt()
+        start = bench.decoder.clock
+
+        # wait for the first restart
+        seen = await self.watch_causes((self.CORRUPTED + 2) * bench.beats_per_frame, stop=lambda s: True)
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        bench.log(f"restarts {[(c, cause_name(k), state_name(s)) for c, k, s in seen]}, "
+                  f"IRQ_STATUS 0x{irq_status:08x}")
+        assert seen, f"no restart within {self.CORRUPTED + 2} superframes of the corruption"
+        _, code, left = seen[0]
+        assert code == CAUSE_FRAME and left == SEQ_LOCKED, \
+            f"first restart {cause_name(code)} from {state_name(left)}, expected FRAME from LOCKED"
+        assert irq_status & IRQ_RESTARTS == IRQ_FRAME_LOSS, \
+            f"restart interrupts 0x{irq_status & IRQ_RESTARTS:x}, expected only FRAME_LOSS (0x{IRQ_FRAME_LOSS:x})"
+        restart_clock = next(c for c, s in self.monitor.changes if c >= start and s != SEQ_LOCKED)
+        rises = [c for c in self.monitor.irq_rises if c >= start]
+        assert rises and 0 <= rises[0] - restart_clock <= IRQ_DELAY, \
+            f"irq rises at {rises[:2]}, expected within {IRQ_DELAY} clocks of the restart at {restart_clock}"
+
+        # wait for the relock with no further restart
+        await bench.wait_lock(frames=LOCK_BOUND)
+        await bench.run_frames(1.2)
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        bench.log(f"after the relock: CAUSE 0x{cause:08x}, IRQ_STATUS 0x{irq_status:08x}")
+        restarts = (cause >> CAUSE_COUNT_SHIFT) - (self.before >> CAUSE_COUNT_SHIFT)
+        assert restarts == 1, f"{restarts} restarts since the corruption, expected one"
+        assert irq_status & IRQ_RESTARTS == IRQ_FRAME_LOSS, \
+            f"restart interrupts 0x{irq_status & IRQ_RESTARTS:x} after the relock"
+
+        # time the restart from the last miss, with no slip or EVM cause before it
+        records, start = self.records(start)
+        restart = first_clock(records, lambda r: int(r["seq_state"]) != SEQ_LOCKED, since=start)
+        miss_clocks = all_clocks(records, lambda r: r.get("sy_frame_miss"), since=start, until=restart)
+        bench.log(f"training misses at clocks {miss_clocks}, restart at {restart}")
+        assert len(miss_clocks) == self.CORRUPTED, f"{len(miss_clocks)} training misses before the restart"
+        last = miss_clocks[-1]
+        counted = misses_of(records[last + MISS_COUNT_DELAY])
+        assert counted == self.CORRUPTED, f"MON_STATUS.MISSES {counted} after the last miss"
+        cause_clock = first_clock(records, lambda r: status_of(r) & ST_LOL_MISS, since=start)
+        lol = first_clock(records, lambda r: status_of(r) & ST_LOL, since=start)
+        assert cause_clock == last + MISS_CAUSE_DELAY, \
+            f"LOL_MISS at clock {cause_clock}, expected {last + MISS_CAUSE_DELAY}, {MISS_CAUSE_DELAY} after the miss"
+        assert lol == cause_clock + 1, f"mo_lol at clock {lol}, LOL_MISS at {cause_clock}"
+        assert restart == lol + SEQ_DELAY and int(records[restart]["seq_state"]) == SEQ_FRAME, \
+            f"restart to {state_name(int(records[restart]['seq_state']))} at clock {restart}, " \
+            f"expected FRAME at {lol + SEQ_DELAY}"
+        other = all_clocks(records, lambda r: status_of(r) & (ST_LOL_SLIP | ST_LOL_EVM), since=start, until=restart)
+        assert not other, f"slip or EVM cause in MON_STATUS 0x{status_of(records[other[0]]):08x} at clock {other[0]}"
+
+        # check the data of the whole superframes, then the unit models
+        # The restart cuts the last corrupted superframe short, so only the ones before it are whole.
+        self.check_data(range(first, first + self.CORRUPTED - 1))
         bench.check_boundaries()
