@@ -222,6 +222,18 @@ slip while a miss is counted   corrupted training and a half-turn pulse over one
                                slip held with one miss counted, ``LOL_SLIP`` two
                                clocks after the next training check passes, one
                                restart SLIP from LOCKED, mon bit-exact
+corrupted training             the 64 training symbols of X and Y of one         ``CorruptedTraining``                        written
+                               superframe replaced by random corners at 30 dB,
+                               pilots and data unchanged, one miss counted and
+                               cleared by the next training check, no restart,
+                               cause or restart interrupt, ``CPR_STATUS.UNCORR``
+                               unchanged, no bit error in the data, cpr and mon
+                               bit-exact
+corrupted trainings in a row   ``MISS_MAX`` (3 at reset) corrupted trainings in  ``CorruptedTrainingThrice``                  written
+                               a row, restart FRAME from LOCKED five clocks
+                               after the last miss with only ``FRAME_LOSS``,
+                               no slip or EVM cause before it, relock within
+                               four superframes, cpr and mon bit-exact
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
                                blind float receiver on the same channel          (``make targets``)
@@ -468,6 +480,12 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
                                from FRAME 3 clocks after the first strobe with the power at 29.
                                ``SlipWhileMissCounted``: the slip held with one miss, ``LOL_SLIP``
                                2 clocks after the next check passes, cause SLIP
+``CorruptedTraining``,         expected failures. A half-turn reference error from the first
+``CorruptedTrainingThrice``    corrupted training pulses ``cp_uncorrectable`` while
+                               ``LOL_HOLD`` is low, and both restart SLIP from LOCKED
+                               (CAUSE 0x0001_0083, ``SLIP`` interrupt, ``CPR_STATUS.UNCORR``
+                               1) before any miss is counted. cpr and mon match their
+                               present models over the run
 ``RandomCommits``              expected failure (``make targets``). The 50 commits hold lock,
                                each applies on its programmed superframe, and every unit,
                                zm_adapt included, matches its model over all 115,952 clocks,

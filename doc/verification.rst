@@ -42,6 +42,8 @@ other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, 
 ``LosDeadInputBetweenGaps``,           mon                        the dead input, power, hold and loss-of-lock
 ``LosWeakInput``,                                                 causes clock by clock
 ``SlipWhileMissCounted``
+``CorruptedTraining``,                 cpr, mon                   the references of a corrupted training,
+``CorruptedTrainingThrice``                                       the misses and the loss-of-lock causes
 ``FrequencyRampThroughZero``           foe, cpr                   the word, the aid and the references through
                                                                   the ramp
 ``TimingRangeEdgeUp``, ``...Down``     tr                         the word, the offset and the recentering
@@ -680,6 +682,19 @@ Restarts and recovery
        clocks after the slip, one restart SLIP from LOCKED, relock 2.03
        superframes later, mon equal to its model (45 s of CPU)
      - ``test_top_causes[SlipWhileMissCounted]``
+   * - The 64 training symbols of X and Y of one superframe replaced by
+       random corners, QPSK at 30 dB with fixed taps (seed 6304)
+     - expected failure: ``cp_uncorrectable`` 9 clocks before the first
+       training beat leaves zm_cpr, with ``LOL_HOLD`` low, and a restart
+       SLIP from LOCKED (CAUSE 0x0001_0083, ``SLIP`` interrupt,
+       ``CPR_STATUS.UNCORR`` 1, ``SYNC_MISSES`` 0), cpr and mon equal to
+       their models (15 s of wall time)
+     - ``test_top_causes[CorruptedTraining]``
+   * - Three such trainings in a row at the reset ``MON_LOL`` (seed 6305)
+     - expected failure: the first corrupted training restarts SLIP from
+       LOCKED in the same way, so no FRAME restart follows, cpr and mon
+       equal to their models (11 s of wall time)
+     - ``test_top_causes[CorruptedTrainingThrice]``
    * - Four corrupted trainings, reset settings (seed 6101)
      - restart FRAME from LOCKED, relock 3.01 superframes after it,
        ``llr_sof`` on symbol 0, 0 bit errors in the 1,999 beats before the
@@ -2719,6 +2734,29 @@ changed quadrant every four to five pilots. With the slip score and the
 and was kept. A correction needs zm_mon to count the half turn without a
 loss-of-lock cause and the sequencer table to change with it, and a
 corrected half turn still counts against the cycle-slip target.
+
+Corrupted training ends the lock with SLIP
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface specification makes a corrupted training a FRAME event:
+one miss is counted and cleared by the next good training, and only
+``MISS_MAX`` misses in a row end the lock. ``CorruptedTraining`` and
+``CorruptedTrainingThrice`` replace every training symbol of X and Y with
+a random corner, lane P-1 included, on a QPSK link at 30 dB at P = 8. The
+reference of a corrupted training beat then enters the hold of zm_cpr with
+a half-turn error, and ``cp_uncorrectable`` pulses 9 clocks (4 in the
+second case) before the first training beat leaves zm_cpr, where zm_mon
+opens the training check. The slip is therefore not held, and the
+sequencer leaves LOCKED for FRAME with cause SLIP before the check closes,
+so no miss is counted at all. zm_cpr and zm_mon match their present models
+over both runs (probe records replayed from ``ZM_PROBE_DUMP``), so the
+models share the fault. ``SlipWhileMissCounted`` and
+``FrameLossRecovered`` keep the training symbols in lane P-1 and do not
+reach it. In one run of the two new cases with lane P-1 kept, a local
+change that is not in the suite, both passed in 36 and 39 s of wall time
+(one miss counted and cleared with no restart, and FRAME from LOCKED 5
+clocks after the third miss with a relock 2.03 superframes later), so
+their later checks have run once.
 
 Targets outside CI
 ~~~~~~~~~~~~~~~~~~
