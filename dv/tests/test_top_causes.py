@@ -1,4 +1,4 @@
-"""zm_top at P=8: restart causes around a dead input, a weak input and a held slip, EVM limits and COMMIT strobes."""
+"""zm_top at P=8: restart causes around dead, weak and slipping inputs and corrupted trainings, EVM limits and COMMIT strobes."""
 
 import time
 
@@ -7,7 +7,7 @@ import pytest
 from zmdv.sim import BUILDS, run
 
 TESTS = ["LosDeadInputBetweenGaps", "LosWeakInput", "SlipWhileMissCounted", "CommitStrobeZero", "EvmShiftLowered",
-         "EvmBeforeLock"]
+         "EvmBeforeLock", "CorruptedTraining", "CorruptedTrainingThrice"]
 
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {}
