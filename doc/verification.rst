@@ -148,7 +148,7 @@ Requirement targets
        ``test_float_receiver_accuracy_channel_other_seed``
    * - Sequencer state times on the accuracy channel (seed 8101)
      - CMA left at 1.10 superframes, FRAME with a Y row shift to 2.93, FOE
-       to 3.12, CPR to 3.92, then RDE and DD, LOCKED at 3.94 with no restart
+       to 3.12, CPR to 3.92, then RDE and DD, LOCKED at 3.97 with no restart
      - ``test_top_accuracy`` (state entries in its log)
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
@@ -2734,6 +2734,22 @@ cycle-slip targets run from ``make targets``, outside CI, because 20
 acquisitions and four 10^6-symbol runs do not fit the CI time. In
 ``make test`` they show as skipped. ``test_top_reconfig[RandomCommits]``
 runs there too, because it takes about 16 minutes.
+
+Short EVM blocks in DD
+~~~~~~~~~~~~~~~~~~~~~~
+
+DD is left for LOCKED only after a pilot EVM result under the limit, and
+a block in DD is eight pilots so that this result comes soon after the
+DD entry. Just after the entry such a block often does not pass. In the
+20 acquisition runs, seeds 8200 and 8208 waited for one more block and
+seed 8209 for two, and in the cycle-slip runs at 16 dB (``EVM_MAX``
+25 %), seeds 8301 and 8302 waited for one more and 8303 for two. Each
+block costs 64 beats at P = 8, which brings seed 8200 to 3 beats inside
+the acquisition bound. On a link within about 3 dB of the limit's SNR, an
+eight-pilot block can also pass by chance and the first full block in
+LOCKED then restarts the sequencer with cause EVM (the interface
+specification, Settings for the link, gives the computed rates). Neither
+a longer first block nor a wait for more than one result was run.
 
 Symbol errors under random commits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
