@@ -91,9 +91,9 @@ slip       1     a timing slip happened in this beat (set by tr, zero before it)
 lane       7:2   the symbol lane of symbol 0 in the token beat, before alignment
 ========== ===== ==============================================================
 
-The token is injected by ctl (``cm_tok``, ``cm_tok_lane``) together with
-an ADC beat and is only meaningful on a valid beat. ingress, cdeq and tr
-switch their committed fields on the token beat.
+The token is injected by ctl (``cm_tok``, ``cm_tok_lane``) one clock after
+the ADC beat that it marks, and it is only meaningful after a valid beat.
+ingress, cdeq and tr switch their committed fields on the token beat.
 
 Symbol-domain tags
 ~~~~~~~~~~~~~~~~~~
@@ -132,7 +132,7 @@ Signal                  From       Meaning
 ======================= ========== =============================================================================
 ``cfg_*``               ctl        the 32-bit contents of the static configuration register of the same name
 ``cm_pend_*``           ctl        the pending bank, stable from commit acceptance until the commit is done
-``cm_tok``              ctl        token, qualified by ``adc_valid``; ``cm_tok_lane`` gives the symbol lane
+``cm_tok``              ctl        token of the ADC beat of the clock before; ``cm_tok_lane`` gives the symbol lane
 ``cm_bank_lock``        ctl        high from commit acceptance until the commit is done; cdeq refuses bank writes
 ``seq_state``           ctl        the acquisition sequencer state (``ZM_SEQ_*``)
 ``seq_clear``           ctl        one-clock pulse on a restart from the wait state; loops and acquisition state return to their reset values, configuration and active committed fields are kept

@@ -33,11 +33,22 @@ module zm_token_chk #(
 
   // gather the unit boundaries: ingress, cdeq, tr, mimo, sync, foe, cpr
   logic [HOPS-1:0] hop_in_valid;
+  logic            adc_valid_q;
   logic [HOPS-1:0] hop_in_tok;
   logic [HOPS-1:0] hop_out_valid;
   logic [HOPS-1:0] hop_out_tok;
 
-  assign hop_in_valid = {fo_valid, sy_valid, mi_valid, tr_valid, cd_valid, ig_valid, adc_valid};
+  // The token of an ADC beat comes one clock after the beat, so ingress
+  // counts its input beats one clock late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_valid_q <= 1'b0;
+    end else begin
+      adc_valid_q <= adc_valid;
+    end
+  end
+
+  assign hop_in_valid = {fo_valid, sy_valid, mi_valid, tr_valid, cd_valid, ig_valid, adc_valid_q};
   assign hop_in_tok = {
     fo_tag[TAG_TOK],
     sy_tag[TAG_TOK],

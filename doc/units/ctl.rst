@@ -33,8 +33,8 @@ Port                                    Dir Width            Meaning
 ``cfg_<register>``                      out 32               contents of the static register of that name
 ``cfg_ctrl``                            out 32               ``CTRL``, bits 1:0 (RESTART reads zero)
 ``cm_pend_*``                           out field            pending bank, stable from acceptance until done
-``cm_tok``                              out 1                token, only with ``adc_valid``
-``cm_tok_lane``                         out 6                ``mi_shift``, zero extended
+``cm_tok``                              out 1                token of the ADC beat of the clock before
+``cm_tok_lane``                         out 6                ``mi_shift`` of the clock before, zero extended
 ``cm_bank_lock``                        out 1                high from commit acceptance until done
 ``adc_valid``                           in  1                ADC beat valid
 ``mi_valid``, ``mi_tag``                in  1, ZM_TAG_W      mimo output, token and moved bits used
@@ -97,8 +97,10 @@ bank in the same clock.
 
 Timing: the position registers are updated from ``sy_tag`` through one
 adder of 16 + log2(16384/P) bits. The token decision is an equality
-compare of registers gated by the rebase compare of ``sy_tag``, and it
-drives ``cm_tok`` to zm_ingress, which registers it.
+compare of registers gated by the rebase compare of ``sy_tag``. The
+decision is registered with ``mi_shift`` and leaves as ``cm_tok`` and
+``cm_tok_lane`` in the next clock, so the token reaches zm_ingress from a
+register.
 
 Sequencer
 ---------

@@ -28,8 +28,8 @@ Port              Dir   Width    Meaning
 ``adc_xq``        in    2P x 8   X quadrature ADC samples
 ``adc_yi``        in    2P x 8   Y in-phase ADC samples
 ``adc_yq``        in    2P x 8   Y quadrature ADC samples
-``cm_tok``        in    1        commit token, qualified by ``adc_valid``
-``cm_tok_lane``   in    6        symbol lane of symbol 0 in the token beat
+``cm_tok``        in    1        commit token of the beat of the clock before
+``cm_tok_lane``   in    6        symbol lane of symbol 0 in the beat of the clock before
 ``cfg_ing_skew``  in    32       ``ING_SKEW`` register
 ``cfg_ing_dc``    in    32       ``ING_DC`` register
 ``cfg_ing_gsop``  in    32       ``ING_GSOP`` register
@@ -48,9 +48,10 @@ Port              Dir   Width    Meaning
 ``ig_clip_y``     out   16       clipped Y samples in the last measurement block
 ================= ===== ======== ===================================================
 
-The sideband of an input beat is formed at the input as token
-``cm_tok``, slip zero and lane ``cm_tok_lane``. It is zero on a clock
-without ``adc_valid``.
+The sideband of an input beat is formed in the clock after the beat, from
+its input register, as token ``cm_tok``, slip zero and lane
+``cm_tok_lane`` of that clock. It is zero for a clock without
+``adc_valid``.
 
 Normal operation
 ----------------

@@ -147,8 +147,9 @@ update of a training that does not correlate, but a training that is only
 partly corrupted can still move its frequency word, and the phase error
 that follows can show as an uncorrectable slip or a bad EVM block within
 a few clocks of the training. The sequencer must then see a frame loss,
-so zm_mon holds the slip and EVM results while the frame is in doubt. The frame is in doubt
-(``MON_STATUS.LOL_HOLD``) while either of these holds:
+so zm_mon holds the slip and EVM results while the frame is in doubt.
+``MON_STATUS.LOL_HOLD`` shows the doubt one clock late. The frame is in
+doubt while either of these holds:
 
 * the training check of the superframe at the cpr output is open. It
   opens on a valid beat with ``sof`` and ``trn`` set, and it closes on
@@ -175,9 +176,9 @@ Timing
 ================================================ ==========================================================
 Event at the unit input in clock c               Seen in
 ================================================ ==========================================================
-``sy_frame_miss``, ``sy_frame_ok``                miss count and ``LOL_HOLD`` in c + 1, ``LOL_MISS`` in c + 2
+``sy_frame_miss``, ``sy_frame_ok``                miss count in c + 1, ``LOL_MISS`` and ``LOL_HOLD`` in c + 2
 ``cp_uncorrectable`` without doubt                ``LOL_SLIP`` in c + 1
-valid ``sof`` and ``trn`` beat                    ``LOL_HOLD`` in c + 1
+valid ``sof`` and ``trn`` beat                    ``LOL_HOLD`` in c + 2
 pilot beat that ends an EVM block                 the block result is taken in c + N, ``LOL_EVM`` in c + N + 1
 a cause seen in clock c                           ``mo_lol`` and ``MON_STATUS.LOL`` in c + 1
 ================================================ ==========================================================
@@ -554,7 +555,7 @@ LOL_EVM   6     pilot EVM cause
 LOL_SLIP  7     uncorrectable-slip cause
 MISSES    11:8  consecutive frame misses, saturating at 15
 LOS_DEAD  12    dead input cause
-LOL_HOLD  13    the frame is in doubt, slip and EVM results are held
+LOL_HOLD  13    the frame was in doubt in the clock before
 UNCORR    23:16 ``cp_uncorrectable`` pulses since reset, saturating at 255
 CAPTURE   24    the capture is DONE
 ========= ===== ======================================================

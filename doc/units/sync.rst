@@ -83,7 +83,7 @@ while the unit is not searching and no frame is found.
 Field      Bits    Meaning
 ========== ======= ========================================================================
 FOUND      0       ``sy_found``
-SEARCH     1       the search is running (SEARCH or HOLD state)
+SEARCH     1       the search ran in the clock before (SEARCH or HOLD state)
 SWAPPED    2       the last detection was on the crossed references
 QUAD_OK    3       the quadrants have been reported since the last rebase
 QUAD_X     5:4     last ``sy_quad_x``

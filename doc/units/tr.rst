@@ -579,7 +579,7 @@ Bits   Field       Meaning
 7:0    ``MU``      fraction of the offset in use
 12:8   ``INT``     integer part of the offset in use, signed
 16     ``LOCK``    ``tr_lock``
-17     ``RUN``     the loop runs
+17     ``RUN``     the loop ran in the clock before
 18     ``SLIP``    a slip has occurred since the loop started
 19     ``AID``     the last loop update was made by the aid
 22:20  ``GEAR``    gear count A
@@ -602,8 +602,7 @@ described above, sets ``synth_freq`` to zero, clears ``synth_valid``,
 valid beat in the first clock after reset is taken. The sample datapath
 has no reset, and its contents are never used without a valid bit.
 During reset ``tr_sb`` is zero and ``tr_status`` shows no lock, no slip,
-the aid off and a zero interpolator offset and phase. Its run field
-follows ``seq_state``, ``seq_clear`` and ``TR_CTRL`` directly.
+the aid off, the loop stopped and a zero interpolator offset and phase.
 
 Verification
 ------------

@@ -22,6 +22,17 @@ module zm_ingress_token_fv #(
 
   localparam LAT = 7;
 
+  // The token and lane of a beat arrive one clock after the beat.
+  reg adc_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adc_valid_q <= 1'b0;
+    end else begin
+      adc_valid_q <= adc_valid;
+    end
+  end
+
   wire              ig_valid;
   wire [2*P*12-1:0] ig_xi;
   wire [2*P*12-1:0] ig_xq;
@@ -83,13 +94,13 @@ module zm_ingress_token_fv #(
 
   // expected output beat
   zm_token_ref #(
-      .LAT   (LAT),
+      .LAT   (LAT - 1),
       .HELD  (0),
       .LANE_W(6)
   ) u_ref (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rf_in_valid (adc_valid),
+      .rf_in_valid (adc_valid_q),
       .rf_in_tok   (cm_tok),
       .rf_in_lane  (cm_tok_lane),
       .rf_out_valid(fv_valid),

@@ -64,7 +64,8 @@ def impaired_run(p, periods, seed):
         raw[3] = 0.75 * q[1] + dc[3]
         records.append(adc_record(np.clip(np.round(raw), -128, 127).astype(np.int64)))
         sources.append(np.stack([i, q], axis=1))
-    run(model, records)
+    # one clock more lets the model take the token of the last beat
+    run(model, records + [dict(records[-1], adc_valid=0)])
     last = model.expect["stream"][-model.half:]
     out = np.concatenate([np.stack([e[b] for b in ingress.LANES]) for e in last], axis=1).astype(float)
     source = np.concatenate(sources[-model.half:], axis=2).astype(float)

@@ -131,7 +131,7 @@ def test_slip_held_until_the_check_passes():
     slip = bit(status, mon.ST_LOL_SLIP)
     print("LOL_HOLD:", hold)
     print("LOL_SLIP:", slip)
-    assert hold[1:15] == [1] * 14 and hold[15] == 0
+    assert hold[2:16] == [1] * 14 and hold[16] == 0
     assert rises(slip) == [16]
     assert rises(bit(status, mon.ST_LOL)) == [17]
 
@@ -145,7 +145,7 @@ def test_slip_dropped_on_frame_loss():
     print("MON_STATUS:", [hex(v) for v in status])
     assert not any(bit(status, mon.ST_LOL_SLIP)) and not any(bit(status, mon.ST_LOL_EVM))
     assert rises(bit(status, mon.ST_LOL_MISS)) == [10]
-    assert all(bit(status, mon.ST_LOL_HOLD)[1:])
+    assert all(bit(status, mon.ST_LOL_HOLD)[2:])
 
 
 def test_check_without_result_expires():
@@ -155,8 +155,8 @@ def test_check_without_result_expires():
     _, status = statuses(records)
     hold = bit(status, mon.ST_LOL_HOLD)
     print("LOL_HOLD:", hold)
-    # last training beat in clock 7, open until the end of clock 23
-    assert hold[1:24] == [1] * 23 and hold[24] == 0
+    # last training beat in clock 7, open until the end of clock 23, shown one clock late
+    assert hold[2:25] == [1] * 23 and hold[25] == 0
     assert rises(bit(status, mon.ST_LOL_SLIP)) == [25]
 
 

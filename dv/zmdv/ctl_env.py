@@ -213,12 +213,15 @@ class Chain:
             _, dtok, _ = hist[-(self.lat_sync + self.lat_demap)]
             dut.dm_tok.value = dtok
             await ReadOnly()
+            # cm_tok marks the ADC beat of the clock before
             tok = int(dut.cm_tok.value)
             if tok:
-                self.tok_cycles.append(self.cycle)
-                assert valid, "cm_tok without adc_valid"
+                last_valid, _, last_cycle = self.history[-1]
+                assert last_valid, "cm_tok without adc_valid in the clock before"
+                self.tok_cycles.append(last_cycle)
+                self.history[-1] = (last_valid, 1, last_cycle)
             self.adc_beats += valid
-            self.history.append((valid, tok, self.cycle))
+            self.history.append((valid, 0, self.cycle))
 
 
 class Windows:

@@ -260,6 +260,9 @@ module zm_ctl #(
   wire cm_defer;
   wire cm_refuse;
   wire cm_armed;
+  wire cm_inject;
+  reg cm_tok_q;
+  reg [ZM_LANE_W-1:0] cm_tok_lane_q;
   wire cm_inflight;
   wire cm_flag_done;
   wire cm_flag_deferred;
@@ -304,6 +307,7 @@ module zm_ctl #(
       .ap_addr(ap_addr),
       .ap_wdata(ap_wdata),
       .ap_strb(ap_strb),
+      .ap_cap_cmd(cfg_mon_cap_cmd),
       .rg_rdata(rg_rdata),
       .rg_err(rg_err),
       .cd_win_req(cd_win_req),
@@ -421,7 +425,6 @@ module zm_ctl #(
       .cfg_mon_lol(cfg_mon_lol),
       .cfg_mon_meas(cfg_mon_meas),
       .cfg_mon_cap_ctrl(cfg_mon_cap_ctrl),
-      .cfg_mon_cap_cmd(cfg_mon_cap_cmd),
       .cm_pend_format(cm_pend_format),
       .cm_pend_cd_bank(cm_pend_cd_bank),
       .cm_pend_taps(cm_pend_taps),
@@ -455,7 +458,7 @@ module zm_ctl #(
       .mi_moved(mi_tag[ZM_TAG_MOVED]),
       .dm_tok(dm_tok),
       .cm_locked(cm_locked),
-      .cm_tok(cm_tok),
+      .cm_tok(cm_inject),
       .cm_accept(cm_accept),
       .cm_done(cm_done),
       .cm_defer(cm_defer),
@@ -473,8 +476,22 @@ module zm_ctl #(
   );
 
   assign cm_locked = (seq_state == ZM_SEQ_LOCKED);
-  assign cm_bank_lock = cm_armed || cm_inflight;
-  assign cm_tok_lane = {{(ZM_SB_LANE_W - ZM_LANE_W) {1'b0}}, mi_shift};
+  assign cm_bank_lock = cm_busy;
+
+  // Register the token and the lane shift of the beat that it marks.
+  // zm_ingress joins them to that beat after its input register.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_tok_q <= 1'b0;
+      cm_tok_lane_q <= {ZM_LANE_W{1'b0}};
+    end else begin
+      cm_tok_q <= cm_inject;
+      cm_tok_lane_q <= mi_shift;
+    end
+  end
+
+  assign cm_tok = cm_tok_q;
+  assign cm_tok_lane = {{(ZM_SB_LANE_W - ZM_LANE_W) {1'b0}}, cm_tok_lane_q};
 
   assign sq_slip = sy_valid && sy_tag[ZM_TAG_SLIP];
 

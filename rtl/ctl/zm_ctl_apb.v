@@ -21,6 +21,7 @@ module zm_ctl_apb #(
     output wire [15:0] ap_addr,
     output wire [31:0] ap_wdata,
     output wire [ 3:0] ap_strb,
+    output wire [ 2:0] ap_cap_cmd,
     input  wire [31:0] rg_rdata,
     input  wire        rg_err,
 
@@ -76,9 +77,13 @@ module zm_ctl_apb #(
   reg  [           3:0] ap_strb_q;
   reg  [          31:0] ap_rdata_q;
   reg                   ap_err_q;
+  reg                   ap_ready_q;
   reg  [ WIN_SEL_W-1:0] ap_win_q;
-  reg                   ap_win_req_q;
+  reg                   ap_cd_req_q;
+  reg                   ap_ad_req_q;
+  reg                   ap_mo_req_q;
   reg  [    WIN_AW-1:0] ap_win_addr_q;
+  reg  [           2:0] ap_cap_cmd_q;
 
   reg  [ WIN_SEL_W-1:0] ap_win_sel;
   reg  [    WIN_AW-1:0] ap_win_offset;
@@ -127,8 +132,11 @@ module zm_ctl_apb #(
       ap_strb_q <= 4'd0;
       ap_rdata_q <= 32'd0;
       ap_err_q <= 1'b0;
+      ap_ready_q <= 1'b0;
       ap_win_q <= WIN_NONE;
-      ap_win_req_q <= 1'b0;
+      ap_cd_req_q <= 1'b0;
+      ap_ad_req_q <= 1'b0;
+      ap_mo_req_q <= 1'b0;
       ap_win_addr_q <= {WIN_AW{1'b0}};
     end else begin
       case (ap_state_q)
@@ -147,15 +155,19 @@ module zm_ctl_apb #(
           if (ap_win_sel == WIN_NONE) begin
             ap_rdata_q <= ap_write_q ? 32'd0 : rg_rdata;
             ap_err_q   <= rg_err;
+            ap_ready_q <= 1'b1;
             ap_state_q <= AP_DONE;
           end else if (ap_partial) begin
             ap_rdata_q <= 32'd0;
             ap_err_q   <= 1'b1;
+            ap_ready_q <= 1'b1;
             ap_state_q <= AP_DONE;
           end else begin
             ap_win_q <= ap_win_sel;
             ap_win_addr_q <= ap_win_offset;
-            ap_win_req_q <= 1'b1;
+            ap_cd_req_q <= (ap_win_sel == WIN_CD);
+            ap_ad_req_q <= (ap_win_sel == WIN_TAP);
+            ap_mo_req_q <= (ap_win_sel == WIN_CAP);
             ap_state_q <= AP_WINDOW;
           end
         end
@@ -163,7 +175,10 @@ module zm_ctl_apb #(
           if (ap_win_ack) begin
             ap_rdata_q <= ap_write_q ? 32'd0 : ap_win_rdata;
             ap_err_q <= ap_win_err;
-            ap_win_req_q <= 1'b0;
+            ap_ready_q <= 1'b1;
+            ap_cd_req_q <= 1'b0;
+            ap_ad_req_q <= 1'b0;
+            ap_mo_req_q <= 1'b0;
             ap_win_q <= WIN_NONE;
             ap_state_q <= AP_DONE;
           end
@@ -171,9 +186,24 @@ module zm_ctl_apb #(
         default: begin
           ap_rdata_q <= 32'd0;
           ap_err_q   <= 1'b0;
+          ap_ready_q <= 1'b0;
           ap_state_q <= AP_IDLE;
         end
       endcase
+    end
+  end
+
+  // Decode a MON_CAP_CMD write from the setup phase, so that the command
+  // leaves a flop in the decode clock, where the register writes act. The
+  // register is always writable and has no range check.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_cap_cmd_q <= 3'd0;
+    end else if ((ap_state_q == AP_IDLE) && psel && pwrite &&
+                 (paddr[15:2] == ZM_REG_MON_CAP_CMD[15:2])) begin
+      ap_cap_cmd_q <= pwdata[2:0] & {3{pstrb[0]}};
+    end else begin
+      ap_cap_cmd_q <= 3'd0;
     end
   end
 
@@ -187,16 +217,17 @@ module zm_ctl_apb #(
   assign ap_addr = ap_addr_q;
   assign ap_wdata = ap_wdata_q;
   assign ap_strb = ap_strb_q;
+  assign ap_cap_cmd = ap_cap_cmd_q;
 
   // drive the completer outputs
-  assign pready = (ap_state_q == AP_DONE);
+  assign pready = ap_ready_q;
   assign prdata = ap_rdata_q;
-  assign pslverr = (ap_state_q == AP_DONE) && ap_err_q;
+  assign pslverr = ap_err_q;
 
   // drive the window requests
-  assign cd_win_req = ap_win_req_q && (ap_win_q == WIN_CD);
-  assign ad_win_req = ap_win_req_q && (ap_win_q == WIN_TAP);
-  assign mo_win_req = ap_win_req_q && (ap_win_q == WIN_CAP);
+  assign cd_win_req = ap_cd_req_q;
+  assign ad_win_req = ap_ad_req_q;
+  assign mo_win_req = ap_mo_req_q;
   assign cd_win_we = ap_write_q;
   assign ad_win_we = ap_write_q;
   assign mo_win_we = ap_write_q;

@@ -15,7 +15,7 @@ module zm_ctl_chk #(
 
   // token stream at the ingress input
   a_tok_qualified :
-  assert property (@(posedge clk) disable iff (!rst_n) cm_tok |-> adc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) cm_tok |-> $past(adc_valid));
 
   a_tok_locked :
   assert property (@(posedge clk) disable iff (!rst_n) cm_tok |-> cm_bank_lock);

@@ -57,6 +57,7 @@ module zm_ctl_commit #(
   localparam [CM_STATE_W-1:0] CM_INFLIGHT = 2'd2;
 
   reg  [CM_STATE_W-1:0] cm_state_q;
+  reg                   cm_busy_q;
   reg  [      SF_W-1:0] cm_target_sf_q;
   reg  [     POS_W-1:0] cm_in_pos_q;
   reg  [     POS_W-1:0] cm_out_pos_q;
@@ -100,7 +101,7 @@ module zm_ctl_commit #(
   assign cm_tok = (cm_state_q == CM_ARMED) && adc_valid && !cm_rebase && cm_hit;
 
   // check requests against the engine state
-  assign cm_busy = (cm_state_q != CM_IDLE);
+  assign cm_busy = cm_busy_q;
   assign cm_accept = cm_commit_req && !cm_busy;
   assign cm_refuse = cm_commit_req && cm_busy;
   assign cm_cancel_ok = cm_cancel_req && (cm_state_q == CM_ARMED) && !cm_tok;
@@ -136,6 +137,7 @@ module zm_ctl_commit #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cm_state_q <= CM_IDLE;
+      cm_busy_q <= 1'b0;
       cm_target_sf_q <= {SF_W{1'b0}};
       cm_done_q <= 1'b0;
       cm_deferred_q <= 1'b0;
@@ -154,6 +156,7 @@ module zm_ctl_commit #(
             cm_unlocked_q <= 1'b0;
             cm_offbound_q <= 1'b0;
             cm_cancelled_q <= 1'b0;
+            cm_busy_q <= 1'b1;
             cm_state_q <= CM_ARMED;
           end
         end
@@ -166,6 +169,7 @@ module zm_ctl_commit #(
             cm_state_q <= CM_INFLIGHT;
           end else if (cm_cancel_ok) begin
             cm_cancelled_q <= 1'b1;
+            cm_busy_q <= 1'b0;
             cm_state_q <= CM_IDLE;
           end else if (cm_defer) begin
             cm_target_sf_q <= cm_in_sf + {{(SF_W - 1) {1'b0}}, 1'b1};
@@ -184,10 +188,12 @@ module zm_ctl_commit #(
           end
           if (dm_tok) begin
             cm_done_q  <= 1'b1;
+            cm_busy_q  <= 1'b0;
             cm_state_q <= CM_IDLE;
           end
         end
         default: begin
+          cm_busy_q  <= 1'b0;
           cm_state_q <= CM_IDLE;
         end
       endcase

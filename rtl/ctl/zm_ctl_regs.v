@@ -92,7 +92,6 @@ module zm_ctl_regs #(
     cfg_mon_lol,
     cfg_mon_meas,
     cfg_mon_cap_ctrl,
-    cfg_mon_cap_cmd,
     cm_pend_format,
     cm_pend_cd_bank,
     cm_pend_taps,
@@ -204,7 +203,6 @@ module zm_ctl_regs #(
   output wire [31:0] cfg_mon_lol;
   output wire [31:0] cfg_mon_meas;
   output wire [31:0] cfg_mon_cap_ctrl;
-  output wire [ZM_MON_CMD_W-1:0] cfg_mon_cap_cmd;
   output wire [ZM_FMT_W-1:0] cm_pend_format;
   output wire [ZM_BANK_W-1:0] cm_pend_cd_bank;
   output wire [ZM_TAPS_W-1:0] cm_pend_taps;
@@ -608,8 +606,6 @@ module zm_ctl_regs #(
   assign cm_cancel_req = rg_wr && (ap_addr == ZM_REG_COMMIT_CANCEL) &&
       rg_merged[ZM_COMMIT_CANCEL_REQ];
   assign sq_restart = rg_wr && (ap_addr == ZM_REG_CTRL) && rg_merged[ZM_CTRL_RESTART];
-  assign cfg_mon_cap_cmd = (rg_wr && (ap_addr == ZM_REG_MON_CAP_CMD)) ?
-      rg_merged[ZM_MON_CMD_W-1:0] : {ZM_MON_CMD_W{1'b0}};
 
   // write control, interrupt enable and timeouts
   always @(posedge clk or negedge rst_n) begin

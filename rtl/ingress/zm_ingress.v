@@ -89,11 +89,13 @@ module zm_ingress #(
   reg [STAGES-1:0] ig_first_q;
   reg [STAGES-1:0] ig_meas_q;
   reg [STAGES-1:0] ig_last_q;
-  reg [ZM_SB_W-1:0] ig_sb_q[1:ZM_IG_LAT];
-  wire [ZM_SB_W-1:0] ig_sb_in;
+  reg [ZM_SB_W-1:0] ig_sb_q[2:ZM_IG_LAT];
+  wire [ZM_SB_W-1:0] ig_sb_s1;
   integer stage;
 
-  assign ig_sb_in = adc_valid ? {cm_tok_lane, 1'b0, cm_tok} : {ZM_SB_W{1'b0}};
+  // zm_ctl sends the token and lane of a beat one clock after the beat, so
+  // they join it after the input register.
+  assign ig_sb_s1 = ig_valid_q[0] ? {cm_tok_lane, 1'b0, cm_tok} : {ZM_SB_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,7 +103,7 @@ module zm_ingress #(
       ig_first_q <= {STAGES{1'b0}};
       ig_meas_q  <= {STAGES{1'b0}};
       ig_last_q  <= {STAGES{1'b0}};
-      for (stage = 1; stage <= ZM_IG_LAT; stage = stage + 1) begin
+      for (stage = 2; stage <= ZM_IG_LAT; stage = stage + 1) begin
         ig_sb_q[stage] <= {ZM_SB_W{1'b0}};
       end
     end else begin
@@ -109,8 +111,8 @@ module zm_ingress #(
       ig_first_q <= {ig_first_q[STAGES-2:0], ig_first_in};
       ig_meas_q  <= {ig_meas_q[STAGES-2:0], ig_meas_in};
       ig_last_q  <= {ig_last_q[STAGES-2:0], ig_last_in};
-      ig_sb_q[1] <= ig_sb_in;
-      for (stage = 2; stage <= ZM_IG_LAT; stage = stage + 1) begin
+      ig_sb_q[2] <= ig_sb_s1;
+      for (stage = 3; stage <= ZM_IG_LAT; stage = stage + 1) begin
         ig_sb_q[stage] <= ig_sb_q[stage-1];
       end
     end

@@ -36,10 +36,10 @@ module zm_ingress_chk #(
       adc_valid, LAT
   ));
 
-  // sideband formed at the input and carried unchanged
+  // sideband formed after the input register and carried unchanged
   a_sideband :
   assert property (@(posedge clk) disable iff (!rst_n) live_q[LAT-1] && ig_valid |-> ig_sb == $past(
-      {cm_tok_lane, 1'b0, cm_tok}, LAT
+      {cm_tok_lane, 1'b0, cm_tok}, LAT - 1
   ));
 
   a_sideband_bubble :

@@ -78,7 +78,12 @@ module zm_mon #(
   // signal causes
   reg mo_los_low_q;
   reg mo_los_clip_q;
+  reg mo_los_q;
+  reg mo_doubt_q;
+  wire mo_los_low_next;
+  wire mo_los_clip_next;
   wire mo_los_dead;
+  wire mo_los_dead_next;
   reg [WD_W-1:0] mo_idle_q;
   wire [WD_W-1:0] mo_idle_next;
   wire [WD_W-1:0] mo_wd_clocks;
@@ -158,22 +163,29 @@ module zm_mon #(
   wire mo_cap_done;
   wire mo_inputs_unused;
 
-  assign mo_pwr_min   = cfg_mon_los[ZM_MON_PWR_MIN+:16];
-  assign mo_pwr_x     = ig_power_x[PWR_LSB+:16];
-  assign mo_pwr_y     = ig_power_y[PWR_LSB+:16];
-  assign mo_clip_max  = cfg_mon_los[ZM_MON_CLIP_MAX+:16];
+  assign mo_pwr_min = cfg_mon_los[ZM_MON_PWR_MIN+:16];
+  assign mo_pwr_x = ig_power_x[PWR_LSB+:16];
+  assign mo_pwr_y = ig_power_y[PWR_LSB+:16];
+  assign mo_clip_max = cfg_mon_los[ZM_MON_CLIP_MAX+:16];
   assign mo_wd_clocks = cfg_mon_watchdog[WD_W-1:0];
-  assign mo_miss_max  = cfg_mon_lol[ZM_MON_MISS_MAX+:ZM_MON_MISS_MAX_W];
-  assign mo_evm_max   = cfg_mon_lol[ZM_MON_EVM_MAX+:ZM_MON_EVM_MAX_W];
+  assign mo_miss_max = cfg_mon_lol[ZM_MON_MISS_MAX+:ZM_MON_MISS_MAX_W];
+  assign mo_evm_max = cfg_mon_lol[ZM_MON_EVM_MAX+:ZM_MON_EVM_MAX_W];
 
   // evaluate low power and clipping on each statistics strobe
+  assign mo_los_low_next = ig_stat_valid ? (mo_pwr_x < mo_pwr_min) || (mo_pwr_y < mo_pwr_min) :
+      mo_los_low_q;
+  assign mo_los_clip_next = ig_stat_valid ? (ig_clip_x > mo_clip_max) || (ig_clip_y > mo_clip_max) :
+      mo_los_clip_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mo_los_low_q  <= 1'b0;
       mo_los_clip_q <= 1'b0;
-    end else if (ig_stat_valid) begin
-      mo_los_low_q  <= (mo_pwr_x < mo_pwr_min) || (mo_pwr_y < mo_pwr_min);
-      mo_los_clip_q <= (ig_clip_x > mo_clip_max) || (ig_clip_y > mo_clip_max);
+      mo_los_q      <= 1'b0;
+    end else begin
+      mo_los_low_q  <= mo_los_low_next;
+      mo_los_clip_q <= mo_los_clip_next;
+      mo_los_q      <= mo_los_low_next || mo_los_clip_next || mo_los_dead_next;
     end
   end
 
@@ -187,10 +199,11 @@ module zm_mon #(
       .dd_yi(adc_yi[31:0]),
       .dd_yq(adc_yq[31:0]),
       .dd_pwr_min(mo_pwr_min),
-      .dd_dead(mo_los_dead)
+      .dd_dead(mo_los_dead),
+      .dd_dead_next(mo_los_dead_next)
   );
 
-  assign mo_los = mo_los_low_q || mo_los_clip_q || mo_los_dead;
+  assign mo_los = mo_los_q;
 
   // count clocks without an ADC beat
   assign mo_idle_next = adc_valid ? {WD_W{1'b0}} : ((&mo_idle_q) ? mo_idle_q : mo_idle_q + 1'b1);
@@ -355,6 +368,16 @@ module zm_mon #(
   assign mo_doubt = mo_check_q || ((mo_miss_max != {MISS_W{1'b0}}) &&
                                    (mo_misses_q != {MISS_W{1'b0}}));
 
+  // Report the doubt one clock late, because it depends on MON_LOL and so
+  // cannot be formed from next-state terms alone.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mo_doubt_q <= 1'b0;
+    end else begin
+      mo_doubt_q <= mo_doubt;
+    end
+  end
+
   // hold slip and EVM results while in doubt
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -417,7 +440,7 @@ module zm_mon #(
     mo_cap_done,
     mo_uncorr_q,
     2'd0,
-    mo_doubt,
+    mo_doubt_q,
     mo_los_dead,
     mo_misses_q,
     mo_lol_slip_q,

@@ -67,6 +67,7 @@ module zm_mon_cap #(
 
   // capture state
   reg [STATE_W-1:0] ca_state_q;
+  reg ca_done_q;
   reg ca_source_q;
   reg [3:0] ca_enable_q;
   reg [ROW_W-1:0] ca_pre_q;
@@ -170,6 +171,7 @@ module zm_mon_cap #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ca_state_q <= IDLE;
+      ca_done_q <= 1'b0;
       ca_source_q <= 1'b0;
       ca_enable_q <= 4'd0;
       ca_pre_q <= {ROW_W{1'b0}};
@@ -185,9 +187,11 @@ module zm_mon_cap #(
       ca_beat_q <= 12'd0;
     end else if (ca_abort) begin
       ca_state_q   <= IDLE;
+      ca_done_q    <= 1'b0;
       ca_pending_q <= 1'b0;
     end else if (ca_arm) begin
       ca_state_q <= ARMED;
+      ca_done_q <= 1'b0;
       ca_source_q <= cfg_mon_cap_ctrl[ZM_MON_CAP_SOURCE];
       ca_enable_q <= cfg_mon_cap_ctrl[ZM_MON_CAP_EN_LOL+:4];
       ca_pre_q <= ca_pre_limited;
@@ -218,6 +222,7 @@ module zm_mon_cap #(
             ca_start_q <= ca_wp_q - ca_kept;
             ca_left_q <= LAST_ROW - ca_kept;
             ca_state_q <= (ca_kept == LAST_ROW) ? DONE : POST;
+            ca_done_q <= (ca_kept == LAST_ROW);
             if (ca_source_q) begin
               ca_sf_q   <= cp_sf;
               ca_beat_q <= cp_beat;
@@ -234,6 +239,7 @@ module zm_mon_cap #(
             ca_left_q <= ca_left_q - 1'b1;
             if (ca_left_q == {{(ROW_W - 1) {1'b0}}, 1'b1}) begin
               ca_state_q <= DONE;
+              ca_done_q  <= 1'b1;
             end
           end
         end
@@ -314,14 +320,14 @@ module zm_mon_cap #(
 
       // pick the entry and answer
       mo_win_ack <= ca_rd_take_q;
+      ca_err_q <= ca_rd_take_q && !ca_rd_take_ok_q;
       if (ca_rd_take_q) begin
-        ca_err_q <= !ca_rd_take_ok_q;
         mo_win_rdata <= ca_rd_take_ok_q ? ca_ram_rdata[ca_rd_take_lane_q*ENTRY_W+:ENTRY_W] : 32'd0;
       end
     end
   end
 
-  assign mo_win_err  = mo_win_ack && ca_err_q;
+  assign mo_win_err  = ca_err_q;
 
   // One port: rows are written in ARMED and POST and read only in DONE.
   assign ca_ram_en   = ca_we_s1 || (ca_rd_issue_q && ca_rd_ok_q);
@@ -350,6 +356,6 @@ module zm_mon_cap #(
     ca_state_q
   };
   assign ca_frame = {4'd0, ca_beat_q, ca_sf_q};
-  assign ca_done = (ca_state_q == DONE);
+  assign ca_done = ca_done_q;
 
 endmodule

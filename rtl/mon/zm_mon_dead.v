@@ -11,7 +11,8 @@ module zm_mon_dead (
     input wire [31:0] dd_yq,
     input wire [15:0] dd_pwr_min,
 
-    output wire dd_dead
+    output wire dd_dead,
+    output wire dd_dead_next
 );
 
   localparam ADC_W = 8;
@@ -168,5 +169,6 @@ module zm_mon_dead (
   end
 
   assign dd_dead = dd_dead_q;
+  assign dd_dead_next = dd_valid_s4 ? (dd_run_next == RUN_LAST) : dd_dead_q;
 
 endmodule

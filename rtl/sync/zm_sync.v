@@ -163,6 +163,7 @@ module zm_sync #(
   reg [ZM_SYNC_C_W-1:0] sy_corr_im_q;
   wire sy_quad_done;
   wire sy_searching;
+  reg sy_searching_q;
 
   // correlator outputs
   wire sy_cr_valid;
@@ -548,6 +549,15 @@ module zm_sync #(
     end
   end
 
+  // Report the search one clock late, so the status leaves a flop.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sy_searching_q <= 1'b0;
+    end else begin
+      sy_searching_q <= sy_searching;
+    end
+  end
+
   assign sy_status = {
     5'd0,
     sy_yshift,
@@ -559,7 +569,7 @@ module zm_sync #(
     sy_quad_x,
     sy_quad_done,
     sy_swapped,
-    sy_searching,
+    sy_searching_q,
     sy_found_q
   };
 

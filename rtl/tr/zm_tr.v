@@ -163,7 +163,7 @@ module zm_tr #(
 
   reg [ZM_TR_GROUPS*ZM_TR_SEL_W-1:0] tr_sel_s1;
   reg [ZM_TR_GROUPS*ZM_TR_MU_W-1:0] tr_mu_s1;
-  reg [ZM_TR_SEL_W-1:0] tr_status_sel_q;
+  reg [ZM_TR_SEL_W-1:0] tr_status_int_q;
   reg [ZM_TR_MU_W-1:0] tr_status_mu_q;
 
   genvar group;
@@ -186,13 +186,13 @@ module zm_tr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_status_sel_q <= SEL_CENTRE;
+      tr_status_int_q <= {ZM_TR_SEL_W{1'b0}};
       tr_status_mu_q  <= {ZM_TR_MU_W{1'b0}};
     end else if (!tr_run) begin
-      tr_status_sel_q <= SEL_CENTRE;
+      tr_status_int_q <= {ZM_TR_SEL_W{1'b0}};
       tr_status_mu_q  <= {ZM_TR_MU_W{1'b0}};
     end else if (tr_first_in) begin
-      tr_status_sel_q <= tr_entry_sel;
+      tr_status_int_q <= tr_entry_t[ZM_TR_FRAC+:ZM_TR_SEL_W];
       tr_status_mu_q  <= tr_entry_t[ZM_TR_FRAC-1-:ZM_TR_MU_W];
     end
   end
@@ -416,9 +416,6 @@ module zm_tr #(
   assign tr_lock = tr_lock_q;
 
   // status
-  wire [ZM_TR_SEL_W-1:0] tr_status_int;
-
-  assign tr_status_int = tr_status_sel_q - SEL_CENTRE;
   assign tr_status = {
     4'd0,
     tr_aid_rounds,
@@ -426,10 +423,10 @@ module zm_tr #(
     tr_gear,
     tr_aid,
     tr_slipped,
-    tr_run,
+    tr_run_q,
     tr_lock_q,
     3'd0,
-    tr_status_int,
+    tr_status_int_q,
     tr_status_mu_q
   };
 

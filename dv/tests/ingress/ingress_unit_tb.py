@@ -61,6 +61,7 @@ async def deskew_and_reset(dut):
     reset_clock = 120
     segments, seen = [[], []], [[], []]
     segment = 0
+    carried = (0, 0)
     for clock in range(280):
         in_reset = reset_clock <= clock < reset_clock + 3
         dut.rst_n.value = 0 if in_reset else 1
@@ -69,10 +70,11 @@ async def deskew_and_reset(dut):
         first_after = clock == reset_clock + 3
         valid = not in_reset and clock < 260 and (first_after or rng.random() >= 0.25)
         dut.adc_valid.value = int(valid)
+        # the token and lane of a beat come one clock after it
+        dut.cm_tok.value, dut.cm_tok_lane.value = carried
         token = valid and rng.random() < 0.1
-        dut.cm_tok.value = int(token)
         lane = int(rng.integers(0, 64))
-        dut.cm_tok_lane.value = lane
+        carried = (int(token), lane)
         if valid:
             raw = rng.integers(-128, 128, (4, 2 * p))
             drive(dut, raw)
@@ -153,6 +155,9 @@ async def run_periods(dut, p, source, periods, model=None, cfg=None):
                 rec = dict(cfg, adc_valid=1, cm_tok=0, cm_tok_lane=0)
                 rec.update({f"adc_{lane}": fxp.pack(raw[row], 8) for row, lane in enumerate(LANES)})
                 model.clock(rec)
+        elif model is not None and beat == total:
+            # one clock more lets the model take the token of the last beat
+            model.clock(dict(cfg, adc_valid=0, cm_tok=0, cm_tok_lane=0))
         await ReadOnly()
         out_index = beat - 7
         if dut.ig_valid.value and total - 2 * half <= out_index < total - half:

@@ -64,6 +64,7 @@ class TokenMonitor:
         for unit in SYMBOL_UNITS:
             self._add(dut, unit, f"{unit}_valid", f"{unit}_tag")
         self.adc_valid = env.adc_port(dut, "adc_valid")
+        self.adc_valid_before = 0
         self.cm_tok = self._handle(dut, "cm_tok")
         self.dm_tok = self._handle(dut, "dm_tok")
         self.bank_lock = self._handle(dut, "cm_bank_lock")
@@ -98,8 +99,10 @@ class TokenMonitor:
             if bits[-1] == "1":
                 self.tokens[unit].append((clock, self.beats[unit], int(bits, 2)))
             self.beats[unit] += 1
-        if self.cm_tok is not None and int(self.cm_tok.value) and int(self.adc_valid.value):
-            self.injected.append(clock)
+        # cm_tok marks the ADC beat of the clock before
+        if self.cm_tok is not None and int(self.cm_tok.value) and self.adc_valid_before:
+            self.injected.append(clock - 1)
+        self.adc_valid_before = int(self.adc_valid.value)
         if self.dm_tok is not None and int(self.dm_tok.value):
             self.left_demap.append(clock)
         if self.sy_rebase is not None and int(self.sy_rebase.value):

@@ -118,6 +118,7 @@ class Chain:
         self.control = {}
         self.outputs = {unit: [] for unit in self.models}
         self.clock_count = 0
+        self.token_next = None
 
     def _new(self, unit, stream="stream"):
         events = self.models[unit].expect[stream]
@@ -159,12 +160,16 @@ class Chain:
         upstream = None
         self.adc_fields = {"adc_valid": 0}
         self.adc_fields.update({f"adc_{bus}": 0 for bus in frame.BUS_NAMES})
+        if self.units[0] == "ingress":
+            # zm_ingress takes the token of a beat one clock after the beat
+            upstream = {}
+            if self.token_next is not None:
+                upstream.update({"cm_tok": 1, "cm_tok_lane": self.token_next})
+            self.token_next = token if adc is not None else None
         if adc is not None and self.units[0] == "ingress":
-            upstream = {"adc_valid": 1}
+            upstream["adc_valid"] = 1
             upstream.update({f"adc_{bus}": fxp.pack(adc[k], fxp.ADC_W) for k, bus in enumerate(frame.BUS_NAMES)})
-            self.adc_fields = dict(upstream)
-            if token is not None:
-                upstream.update({"cm_tok": 1, "cm_tok_lane": token})
+            self.adc_fields = {name: upstream[name] for name in ["adc_valid"] + [f"adc_{bus}" for bus in frame.BUS_NAMES]}
         new = {}
         for index, unit in enumerate(self.units):
             model = self.models[unit]

@@ -63,6 +63,7 @@ class IngressModel(UnitModel):
         self.gain = [1024, 1024]
         self.gs_updates = [0, 0]
         self.next_coefficients = None
+        self.held = None
         self.clear_sums()
 
     def clear_sums(self):
@@ -150,6 +151,11 @@ class IngressModel(UnitModel):
                 self.gain[pol] = clamp((c * self.gain[pol]) >> 14, 1, 65535)
 
     def clock(self, rec):
+        # the token and lane of a beat come one clock after it
+        if self.held is not None:
+            side = frame.sideband(token=rec["cm_tok"], lane=rec["cm_tok_lane"])
+            self.emit("stream", self.sample_event(frame.Beat(self.held, side)))
+            self.held = None
         if rec["adc_valid"]:
             raw = np.stack([fxp.unpack(rec[f"adc_{lane}"], 2 * self.p, fxp.ADC_W) for lane in LANES])
             skew_cfg = rec["cfg_ing_skew"]
@@ -159,8 +165,7 @@ class IngressModel(UnitModel):
                 self.dc, self.gs_a, self.gs_b, self.gain = self.next_coefficients
                 self.next_coefficients = None
             d, g, out = self.datapath(raw, skew)
-            side = frame.sideband(token=rec["cm_tok"], lane=rec["cm_tok_lane"])
-            self.emit("stream", self.sample_event(frame.Beat(out, side)))
+            self.held = out
             if position < self.half:
                 self.accumulate(d, g, out)
             if position == self.half - 1:

@@ -220,6 +220,7 @@ class MonModel(UnitModel):
         self.evm_shift = 0
         self.evm_thresh = 0
         self.status = 0
+        self.doubt_q = 0
         self.clear_lol()
         for name in ("los", "watchdog", "lol"):
             self.show(name, 0, 0)
@@ -587,7 +588,8 @@ class MonModel(UnitModel):
                        | self.watchdog << ST_WATCHDOG | self.lol << ST_LOL | self.cause_miss << ST_LOL_MISS
                        | self.cause_evm << ST_LOL_EVM | self.cause_slip << ST_LOL_SLIP
                        | self.misses << ST_MISSES | self.los_dead << ST_LOS_DEAD
-                       | int(self.doubt(lol)) << ST_LOL_HOLD)
+                       | self.doubt_q << ST_LOL_HOLD)
+        self.doubt_q = int(self.doubt(lol))
 
         # loss of signal from the ingress statistics
         if rec["ig_stat_valid"]:
