@@ -44,13 +44,30 @@ lint-format:
 # reads another one on its own
 ELAB_BUILDS := main
 
-elab: $(foreach b,$(ELAB_BUILDS),elab-$(b))
+# Every unit output must come straight from a flop of the unit, with no
+# logic and no input between, so each unit input is driven by a register
+# of its source. Each unit is read alone at the main build's parameters.
+UNITS := zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_adapt zm_sync zm_foe zm_cpr zm_demap zm_mon
+
+# outputs that are still formed by logic, listed in the known issues
+PORTS_LATE_zm_foe := fo_lock
+PORTS_LATE_zm_adapt := ad_rot_re ad_rot_im ad_rot_load ad_trk_re ad_trk_im ad_trk_load ad_taps_load \
+  ad_singular ad_status ad_centroid
+
+elab: $(foreach b,$(ELAB_BUILDS),elab-$(b)) $(foreach u,$(UNITS),elab-ports-$(u))
 	@echo "elab: passed"
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab: yosys $*"
 	@yosys -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -F rtl/build_$*.f --top $(TOP); script syn/elab_check.ys"
+
+elab-ports-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab: registered outputs of $*"
+	@yosys -q -l $(BUILD_DIR)/elab/ports_$*.log \
+	  -p "read_slang -F rtl/build_main.f --top $*; script syn/port_check.ys; select -assert-none @late $(foreach w,$(PORTS_LATE_$*),w:$(w) %d)" > /dev/null || \
+	  { echo "elab: an output of $* is not driven by a flop, see $(BUILD_DIR)/elab/ports_$*.log"; exit 1; }
 
 test:
 	$(PYTHON) -m pytest -n $(JOBS) --maxschedchunk 1 -q -m "not p64 and not p64top and not sizes" -k "not SpeedNoProbe and not SpeedSimulator" $(PYTEST_ARGS) dv/tests

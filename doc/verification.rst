@@ -915,7 +915,7 @@ Property                         Assertion
 ================================ ========================================================================
 one token in flight              the chain never holds more than one token, and holds one exactly while
                                  the engine is in flight
-injection                        ``cm_tok`` only while armed, with ``adc_valid``, and with no token in the
+injection                        the token only while armed, with ``adc_valid``, and with no token in the
                                  chain
 one outcome per commit           every accepted commit ends in done or cancelled and never both, no
                                  acceptance while busy, and the DONE and CANCELLED flags differ
@@ -1911,7 +1911,15 @@ table of ``zm_sincos`` in zm_foe_lane is inferred as two ROMs of 512 x 11
 bits, which Yosys maps to gates, so the flow's memory limit
 (``SYNTH_MEMORY_MAX_BITS``) is raised to exactly 5,632 bits for that module.
 
-The constraints are those of a unit inside zm_top.
+The constraints are those of a unit inside zm_top. Every unit output
+comes straight from a flop of the unit, with only wires between the flop
+and the port, except the outputs listed below. A path between two units
+therefore starts at a register of the driving unit and ends in the input
+logic and first register of the receiving unit, and the input budget of
+the receiving unit covers the launch. For each unit alone at the main
+build's parameters, ``make elab`` (``syn/port_check.ys``) fails if an
+output bit is driven by any cell other than a flop or directly by an
+input.
 
 ============== ============= =====================================================
 Port           Delay         Reason
@@ -1920,17 +1928,31 @@ Port           Delay         Reason
                              hold uncertainty (cycle jitter does not apply to a
                              check between flops on the same edge)
 inputs         max 500 ps,   driven from a register of another unit through a
-               min 100 ps    ``BUFx2`` driver; the minimum stands for the
-                             driving unit's own clock insertion delay (about
-                             95 ps at BC for a unit of zm_ctl's size)
+               min 100 ps    ``BUFx2`` driver. The 500 ps must hold that
+                             register's clock-to-output delay, the wire between
+                             the units and the skew between their clock trees.
+                             The minimum stands for the driving unit's own clock
+                             insertion delay (about 95 ps at BC for a unit of
+                             zm_ctl's size)
 inputs of      max 500 ps,   launched at the clock arrival of a register of
 zm_mon and     min 0 ps,     the unit (``-reference_pin``), because their
 zm_demap       from a        trees are balanced to macros or wide input banks
                register      and the driving unit sits on the same tree
-outputs        max 500 ps,   captured by a register of another unit, with a
-               min 0 ps      2 fF load
+outputs        max 500 ps,   straight from a register of the unit, with a 2 fF
+               min 0 ps      load. The receiving unit times the rest of the path
+                             against its own input delay
 ``rst_n``      as an input   the output of the reset synchronizer of zm_top
 ============== ============= =====================================================
+
+The ports of zm_top are ports of its units, and zm_top has no logic of
+its own. Its inputs (the ADC lanes, ``adc_valid`` and the APB inputs)
+must be driven from registers outside the block, like the inputs in the
+table. Its outputs (``prdata``, ``pready``, ``pslverr``, ``synth_freq``,
+``synth_valid``, ``llr_*`` and ``irq``) come straight from flops like
+every other unit output, so the table holds at the block boundary too.
+
+``fo_lock`` of zm_foe and eight outputs of zm_adapt are still formed by
+logic, and ``make elab`` leaves them out (see Unit outputs through logic).
 
 ``rst_n`` of a unit is driven by the reset synchronizer of zm_top, so its
 release is synchronous to ``clk``. It is timed like any other input, and
@@ -2488,7 +2510,8 @@ lint         ``make -j <nproc> lint``                one rule per tool and build
 test-p64-top ``make test-p64-top``                   one case, its build on four compile jobs,
                                                      started when lint ends and 10 GB are
                                                      available (both verilations peak near 8 GB)
-elab         ``make -j 2 elab``                      one rule per build
+elab         ``make -j 2 elab``                      one rule per build and one per unit for
+                                                     its registered outputs
 formal       ``make formal``                         one proof at a time
 mutants      ``make mutants JOBS=<nproc/2>``         half the cores, at least one job
 coverage     ``make coverage``                       after every other step
@@ -2629,6 +2652,34 @@ Each subsection below gives the measurements and the reason behind one
 line of the known-issues list of the README. Known issues of the P = 64
 build, synthesis, layout, the gate-level checks, the mutants, the proofs
 and the CI time are described in their own sections.
+
+Unit outputs through logic
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These unit outputs are still formed by logic after their last flop, and
+``make elab`` leaves them out of its check (``PORTS_LATE_*`` in the
+Makefile):
+
+========== ======================================================= =========
+Unit       Outputs                                                 Read by
+========== ======================================================= =========
+zm_foe     ``fo_lock`` (AND with the run condition, which follows  zm_ctl
+           ``seq_state`` and ``FOE_CTRL.HOLD``)
+zm_adapt   ``ad_taps_load``, ``ad_trk_load``, ``ad_rot_load`` (OR   zm_mimo
+           of the update push and a window write), part of
+           ``ad_trk_re``, ``ad_trk_im``, ``ad_rot_re`` and
+           ``ad_rot_im`` (a multiplexer)
+zm_adapt   ``ad_singular`` (rising edge), ``ad_status`` (the OWNER  zm_ctl
+           bit straight from ``cfg_ctrl`` and the BUSY OR),
+           ``ad_centroid`` (saturation)
+========== ======================================================= =========
+
+Each side of a path through one of these outputs is laid out against its
+own 500 ps budget, so the two halves together, the wire between the
+units and the skew between their trees are timed by no run. A register
+at these outputs moves the clock in which zm_mimo takes new taps or the
+sequencer sees the lock unless the logic before it is retimed, which is
+not done.
 
 Step sizes that lose lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~
