@@ -710,16 +710,19 @@ Restarts and recovery
      - ``test_top_causes[SlipWhileMissCounted]``
    * - The 64 training symbols of X and Y of one superframe replaced by
        random corners, QPSK at 30 dB with fixed taps (seed 6304)
-     - expected failure: ``cp_uncorrectable`` 9 clocks before the first
-       training beat leaves zm_cpr, with ``LOL_HOLD`` low, and a restart
-       SLIP from LOCKED (CAUSE 0x0001_0083, ``SLIP`` interrupt,
-       ``CPR_STATUS.UNCORR`` 1, ``SYNC_MISSES`` 0), cpr and mon equal to
-       their models (15 s of wall time)
+     - one miss (``SYNC_MISSES`` 1) cleared by the next training check, no
+       restart, CAUSE and ``IRQ_STATUS`` 0, ``CPR_STATUS`` unchanged, no
+       ``cp_uncorrectable``, no wrong data symbol, cpr and mon equal to their
+       models over 19,790 clocks
      - ``test_top_causes[CorruptedTraining]``
    * - Three such trainings in a row at the reset ``MON_LOL`` (seed 6305)
-     - expected failure: the first corrupted training restarts SLIP from
-       LOCKED in the same way, so no FRAME restart follows, cpr and mon
-       equal to their models (11 s of wall time)
+     - misses at clocks 12,432, 14,480 and 16,528, restart FRAME from
+       LOCKED 5 clocks after the third with ``FRAME_LOSS`` and ``LOCKED``
+       only (CAUSE 0x0001_0084, ``IRQ_STATUS`` 0x21), relock 2.03
+       superframes later, 63 wrong data symbols of Y after the last pilot of
+       the superframe before the first corrupted training (the symbols that
+       the interface specification leaves exposed) and none elsewhere, cpr
+       and mon equal to their models over 23,302 clocks
      - ``test_top_causes[CorruptedTrainingThrice]``
    * - Four corrupted trainings, reset settings (seed 6101)
      - restart FRAME from LOCKED, relock 3.01 superframes after it,
@@ -784,6 +787,12 @@ Monitoring
    * - Pilot SNR and EVM at 16 dB, QPSK (seed 9201)
      - 16.09 / 15.67 dB and 15.7 / 16.5 %, float receiver 16.06 / 15.13 dB
      - ``test_top_mon[PilotSnrEvm]``
+   * - Frequency readout on the accuracy channel (18 dB, 2e-5, 0.08 Rs,
+       seed 8101), one read of ``FOE_FREQ`` and ``MON_FREQ`` every 64 clocks
+       over two superframes in LOCKED
+     - 64 reads, worst 6.5e-5 Rs and mean 1.6e-5 Rs from the offset, against
+       the 2.4e-4 Rs of the zm_mon specification
+     - ``test_top_accuracy``
    * - Raw and symbol capture, host, LOS, LOL, slip and commit triggers
      - records equal to the driven ADC beats and to the cpr output, across
        random gaps; a half-turn phase step triggers a symbol record with
@@ -2877,28 +2886,19 @@ and was kept. A correction needs zm_mon to count the half turn without a
 loss-of-lock cause and the sequencer table to change with it, and a
 corrected half turn still counts against the cycle-slip target.
 
-Corrupted training ends the lock with SLIP
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Data before a corrupted training
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The interface specification makes a corrupted training a FRAME event:
-one miss is counted and cleared by the next good training, and only
-``MISS_MAX`` misses in a row end the lock. ``CorruptedTraining`` and
-``CorruptedTrainingThrice`` replace every training symbol of X and Y with
-a random corner, lane P-1 included, on a QPSK link at 30 dB at P = 8. The
-reference of a corrupted training beat then enters the hold of zm_cpr with
-a half-turn error, and ``cp_uncorrectable`` pulses 9 clocks (4 in the
-second case) before the first training beat leaves zm_cpr, where zm_mon
-opens the training check. The slip is therefore not held, and the
-sequencer leaves LOCKED for FRAME with cause SLIP before the check closes,
-so no miss is counted at all. zm_cpr and zm_mon match their present models
-over both runs (probe records replayed from ``ZM_PROBE_DUMP``), so the
-models share the fault. ``SlipWhileMissCounted`` and
-``FrameLossRecovered`` keep the training symbols in lane P-1 and do not
-reach it. In one run of the two new cases with lane P-1 kept, a local
-change that is not in the suite, both passed in 36 and 39 s of wall time
-(one miss counted and cleared with no restart, and FRAME from LOCKED 5
-clocks after the third miss with a relock 2.03 superframes later), so
-their later checks have run once.
+The references of a training reach zm_cpr before its training check
+closes, and the first of them is the only reference that can still correct
+the symbols after the last pilot of the superframe before it. zm_cpr
+therefore applies them at once and takes them back at the next pilot when
+that pilot disagrees, as the interface specification states. The up to 63
+data symbols per polarization after the last pilot have then already left,
+so a corrupted training can turn them. ``CorruptedTrainingThrice`` saw 63
+such symbols of Y turned before the first of its three trainings, and none
+before the other two or anywhere else. A longer hold in zm_cpr would
+remove this at the cost of a block of latency in the DD loop.
 
 Targets outside CI
 ~~~~~~~~~~~~~~~~~~

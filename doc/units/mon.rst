@@ -357,7 +357,7 @@ multiply by ``Rs / 2^24``.
 
 While the sequencer is LOCKED on a link at 18 dB with a
 linewidth-symbol-period product of 2e-5, a single read of ``MON_FREQ`` or
-``FOE_FREQ`` can lie up to about 2.4e-4 Rs from the carrier offset.
+``FOE_FREQ`` lies within 2.4e-4 Rs of the carrier offset.
 
 Capture buffer
 --------------

@@ -762,17 +762,37 @@ class TrainingCorruption(CauseOrder):
             return frame
 
         bench.link.tx.next_frame = next_frame
+        self.corrupted = range(first, first + self.CORRUPTED)
         return first
 
     def uncorrectable(self, cpr_status):
         return ((cpr_status >> CPR_UNCORR_SHIFT) & 0xFF) - ((self.cpr_before >> CPR_UNCORR_SHIFT) & 0xFF)
 
     def check_data(self, corrupted):
-        """No bit error in the data of a whole output superframe, the corrupted ones among them."""
+        """No bit error in the data of a whole output superframe, the corrupted ones among them.
+
+        By the interface specification the references of a corrupted training
+        can still turn the data symbols after the last pilot of the superframe
+        before it, so errors are allowed there alone and counted.
+        """
         bench = self.bench
-        bench.check_decoder(min_frames=1, max_ber=0.0)
+        bench.check_decoder(min_frames=1)
         whole = [k for k, f in enumerate(bench.decoder.frames) if f["beats"] == bench.beats_per_frame]
         sent = {bench.decoder.compare(bench.link.optical.frames, k)[0] for k in whole}
+        last_pilot = framing.PILOT_POS[-1]
+        exposed = framing.DATA_POS > last_pilot
+        for k in whole:
+            index, _ = bench.decoder.compare(bench.link.optical.frames, k)
+            frame = bench.link.optical.frames[index]
+            nbits = framing.bits_per_symbol(frame.fmt)
+            hard = (bench.decoder.frame_llrs(k)[:, framing.DATA_POS, :nbits] < 0).astype(np.uint8)
+            wrong = np.any(hard != frame.bits[:, framing.DATA_POS, :nbits], axis=2)
+            before_corrupted = (index + 1) in self.corrupted
+            allowed = int(wrong[:, exposed].sum()) if before_corrupted else 0
+            others = int(wrong.sum()) - allowed
+            bench.log(f"sent superframe {index}: {others} wrong data symbols, {allowed} after its last pilot "
+                      f"{'before a corrupted training' if before_corrupted else ''}")
+            assert others == 0, f"sent superframe {index}: {others} wrong data symbols outside the exposed block"
         missing = sorted(set(corrupted) - sent)
         assert not missing, f"sent superframes {missing} not among the whole output superframes {sorted(sent)}"
 

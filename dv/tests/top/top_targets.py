@@ -64,7 +64,9 @@ class AccuracyTarget(TopTest):
         times = StateTimes(bench)
         try:
             await blind_acquire(bench, frames=self.LOCK_FRAMES + LOCK_POLL_SLACK)
+            readout = cocotb.start_soon(read_frequency(bench))
             await bench.run_frames(2.2)
+            reads = await readout
         finally:
             tracer.cancel()
             rows = times.report()
@@ -73,6 +75,7 @@ class AccuracyTarget(TopTest):
         locked = [beat for name, _, beat, _, _ in rows if name == "LOCKED"]
         assert locked and locked[0] <= self.LOCK_FRAMES * bench.beats_per_frame, \
             f"LOCKED entered after {self.LOCK_FRAMES} superframes"
+        check_frequency(bench, reads)
         bench.check_boundaries()
         dut_snr = bench.output_snr()
         ref_snr = float_accuracy(bench)
@@ -182,6 +185,42 @@ for _seed in SEEDS_ACCURACY_BUILD:
 
 
 LEVELS = ("sy_found", "fo_coarse_done", "fo_lock", "cp_lock", "tr_lock", "ad_converged")
+
+
+# Reads of FOE_FREQ and MON_FREQ while LOCKED, one every READ_EVERY clocks over two superframes, and
+# their bound from the frequency readout of the zm_mon specification
+READ_EVERY = 64
+READ_FRAMES = 2
+FREQ_READ_BOUND = 2.4e-4
+
+
+def signed24(word):
+    word &= 0xFF_FFFF
+    return word - (1 << 24) if word >> 23 else word
+
+
+async def read_frequency(bench):
+    """FOE_FREQ and MON_FREQ in Rs, read over APB while the sequencer is LOCKED."""
+    reads = []
+    locked = regs.load()["ZM_SEQ_LOCKED"]
+    for _ in range(READ_FRAMES * bench.beats_per_frame // READ_EVERY):
+        await bench.clocks(READ_EVERY)
+        if int(bench.dut.seq_state.value) != locked:
+            continue
+        foe_word = await bench.apb.read_ok(regs.load()["ZM_REG_FOE_FREQ"])
+        mon_word = await bench.apb.read_ok(regs.load()["ZM_REG_MON_FREQ"])
+        reads.append((signed24(foe_word) / (1 << 24), signed24(mon_word) / (1 << 24)))
+    return reads
+
+
+def check_frequency(bench, reads):
+    """Every single read lies within the stated bound of the carrier offset."""
+    assert reads, "no frequency read while LOCKED"
+    errors = np.abs(np.array(reads) - bench.cfg.freq_offset)
+    bench.log(f"frequency readout: {len(reads)} reads while LOCKED, worst FOE_FREQ {errors[:, 0].max():.2e} Rs, "
+              f"worst MON_FREQ {errors[:, 1].max():.2e} Rs, mean {errors.mean():.2e} Rs from the offset "
+              f"{bench.cfg.freq_offset:+.5f} Rs")
+    assert errors.max() <= FREQ_READ_BOUND, f"a frequency read {errors.max():.2e} Rs from the carrier offset"
 
 
 async def trace_states(bench, every=256):
