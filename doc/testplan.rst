@@ -247,8 +247,9 @@ corrupted training             the 64 training symbols of X and Y of one        
                                pilots and data unchanged, one miss counted and
                                cleared by the next training check, no restart,
                                cause or restart interrupt, ``CPR_STATUS.UNCORR``
-                               unchanged, no bit error in the data, cpr and mon
-                               bit-exact
+                               unchanged, no wrong data symbol but those after
+                               the last pilot before the corrupted training,
+                               cpr and mon bit-exact
 corrupted trainings in a row   ``MISS_MAX`` (3 at reset) corrupted trainings in  ``CorruptedTrainingThrice``                  written
                                a row, restart FRAME from LOCKED five clocks
                                after the last miss with only ``FRAME_LOSS``,
