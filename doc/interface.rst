@@ -646,7 +646,8 @@ Besides the commit outcomes above:
 ============================================================= ==================================================
 Requests                                                      Outcome
 ============================================================= ==================================================
-write to a ``IRQ_STATUS`` bit and its event in the same clock the bit stays set
+clearing write to an ``IRQ_STATUS`` bit with its event in the the bit stays set
+first access clock or the ``pready`` clock of the write
 ``CTRL.RESTART`` and ``SEQ_EN`` 0 in one write                the sequencer goes to IDLE, no restart is recorded
 ``CTRL.RESTART`` while in IDLE                                ignored
 ``SH_TAPS`` above NTAPS or ``SH_NPHASE`` above NPHASES        PSLVERR, the shadow register keeps its value

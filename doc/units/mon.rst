@@ -54,7 +54,8 @@ Port                          Dir Width         Meaning
 ``mo_regs`` carries the registers in the order of their word index
 ``ZM_MON_RO_*`` in ``zm_regs.vh``: SNR_X, SNR_Y, EVM, MSE_X, MSE_Y,
 MEAS_STATUS, BER_X, BER_Y, BER_BITS, FREQ_COARSE, FREQ_FINE, CAP_STATUS and
-CAP_FRAME. The register file shows each word in the clock of the read.
+CAP_FRAME. The register file shows each word as it was in the first access
+clock of the read.
 
 Loss of signal
 --------------
