@@ -1460,13 +1460,15 @@ run.py never runs a row whose old text has left its line. It reports the
 row as ``moved to N``, as ``moved, K candidates`` when the text is on
 several lines, or as ``line gone``, and fails, so that the table is
 brought up to date first. Rows 02 and 07 (ctl), 03, 11 and 17
-(ingress), 08 and 20 (tr), 12 and 13 (sync), 30 (foe) and 35 and 37
-(adapt) have moved with edits of their files since the table was drawn,
-and the table names their new lines. The lines of rows 18 (tr), 29 (demap) and 21, 22 and 24 (mimo)
-were rewritten, and each row now applies the same fault to the rewritten
+(ingress), 08 and 20 (tr), 12 and 13 (sync), 30 (foe), 06, 10 and 28
+(cpr) and 35 and 37 (adapt) have moved with edits of their files since
+the table was drawn, and the table names their new lines. The lines of
+rows 18 (tr), 29 (demap), 26 (cpr) and 21, 22 and 24 (mimo) were
+rewritten, and each row now applies the same fault to the rewritten
 line: the recentering term dropped from the word sum, the sign bit of the
-scale set, a logical shift for the arithmetic one before the lane and
-matrix saturation, and ones for zeros on a masked-off tap. The text of row 07 occurs on many lines of
+scale set, a one for the zero of the offset correction, a logical shift
+for the arithmetic one before the lane and matrix saturation, and ones
+for zeros on a masked-off tap. The text of row 07 occurs on many lines of
 ``zm_ctl_regs.v``, so its line was found by its register (SH_FORMAT).
 
 Receiver floor

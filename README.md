@@ -174,7 +174,7 @@ the verification document.
 - [Modules laid out alone](doc/verification.rst#modules-laid-out-alone). A repeated module laid out alone is checked only up to its ports, so fan-out nets, the zm_foe alignment product and the zm_ingress coefficient updates are in no layout.
 - [Gate-level reset check](doc/verification.rst#gate-level-reset-check). The mimo lanes and the adapt modules without reset drive X in the check, because those netlists would need 13 to 33 GB in Icarus.
 - [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). Of the three zm_adapt pieces only the first has run in the blind acquisition with adaptation on, so the arithmetic of the gradient and history netlists is not checked at gate level, and the whole top level as one netlist has not been run, because each netlist is run in place of its unit instead.
-- [Mutant proofs and waivers](doc/verification.rst#status). Rows 08, 09, 11 and 25 rest on eqy proofs that CI does not rerun, rows 13 and 28 are waived, and rows 18 and 29 apply their fault to rewritten lines.
+- [Mutant proofs and waivers](doc/verification.rst#status). Rows 08, 09, 11 and 25 rest on eqy proofs that CI does not rerun, rows 13 and 28 are waived, and rows 18, 26 and 29 apply their fault to rewritten lines.
 - [Token-order proof in parts](doc/verification.rst#limits). Each unit is proved on its RTL at the small build only, and the whole chain on a model whose composition with the unit proofs is argued, not proved. `zm_token_chk` checks the whole chain in every top-level simulation.
 - [Recorder sampling edge](doc/verification.rst#recorder-sampling-edge). An input changed in the first half of a clock shows in that clock's record, because the recorder samples on the falling edge.
 - [Register header kept by hand](doc/verification.rst#register-header-kept-by-hand). `sw/zm_regs.h` is kept in step with `rtl/include/zm_regs.vh` by hand, and `test_regs_header` checks that they agree.
