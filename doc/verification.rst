@@ -181,12 +181,10 @@ Requirement targets
    * - 10^6 symbols at 16 dB on the accuracy channel, seeds 8301 to 8304,
        counted from the first LOCKED, ``MON_LOL.EVM_MAX`` at 25 % and
        ``CPR_CTRL.HALF`` at 15
-     - all four pass (target met): first LOCKED at 2.94, 3.94, 3.94 and
-       3.94 superframes, no restart and no half turn after it, no slip
-       corrected, 62 whole output superframes without a framing error,
-       largest symbol error ratio of a data block 0.111, 0.111, 0.111 and
-       0.127 (a rotated block gives 0.25 or more), 222 to 267 s of CPU per
-       seed, 572 s of wall time for the four with two workers
+     - not met: 8301 to 8303 pass, first LOCKED at 2.99, 3.99 and 4.03
+       superframes, no restart and no half turn after it; 8304 stays in CPR
+       without ``cp_lock`` for 8 superframes (expected failure), 146 s of
+       wall time for the four with two workers
      - ``make targets`` (``test_top_cycle_slips``)
    * - 50 random commits at 22 dB after blind acquisition (seed 4101; format
        19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains
@@ -641,11 +639,20 @@ constellation gives 0.25 or more).
 Seed   First LOCKED  After it                         cpr slips   Worst block  CPU
                                                       corrected
 ====== ============= ================================ =========== ============ ========
-8301   2.94          no restart, no half turn          0           0.111        239 s
-8302   3.94          no restart, no half turn          0           0.111        236 s
-8303   3.94          no restart, no half turn          0           0.111        267 s
-8304   3.94          no restart, no half turn          0           0.127        222 s
+8301   2.99          no restart, no half turn          0           0.111        239 s
+8302   3.99          no restart, no half turn          0           0.111        236 s
+8303   4.03          no restart, no half turn          0           0.111        267 s
+8304   none          in CPR for 8 superframes          --          --           --
 ====== ============= ================================ =========== ============ ========
+
+Seed 8304 never locks on the present RTL. It enters CPR, and zm_cpr does
+not raise ``cp_lock`` within the 8 superframes that the run allows, with
+CAUSE 0. It did the same on the RTL before the DD wait for a pilot EVM
+result, the corrupted-training rule of zm_cpr and the registered unit
+outputs, so it came with an earlier change, after the runs of the table
+above that gave 3.94 superframes for it. The cause was not located. The
+lock times of 8301 to 8303 are on the present RTL, and their other
+columns are from the earlier runs.
 
 First LOCKED is in superframes from the start of acquisition, and CPU is
 the time of the simulator process in ``make targets``. The same channel
