@@ -1698,9 +1698,14 @@ placement.
      - Result
      - Test or target
    * - Synthesis at the slow corner, 2.5 ns, before placement, flat
-     - zm_ctl 7,914 cells, 1,084 um2, +1,190 ps (APB address to a
-       configuration register), 0 of 2,103 endpoints failing; zm_mon 36,243
-       cells with two fakeram7_2048x39, +785 ps; zm_foe 169,941 cells,
+     - on the present RTL (``make synth SYNTH_BUILDS=main
+       SYNTH_UNITS='zm_ctl zm_mon zm_demap'``): zm_ctl 8,041 cells,
+       1,093 um2, +1,233 ps (APB address to the commit target), 0 of 2,116
+       endpoints failing; zm_mon 23,640 cells with two fakeram7_2048x39,
+       9,013 um2, +981 ps (EVM block length to the held EVM result), 0 of
+       4,473 endpoints failing; zm_demap 73,528 cells, 9,643 um2, +1,118 ps
+       (block length to the noise estimate), 0 of 5,186 endpoints failing.
+       Earlier RTL: zm_foe 169,941 cells,
        23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054
        endpoints failing; zm_ingress with the filtered Gram-Schmidt update
        and zm_ingress_sample 379,058 cells, 48,953 um2, +768 ps
@@ -1708,7 +1713,8 @@ placement.
        17,903 endpoints failing; zm_tr with the 17-bit synthesizer word
        338,904 cells, 49,129 um2, +1,092 ps (Farrow interpolator), 0 of
        36,782 endpoints failing (these three rerun on the present RTL by
-       ``syn/synth.sh main zm_ingress zm_tr zm_ctl``); zm_sync 247,179 cells, 40,496 um2, +1,175 ps
+       ``syn/synth.sh main zm_ingress zm_tr zm_ctl``, before the unit
+       outputs were registered); zm_sync 247,179 cells, 40,496 um2, +1,175 ps
        (flywheel beat counter to superframe count), 0 of 52,370 endpoints
        failing; zm_ctl at P=64 6,757 cells, +1,142 ps
      - ``make synth SYNTH_UNITS=<unit>``
@@ -1718,9 +1724,10 @@ placement.
        cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175
        endpoints failing, measured before its FFT stages and coefficient
        bins became modules of their own and its butterflies took their
-       twiddles as parameters, not rerun; zm_demap 76,603 cells, 9,898 um2,
-       +1,270 ps (format to the reference-power error), 0 of 5,187 endpoints
-       failing; zm_ctl 8,337 cells, +899 ps; zm_mimo 1,490,208 cells,
+       twiddles as parameters, not rerun; zm_demap before its block rule
+       76,603 cells, 9,898 um2, +1,270 ps (format to the reference-power
+       error), 0 of 5,187 endpoints failing; zm_ctl 8,337 cells, +899 ps;
+       zm_mimo 1,490,208 cells,
        198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of
        43,269 endpoints failing; zm_adapt 3,320,988 cells, 438,621 um2 (60 x
        zm_adapt_grad_coef at 32,260 cells, history 452,396), +738 ps
