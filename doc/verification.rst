@@ -1951,7 +1951,7 @@ table. Its outputs (``prdata``, ``pready``, ``pslverr``, ``synth_freq``,
 ``synth_valid``, ``llr_*`` and ``irq``) come straight from flops like
 every other unit output, so the table holds at the block boundary too.
 
-``fo_lock`` of zm_foe and eight outputs of zm_adapt are still formed by
+``fo_lock`` of zm_foe and five outputs of zm_adapt are still formed by
 logic, and ``make elab`` leaves them out (see Unit outputs through logic).
 
 ``rst_n`` of a unit is driven by the reset synchronizer of zm_top, so its
@@ -2665,21 +2665,25 @@ Unit       Outputs                                                 Read by
 ========== ======================================================= =========
 zm_foe     ``fo_lock`` (AND with the run condition, which follows  zm_ctl
            ``seq_state`` and ``FOE_CTRL.HOLD``)
-zm_adapt   ``ad_taps_load``, ``ad_trk_load``, ``ad_rot_load`` (OR   zm_mimo
-           of the update push and a window write), part of
-           ``ad_trk_re``, ``ad_trk_im``, ``ad_rot_re`` and
-           ``ad_rot_im`` (a multiplexer)
-zm_adapt   ``ad_singular`` (rising edge), ``ad_status`` (the OWNER  zm_ctl
-           bit straight from ``cfg_ctrl`` and the BUSY OR),
-           ``ad_centroid`` (saturation)
+zm_adapt   ``ad_trk_re``, ``ad_trk_im``, ``ad_rot_re`` and          zm_mimo
+           ``ad_rot_im`` (the two elements that carry the
+           saturating negation of an accumulator view)
+zm_adapt   ``ad_centroid`` (saturation of the moment and energy     zm_ctl
+           sums)
 ========== ======================================================= =========
 
 Each side of a path through one of these outputs is laid out against its
 own 500 ps budget, so the two halves together, the wire between the
 units and the skew between their trees are timed by no run. A register
-at these outputs moves the clock in which zm_mimo takes new taps or the
-sequencer sees the lock unless the logic before it is retimed, which is
-not done.
+after the logic would move each of these outputs by a clock. ``fo_lock``
+cannot keep its clock, because the run condition depends on the input
+``seq_state``, and the added clock has not been taken into the
+sequencer, the model and the specification. The matrices must change in
+the clock of their load, so the negation would have to follow the
+accumulator update in the same stage.
+The centroid fields must show the working set of clock c - 7, and at
+NTAPS = 25 the squares and the sum tree fill all seven stages, so no
+stage is free for the saturation.
 
 Step sizes that lose lock
 ~~~~~~~~~~~~~~~~~~~~~~~~~

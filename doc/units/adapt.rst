@@ -839,7 +839,7 @@ clock in which ``rst_n`` is high).
 ====== ============== ===========================================================
 Bits   Field          Meaning
 ====== ============== ===========================================================
-0      ``OWNER``      ``CTRL.ADAPT_EN`` as seen by the unit
+0      ``OWNER``      ``CTRL.ADAPT_EN`` of the clock before
 1      ``SINGULAR``   singular level
 2      ``BUSY``       a row operation is pending or a push is in flight
 7:4    ``YSHIFT``     net Y row shift in symbols, signed, saturating at -8 and 7, positive is earlier
@@ -847,12 +847,13 @@ Bits   Field          Meaning
 31:16  ``DET``        mag of the detector
 ====== ============== ===========================================================
 
-In clock c every field describes clock c: ``OWNER`` is ``CTRL.ADAPT_EN`` of
-that clock, ``BUSY`` is high when an operation is pending in it or a push is
-in flight in it, and ``DET`` and ``SINGULAR`` are the mag and the level of
-that clock. The level is formed from the mag of the clock before, so a
-coefficient changed at the end of clock t shows in ``DET`` in clock t + 9
-and in the level in clock t + 10.
+In clock c, ``BUSY`` is high when an operation is pending in it or a push
+is in flight in it, and ``DET`` and ``SINGULAR`` are the mag and the level
+of that clock. ``OWNER`` is ``CTRL.ADAPT_EN`` of clock c - 1, because the
+unit registers it before the port, and it is low in clock r. The level
+is formed from the mag of the clock before, so a coefficient changed at
+the end of clock t shows in ``DET`` in clock t + 9 and in the level in
+clock t + 10.
 
 The detector pipeline is not reset, so it holds values from before a
 reset. A reset valid flag follows each beat of it, and ``DET`` is zero

@@ -108,18 +108,18 @@ module zm_adapt #(
   wire [YSHIFT_W-1:0] ad_yshift_count_q;
   wire [YSHIFT_W-1:0] ad_center_count_q;
 
-  reg ad_fir_wrote_q;
-  reg ad_trk_wrote_q;
-  reg ad_rot_wrote_q;
-
-  reg ad_singular_prev_q;
+  reg ad_owner_q;
   reg [PTR_W-1:0] ad_mi_count_q;
   reg [PTR_W-1:0] ad_cp_count_q;
 
   wire ad_adapt_en;
   wire ad_in_flight;
   wire ad_any_pend;
+  wire ad_busy;
   wire ad_suspended;
+  wire ad_fir_we;
+  wire ad_trk_we;
+  wire ad_rot_we;
   wire ad_exec_clear;
   wire ad_exec_reseed;
   wire ad_exec_swap;
@@ -190,9 +190,9 @@ module zm_adapt #(
       .op_center_allowed(ad_center_allowed),
       .op_cent_late     (ad_cent_late),
       .op_cent_early    (ad_cent_early),
-      .op_fir_wrote     (ad_fir_wrote_q),
-      .op_trk_wrote     (ad_trk_wrote_q),
-      .op_rot_wrote     (ad_rot_wrote_q),
+      .op_fir_we        (ad_fir_we),
+      .op_trk_we        (ad_trk_we),
+      .op_rot_we        (ad_rot_we),
       .ad_win_req       (ad_win_req),
       .ad_win_we        (ad_win_we),
       .ad_win_addr      (ad_win_addr),
@@ -208,6 +208,7 @@ module zm_adapt #(
       .ad_rot_im        (ad_rot_im),
       .ad_in_flight     (ad_in_flight),
       .ad_any_pend      (ad_any_pend),
+      .ad_busy          (ad_busy),
       .ad_exec_clear    (ad_exec_clear),
       .ad_exec_reseed   (ad_exec_reseed),
       .ad_exec_swap     (ad_exec_swap),
@@ -390,7 +391,7 @@ module zm_adapt #(
       .nm_corr_b(ad_trk_corr[40+:40])
   );
 
-  wire ad_trk_we = ad_trk_step_valid && ad_adapt_en && ad_trk_en && !ad_suspended;
+  assign ad_trk_we = ad_trk_step_valid && ad_adapt_en && ad_trk_en && !ad_suspended;
 
   // rotation step with Q = (M G)^H
   wire [4*MM_W-1:0] ad_mg_re;
@@ -478,7 +479,7 @@ module zm_adapt #(
       .nm_corr_b(ad_rot_corr[40+:40])
   );
 
-  wire ad_rot_we = ad_rot_step_valid && ad_adapt_en && ad_rot_en && !ad_suspended;
+  assign ad_rot_we = ad_rot_step_valid && ad_adapt_en && ad_rot_en && !ad_suspended;
 
   // decision-directed error from the cpr beat before the hold
   wire ad_dd_err_valid;
@@ -641,7 +642,7 @@ module zm_adapt #(
       .gr_count   (ad_conv_count)
   );
 
-  wire ad_fir_we = ad_grad_end && ad_adapt_en && ad_fir_en && !ad_suspended;
+  assign ad_fir_we = ad_grad_end && ad_adapt_en && ad_fir_en && !ad_suspended;
 
   // coefficient accumulators
   zm_adapt_store #(
@@ -687,19 +688,6 @@ module zm_adapt #(
       .st_rot_view    (ad_rot_view)
   );
 
-  // loop writes load their own set in the next clock
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ad_fir_wrote_q <= 1'b0;
-      ad_trk_wrote_q <= 1'b0;
-      ad_rot_wrote_q <= 1'b0;
-    end else begin
-      ad_fir_wrote_q <= ad_fir_we;
-      ad_trk_wrote_q <= ad_trk_we;
-      ad_rot_wrote_q <= ad_rot_we;
-    end
-  end
-
   // tap centroid
   zm_adapt_cent #(
       .NTAPS(NTAPS)
@@ -743,35 +731,34 @@ module zm_adapt #(
   zm_adapt_det #(
       .NTAPS(NTAPS)
   ) u_det (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .dt_taps_re  (ad_taps_re),
-      .dt_taps_im  (ad_taps_im),
-      .dt_mask     (ad_active_mask),
-      .dt_enable   (ad_adapt_en),
-      .dt_threshold(cfg_adapt_ctrl[ZM_ADAPT_SING_THR+:ZM_ADAPT_SING_THR_W]),
-      .dt_singular (ad_det_singular),
-      .dt_mag      (ad_det_mag),
-      .dt_gain_re  (ad_gain_re),
-      .dt_gain_im  (ad_gain_im)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dt_taps_re      (ad_taps_re),
+      .dt_taps_im      (ad_taps_im),
+      .dt_mask         (ad_active_mask),
+      .dt_enable       (ad_adapt_en),
+      .dt_threshold    (cfg_adapt_ctrl[ZM_ADAPT_SING_THR+:ZM_ADAPT_SING_THR_W]),
+      .dt_singular     (ad_det_singular),
+      .dt_singular_rise(ad_singular),
+      .dt_mag          (ad_det_mag),
+      .dt_gain_re      (ad_gain_re),
+      .dt_gain_im      (ad_gain_im)
   );
 
   // convergence level and status words
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ad_singular_prev_q <= 1'b0;
       ad_converged <= 1'b0;
+      ad_owner_q   <= 1'b0;
     end else begin
-      ad_singular_prev_q <= ad_det_singular;
+      ad_owner_q   <= ad_adapt_en;
       ad_converged <= !ad_adapt_en || (ad_state_blind && (ad_conv_count >= ad_conv_blocks));
     end
   end
 
-  assign ad_singular = ad_det_singular && !ad_singular_prev_q;
-
-  assign ad_status[ZM_AD_STATUS_OWNER] = ad_adapt_en;
+  assign ad_status[ZM_AD_STATUS_OWNER] = ad_owner_q;
   assign ad_status[ZM_AD_STATUS_SINGULAR] = ad_det_singular;
-  assign ad_status[ZM_AD_STATUS_BUSY] = ad_in_flight || ad_any_pend;
+  assign ad_status[ZM_AD_STATUS_BUSY] = ad_busy;
   assign ad_status[ZM_AD_STATUS_YSHIFT-1] = 1'b0;
   assign ad_status[ZM_AD_STATUS_YSHIFT+:YSHIFT_W] = ad_yshift_count_q;
   assign ad_status[ZM_AD_STATUS_DET-1:ZM_AD_STATUS_YSHIFT+YSHIFT_W] = 8'd0;

@@ -11,6 +11,7 @@ module zm_adapt_det #(
     input  wire                  dt_enable,
     input  wire [           7:0] dt_threshold,
     output reg                   dt_singular,
+    output reg                   dt_singular_rise,
     output reg  [          15:0] dt_mag,
     output wire [      4*16-1:0] dt_gain_re,
     output wire [      4*16-1:0] dt_gain_im
@@ -57,6 +58,7 @@ module zm_adapt_det #(
 
   wire signed [S1_W-1:0] dt_term[0:PARTS*SLOTS-1];
   wire [MAG_W-1:0] dt_abs_re_s7;
+  wire dt_singular_next;
   wire [MAG_W-1:0] dt_abs_im_s7;
 
   // masked taps padded to the full tree
@@ -178,16 +180,20 @@ module zm_adapt_det #(
   assign dt_abs_re_s7 = dt_det_re_s7[TAP_W-1] ? -{1'b1, dt_det_re_s7} : {1'b0, dt_det_re_s7};
   assign dt_abs_im_s7 = dt_det_im_s7[TAP_W-1] ? -{1'b1, dt_det_im_s7} : {1'b0, dt_det_im_s7};
 
+  assign dt_singular_next = dt_live_q[PIPE-1] && dt_enable && ({8'd0, dt_threshold} > dt_mag);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_live_q <= {PIPE{1'b0}};
       dt_mag <= 16'd0;
       dt_singular <= 1'b0;
+      dt_singular_rise <= 1'b0;
     end else begin
       dt_live_q <= {dt_live_q[PIPE-2:0], 1'b1};
       dt_mag <= !dt_live_q[MAG_LIVE] ? 16'd0 :
           (dt_abs_re_s7 > dt_abs_im_s7) ? dt_abs_re_s7[TAP_W-1:0] : dt_abs_im_s7[TAP_W-1:0];
-      dt_singular <= dt_live_q[PIPE-1] && dt_enable && ({8'd0, dt_threshold} > dt_mag);
+      dt_singular <= dt_singular_next;
+      dt_singular_rise <= dt_singular_next && !dt_singular;
     end
   end
 

@@ -16,9 +16,9 @@ module zm_adapt_ops #(
     input wire       op_center_allowed,
     input wire       op_cent_late,
     input wire       op_cent_early,
-    input wire       op_fir_wrote,
-    input wire       op_trk_wrote,
-    input wire       op_rot_wrote,
+    input wire       op_fir_we,
+    input wire       op_trk_we,
+    input wire       op_rot_we,
 
     input  wire        ad_win_req,
     input  wire        ad_win_we,
@@ -37,6 +37,7 @@ module zm_adapt_ops #(
 
     output wire       ad_in_flight,
     output wire       ad_any_pend,
+    output reg        ad_busy,
     output wire       ad_exec_clear,
     output wire       ad_exec_reseed,
     output wire       ad_exec_swap,
@@ -52,10 +53,10 @@ module zm_adapt_ops #(
     output wire [4:0] ad_win_tap,
     output wire [1:0] ad_win_element,
 
-    output wire ad_taps_load,
+    output reg  ad_taps_load,
     output wire ad_taps_mark,
-    output wire ad_rot_load,
-    output wire ad_trk_load,
+    output reg  ad_rot_load,
+    output reg  ad_trk_load,
     output wire ad_reseed_done,
 
     output reg [3:0] ad_yshift_count_q,
@@ -110,6 +111,12 @@ module zm_adapt_ops #(
   wire ad_push_start_taps;
   wire ad_push_start_trk;
   wire ad_push_start_mark;
+  wire ad_clear_pend_next;
+  wire ad_reseed_pend_next;
+  wire ad_swap_pend_next;
+  wire ad_yshift_pend_next;
+  wire ad_center_pend_next;
+  wire ad_in_flight_next;
   wire [YSHIFT_W:0] ad_yshift_sum;
   wire [YSHIFT_W:0] ad_center_sum;
   wire [7:0] ad_win_slot;
@@ -132,6 +139,14 @@ module zm_adapt_ops #(
   assign ad_center_req = op_center_allowed && !ad_win_req && (ad_center_guard_q == 5'd0) &&
       !ad_any_pend && !ad_in_flight && (op_cent_late || op_cent_early);
 
+  assign ad_clear_pend_next = (op_seq_clear && op_adapt_en) || (ad_clear_pend_q && !ad_exec_clear);
+  assign ad_reseed_pend_next = !op_seq_clear && (op_seq_reseed || (ad_reseed_pend_q && !ad_exec_reseed));
+  assign ad_swap_pend_next = !op_seq_clear && (op_swap_req || (ad_swap_pend_q && !ad_exec_swap));
+  assign ad_yshift_pend_next = !op_seq_clear &&
+      (op_yshift_req || (ad_yshift_pend_q && !ad_exec_yshift));
+  assign ad_center_pend_next = !op_seq_clear &&
+      (ad_center_req || (ad_center_pend_q && !ad_exec_center));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ad_clear_pend_q <= 1'b0;
@@ -143,11 +158,11 @@ module zm_adapt_ops #(
       ad_yshift_step_q <= {YSTEP_W{1'b0}};
       ad_center_guard_q <= 5'd0;
     end else begin
-      ad_clear_pend_q <= (op_seq_clear && op_adapt_en) || (ad_clear_pend_q && !ad_exec_clear);
-      ad_reseed_pend_q <= !op_seq_clear && (op_seq_reseed || (ad_reseed_pend_q && !ad_exec_reseed));
-      ad_swap_pend_q <= !op_seq_clear && (op_swap_req || (ad_swap_pend_q && !ad_exec_swap));
-      ad_yshift_pend_q <= !op_seq_clear && (op_yshift_req || (ad_yshift_pend_q && !ad_exec_yshift));
-      ad_center_pend_q <= !op_seq_clear && (ad_center_req || (ad_center_pend_q && !ad_exec_center));
+      ad_clear_pend_q  <= ad_clear_pend_next;
+      ad_reseed_pend_q <= ad_reseed_pend_next;
+      ad_swap_pend_q   <= ad_swap_pend_next;
+      ad_yshift_pend_q <= ad_yshift_pend_next;
+      ad_center_pend_q <= ad_center_pend_next;
       if (op_yshift_req) begin
         ad_yshift_step_q <= op_yshift;
       end
@@ -230,11 +245,29 @@ module zm_adapt_ops #(
     end
   end
 
-  assign ad_rot_load = ad_push_rot_q || op_rot_wrote;
-  assign ad_taps_load = ad_push_taps_q[TAPS_DELAY-1] || op_fir_wrote;
   assign ad_taps_mark = ad_push_mark_q[TAPS_DELAY-1];
   assign ad_reseed_done = ad_push_reseed_q[TAPS_DELAY-1];
-  assign ad_trk_load = ad_push_trk_q[TRK_DELAY-1] || op_trk_wrote;
+
+  // Form each load from the push one stage early and the loop write, so
+  // that the load and the busy flag leave flops of the unit in the same
+  // clock as the push they mark.
+  assign ad_in_flight_next = ad_push_start_rot || ad_push_start_taps || ad_push_start_trk ||
+      (|ad_push_taps_q[TAPS_DELAY-2:0]) || (|ad_push_trk_q[TRK_DELAY-2:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_rot_load <= 1'b0;
+      ad_taps_load <= 1'b0;
+      ad_trk_load <= 1'b0;
+      ad_busy <= 1'b0;
+    end else begin
+      ad_rot_load <= ad_push_start_rot || op_rot_we;
+      ad_taps_load <= ad_push_taps_q[TAPS_DELAY-2] || op_fir_we;
+      ad_trk_load <= ad_push_trk_q[TRK_DELAY-2] || op_trk_we;
+      ad_busy <= ad_in_flight_next || ad_clear_pend_next || ad_reseed_pend_next ||
+          ad_swap_pend_next || ad_yshift_pend_next || ad_center_pend_next;
+    end
+  end
 
   // net Y row and centering shifts, cleared by a restart
   assign ad_yshift_sum = {ad_yshift_count_q[YSHIFT_W-1], ad_yshift_count_q} +

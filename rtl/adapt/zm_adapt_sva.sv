@@ -26,9 +26,6 @@ module zm_adapt_sva #(
     input logic        ad_fir_we,
     input logic        ad_trk_we,
     input logic        ad_rot_we,
-    input logic        ad_fir_wrote_q,
-    input logic        ad_trk_wrote_q,
-    input logic        ad_rot_wrote_q,
     input logic [63:0] ad_trk_re,
     input logic [63:0] ad_trk_im,
     input logic [63:0] ad_rot_re,
@@ -106,7 +103,9 @@ module zm_adapt_sva #(
   localparam int PHASE_DEPTH = 32;
 
   a_trk_loop :
-  assert property (@(posedge clk) disable iff (!rst_n) ad_trk_wrote_q |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      ad_trk_we
+  ) |-> $past(
       mi_valid, TRK_LOAD
   ) && (TRK_LOAD + 1 <= TRK_BOUND));
 
@@ -114,7 +113,9 @@ module zm_adapt_sva #(
   localparam int ROT_LOAD = 16;
 
   a_rot_loop :
-  assert property (@(posedge clk) disable iff (!rst_n) ad_rot_wrote_q |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      ad_rot_we
+  ) |-> $past(
       mi_valid, ROT_LOAD
   ));
 
@@ -160,8 +161,9 @@ module zm_adapt_sva #(
   end
 
   a_dd_loop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (P == 8) && ad_fir_wrote_q && (ad_grad_mode == 2'd3) && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (P == 8) && $past(
+      ad_fir_we
+  ) && (ad_grad_mode == 2'd3) && $past(
       cp_pre_valid, DD_LOAD
   ) && (last_gap < stamp[$past(
       ad_cp_count_q, DD_LOAD
@@ -205,9 +207,6 @@ bind zm_adapt zm_adapt_sva #(
     .ad_fir_we     (ad_fir_we),
     .ad_trk_we     (ad_trk_we),
     .ad_rot_we     (ad_rot_we),
-    .ad_fir_wrote_q(ad_fir_wrote_q),
-    .ad_trk_wrote_q(ad_trk_wrote_q),
-    .ad_rot_wrote_q(ad_rot_wrote_q),
     .ad_trk_re     (ad_trk_re),
     .ad_trk_im     (ad_trk_im),
     .ad_rot_re     (ad_rot_re),

@@ -566,7 +566,7 @@ class AdaptModel(UnitModel):
         if level and not self.level:
             self.emit("singular", {})
         self.level = level
-        status = (owner | (level << 1) | (int(suspended) << 2)
+        status = (owner_before | (level << 1) | (int(suspended) << 2)
                   | ((yshift & 15) << 4) | (magnitude << 16))
         if status != self.status:
             self.status = status
