@@ -50,7 +50,6 @@ ELAB_BUILDS := main
 UNITS := zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_adapt zm_sync zm_foe zm_cpr zm_demap zm_mon
 
 # outputs that are still formed by logic, listed in the known issues
-PORTS_LATE_zm_foe := fo_lock
 PORTS_LATE_zm_adapt := ad_rot_re ad_rot_im ad_trk_re ad_trk_im ad_centroid
 
 elab: $(foreach b,$(ELAB_BUILDS),elab-$(b)) $(foreach u,$(UNITS),elab-ports-$(u))

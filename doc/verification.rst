@@ -1951,7 +1951,7 @@ table. Its outputs (``prdata``, ``pready``, ``pslverr``, ``synth_freq``,
 ``synth_valid``, ``llr_*`` and ``irq``) come straight from flops like
 every other unit output, so the table holds at the block boundary too.
 
-``fo_lock`` of zm_foe and five outputs of zm_adapt are still formed by
+Five outputs of zm_adapt are still formed by
 logic, and ``make elab`` leaves them out (see Unit outputs through logic).
 
 ``rst_n`` of a unit is driven by the reset synchronizer of zm_top, so its
@@ -2663,8 +2663,6 @@ Makefile):
 ========== ======================================================= =========
 Unit       Outputs                                                 Read by
 ========== ======================================================= =========
-zm_foe     ``fo_lock`` (AND with the run condition, which follows  zm_ctl
-           ``seq_state`` and ``FOE_CTRL.HOLD``)
 zm_adapt   ``ad_trk_re``, ``ad_trk_im``, ``ad_rot_re`` and          zm_mimo
            ``ad_rot_im`` (the two elements that carry the
            saturating negation of an accumulator view)
@@ -2675,10 +2673,7 @@ zm_adapt   ``ad_centroid`` (saturation of the moment and energy     zm_ctl
 Each side of a path through one of these outputs is laid out against its
 own 500 ps budget, so the two halves together, the wire between the
 units and the skew between their trees are timed by no run. A register
-after the logic would move each of these outputs by a clock. ``fo_lock``
-cannot keep its clock, because the run condition depends on the input
-``seq_state``, and the added clock has not been taken into the
-sequencer, the model and the specification. The matrices must change in
+after the logic would move each of these outputs by a clock. The matrices must change in
 the clock of their load, so the negation would have to follow the
 accumulator update in the same stage.
 The centroid fields must show the working set of clock c - 7, and at

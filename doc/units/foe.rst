@@ -290,9 +290,11 @@ lowers it by 8 (not below 0). The first pilot update after a coarse load
 or a clear has no previous error, and the count is then zero. The count
 changes 10 clocks after the pilot leaves the unit. A lock flag
 is set in the clock after the count is at least LOCK_PILOTS and cleared
-in the clock after the count is zero, and ``fo_lock`` is high while the
-loop runs and the flag is set. The rule measures the frequency error (a
-change of 1/16 turn per 64-symbol block is 1e-3 Rs) and ignores the
+in the clock after the count is zero. ``fo_lock`` is high in clock c when
+the flag is set in clock c and the loop ran in clock c - 1, because the
+unit registers it and the run condition follows the inputs ``seq_state``
+and HOLD. The rule measures the frequency error (a change of 1/16 turn
+per 64-symbol block is 1e-3 Rs) and ignores the
 carrier phase, which zm_cpr removes. Because one noisy pilot only lowers
 the count, ``fo_lock`` does not drop on single outliers at low SNR, and a
 loop that has really lost the frequency empties the count within a few

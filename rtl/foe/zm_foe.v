@@ -69,7 +69,7 @@ module zm_foe #(
   output wire [ZM_SYM_BUS-1:0] fo_yq;
   output wire [ZM_TAG_W-1:0] fo_tag;
   output reg fo_coarse_done;
-  output wire fo_lock;
+  output reg fo_lock;
   output wire [31:0] fo_freq;
   output wire [ZM_NADAPT*ZM_PHASE_W-1:0] fo_phase;
 
@@ -108,6 +108,7 @@ module zm_foe #(
   wire [7:0] fo_lock_err;
   wire [ZM_FOE_LOCK_W-1:0] fo_lock_pilots;
   wire fo_run;
+  wire fo_locked_next;
   wire [ZM_GAIN_W*(GAIN_LAT+1)-1:0] fo_gain_slices;
   wire [ZM_GAIN_W-1:0] fo_gain_e9;
   wire [ZM_GAIN_SHIFT_W-1:0] fo_kp;
@@ -599,19 +600,22 @@ module zm_foe #(
     end
   end
 
+  assign fo_locked_next = (seq_clear || fo_coarse_load) ? 1'b0 :
+      (fo_lock_count >= fo_lock_pilots) ? 1'b1 :
+      (fo_lock_count == {ZM_FOE_LOCK_W{1'b0}}) ? 1'b0 : fo_locked;
+
+  // Register the lock from the next flag, so that the flag keeps its clock
+  // at the port and only the run condition, which follows the inputs
+  // seq_state and HOLD, arrives a clock late.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fo_locked <= 1'b0;
-    end else if (seq_clear || fo_coarse_load) begin
-      fo_locked <= 1'b0;
-    end else if (fo_lock_count >= fo_lock_pilots) begin
-      fo_locked <= 1'b1;
-    end else if (fo_lock_count == {ZM_FOE_LOCK_W{1'b0}}) begin
-      fo_locked <= 1'b0;
+      fo_lock   <= 1'b0;
+    end else begin
+      fo_locked <= fo_locked_next;
+      fo_lock   <= fo_run && fo_locked_next;
     end
   end
-
-  assign fo_lock = fo_run && fo_locked;
 
   // Take the lock flag as the last training beat leaves. A locked loop
   // ignores a training residual under 1/256 Rs, which is mostly the phase

@@ -95,6 +95,7 @@ class FoeModel(UnitModel):
         self.leaving = deque()
         self.coarse_due = deque()
         self.shown = {}
+        self.ran = False
         self.clear()
 
     def clear(self):
@@ -277,8 +278,9 @@ class FoeModel(UnitModel):
             self.locked = 1
         elif self.lock_count == 0:
             self.locked = 0
-        running = self.running(rec)
-        self.show("lock", int(bool(running and self.locked)))
+        # fo_lock is a register on the flag and the run condition of the clock before
+        self.show("lock", int(bool(self.ran and self.locked)))
+        self.ran = self.running(rec)
         self.time += 1
 
     def observe(self, stream, rec):

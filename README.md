@@ -166,7 +166,7 @@ the verification document.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout routes with no DRC violation and meets setup, but misses hold by 22.0 ps at BC and 3.6 ps at WC (capture row register to a capture macro, and the removal check of `rst_n`).
 - [zm_cdeq layout](doc/verification.rst#zm-cdeq-layout). zm_cdeq is represented by one FFT stage and one coefficient bin laid out alone, because the whole unit is past 40,000 cells at P=4.
-- [Unit outputs through logic](doc/verification.rst#unit-outputs-through-logic). `fo_lock` of zm_foe and the tracker and rotation words and `ad_centroid` of zm_adapt are formed by logic after their last flop, so a path through them is timed only in two halves and `make elab` leaves them out of its check of registered outputs.
+- [Unit outputs through logic](doc/verification.rst#unit-outputs-through-logic). The tracker and rotation words and `ad_centroid` of zm_adapt are formed by logic after their last flop, so a path through them is timed only in two halves and `make elab` leaves them out of its check of registered outputs.
 - [Modules laid out alone](doc/verification.rst#modules-laid-out-alone). A repeated module laid out alone is checked only up to its ports, so fan-out nets, the zm_foe alignment product and the zm_ingress coefficient updates are in no layout.
 - [Gate-level reset check](doc/verification.rst#gate-level-reset-check). The mimo lanes and the adapt modules without reset drive X in the check, because those netlists would need 13 to 33 GB in Icarus.
 - [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). Of the three zm_adapt pieces only the first has run in the blind acquisition with adaptation on, so the arithmetic of the gradient and history netlists is not checked at gate level, and the whole top level as one netlist has not been run, because each netlist is run in place of its unit instead.
