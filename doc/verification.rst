@@ -1951,8 +1951,8 @@ table. Its outputs (``prdata``, ``pready``, ``pslverr``, ``synth_freq``,
 ``synth_valid``, ``llr_*`` and ``irq``) come straight from flops like
 every other unit output, so the table holds at the block boundary too.
 
-Five outputs of zm_adapt are still formed by
-logic, and ``make elab`` leaves them out (see Unit outputs through logic).
+Five outputs of zm_adapt are still formed by logic, and ``make elab``
+leaves them out (see Unit outputs through logic).
 
 ``rst_n`` of a unit is driven by the reset synchronizer of zm_top, so its
 release is synchronous to ``clk``. It is timed like any other input, and
@@ -2673,9 +2673,9 @@ zm_adapt   ``ad_centroid`` (saturation of the moment and energy     zm_ctl
 Each side of a path through one of these outputs is laid out against its
 own 500 ps budget, so the two halves together, the wire between the
 units and the skew between their trees are timed by no run. A register
-after the logic would move each of these outputs by a clock. The matrices must change in
-the clock of their load, so the negation would have to follow the
-accumulator update in the same stage.
+after the logic would move each of these outputs by a clock. The
+matrices must show the new values in the clock of their load, so the
+negation would have to follow the accumulator update in the same stage.
 The centroid fields must show the working set of clock c - 7, and at
 NTAPS = 25 the squares and the sum tree fill all seven stages, so no
 stage is free for the saturation.
