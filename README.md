@@ -106,7 +106,7 @@ conditions and the rest of the figures.
 | [Coverage](doc/verification.rst#coverage) (90 %) | 99.2 % of lines, 98.9 % of branches, 8 of 8 cover properties, every unit at 93 % or more (counters in the P=8 builds only) | `make coverage` |
 | [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound, token order through each unit from ingress to demap on its RTL at P = 4, and token order through a model of the chain, all proved (unbounded) | `make formal` |
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
-| [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,260 s and elab 613 s of wall time in the last CI run | `make lint`, `make elab` |
+| [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,260 s and elab 613 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +636 ps (zm_cpr slip correction), zm_mimo tracker matrix +736 ps (rotation matrices +1,024 ps after their per-matrix copies) | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +680 ps (zm_cpr window argmin), zm_cpr slip correction +859 ps, zm_adapt 6,013,523 cells +1,026 ps; zm_cpr 2,365,427 um2 before and 2,000,220 um2 (Yosys area, timing not finished) after its mirror test phases shared their rotation products | `make synth SYNTH_BUILDS=default` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap misses (memory) and zm_mon misses hold by 22.0 ps at BC after routing | `make pnr` |
@@ -120,6 +120,7 @@ conditions and the rest of the figures.
 | [Smoke tests](doc/verification.rst#acquisition-and-smoke-tests) at P=4, 16 and 64 | lock, every boundary bit-exact, 0 bit errors | `test_top_smoke`, `make test-p64-top` |
 | [Timing range](doc/verification.rst#timing-recovery), sender at exactly +/-200 ppm, ten superframes after lock | no restart or slip, word within 0.60 ppm of the sender, interpolator offset within 0.30 samples and recentred within 0.05 samples | `test_top_directed[TimingRangeEdgeUp]`, `[TimingRangeEdgeDown]` |
 | [Recovery](doc/verification.rst#restarts-and-recovery) from LOS, watchdog, frame loss, pilot EVM, singularity and slips | each restarts with its cause and relocks within 1.65 to 3.30 superframes | `test_top_recovery`, `test_top_directed`, `test_top_blind` |
+| [Corrupted training, EVM blocks and COMMIT strobes](doc/verification.rst#restarts-and-recovery) | one corrupted training counts one miss with no restart; three in a row restart FRAME from LOCKED 5 clocks after the third miss; `EVM_SHIFT` lowered inside a block gives no restart on a 30 dB link; with `EVM_MAX` 1 DD holds with no LOCKED until the limit is raised; a `COMMIT` write with `pstrb` 0 arms, refuses and flags nothing | `test_top_causes` |
 | [Cause order](doc/verification.rst#restarts-and-recovery) of a dead input between gaps, a weak input and a slip while a miss is counted | WAIT 7 clocks after the fourth dead beat with cause LOS; a SLIP restart, then WAIT 3 clocks after the first low-power strobe with cause LOS; the held slip restarts the sequencer 5 clocks after the next training check passes | `test_top_causes` |
 | [Frequency ramp](doc/verification.rst#frequency-and-phase-recovery) from +0.05 to -0.05 Rs over four superframes while locked, blind | no restart, no uncorrectable or timing slip, 0 bit errors | `test_top_directed[FrequencyRampThroughZero]` |
 | [Monitoring](doc/verification.rst#monitoring) | pilot SNR 16.09 / 15.67 dB at 16 dB (float 16.06 / 15.13 dB), training BER inside the 99.9 % interval, captures equal to the driven and cpr streams | `test_top_mon`, `test_mon_against_model` |
