@@ -731,6 +731,26 @@ Restarts and recovery
        the interface specification leaves exposed) and none elsewhere, cpr
        and mon equal to their models over 23,302 clocks
      - ``test_top_causes[CorruptedTrainingThrice]``
+   * - ``MON_LOL.EVM_SHIFT`` lowered from 6 to 1 with 32 pilots in the open
+       block, QPSK at 30 dB (seed 6305), then ``EVM_SHIFT`` 0 with
+       ``EVM_MAX`` 1 after 40 pilots of a block of 64
+     - no restart in 10 superframes, then a restart EVM from LOCKED 7 clocks
+       after the second write, mon equal to its model
+     - ``test_top_causes[EvmShiftLowered]``
+   * - ``MON_LOL.EVM_MAX`` 1 while LOCKED, QPSK at 30 dB (seed 6306)
+     - one restart EVM from LOCKED with the ``LOL`` interrupt alone, FRAME,
+       FOE and CPR, DD 2,486 clocks after the restart and held there for
+       three superframes with no LOCKED state, interrupt or LLR beat, LOCKED
+       20 clocks after ``EVM_MAX`` is raised to 0x30
+     - ``test_top_causes[EvmBeforeLock]``
+   * - ``COMMIT`` written with ``pstrb`` 0 after a cancelled commit, while a
+       commit is armed and while its token is in flight, QPSK at 20 dB (seed
+       6304)
+     - ``COMMIT_STATUS``, ``COMMIT``, ``IRQ_STATUS`` and ``cm_bank_lock``
+       unchanged after the cancel, and no commit applied in 3.2
+       superframes; PSLVERR and no REFUSED or ``COMMIT_REFUSE`` while armed
+       and in flight; the armed commit done on superframe 11
+     - ``test_top_causes[CommitStrobeZero]``
    * - Four corrupted trainings, reset settings (seed 6101)
      - restart FRAME from LOCKED, relock 3.01 superframes after it,
        ``llr_sof`` on symbol 0, 0 bit errors in the 1,999 beats before the
