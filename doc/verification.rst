@@ -2199,8 +2199,8 @@ enters zm_ctl only as a constant of the build register.
    * - zm_mon
      - P=4, two fakeram7_256x256
      - The capture banks are the only macros of the block
-     - Miss: routed, hold -22.0 ps at BC and -3.6 ps at WC (three attempts,
-       see below)
+     - Miss: routed, hold -23.5 ps at BC and -5.1 ps at WC on the present
+       RTL (four attempts, see below)
      - ``make pnr PNR_UNITS=zm_mon NUM_CORES=3``
 
 
@@ -2248,7 +2248,17 @@ the thread count (4.6 and 4.5 GB at 10 %). zm_adapt_grad_coef peaked at
 zm_mon layout
 ~~~~~~~~~~~~~
 
-zm_mon is routed but misses hold by a few picoseconds. Its register tree
+zm_mon is routed but misses hold by a few picoseconds. On the present RTL
+(the pilot EVM blocks of DD, the dropped block of a lowered length and
+the registered outputs) it has 28,631 cells, 9,317.6 um2 and 29,669
+nets, none of them unrouted, with no router DRC violation. Setup passes
+at both corners (+619.7 ps WC, +1,379.9 ps BC), and hold misses by
+5.1 ps at WC and 23.5 ps at BC, the worst path again from the capture
+row register ``u_cap.ca_row_s1`` to a 256 x 256 capture macro. The run
+took 52 minutes on three threads (``make pnr PNR_UNITS=zm_mon
+NUM_CORES=3``). The figures below are from the run before these changes.
+
+Its register tree
 is balanced against the clock pins of the two capture macros, so its
 registers see a larger insertion delay than the 100 ps that the fixed
 minimum input delay assumes. zm_mon and zm_demap therefore take their
