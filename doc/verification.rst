@@ -2055,13 +2055,14 @@ any slack is negative, or if the report or a line of it is missing or
 cannot be parsed.
 
 The parts in the table pass. Each routes all of its nets with no router
-DRC violation (13,055 nets in zm_ctl). Every part is placed at 30 % core
+DRC violation (13,317 nets in zm_ctl, laid out on the present RTL in 53
+minutes on two threads). Every part is placed at 30 % core
 utilization and 0.50 placement density.
 
 ==================== ======== ========== ========== ========= ========== =========
 Part                 Cells    Area       WC setup   WC hold   BC setup   BC hold
 ==================== ======== ========== ========== ========= ========== =========
-zm_ctl               12,017   1,396.2    165.2      11.4      967.3      15.2
+zm_ctl               12,272   1,434.4    533.7      19.9      1,433.2    13.0
 zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
 zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
 zm_cpr_dist_pair     2,848    363.1      899.6      13.6      1,483.9    16.3
