@@ -2679,14 +2679,20 @@ elab-small with ``make elab-small``, each under ``/usr/bin/time``.
 Measured runs
 ~~~~~~~~~~~~~
 
-The last run, on a clean clone with an empty HOME and 8 cores, passed 421
-checks with 0 failures in 2,500 s of wall time, with 17,176 s of CPU (test
-11,902 s, P=64 top level 2,286 s, mutants 1,739 s, lint 795 s, elab
-242 s, formal 181 s) and at most 15.4 GB in use. The machine was slower
-than in the runs below. ``make speed`` on the former commit beside it
-gave 1,174 beats per process second against 3,177 in the Testbench
-section, so the CPU figures of the two runs do not compare. No two-core
-run was made of this commit.
+The last run, on a clean clone of commit ``55037a4`` with an empty HOME
+and 8 cores, passed 432 checks with 0 failures in 2,328 s of wall time,
+with 12,747 s of CPU (test 7,527 s, P=64 top level 1,729 s, mutants
+1,473 s, elab 940 s, lint 860 s, formal 184 s). The test step ran 445
+cases, 19 of them expected failures or skipped. A layout of zm_ctl on two
+threads ran beside it for most of the run, and at most 18.5 GB was in use
+on the machine, the layout included. The elab step now also reads every
+unit alone for the check of registered outputs. No two-core run was made
+of this commit. The commits after it change only the documents.
+
+The run before it, on 8 cores, passed 421 checks in 2,500 s of wall time
+with 17,176 s of CPU on a machine that was slower than in the runs below
+(``make speed`` on the former commit beside it gave 1,174 beats per process
+second against 3,177), so its CPU figures do not compare.
 
 The last run of ``.ci/run`` restricted to two cores was made on a clean
 clone of commit ``05a8e1e`` with an empty HOME, under ``taskset -c 0,1``,

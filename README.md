@@ -106,11 +106,11 @@ conditions and the rest of the figures.
 | [Coverage](doc/verification.rst#coverage) (90 %) | 99.2 % of lines, 98.9 % of branches, 8 of 8 cover properties, every unit at 93 % or more (counters in the P=8 builds only) | `make coverage` |
 | [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound, token order through each unit from ingress to demap on its RTL at P = 4, and token order through a model of the chain, all proved (unbounded) | `make formal` |
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
-| [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,260 s and elab 613 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
+| [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,351 s and elab 834 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +636 ps (zm_cpr slip correction), zm_mimo tracker matrix +736 ps (rotation matrices +1,024 ps after their per-matrix copies) | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +680 ps (zm_cpr window argmin), zm_cpr slip correction +859 ps, zm_adapt 6,013,523 cells +1,026 ps; zm_cpr 2,365,427 um2 before and 2,000,220 um2 (Yosys area, timing not finished) after its mirror test phases shared their rotation products | `make synth SYNTH_BUILDS=default` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap misses (memory) and zm_mon misses hold by 23.5 ps at BC after routing on the present RTL | `make pnr` |
-| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 2,500 s on 8 cores and 17,176 s of CPU on a machine where the bench ran about 2.7 times slower than before (the former commit measured 1,174 against 3,177 beats per second beside it); 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
+| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 2,328 s on 8 cores and 12,747 s of CPU, with a zm_ctl layout beside it; 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_adapt in three pieces (2,928,315 cells in all); the first zm_adapt piece (747,490 cells) also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model | `make gates`, `make gates-blind` |
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
@@ -143,7 +143,7 @@ the verification document.
 - [Cycle-slip seed 8304](doc/verification.rst#cycle-slip-runs). The cycle-slip target is not met, because seed 8304 stays in CPR without `cp_lock` for the 8 superframes of its run on the present RTL, where it once locked at 3.94 superframes, and the cause was not located.
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and acquisition seed 8200 locks 3 beats inside the four-superframe bound.
 - [Short EVM blocks in DD](doc/verification.rst#short-evm-blocks-in-dd). DD waits for a pilot EVM result of eight pilots before LOCKED, which costs about 75 clocks at P = 8, and 64 beats more for each block that does not pass, and which a link within about 3 dB of the `EVM_MAX` limit can pass by chance before the first full block ends its lock with cause EVM.
-- [CI time](doc/verification.rst#measured-runs). The last CI run took 17,176 s of CPU against the aim of 7,200 s, on a machine where the bench ran about 2.7 times slower than in the earlier two-core run (77 minutes, 8,831 s), and the cases added since (about 1,000 s of CPU on that earlier machine) have not been measured on two cores.
+- [CI time](doc/verification.rst#measured-runs). The last CI run took 12,747 s of CPU against the aim of 7,200 s, and the cases added since the earlier two-core run (77 minutes, 8,831 s of CPU) have not been measured on two cores.
 - [Cases outside CI](doc/verification.rst#continuous-integration). The P=64 cdeq cases (`make test-p64`) and the P=4 and P=16 top-level smoke tests (`make test-sizes`) run outside CI to cut its CPU time, and both targets passed before the move.
 - [P=64 top level in CI](doc/verification.rst#p-64-top-level). It runs once and without coverage, because its build takes about 1,200 s of CPU and 6.7 GB.
 - [Verilator cost of the Booth rows](doc/verification.rst#p-64-top-level). The radix-8 Booth rows of zm_mimo halve its cells but raise the Verilator memory, so CI starts the P=64 top level only after the P=64 lint (350 s of CPU, 6.8 GB) has ended.
