@@ -154,7 +154,8 @@ Requirement targets
      - ``test_top_accuracy`` (state entries in its log)
    * - Accuracy channel without CD, ADC at 32 LSB rms, at the small build
        (P = 4), seeds 8111 to 8114, reset settings
-     - LOCKED at 2.01 superframes on all four, no restart, output SNR
+     - LOCKED at 2.07, 2.04, 2.10 and 2.07 superframes (DD waiting for its
+       first pilot EVM result), no restart, output SNR
        17.30 / 17.35, 17.38 / 17.30, 17.41 / 17.38 and 17.33 / 17.32 dB in
        the last whole superframe 2.2 superframes after the lock (target
        met), against 17.38 / 17.43, 17.43 / 17.44, 17.44 / 17.36 and
