@@ -15,7 +15,7 @@ all: lint test elab
 
 # Each build is linted by its own pair of rules, so make -j runs them side
 # by side and the long P=64 lint overlaps the others.
-LINT_RULES := lint-format $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_RULES := lint-format $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) lint-checkers-$(b))
 
 lint: $(LINT_RULES)
 	@echo "lint: passed"
@@ -26,7 +26,18 @@ lint-verilator-%:
 
 lint-slang-%:
 	@echo "lint: slang $*"
-	@slang --quiet --top $(TOP) -F rtl/build_$*.f
+	@slang --quiet -Werror --top $(TOP) -F rtl/build_$*.f
+
+# The bound checkers are linted with the build they bind into, so a port
+# or net name that resolves to nothing in a bound scope (an implicit net)
+# fails here.
+lint-checkers-%:
+	@echo "lint: verilator and slang $* with its checkers"
+	@verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -F rtl/build_$*.f -F rtl/zm_sva.f
+	@slang --quiet -Werror --top $(TOP) -F rtl/build_$*.f -F rtl/zm_sva.f
+
+# The P=64 verilation peaks near 7 GB, so its two lint runs take turns.
+lint-checkers-default: lint-verilator-default
 
 # Every Verilog and SystemVerilog source must be left unchanged by the
 # Verible formatter with its default options

@@ -2604,8 +2604,10 @@ Step         Command                                 Parallelism
 test         ``ZM_COVERAGE=1 make test``             ``nproc`` workers, two compile jobs a
                                                      build from 4 cores up (``ZM_BUILD_JOBS``),
                                                      four for the top levels
-lint         ``make -j <nproc> lint``                one rule per tool and build, the default
-                                                     build last, once 10 GB are available
+lint         ``make -j <nproc> lint``                one rule per tool and build, alone and with
+                                                     the bound checkers, the default build last,
+                                                     once 10 GB are available, its two
+                                                     Verilator runs one after the other
 test-p64-top ``make test-p64-top``                   one case, its build on four compile jobs,
                                                      started when lint ends and 10 GB are
                                                      available (both verilations peak near 8 GB)

@@ -136,8 +136,8 @@ The bound checkers in ``rtl/ctl/sva.f`` run in every simulation.
 =========================== ====================================================================
 Checker                     Properties
 =========================== ====================================================================
-``zm_ctl_apb_chk``          no ``pready`` in reset, ``pready`` only in an access phase, PSLVERR only with ``pready``, requester holds a waiting access, one window request at a time, window request held until acknowledged and dropped after it, no acknowledge in the clock the request rises
-``zm_ctl_regs_chk``         ``irq`` follows enabled status, an event is never lost to a clear, a refused access writes nothing, a write without strobes requests no command
+``zm_ctl_apb_chk``          no ``pready`` in reset, ``pready`` only in an access phase, PSLVERR only with ``pready``, requester holds a waiting access, one window request at a time, window request held until acknowledged and dropped after it, no acknowledge in the clock the request rises, a capture command only in the clock after a write of ``MON_CAP_CMD`` with byte 0 strobed
+``zm_ctl_regs_chk``         ``irq`` follows enabled status, an event is never lost to a clear, a refused access writes nothing, a write without strobes requests no commit, cancel or restart
 ``zm_ctl_commit_chk``       token only with a beat, when armed and on the target position, one token per commit, refusal when busy, deferral moves forward, target changes only on acceptance or deferral, done only in flight, beat count never under- or overflows
 ``zm_ctl_seq_chk``          legal state, legal steps, ``seq_clear`` only in WAIT, ``seq_reseed`` only in CMA, IDLE when disabled, each timed state left within 256 x TO clocks
 ``zm_ctl_chk``              token qualified by ``adc_valid`` and the bank lock, pending bank frozen while locked, lock from acceptance to done

@@ -160,16 +160,19 @@ module zm_adapt_sva #(
     end
   end
 
-  a_dd_loop :
-  assert property (@(posedge clk) disable iff (!rst_n) (P == 8) && $past(
-      ad_fir_we
-  ) && (ad_grad_mode == 2'd3) && $past(
-      cp_pre_valid, DD_LOAD
-  ) && (last_gap < stamp[$past(
-      ad_cp_count_q, DD_LOAD
-  )]) |-> (cycle + 1 - stamp[$past(
-      ad_cp_count_q, DD_LOAD
-  )] <= DD_BOUND));
+  // the loop bound is stated at P = 8
+  if (P == 8) begin : g_dd_loop
+    a_dd_loop :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        ad_fir_we
+    ) && (ad_grad_mode == 2'd3) && $past(
+        cp_pre_valid, DD_LOAD
+    ) && (last_gap < stamp[$past(
+        ad_cp_count_q, DD_LOAD
+    )]) |-> (cycle + 1 - stamp[$past(
+        ad_cp_count_q, DD_LOAD
+    )] <= DD_BOUND));
+  end
 
   // beats between the regressor export and the cpr error fit the history, once cpr delivers
   a_hist_fits :

@@ -29,7 +29,7 @@ module zm_commit_stage_chk #(
   logic [LAT:0] live_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) live_q <= '0;
-    else live_q <= (live_q << 1) | 1'b1;
+    else live_q <= (LAT + 1)'({live_q, 1'b1});
   end
 
   // hold between tokens

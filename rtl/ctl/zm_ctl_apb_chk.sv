@@ -1,7 +1,8 @@
 // APB and window checker
 
 module zm_ctl_apb_chk #(
-    parameter int WIN_AW = 12
+    parameter int          WIN_AW       = 12,
+    parameter logic [15:0] CAP_CMD_ADDR = 16'h0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -13,6 +14,7 @@ module zm_ctl_apb_chk #(
     input logic [       3:0] pstrb,
     input logic              pready,
     input logic              pslverr,
+    input logic [       2:0] ap_cap_cmd,
     input logic              cd_win_req,
     input logic              cd_win_we,
     input logic [WIN_AW-1:0] cd_win_addr,
@@ -60,6 +62,12 @@ module zm_ctl_apb_chk #(
       paddr
   ) && $stable(
       pwrite
+  ));
+
+  // a capture command only from a strobed write of its register
+  a_cap_cmd_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) ap_cap_cmd != '0 |-> $past(
+      psel && pwrite && pstrb[0] && (paddr[15:2] == CAP_CMD_ADDR[15:2])
   ));
 
   // one window at a time, and never with pready
@@ -130,7 +138,8 @@ module zm_ctl_apb_chk #(
 endmodule
 
 bind zm_ctl_apb zm_ctl_apb_chk #(
-    .WIN_AW(WIN_AW)
+    .WIN_AW(WIN_AW),
+    .CAP_CMD_ADDR(ZM_REG_MON_CAP_CMD)
 ) u_apb_chk (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -142,6 +151,7 @@ bind zm_ctl_apb zm_ctl_apb_chk #(
     .pstrb       (pstrb),
     .pready      (pready),
     .pslverr     (pslverr),
+    .ap_cap_cmd  (ap_cap_cmd),
     .cd_win_req  (cd_win_req),
     .cd_win_we   (cd_win_we),
     .cd_win_addr (cd_win_addr),

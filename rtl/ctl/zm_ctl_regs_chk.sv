@@ -1,8 +1,7 @@
 // Register file checker
 
 module zm_ctl_regs_chk #(
-    parameter int IRQ_W = 11,
-    parameter int CMD_W = 3
+    parameter int IRQ_W = 11
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -12,7 +11,6 @@ module zm_ctl_regs_chk #(
     input logic             cm_commit_req,
     input logic             cm_cancel_req,
     input logic             sq_restart,
-    input logic [CMD_W-1:0] cfg_mon_cap_cmd,
     input logic             rg_err,
     input logic             rg_wr,
     input logic [IRQ_W-1:0] rg_irq_set,
@@ -51,13 +49,12 @@ module zm_ctl_regs_chk #(
   // a write without strobes requests nothing
   a_no_strobe_no_request :
   assert property (@(posedge clk) disable iff (!rst_n) ap_reg_req && ap_write && (ap_strb == 4'd0)
-      |-> !cm_commit_req && !cm_cancel_req && !sq_restart && (cfg_mon_cap_cmd == '0));
+      |-> !cm_commit_req && !cm_cancel_req && !sq_restart);
 
 endmodule
 
 bind zm_ctl_regs zm_ctl_regs_chk #(
-    .IRQ_W(ZM_IRQ_W),
-    .CMD_W(ZM_MON_CMD_W)
+    .IRQ_W(ZM_IRQ_W)
 ) u_regs_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -67,7 +64,6 @@ bind zm_ctl_regs zm_ctl_regs_chk #(
     .cm_commit_req  (cm_commit_req),
     .cm_cancel_req  (cm_cancel_req),
     .sq_restart     (sq_restart),
-    .cfg_mon_cap_cmd(cfg_mon_cap_cmd),
     .rg_err         (rg_err),
     .rg_wr          (rg_wr),
     .rg_irq_set     (rg_irq_set),

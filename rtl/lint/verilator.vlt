@@ -116,3 +116,19 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*cm_pend_taps*
 lint_off -rule UNUSEDPARAM -file "*rtl/adapt/zm_adapt_ops.v"
 // adapt: the tracker takes the floor of each power, so their low bits are dropped on purpose
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_blind.v" -match "*'power'*"
+// checkers: a check deeper than a few clocks looks back up to a unit latency, at a cost in simulation only
+lint_off -rule TICKCOUNT -file "*_chk.sv"
+lint_off -rule TICKCOUNT -file "*_sva.sv"
+// checkers: a bound checker takes the whole bus of a port and checks only the bits its rule names
+lint_off -rule UNUSEDSIGNAL -file "*ingress/zm_ingress_chk.sv" -match "*'ig_*_st'*"
+lint_off -rule UNUSEDSIGNAL -file "*foe/zm_foe_chk.sv" -match "*'fo_freq'*"
+lint_off -rule UNUSEDSIGNAL -file "*mimo/zm_mimo_token_chk.sv" -match "*'tr_sb'*"
+// checkers: a token checker with its valid or token check turned off leaves that part of its reference unread
+lint_off -rule UNUSEDSIGNAL -file "*common/zm_token_unit_chk.sv" -match "*'ref_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*common/zm_token_unit_chk.sv" -match "*'out_tok'*"
+lint_off -rule UNUSEDSIGNAL -file "*common/zm_token_unit_chk.sv" -match "*'out_field'*"
+// checkers: the DD loop bound is stated at P = 8, so other builds leave its bookkeeping unread
+lint_off -rule UNUSEDSIGNAL -file "*adapt/zm_adapt_sva.sv" -match "*'ad_grad_mode'*"
+lint_off -rule UNUSEDSIGNAL -file "*adapt/zm_adapt_sva.sv" -match "*'ad_cp_count_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*adapt/zm_adapt_sva.sv" -match "*'last_gap'*"
+lint_off -rule UNUSEDSIGNAL -file "*adapt/zm_adapt_sva.sv" -match "*'stamp'*"

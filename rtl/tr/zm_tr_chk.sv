@@ -117,7 +117,7 @@ module zm_tr_chk #(
 
   a_ring_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_run && tr_first_in && blocks_q >= DELAY |-> fresh_q[tr_slot_q]);
+      tr_run && tr_first_in && int'(blocks_q) >= DELAY |-> fresh_q[tr_slot_q]);
 
   a_ring_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,7 +144,7 @@ module zm_tr_chk #(
 
   a_aid_holds_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_run && lp_done_u2 && lp_aid_u2 && !lp_preset_u2 && lp_rate_q == 34'sd0 |=> own_offset == $past(
+      tr_run && lp_done_u2 && lp_aid_u2 && !lp_preset_u2 && lp_rate_q == '0 |=> own_offset == $past(
       own_offset
   ));
 

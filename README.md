@@ -62,7 +62,7 @@ The test command is `make test`.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the four builds |
+| `make lint` | Verilator `-Wall` and slang on the four builds, each alone and with its bound checkers |
 | `make test` | every unit and top-level test that fits CI (`python3 -m pytest -n <cores> dv/tests`) |
 | `make test-p64` | the P=64 cdeq cases on their own build (`P64_JOBS` workers, 2 by default) |
 | `make test-p64-top` | the P=64 top-level smoke test (CI runs it once, after lint) |
