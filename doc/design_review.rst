@@ -229,7 +229,8 @@ here in the same form, with the case that called for it.
        ``CPR_CTRL.LOCK_SCORE`` (reset 24), so a steady output still locks
        two references after its quadrant report. An output that keeps
        slipping stays in CPR instead, so a 16 dB link takes
-       ``CPR_CTRL.HALF`` 15 (a known issue).
+       ``CPR_CTRL.HALF`` 15 with the check off (``LOCK_SCORE`` 63), where
+       the blind equalizer can leave one polarization slipping until DD.
      - ``test_cpr`` (``lock_after_steady_references`` and the bit-exact
        cases), ``test_top_cycle_slips`` and
        ``test_top_acquisition_19_of_20`` in ``make targets``.

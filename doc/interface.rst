@@ -613,15 +613,22 @@ A link near 16 dB also needs the longest phase-search window. At the
 reset half-length ``CPR_CTRL.HALF`` of 8, one run of such a link saw the
 search of zm_cpr turn by a half turn between two pilots after about
 5 x 10^5 symbols. zm_cpr cannot place that turn, so the sequencer
-restarted, and another seed stayed in CPR because its slip score did not
-fall. At ``HALF`` 15 the four runs of 10^6 symbols locked within four
-superframes and corrected no slip at all (Verification, Cycle-slip runs).
+restarted. Such a link also needs the slip score check turned off
+(``CPR_CTRL.LOCK_SCORE`` 63). Until zm_cpr locks, the equalizer adapts
+blind and can leave one polarization about 2 dB below the other, where
+the search slips on about one reference in five. Its score then stays
+above the reset limit of 24 and the link stays in CPR, although a lock
+taken there holds once DD has taken over. Keep the check at the reset
+window, where a lock on chance agreements can end in a half-turn error in
+DD. With both settings the four runs of 10^6 symbols locked within 4.03
+superframes and held LOCKED (Verification, Cycle-slip runs).
 
 ================================= ================ ==========================================
 Link                              ``CPR_CTRL``     Used by
 ================================= ================ ==========================================
 18 dB or more                     0x1800_0208      the reset value (``HALF`` 8)
-16QAM near 16 dB                  0x1800_020F      the cycle-slip runs (``HALF`` 15)
+16QAM near 16 dB                  0x3F00_020F      the cycle-slip runs (``HALF`` 15,
+                                                   ``LOCK_SCORE`` 63)
 ================================= ================ ==========================================
 
 Timeouts

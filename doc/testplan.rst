@@ -266,8 +266,8 @@ acquisition target             19 of 20 seeded channels lock blind within four  
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds from  ``CycleSlipsSeed8301`` to ``8304``           written,
                                the first LOCKED, no restart, half turn or        (``make targets``)                           own target
                                rotated block, after a lock within eight
-                               superframes with ``MON_LOL.EVM_MAX`` at 25 % and
-                               ``CPR_CTRL.HALF`` at 15
+                               superframes with ``MON_LOL.EVM_MAX`` at 25 %,
+                               ``CPR_CTRL.HALF`` at 15 and ``LOCK_SCORE`` at 63
 reconfiguration target         50 random commits at 22 dB after blind            ``RandomCommits``                            written,
                                acquisition, one a superframe, every field and    (``make targets``)                           own target
                                format in both directions (loop shifts within
@@ -570,8 +570,8 @@ directed tests                 ``DeskewIOnLanes``, ``DeskewQOnLanes``, ``PullInU
 acquisition target             pass (``make targets``): 20 of 20 seeds enter LOCKED within
                                four superframes, the last two (8200 and 8211) at 3.94
 cycle-slip target              pass (``make targets``): 8301 to 8304 hold their first LOCKED
-                               for 62 whole output superframes with no restart, no half turn
-                               and no corrected slip
+                               for 62 whole output superframes with no restart and no half
+                               turn, one corrected slip (8304)
 simulation speed               pass in ``make speed``: 3,177 to 3,228 beats per process second
                                for the whole bench with the ADC player, 3,202 to 3,353 without
                                the boundary probes and 4,149 to 4,350 for the simulator alone.

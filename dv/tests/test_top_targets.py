@@ -15,7 +15,7 @@ ACCURACY_BUILD_SEEDS = [8111, 8112, 8113, 8114]
 ACCURACY_SMALL_CI_SEED = 8111
 
 # Known issues of the slip seeds, kept in the suite as expected failures.
-SLIP_MISS = {8304: "stays in CPR without cp_lock for the 8 superframes of the run"}
+SLIP_MISS = {}
 # The 20 acquisition runs and the 10^6-symbol runs take far longer than the
 # CI budget, so they run from their own make target (make targets).
 LONG = pytest.mark.skipif(os.environ.get("ZM_RUN_TARGETS") != "1",

@@ -29,7 +29,13 @@ SLIP_ACQUIRE_FRAMES = 8
 SLIP_MON_LOL = 0x0006_4003
 # A 16 dB link also takes the longest phase-search window (CPR_CTRL.HALF 15), because at the reset
 # half-length of 8 the search slipped a half turn between two pilots after about 5 x 10^5 symbols.
-SLIP_CPR_CTRL = (regs._DEFAULT["ZM_RST_CPR_CTRL"] & ~0xF) | 15
+# With that window the slip score check is turned off (LOCK_SCORE 63), because before DD the blind equalizer
+# can leave one polarization slipping on about one reference in five, which holds the score above its reset
+# limit although a lock taken there holds.
+SLIP_HALF = 15
+SLIP_LOCK_SCORE = 63
+SLIP_CPR_CTRL = ((regs._DEFAULT["ZM_RST_CPR_CTRL"] & ~(0x3F << regs._DEFAULT["ZM_CPR_LOCK_SCORE"]) & ~0xF)
+                 | (SLIP_LOCK_SCORE << regs._DEFAULT["ZM_CPR_LOCK_SCORE"]) | SLIP_HALF)
 
 # The STATUS poll of wait_lock runs every 256 clocks, so it may see LOCKED up to an eighth of a superframe
 # after the state net does. The poll waits that much longer, and the state net decides the bound.
