@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from zmdv import ctl_model as cm
-from zmdv.ctl_env import Env, log
+from zmdv.ctl_env import Env, acquire, log
 
 REGS_VH = Path(__file__).resolve().parents[3] / "rtl" / "include" / "zm_regs.vh"
 
@@ -353,3 +353,132 @@ async def reset_mid_traffic(dut):
     dut.psel.value = 0
     dut.penable.value = 0
     log(dut, "reset in mid-traffic checked")
+
+
+class CommandWatch:
+    """Count the clocks with a capture command, a sequencer clear or irq low, from a start clock on."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.clock = 0
+        self.commands = []
+        self.clears = []
+        self.irq_low = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.clock += 1
+            command = int(dut.cfg_mon_cap_cmd.value)
+            if command:
+                self.commands.append((self.clock, command))
+            if int(dut.seq_clear.value):
+                self.clears.append(self.clock)
+            if not int(dut.irq.value):
+                self.irq_low.append(self.clock)
+
+    def since(self, mark):
+        return ([c for c in self.commands if c[0] > mark], [c for c in self.clears if c > mark],
+                [c for c in self.irq_low if c > mark])
+
+
+@cocotb.test()
+async def strobe_zero_writes(dut):
+    """Register writes with pstrb zero change nothing, and their PSLVERR follows the address and state alone.
+
+    The run starts from the random initial values of its simulator seed,
+    with the bound checkers on, so a checker that reads an undriven net
+    stops it on some seeds.
+    """
+    env = Env(dut, seed=18)
+    await env.start()
+    rng = random.Random(18)
+    watch = CommandWatch(dut)
+    addr = {reg.name: reg.addr for reg in cm.REGS}
+    await env.apb.write(addr["IRQ_ENABLE"], cm.IRQ_MASK)
+    await acquire(env)
+    await env.apb.write(addr["IRQ_STATUS"], cm.IRQ_MASK)
+    cause = await env.apb.read(addr["CAUSE"])
+    ctrl = await env.apb.read(addr["CTRL"])
+    log(dut, f"locked, CAUSE {cause:#010x}, CTRL {ctrl:#x}")
+
+    # restart and sequencer disable without strobes
+    mark = watch.clock
+    for data in (ctrl | 1 << 2, 0, 0xFFFFFFFF):
+        await env.apb.write(addr["CTRL"], data, strb=0)
+    await env.clocks(8)
+    assert await env.apb.read(addr["CTRL"]) == ctrl, "CTRL changed by a write without strobes"
+    assert await env.apb.read(addr["CAUSE"]) == cause, "a write without strobes recorded a restart"
+    assert env.state() == cm.LOCKED, f"left LOCKED for {cm.STATE_NAMES.get(env.state())}"
+    commands, clears, _ = watch.since(mark)
+    assert not clears, f"seq_clear at clocks {clears}"
+    log(dut, "CTRL written three times without strobes")
+
+    # capture commands without strobes, then one with them
+    mark = watch.clock
+    for data in (1, 2, 4, 7, 0xFFFFFFFF):
+        await env.apb.write(addr["MON_CAP_CMD"], data, strb=0)
+    await env.clocks(4)
+    commands, _, _ = watch.since(mark)
+    assert not commands, f"capture commands {commands} from writes without strobes"
+    mark = watch.clock
+    await env.apb.write(addr["MON_CAP_CMD"], 1)
+    await env.clocks(4)
+    commands, _, _ = watch.since(mark)
+    assert [c for _, c in commands] == [1], f"an ARM write gave capture commands {commands}, expected one ARM"
+    log(dut, "MON_CAP_CMD written five times without strobes, then ARM once")
+
+    # every read-write register keeps its value, every read-only one answers PSLVERR
+    changed = 0
+    for reg in cm.REGS:
+        if reg.access == "RW" and reg.name != "CTRL":
+            before = await env.apb.read(reg.addr)
+            await env.apb.write(reg.addr, ~before & 0xFFFFFFFF, strb=0)
+            after = await env.apb.read(reg.addr)
+            assert after == before, f"{reg.name}: {before:#x} became {after:#x}"
+            changed += 1
+        elif reg.access in ("RO", "RC"):
+            await env.apb.write(reg.addr, rng.getrandbits(32), strb=0, expect_err=True)
+    log(dut, f"{changed} read-write registers written without strobes")
+
+    # a commit request without strobes, idle and then armed
+    idle = await env.apb.read(addr["COMMIT_STATUS"])
+    await env.apb.write(addr["COMMIT"], rng.getrandbits(32), strb=0)
+    assert await env.apb.read(addr["COMMIT_STATUS"]) == idle, "a COMMIT write without strobes armed a commit"
+    assert int(dut.cm_bank_lock.value) == 0, "bank lock after a COMMIT write without strobes"
+    sf = (await env.apb.read(addr["FRAME"])) & 0xFFFF
+    target = (sf + 64) & 0xFFFF
+    await env.apb.write(addr["COMMIT"], target)
+    armed = await env.apb.read(addr["COMMIT_STATUS"])
+    assert armed & 0xFF == 1 << cm.CS_ARMED, f"COMMIT_STATUS {armed:#x} after a commit request"
+    await env.apb.write(addr["COMMIT"], (target + 1) & 0xFFFF, strb=0, expect_err=True)
+    await env.apb.write(addr["COMMIT_CANCEL"], 1, strb=0)
+    status = await env.apb.read(addr["COMMIT_STATUS"])
+    assert status == armed, f"COMMIT_STATUS {status:#x} after writes without strobes, {armed:#x} before"
+    irq_status = await env.apb.read(addr["IRQ_STATUS"])
+    assert irq_status == 0, f"IRQ_STATUS {irq_status:#x} after writes without strobes"
+    log(dut, f"COMMIT and COMMIT_CANCEL written without strobes, COMMIT_STATUS {status:#x}")
+
+    # a refusal flag survives a clear without strobes
+    await env.apb.write(addr["COMMIT"], (target + 2) & 0xFFFF, expect_err=True)
+    irq_status = await env.apb.read(addr["IRQ_STATUS"])
+    assert irq_status == 1 << cm.IRQ_COMMIT_REFUSE, f"IRQ_STATUS {irq_status:#x} after a refused commit"
+    mark = watch.clock
+    await env.apb.write(addr["IRQ_STATUS"], cm.IRQ_MASK, strb=0)
+    await env.clocks(4)
+    assert await env.apb.read(addr["IRQ_STATUS"]) == irq_status, "IRQ_STATUS cleared without strobes"
+    _, _, low = watch.since(mark)
+    assert not low, f"irq low at clocks {low[:4]} with the refusal flag set"
+    await env.apb.write(addr["IRQ_STATUS"], cm.IRQ_MASK)
+    assert await env.apb.read(addr["IRQ_STATUS"]) == 0, "IRQ_STATUS not cleared by a write with strobes"
+
+    # the armed commit is cancelled with strobes
+    await env.apb.write(addr["COMMIT_CANCEL"], 1)
+    status = await env.apb.read(addr["COMMIT_STATUS"])
+    assert status & (1 << cm.CS_ARMED) == 0 and status >> cm.CS_CANCELLED & 1, \
+        f"COMMIT_STATUS {status:#x} after a cancel"
+    assert await env.apb.read(addr["CAUSE"]) == cause, "a restart during the writes without strobes"
+    log(dut, "writes without strobes checked")

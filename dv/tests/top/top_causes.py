@@ -18,6 +18,8 @@ SEED_EVM_SHIFT = 6305
 SEED_EVM_LOCK = 6306
 SEED_CORRUPT_ONCE = 6304
 SEED_CORRUPT_THRICE = 6305
+# further channel seeds of the single corrupted training, fixed before any run
+SEEDS_CORRUPT_ONCE = (6311, 6312)
 
 QUIET = dict(cd_ps_nm=300.0, dgd=0.1, jones_theta=0.3)
 LOCK_BOUND = 4
@@ -730,6 +732,9 @@ class TrainingCorruption(CauseOrder):
     async def lock(self):
         await super().lock()
         bench = self.bench
+
+        # run a superframe more, so that the one before the corrupted training leaves whole in LOCKED
+        await bench.run_frames(1.0)
         await bench.apb.write_ok(regs.REG_IRQ_ENABLE, IRQ_RESTARTS)
         self.cpr_before = await bench.apb.read_ok(REG_CPR_STATUS)
         self.misses_before = await bench.apb.read_ok(REG_SYNC_MISSES)
@@ -764,33 +769,40 @@ class TrainingCorruption(CauseOrder):
     def uncorrectable(self, cpr_status):
         return ((cpr_status >> CPR_UNCORR_SHIFT) & 0xFF) - ((self.cpr_before >> CPR_UNCORR_SHIFT) & 0xFF)
 
-    def check_data(self, corrupted):
-        """No bit error in the data of a whole output superframe, the corrupted ones among them.
+    def check_data(self, required):
+        """No bit error in the data of any whole output superframe, and the superframes in required among them.
 
-        By the interface specification the references of a corrupted training
-        can still turn the data symbols after the last pilot of the superframe
-        before it, so errors are allowed there alone and counted.
+        A training that its check rejects may cost its own symbols, which
+        carry no data, and nothing else, so the data after the last pilot
+        before a corrupted training are checked like every other symbol.
         """
         bench = self.bench
         bench.check_decoder(min_frames=1)
         whole = [k for k, f in enumerate(bench.decoder.frames) if f["beats"] == bench.beats_per_frame]
-        sent = {bench.decoder.compare(bench.link.optical.frames, k)[0] for k in whole}
-        last_pilot = framing.PILOT_POS[-1]
-        exposed = framing.DATA_POS > last_pilot
+        after_last_pilot = framing.DATA_POS > framing.PILOT_POS[-1]
+        sent = set()
+        wrong_frames = []
         for k in whole:
             index, _ = bench.decoder.compare(bench.link.optical.frames, k)
+            sent.add(index)
             frame = bench.link.optical.frames[index]
             nbits = framing.bits_per_symbol(frame.fmt)
             hard = (bench.decoder.frame_llrs(k)[:, framing.DATA_POS, :nbits] < 0).astype(np.uint8)
             wrong = np.any(hard != frame.bits[:, framing.DATA_POS, :nbits], axis=2)
-            before_corrupted = (index + 1) in self.corrupted
-            allowed = int(wrong[:, exposed].sum()) if before_corrupted else 0
-            others = int(wrong.sum()) - allowed
-            bench.log(f"sent superframe {index}: {others} wrong data symbols, {allowed} after its last pilot "
-                      f"{'before a corrupted training' if before_corrupted else ''}")
-            assert others == 0, f"sent superframe {index}: {others} wrong data symbols outside the exposed block"
-        missing = sorted(set(corrupted) - sent)
+            count = wrong.sum(axis=1)
+            tail = wrong[:, after_last_pilot].sum(axis=1)
+            where = ""
+            if wrong.any():
+                symbols = framing.DATA_POS[wrong.any(axis=0)]
+                where = f", symbols {symbols.min()} to {symbols.max()}"
+                wrong_frames.append(f"{index}: X/Y {count[0]}/{count[1]}, {tail[0]}/{tail[1]} after the last pilot"
+                                    f"{where}")
+            before = " (before a corrupted training)" if (index + 1) in self.corrupted else ""
+            bench.log(f"sent superframe {index}{before}: wrong data symbols X/Y {count[0]}/{count[1]}, "
+                      f"after its last pilot {tail[0]}/{tail[1]}{where}")
+        missing = sorted(set(required) - sent)
         assert not missing, f"sent superframes {missing} not among the whole output superframes {sorted(sent)}"
+        assert not wrong_frames, "wrong data symbols in sent superframes " + "; ".join(wrong_frames)
 
 
 @pyuvm.test()
@@ -853,9 +865,14 @@ class CorruptedTraining(TrainingCorruption):
                             since=start)
         assert not causes, f"LOL cause in MON_STATUS 0x{status_of(records[causes[0]]):08x} at clock {causes[0]}"
 
-        # check the data around the corrupted training, then the unit models
-        self.check_data([target, target + 1])
+        # check the data of the superframes before, at and after the corrupted training, then the unit models
+        self.check_data([target - 1, target, target + 1])
         bench.check_boundaries()
+
+
+for _seed in SEEDS_CORRUPT_ONCE:
+    _name = f"CorruptedTraining{_seed}"
+    globals()[_name] = pyuvm.test()(type(_name, (CorruptedTraining,), {"SEED": _seed}))
 
 
 @pyuvm.test()
@@ -929,5 +946,5 @@ class CorruptedTrainingThrice(TrainingCorruption):
 
         # check the data of the whole superframes, then the unit models
         # The restart cuts the last corrupted superframe short, so only the ones before it are whole.
-        self.check_data(range(first, first + self.CORRUPTED - 1))
+        self.check_data(range(first - 1, first + self.CORRUPTED - 1))
         bench.check_boundaries()
