@@ -242,19 +242,23 @@ pilot EVM cause in DD          QPSK at 30 dB, ``EVM_MAX`` 1, one restart EVM    
                                LOCKED within two superframes of ``EVM_MAX``
                                0x30 with its interrupt and LLR beats, mon
                                bit-exact
-corrupted training             the 64 training symbols of X and Y of one         ``CorruptedTraining``                        written
-                               superframe replaced by random corners at 30 dB,
-                               pilots and data unchanged, one miss counted and
-                               cleared by the next training check, no restart,
-                               cause or restart interrupt, ``CPR_STATUS.UNCORR``
-                               unchanged, no wrong data symbol but those after
-                               the last pilot before the corrupted training,
-                               cpr and mon bit-exact
+corrupted training             the 64 training symbols of X and Y of one         ``CorruptedTraining``,                       written
+                               superframe replaced by random corners at 30 dB,   ``CorruptedTraining6311``,
+                               pilots and data unchanged, one miss counted and   ``CorruptedTraining6312``
+                               cleared by the next training check, no restart,   (``test_top_causes`` and
+                               cause or restart interrupt, ``CPR_STATUS.UNCORR`` ``test_top_causes_small``)
+                               unchanged, every data symbol of the superframes
+                               before, at and after the corrupted training and
+                               of every other whole superframe right, cpr and
+                               mon bit-exact, on channel seeds 6304, 6311 and
+                               6312 at P=8 and P=4
 corrupted trainings in a row   ``MISS_MAX`` (3 at reset) corrupted trainings in  ``CorruptedTrainingThrice``                  written
                                a row, restart FRAME from LOCKED five clocks
-                               after the last miss with only ``FRAME_LOSS``,
-                               no slip or EVM cause before it, relock within
-                               four superframes, cpr and mon bit-exact
+                               after the last miss with only ``FRAME_LOSS``, no
+                               slip or EVM cause before it, relock within four
+                               superframes, every data symbol of the whole
+                               superframes from the one before the first
+                               corrupted training right, cpr and mon bit-exact
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
                                blind float receiver on the same channel          (``make targets``)
@@ -292,10 +296,18 @@ corrupted training in foe      random symbols in every lane but the last of     
                                three trainings while locked, the word held       (foe unit), ``test_model_foe``
                                within 1e-4 Rs and the lock kept, equal to the
                                model
-corrupted training in cpr      random corners on every training symbol while     ``corrupted_training_model``                 written
-                               locked at P=4, 8 and 16, the lock kept, no slip   (cpr unit)
+corrupted training in cpr      random corners on every training symbol while     ``corrupted_training_model`` (cpr unit)      written
+                               locked at P=4, 8 and 16, the lock kept, no slip
                                or uncorrectable error counted, no symbol error
-                               after the training, equal to the model
+                               from half a superframe before the training on,
+                               the training aside, equal to the model
+training while locked (model)  at P=8 a training of random corners on both       ``test_training_while_locked``               written
+                               polarizations (eight noise and corner seeds), a   (``test_model_cpr``)
+                               quarter-turn step 30 symbols after the last pilot
+                               or inside the training, and both together: no
+                               symbol turned by the training, the step corrected
+                               at the first pilot after the training, the lock
+                               kept and no uncorrectable error
 noise estimate at a restart    a restart from LOCKED to FRAME, CMA or WAIT       ``test_model_demap`` (both restart cases),   written
                                with S above 1e6 gives S and R of 16,384 in       ``test_unit_against_model[demap-*]``,
                                its first clock, a block ending after the         ``a_estimate_dropped`` (demap checker)
@@ -371,6 +383,15 @@ EVM block length lowered       ``EVM_SHIFT`` lowered below the pilots of the    
                                PSLVERR without REFUSED or ``COMMIT_REFUSE``.
                                At the top level, after a cancelled commit,
                                ``COMMIT_STATUS`` and ``cm_bank_lock`` unchanged
+writes without strobes         ``CTRL`` (restart, ``SEQ_EN`` 0),                 ``test_ctl_strobe_zero`` (ctl unit)          written
+                               ``MON_CAP_CMD``, ``IRQ_STATUS`` with a flag set,
+                               ``COMMIT`` idle and armed, ``COMMIT_CANCEL``
+                               armed and every read-write and read-only register
+                               written with ``pstrb`` 0 while locked, from the
+                               random initial values of simulator seeds 1 to 8
+                               with the bound checkers: nothing changes, no
+                               capture command or ``seq_clear``, ``irq`` held,
+                               PSLVERR from the address and state alone
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
                                rotation, centering and re-seed of adapted taps
                                against the bit-exact model, load clocks, CMA

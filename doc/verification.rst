@@ -42,7 +42,7 @@ other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, 
 ``LosDeadInputBetweenGaps``,           mon                        the dead input, power, hold and loss-of-lock
 ``LosWeakInput``,                                                 causes clock by clock
 ``SlipWhileMissCounted``
-``CorruptedTraining``,                 cpr, mon                   the references of a corrupted training,
+``CorruptedTraining*`` at P = 8 and 4, cpr, mon                   the references of a corrupted training,
 ``CorruptedTrainingThrice``                                       the misses and the loss-of-lock causes
 ``FrequencyRampThroughZero``           foe, cpr                   the word, the aid and the references through
                                                                   the ramp
@@ -717,20 +717,31 @@ Restarts and recovery
        superframes later, mon equal to its model (45 s of CPU)
      - ``test_top_causes[SlipWhileMissCounted]``
    * - The 64 training symbols of X and Y of one superframe replaced by
-       random corners, QPSK at 30 dB with fixed taps (seed 6304)
-     - one miss (``SYNC_MISSES`` 1) cleared by the next training check, no
-       restart, CAUSE and ``IRQ_STATUS`` 0, ``CPR_STATUS`` unchanged, no
-       ``cp_uncorrectable``, no wrong data symbol, cpr and mon equal to their
-       models over 19,790 clocks
-     - ``test_top_causes[CorruptedTraining]``
-   * - Three such trainings in a row at the reset ``MON_LOL`` (seed 6305)
-     - misses at clocks 12,432, 14,480 and 16,528, restart FRAME from
+       random corners, QPSK at 30 dB with fixed taps, a superframe after
+       LOCKED (seeds 6304, 6311 and 6312 at P=8 and P=4), every data symbol
+       of the whole output superframes checked against the sent bits
+     - in every run one miss (``SYNC_MISSES`` 1) cleared by the next
+       training check, no restart, CAUSE and restart interrupts 0,
+       ``CPR_STATUS`` unchanged, no ``cp_uncorrectable``, and every symbol
+       from the first pilot after the training on right. The superframe
+       before the corrupted training has wrong data symbols 16,321 to
+       16,383 (X/Y) on 6311 (63/61) and 6312 (63/0) at P=8 and on 6304
+       (63/0) and 6312 (63/63) at P=4, which fail as expected on the
+       present zm_cpr (Data before a corrupted training). 6304 at P=8 and
+       6311 at P=4 pass with no wrong symbol, cpr and mon equal to their
+       models (29 s and 49 s of CPU). The failing runs stop at the data
+       check (15 to 24 s of CPU)
+     - ``test_top_causes[CorruptedTraining]``, ``[CorruptedTraining6311]``,
+       ``[CorruptedTraining6312]``, ``test_top_causes_small[...]`` with the
+       same three
+   * - Three such trainings in a row at the reset ``MON_LOL`` (seed 6305),
+       the first a superframe after LOCKED
+     - misses at record clocks 14,480, 16,528 and 18,576, restart FRAME from
        LOCKED 5 clocks after the third with ``FRAME_LOSS`` and ``LOCKED``
-       only (CAUSE 0x0001_0084, ``IRQ_STATUS`` 0x21), relock 2.03
-       superframes later, 63 wrong data symbols of Y after the last pilot of
-       the superframe before the first corrupted training (the symbols that
-       the interface specification leaves exposed) and none elsewhere, cpr
-       and mon equal to their models over 23,302 clocks
+       only (CAUSE 0x0001_0084, ``IRQ_STATUS`` 0x21) and a relock, but data
+       symbols 16,321 to 16,383 are wrong before the first corrupted
+       training (X/Y 63/63) and before the third (0/63), so the case fails
+       as expected on the present zm_cpr (16 s of CPU)
      - ``test_top_causes[CorruptedTrainingThrice]``
    * - ``MON_LOL.EVM_SHIFT`` lowered from 6 to 1 with 32 pilots in the open
        block, QPSK at 30 dB (seed 6305), then ``EVM_SHIFT`` 0 with
@@ -752,6 +763,19 @@ Restarts and recovery
        superframes; PSLVERR and no REFUSED or ``COMMIT_REFUSE`` while armed
        and in flight; the armed commit done on superframe 11
      - ``test_top_causes[CommitStrobeZero]``
+   * - zm_ctl alone, locked: ``CTRL``, ``MON_CAP_CMD``, ``IRQ_STATUS``,
+       ``COMMIT``, ``COMMIT_CANCEL`` and every read-write and read-only
+       register written with ``pstrb`` 0, from the random initial values of
+       simulator seeds 1 to 8, bound checkers on (P=8)
+     - on seeds 1, 3, 4, 5, 7 and 8 nothing changes, no capture command or
+       ``seq_clear`` appears, ``irq`` stays high with the refusal flag set,
+       and PSLVERR comes only from read-only registers and ``COMMIT`` while
+       armed (under 1 s of CPU each). On seeds 2 and 6
+       ``a_no_strobe_no_request`` fails in the first access clock of the
+       first ``CTRL`` write, because its bind names ``cfg_mon_cap_cmd``,
+       which ``zm_ctl_regs`` no longer has, and the implicit net starts
+       non-zero. Both are expected failures
+     - ``test_ctl_strobe_zero[1]`` to ``[8]``
    * - Four corrupted trainings, reset settings (seed 6101)
      - restart FRAME from LOCKED, relock 3.01 superframes after it,
        ``llr_sof`` on symbol 0, 0 bit errors in the 1,999 beats before the
