@@ -108,3 +108,84 @@ def test_subset_of_test_phases():
     assert cpr.quad_of_signs(1, 0) == 1 and cpr.quad_of_signs(0, 1) == 3
     re, im = cpr.rotate_quarters(np.array([-2048]), np.array([5]), 2)
     assert re[0] == 2047 and im[0] == -5
+
+
+# beats sent before the superframe boundary, and the interval from the last
+# pilot of a superframe to the first pilot after the next training
+BEFORE_BOUNDARY = 150
+LAST_PILOT = fxp.SF_LEN - fxp.BLK_LEN
+NEXT_PILOT = fxp.SF_LEN + fxp.TRN_LEN
+
+
+def transmit_across(p, beats, rng, corrupt):
+    """QPSK symbols and tags from BEFORE_BOUNDARY beats before the end of superframe 0.
+
+    With corrupt set, the 64 training symbols of superframe 1 on both
+    polarizations are random corners, and the tags keep the real references.
+    """
+    sf_beats = fxp.SF_LEN // p
+    first = sf_beats - BEFORE_BOUNDARY
+    symbols = np.zeros((2, beats * p), dtype=complex)
+    tags = []
+    for beat in range(beats):
+        sf, index = divmod(first + beat, sf_beats)
+        tags.append(frame.frame_tag(p, sf, index, fxp.SEED_X, fxp.SEED_Y))
+        for pol, seed in enumerate((fxp.SEED_X, fxp.SEED_Y)):
+            re, im, is_ref = frame.reference_symbols(seed, frame.FMT_QPSK, index * p, p)
+            data = framing.map_bits(rng.integers(0, 2, (p, 2)), frame.FMT_QPSK) * 1024
+            values = np.where(is_ref, re + 1j * im, data)
+            if corrupt and sf == 1 and index * p < fxp.TRN_LEN:
+                values = framing.map_bits(rng.integers(0, 2, (p, 2)), frame.FMT_QPSK) * 1024
+            symbols[pol, beat * p: (beat + 1) * p] = values
+    return symbols, tags, first * p
+
+
+# noise and corner seeds, fixed before any run
+TRAINING_CASES = [(True, None, seed) for seed in range(41, 49)] + [
+    (False, LAST_PILOT + 30, 43),
+    (False, fxp.SF_LEN + 30, 43),
+    (True, LAST_PILOT + 30, 41),
+]
+
+
+@pytest.mark.parametrize("corrupt, step_at, seed", TRAINING_CASES)
+def test_training_while_locked(corrupt, step_at, seed):
+    """While locked a training turns no symbol, and the pilot after it closes the 128-symbol interval.
+
+    A training of random corners leaves every symbol around it right, with
+    no slip and no uncorrectable error. A quarter-turn slip between the last
+    pilot of a superframe and the first pilot after the next training, in
+    the data or in the training, is corrected at that pilot on every
+    symbol after the step.
+    """
+    p = 8
+    rng = np.random.default_rng(seed)
+    beats = BEFORE_BOUNDARY + 120
+    symbols, tags, first = transmit_across(p, beats, rng, corrupt)
+    phase = np.full(beats * p, 0.3 + np.pi / 2)
+    if step_at is not None:
+        phase[step_at - first:] += 0.7 * np.pi / 2
+    rx = receive(symbols, phase, 60.0, rng)
+    model = run(cpr.CprModel(p), records_for(p, rx, tags, frame.FMT_QPSK, quad_at=20, quad=1))
+    events = model.expect["stream"]
+    print(f"seed {seed}, corrupted training {corrupt}, step at {step_at}: {len(events)} beats out, "
+          f"lock events {model.expect['lock']}, slips {model.slips}, uncorrectable {model.uncorr}")
+    assert len(events) == beats - model.look - model.hold_len
+    assert [e["lock"] for e in model.expect["lock"]] == [0, 1], "the lock did not hold"
+    assert model.uncorr == 0 and not model.expect["uncorrectable"]
+    assert model.slips == (0 if step_at is None else 2)
+
+    # every symbol from 500 before the last pilot on, but the training and the step window
+    got_x, got_y = decisions(events, frame.FMT_QPSK)
+    sent_x = framing.slice_bits(symbols[0] / 1024, frame.FMT_QPSK)[: len(got_x)]
+    sent_y = framing.slice_bits(symbols[1] / 1024, frame.FMT_QPSK)[: len(got_y)]
+    keep = np.zeros(len(got_x), dtype=bool)
+    keep[LAST_PILOT - 500 - first:] = True
+    keep[fxp.SF_LEN - first: fxp.SF_LEN + fxp.TRN_LEN - first] = False
+    if step_at is not None:
+        keep[step_at - first - 4: step_at - first + 5] = False
+    wrong = np.any(got_x != sent_x, axis=1) | np.any(got_y != sent_y, axis=1)
+    positions = np.flatnonzero(wrong & keep) + first
+    print(f"wrong symbols: {positions.size}, superframe positions {positions[:8].tolist()}")
+    assert positions.size == 0
+    assert NEXT_PILOT - first < len(got_x), "the first pilot after the training did not leave"

@@ -72,7 +72,7 @@ class CprModel(UnitModel):
     def __init__(self, p, ntaps=15, nphases=32):
         super().__init__(p, ntaps, nphases)
         self.look = -(-16 // p)
-        self.hold_len = fxp.BLK_LEN // p
+        self.hold_len = 2 * fxp.BLK_LEN // p
         lat_p = math.ceil(math.log2(p) / 2)
         lat_a = math.ceil(math.log2(nphases) / 2)
         self.LATENCY = 16 + lat_p + lat_a + self.look + self.hold_len
@@ -123,18 +123,6 @@ class CprModel(UnitModel):
         self.score = np.zeros(2, dtype=np.int64)
         self.last_err = np.zeros(2, dtype=np.int64)
         self.last_valid = np.zeros(2, dtype=bool)
-        self.clear_training()
-
-    def clear_training(self):
-        """Forget the turns, slips and half-turn errors kept from a training."""
-        self.toff = np.zeros(2, dtype=np.int64)
-        self.tslips = np.zeros(2, dtype=np.int64)
-        self.tuncorr = np.zeros(2, dtype=bool)
-
-    def commit_training(self):
-        """The lock ends outside the reference states: count the training's slips."""
-        self.slips = min(self.slips + int(self.tslips.sum()), 255)
-        self.clear_training()
 
     def clear_hold(self):
         """seq_clear at the hold entry: offsets, open symbols and lock state."""
@@ -224,6 +212,8 @@ class CprModel(UnitModel):
             ref_lane = 0
         errors = np.zeros(2, dtype=np.int64)
         used = np.zeros(2, dtype=bool)
+        # a training reference decides nothing under the lock that stands as its beat enters
+        locked_training = bool(tag.trn) and bool(self.lock) and not applied
         for lane in range(p):
             index = self.symbol + lane
             for pol in range(2):
@@ -240,83 +230,48 @@ class CprModel(UnitModel):
                 # a reference far off its diagonal is not used on this polarization
                 zr = abs(int(beat["zr"][pol, lane]))
                 zi = abs(int(beat["zi"][pol, lane]))
-                used[pol] = state_ok and 4 * min(zr, zi) >= max(zr, zi)
-            self.reference(errors, used, index, beat["v"][:, lane], ctrl, applied, bool(tag.trn))
+                used[pol] = state_ok and not locked_training and 4 * min(zr, zi) >= max(zr, zi)
+            self.reference(errors, used, index, beat["v"][:, lane], ctrl, applied)
         self.symbol += p
         if len(self.hold) > self.hold_len + 1:
             raise RuntimeError("cpr model: hold overflow")
         if len(self.hold) == self.hold_len + 1:
             self.leave(self.hold.popleft())
 
-    def reference(self, errors, used, index, phase, ctrl, applied, trn):
+    def reference(self, errors, used, index, phase, ctrl, applied):
         locked = bool(self.lock) and not applied
         no_corr = fxp.field(ctrl, 16, 1)
-        train = used & locked & trn
-        pilot = used & locked & (not trn)
-        # a pilot that sees no error once the training's turns are taken back drops them
-        drop = pilot & ((errors + self.toff) % 4 == 0)
-        stand = bool((pilot & ~drop & self.tuncorr).any())
-        eff = np.where(drop, 0, errors)
 
         calm = (self.score <= fxp.field(ctrl, 24, 6)).all()
-        fed = used & ~train
-        changed = self.last_valid & (eff != self.last_err)
+        changed = self.last_valid & (errors != self.last_err)
         step = np.where(changed, np.minimum(self.score + SCORE_STEP, SCORE_MAX), np.maximum(self.score - 1, 0))
-        self.score = np.where(fed, step, self.score)
-        self.last_err = np.where(fed, eff, self.last_err)
-        self.last_valid |= fed
-        if applied:
-            pass
-        elif self.lock:
-            stop = bool(self.tuncorr.any())
-            uncorr = stand
+        self.score = np.where(used, step, self.score)
+        self.last_err = np.where(used, errors, self.last_err)
+        self.last_valid |= used
+        if locked:
+            uncorr = False
             for pol in range(2):
-                error = int(eff[pol])
-                if drop[pol] and self.toff[pol]:
-                    self.turn_back(pol, int(self.toff[pol]), index)
-                    self.off[pol] = (self.off[pol] - self.toff[pol]) % 4
-                if train[pol] and not stop:
-                    if error in (1, 3):
-                        self.tslips[pol] = min(self.tslips[pol] + 1, 255)
-                        if not no_corr:
-                            self.correct(pol, error, index, int(phase[pol]))
-                            self.off[pol] = (self.off[pol] + error) % 4
-                            self.toff[pol] = (self.toff[pol] + error) % 4
-                    elif error == 2:
-                        self.tuncorr[pol] = True
-                if pilot[pol] and not stand:
-                    if error in (1, 3):
-                        self.slips = min(self.slips + 1, 255)
-                        if not no_corr:
-                            self.correct(pol, error, index, int(phase[pol]))
-                            self.off[pol] = (self.off[pol] + error) % 4
-                    elif error == 2:
-                        uncorr = True
-            for pol in range(2):
-                if pilot[pol] or uncorr:
-                    if not drop[pol]:
-                        self.slips = min(self.slips + int(self.tslips[pol]), 255)
-                    self.toff[pol] = 0
-                    self.tslips[pol] = 0
-                    self.tuncorr[pol] = False
+                if not used[pol]:
+                    continue
+                error = int(errors[pol])
+                if error in (1, 3):
+                    self.slips = min(self.slips + 1, 255)
+                    if not no_corr:
+                        self.correct(pol, error, index, int(phase[pol]))
+                        self.off[pol] = (self.off[pol] + error) % 4
+                elif error == 2:
+                    uncorr = True
             if uncorr:
                 self.emit("uncorrectable", {})
                 self.uncorr = min(self.uncorr + 1, 255)
                 self.set_lock(0)
                 self.resolved = 0
-        elif self.resolved and used.all():
+        elif not applied and self.resolved and used.all():
             self.agree = min(self.agree + 1, 15) if (errors == 0).all() else 0
             if self.agree >= fxp.field(ctrl, 8, 4) and calm:
                 self.set_lock(1)
         self.open_start[used] = index + 1
         self.anchor[used] = phase[used]
-
-    def turn_back(self, pol, turns, index):
-        """Take the training's turns back from every open symbol up to the reference."""
-        for held in self.hold:
-            lanes = held["start"] + np.arange(self.p)
-            hit = (lanes >= self.open_start[pol]) & (lanes <= index)
-            held["t"][pol] -= np.where(hit, turns, 0)
 
     def wrap(self, value):
         """Phase difference modulo a full turn, from -2 NPHASES to 2 NPHASES - 1."""
@@ -398,7 +353,6 @@ class CprModel(UnitModel):
             self.epoch = self.windowed
             self.skip_until = self.arrived + self.look + self.hold_len + 2
         elif not state_ok:
-            self.commit_training()
             self.clear_lock()
         elif rec["sy_quad_valid"] and not self.lock:
             self.quad_pending = (rec["sy_quad_x"], rec["sy_quad_y"])
