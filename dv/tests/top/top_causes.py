@@ -900,9 +900,12 @@ class CorruptedTrainingThrice(TrainingCorruption):
         # wait for the first restart
         seen = await self.watch_causes((self.CORRUPTED + 2) * bench.beats_per_frame, stop=lambda s: True)
         irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        misses = await bench.apb.read_ok(REG_SYNC_MISSES)
         bench.log(f"restarts {[(c, cause_name(k), state_name(s)) for c, k, s in seen]}, "
-                  f"IRQ_STATUS 0x{irq_status:08x}")
+                  f"IRQ_STATUS 0x{irq_status:08x}, SYNC_MISSES {misses}")
         assert seen, f"no restart within {self.CORRUPTED + 2} superframes of the corruption"
+        assert misses - self.misses_before == self.CORRUPTED, \
+            f"SYNC_MISSES rose by {misses - self.misses_before} at the restart, expected {self.CORRUPTED}"
         _, code, left = seen[0]
         assert code == CAUSE_FRAME and left == SEQ_LOCKED, \
             f"first restart {cause_name(code)} from {state_name(left)}, expected FRAME from LOCKED"
