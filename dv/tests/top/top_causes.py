@@ -844,6 +844,8 @@ class CorruptedTraining(TrainingCorruption):
         assert not rises, f"irq rose at clocks {rises[:4]}"
         assert self.uncorrectable(cpr_status) == 0, \
             f"CPR_STATUS.UNCORR rose by {self.uncorrectable(cpr_status)} on the corrupted training"
+        assert cpr_status == self.cpr_before, \
+            f"CPR_STATUS 0x{cpr_status:08x}, 0x{self.cpr_before:08x} before the corrupted training"
 
         # expect one miss, cleared by the next training
         assert misses - self.misses_before == 1, f"SYNC_MISSES rose by {misses - self.misses_before}, expected 1"
