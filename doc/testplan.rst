@@ -296,11 +296,10 @@ corrupted training in foe      random symbols in every lane but the last of     
                                three trainings while locked, the word held       (foe unit), ``test_model_foe``
                                within 1e-4 Rs and the lock kept, equal to the
                                model
-corrupted training in cpr      random corners on every training symbol while     ``corrupted_training_model`` (cpr unit)      written
-                               locked at P=4, 8 and 16, the lock kept, no slip
+corrupted training in cpr      random corners on every training symbol while     ``corrupted_training_model``                 written
+                               locked at P=4, 8 and 16, the lock kept, no slip   (cpr unit)
                                or uncorrectable error counted, no symbol error
-                               from half a superframe before the training on,
-                               the training aside, equal to the model
+                               after the training, equal to the model
 training while locked (model)  at P=8 a training of random corners on both       ``test_training_while_locked``               written
                                polarizations (eight noise and corner seeds), a   (``test_model_cpr``)
                                quarter-turn step 30 symbols after the last pilot
