@@ -544,11 +544,11 @@ Three rules follow from the zm_mon specification:
   the ADC port to the cpr hold takes about 115 clocks at P = 8 (85 beats
   to the sync output as ``COMMIT_LEAD`` reads, 7 clocks in zm_foe and 22
   in zm_cpr before its hold).
-* A corrupted training is FRAME. zm_cpr judges a training in its hold
-  before the training check exists, so while locked it keeps what the
-  training references found until the first pilot after the training,
-  and drops it when that pilot agrees with the offset from before the
-  training (Phase recovery, Training references while locked). zm_foe
+* A corrupted training is FRAME. Its training references reach the
+  zm_cpr hold long before the training check, so zm_cpr takes no
+  reference from a training while locked and closes the interval from
+  the last pilot of a superframe to the first pilot after the training at
+  that pilot (Phase recovery, Training references while locked). zm_foe
   takes no frequency update from a training that does not correlate.
   While the training check of a superframe is open or misses are counted,
   zm_mon holds uncorrectable slips and EVM results, and the training beats
@@ -563,12 +563,9 @@ Three rules follow from the zm_mon specification:
   ``cp_uncorrectable`` does not pulse. ``MISS_MAX`` such trainings in a
   row set ``MON_STATUS.LOL_MISS`` and restart the sequencer with cause
   FRAME from the state it is in, which raises ``FRAME_LOSS`` and neither
-  ``SLIP`` nor ``LOL``. The references of such a training can still turn
-  the data symbols between the last pilot of the superframe before it and
-  the training (up to 63 per polarization), because they leave zm_cpr
-  before any later reference could judge them, so the LLRs of those
-  symbols can be wrong. The training symbols can be turned as well, and
-  every symbol after the training is unaffected.
+  ``SLIP`` nor ``LOL``. Such a training costs only its own 64 symbols,
+  which carry no data. zm_cpr turns no symbol on its account, so the data
+  on both sides of it are decided as after an intact training.
 * Pilot EVM is EVM, and an uncorrectable slip is SLIP. A result held
   while the frame is in doubt is applied when the doubt ends, so one found
   during a training check is reported when that check passes, and one

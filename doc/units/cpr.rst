@@ -4,9 +4,10 @@ Phase recovery (zm_cpr)
 zm_cpr removes the residual carrier phase left by zm_foe with a blind phase
 search (BPS) on each polarization, unwraps the estimate across lanes and
 beats, and resolves the quarter-turn ambiguity with the training and pilot
-symbols. The output is held for one 64-symbol block, so a cycle slip found
-at the next reference symbol is corrected on every symbol it affected
-before any of them leaves the unit.
+symbols. The output is held for 128 symbols, so a cycle slip found at the
+next used reference symbol is corrected on every symbol it affected before
+any of them leaves the unit, also when a training lies between that
+reference and the one before it.
 
 The two polarizations are processed independently with the same rules.
 Only the lock state is shared.
@@ -147,12 +148,13 @@ reference keep the quarter count they have.
 
 References are used only while ``seq_state`` is CPR, RDE, DD or LOCKED.
 In the other states the unit is unresolved and unlocked, and
-``sy_quad_valid`` is ignored.
+``sy_quad_valid`` is ignored. While locked, training references are not
+used (see Training references while locked).
 
 Hold and correction
 -------------------
 
-The hold keeps the last ``H = 64/P`` beats that entered it. It advances
+The hold keeps the last ``H = 128/P`` beats that entered it. It advances
 only when a valid beat enters, and the beat that entered ``H`` beats
 earlier leaves towards the output in the same clock. Every symbol in the
 hold carries its quarter count ``t`` and an open bit.
@@ -191,82 +193,56 @@ While locked, a reference error ``e`` of 1 or 3 on a polarization adds
 ``off``, unless ``CPR_CTRL.NO_CORR`` is set. The correction is seen by the
 beat leaving in the same clock, so every symbol of the interval is
 corrected before it leaves. Lanes after the reference lane enter with the
-new ``off``. Every error of 1 or 3 found at a pilot reference while locked
-counts one slip in ``CPR_STATUS.SLIPS``, also when ``NO_CORR`` is set.
-Training references are counted as the next section describes.
+new ``off``. Every error of 1 or 3 found while locked counts one slip in
+``CPR_STATUS.SLIPS``, also when ``NO_CORR`` is set.
 
-A pilot reference error of 2 on a polarization while locked corrects
+A reference error of 2 on a polarization while locked corrects
 nothing on that polarization, pulses ``cp_uncorrectable``, counts in
 ``CPR_STATUS.UNCORR`` and clears both the lock and the resolved state. A
 slip found on the other polarization by the same reference is still
 corrected and counted.
 
 The output symbol is ``z`` of the leaving beat rotated by its final
-``t`` quarter turns. References are at most 64 symbols apart within a
-superframe and at most 63 + P symbols apart across a superframe boundary
-(last pilot to lane P-1 of the first training beat), and both intervals
-still sit in the hold when their closing reference enters, so no symbol
-of a corrected interval is delivered uncorrected.
+``t`` quarter turns. When a reference beat enters, the hold and the
+entering beat together contain the last 128 + P symbols, the oldest
+``P`` of them in the beat that leaves in the same clock. While locked,
+pilots are 64 symbols apart within a superframe, and the pilot at symbol
+16,320 of a superframe and the first pilot after the next training, at
+symbol 64, are 128 symbols apart. That interval, and an interval of two
+blocks around a pilot that is not used, still sit in the hold when their
+closing pilot enters, so no symbol of a corrected interval is delivered
+uncorrected. Open symbols of a longer interval leave with the quarter
+count they have.
 
 Training references while locked
 --------------------------------
 
-A training reference is judged when it enters the hold, long before
-zm_sync has checked the training at the output. A training that fails
-that check (one of random corners, for example) gives random reference
-errors, so while locked the unit corrects with a training reference but
-takes no decision from it until the next pilot. Each polarization keeps
-three values from its training references:
+While locked, the reference lane of a training beat is an unused
+reference on both polarizations, whatever its symbol: nothing is
+corrected, nothing is counted, ``cp_uncorrectable`` does not pulse, the
+anchors, the open bits, ``off``, the slip scores, the last errors and the
+lock stay as they are, and an error of 2 does not end the lock. The
+symbols from the last pilot of a superframe to the first pilot after the
+next training stay open, and that pilot closes the whole 128-symbol
+interval with the midpoint rule of the previous section, as it closes any
+pilot interval. The lock that counts is the one that stands when the
+training beat enters the hold, so the training beat on which the unit
+locks is still used, and the later beats of that training are not.
 
-========= ==================================================================
-Value     Meaning
-========= ==================================================================
-``m``     sum modulo 4 of the errors of 1 or 3 added to ``off``
-slips     count of the errors of 1 or 3 found, saturating at 255
-half-turn an error of 2 was found
-========= ==================================================================
+A training is judged by the zm_sync training check at the cpr output,
+long after its references have entered the hold, and a training that
+fails that check (one of random corners, for example) gives random
+reference errors. A training reference therefore decides nothing while
+locked. A training of random corners on a locked link turns no symbol,
+on either side of it or in it, and changes nothing in ``CPR_STATUS`` or
+in the lock. A real slip between the last pilot of a superframe and the
+first pilot after the training is corrected at that pilot on every symbol
+after the last near open symbol, so a slip that falls inside the training
+is placed by the midpoint of the 128-symbol interval rather than at the
+next training reference.
 
-At a used training reference while locked, an error of 1 or 3 corrects
-the open symbols and ``off`` as above (unless ``NO_CORR`` is set), adds
-to ``m`` what it added to ``off`` and adds one to the slips, but counts
-nothing in ``CPR_STATUS.SLIPS``. An error of 2 sets the half-turn flag,
-corrects nothing and leaves the lock and the resolved state as they are.
-Once the half-turn flag of either polarization is set, the later training
-references of both polarizations find nothing. A training reference
-while locked does not feed the slip score.
-
-The next used pilot reference of the polarization while locked settles
-the three values with its own error ``e``:
-
-* When ``(e + m) mod 4`` is 0, the pilot agrees with the offset that the
-  polarization had before the training, and the training is dropped.
-  ``m`` is subtracted from ``off`` and from ``t`` of every open symbol of
-  the polarization up to and including the pilot lane, the later lanes of
-  the pilot beat enter with the new ``off``, the slips and the half-turn
-  flag are discarded, and the pilot counts as an error of 0.
-* Otherwise the training stands, and its slips are counted in
-  ``CPR_STATUS.SLIPS``. If its half-turn flag is set, the pilot pulses
-  ``cp_uncorrectable``, counts in ``CPR_STATUS.UNCORR`` and clears the
-  lock and the resolved state, and neither polarization acts on its own
-  error at this pilot. Otherwise the pilot acts on ``e`` as any reference
-  while locked.
-
-The values are then cleared. When the lock ends without a pilot of the
-polarization (an uncorrectable error on the other polarization, or the
-sequencer leaving the reference states), the training of the
-polarization stands as well: its slips are counted and ``off`` is kept.
-``seq_clear`` clears the values without counting them. Without a pilot
-between them, the references of two trainings add to the same values.
-
-A training of random corners on a locked link with no phase error
-therefore leaves nothing behind once its first pilot has entered, which
-is the first beat after the training: no slip, no uncorrectable error, no
-change of ``off`` or of the lock, and no slip score. Its references can
-still have turned the symbols that left the hold before that pilot, that
-is the data after the last pilot of the previous superframe and the
-training symbols. A training that corrected a real slip is confirmed by
-its pilot, which sees no error, so its symbols, ``off`` and slips are the
-same as if the training had been trusted at once.
+Before the lock the training references are used as any other reference
+(see Lock).
 
 Lock
 ----
@@ -298,11 +274,9 @@ come by chance within a few pilots when the error changes every few
 references, and a lock on such an output ends in a half-turn error soon
 after. Each polarization keeps a score (0 to 63) and the error ``e`` of
 its last used reference. At every used reference of the polarization in
-a reference state, locked or not, apart from a training reference while
-locked, the score rises by 8 (saturating at 63)
+a reference state, locked or not, the score rises by 8 (saturating at 63)
 when a last error is kept and differs from ``e``, and otherwise falls by 1
-(stopping at 0). The reference's ``e`` then becomes the last error. A
-pilot that drops a training counts as ``e = 0`` here. The
+(stopping at 0). The reference's ``e`` then becomes the last error. The
 application of quadrants forgets the last error, so the reference on which
 they are applied counts as steady. The scores and the last errors are
 cleared when the unit leaves the reference states and by ``seq_clear``.
@@ -322,8 +296,7 @@ is there:
   starts from ``a = 0`` and ``u = 0``.
 * The hold entry sets ``off`` and the anchors to zero and clears the open
   bits, the lock, the resolved state, the agreement count, the slip
-  scores, the values kept from training references and a recorded
-  quadrant.
+  scores and a recorded quadrant.
 
 The hold contents are kept and still leave. The outputs of beats that are
 inside the unit at the clear are not defined, and the quadrant is unknown
@@ -337,8 +310,8 @@ The unit has one clock domain and one reset. While ``rst_n`` is low no
 input beat is taken, ``cp_valid``, ``cp_pre_valid``, ``cp_lock`` and
 ``cp_uncorrectable`` are low and ``cp_status`` is zero. Reset empties the
 window and the hold, so beats inside the unit are dropped, and clears the
-offsets, anchors, carries, counts, slip scores, the values kept from
-training references and the committed fields. A
+offsets, anchors, carries, counts, slip scores and the committed
+fields. A
 beat presented in the first clock after reset is taken, and its window
 counts the symbols before it as zero. ``cp_xi`` to ``cp_yq``, ``cp_tag`` and the ``cp_pre_*`` payloads have
 no reset and are defined only while their valid is high.
@@ -390,10 +363,10 @@ entered, with::
 
    L = 16 + Lp + La + HB + H
    Lp = ceil(log2(P) / 2), La = ceil(log2(NPHASES) / 2)
-   HB = ceil(16 / P), H = 64 / P
+   HB = ceil(16 / P), H = 128 / P
 
-This gives 31 clocks for the main build (P = 8, 32 phases), 39 at P = 4
-with 16 phases, 26 at P = 16 with 64 phases and 24 at P = 64 with 32
+This gives 39 clocks for the main build (P = 8, 32 phases), 55 at P = 4
+with 16 phases, 30 at P = 16 with 64 phases and 25 at P = 64 with 32
 phases. The window needs ``HB`` later beats and the hold ``H`` later beats, so a beat
 leaves only after ``HB + H`` further valid beats have arrived. The
 pre-hold outputs leave ``L - H - 1`` clocks after the input under the same

@@ -157,8 +157,8 @@ clock after them.
 Held results
 ~~~~~~~~~~~~
 
-A corrupted training ends the lock by frame misses. zm_cpr drops what
-the references of a corrupted training found, and zm_foe drops the
+A corrupted training ends the lock by frame misses. zm_cpr takes no
+reference from a training while locked, and zm_foe drops the
 update of a training that does not correlate, but a training that is only
 partly corrupted can still move its frequency word, and the phase error
 that follows can show as an uncorrectable slip or a bad EVM block within
