@@ -41,7 +41,7 @@ Port                                   Dir Width        Meaning
 ====================================== === ============ =====================================================
 
 The ``cp_pre_*`` outputs carry the decision-directed error path towards
-zm_adapt. They are not connected at the top level yet.
+zm_adapt and leave ahead of the hold.
 
 Phase units
 -----------
@@ -239,7 +239,10 @@ in the lock. A real slip between the last pilot of a superframe and the
 first pilot after the training is corrected at that pilot on every symbol
 after the last near open symbol, so a slip that falls inside the training
 is placed by the midpoint of the 128-symbol interval rather than at the
-next training reference.
+next training reference. Two slips that cancel inside one interval leave
+the closing pilot with no error, so the symbols between them are not
+corrected. That holds for the 64-symbol intervals within a superframe as
+well, but the interval across a training is twice as long.
 
 Before the lock the training references are used as any other reference
 (see Lock).
