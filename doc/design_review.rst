@@ -82,8 +82,13 @@ First review
      - A slip at symbol 16,330 was found only at symbol 64 of the next
        superframe, after 54 rotated symbols had left.
      - medium
-     - Every training symbol is also a quadrant reference in cpr.
-     - ``test_cpr_main[slips_corrected]`` and
+     - The cpr hold keeps 128 symbols, so the first pilot after the
+       training corrects the slip while every symbol after the last pilot
+       before it is still held. While locked, the training symbols are no
+       references, because a corrupted training would turn those symbols
+       before its check.
+     - ``test_cpr_main[slips_corrected]``,
+       ``test_cpr_main[corrupted_trainings_keep_data]`` and
        ``test_top_directed[QuarterTurnSlips]``.
    * - R7
      - With ``adc_valid`` held low nothing exited.

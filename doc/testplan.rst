@@ -247,14 +247,16 @@ corrupted training             the 64 training symbols of X and Y of one        
                                pilots and data unchanged, one miss counted and
                                cleared by the next training check, no restart,
                                cause or restart interrupt, ``CPR_STATUS.UNCORR``
-                               unchanged, no wrong data symbol but those after
-                               the last pilot before the corrupted training,
-                               cpr and mon bit-exact
+                               unchanged, no wrong data symbol in the superframe
+                               before the corrupted training, in its own or in
+                               the next, cpr and mon bit-exact
 corrupted trainings in a row   ``MISS_MAX`` (3 at reset) corrupted trainings in  ``CorruptedTrainingThrice``                  written
                                a row, restart FRAME from LOCKED five clocks
                                after the last miss with only ``FRAME_LOSS``,
                                no slip or EVM cause before it, relock within
-                               four superframes, cpr and mon bit-exact
+                               four superframes, no wrong data symbol in the
+                               whole superframes from the one before the first
+                               corrupted training on, cpr and mon bit-exact
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
                                blind float receiver on the same channel          (``make targets``)
@@ -292,10 +294,13 @@ corrupted training in foe      random symbols in every lane but the last of     
                                three trainings while locked, the word held       (foe unit), ``test_model_foe``
                                within 1e-4 Rs and the lock kept, equal to the
                                model
-corrupted training in cpr      random corners on every training symbol while     ``corrupted_training_model``                 written
-                               locked at P=4, 8 and 16, the lock kept, no slip   (cpr unit)
-                               or uncorrectable error counted, no symbol error
-                               after the training, equal to the model
+corrupted training in cpr      random corners on every training symbol while     ``corrupted_training_model``,                written
+                               locked at P=4, 8 and 16, the lock kept, no slip   ``corrupted_trainings_keep_data``
+                               or uncorrectable error counted, no symbol error   (cpr unit)
+                               from the lock on, before, in and after the
+                               training, equal to the model. Three such
+                               trainings in a row, every symbol checked
+                               against the sent one
 noise estimate at a restart    a restart from LOCKED to FRAME, CMA or WAIT       ``test_model_demap`` (both restart cases),   written
                                with S above 1e6 gives S and R of 16,384 in       ``test_unit_against_model[demap-*]``,
                                its first clock, a block ending after the         ``a_estimate_dropped`` (demap checker)

@@ -555,8 +555,8 @@ Frequency and phase recovery
      - lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256
        (P=64)
      - ``test_foe_unit[aid_pulls_in_without_trainings]``, ``test_foe_aid``
-   * - cpr with 26 forced phase steps, including symbol 16,330 and the next
-       training
+   * - cpr with 26 forced phase steps, including symbol 16,330 and symbol 30
+       of the training after the next
      - 0 uncorrected symbols
      - ``test_cpr_main[slips_corrected]``
    * - cpr through test-phase counts 32, 16, 32, 16, 32 and both formats
@@ -724,13 +724,13 @@ Restarts and recovery
        models over 19,790 clocks
      - ``test_top_causes[CorruptedTraining]``
    * - Three such trainings in a row at the reset ``MON_LOL`` (seed 6305)
-     - misses at clocks 12,432, 14,480 and 16,528, restart FRAME from
+     - misses at clocks 12,440, 14,488 and 16,536, restart FRAME from
        LOCKED 5 clocks after the third with ``FRAME_LOSS`` and ``LOCKED``
-       only (CAUSE 0x0001_0084, ``IRQ_STATUS`` 0x21), relock 2.03
-       superframes later, 63 wrong data symbols of Y after the last pilot of
-       the superframe before the first corrupted training (the symbols that
-       the interface specification leaves exposed) and none elsewhere, cpr
-       and mon equal to their models over 23,302 clocks
+       only (CAUSE 0x0001_0084, ``IRQ_STATUS`` 0x21), no wrong data symbol
+       in the two whole superframes before the second and third corrupted
+       trainings (the RTL before the 128-symbol hold turned the 63 data
+       symbols after the last pilot of the first of them), cpr and mon
+       equal to their models over 23,302 clocks
      - ``test_top_causes[CorruptedTrainingThrice]``
    * - ``MON_LOL.EVM_SHIFT`` lowered from 6 to 1 with 32 pilots in the open
        block, QPSK at 30 dB (seed 6305), then ``EVM_SHIFT`` 0 with
@@ -1080,7 +1080,7 @@ mimo        18                          D (3)         token, moved,    rotated s
                                                       shift
 sync        1                           0             token, moved     beat, superframe and reference tags  23 s
 foe         7                           0             token, moved     none                                 12 s
-cpr         17 + Lp + La (20)           HB + H (20)   token, moved     symbols, distances, phase decisions  14 s
+cpr         17 + Lp + La (20)           HB + H (36)   token, moved     symbols, distances, phase decisions  14 s
 cpr, pre    16 + Lp + La (19)           HB (4)        token, moved     as above                             (same)
 demap       4 (``dm_tok``)              0             token            none                                 1 s
 =========== =========================== ============= ================ ==================================== =========
@@ -2938,20 +2938,6 @@ changed quadrant every four to five pilots. With the slip score and the
 and was kept. A correction needs zm_mon to count the half turn without a
 loss-of-lock cause and the sequencer table to change with it, and a
 corrected half turn still counts against the cycle-slip target.
-
-Data before a corrupted training
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The references of a training reach zm_cpr before its training check
-closes, and the first of them is the only reference that can still correct
-the symbols after the last pilot of the superframe before it. zm_cpr
-therefore applies them at once and takes them back at the next pilot when
-that pilot disagrees, as the interface specification states. The up to 63
-data symbols per polarization after the last pilot have then already left,
-so a corrupted training can turn them. ``CorruptedTrainingThrice`` saw 63
-such symbols of Y turned before the first of its three trainings, and none
-before the other two or anywhere else. A longer hold in zm_cpr would
-remove this at the cost of a block of latency in the DD loop.
 
 Targets outside CI
 ~~~~~~~~~~~~~~~~~~

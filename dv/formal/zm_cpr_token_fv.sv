@@ -26,7 +26,7 @@ module zm_cpr_token_fv #(
   localparam PREFIX_LAT = ($clog2(P) + 1) / 2;
   localparam ARGMIN_LAT = ($clog2(NPHASES) + 1) / 2;
   localparam WINDOW_HELD = (16 + P - 1) / P;
-  localparam HOLD_HELD = 64 / P;
+  localparam HOLD_HELD = 128 / P;
   localparam WINDOW_IN_LAT = 7 + PREFIX_LAT;
   localparam WINDOW_LAT = 9 + ARGMIN_LAT;
   localparam SYM_W = 4 * P * 12;

@@ -26,7 +26,7 @@ module zm_token_chain_fv #(
   localparam MI_AHEAD = (4 * P - 4 + CENTRE) / (2 * P);
   localparam CP_LP = ($clog2(P) + 1) / 2;
   localparam CP_LA = ($clog2(NPHASES) + 1) / 2;
-  localparam CP_HOLD = (16 + P - 1) / P + 64 / P;
+  localparam CP_HOLD = (16 + P - 1) / P + 128 / P;
   // The cpr specification counts one clock less, from the clock a beat is
   // driven to the clock before it is seen.
   localparam CP_LAT = 17 + CP_LP + CP_LA;

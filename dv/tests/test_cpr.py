@@ -17,6 +17,7 @@ TESTS = [
     "states_and_clear_model",
     "lock_after_steady_references",
     "corrupted_training_model",
+    "corrupted_trainings_keep_data",
 ]
 
 
@@ -32,7 +33,8 @@ def test_cpr_main(testcase):
 @pytest.mark.parametrize("build", ["small", "mid"])
 @pytest.mark.parametrize(
     "testcase",
-    ["steady_tracking", "latency_back_to_back", "slips_corrected", "bitexact_model", "corrupted_training_model"],
+    ["steady_tracking", "latency_back_to_back", "slips_corrected", "bitexact_model", "corrupted_training_model",
+     "corrupted_trainings_keep_data"],
 )
 def test_cpr_range(build, testcase):
     # Leave the P=16 model without coverage counters, whose phase search then

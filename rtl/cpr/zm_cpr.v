@@ -128,36 +128,8 @@ module zm_cpr #(
   wire cp_corr_y;
   wire cp_uncorr;
   wire cp_trn_e;
-  wire cp_stop;
-  wire cp_train_x;
-  wire cp_train_y;
-  wire cp_pilot_x;
-  wire cp_pilot_y;
-  wire cp_drop_x;
-  wire cp_drop_y;
-  wire cp_stand;
-  wire [1:0] cp_eff_x;
-  wire [1:0] cp_eff_y;
-  wire cp_tfound_x;
-  wire cp_tfound_y;
-  wire cp_pfound_x;
-  wire cp_pfound_y;
-  wire cp_settle_x;
-  wire cp_settle_y;
-  wire cp_commit_x;
-  wire cp_commit_y;
-  wire [1:0] cp_back_x;
-  wire [1:0] cp_back_y;
-  reg [1:0] cp_toff_x_q;
-  reg [1:0] cp_toff_y_q;
-  reg [COUNT_W-1:0] cp_tslips_x_q;
-  reg [COUNT_W-1:0] cp_tslips_y_q;
-  reg cp_tuncorr_x_q;
-  reg cp_tuncorr_y_q;
-  reg [1:0] cp_pfound_q;
-  reg [COUNT_W-1:0] cp_commit_slips_x_q;
-  reg [COUNT_W-1:0] cp_commit_slips_y_q;
-  reg [COUNT_W:0] cp_slip_step_q;
+  wire cp_train_e;
+  reg [1:0] cp_found_q;
   wire cp_agree;
   wire [P*2-1:0] cp_entry_t_x;
   wire [P*2-1:0] cp_entry_t_y;
@@ -419,45 +391,22 @@ module zm_cpr #(
   assign cp_quad_add_x = cp_apply_quad ? cp_quad_x_q : 2'd0;
   assign cp_quad_add_y = cp_apply_quad ? cp_quad_y_q : 2'd0;
 
-  // split the usable references into training and pilot references
-  assign cp_ref_x = cp_ref_e && cp_usable_x;
-  assign cp_ref_y = cp_ref_e && cp_usable_y;
+  // A training is checked only at the output, long after it has left the
+  // hold entry, so while locked its references are not used. The first
+  // pilot after it closes the interval from the last pilot before it.
   assign cp_trn_e = cp_tag_e[ZM_TAG_TRN];
-  assign cp_train_x = cp_ref_x && cp_lock && cp_trn_e;
-  assign cp_train_y = cp_ref_y && cp_lock && cp_trn_e;
-  assign cp_pilot_x = cp_ref_x && cp_lock && !cp_trn_e;
-  assign cp_pilot_y = cp_ref_y && cp_lock && !cp_trn_e;
-
-  // A pilot that sees no error once the training's turns are taken back
-  // drops them, because a corrupted training must leave nothing behind.
-  assign cp_drop_x = cp_pilot_x && ((cp_err_x + cp_toff_x_q) == 2'd0);
-  assign cp_drop_y = cp_pilot_y && ((cp_err_y + cp_toff_y_q) == 2'd0);
-  assign cp_eff_x = cp_drop_x ? 2'd0 : cp_err_x;
-  assign cp_eff_y = cp_drop_y ? 2'd0 : cp_err_y;
-  assign cp_back_x = cp_drop_x ? 2'd0 - cp_toff_x_q : 2'd0;
-  assign cp_back_y = cp_drop_y ? 2'd0 - cp_toff_y_q : 2'd0;
-  assign cp_stand = (cp_pilot_x && !cp_drop_x && cp_tuncorr_x_q) ||
-      (cp_pilot_y && !cp_drop_y && cp_tuncorr_y_q);
+  assign cp_train_e = cp_lock && cp_trn_e;
+  assign cp_ref_x = cp_ref_e && cp_usable_x && !cp_train_e;
+  assign cp_ref_y = cp_ref_e && cp_usable_y && !cp_train_e;
 
   // classify the reference errors
-  assign cp_stop = cp_tuncorr_x_q || cp_tuncorr_y_q;
-  assign cp_tfound_x = cp_train_x && !cp_stop && cp_err_x[0];
-  assign cp_tfound_y = cp_train_y && !cp_stop && cp_err_y[0];
-  assign cp_pfound_x = cp_pilot_x && !cp_stand && cp_eff_x[0];
-  assign cp_pfound_y = cp_pilot_y && !cp_stand && cp_eff_y[0];
-  assign cp_found_x = cp_tfound_x || cp_pfound_x;
-  assign cp_found_y = cp_tfound_y || cp_pfound_y;
+  assign cp_found_x = cp_lock && cp_ref_x && cp_err_x[0];
+  assign cp_found_y = cp_lock && cp_ref_y && cp_err_y[0];
   assign cp_corr_x = cp_found_x && !cp_no_corr;
   assign cp_corr_y = cp_found_y && !cp_no_corr;
-  assign cp_uncorr = cp_stand || (cp_pilot_x && (cp_eff_x == 2'd2)) ||
-      (cp_pilot_y && (cp_eff_y == 2'd2));
+  assign cp_uncorr = cp_lock && ((cp_ref_x && (cp_err_x == 2'd2)) ||
+      (cp_ref_y && (cp_err_y == 2'd2)));
   assign cp_agree = (cp_err_x == 2'd0) && (cp_err_y == 2'd0);
-
-  // settle the training turns at a pilot or when the lock ends
-  assign cp_settle_x = cp_pilot_x || cp_uncorr || !cp_ref_state;
-  assign cp_settle_y = cp_pilot_y || cp_uncorr || !cp_ref_state;
-  assign cp_commit_x = cp_settle_x && !cp_drop_x && !seq_clear;
-  assign cp_commit_y = cp_settle_y && !cp_drop_y && !seq_clear;
 
   // slip scores of the lock rule
   assign cp_score_clear = seq_clear || !cp_ref_state;
@@ -470,8 +419,8 @@ module zm_cpr #(
       .rst_n(rst_n),
       .sc_clear(cp_score_clear),
       .sc_forget(cp_apply_quad),
-      .sc_ref(cp_ref_x && !cp_train_x),
-      .sc_err(cp_eff_x),
+      .sc_ref(cp_ref_x),
+      .sc_err(cp_err_x),
       .sc_limit(cp_lock_score),
       .sc_calm(cp_calm_x)
   );
@@ -484,8 +433,8 @@ module zm_cpr #(
       .rst_n(rst_n),
       .sc_clear(cp_score_clear),
       .sc_forget(cp_apply_quad),
-      .sc_ref(cp_ref_y && !cp_train_y),
-      .sc_err(cp_eff_y),
+      .sc_ref(cp_ref_y),
+      .sc_err(cp_err_y),
       .sc_limit(cp_lock_score),
       .sc_calm(cp_calm_y)
   );
@@ -532,8 +481,8 @@ module zm_cpr #(
       end else if (cp_apply_quad) begin
         cp_quad_pend_q <= 1'b0;
       end
-      cp_off_x_q <= cp_off_x_q + cp_quad_add_x + cp_back_x + (cp_corr_x ? cp_err_x : 2'd0);
-      cp_off_y_q <= cp_off_y_q + cp_quad_add_y + cp_back_y + (cp_corr_y ? cp_err_y : 2'd0);
+      cp_off_x_q <= cp_off_x_q + cp_quad_add_x + (cp_corr_x ? cp_err_x : 2'd0);
+      cp_off_y_q <= cp_off_y_q + cp_quad_add_y + (cp_corr_y ? cp_err_y : 2'd0);
       if (cp_apply_quad) begin
         cp_resolved_q <= 1'b1;
         cp_agree_q <= 4'd0;
@@ -550,51 +499,13 @@ module zm_cpr #(
     end
   end
 
-  // keep the turns, slips and half-turn errors of the training until a pilot
+  // Register the slips of a clock before they are counted, so the counter
+  // stays off the reference path.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cp_toff_x_q <= 2'd0;
-      cp_toff_y_q <= 2'd0;
-      cp_tslips_x_q <= {COUNT_W{1'b0}};
-      cp_tslips_y_q <= {COUNT_W{1'b0}};
-      cp_tuncorr_x_q <= 1'b0;
-      cp_tuncorr_y_q <= 1'b0;
+      cp_found_q <= 2'b00;
     end else begin
-      if (seq_clear || cp_settle_x) begin
-        cp_toff_x_q <= 2'd0;
-        cp_tslips_x_q <= {COUNT_W{1'b0}};
-        cp_tuncorr_x_q <= 1'b0;
-      end else begin
-        cp_toff_x_q <= cp_toff_x_q + ((cp_tfound_x && !cp_no_corr) ? cp_err_x : 2'd0);
-        cp_tslips_x_q <= sat_add(cp_tslips_x_q, {{COUNT_W{1'b0}}, cp_tfound_x});
-        cp_tuncorr_x_q <= cp_tuncorr_x_q || (cp_train_x && !cp_stop && (cp_err_x == 2'd2));
-      end
-      if (seq_clear || cp_settle_y) begin
-        cp_toff_y_q <= 2'd0;
-        cp_tslips_y_q <= {COUNT_W{1'b0}};
-        cp_tuncorr_y_q <= 1'b0;
-      end else begin
-        cp_toff_y_q <= cp_toff_y_q + ((cp_tfound_y && !cp_no_corr) ? cp_err_y : 2'd0);
-        cp_tslips_y_q <= sat_add(cp_tslips_y_q, {{COUNT_W{1'b0}}, cp_tfound_y});
-        cp_tuncorr_y_q <= cp_tuncorr_y_q || (cp_train_y && !cp_stop && (cp_err_y == 2'd2));
-      end
-    end
-  end
-
-  // Register the slips of a clock twice before they are counted, so the
-  // wide training sums stay off the reference path.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cp_pfound_q <= 2'b00;
-      cp_commit_slips_x_q <= {COUNT_W{1'b0}};
-      cp_commit_slips_y_q <= {COUNT_W{1'b0}};
-      cp_slip_step_q <= {(COUNT_W + 1) {1'b0}};
-    end else begin
-      cp_pfound_q <= {cp_pfound_y, cp_pfound_x};
-      cp_commit_slips_x_q <= cp_tslips_x_q & {COUNT_W{cp_commit_x}};
-      cp_commit_slips_y_q <= cp_tslips_y_q & {COUNT_W{cp_commit_y}};
-      cp_slip_step_q <= {{COUNT_W{1'b0}}, cp_pfound_q[0]} + {{COUNT_W{1'b0}}, cp_pfound_q[1]} +
-          {1'b0, cp_commit_slips_x_q} + {1'b0, cp_commit_slips_y_q};
+      cp_found_q <= {cp_found_y, cp_found_x};
     end
   end
 
@@ -604,7 +515,9 @@ module zm_cpr #(
       cp_slips_q  <= {COUNT_W{1'b0}};
       cp_uncorr_q <= {COUNT_W{1'b0}};
     end else begin
-      cp_slips_q  <= sat_add(cp_slips_q, cp_slip_step_q);
+      cp_slips_q <= sat_add(
+          cp_slips_q, {{COUNT_W{1'b0}}, cp_found_q[0]} + {{COUNT_W{1'b0}}, cp_found_q[1]}
+      );
       cp_uncorr_q <= sat_add(cp_uncorr_q, {{COUNT_W{1'b0}}, cp_uncorr});
     end
   end
@@ -664,8 +577,6 @@ module zm_cpr #(
       .ho_quad_y(cp_quad_add_y),
       .ho_corr_x(cp_corr_x),
       .ho_corr_y(cp_corr_y),
-      .ho_back_x(cp_back_x),
-      .ho_back_y(cp_back_y),
       .ho_side(cp_tag_e),
       .ho_err_x(cp_err_x),
       .ho_err_y(cp_err_y),

@@ -16,21 +16,23 @@ module zm_cpr_chk #(
     input logic cp_uncorrectable,
     input logic cp_apply_quad,
     input logic cp_calm,
-    input logic cp_training_kept,
-    input logic [63/P:0] hold_beats,
+    input logic [127/P:0] hold_beats,
     input logic hold_valid,
+    input logic hold_clear,
     input logic hold_ref_last,
+    input logic [1:0] hold_ref,
+    input logic hold_out_valid,
     input logic [P*($clog2(NPHASES)+2)-1:0] hold_phase[2],
     input logic [$clog2(NPHASES)+1:0] hold_anchor[2],
-    input logic [P*($clog2(NPHASES)+2)-1:0] hold_slot_phase[2][64/P],
-    input logic [P-1:0] hold_slot_open[2][64/P],
-    input logic [(64/P+1)*P-1:0] hold_keep[2]
+    input logic [P*($clog2(NPHASES)+2)-1:0] hold_slot_phase[2][128/P],
+    input logic [P-1:0] hold_slot_open[2][128/P],
+    input logic [(128/P+1)*P-1:0] hold_keep[2]
 );
 
   localparam int HALF_MAX = 15;
   localparam int LAT_MAX = 40;
-  localparam int CAPACITY = LAT_MAX + (HALF_MAX + P) / P + 64 / P;
-  localparam int SLOTS = 64 / P;
+  localparam int CAPACITY = LAT_MAX + (HALF_MAX + P) / P + 128 / P;
+  localparam int SLOTS = 128 / P;
   localparam int TOTAL = (SLOTS + 1) * P;
   localparam int V_W = $clog2(NPHASES) + 2;
 
@@ -42,6 +44,7 @@ module zm_cpr_chk #(
   logic [TOTAL-1:0] open_all[2];
   logic [TOTAL-1:0] used_all[2];
   logic [TOTAL-1:0] keep_direct[2];
+  logic [2*V_W-1:0] anchors;
 
   // count beats and tokens at both ends
   always_ff @(posedge clk or negedge rst_n) begin
@@ -93,9 +96,25 @@ module zm_cpr_chk #(
   a_uncorrectable_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cp_uncorrectable |=> !cp_uncorrectable);
 
-  // what the training references found is settled before the lock ends
-  a_training_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) !cp_lock |-> !cp_training_kept);
+  // a training beat is no reference while locked
+  a_training_unused :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid && hold_ref_last && cp_lock |-> hold_ref == '0);
+
+  // a beat leaves only from a full hold
+  a_leave_full :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_out_valid |-> $past(
+      hold_valid && (&hold_beats)
+  ));
+
+  // the anchors move only at a used reference or a clear
+  assign anchors = {hold_anchor[1], hold_anchor[0]};
+
+  a_anchor_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) anchors != $past(
+      anchors
+  ) |-> $past(
+      hold_clear || (hold_ref != '0)
+  ));
 
   // search the hold as it stands, the way the slip rule reads
   always_comb begin
@@ -174,11 +193,12 @@ bind zm_cpr zm_cpr_chk #(
     .cp_uncorrectable(cp_uncorrectable),
     .cp_apply_quad(cp_apply_quad),
     .cp_calm(cp_calm_x && cp_calm_y),
-    .cp_training_kept((cp_toff_x_q != 2'd0) || (cp_toff_y_q != 2'd0) || (cp_tslips_x_q != 8'd0) ||
-                      (cp_tslips_y_q != 8'd0) || cp_tuncorr_x_q || cp_tuncorr_y_q),
     .hold_beats(u_hold.ho_slot_beat_q),
     .hold_valid(u_hold.ho_valid),
+    .hold_clear(u_hold.ho_clear),
     .hold_ref_last(u_hold.ho_ref_last),
+    .hold_ref({u_hold.ho_ref_y, u_hold.ho_ref_x}),
+    .hold_out_valid(u_hold.ho_out_valid),
     .hold_phase(u_hold.ho_phase),
     .hold_anchor(u_hold.ho_anchor_q),
     .hold_slot_phase(u_hold.ho_slot_v_q),

@@ -1,4 +1,4 @@
-// One-block hold with slip correction
+// Two-block hold with slip correction
 
 module zm_cpr_hold #(
     parameter P = 8,
@@ -32,8 +32,6 @@ module zm_cpr_hold #(
     input  wire [                      1:0] ho_quad_y,
     input  wire                             ho_corr_x,
     input  wire                             ho_corr_y,
-    input  wire [                      1:0] ho_back_x,
-    input  wire [                      1:0] ho_back_y,
     input  wire [               SIDE_W-1:0] ho_side,
     output wire [                      1:0] ho_err_x,
     output wire [                      1:0] ho_err_y,
@@ -53,7 +51,9 @@ module zm_cpr_hold #(
 
   `include "zm_params.vh"
 
-  localparam SLOTS = ZM_BLK_LEN / P;
+  // Hold two blocks, so the first pilot after a training still finds every
+  // symbol after the last pilot before it.
+  localparam SLOTS = 2 * ZM_BLK_LEN / P;
   localparam SYM_W = 4 * ZM_SYM_BUS;
   localparam TOTAL = (SLOTS + 1) * P;
   localparam V_W = $clog2(NPHASES) + 2;
@@ -94,7 +94,6 @@ module zm_cpr_hold #(
   wire [1:0] ho_quad[0:1];
   wire [1:0] ho_qref[0:1];
   wire ho_corr[0:1];
-  wire [1:0] ho_back[0:1];
   wire ho_ref[0:1];
   wire [1:0] ho_err[0:1];
   wire ho_usable[0:1];
@@ -122,8 +121,6 @@ module zm_cpr_hold #(
   assign ho_ref[1] = ho_ref_y;
   assign ho_corr[0] = ho_corr_x;
   assign ho_corr[1] = ho_corr_y;
-  assign ho_back[0] = ho_back_x;
-  assign ho_back[1] = ho_back_y;
   assign ho_ref_i[0] = ho_xi;
   assign ho_ref_q[0] = ho_xq;
   assign ho_ref_i[1] = ho_yi;
@@ -276,9 +273,6 @@ module zm_cpr_hold #(
       for (lane = 0; lane < P; lane = lane + 1) begin
         ho_in_open[pol][lane]   = 1'b1;
         ho_in_t[pol][lane*2+:2] = ho_quarter[pol][lane*2+:2] + ho_off[pol] + ho_quad[pol];
-        if (ho_ref[pol]) begin
-          ho_in_t[pol][lane*2+:2] = ho_in_t[pol][lane*2+:2] + ho_back[pol];
-        end
         if (ho_ref[pol] && ho_corr[pol] && !(ho_ref_last && ho_keep[pol][SLOTS*P+lane])) begin
           ho_in_t[pol][lane*2+:2] = ho_in_t[pol][lane*2+:2] + ho_err[pol];
         end
@@ -293,9 +287,6 @@ module zm_cpr_hold #(
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         for (lane = 0; lane < P; lane = lane + 1) begin
           ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t_q[pol][slot][lane*2+:2] + ho_quad[pol];
-          if (ho_ref[pol] && ho_slot_open_q[pol][slot][lane]) begin
-            ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t[pol][slot][lane*2+:2] + ho_back[pol];
-          end
           if (ho_ref[pol] && ho_corr[pol] && ho_slot_open_q[pol][slot][lane] &&
               !ho_keep[pol][(SLOTS-1-slot)*P+lane]) begin
             ho_slot_t[pol][slot][lane*2+:2] = ho_slot_t[pol][slot][lane*2+:2] + ho_err[pol];

@@ -2,7 +2,7 @@
 
 bind zm_cpr zm_token_unit_chk #(
     .LAT    (17 + ($clog2(P) + 1) / 2 + ($clog2(NPHASES) + 1) / 2),
-    .HELD   ((16 + P - 1) / P + 64 / P),
+    .HELD   ((16 + P - 1) / P + 128 / P),
     .FIELD_W(1)
 ) u_cpr_token_chk (
     .clk      (clk),

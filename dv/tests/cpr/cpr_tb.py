@@ -21,7 +21,7 @@ SEQ_FRAME = 3
 def geometry(p, nphases):
     """Look-ahead beats, hold beats and back-to-back latency of the unit."""
     look = (15 + p) // p
-    hold = 64 // p
+    hold = 128 // p
     prefix = (int(math.log2(p)) + 1) // 2
     argmin = (int(math.log2(nphases)) + 1) // 2
     return look, hold, 16 + prefix + argmin + look + hold
@@ -274,15 +274,17 @@ async def slip_run(dut, no_corr):
     p, nphases = params["P"], params["NPHASES"]
     look, hold, _ = geometry(p, nphases)
     start = 16384 - 1024
-    # one step every third block, on the pilot or next to it, then at
-    # 16,330 and inside the next training
+    # One step every third block, on the pilot or next to it, then at 16,330
+    # and inside the training after the next one. The last two lie in
+    # different training intervals, because two slips that cancel inside
+    # one interval give no reference error.
     steps = {}
     for m in range(24):
         symbol = 16384 + 64 + 64 * (6 + 3 * m) + (0, -1, 1, 32)[m % 4]
         steps[symbol - start] = 50.0 if m % 2 == 0 else -50.0
     steps[2 * 16384 - 54 - start] = 50.0
-    steps[2 * 16384 + 30 - start] = -50.0
-    beats = (2 * 16384 + 512 - start) // p + look + hold
+    steps[3 * 16384 + 30 - start] = -50.0
+    beats = (3 * 16384 + 512 - start) // p + look + hold
     stream = Stream(p=p, beats=beats, start=start, snr_db=24.0, offset_deg=10.0,
                     linewidth=0.0, steps=steps, seed=21)
     bench = CprBench(dut, stream, gap=0.2, seed=8, no_corr=no_corr)
@@ -304,7 +306,7 @@ async def slip_run(dut, no_corr):
 
 @cocotb.test()
 async def slips_corrected(dut):
-    """Forced quarter-turn slips at block boundaries, at 16,330 and on the training."""
+    """Forced quarter-turn slips at block boundaries, at 16,330 and on a training."""
     errors, slips, count, where, status = await slip_run(dut, no_corr=0)
     assert errors == 0, f"{errors} uncorrected symbols, first at {where}"
     # a step turns into a slip unless the search passes through an in-between phase
@@ -459,7 +461,7 @@ async def slips_model(dut):
 
 @cocotb.test()
 async def corrupted_training_model(dut):
-    """A training of random corners while locked leaves no slip, no half-turn error and no turn."""
+    """A training of random corners while locked turns no symbol and counts nothing, against the model."""
     from zmdv.model.base import compare_event
     from zmdv.model.cpr import CprModel
 
@@ -496,12 +498,45 @@ async def corrupted_training_model(dut):
     assert uncorr == bench.model.uncorr == 0, f"{uncorr} uncorrectable errors, model {bench.model.uncorr}"
     assert not bench.model.expect["uncorrectable"], "the model pulsed cp_uncorrectable"
 
-    # every symbol from the first pilot after the training on is right
+    # every symbol from the lock on is right, on both sides of the training and in it
     first = lock_beat(bench)
     assert spoilt // p > first + 2 * hold, "the corrupted training falls before the lock"
-    errors, total, where = symbol_errors(bench, (spoilt + 64) // p)
-    dut._log.info(f"{errors} errors in {total} symbols after the training")
-    assert errors == 0, f"{errors} wrong symbols after the corrupted training, first at {where}"
+    errors, total, where = symbol_errors(bench, first)
+    dut._log.info(f"{errors} errors in {total} symbols around the training")
+    assert errors == 0, f"{errors} wrong symbols around the corrupted training, first at {where}"
+
+
+@cocotb.test()
+async def corrupted_trainings_keep_data(dut):
+    """Three trainings of random corners in a row while locked, every symbol checked against the sent one."""
+    params = params_from_env()
+    p, nphases = params["P"], params["NPHASES"]
+    look, hold, _ = geometry(p, nphases)
+    start = 16384 - 1024
+    spoilt = (2, 3, 4)
+    stream = Stream(p=p, beats=(4 * 16384 + 1024 - start) // p + look + hold, start=start, snr_db=24.0,
+                    offset_deg=-35.0, seed=33, fmt=frame.FMT_QPSK, corrupt=spoilt)
+    bench = CprBench(dut, stream, gap=0.2, seed=15)
+    await bench.start()
+    await bench.run()
+    check_tags(bench)
+    first = lock_beat(bench)
+    assert (spoilt[0] * 16384 - start) // p > first + 2 * hold, "the first corrupted training falls before the lock"
+
+    # the data after the last pilot before each training, the training and the block after it
+    status = int(dut.cp_status.value)
+    assert bench.locks == [0, 1], f"lock changes {bench.locks}"
+    assert (status >> 8) & 0xFF == 0, f"{(status >> 8) & 0xFF} slips counted"
+    assert (status >> 16) & 0xFF == 0, f"{(status >> 16) & 0xFF} uncorrectable errors counted"
+    for sf in spoilt:
+        training = sf * 16384 - start
+        errors, total, where = symbol_errors(bench, first, exclude=[(0, training - 64), (training + 128, 1 << 30)])
+        dut._log.info(f"superframe {sf}: {errors} errors in {total} symbols from the last pilot before "
+                      f"its training to the end of its first block")
+        assert errors == 0, f"superframe {sf}: {errors} wrong symbols next to the corrupted training, first at {where}"
+    errors, total, where = symbol_errors(bench, first)
+    dut._log.info(f"{errors} errors in {total} symbols from the lock on")
+    assert errors == 0, f"{errors} wrong symbols from the lock on, first at {where}"
 
 
 @cocotb.test()

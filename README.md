@@ -135,7 +135,6 @@ yet built or a limit, with its reason. Each title links to its detail in
 the verification document.
 
 - [Half turn at a reference](doc/verification.rst#half-turn-at-a-reference). zm_cpr still ends its lock on a half-turn reference error and the sequencer restarts, which cost 3.88 superframes once at the reset phase-search window on a 16 dB link where a correction would lose one pilot interval, because the correction needs zm_mon and the sequencer to change as well.
-- [Data before a corrupted training](doc/verification.rst#data-before-a-corrupted-training). A corrupted training can turn the up to 63 data symbols per polarization after the last pilot of the superframe before it, because its references correct those symbols before its training check has closed.
 - [Symbol errors under random commits](doc/verification.rst#symbol-errors-under-random-commits). The reconfiguration target is not met (expected failure), because 3 symbol errors fall in 51 superframes, all far from any commit and at a rate that white noise at the present implementation loss explains.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
