@@ -314,9 +314,8 @@ input beat is taken, ``cp_valid``, ``cp_pre_valid``, ``cp_lock`` and
 ``cp_uncorrectable`` are low and ``cp_status`` is zero. Reset empties the
 window and the hold, so beats inside the unit are dropped, and clears the
 offsets, anchors, carries, counts, slip scores and the committed
-fields. A
-beat presented in the first clock after reset is taken, and its window
-counts the symbols before it as zero. ``cp_xi`` to ``cp_yq``, ``cp_tag`` and the ``cp_pre_*`` payloads have
+fields. A beat presented in the first clock after reset is taken, and its
+window counts the symbols before it as zero. ``cp_xi`` to ``cp_yq``, ``cp_tag`` and the ``cp_pre_*`` payloads have
 no reset and are defined only while their valid is high.
 
 Committed fields
