@@ -191,7 +191,7 @@ frequency ramp through zero    blind lock at +0.05 Rs, phase-continuous ramp to 
 polarization swap (R2)         swapped channel, row exchange, lock within four   ``SwappedPolarization``                      written
                                superframes
 quarter-turn slips (R6)        slip at symbol 16,330 and on the pilots of        ``QuarterTurnSlips``                         written
-                               blocks 0, 2, 100 and 254, each corrected and
+                               blocks 2, 4, 100 and 254, each corrected and
                                counted on both polarizations, no bit error
 interpolator slip              sender clock 30 ppm past the rail of the          ``InterpolatorSlipOnBlockBoundary``          written
                                synthesizer word (430 ppm), the offset walks to

@@ -581,8 +581,8 @@ Frequency and phase recovery
        ``test_cpr_range[corrupted_training_model-small]`` and
        ``[corrupted_training_model-mid]``
    * - cpr slip correction at the top level, 50 degree steps at symbol
-       16,330 and next to the pilots of blocks 0, 2, 100 and 254 (seed 5501)
-     - 9 corrected slips for 5 steps, no restart, no wrong symbol more than
+       16,330 and next to the pilots of blocks 2, 4, 100 and 254 (seed 5501)
+     - 10 corrected slips for 5 steps, no restart, no wrong symbol more than
        6 symbols from a step
      - ``test_top_directed[QuarterTurnSlips]``
 

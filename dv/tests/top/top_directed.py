@@ -684,9 +684,11 @@ class SwappedPolarization(Directed):
 # step, as in the cpr unit test. A step of exactly 90 degrees would be
 # invisible to the search, and cpr would then correct every symbol since the
 # last reference, including those before the step.
+# Two slips that cancel between two used pilots give no reference error,
+# so no two steps share a pilot interval, the one across a training included.
 SLIP_STEPS = (
     (6 * framing.SF_LEN + 16330, 50.0),
-    (7 * framing.SF_LEN + framing.TRN_LEN, -50.0),
+    (7 * framing.SF_LEN + framing.TRN_LEN + 4 * framing.BLK_LEN, -50.0),
     (7 * framing.SF_LEN + framing.TRN_LEN + 2 * framing.BLK_LEN - 1, 50.0),
     (7 * framing.SF_LEN + framing.TRN_LEN + 100 * framing.BLK_LEN + 1, -50.0),
     (7 * framing.SF_LEN + framing.TRN_LEN + 254 * framing.BLK_LEN + 32, 50.0),
