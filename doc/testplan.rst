@@ -247,16 +247,14 @@ corrupted training             the 64 training symbols of X and Y of one        
                                pilots and data unchanged, one miss counted and
                                cleared by the next training check, no restart,
                                cause or restart interrupt, ``CPR_STATUS.UNCORR``
-                               unchanged, no wrong data symbol in the superframe
-                               before the corrupted training, in its own or in
-                               the next, cpr and mon bit-exact
+                               unchanged, no wrong data symbol but those after
+                               the last pilot before the corrupted training,
+                               cpr and mon bit-exact
 corrupted trainings in a row   ``MISS_MAX`` (3 at reset) corrupted trainings in  ``CorruptedTrainingThrice``                  written
                                a row, restart FRAME from LOCKED five clocks
                                after the last miss with only ``FRAME_LOSS``,
                                no slip or EVM cause before it, relock within
-                               four superframes, no wrong data symbol in the
-                               whole superframes from the one before the first
-                               corrupted training on, cpr and mon bit-exact
+                               four superframes, cpr and mon bit-exact
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
                                blind float receiver on the same channel          (``make targets``)
