@@ -575,11 +575,22 @@ Frequency and phase recovery
    * - cpr locked through a training of random QPSK corners on every
        training symbol of both polarizations, 24 dB, QPSK
      - lock kept, no slip and no uncorrectable error counted, 0 symbol
-       errors in the 1,920 symbols after the training, every beat equal to
-       the model (2,304 at P=8, 4,608 at P=4, 1,152 at P=16)
+       errors from the lock on (about 17,390 symbols per polarization,
+       before, in and after the training), every beat equal to the model
+       (2,304 at P=8, 4,608 at P=4, 1,152 at P=16)
      - ``test_cpr_main[corrupted_training_model]``,
        ``test_cpr_range[corrupted_training_model-small]`` and
        ``[corrupted_training_model-mid]``
+   * - cpr locked through three trainings of random QPSK corners in a row,
+       24 dB, QPSK
+     - lock kept, no slip and no uncorrectable error counted, 0 symbol
+       errors in the 50,128 to 50,164 symbols per polarization from the
+       lock on, the data after the last pilot before each training
+       included. The RTL with the one-block hold failed it at P=4, 8 and 16
+       with wrong symbols next to the first corrupted training
+     - ``test_cpr_main[corrupted_trainings_keep_data]``,
+       ``test_cpr_range[corrupted_trainings_keep_data-small]`` and
+       ``[corrupted_trainings_keep_data-mid]``
    * - cpr slip correction at the top level, 50 degree steps at symbol
        16,330 and next to the pilots of blocks 2, 4, 100 and 254 (seed 5501)
      - 10 corrected slips for 5 steps, no restart, no wrong symbol more than
