@@ -173,11 +173,12 @@ Requirement targets
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
        offset)
-     - 20 of 20 locked with the slip score of zm_cpr and DD waiting for
-       its first pilot EVM result; LOCKED entered at 1.97 superframes
-       (8206, 8213, 8214), 2.97 to 3.03 (15 seeds), 3.97 (8211) and 4.00
-       (8200, beat 8189 of the bound of 8192), taken from the sequencer
-       state net; 258 s of CPU for the 20 runs
+     - 19 of 20 locked with the 128-symbol cpr hold, the slip score of
+       zm_cpr and DD waiting for its first pilot EVM result; LOCKED entered
+       at 1.97 superframes (8206, 8213, 8214), 2.97 to 3.03 (15 seeds) and
+       3.97 (8211), taken from the sequencer state net. Seed 8200 entered
+       LOCKED at beat 8197, 5 beats past the bound of 8,192 (beat 8189 with
+       the one-block hold, 8 clocks shorter at P = 8)
      - ``make targets`` (``test_top_acquisition_19_of_20``)
    * - 10^6 symbols at 16 dB on the accuracy channel, seeds 8301 to 8304,
        counted from the first LOCKED, ``MON_LOL.EVM_MAX`` at 25 % and
@@ -2954,12 +2955,13 @@ corrected half turn still counts against the cycle-slip target.
 Targets outside CI
 ~~~~~~~~~~~~~~~~~~
 
-The acquisition target is met (20 of 20), but seed 8200 enters LOCKED at
-beat 8189, 3 beats inside the bound of 8,192, and seed 8211 at 3.97
+The acquisition target is met (19 of 20), but seed 8200 enters LOCKED at
+beat 8197, 5 beats past the bound of 8,192, and seed 8211 at 3.97
 superframes. DD waits for its first pilot EVM result, a block of eight
-pilots. DD entry is at 3.93 superframes on both seeds, and the first
-block of seed 8200 did not pass, so it waited for a second one. Without
-the wait, both entered LOCKED at 3.94 superframes. The acquisition and
+pilots. DD entry is at 3.94 superframes on seed 8200, and its first
+block did not pass, so it waited for a second one. The 128-symbol cpr
+hold delays every LOCKED by 8 clocks at P = 8, which took seed 8200 from
+3 beats inside the bound to 5 beats past it. The acquisition and
 cycle-slip targets run from ``make targets``, outside CI, because 20
 acquisitions and four 10^6-symbol runs do not fit the CI time. In
 ``make test`` they show as skipped. ``test_top_reconfig[RandomCommits]``
@@ -2974,7 +2976,7 @@ DD entry. Just after the entry such a block often does not pass. In the
 20 acquisition runs, seeds 8200 and 8208 waited for one more block and
 seed 8209 for two, and in the cycle-slip runs at 16 dB (``EVM_MAX``
 25 %), seeds 8301 and 8302 waited for one more and 8303 for two. Each
-block costs 64 beats at P = 8, which brings seed 8200 to 3 beats inside
+block costs 64 beats at P = 8, which brings seed 8200 to 5 beats past
 the acquisition bound. On a link within about 3 dB of the limit's SNR, an
 eight-pilot block can also pass by chance and the first full block in
 LOCKED then restarts the sequencer with cause EVM (the interface

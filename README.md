@@ -140,7 +140,7 @@ the verification document.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
 - [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64` is an expected failure, because at P=64 the tracker, rotation and FIR loops step once per 64-symbol beat from 16 lanes and follow a 1 Mrad/s rotation too slowly, so the sequencer stays in CPR or restarts after DD. The float receiver at P=64 loses track on the same channel as well, so the algorithm must change there.
 - [Cycle-slip seed 8304](doc/verification.rst#cycle-slip-runs). The cycle-slip target is not met, because seed 8304 stays in CPR without `cp_lock` for the 8 superframes of its run on the present RTL, where it once locked at 3.94 superframes, and the cause was not located.
-- [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and acquisition seed 8200 locks 3 beats inside the four-superframe bound.
+- [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and acquisition seed 8200 locks 5 beats past the four-superframe bound (19 of 20 are met), 8 clocks later than with the one-block cpr hold.
 - [Short EVM blocks in DD](doc/verification.rst#short-evm-blocks-in-dd). DD waits for a pilot EVM result of eight pilots before LOCKED, which costs about 75 clocks at P = 8, and 64 beats more for each block that does not pass, and which a link within about 3 dB of the `EVM_MAX` limit can pass by chance before the first full block ends its lock with cause EVM.
 - [CI time](doc/verification.rst#measured-runs). The last CI run took 12,747 s of CPU against the aim of 7,200 s, and the cases added since the earlier two-core run (77 minutes, 8,831 s of CPU) have not been measured on two cores.
 - [Cases outside CI](doc/verification.rst#continuous-integration). The P=64 cdeq cases (`make test-p64`) and the P=4 and P=16 top-level smoke tests (`make test-sizes`) run outside CI to cut its CPU time, and both targets passed before the move.
