@@ -183,7 +183,7 @@ Requirement targets
    * - 10^6 symbols at 16 dB on the accuracy channel, seeds 8301 to 8304,
        counted from the first LOCKED, ``MON_LOL.EVM_MAX`` at 25 % and
        ``CPR_CTRL.HALF`` at 15
-     - not met: 8301 to 8303 pass, first LOCKED at 2.99, 3.99 and 4.03
+     - not met: 8301 to 8303 pass, first LOCKED at 3.00, 4.03 and 4.03
        superframes, no restart and no half turn after it; 8304 stays in CPR
        without ``cp_lock`` for 8 superframes (expected failure), 146 s of
        wall time for the four with two workers
@@ -652,8 +652,8 @@ constellation gives 0.25 or more).
 Seed   First LOCKED  After it                         cpr slips   Worst block  CPU
                                                       corrected
 ====== ============= ================================ =========== ============ ========
-8301   2.99          no restart, no half turn          0           0.111        239 s
-8302   3.99          no restart, no half turn          0           0.111        236 s
+8301   3.00          no restart, no half turn          0           0.111        239 s
+8302   4.03          no restart, no half turn          0           0.111        236 s
 8303   4.03          no restart, no half turn          0           0.111        267 s
 8304   none          in CPR for 8 superframes          --          --           --
 ====== ============= ================================ =========== ============ ========
@@ -664,8 +664,9 @@ CAUSE 0. It did the same on the RTL before the DD wait for a pilot EVM
 result, the corrupted-training rule of zm_cpr and the registered unit
 outputs, so it came with an earlier change, after the runs of the table
 above that gave 3.94 superframes for it. The cause was not located. The
-lock times of 8301 to 8303 are on the present RTL, and their other
-columns are from the earlier runs.
+lock times of 8301 to 8303 are on the present RTL with the 128-symbol cpr
+hold, where each run again ended with no restart, no slip and a worst
+block of 0.111, and the CPU column is from the earlier runs.
 
 First LOCKED is in superframes from the start of acquisition, and CPU is
 the time of the simulator process in ``make targets``. The same channel
