@@ -742,9 +742,8 @@ Restarts and recovery
        only (CAUSE 0x0001_0084, ``IRQ_STATUS`` 0x21), no wrong data symbol
        in the two whole superframes before the second and third corrupted
        trainings (the RTL before the 128-symbol hold turned the 63 data
-       symbols after the last pilot of the first of them), mon equal to its
-       model. The cpr model does not have the 128-symbol hold yet, so cpr
-       differs from it from the first training while locked
+       symbols after the last pilot of the first of them), cpr and mon
+       equal to their models (the cpr model of the 128-symbol hold)
      - ``test_top_causes[CorruptedTrainingThrice]``
    * - ``MON_LOL.EVM_SHIFT`` lowered from 6 to 1 with 32 pilots in the open
        block, QPSK at 30 dB (seed 6305), then ``EVM_SHIFT`` 0 with
