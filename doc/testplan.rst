@@ -191,7 +191,7 @@ frequency ramp through zero    blind lock at +0.05 Rs, phase-continuous ramp to 
 polarization swap (R2)         swapped channel, row exchange, lock within four   ``SwappedPolarization``                      written
                                superframes
 quarter-turn slips (R6)        slip at symbol 16,330 and on the pilots of        ``QuarterTurnSlips``                         written
-                               blocks 0, 2, 100 and 254, each corrected and
+                               blocks 2, 4, 100 and 254, each corrected and
                                counted on both polarizations, no bit error
 interpolator slip              sender clock 30 ppm past the rail of the          ``InterpolatorSlipOnBlockBoundary``          written
                                synthesizer word (430 ppm), the offset walks to
@@ -296,10 +296,13 @@ corrupted training in foe      random symbols in every lane but the last of     
                                three trainings while locked, the word held       (foe unit), ``test_model_foe``
                                within 1e-4 Rs and the lock kept, equal to the
                                model
-corrupted training in cpr      random corners on every training symbol while     ``corrupted_training_model``                 written
-                               locked at P=4, 8 and 16, the lock kept, no slip   (cpr unit)
-                               or uncorrectable error counted, no symbol error
-                               after the training, equal to the model
+corrupted training in cpr      random corners on every training symbol while     ``corrupted_training_model``,                written
+                               locked at P=4, 8 and 16, the lock kept, no slip   ``corrupted_trainings_keep_data``
+                               or uncorrectable error counted, no symbol error   (cpr unit)
+                               from the lock on, before, in and after the
+                               training, equal to the model. Three such
+                               trainings in a row, every symbol checked
+                               against the sent one
 training while locked (model)  at P=8 a training of random corners on both       ``test_training_while_locked``               written
                                polarizations (eight noise and corner seeds), a   (``test_model_cpr``)
                                quarter-turn step 30 symbols after the last pilot

@@ -173,11 +173,12 @@ Requirement targets
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
        offset)
-     - 20 of 20 locked with the slip score of zm_cpr and DD waiting for
-       its first pilot EVM result; LOCKED entered at 1.97 superframes
-       (8206, 8213, 8214), 2.97 to 3.03 (15 seeds), 3.97 (8211) and 4.00
-       (8200, beat 8189 of the bound of 8192), taken from the sequencer
-       state net; 258 s of CPU for the 20 runs
+     - 19 of 20 locked with the 128-symbol cpr hold, the slip score of
+       zm_cpr and DD waiting for its first pilot EVM result; LOCKED entered
+       at 1.97 superframes (8206, 8213, 8214), 2.97 to 3.03 (15 seeds) and
+       3.97 (8211), taken from the sequencer state net. Seed 8200 entered
+       LOCKED at beat 8197, 5 beats past the bound of 8,192 (beat 8189 with
+       the one-block hold, 8 clocks shorter at P = 8)
      - ``make targets`` (``test_top_acquisition_19_of_20``)
    * - 10^6 symbols at 16 dB on the accuracy channel, seeds 8301 to 8304,
        counted from the first LOCKED, ``MON_LOL.EVM_MAX`` at 25 %,
@@ -555,8 +556,8 @@ Frequency and phase recovery
      - lock at beat 346 of 2,048 (P=8), 218 of 1,024 (P=16), 117 of 256
        (P=64)
      - ``test_foe_unit[aid_pulls_in_without_trainings]``, ``test_foe_aid``
-   * - cpr with 26 forced phase steps, including symbol 16,330 and the next
-       training
+   * - cpr with 26 forced phase steps, including symbol 16,330 and symbol 30
+       of the training after the next
      - 0 uncorrected symbols
      - ``test_cpr_main[slips_corrected]``
    * - cpr through test-phase counts 32, 16, 32, 16, 32 and both formats
@@ -575,14 +576,25 @@ Frequency and phase recovery
    * - cpr locked through a training of random QPSK corners on every
        training symbol of both polarizations, 24 dB, QPSK
      - lock kept, no slip and no uncorrectable error counted, 0 symbol
-       errors in the 1,920 symbols after the training, every beat equal to
-       the model (2,304 at P=8, 4,608 at P=4, 1,152 at P=16)
+       errors from the lock on (about 17,390 symbols per polarization,
+       before, in and after the training), every beat equal to the model
+       (2,304 at P=8, 4,608 at P=4, 1,152 at P=16)
      - ``test_cpr_main[corrupted_training_model]``,
        ``test_cpr_range[corrupted_training_model-small]`` and
        ``[corrupted_training_model-mid]``
+   * - cpr locked through three trainings of random QPSK corners in a row,
+       24 dB, QPSK
+     - lock kept, no slip and no uncorrectable error counted, 0 symbol
+       errors in the 50,128 to 50,164 symbols per polarization from the
+       lock on, the data after the last pilot before each training
+       included. The RTL with the one-block hold failed it at P=4, 8 and 16
+       with wrong symbols next to the first corrupted training
+     - ``test_cpr_main[corrupted_trainings_keep_data]``,
+       ``test_cpr_range[corrupted_trainings_keep_data-small]`` and
+       ``[corrupted_trainings_keep_data-mid]``
    * - cpr slip correction at the top level, 50 degree steps at symbol
-       16,330 and next to the pilots of blocks 0, 2, 100 and 254 (seed 5501)
-     - 9 corrected slips for 5 steps, no restart, no wrong symbol more than
+       16,330 and next to the pilots of blocks 2, 4, 100 and 254 (seed 5501)
+     - 10 corrected slips for 5 steps, no restart, no wrong symbol more than
        6 symbols from a step
      - ``test_top_directed[QuarterTurnSlips]``
 
@@ -734,26 +746,22 @@ Restarts and recovery
        of the whole output superframes checked against the sent bits
      - in every run one miss (``SYNC_MISSES`` 1) cleared by the next
        training check, no restart, CAUSE and restart interrupts 0,
-       ``CPR_STATUS`` unchanged, no ``cp_uncorrectable``, and every symbol
-       from the first pilot after the training on right. The superframe
-       before the corrupted training has wrong data symbols 16,321 to
-       16,383 (X/Y) on 6311 (63/61) and 6312 (63/0) at P=8 and on 6304
-       (63/0) and 6312 (63/63) at P=4, which fail as expected on the
-       present zm_cpr (Data before a corrupted training). 6304 at P=8 and
-       6311 at P=4 pass with no wrong symbol, cpr and mon equal to their
-       models (29 s and 49 s of CPU). The failing runs stop at the data
-       check (15 to 24 s of CPU)
+       ``CPR_STATUS`` unchanged, no ``cp_uncorrectable``, no wrong data
+       symbol, cpr and mon equal to their models. With the one-block cpr
+       hold, data symbols 16,321 to 16,383 of the superframe before the
+       corrupted training were wrong (X/Y) on 6311 (63/61) and 6312 (63/0)
+       at P=8 and on 6304 (63/0) and 6312 (63/63) at P=4
      - ``test_top_causes[CorruptedTraining]``, ``[CorruptedTraining6311]``,
        ``[CorruptedTraining6312]``, ``test_top_causes_small[...]`` with the
        same three
    * - Three such trainings in a row at the reset ``MON_LOL`` (seed 6305),
        the first a superframe after LOCKED
-     - misses at record clocks 14,480, 16,528 and 18,576, restart FRAME from
-       LOCKED 5 clocks after the third with ``FRAME_LOSS`` and ``LOCKED``
-       only (CAUSE 0x0001_0084, ``IRQ_STATUS`` 0x21) and a relock, but data
-       symbols 16,321 to 16,383 are wrong before the first corrupted
-       training (X/Y 63/63) and before the third (0/63), so the case fails
-       as expected on the present zm_cpr (16 s of CPU)
+     - restart FRAME from LOCKED 5 clocks after the third miss with
+       ``FRAME_LOSS`` and ``LOCKED`` only (CAUSE 0x0001_0084, ``IRQ_STATUS``
+       0x21) and a relock, no wrong data symbol, cpr and mon equal to their
+       models. With the one-block cpr hold, data symbols 16,321 to 16,383
+       were wrong before the first corrupted training (X/Y 63/63) and
+       before the third (0/63)
      - ``test_top_causes[CorruptedTrainingThrice]``
    * - ``MON_LOL.EVM_SHIFT`` lowered from 6 to 1 with 32 pilots in the open
        block, QPSK at 30 dB (seed 6305), then ``EVM_SHIFT`` 0 with
@@ -1116,7 +1124,7 @@ mimo        18                          D (3)         token, moved,    rotated s
                                                       shift
 sync        1                           0             token, moved     beat, superframe and reference tags  23 s
 foe         7                           0             token, moved     none                                 12 s
-cpr         17 + Lp + La (20)           HB + H (20)   token, moved     symbols, distances, phase decisions  14 s
+cpr         17 + Lp + La (20)           HB + H (36)   token, moved     symbols, distances, phase decisions  14 s
 cpr, pre    16 + Lp + La (19)           HB (4)        token, moved     as above                             (same)
 demap       4 (``dm_tok``)              0             token            none                                 1 s
 =========== =========================== ============= ================ ==================================== =========
@@ -2978,29 +2986,16 @@ there and was kept. A correction needs zm_mon to count the half turn without a
 loss-of-lock cause and the sequencer table to change with it, and a
 corrected half turn still counts against the cycle-slip target.
 
-Data before a corrupted training
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The references of a training reach zm_cpr before its training check
-closes, and the first of them is the only reference that can still correct
-the symbols after the last pilot of the superframe before it. zm_cpr
-therefore applies them at once and takes them back at the next pilot when
-that pilot disagrees, as the interface specification states. The up to 63
-data symbols per polarization after the last pilot have then already left,
-so a corrupted training can turn them. ``CorruptedTrainingThrice`` saw 63
-such symbols of Y turned before the first of its three trainings, and none
-before the other two or anywhere else. A longer hold in zm_cpr would
-remove this at the cost of a block of latency in the DD loop.
-
 Targets outside CI
 ~~~~~~~~~~~~~~~~~~
 
-The acquisition target is met (20 of 20), but seed 8200 enters LOCKED at
-beat 8189, 3 beats inside the bound of 8,192, and seed 8211 at 3.97
+The acquisition target is met (19 of 20), but seed 8200 enters LOCKED at
+beat 8197, 5 beats past the bound of 8,192, and seed 8211 at 3.97
 superframes. DD waits for its first pilot EVM result, a block of eight
-pilots. DD entry is at 3.93 superframes on both seeds, and the first
-block of seed 8200 did not pass, so it waited for a second one. Without
-the wait, both entered LOCKED at 3.94 superframes. The acquisition and
+pilots. DD entry is at 3.94 superframes on seed 8200, and its first
+block did not pass, so it waited for a second one. The 128-symbol cpr
+hold delays every LOCKED by 8 clocks at P = 8, which took seed 8200 from
+3 beats inside the bound to 5 beats past it. The acquisition and
 cycle-slip targets run from ``make targets``, outside CI, because 20
 acquisitions and four 10^6-symbol runs do not fit the CI time. In
 ``make test`` they show as skipped. ``test_top_reconfig[RandomCommits]``
@@ -3015,7 +3010,7 @@ DD entry. Just after the entry such a block often does not pass. In the
 20 acquisition runs, seeds 8200 and 8208 waited for one more block and
 seed 8209 for two, and in the cycle-slip runs at 16 dB (``EVM_MAX``
 25 %), seeds 8301 and 8302 waited for one more and 8303 for two. Each
-block costs 64 beats at P = 8, which brings seed 8200 to 3 beats inside
+block costs 64 beats at P = 8, which brings seed 8200 to 5 beats past
 the acquisition bound. On a link within about 3 dB of the limit's SNR, an
 eight-pilot block can also pass by chance and the first full block in
 LOCKED then restarts the sequencer with cause EVM (the interface

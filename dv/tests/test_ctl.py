@@ -24,10 +24,8 @@ def test_ctl_seq(build):
 
 # Simulator seeds of the random initial values, fixed before any run
 STROBE_ZERO_SEEDS = list(range(1, 9))
-# Known issue, kept in the suite as expected failures on the seeds that show it.
-UNDRIVEN_COMMAND = ("the bind of zm_ctl_regs_chk names cfg_mon_cap_cmd, which zm_ctl_regs no longer has, so "
-                    "a_no_strobe_no_request reads an undriven net that starts non-zero on this seed")
-STROBE_ZERO_KNOWN = {2: UNDRIVEN_COMMAND, 6: UNDRIVEN_COMMAND}
+# Known issues, kept in the suite as expected failures on the seeds that show them.
+STROBE_ZERO_KNOWN = {}
 
 
 def strobe_zero_cases():

@@ -15,12 +15,8 @@ TESTS = ["LosDeadInputBetweenGaps", "LosWeakInput", "SlipWhileMissCounted", "Com
 SMALL_TESTS = ["CorruptedTraining", "CorruptedTraining6311", "CorruptedTraining6312"]
 
 # Known issues, kept in the suite: each case still runs.
-DATA_BEFORE_TRAINING = ("zm_cpr corrects with the training references while locked before the training check "
-                        "closes, so a corrupted training turns data symbols after the last pilot of the superframe "
-                        "before it")
-KNOWN = {name: DATA_BEFORE_TRAINING for name in ("CorruptedTraining6311", "CorruptedTraining6312",
-                                                 "CorruptedTrainingThrice")}
-KNOWN_SMALL = {name: DATA_BEFORE_TRAINING for name in ("CorruptedTraining", "CorruptedTraining6312")}
+KNOWN = {}
+KNOWN_SMALL = {}
 
 
 def cases(names, known):
