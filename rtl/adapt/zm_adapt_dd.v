@@ -11,10 +11,9 @@ module zm_adapt_dd #(
 
     input wire                 dd_valid,
     input wire                 dd_qam,
-    input wire                 dd_trn,
     input wire                 dd_plt,
-    input wire [ NADAPT*2-1:0] dd_ref_x,
-    input wire [ NADAPT*2-1:0] dd_ref_y,
+    input wire [          1:0] dd_ref_x,
+    input wire [          1:0] dd_ref_y,
     input wire [NADAPT*12-1:0] dd_xi,
     input wire [NADAPT*12-1:0] dd_xq,
     input wire [NADAPT*12-1:0] dd_yi,
@@ -87,20 +86,22 @@ module zm_adapt_dd #(
   genvar pol;
   generate
     for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
-      wire dd_known = dd_trn || (dd_plt && lane == 0);
+      wire dd_pilot = dd_plt && lane == 0;
       for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
         wire signed [SW-1:0] dd_zi = (pol == 0) ? dd_xi[lane*SW+:SW] : dd_yi[lane*SW+:SW];
         wire signed [SW-1:0] dd_zq = (pol == 0) ? dd_xq[lane*SW+:SW] : dd_yq[lane*SW+:SW];
-        wire [1:0] dd_signs = (pol == 0) ? dd_ref_x[2*lane+:2] : dd_ref_y[2*lane+:2];
+        wire [1:0] dd_signs = (pol == 0) ? dd_ref_x : dd_ref_y;
         wire [PH_W-1:0] dd_cpr_phase;
         wire signed [SW-1:0] dd_target_i;
         wire signed [SW-1:0] dd_target_q;
 
         assign dd_cpr_phase = (pol == 0) ? dd_phase_x[lane*PH_W+:PH_W] : dd_phase_y[lane*PH_W+:PH_W];
 
-        // pick the reference or the nearest decision
-        assign dd_target_i = dd_known ? reference(dd_signs[0], dd_qam) : decide(dd_zi, dd_qam);
-        assign dd_target_q = dd_known ? reference(dd_signs[1], dd_qam) : decide(dd_zq, dd_qam);
+        // Take the pilot reference or the nearest decision. Training lanes
+        // are decided like data, because the training check judges them
+        // only after they have left this stage.
+        assign dd_target_i = dd_pilot ? reference(dd_signs[0], dd_qam) : decide(dd_zi, dd_qam);
+        assign dd_target_q = dd_pilot ? reference(dd_signs[1], dd_qam) : decide(dd_zq, dd_qam);
 
         reg signed [SW-1:0] dd_err_i_d1;
         reg signed [SW-1:0] dd_err_q_d1;
