@@ -23,6 +23,7 @@ MU_CMA = (RST_MU >> CONST["ZM_MU_CMA"]) & 15
 MU_DD = (RST_MU >> CONST["ZM_MU_DD"]) & 15
 MU_TRK = (RST_MU >> CONST["ZM_MU_TRK"]) & 15
 TAG_TRN = CONST["ZM_TAG_TRN"]
+TAG_PLT = CONST["ZM_TAG_PLT"]
 TAG_REFX = 36
 SEQ_CMA, SEQ_DD = adapt.SEQ_CMA, adapt.SEQ_DD
 
@@ -425,9 +426,9 @@ async def loops_take_cma_in_rde_mode(dut):
         assert np.array_equal(loads[0][2], re) and np.array_equal(loads[0][3], im), f"{name} step is not the CMA step"
 
 
-def ref_tag(unit, signs_x, signs_y):
-    """Training-beat tag whose lanes all carry the given reference sign pairs."""
-    tag = 1 << TAG_TRN
+def ref_tag(unit, kind, signs_x, signs_y):
+    """Reference-beat tag (kind is TAG_TRN or TAG_PLT) whose lanes carry the given reference sign pairs."""
+    tag = 1 << kind
     for lane in range(unit.p):
         tag |= int(signs_x[0][lane]) << (TAG_REFX + 2 * lane)
         tag |= int(signs_x[1][lane]) << (TAG_REFX + 2 * lane + 1)
@@ -438,15 +439,18 @@ def ref_tag(unit, signs_x, signs_y):
 
 @cocotb.test()
 async def fir_decision_update(dut):
-    """Decision-directed update: data decisions, then training references, rotated back by NCO and cpr phase."""
+    """Decision-directed update: decisions on data and training lanes, the pilot reference on lane 0.
+
+    The training references are the opposite corner of every decision, so
+    a target taken from them differs from the decision on every dimension.
+    """
     unit = Unit(dut)
     await unit.start(adapt_ctrl=FIR_EN, state=SEQ_DD)
     acc_re, acc_im = unit.reset_accumulators()
     active = adapt.active_taps(unit.ntaps, unit.ntaps)
     first = 40
     expected = []
-    for index in range(4):
-        training = index % 2 == 1
+    for index, kind in enumerate(("data", "training", "pilot", "training")):
         mimo_clock = first + 40 * index
         regs4 = unit.regressors()
         unit.beat(mimo_clock, unit.symbols(), regs4)
@@ -454,15 +458,25 @@ async def fir_decision_update(dut):
         unit.at(mimo_clock + 8, fo_valid=1, fo_phase=pack(nco, 10))
         z = unit.symbols(1100)
         phase_x, phase_y = unit.rng.integers(0, 1024, unit.p), unit.rng.integers(0, 1024, unit.p)
-        signs_x = unit.rng.integers(0, 2, (2, unit.p))
-        signs_y = unit.rng.integers(0, 2, (2, unit.p))
-        tag = ref_tag(unit, signs_x, signs_y) if training else 0
+
+        # pick the reference signs and the tag of the beat
+        if kind == "training":
+            signs_x = np.array([z[0] >= 0, z[1] >= 0], dtype=np.int64)
+            signs_y = np.array([z[2] >= 0, z[3] >= 0], dtype=np.int64)
+            tag = ref_tag(unit, TAG_TRN, signs_x, signs_y)
+        else:
+            signs_x = unit.rng.integers(0, 2, (2, unit.p))
+            signs_y = unit.rng.integers(0, 2, (2, unit.p))
+            tag = ref_tag(unit, TAG_PLT, signs_x, signs_y) if kind == "pilot" else 0
         pre_clock = mimo_clock + 30
         unit.at(pre_clock, cp_pre_valid=1, cp_pre_xi=pack(z[0], 12), cp_pre_xq=pack(z[1], 12),
                 cp_pre_yi=pack(z[2], 12), cp_pre_yq=pack(z[3], 12), cp_pre_phase_x=pack(phase_x, 10),
                 cp_pre_phase_y=pack(phase_y, 10), cp_pre_tag=tag)
+
+        # model the step with the reference on lane 0 of the pilot only
         lanes = unit.lanes
-        known = np.full(lanes, training)
+        known = np.zeros(lanes, dtype=bool)
+        known[0] = kind == "pilot"
         ex = adapt.dd_error(z[0][:lanes], z[1][:lanes], 0, known, signs_x[0][:lanes], signs_x[1][:lanes],
                             nco + phase_x[:lanes])[:2]
         ey = adapt.dd_error(z[2][:lanes], z[3][:lanes], 0, known, signs_y[0][:lanes], signs_y[1][:lanes],
@@ -470,14 +484,14 @@ async def fir_decision_update(dut):
         ex, ey = adapt.error_at_fir(ex, ey, *IDENTITY)
         g_re, g_im = adapt.fir_gradient(ex, ey, (regs4[0], regs4[1]), (regs4[2], regs4[3]))
         acc_re, acc_im = adapt.fir_write(acc_re, acc_im, g_re, g_im, MU_DD, unit.step_log2, 0, 0, active)
-        expected.append((pre_clock + DECISION_LOAD, acc_re.copy(), acc_im.copy()))
+        expected.append((pre_clock + DECISION_LOAD, kind, acc_re.copy(), acc_im.copy()))
     await unit.wait_until(first + 40 * 4 + 40)
     loads = unit.loads_of("taps")
     unit.log(f"decision tap loads at clocks {[c for c, *_ in loads]}, model {[c for c, *_ in expected]}")
     assert len(loads) == len(expected), f"{len(loads)} tap loads, model {len(expected)}"
-    for number, (load, (clock, want_re, want_im)) in enumerate(zip(loads, expected)):
-        assert load[0] == clock, f"decision load {number} in clock {load[0]}, expected {clock}"
-        compare_taps(load, want_re, want_im, f"decision beat {number}")
+    for number, (load, (clock, kind, want_re, want_im)) in enumerate(zip(loads, expected)):
+        assert load[0] == clock, f"decision load {number} ({kind} beat) in clock {load[0]}, expected {clock}"
+        compare_taps(load, want_re, want_im, f"decision beat {number} ({kind})")
     assert (int(dut.ad_err.value) >> 24) & 3 == adapt.MODE_DD, "FIR error mode is not decision"
 
 
