@@ -548,8 +548,10 @@ Three rules follow from the zm_mon specification:
   zm_cpr hold long before the training check, so zm_cpr takes no
   reference from a training while locked and closes the interval from
   the last pilot of a superframe to the first pilot after the training at
-  that pilot (Phase recovery, Training references while locked). zm_foe
-  takes no frequency update from a training that does not correlate.
+  that pilot (Phase recovery, Training references while locked). zm_adapt
+  decides the training symbols like data and reads no training reference
+  (zm_adapt specification, Decision-directed error). zm_foe takes no
+  frequency update from a training that does not correlate.
   While the training check of a superframe is open or misses are counted,
   zm_mon holds uncorrectable slips and EVM results, and the training beats
   do not count in the EVM, so a phase error that a partly corrupted
@@ -564,8 +566,9 @@ Three rules follow from the zm_mon specification:
   row set ``MON_STATUS.LOL_MISS`` and restart the sequencer with cause
   FRAME from the state it is in, which raises ``FRAME_LOSS`` and neither
   ``SLIP`` nor ``LOL``. Such a training costs only its own 64 symbols,
-  which carry no data. zm_cpr turns no symbol on its account, so the data
-  on both sides of it are decided as after an intact training.
+  which carry no data. zm_cpr turns no symbol on its account and the
+  equalizer takes no step towards its references, so the data on both
+  sides of it are decided as after an intact training.
 * Pilot EVM is EVM, and an uncorrectable slip is SLIP. A result held
   while the frame is in doubt is applied when the doubt ends, so one found
   during a training check is reported when that check passes, and one

@@ -232,13 +232,13 @@ Decision-directed error
 For each adaptation lane k of a valid ``cp_pre`` beat and each
 polarization, with the symbol z before the hold:
 
-- the target d is the reference symbol on every lane of a ``trn`` beat
-  and on lane 0 of a ``plt`` beat, taken from ``ref_x`` or ``ref_y`` as
-  +/-972 (16QAM) or +/-724 (QPSK) per dimension, with bit value 1
-  negative;
-- otherwise d is the decision per dimension: in QPSK +724 for a value at
-  or above zero and -724 below it, and in 16QAM 972 for ``v >= 648``, 324
-  for ``0 <= v < 648``, -324 for ``-648 <= v < 0`` and -972 below;
+- the target d is the reference symbol on lane 0 of a ``plt`` beat,
+  taken from ``ref_x`` or ``ref_y`` as +/-972 (16QAM) or +/-724 (QPSK)
+  per dimension, with bit value 1 negative;
+- on every other lane, and on every lane of a ``trn`` beat, d is the
+  decision per dimension: in QPSK +724 for a value at or above zero and
+  -724 below it, and in 16QAM 972 for ``v >= 648``, 324 for
+  ``0 <= v < 648``, -324 for ``-648 <= v < 0`` and -972 below;
 - ``ec = sat12(d - z)`` on I and Q;
 - the phase ``theta = (fo_phase[k] + cp_pre_phase_p[k]) mod 1024`` adds
   the NCO phase of lane k of the same beat to the cpr phase of that
@@ -251,6 +251,17 @@ The format F used by the decision is that of the ``cp_pre`` beat (a
 ``zm_commit_stage`` on the ``cp_pre_tag`` token), and the NCO phase is
 matched to the beat by counting valid beats, because zm_cpr neither drops
 nor adds one.
+
+Training symbols are decided like data, and their references are not
+read. zm_sync judges a training at the cpr output, after its beats have
+left this stage, and the references of a training that fails that check
+(one of random corners, for example) are uncorrelated with the received
+symbols. Their error would step every filter towards a smaller output on
+all lanes of the training, with no feedback within the loop delay, and
+the data after the training would leave with too little gain. A decision
+also follows a training that a quarter-turn slip has turned before
+zm_cpr corrects it at the next pilot, where the references would turn
+the taps.
 
 Error at the FIR output
 ~~~~~~~~~~~~~~~~~~~~~~~
