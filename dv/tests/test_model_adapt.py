@@ -4,7 +4,8 @@ import numpy as np
 
 from model_drive import run
 from zmdv import framing
-from zmdv.model import adapt
+from zmdv.model import adapt, fxp
+from zmdv.model.frame import Tag
 
 NTAPS = 15
 
@@ -164,6 +165,59 @@ def test_decision_error_rotated_back():
         assert deviation < 2.5
     # decision thresholds of 16QAM
     assert list(adapt.decide(np.array([648, 647, 0, -1, -648, -649]), adapt.QAM16)) == [972, 324, 324, -324, -324, -972]
+
+
+def decision_beat_errors(fmt, kind, z, refs, p=8):
+    """(emi, emq) of X and Y that the model schedules for one cp_pre beat at zero phase.
+
+    z and refs are indexed by polarization, dimension and lane; refs are the
+    sign bits of the reference symbols (1 negative).
+    """
+    words = [sum((int(refs[pol, 0, k]) << (2 * k)) | (int(refs[pol, 1, k]) << (2 * k + 1)) for k in range(p))
+             for pol in range(2)]
+    tag = Tag(token=1, trn=int(kind == "trn"), plt=int(kind == "plt"), ref_x=words[0], ref_y=words[1])
+    rec = {"cp_pre_tag": tag.encode(p), "cm_pend_format": fmt, "cm_pend_mu": adapt.RST_MU}
+    for pol, name in enumerate("xy"):
+        for dim, part in enumerate("iq"):
+            rec[f"cp_pre_{name}{part}"] = fxp.pack(z[pol, dim], fxp.SW)
+    model = adapt.AdaptModel(p, NTAPS)
+    model.decision_beat(rec, 0)
+    [(event, (mode, ex, ey, _, _, _))] = [item for items in model.pipe.values() for item in items]
+    assert event == "decision" and mode == adapt.MODE_DD
+    return np.array([ex, ey])
+
+
+def test_training_lanes_take_the_decision():
+    """Every lane of a trn beat is decided, whatever its references; a plt beat takes its reference on lane 0.
+
+    The received training symbols are corners unrelated to the references,
+    as in a corrupted training, so a reference target would give errors of
+    up to twice the corner level.
+    """
+    rng = np.random.default_rng(RNG_SEED + 9)
+    p = 8
+    levels = {adapt.QPSK: np.array([-724, 724]), adapt.QAM16: np.array([-972, -324, 324, 972])}
+    for fmt in (adapt.QPSK, adapt.QAM16):
+        level = adapt.REF_LEVEL[fmt]
+        for kind in ("trn", "plt"):
+            sent = rng.choice(levels[fmt], (2, 2, p))
+            if kind == "trn":
+                sent = np.where(sent > 0, level, -level)
+            # noise well inside half the level spacing, so every decision gives the sent level
+            z = sent + rng.integers(-60, 61, sent.shape)
+            refs = rng.integers(0, 2, (2, 2, p))
+            errors = [decision_beat_errors(fmt, kind, z, refs ^ flip) for flip in (0, 1)]
+            for flip, error in enumerate(errors):
+                target = sent.copy()
+                if kind == "plt":
+                    target[:, :, 0] = np.where((refs[:, :, 0] ^ flip) == 1, -level, level)
+                deviation = np.abs(error - (target - z)).max()
+                print(f"format {fmt}, {kind} beat, references flipped {flip}: largest deviation {deviation} LSB")
+                assert deviation <= 2, f"{kind} beat target is not the decision (format {fmt})"
+            # the references of a training are not read, and a pilot's only on lane 0
+            lanes = np.flatnonzero(np.any(errors[0] != errors[1], axis=(0, 1)))
+            expected = [] if kind == "trn" else [0]
+            assert list(lanes) == expected, f"{kind} references changed the error on lanes {list(lanes)}"
 
 
 def test_error_at_fir_is_tracker_hermitian():

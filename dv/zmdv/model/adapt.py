@@ -333,11 +333,9 @@ class AdaptModel(UnitModel):
         self.decision_count += 1
         nco = self.nco.popleft() if self.nco else np.zeros(self.lanes, dtype=np.int64)
         tag = Tag.decode(rec.get("cp_pre_tag", 0), self.p)
+        # decide every training lane, because a training is judged only after it has left this stage
         known = np.zeros(self.lanes, dtype=bool)
-        if tag.trn:
-            known[:] = True
-        elif tag.plt:
-            known[0] = True
+        known[0] = tag.plt and not tag.trn
         errors = []
         for pol, (part, refs) in enumerate(zip(self.lanes_of(rec, "cp_pre"), (tag.ref_x, tag.ref_y))):
             ref_i = np.array([(refs >> (2 * k)) & 1 for k in range(self.lanes)])
