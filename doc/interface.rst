@@ -501,7 +501,7 @@ the first clock of WAIT, and the units return their loops to reset while
 keeping their configuration and active committed fields. A restart at
 FRAME keeps the taps. Every restart returns the noise-variance estimate
 of zm_demap (``DEMAP_SIGMA_X`` and ``DEMAP_SIGMA_Y``) to 16,384, and a new
-one is taken from the first block of reference beats after DD is
+one is taken from the first block of pilots after DD is
 entered, so the LLRs after a relock are never scaled by an estimate of
 the lost lock. zm_mon holds the frame-miss and uncorrectable-slip
 causes until the state changes, and DD is left for LOCKED only without
@@ -550,7 +550,8 @@ Three rules follow from the zm_mon specification:
   the last pilot of a superframe to the first pilot after the training at
   that pilot (Phase recovery, Training references while locked). zm_adapt
   decides the training symbols like data and reads no training reference
-  (zm_adapt specification, Decision-directed error). zm_foe takes no
+  (zm_adapt specification, Decision-directed error), and zm_demap
+  estimates the noise variance from the pilots alone. zm_foe takes no
   frequency update from a training that does not correlate.
   While the training check of a superframe is open or misses are counted,
   zm_mon holds uncorrectable slips and EVM results, and the training beats
@@ -566,9 +567,10 @@ Three rules follow from the zm_mon specification:
   row set ``MON_STATUS.LOL_MISS`` and restart the sequencer with cause
   FRAME from the state it is in, which raises ``FRAME_LOSS`` and neither
   ``SLIP`` nor ``LOL``. Such a training costs only its own 64 symbols,
-  which carry no data. zm_cpr turns no symbol on its account and the
-  equalizer takes no step towards its references, so the data on both
-  sides of it are decided as after an intact training.
+  which carry no data. zm_cpr turns no symbol on its account, the
+  equalizer takes no step towards its references and the LLR scale does
+  not change, so the data on both sides of it are decided as after an
+  intact training.
 * Pilot EVM is EVM, and an uncorrectable slip is SLIP. A result held
   while the frame is in doubt is applied when the doubt ends, so one found
   during a training check is reported when that check passes, and one

@@ -3,8 +3,8 @@ Demapper (zm_demap)
 
 zm_demap turns the phase-corrected symbols of both polarizations into
 max-log LLRs, four per symbol, scaled by the inverse noise variance of the
-polarization. The noise variance is estimated from the errors of the pilot
-and training symbols, and its reciprocal is recomputed by the multicycle
+polarization. The noise variance is estimated from the errors of the
+pilot symbols, and its reciprocal is recomputed by the multicycle
 ``zm_recip`` after every estimation block, never per symbol. demap also
 drives the output stream of the block.
 
@@ -85,49 +85,54 @@ on.
 Noise variance
 --------------
 
-Reference symbols are all lanes of a ``trn`` beat and lane 0 of a ``plt``
-beat. The reference value of each dimension is +972 or -972 in 16QAM and
-+724 or -724 in QPSK, with the sign from ``ref_x`` or ``ref_y`` (1 is
-negative), and the format is that of the beat. The error of each
-dimension is ``y - ref``, saturated to -2047 to +2047, and the error power
-of a symbol is ``eI^2 + eQ^2``.
+The reference beats are the ``plt`` beats, and the reference symbol is
+lane 0 of the beat. The reference value of each dimension is +972 or
+-972 in 16QAM and +724 or -724 in QPSK, with the sign from ``ref_x`` or
+``ref_y`` (1 is negative), and the format is that of the beat. The error
+of each dimension is ``y - ref``, saturated to -2047 to +2047, and the
+error power of a symbol is ``eI^2 + eQ^2``.
 
-Each reference beat adds one term to the block sum of each polarization:
-the error power of lane 0 for a pilot beat, and the sum of the error
-powers of the P lanes shifted right by ``log2(P)`` for a training beat.
-A block is ``2^K`` reference beats, where ``K`` is
-``DEMAP_CTRL.SIGMA_SHIFT`` limited to 5 to 10, taken as it was one clock
-before the term of a beat is summed. At the end of a block
-``S = sum >> K``, the sum and the beat count restart from zero, and the
-reciprocal of ``S`` is started for each polarization. When a term arrives
-while the open block already holds ``2^K`` beats or more, because K was
-lowered, that block is dropped without an estimate and the beat starts a
-new one, so blocks of the new length follow from that beat on. The block ends when
-the error power of its last beat is summed, ``5 + ceil(log2(P) / 2)``
-clocks after that beat entered demap (7 at P = 8), and the reciprocal
-starts on the next clock. ``R`` takes the result when ``zm_recip``
-reports done, 30 clocks after the start. A
-block ends at least 32 clocks after the previous one, so the reciprocal
-is never busy at a start. ``S`` is limited to ``2^24 - 1`` before the
-reciprocal.
+Each reference beat adds the error power of its reference symbol to the
+block sum of each polarization. A block is ``2^K`` reference beats,
+where ``K`` is ``DEMAP_CTRL.SIGMA_SHIFT`` limited to 5 to 10, taken as
+it was one clock before the term of a beat is summed. At the end of a
+block ``S = sum >> K``, the sum and the beat count restart from zero,
+and the reciprocal of ``S`` is started for each polarization. When a
+term arrives while the open block already holds ``2^K`` beats or more,
+because K was lowered, that block is dropped without an estimate and the
+beat starts a new one, so blocks of the new length follow from that beat
+on. The block ends when the error power of its last beat is summed,
+``5 + ceil(log2(P) / 2)`` clocks after that beat entered demap (7 at
+P = 8), and the reciprocal starts on the next clock. ``R`` takes the result when
+``zm_recip`` reports done, 30 clocks after the start. A block ends at
+least 32 clocks after the previous one, so the reciprocal is never busy
+at a start. ``S`` is limited to ``2^24 - 1`` before the reciprocal.
 
 A reference beat is counted when ``seq_state`` is DD or LOCKED in the
 clock in which the beat enters demap. In any other state the block sum and
 count stay at zero.
 
+The training symbols are not used. zm_sync judges a training at the cpr
+output, after its beats have entered demap, and a training that fails
+that check (one of random corners, for example) is uncorrelated with its
+references. At P = 8 its eight beats would raise ``S`` of their block
+about 30 times at 18 dB in 16QAM, and the LLRs of the inner levels would
+round to zero until the next block ends.
+
 Restart
 -------
 
-In every clock in which ``seq_state`` is neither DD nor LOCKED, ``S`` and
-``R`` are set to their initial values of 16,384, so ``dm_sigma_x`` and
-``dm_sigma_y`` show 16,384 from the clock after the first such clock. Every
-restart enters WAIT, CMA or FRAME, so an estimate taken before a restart
-never scales the LLRs after the relock. The estimate is discarded because
-pilots that were garbled while the sequencer was still in DD or LOCKED
-(a burst, a slip or a corrupted training) can leave ``S`` far too large,
-and the LLRs of the relocked stream would then round to zero. Until the
+In every clock in which ``seq_state`` is neither DD nor LOCKED, ``S``
+and ``R`` are set to their initial values of 16,384, so ``dm_sigma_x``
+and ``dm_sigma_y`` show 16,384 from the clock after the first such
+clock. Every restart enters WAIT, CMA or FRAME, so an estimate taken
+before a restart never scales the LLRs after the relock. The estimate is
+discarded because pilots that were garbled while the sequencer was still
+in DD or LOCKED (a burst or a slip) can leave ``S`` far too large, and
+the LLRs of the relocked stream would then round to zero. Until the
 first block after DD is entered ends, the LLRs are scaled by the initial
-``R``, which matches an error power of 16,384 (near 18 dB in either format).
+``R``, which matches an error power of 16,384 (near 18 dB in either
+format).
 
 The clearing takes priority over the end of a block. A block that ends in
 a clock outside DD and LOCKED, because its last beat entered just before
