@@ -279,7 +279,8 @@ module zm_demap #(
     end
   endgenerate
 
-  // error power of the reference symbols
+  // Feed the pilots alone. A training is judged only after its beats
+  // have entered demap, so a corrupted one must not scale the LLRs.
   zm_refpow #(
       .P(P)
   ) u_refpow (
@@ -290,10 +291,10 @@ module zm_demap #(
       .rp_yi(dm_sym_s1[2*ZM_SYM_BUS+:ZM_SYM_BUS]),
       .rp_yq(dm_sym_s1[3*ZM_SYM_BUS+:ZM_SYM_BUS]),
       .rp_valid(dm_valid_s1),
-      .rp_trn(dm_tag_s1[ZM_TAG_TRN]),
+      .rp_trn(1'b0),
       .rp_plt(dm_tag_s1[ZM_TAG_PLT]),
-      .rp_ref_x(dm_tag_s1[ZM_TAG_REFX+:2*P]),
-      .rp_ref_y(dm_tag_s1[ZM_TAG_REFY+:2*P]),
+      .rp_ref_x({{(2 * P - 2) {1'b0}}, dm_tag_s1[ZM_TAG_REFX+:2]}),
+      .rp_ref_y({{(2 * P - 2) {1'b0}}, dm_tag_s1[ZM_TAG_REFY+:2]}),
       .rp_format(dm_format_s1[0]),
       .rp_term_valid(dm_term_valid),
       .rp_term_x(dm_term_x),
