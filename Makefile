@@ -133,6 +133,7 @@ mutants:
 targets:
 	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -n 2 -q -s $(PYTEST_ARGS) dv/tests/test_top_targets.py
 	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -q -s $(PYTEST_ARGS) dv/tests/test_top_reconfig.py -k RandomCommits
+	ZM_RUN_TARGETS=1 $(PYTHON) -m pytest -n 2 -q -s $(PYTEST_ARGS) dv/tests/test_top_causes.py -k test_top_causes_blind
 
 # output SNR of the float receiver with each loop at its ideal in turn, two
 # NumPy processes (ZM_FLOOR_JOBS) per channel

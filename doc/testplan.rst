@@ -259,6 +259,19 @@ corrupted trainings in a row   ``MISS_MAX`` (3 at reset) corrupted trainings in 
                                superframes, every data symbol of the whole
                                superframes from the one before the first
                                corrupted training right, cpr and mon bit-exact
+corrupted training in 16QAM    16QAM at 20 dB on the metro channel, acquired     ``CorruptedTraining16qamSeed6321``,          written
+                               blind at the reset settings and LOCKED in DD,     ``IntactTraining16qamSeed6321``,
+                               one training replaced by random corners, the      ``SlipBeforeTraining16qamSeed6321`` and the
+                               same seed with intact trainings as control, and   same three on seed 6322
+                               a 50 degree carrier step at symbol 16,330 before  (``test_top_causes_blind``, seed 6321 of
+                               a training; no restart, one miss (none in the     the first and third in CI, the rest from
+                               control and the slip), no uncorrectable slip,     ``make targets``)
+                               one or two corrected slips for the step, and the
+                               data bit errors of the superframes before, at
+                               and after the training, and of its first 32
+                               blocks, within the white-noise count at the
+                               blind float receiver's SNR less 0.4 dB, cpr, mon
+                               and (corrupted and control) adapt bit-exact
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
                                blind float receiver on the same channel          (``make targets``)

@@ -1,8 +1,9 @@
 """zm_top at P=8: restart causes around dead, weak and slipping inputs and corrupted trainings, EVM limits and COMMIT strobes.
 
-The single corrupted training also runs at P=4.
+The single corrupted training also runs at P=4, and in 16QAM with the adaptation owning the taps.
 """
 
+import os
 import time
 
 import pytest
@@ -13,10 +14,28 @@ TESTS = ["LosDeadInputBetweenGaps", "LosWeakInput", "SlipWhileMissCounted", "Com
          "EvmBeforeLock", "CorruptedTraining", "CorruptedTraining6311", "CorruptedTraining6312",
          "CorruptedTrainingThrice"]
 SMALL_TESTS = ["CorruptedTraining", "CorruptedTraining6311", "CorruptedTraining6312"]
+# 16QAM at 20 dB acquired blind: a corrupted training, its intact control and a slip before a training.
+# About 50 s of CPU each, so CI runs seed 6321 of the corrupted training and of the slip, and make targets
+# runs the rest.
+BLIND_TESTS = [f"{name}Seed{seed}" for seed in (6321, 6322)
+               for name in ("CorruptedTraining16qam", "IntactTraining16qam", "SlipBeforeTraining16qam")]
+BLIND_CI = ["CorruptedTraining16qamSeed6321", "SlipBeforeTraining16qamSeed6321"]
+LONG = pytest.mark.skipif(os.environ.get("ZM_RUN_TARGETS") != "1",
+                          reason="long target runs come from make targets (ZM_RUN_TARGETS=1)")
 
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {}
 KNOWN_SMALL = {}
+KNOWN_BLIND = dict.fromkeys(
+    [f"CorruptedTraining16qamSeed{seed}" for seed in (6321, 6322)],
+    "zm_adapt takes the references of a training as its decision-directed target, so a training of random "
+    "corners while LOCKED steps every filter towards a smaller output, and about 3,000 data symbols per "
+    "polarization of that superframe leave wrong from its eighth block on")
+KNOWN_BLIND.update(dict.fromkeys(
+    [f"SlipBeforeTraining16qamSeed{seed}" for seed in (6321, 6322)],
+    "zm_cpr corrects a quarter-turn slip after the last pilot only at the first pilot after the training, so "
+    "zm_adapt takes turned training references as its target, which leaves 108 data symbols of Y wrong in the "
+    "next superframe on seed 6321 and restarts the sequencer with cause EVM from LOCKED on seed 6322"))
 
 
 def cases(names, known):
@@ -41,3 +60,19 @@ def test_top_causes_small(testcase):
         run("zm_top", "top.top_causes", BUILDS["small"], "top_small", testcase=testcase)
     finally:
         print(f"{testcase} at P=4: wall time {time.time() - start:.0f} s")
+
+
+def blind_cases():
+    for param in cases(BLIND_TESTS, KNOWN_BLIND):
+        name = param.values[0]
+        marks = list(param.marks) + ([] if name in BLIND_CI else [LONG])
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", list(blind_cases()))
+def test_top_causes_blind(testcase):
+    start = time.time()
+    try:
+        run("zm_top", "top.top_causes", BUILDS["main"], "top_main", testcase=testcase)
+    finally:
+        print(f"{testcase}: wall time {time.time() - start:.0f} s")

@@ -1,12 +1,16 @@
 """Restart causes and their limits: dead, weak and slipping inputs, corrupted trainings, the pilot EVM block and COMMIT strobes."""
 
+import dataclasses
+
 import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from zmdv import channel, framing, regs
+from zmdv import channel, coeffs, float_rx, framing, regs
+from zmdv.synth import SynthModel
 
-from .bench import TopTest
+from .bench import METRO, TopTest
+from .top_blind import adapt_state, blind_acquire
 from .top_recovery import (CAUSE_COUNT_SHIFT, CAUSE_FRAME, CAUSE_STATE_SHIFT, IRQ_DELAY, IRQ_FRAME_LOSS, IRQ_LOCKED,
                            IRQ_LOL, IRQ_RESTARTS, RecoveryMonitor, state_name)
 
@@ -156,11 +160,14 @@ class CauseOrder(TopTest):
     CLOCKS = 12 * 2048 * 3
     PROBE_UNITS = ("mon",)
 
+    async def acquire(self):
+        await self.bench.acquire(frames=LOCK_BOUND)
+
     async def lock(self):
         bench = self.bench
         self.monitor = RecoveryMonitor(bench.dut, bench.decoder)
         bench.adc.monitors.append(self.monitor)
-        await bench.acquire(frames=LOCK_BOUND)
+        await self.acquire()
         await bench.run_frames(0.3)
         await bench.apb.write_ok(regs.REG_IRQ_STATUS, (1 << REGS["ZM_IRQ_W"]) - 1)
         self.before = await bench.apb.read_ok(regs.REG_CAUSE)
@@ -953,3 +960,232 @@ class CorruptedTrainingThrice(TrainingCorruption):
         # The restart cuts the last corrupted superframe short, so only the ones before it are whole.
         self.check_data(range(first - 1, first + self.CORRUPTED - 1))
         bench.check_boundaries()
+
+
+# 16QAM with the adaptation owning the taps: the metro channel at 20 dB, acquired blind at the reset
+# settings, on channel seeds fixed before any run
+SEEDS_BLIND_16QAM = (6321, 6322)
+BLIND_16QAM = channel.ChannelConfig(snr_db=20.0, **METRO)
+MODE_DECISION = 3
+# output SNR the design may lose to the blind float receiver, from the accuracy target
+FLOAT_LOSS_DB = 0.4
+ERROR_TAIL = 1e-3
+# data blocks right after the training that also get their own error bound
+WINDOW_BLOCKS = 32
+# a carrier phase step of 50 degrees that the phase search follows onto the neighbouring branch, a quarter-turn
+# slip, at symbol 16,330, after the last pilot of the superframe before the checked training
+STEP_SYMBOL = 16330
+STEP_DEGREES = 50.0
+# phase-search window half-length at reset (CPR_CTRL.HALF): a symbol whose window holds the step is not counted
+STEP_MARGIN = 8
+
+
+class BlindTraining(TrainingCorruption):
+    """16QAM at 20 dB on the metro channel, acquired blind and LOCKED in DD, then one event at a training.
+
+    The data of the superframe before the training, of its own superframe and
+    of the next one must keep the error count that white noise at the blind
+    float receiver's SNR gives, less the 0.4 dB that the design may lose to
+    it, because a training costs no data symbol. The first WINDOW_BLOCKS
+    blocks after the training get the same bound on their own.
+    """
+
+    CHANNEL = BLIND_16QAM
+    FORMAT = framing.QAM16
+    PROBE_UNITS = ("cpr", "mon")
+    CLOCKS = 16 * 2048 * 3
+    WATCH_FRAMES = 4
+    CORRUPTED = 0
+    EXPECTED_MISSES = 0
+
+    async def acquire(self):
+        await blind_acquire(self.bench, frames=LOCK_BOUND)
+
+    async def lock(self):
+        await super().lock()
+        state = await adapt_state(self.bench)
+        value, _ = await self.bench.status()
+        assert value & regs.STATUS_LOCKED, f"not LOCKED before the event, STATUS 0x{value:08x}"
+        assert state["mode"] == MODE_DECISION, f"FIR error mode {state['mode']} before the event, not decision directed"
+
+    def event(self):
+        """Change the next sent superframes; return the index m of the superframe whose training is checked."""
+        raise NotImplementedError
+
+    def float_snr(self):
+        """Output SNR of the blind float receiver on the same channel and seed, with intact trainings."""
+        bench = self.bench
+        cfg = bench.cfg
+        rx_cfg = float_rx.RxConfig(p=bench.p, ntaps=bench.ntaps, nphases=bench.nphases, fmt=bench.fmt,
+                                   cd_ps_nm=cfg.cd_ps_nm, cd_band=coeffs.signal_band(cfg))
+        link = channel.Link(cfg, bench.seed, bench.fmt, SynthModel(0))
+        result, _, _ = float_rx.measure_blind(link, rx_cfg, beats=6 * bench.beats_per_frame, skip_frames=2)
+        bench.log(f"blind float receiver: SNR {result.snr_db[0]:.2f}/{result.snr_db[1]:.2f} dB, BER {result.ber:.2e}")
+        assert result.ber < 1e-2, f"the float reference did not track this channel (BER {result.ber:.2e})"
+        return [s - FLOAT_LOSS_DB for s in result.snr_db]
+
+    def wrong_bits(self, indices):
+        """Wrong bits per symbol (2 x SF_LEN) of each sent superframe in indices that left whole."""
+        bench = self.bench
+        found = {}
+        for k, f in enumerate(bench.decoder.frames):
+            if f["beats"] != bench.beats_per_frame:
+                continue
+            index, _ = bench.decoder.compare(bench.link.optical.frames, k)
+            if index in indices:
+                frame = bench.link.optical.frames[index]
+                nbits = framing.bits_per_symbol(frame.fmt)
+                hard = (bench.decoder.frame_llrs(k)[:, :, :nbits] < 0).astype(np.uint8)
+                found[index] = np.sum(hard != frame.bits[:, :, :nbits], axis=2)
+        return found
+
+    def excluded(self, index):
+        """Symbols of sent superframe index that are not counted."""
+        return np.zeros(framing.SF_LEN, dtype=bool)
+
+    def check_errors(self, target):
+        """Bit errors of the data of superframes target - 1 to target + 1, and of the window after the training."""
+        bench = self.bench
+        snr = self.float_snr()
+        nbits = framing.bits_per_symbol(bench.fmt)
+        indices = (target - 1, target, target + 1)
+        found = self.wrong_bits(indices)
+        data = framing.KIND == 2
+        window = np.zeros(framing.SF_LEN, dtype=bool)
+        window[framing.TRN_LEN: framing.TRN_LEN + WINDOW_BLOCKS * framing.BLK_LEN] = True
+        failures = []
+        for index in indices:
+            assert index in found, f"sent superframe {index} not among the whole output superframes"
+            counted = data & ~self.excluded(index)
+            parts = [("data", counted)]
+            if index == target:
+                parts.append((f"first {WINDOW_BLOCKS} blocks", counted & window))
+            for name, mask in parts:
+                bits = found[index][:, mask]
+                symbols = np.count_nonzero(bits, axis=1)
+                errors = bits.sum(axis=1)
+                limit = channel.error_bound(bench.fmt, snr, int(mask.sum()) * nbits, tail=ERROR_TAIL)
+                mean = float(sum(channel.awgn_ber(bench.fmt, s) * int(mask.sum()) * nbits for s in snr))
+                wrong = np.flatnonzero(np.any(found[index] * mask, axis=0))
+                where = f", symbols {wrong.min()} to {wrong.max()}" if wrong.size else ""
+                bench.log(f"sent superframe {index} ({index - target:+d}), {name} ({int(mask.sum())} symbols): "
+                          f"wrong symbols X/Y {symbols[0]}/{symbols[1]}, bit errors X/Y {errors[0]}/{errors[1]}, "
+                          f"limit {limit} (white-noise mean {mean:.1f}){where}")
+                if errors.sum() > limit:
+                    failures.append(f"{index} {name}: {errors.sum()} bit errors, limit {limit}")
+            blocks = (found[index][:, framing.TRN_LEN:] * counted[framing.TRN_LEN:] > 0).reshape(
+                2, -1, framing.BLK_LEN)[:, :, 1:].sum(axis=2)
+            for pol in range(2):
+                bad = np.flatnonzero(blocks[pol])
+                turned = np.flatnonzero(blocks[pol] > framing.BLK_LEN // 4)
+                if bad.size:
+                    bench.log(f"  pol {'XY'[pol]}: wrong symbols in {bad.size} blocks ({bad.min()} to {bad.max()}), "
+                              f"{turned.size} blocks with more than a quarter wrong" +
+                              (f" ({turned.min()} to {turned.max()})" if turned.size else ""))
+        assert not failures, "bit errors above the white-noise bound: " + "; ".join(failures)
+
+    async def body(self):
+        bench = self.bench
+        await self.lock()
+        target = self.event()
+        start = bench.decoder.clock
+
+        # watch CAUSE over the training, the next one and the data after them
+        seen = await self.watch_causes(self.WATCH_FRAMES * bench.beats_per_frame)
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        irq_status = await bench.apb.read_ok(regs.REG_IRQ_STATUS)
+        cpr_status = await bench.apb.read_ok(REG_CPR_STATUS)
+        misses = await bench.apb.read_ok(REG_SYNC_MISSES)
+        status = await bench.apb.read_ok(REG_MON_STATUS)
+        state = await adapt_state(bench)
+        bench.log(f"after {self.WATCH_FRAMES} superframes: CAUSE 0x{cause:08x}, IRQ_STATUS 0x{irq_status:08x}, "
+                  f"CPR_STATUS 0x{cpr_status:08x}, SYNC_MISSES {misses}, MON_STATUS 0x{status:08x}")
+
+        # expect no restart, the stated misses and no uncorrectable slip
+        assert not seen, "restarts after the event, expected none: " \
+            f"{[(c, cause_name(k), state_name(s)) for c, k, s in seen]}"
+        assert cause == self.before, f"CAUSE 0x{cause:08x}, 0x{self.before:08x} before the event"
+        assert not irq_status & IRQ_RESTARTS, f"restart interrupts 0x{irq_status & IRQ_RESTARTS:x}, expected none"
+        assert self.uncorrectable(cpr_status) == 0, \
+            f"CPR_STATUS.UNCORR rose by {self.uncorrectable(cpr_status)} after the event"
+        assert misses - self.misses_before == self.EXPECTED_MISSES, \
+            f"SYNC_MISSES rose by {misses - self.misses_before}, expected {self.EXPECTED_MISSES}"
+        assert misses_in(status) == 0, f"MON_STATUS.MISSES {misses_in(status)} at the end"
+        assert state["mode"] == MODE_DECISION, f"FIR error mode {state['mode']} at the end"
+        self.check_slips(cpr_status)
+
+        # check the data around the training against the sent bits, then the unit models
+        # replay the units even when the data fail, so that both results are logged
+        bench.check_decoder(min_frames=3)
+        try:
+            self.check_errors(target)
+        finally:
+            bench.check_boundaries()
+
+    def check_slips(self, cpr_status):
+        pass
+
+
+class CorruptedTraining16qam(BlindTraining):
+    """One training replaced by random corners on both polarizations, with its pilots and data unchanged.
+
+    zm_adapt is replayed as well, because its decision-directed error must
+    not read the references of the training.
+    """
+
+    PROBE_UNITS = ("cpr", "mon", "adapt")
+    CORRUPTED = 1
+    EXPECTED_MISSES = 1
+
+    def event(self):
+        return self.corrupt()
+
+
+class IntactTraining16qam(BlindTraining):
+    """The same channel and seed as CorruptedTraining16qam with every training intact, as its control."""
+
+    PROBE_UNITS = ("cpr", "mon", "adapt")
+
+    def event(self):
+        self.corrupted = range(0)
+        return len(self.bench.link.optical.frames)
+
+
+class SlipBeforeTraining16qam(BlindTraining):
+    """A quarter-turn carrier phase slip after the last pilot of the superframe before a training.
+
+    zm_cpr must correct the slip at the next pilot it uses, and neither the
+    slip nor the turned training it leaves may cost a data symbol away from
+    the step.
+    """
+
+    # the checked training is one superframe later than in the other cases
+    WATCH_FRAMES = 5
+
+    def event(self):
+        bench = self.bench
+        optical = bench.link.optical
+        before = len(optical.frames)
+        self.step = before * framing.SF_LEN + STEP_SYMBOL
+        optical.cfg = dataclasses.replace(optical.cfg, phase_steps=((self.step, np.deg2rad(STEP_DEGREES)),))
+        self.corrupted = range(0)
+        bench.log(f"carrier phase step of {STEP_DEGREES} degrees at symbol {STEP_SYMBOL} of sent superframe {before}")
+        return before + 1
+
+    def excluded(self, index):
+        mask = np.zeros(framing.SF_LEN, dtype=bool)
+        local = self.step - index * framing.SF_LEN
+        mask[max(local - STEP_MARGIN, 0): max(local + STEP_MARGIN + 1, 0)] = True
+        return mask
+
+    def check_slips(self, cpr_status):
+        slips = ((cpr_status >> REGS["ZM_CPR_ST_SLIPS"]) - (self.cpr_before >> REGS["ZM_CPR_ST_SLIPS"])) & 0xFF
+        self.bench.log(f"{slips} corrected slips for one step")
+        # a step turns into a slip on a polarization unless the search passes through an in-between phase
+        assert 1 <= slips <= 2, f"{slips} corrected slips counted for one step on two polarizations"
+
+
+for _seed in SEEDS_BLIND_16QAM:
+    for _base in (CorruptedTraining16qam, IntactTraining16qam, SlipBeforeTraining16qam):
+        _name = f"{_base.__name__}Seed{_seed}"
+        globals()[_name] = pyuvm.test()(type(_name, (_base,), {"SEED": _seed}))
