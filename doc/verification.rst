@@ -44,6 +44,9 @@ other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, 
 ``SlipWhileMissCounted``
 ``CorruptedTraining*`` at P = 8 and 4, cpr, mon                   the references of a corrupted training,
 ``CorruptedTrainingThrice``                                       the misses and the loss-of-lock causes
+``CorruptedTraining16qam*``,           cpr, mon, adapt            the decision-directed error on a corrupted
+``IntactTraining16qam*``                                          training and on an intact one
+``SlipBeforeTraining16qam*``           cpr, mon                   the slip before a training and its correction
 ``FrequencyRampThroughZero``           foe, cpr                   the word, the aid and the references through
                                                                   the ramp
 ``TimingRangeEdgeUp``, ``...Down``     tr                         the word, the offset and the recentering
@@ -763,6 +766,27 @@ Restarts and recovery
        were wrong before the first corrupted training (X/Y 63/63) and
        before the third (0/63)
      - ``test_top_causes[CorruptedTrainingThrice]``
+   * - 16QAM at 20 dB on the metro channel, acquired blind at the reset
+       settings and LOCKED in DD (seeds 6321 and 6322, lock after 2.03
+       superframes on both), then a superframe later one training replaced
+       by random corners, or every training intact, or a 50 degree carrier
+       step at symbol 16,330 before a training; bit errors of the data
+       against the white-noise count at the blind float receiver's SNR
+       (19.15 / 18.98 and 19.03 / 18.99 dB) less 0.4 dB, 15 and 16 per
+       superframe and 5 in the first 32 blocks after the training
+     - intact: no restart or miss, 2 to 4 bit errors per superframe and
+       none to 1 in the first 32 blocks, cpr, mon and adapt equal to their
+       models. Corrupted: one miss and no restart, but 2,979 / 2,834 and
+       3,033 / 3,088 wrong data symbols (X/Y) in the superframe of the
+       corrupted training, from block 7 to block 124, and zm_adapt off its
+       model from the first training beat. The superframes before and after
+       it are within the bound. Slip: one corrected slip, then 108 wrong
+       data symbols of Y after the training on 6321, blocks 7 to 13 the
+       worst, and a restart EVM from LOCKED on 6322. Both are expected
+       failures (about 70 and 55 s of CPU)
+     - ``test_top_causes_blind[CorruptedTraining16qamSeed6321]``,
+       ``[IntactTraining16qamSeed6321]``,
+       ``[SlipBeforeTraining16qamSeed6321]`` and the same on 6322
    * - ``MON_LOL.EVM_SHIFT`` lowered from 6 to 1 with 32 pilots in the open
        block, QPSK at 30 dB (seed 6305), then ``EVM_SHIFT`` 0 with
        ``EVM_MAX`` 1 after 40 pilots of a block of 64
@@ -3075,6 +3099,20 @@ centre, because no channel condition of the testbench moves the FIR energy
 CMA, as a drifting sampling clock outside the timing loop would cause, is
 run in no test. The unit test checks one shift of written taps
 (``centering_shift`` of ``test_adapt_update_rules``).
+
+Training references in the decision-directed error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_top_causes_blind[CorruptedTraining16qamSeed6321]`` and
+``[SlipBeforeTraining16qamSeed6321]``, and the same two on seed 6322, are
+expected failures. The zm_adapt RTL still takes the reference symbols of
+a training as its decision-directed target, which the zm_adapt
+specification no longer does (Decision-directed error). A training of
+random corners in 16QAM at 20 dB then leaves about 3,000 data symbols per
+polarization wrong in its own superframe, and a quarter-turn slip just
+before a training leaves 108 symbols of Y wrong on one seed and ends the
+lock with cause EVM on the other. The intact control on the same seeds
+has no more bit errors than white noise gives.
 
 Bit-error bound in 16QAM
 ~~~~~~~~~~~~~~~~~~~~~~~~
