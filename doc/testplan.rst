@@ -408,9 +408,10 @@ writes without strobes         ``CTRL`` (restart, ``SEQ_EN`` 0),                
                                capture command or ``seq_clear``, ``irq`` held,
                                PSLVERR from the address and state alone
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
-                               rotation, centering and re-seed of adapted taps
-                               against the bit-exact model, load clocks, CMA
-                               error in the rotation under RDE
+                               decided training lanes beside the pilot
+                               reference, rotation, centering and re-seed of
+                               adapted taps against the bit-exact model, load
+                               clocks, CMA error in the rotation under RDE
 adaptation against the float   bit-exact zm_mimo and zm_adapt models on the      ``test_adapt_trajectory`` (models)           written
 receiver                       float receiver's timing recovery output on the
                                accuracy channel, tracker and rotation gain and

@@ -44,8 +44,8 @@ other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, 
 ``SlipWhileMissCounted``
 ``CorruptedTraining*`` at P = 8 and 4, cpr, mon                   the references of a corrupted training,
 ``CorruptedTrainingThrice``                                       the misses and the loss-of-lock causes
-``CorruptedTraining16qam*``,           cpr, mon, adapt            the decision-directed error on a corrupted
-``IntactTraining16qam*``                                          training and on an intact one
+``CorruptedTraining16qam*``,           cpr, mon, adapt            the decision-directed error and the LLR scale on
+``IntactTraining16qam*``                                          a corrupted training and on an intact one
 ``SlipBeforeTraining16qam*``           cpr, mon                   the slip before a training and its correction
 ``FrequencyRampThroughZero``           foe, cpr                   the word, the aid and the references through
                                                                   the ramp
@@ -774,16 +774,20 @@ Restarts and recovery
        against the white-noise count at the blind float receiver's SNR
        (19.15 / 18.98 and 19.03 / 18.99 dB) less 0.4 dB, 15 and 16 per
        superframe and 5 in the first 32 blocks after the training
-     - intact: no restart or miss, 2 to 4 bit errors per superframe and
+     - intact: no restart or miss, 1 to 4 bit errors per superframe and
        none to 1 in the first 32 blocks, cpr, mon and adapt equal to their
-       models. Corrupted: one miss and no restart, but 2,979 / 2,834 and
-       3,033 / 3,088 wrong data symbols (X/Y) in the superframe of the
-       corrupted training, from block 7 to block 124, and zm_adapt off its
-       model from the first training beat. The superframes before and after
-       it are within the bound. Slip: one corrected slip, then 108 wrong
-       data symbols of Y after the training on 6321, blocks 7 to 13 the
-       worst, and a restart EVM from LOCKED on 6322. Both are expected
-       failures (about 70 and 55 s of CPU)
+       models. Corrupted: one miss, no restart and no uncorrectable slip,
+       2 / 1 and 1 / 2 wrong data symbols (X/Y) in the superframe of the
+       corrupted training, the same as the intact control within one
+       symbol, none to 1 in its first 32 blocks, and cpr, mon and adapt
+       equal to their models. Slip: one corrected slip on 6321 and two on
+       6322, no restart, and 0 / 3 and 0 / 5 wrong data symbols after the
+       training. About 75 to 90 s of CPU for a corrupted training and
+       60 s for a slip. With zm_adapt deciding the training but zm_demap
+       still taking training beats into its noise estimate, the corrupted
+       training on 6321 left 2,792 / 2,670 data symbols wrong in blocks 60
+       to 123, one estimation block of 64 pilots with the inner-level LLRs
+       rounded to zero
      - ``test_top_causes_blind[CorruptedTraining16qamSeed6321]``,
        ``[IntactTraining16qamSeed6321]``,
        ``[SlipBeforeTraining16qamSeed6321]`` and the same on 6322
@@ -3099,20 +3103,6 @@ centre, because no channel condition of the testbench moves the FIR energy
 CMA, as a drifting sampling clock outside the timing loop would cause, is
 run in no test. The unit test checks one shift of written taps
 (``centering_shift`` of ``test_adapt_update_rules``).
-
-Training references in the decision-directed error
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``test_top_causes_blind[CorruptedTraining16qamSeed6321]`` and
-``[SlipBeforeTraining16qamSeed6321]``, and the same two on seed 6322, are
-expected failures. The zm_adapt RTL still takes the reference symbols of
-a training as its decision-directed target, which the zm_adapt
-specification no longer does (Decision-directed error). A training of
-random corners in 16QAM at 20 dB then leaves about 3,000 data symbols per
-polarization wrong in its own superframe, and a quarter-turn slip just
-before a training leaves 108 symbols of Y wrong on one seed and ends the
-lock with cause EVM on the other. The intact control on the same seeds
-has no more bit errors than white noise gives.
 
 Bit-error bound in 16QAM
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -26,16 +26,7 @@ LONG = pytest.mark.skipif(os.environ.get("ZM_RUN_TARGETS") != "1",
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {}
 KNOWN_SMALL = {}
-KNOWN_BLIND = dict.fromkeys(
-    [f"CorruptedTraining16qamSeed{seed}" for seed in (6321, 6322)],
-    "zm_adapt takes the references of a training as its decision-directed target, so a training of random "
-    "corners while LOCKED steps every filter towards a smaller output, and about 3,000 data symbols per "
-    "polarization of that superframe leave wrong from its eighth block on")
-KNOWN_BLIND.update(dict.fromkeys(
-    [f"SlipBeforeTraining16qamSeed{seed}" for seed in (6321, 6322)],
-    "zm_cpr corrects a quarter-turn slip after the last pilot only at the first pilot after the training, so "
-    "zm_adapt takes turned training references as its target, which leaves 108 data symbols of Y wrong in the "
-    "next superframe on seed 6321 and restarts the sequencer with cause EVM from LOCKED on seed 6322"))
+KNOWN_BLIND = {}
 
 
 def cases(names, known):
