@@ -3105,14 +3105,18 @@ Training references in the decision-directed error
 
 ``test_top_causes_blind[CorruptedTraining16qamSeed6321]`` and
 ``[SlipBeforeTraining16qamSeed6321]``, and the same two on seed 6322, are
-expected failures. The zm_adapt RTL still takes the reference symbols of
-a training as its decision-directed target, which the zm_adapt
-specification no longer does (Decision-directed error). A training of
-random corners in 16QAM at 20 dB then leaves about 3,000 data symbols per
-polarization wrong in its own superframe, and a quarter-turn slip just
-before a training leaves 108 symbols of Y wrong on one seed and ends the
-lock with cause EVM on the other. The intact control on the same seeds
-has no more bit errors than white noise gives.
+expected failures. A training of random corners in 16QAM at 20 dB leaves
+about 3,000 data symbols per polarization wrong in its own superframe,
+from block 7 to block 124, and a quarter-turn slip just before a training
+leaves 108 symbols of Y wrong on one seed and ends the lock with cause EVM
+on the other. The intact control on the same seeds has no more bit errors
+than white noise gives. The zm_adapt RTL still takes the reference
+symbols of a training as its decision-directed target, which the zm_adapt
+specification no longer does (Decision-directed error). That target
+accounts for the slip and for the errors from block 7 on. With zm_adapt
+deciding the training, blocks 60 to 123 of both polarizations are still
+more than a quarter wrong after a corrupted training (seed 6321), so a
+second unit takes the corrupted training as well.
 
 Bit-error bound in 16QAM
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -28,9 +28,9 @@ KNOWN = {}
 KNOWN_SMALL = {}
 KNOWN_BLIND = dict.fromkeys(
     [f"CorruptedTraining16qamSeed{seed}" for seed in (6321, 6322)],
-    "zm_adapt takes the references of a training as its decision-directed target, so a training of random "
-    "corners while LOCKED steps every filter towards a smaller output, and about 3,000 data symbols per "
-    "polarization of that superframe leave wrong from its eighth block on")
+    "a training of random corners while LOCKED leaves about 3,000 data symbols per polarization of its "
+    "superframe wrong, from block 7 to block 124: zm_adapt takes the training references as its "
+    "decision-directed target, and blocks 60 to 123 stay wrong when zm_adapt decides the training instead")
 KNOWN_BLIND.update(dict.fromkeys(
     [f"SlipBeforeTraining16qamSeed{seed}" for seed in (6321, 6322)],
     "zm_cpr corrects a quarter-turn slip after the last pilot only at the first pilot after the training, so "

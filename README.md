@@ -163,7 +163,7 @@ the verification document.
 - [Regressor lane overlap](doc/verification.rst#regressor-lane-overlap). zm_adapt gives wrong FIR gradients on a regressor bus without the lane overlap of zm_mimo, as the specification states.
 - [Output SNR with blocks of four beats](doc/verification.rst#output-snr-with-blocks-of-four-beats). `LongBlocks` is an expected failure, because with `ADAPT_CTRL.BLOCK` 2 its first output superframe reaches 20.47 / 20.43 dB at 22 dB, 0.03 / 0.07 dB short of the 1.5 dB margin of the blind cases, although zm_mimo and zm_adapt match their models.
 - [Centering driven by written taps](doc/verification.rst#centering-driven-by-written-taps). The top-level centering case starts from taps written off centre, because no channel condition of the testbench moves the FIR energy, so centering of energy that walks during CMA is run in no test.
-- [Training references in the decision-directed error](doc/verification.rst#training-references-in-the-decision-directed-error). The blind 16QAM cases of a corrupted training and of a slip before a training are expected failures, because the zm_adapt RTL still takes training references as its target, which leaves thousands of data symbols wrong after a corrupted training.
+- [Training references in the decision-directed error](doc/verification.rst#training-references-in-the-decision-directed-error). The blind 16QAM cases of a corrupted training and of a slip before a training are expected failures, because the zm_adapt RTL still takes training references as its target and a second unit also takes a corrupted training, which leaves thousands of data symbols wrong after it.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
 - [Ideal FIR run on the accuracy channel](doc/verification.rst#ideal-fir-run-on-the-accuracy-channel). The floor study on the accuracy channel is an expected failure, because its run with the FIR at the known channel falls 0.36 dB below every loop real on Y while the tracker and rotation keep adding their CMA noise.
 - [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, and has no tap centering.
