@@ -239,3 +239,41 @@ here in the same form, with the case that called for it.
      - ``test_cpr`` (``lock_after_steady_references`` and the bit-exact
        cases), ``test_top_cycle_slips`` and
        ``test_top_acquisition_19_of_20`` in ``make targets``.
+   * - T1
+     - A training of random corners while in DD or LOCKED. zm_adapt took
+       the reference symbol of every training lane as its decision-directed
+       target, and the received corners are uncorrelated with it, so the
+       eight training beats at P=8 stepped every filter towards a smaller
+       output within one loop delay. On the blind 16QAM link at 20 dB the
+       data of the superframe were wrong from its seventh block on.
+     - high
+     - Training lanes are decided like data, and only lane 0 of a pilot
+       beat takes its reference.
+     - ``test_adapt_update_rules`` (``fir_decision_update``: a training
+       beat whose references oppose every decision) and
+       ``test_top_causes_blind[CorruptedTraining16qamSeed6321]`` (2 / 1
+       wrong data symbols in the superframe of the training, 2 / 1 with it
+       intact), with seed 6322 in ``make targets``.
+   * - T2
+     - A quarter-turn slip between the last pilot of a superframe and its
+       training. zm_cpr corrects it at the first pilot after the training,
+       so every training symbol reached zm_adapt a quarter turn off its
+       reference, and the references turned the taps: 108 wrong data
+       symbols of Y after the training on seed 6321 and a restart with
+       cause EVM from LOCKED on seed 6322.
+     - high
+     - The decision of T1 follows the turned symbols.
+     - ``test_top_causes_blind[SlipBeforeTraining16qamSeed6321]`` (no
+       restart, 0 / 3 wrong data symbols after the training), with seed
+       6322 in ``make targets``.
+   * - T3
+     - A training of random corners while in DD or LOCKED. zm_demap added
+       the error power of every training beat to its noise estimate, which
+       grew about 30 times for that block in 16QAM, so the inner-level LLRs
+       of the next block rounded to zero. With T1 in place, seed 6321 still
+       had 2,792 / 2,670 wrong data symbols in blocks 60 to 123.
+     - high
+     - The noise estimate takes the pilots alone, as the loss-of-lock check
+       of zm_mon does.
+     - ``test_top_causes_blind[CorruptedTraining16qamSeed6321]`` and
+       ``[CorruptedTraining16qamSeed6322]``.
