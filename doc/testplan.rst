@@ -508,13 +508,13 @@ Test                           Result
                                against 19.12/19.20, 19.08/19.14 and 19.18/19.04 dB
 blind tests                    every case passes but ``LongBlocks``; ``SopAfterDgd`` and
                                ``SopBeforeDgd`` lock after 3.05 superframes and reach
-                               17.40/17.56 dB and 17.54/17.59 dB at 18 dB with 1 Mrad/s
+                               17.46/17.59 dB and 17.51/17.57 dB at 18 dB with 1 Mrad/s
                                rotation; ``TapCentering`` shifts three times in CMA and holds
                                the centroid within 0.105 taps; ``LeakageInTracking`` settles
-                               at +3.648 dB tap energy against +3.657 dB from the rule
+                               at +3.674 dB tap energy against +3.670 dB from the rule
 ``LongBlocks``                 expected failure. With blocks of four beats zm_mimo and zm_adapt
                                match their models and no bit error falls, but the output SNR
-                               is 20.47/20.43 dB at 22 dB, 0.03/0.07 dB short of the margin
+                               is 20.50/20.48 dB at 22 dB, Y 0.02 dB short of the margin
 reconfiguration tests          every directed case passes (``RandomCommits`` and
                                ``TrackerStepUnder16qam`` below)
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)

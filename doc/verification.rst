@@ -256,18 +256,18 @@ Acquisition and smoke tests
      - ``make test-p64-top`` (``test_top_smoke_p64``), state clocks from its
        probe records (``ZM_PROBE_DUMP``)
    * - Blind acquisition from reset, QPSK at 20 dB
-     - output SNR 19.51 / 19.42 dB (X / Y), 0 bit errors
+     - output SNR 19.57 / 19.46 dB (X / Y), 0 bit errors
      - ``test_top_blind[BlindQpsk]``
    * - Blind acquisition, 16QAM at 22 dB
-     - lock after 2.03 superframes, output SNR 20.74 / 20.61 dB, 1 bit error
-       (BER 7.8e-6, within the white-noise bound); at every alignment offset
+     - lock after 2.03 superframes, output SNR 20.79 / 20.66 dB, 0 bit
+       errors; at every alignment offset
        0 to 7, 20.52 to 20.76 dB, 0 bit errors
      - ``test_top_blind[Blind16qam]``, ``[AlignmentOffset0]`` to
        ``[AlignmentOffset7]``
    * - Blind 16QAM at 18 dB with 1 Mrad/s SOP rotation after / before the
        DGD (seed 3001, 500 ps/nm)
-     - lock after 3.05 superframes, output SNR 17.45 / 17.59 dB and 17.50 /
-       17.55 dB
+     - lock after 3.05 superframes, output SNR 17.46 / 17.59 dB and 17.51 /
+       17.57 dB
      - ``test_top_blind[SopAfterDgd]``, ``[SopBeforeDgd]``
    * - Both outputs on the X input at the start
      - one restart, cause SINGULAR from CMA with the re-seed in CMA, relock
@@ -319,20 +319,20 @@ Equalization and adaptation
      - ``test_top_blind[TapCentering]``
    * - Leakage, QPSK at 20 dB on the metro channel (seed 3201),
        ``ADAPT_CTRL.LEAK`` 11 written one superframe after LOCKED
-     - tap energy +4.548 dB over the superframe before the write, +3.648 dB
+     - tap energy +4.555 dB over the superframe before the write, +3.674 dB
        over the last superframe (3.2 superframes after it) against
-       +3.657 dB from the leakage rule (tolerance 0.25 dB); 0 bit errors in
-       4 output superframes, 19.29 / 19.13 dB; adapt bit-exact over 19,344
+       +3.670 dB from the leakage rule (tolerance 0.25 dB); 0 bit errors in
+       4 output superframes, 19.32 / 19.18 dB; adapt bit-exact over 19,344
        clocks (14,903 tap loads); 105.6 s of CPU (105 to 139 s when it also
        replayed mimo)
      - ``test_top_blind[LeakageInTracking]``
    * - FIR blocks of four beats (``ADAPT_CTRL.BLOCK`` 2) from reset, 16QAM
        at 22 dB on the metro channel (seed 3401)
      - tap loads four clocks apart in CMA (443 loads), RDE and LOCKED
-       (1,190 loads), and in DD but for one gap of five clocks where the
+       (1,188 loads), and in DD but for one gap of five clocks where the
        decision error takes over; lock after 2.03 superframes with no
        restart, 0 bit errors; mimo and adapt bit-exact over 13,208 clocks
-       (2,188 tap loads); output SNR 20.47 / 20.43 dB, below the 1.5 dB
+       (2,188 tap loads); output SNR 20.50 / 20.48 dB, Y below the 1.5 dB
        margin of the blind cases (expected failure); 69.2 and 89.0 s of CPU
        in two runs
      - ``test_top_blind[LongBlocks]``
@@ -3085,10 +3085,11 @@ Output SNR with blocks of four beats
 (seed 3401) locks after 2.03 superframes with no restart, the FIR writes
 once every four beats in CMA, RDE, DD and LOCKED, zm_mimo and zm_adapt
 match their models on every clock, and the first whole output superframe
-has no bit error. Its output SNR is 20.47 / 20.43 dB, 1.53 / 1.57 dB below
+has no bit error. Its output SNR is 20.50 / 20.48 dB, 1.50 / 1.52 dB below
 the channel, where the blind cases allow 1.5 dB. The same seed and channel
-with one-beat blocks reach 20.72 / 20.67 dB (run outside the test suite),
-and ``ADAPT_ERR.POWER`` at the end is 44 against 38. Because the unit
+with one-beat blocks reached 20.72 / 20.67 dB in a run outside the test
+suite, made while zm_adapt still took training references, and
+``ADAPT_ERR.POWER`` at the end was 44 against 38. Because the unit
 matches its model, the loss comes from the update rule, which steps once
 per block on the block mean, so a block of four beats moves the taps a
 quarter as far per beat. Whether the gap closes in later superframes was

@@ -11,8 +11,8 @@ OFFSETS = [f"AlignmentOffset{k}" for k in range(8)]
 # Known issues, kept in the suite: each case still runs.
 KNOWN = {
     "LongBlocks": "with FIR blocks of four beats, zm_mimo and zm_adapt match their models and the first whole "
-    "output superframe has no bit error, but its output SNR is 20.47 / 20.43 dB, 1.53 / 1.57 dB below the 22 dB "
-    "channel where the blind cases allow 1.5 dB (20.72 / 20.67 dB on the same seed with one-beat blocks)",
+    "output superframe has no bit error, but its output SNR is 20.50 / 20.48 dB, 1.50 / 1.52 dB below the 22 dB "
+    "channel where the blind cases allow 1.5 dB",
 }
 
 

@@ -161,7 +161,7 @@ the verification document.
 - [Monitor windows and capture depth](doc/verification.rst#monitor-windows-and-capture-depth). The P=64 capture macros are used at half depth, because no shallower macro exists, and the 16QAM training BER reads about two thirds of the data BER.
 - [Coarse frame search margin](doc/verification.rst#coarse-frame-search-margin). The training clears the threshold by only 0.14 at 10 dB, because the three-bit code search lowers the ratio by about 0.1, and the Y row shift corrects only offsets of one or two symbols.
 - [Regressor lane overlap](doc/verification.rst#regressor-lane-overlap). zm_adapt gives wrong FIR gradients on a regressor bus without the lane overlap of zm_mimo, as the specification states.
-- [Output SNR with blocks of four beats](doc/verification.rst#output-snr-with-blocks-of-four-beats). `LongBlocks` is an expected failure, because with `ADAPT_CTRL.BLOCK` 2 its first output superframe reaches 20.47 / 20.43 dB at 22 dB, 0.03 / 0.07 dB short of the 1.5 dB margin of the blind cases, although zm_mimo and zm_adapt match their models.
+- [Output SNR with blocks of four beats](doc/verification.rst#output-snr-with-blocks-of-four-beats). `LongBlocks` is an expected failure, because with `ADAPT_CTRL.BLOCK` 2 its first output superframe reaches 20.50 / 20.48 dB at 22 dB, and Y falls 0.02 dB short of the 1.5 dB margin of the blind cases, although zm_mimo and zm_adapt match their models.
 - [Centering driven by written taps](doc/verification.rst#centering-driven-by-written-taps). The top-level centering case starts from taps written off centre, because no channel condition of the testbench moves the FIR energy, so centering of energy that walks during CMA is run in no test.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
 - [Ideal FIR run on the accuracy channel](doc/verification.rst#ideal-fir-run-on-the-accuracy-channel). The floor study on the accuracy channel is an expected failure, because its run with the FIR at the known channel falls 0.36 dB below every loop real on Y while the tracker and rotation keep adding their CMA noise.
