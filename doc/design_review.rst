@@ -275,5 +275,6 @@ here in the same form, with the case that called for it.
      - high
      - The noise estimate takes the pilots alone, as the loss-of-lock check
        of zm_mon does.
-     - ``test_top_causes_blind[CorruptedTraining16qamSeed6321]`` and
+     - ``test_model_demap::test_training_leaves_the_noise_estimate``,
+       ``test_top_causes_blind[CorruptedTraining16qamSeed6321]`` and
        ``[CorruptedTraining16qamSeed6322]``.

@@ -323,6 +323,12 @@ training while locked (model)  at P=8 a training of random corners on both      
                                symbol turned by the training, the step corrected
                                at the first pilot after the training, the lock
                                kept and no uncorrectable error
+training in the noise          at P=8 in 16QAM a training of random corners      ``test_model_demap`` (training case),        written
+estimate                       inside a block of 32 pilots leaves S equal to     ``test_unit_against_model[demap-*]``,
+                               the mean lane-0 pilot error power and to S with   ``CorruptedTraining16qamSeed6321``
+                               an intact training, one turned pilot raises S
+                               by its error power, and the RTL equal to the
+                               model with trainings in DD and LOCKED
 noise estimate at a restart    a restart from LOCKED to FRAME, CMA or WAIT       ``test_model_demap`` (both restart cases),   written
                                with S above 1e6 gives S and R of 16,384 in       ``test_unit_against_model[demap-*]``,
                                its first clock, a block ending after the         ``a_estimate_dropped`` (demap checker)

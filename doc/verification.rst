@@ -846,13 +846,22 @@ Restarts and recovery
        and CMA)
      - ``test_model_demap::test_restart_drops_the_estimate``,
        ``test_block_ending_after_a_restart_is_dropped``
+   * - zm_demap noise estimate across a training of random corners (P=8,
+       K=5, 16QAM, a block of 32 pilots with the training after its 20th)
+     - S equals the mean lane-0 error power of the 32 pilots and does not
+       change when the training lies on its references, and one pilot
+       turned half a turn raises S of both polarizations by the amount
+       computed from its error power (the previous rule gives 962,679 /
+       1,005,723 in place of 4,200 / 2,459)
+     - ``test_model_demap::test_training_leaves_the_noise_estimate``
    * - zm_demap against its model through random restarts from LOCKED to
        FRAME, CMA or WAIT (8,000 clocks, each restart after 64 to 70
-       reference beats, S above 1e6 from random symbols)
-     - equal at P=8 (11 restarts, 5,098 LLR beats, 17 changes of S a
-       polarization) and at P=4 (5 restarts, 5,651 LLR beats); the previous
+       pilots, S above 1e6 from random symbols)
+     - equal at P=8 (11 restarts, 5,116 LLR beats, 14 changes of S a
+       polarization) and at P=4 (5 restarts, 5,914 LLR beats). The previous
        RTL gives an LLR of 0 where the model gives 31 after its second
-       relock
+       relock, and the model that still counts training beats differs from
+       the present RTL at LLR beat 472 of P=8
      - ``test_model_rtl.py::test_unit_against_model[demap-main]``,
        ``[demap-small]``
    * - LLRs after a relock, QPSK at 22 dB (``FrameLossRecovered``,

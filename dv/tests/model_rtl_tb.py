@@ -28,8 +28,8 @@ ADAPT_LEAD = {"mi": 12, "fo": 20, "cp_pre": 42}
 class Restarts:
     """Sequencer restarts for demap: LOCKED, then FRAME, CMA or WAIT, then DD and LOCKED again.
 
-    A restart follows the 64th to 70th reference beat since DD was entered,
-    so one block of the reset K = 6 has ended and its reciprocal may still be
+    A restart follows the 64th to 70th pilot since DD was entered, so one
+    block of the reset K = 6 has ended and its reciprocal may still be
     running, or its last error power may still be in flight.
     """
 
@@ -41,7 +41,7 @@ class Restarts:
 
     def flush(self):
         self.state = 8
-        self.references = 0
+        self.pilots = 0
         self.limit = self.draw_limit()
         self.left = 0
 
@@ -49,18 +49,18 @@ class Restarts:
         return int(self.rng.choice([64, 64, 65, 66, 70]))
 
     def beat(self, tag):
-        if self.state in (7, 8) and (tag.trn or tag.plt):
-            self.references += 1
+        if self.state in (7, 8) and tag.plt:
+            self.pilots += 1
 
     def clock(self):
-        if self.state == 8 and self.references >= self.limit:
+        if self.state == 8 and self.pilots >= self.limit:
             self.state = int(self.rng.choice(self.STATES))
             self.left = int(self.rng.integers(2, 60))
         elif self.state not in (7, 8):
             self.left -= 1
             if self.left <= 0:
                 self.state = 7
-                self.references = 0
+                self.pilots = 0
                 self.limit = self.draw_limit()
                 self.left = int(self.rng.integers(30, 200))
         elif self.state == 7:

@@ -165,8 +165,8 @@ def test_block_ending_after_a_restart_is_dropped():
     records = []
     for data, tag in beats:
         records.append(beat_record(p, data, tag, frame.FMT_QPSK, LOCKED, ctrl))
-    # find the 32nd reference beat, which completes the first block at K = 5
-    references = [index for index, (_, tag) in enumerate(beats) if tag.trn or tag.plt]
+    # find the 32nd pilot, which completes the first block at K = 5
+    references = [index for index, (_, tag) in enumerate(beats) if tag.plt]
     last = references[31]
     for rec in records[: last + 1]:
         model.clock(rec)
@@ -178,3 +178,88 @@ def test_block_ending_after_a_restart_is_dropped():
     assert values == [demap.S_RESET]
     assert model.sigma == [demap.S_RESET, demap.S_RESET] and model.recip == [demap.S_RESET, demap.S_RESET]
     assert not model.recip_due
+
+
+QAM_CORNER = 972
+
+
+def sixteen_qam_beat(p, tag, rng, training):
+    """16QAM beat with pilot lane 0 near its reference and a training of the given kind."""
+    data = rng.choice([-972, -324, 324, 972], (4, p))
+    reference_lanes = 1 if tag.plt else p if (tag.trn and training == "intact") else 0
+    for pol, ref in ((0, tag.ref_x), (1, tag.ref_y)):
+        for lane in range(reference_lanes):
+            for dim in range(2):
+                level = -QAM_CORNER if (ref >> (2 * lane + dim)) & 1 else QAM_CORNER
+                data[2 * pol + dim, lane] = level + round(rng.normal(0, 40))
+    if tag.trn and training == "random":
+        data = rng.choice([-QAM_CORNER, QAM_CORNER], (4, p))
+    return np.clip(data, -2047, 2047).astype(np.int64)
+
+
+def pilot_power(data, tag, pol):
+    """Error power of lane 0 against its reference, computed from the specification."""
+    ref = tag.ref_x if pol == 0 else tag.ref_y
+    power = 0
+    for dim in range(2):
+        level = -QAM_CORNER if (ref >> dim) & 1 else QAM_CORNER
+        error = int(np.clip(int(data[2 * pol + dim, 0]) - level, -2047, 2047))
+        power += error * error
+    return power
+
+
+def estimate_run(beats, ctrl=0x0508):
+    """S of both polarizations after one block of 32 pilots in LOCKED."""
+    p = 8
+    records = [beat_record(p, data, tag, frame.FMT_16QAM, LOCKED, ctrl) for data, tag in beats]
+    idle = dict(records[-1], cp_valid=0)
+    model = run(demap.DemapModel(p), records + [idle] * 50)
+    return [model.expect[name][-1][name] for name in ("sigma_x", "sigma_y")]
+
+
+def training_block(training, rng):
+    """Beats from 20 pilots before a training to the 32nd pilot after reset, in 16QAM at P = 8."""
+    p = 8
+    per_sf = fxp.SF_LEN // p
+    beats = []
+    for k in range(per_sf - 160, per_sf + 97):
+        sf, beat = divmod(k, per_sf)
+        tag = frame.frame_tag(p, sf, beat, fxp.SEED_X, fxp.SEED_Y)
+        tag.token = int(not beats)
+        beats.append((sixteen_qam_beat(p, tag, rng, training), tag))
+    return beats
+
+
+def test_training_leaves_the_noise_estimate():
+    """A training of random corners inside a block adds nothing to S, while every pilot does."""
+    rng = np.random.default_rng(6321)
+    random_beats = training_block("random", rng)
+    pilots = [(data, tag) for data, tag in random_beats if tag.plt]
+    trainings = [tag for _, tag in random_beats if tag.trn]
+    print(f"{len(pilots)} pilots and {len(trainings)} training beats in the block")
+    assert len(pilots) == 32 and len(trainings) == 8
+    assert random_beats[-1][1].plt
+
+    # Check S against the lane-0 pilot errors alone
+    want = [sum(pilot_power(data, tag, pol) for data, tag in pilots) >> 5 for pol in range(2)]
+    got = estimate_run(random_beats)
+    print(f"S with a training of random corners {got}, from the pilots alone {want}")
+    assert got == want
+    assert max(want) < 4 * 2 * 40**2
+
+    # Replace the training by one on its references
+    intact_beats = [
+        (sixteen_qam_beat(8, tag, rng, "intact"), tag) if tag.trn else (data, tag) for data, tag in random_beats
+    ]
+    assert estimate_run(intact_beats) == got
+
+    # Turn one pilot half a turn, which must raise S of both polarizations
+    turned = [(data.copy(), tag) for data, tag in random_beats]
+    index = [k for k, (_, tag) in enumerate(turned) if tag.plt][25]
+    data, tag = turned[index]
+    data[:, 0] = -data[:, 0]
+    raised = [sum(pilot_power(d, t, pol) for d, t in turned if t.plt) >> 5 for pol in range(2)]
+    got_turned = estimate_run(turned)
+    print(f"S with pilot 25 turned half a turn {got_turned}, from the pilots alone {raised}")
+    assert got_turned == raised
+    assert all(r > g + 1000 for r, g in zip(raised, got))

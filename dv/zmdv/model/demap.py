@@ -58,10 +58,8 @@ def error_power(data, pol, ref, lanes, fmt):
 
 
 def reference_term(data, tag, pol, p, fmt):
-    """Block-sum term of a reference beat, as demap and mon form it."""
+    """Block-sum term of a pilot beat, lane 0 alone, as demap and mon form it."""
     ref = tag.ref_x if pol == 0 else tag.ref_y
-    if tag.trn:
-        return int(error_power(data, pol, ref, p, fmt).sum()) >> fxp.clog2(p)
     return int(error_power(data, pol, ref, 1, fmt)[0])
 
 
@@ -134,7 +132,9 @@ class DemapModel(UnitModel):
             self.scale_log.popleft()
 
     def noise(self, beat, tag, fmt, ctrl, t):
-        if not (tag.trn or tag.plt):
+        # Take the pilots alone. A training is judged only after its beats
+        # have entered demap.
+        if not tag.plt:
             return
         shift = min(10, max(5, fxp.field(ctrl, 8, 4)))
         # a block that already holds the length, which was lowered, is dropped
