@@ -259,6 +259,19 @@ corrupted trainings in a row   ``MISS_MAX`` (3 at reset) corrupted trainings in 
                                superframes, every data symbol of the whole
                                superframes from the one before the first
                                corrupted training right, cpr and mon bit-exact
+corrupted training in 16QAM    16QAM at 20 dB on the metro channel, acquired     ``CorruptedTraining16qamSeed6321``,          written
+                               blind at the reset settings and LOCKED in DD,     ``IntactTraining16qamSeed6321``,
+                               one training replaced by random corners, the      ``SlipBeforeTraining16qamSeed6321`` and the
+                               same seed with intact trainings as control, and   same three on seed 6322
+                               a 50 degree carrier step at symbol 16,330 before  (``test_top_causes_blind``, seed 6321 of
+                               a training; no restart, one miss (none in the     the first and third in CI, the rest from
+                               control and the slip), no uncorrectable slip,     ``make targets``)
+                               one or two corrected slips for the step, and the
+                               data bit errors of the superframes before, at
+                               and after the training, and of its first 32
+                               blocks, within the white-noise count at the
+                               blind float receiver's SNR less 0.4 dB, cpr, mon
+                               and (corrupted and control) adapt bit-exact
 accuracy target                16QAM, 18 dB, 2e-5, 0.08 Rs, 1,000 ps/nm,         ``AccuracyTarget``, ``AccuracySeed8102``     written
                                0.25 symbol DGD, 1 Mrad/s, blind, against the     to ``AccuracySeed7001``
                                blind float receiver on the same channel          (``make targets``)
@@ -310,6 +323,12 @@ training while locked (model)  at P=8 a training of random corners on both      
                                symbol turned by the training, the step corrected
                                at the first pilot after the training, the lock
                                kept and no uncorrectable error
+training in the noise          at P=8 in 16QAM a training of random corners      ``test_model_demap`` (training case),        written
+estimate                       inside a block of 32 pilots leaves S equal to     ``test_unit_against_model[demap-*]``,
+                               the mean lane-0 pilot error power and to S with   ``CorruptedTraining16qamSeed6321``
+                               an intact training, one turned pilot raises S
+                               by its error power, and the RTL equal to the
+                               model with trainings in DD and LOCKED
 noise estimate at a restart    a restart from LOCKED to FRAME, CMA or WAIT       ``test_model_demap`` (both restart cases),   written
                                with S above 1e6 gives S and R of 16,384 in       ``test_unit_against_model[demap-*]``,
                                its first clock, a block ending after the         ``a_estimate_dropped`` (demap checker)
@@ -395,9 +414,10 @@ writes without strobes         ``CTRL`` (restart, ``SEQ_EN`` 0),                
                                capture command or ``seq_clear``, ``irq`` held,
                                PSLVERR from the address and state alone
 adaptation update rules        CMA and decision FIR blocks, leakage, tracker,    ``test_adapt_update_rules`` (unit)           written
-                               rotation, centering and re-seed of adapted taps
-                               against the bit-exact model, load clocks, CMA
-                               error in the rotation under RDE
+                               decided training lanes beside the pilot
+                               reference, rotation, centering and re-seed of
+                               adapted taps against the bit-exact model, load
+                               clocks, CMA error in the rotation under RDE
 adaptation against the float   bit-exact zm_mimo and zm_adapt models on the      ``test_adapt_trajectory`` (models)           written
 receiver                       float receiver's timing recovery output on the
                                accuracy channel, tracker and rotation gain and
@@ -494,13 +514,13 @@ Test                           Result
                                against 19.12/19.20, 19.08/19.14 and 19.18/19.04 dB
 blind tests                    every case passes but ``LongBlocks``; ``SopAfterDgd`` and
                                ``SopBeforeDgd`` lock after 3.05 superframes and reach
-                               17.40/17.56 dB and 17.54/17.59 dB at 18 dB with 1 Mrad/s
+                               17.46/17.59 dB and 17.51/17.57 dB at 18 dB with 1 Mrad/s
                                rotation; ``TapCentering`` shifts three times in CMA and holds
                                the centroid within 0.105 taps; ``LeakageInTracking`` settles
-                               at +3.648 dB tap energy against +3.657 dB from the rule
+                               at +3.674 dB tap energy against +3.670 dB from the rule
 ``LongBlocks``                 expected failure. With blocks of four beats zm_mimo and zm_adapt
                                match their models and no bit error falls, but the output SNR
-                               is 20.47/20.43 dB at 22 dB, 0.03/0.07 dB short of the margin
+                               is 20.50/20.48 dB at 22 dB, Y 0.02 dB short of the margin
 reconfiguration tests          every directed case passes (``RandomCommits`` and
                                ``TrackerStepUnder16qam`` below)
 traffic tests                  every case passes (gaps, format change, reset in mid-traffic)

@@ -44,6 +44,9 @@ other ``Acquire*`` seeds               sync, foe, cpr, demap      frame search, 
 ``SlipWhileMissCounted``
 ``CorruptedTraining*`` at P = 8 and 4, cpr, mon                   the references of a corrupted training,
 ``CorruptedTrainingThrice``                                       the misses and the loss-of-lock causes
+``CorruptedTraining16qam*``,           cpr, mon, adapt            the decision-directed error and the LLR scale on
+``IntactTraining16qam*``                                          a corrupted training and on an intact one
+``SlipBeforeTraining16qam*``           cpr, mon                   the slip before a training and its correction
 ``FrequencyRampThroughZero``           foe, cpr                   the word, the aid and the references through
                                                                   the ramp
 ``TimingRangeEdgeUp``, ``...Down``     tr                         the word, the offset and the recentering
@@ -253,18 +256,18 @@ Acquisition and smoke tests
      - ``make test-p64-top`` (``test_top_smoke_p64``), state clocks from its
        probe records (``ZM_PROBE_DUMP``)
    * - Blind acquisition from reset, QPSK at 20 dB
-     - output SNR 19.51 / 19.42 dB (X / Y), 0 bit errors
+     - output SNR 19.57 / 19.46 dB (X / Y), 0 bit errors
      - ``test_top_blind[BlindQpsk]``
    * - Blind acquisition, 16QAM at 22 dB
-     - lock after 2.03 superframes, output SNR 20.74 / 20.61 dB, 1 bit error
-       (BER 7.8e-6, within the white-noise bound); at every alignment offset
+     - lock after 2.03 superframes, output SNR 20.79 / 20.66 dB, 0 bit
+       errors; at every alignment offset
        0 to 7, 20.52 to 20.76 dB, 0 bit errors
      - ``test_top_blind[Blind16qam]``, ``[AlignmentOffset0]`` to
        ``[AlignmentOffset7]``
    * - Blind 16QAM at 18 dB with 1 Mrad/s SOP rotation after / before the
        DGD (seed 3001, 500 ps/nm)
-     - lock after 3.05 superframes, output SNR 17.45 / 17.59 dB and 17.50 /
-       17.55 dB
+     - lock after 3.05 superframes, output SNR 17.46 / 17.59 dB and 17.51 /
+       17.57 dB
      - ``test_top_blind[SopAfterDgd]``, ``[SopBeforeDgd]``
    * - Both outputs on the X input at the start
      - one restart, cause SINGULAR from CMA with the re-seed in CMA, relock
@@ -316,20 +319,20 @@ Equalization and adaptation
      - ``test_top_blind[TapCentering]``
    * - Leakage, QPSK at 20 dB on the metro channel (seed 3201),
        ``ADAPT_CTRL.LEAK`` 11 written one superframe after LOCKED
-     - tap energy +4.548 dB over the superframe before the write, +3.648 dB
+     - tap energy +4.555 dB over the superframe before the write, +3.674 dB
        over the last superframe (3.2 superframes after it) against
-       +3.657 dB from the leakage rule (tolerance 0.25 dB); 0 bit errors in
-       4 output superframes, 19.29 / 19.13 dB; adapt bit-exact over 19,344
+       +3.670 dB from the leakage rule (tolerance 0.25 dB); 0 bit errors in
+       4 output superframes, 19.32 / 19.18 dB; adapt bit-exact over 19,344
        clocks (14,903 tap loads); 105.6 s of CPU (105 to 139 s when it also
        replayed mimo)
      - ``test_top_blind[LeakageInTracking]``
    * - FIR blocks of four beats (``ADAPT_CTRL.BLOCK`` 2) from reset, 16QAM
        at 22 dB on the metro channel (seed 3401)
      - tap loads four clocks apart in CMA (443 loads), RDE and LOCKED
-       (1,190 loads), and in DD but for one gap of five clocks where the
+       (1,188 loads), and in DD but for one gap of five clocks where the
        decision error takes over; lock after 2.03 superframes with no
        restart, 0 bit errors; mimo and adapt bit-exact over 13,208 clocks
-       (2,188 tap loads); output SNR 20.47 / 20.43 dB, below the 1.5 dB
+       (2,188 tap loads); output SNR 20.50 / 20.48 dB, Y below the 1.5 dB
        margin of the blind cases (expected failure); 69.2 and 89.0 s of CPU
        in two runs
      - ``test_top_blind[LongBlocks]``
@@ -764,6 +767,31 @@ Restarts and recovery
        were wrong before the first corrupted training (X/Y 63/63) and
        before the third (0/63)
      - ``test_top_causes[CorruptedTrainingThrice]``
+   * - 16QAM at 20 dB on the metro channel, acquired blind at the reset
+       settings and LOCKED in DD (seeds 6321 and 6322, lock after 2.03
+       superframes on both), then a superframe later one training replaced
+       by random corners, or every training intact, or a 50 degree carrier
+       step at symbol 16,330 before a training; bit errors of the data
+       against the white-noise count at the blind float receiver's SNR
+       (19.15 / 18.98 and 19.03 / 18.99 dB) less 0.4 dB, 15 and 16 per
+       superframe and 5 in the first 32 blocks after the training
+     - intact: no restart or miss, 1 to 4 bit errors per superframe and
+       none to 1 in the first 32 blocks, cpr, mon and adapt equal to their
+       models. Corrupted: one miss, no restart and no uncorrectable slip,
+       2 / 1 and 1 / 2 wrong data symbols (X/Y) in the superframe of the
+       corrupted training, the same as the intact control within one
+       symbol, none to 1 in its first 32 blocks, and cpr, mon and adapt
+       equal to their models. Slip: one corrected slip on 6321 and two on
+       6322, no restart, and 0 / 3 and 0 / 5 wrong data symbols after the
+       training. About 75 to 90 s of CPU for a corrupted training and
+       60 s for a slip. With zm_adapt deciding the training but zm_demap
+       still taking training beats into its noise estimate, the corrupted
+       training on 6321 left 2,792 / 2,670 data symbols wrong in blocks 60
+       to 123, one estimation block of 64 pilots with the inner-level LLRs
+       rounded to zero
+     - ``test_top_causes_blind[CorruptedTraining16qamSeed6321]``,
+       ``[IntactTraining16qamSeed6321]``,
+       ``[SlipBeforeTraining16qamSeed6321]`` and the same on 6322
    * - ``MON_LOL.EVM_SHIFT`` lowered from 6 to 1 with 32 pilots in the open
        block, QPSK at 30 dB (seed 6305), then ``EVM_SHIFT`` 0 with
        ``EVM_MAX`` 1 after 40 pilots of a block of 64
@@ -819,13 +847,22 @@ Restarts and recovery
        and CMA)
      - ``test_model_demap::test_restart_drops_the_estimate``,
        ``test_block_ending_after_a_restart_is_dropped``
+   * - zm_demap noise estimate across a training of random corners (P=8,
+       K=5, 16QAM, a block of 32 pilots with the training after its 20th)
+     - S equals the mean lane-0 error power of the 32 pilots and does not
+       change when the training lies on its references, and one pilot
+       turned half a turn raises S of both polarizations by the amount
+       computed from its error power (the previous rule gives 962,679 /
+       1,005,723 in place of 4,200 / 2,459)
+     - ``test_model_demap::test_training_leaves_the_noise_estimate``
    * - zm_demap against its model through random restarts from LOCKED to
        FRAME, CMA or WAIT (8,000 clocks, each restart after 64 to 70
-       reference beats, S above 1e6 from random symbols)
-     - equal at P=8 (11 restarts, 5,098 LLR beats, 17 changes of S a
-       polarization) and at P=4 (5 restarts, 5,651 LLR beats); the previous
+       pilots, S above 1e6 from random symbols)
+     - equal at P=8 (11 restarts, 5,116 LLR beats, 14 changes of S a
+       polarization) and at P=4 (5 restarts, 5,914 LLR beats). The previous
        RTL gives an LLR of 0 where the model gives 31 after its second
-       relock
+       relock, and the model that still counts training beats differs from
+       the present RTL at LLR beat 472 of P=8
      - ``test_model_rtl.py::test_unit_against_model[demap-main]``,
        ``[demap-small]``
    * - LLRs after a relock, QPSK at 22 dB (``FrameLossRecovered``,
@@ -3058,10 +3095,11 @@ Output SNR with blocks of four beats
 (seed 3401) locks after 2.03 superframes with no restart, the FIR writes
 once every four beats in CMA, RDE, DD and LOCKED, zm_mimo and zm_adapt
 match their models on every clock, and the first whole output superframe
-has no bit error. Its output SNR is 20.47 / 20.43 dB, 1.53 / 1.57 dB below
+has no bit error. Its output SNR is 20.50 / 20.48 dB, 1.50 / 1.52 dB below
 the channel, where the blind cases allow 1.5 dB. The same seed and channel
-with one-beat blocks reach 20.72 / 20.67 dB (run outside the test suite),
-and ``ADAPT_ERR.POWER`` at the end is 44 against 38. Because the unit
+with one-beat blocks reached 20.72 / 20.67 dB in a run outside the test
+suite, made while zm_adapt still took training references, and
+``ADAPT_ERR.POWER`` at the end was 44 against 38. Because the unit
 matches its model, the loss comes from the update rule, which steps once
 per block on the block mean, so a block of four beats moves the taps a
 quarter as far per beat. Whether the gap closes in later superframes was
