@@ -1806,8 +1806,10 @@ placement.
        1,093 um2, +1,233 ps (APB address to the commit target), 0 of 2,116
        endpoints failing; zm_mon 23,640 cells with two fakeram7_2048x39,
        9,013 um2, +981 ps (EVM block length to the held EVM result), 0 of
-       4,473 endpoints failing; zm_demap 73,528 cells, 9,643 um2, +1,118 ps
-       (block length to the noise estimate), 0 of 5,186 endpoints failing.
+       4,473 endpoints failing. zm_demap with its noise estimate on the
+       pilots alone (``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_demap``)
+       56,074 cells, 7,180 um2, +1,106 ps (block length to the noise
+       estimate), 0 of 3,788 endpoints failing.
        Earlier RTL: zm_foe 169,941 cells,
        23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054
        endpoints failing; zm_ingress with the filtered Gram-Schmidt update
@@ -1841,13 +1843,12 @@ placement.
      - ``make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>``
    * - Synthesis of zm_cpr at the slow corner, 2.5 ns, module by module,
        timed in parts (main build)
-     - 1,946,739 cells, 269,407 um2 (74,459 um2 registers); worst slack
-       +636 ps on the slip correction (training tag through the reference
-       error and the settling of the training values to the quarter counts
-       of the hold), 0 of 69,255 endpoints failing; distance lanes +1,505
-       ps, window +1,537 ps, window phases and their prefix sums +1,719 ps.
-       The same flow gave +897 ps on the RTL before the training values were
-       kept until the next pilot.
+     - with the 128-symbol hold, 1,969,914 cells, 273,141 um2 (76,244 um2
+       registers); worst slack +815 ps on the slip correction (training tag
+       through the reference error to the quarter counts of the hold), 0 of
+       74,144 endpoints failing; distance lanes +1,505 ps, window +1,537 ps,
+       window phases and their prefix sums +1,709 ps. The one-block hold
+       that kept the training values until the next pilot gave +636 ps.
      -
        ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr``
    * - Synthesis of the cpr distance path (zm_cpr_dist, 8 lanes x 32 test
@@ -1893,7 +1894,7 @@ zm_tr      2,938,714  398,014           +1,307 ps   Godard detector lane, interp
 zm_sync    1,502,697  209,012           +1,207 ps   full-precision sum, chosen lane to the
                                                     rotated term
 zm_foe     1,100,728  147,119           +1,031 ps   polarization-alignment product
-zm_cpr     17,460,380 2,365,427         +680 ps     window argmin, phase mask to the level
+zm_cpr     14,896,500 2,006,041         +710 ps     window argmin, phase mask to the level
                                                     of the argmin tree
 zm_demap   563,758    72,505            +1,111 ps   LLR product stage
 zm_mon     224,352    56,614 (24,278 in +1,294 ps   pilot SNR sum
@@ -1905,15 +1906,14 @@ zm_adapt   6,013,523  793,672           +1,026 ps   rotation matrix of zm_adapt_
                                                     rotation-stage product of zm_adapt_rot
 ========== ========== ================= =========== ==========================================
 
-No endpoint fails in any unit. zm_cpr has 275,212 endpoints, its 4,096
-distance lanes come to 2,025 to 2,478 cells each (128 instances of each of
-32 test phases) and its 64 window phases to 86,912 cells each. The slip
+No endpoint fails in any unit. zm_cpr, with the 128-symbol hold, has
+297,376 endpoints, its 4,096 distance lanes come to 537 cells each beside
+their rotation pairs (1,886 to 2,290 cells for each of 128 instances of a
+phase pair) and its 64 window phases to 87,053 cells each. The slip
 correction, which searches the hold one clock ahead of the reference
-beat, has +859 ps into the output registers of the hold, against +494 ps
-when the search ran in the clock of the reference beat. The worst path of
-the unit outside its parts (+850 ps) runs from the tags to the status
-register. The run took 845 s in Yosys and 68 minutes in all,
-at a peak of 4.6 GB. zm_cdeq comes to 2,548,480
+beat, has +822 ps from the training tag to the quarter counts of the
+hold, and is the worst path of the unit outside its parts. The run took
+103 minutes in all beside other jobs. zm_cdeq comes to 2,548,480
 cells in its 256 coefficient bins, 2 x 2,280,056 in the FFTs and
 2 x 2,190,983 in the IFFTs, with 833,960 endpoints timed. zm_foe has
 56,250 endpoints, its 64 NCO lanes 533,632 cells and its 128 training
@@ -1923,17 +1923,10 @@ peak of 4.3 GB, most of it held since the read. Its 64 FIR lanes come to
 and the window alignment to 191,019. It has 49,987 endpoints, with
 +1,091 ps in the FIR lane and +1,719 ps in the rest of the unit.
 
-The zm_cpr row was measured before test phases ``i`` and
-``NPHASES - i`` shared their four rotation products. With the shared
-products the same ``make synth`` call maps zm_cpr at P = 64 to 14,871,346
-cells and 2,000,220 um2 (522,447 um2 of registers), against 17,460,380
-cells and 2,365,427 um2 before, 15 % less area, in 1,153 s of Yosys. Its
-timing run had not finished when this was written, so the P = 64 slack
-of the new distance path is not given. The window argmin, the worst part
-before, is the same module in both. The main-build figures of zm_cpr_dist
-scaled by 16 (two zm_cpr_dist with eight times the lanes) give the
-distance path at P = 64 as 8,794,416 cells and 1,238,421 um2 before and
-6,156,192 cells and 870,182 um2 after.
+The zm_cpr row is the RTL with the shared rotation products of test
+phases ``i`` and ``NPHASES - i`` and the 128-symbol hold. Before the
+products were shared, the same call mapped zm_cpr to 17,460,380 cells and
+2,365,427 um2 (+680 ps, window argmin) with the 64-symbol hold.
 
 Results of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
