@@ -21,7 +21,8 @@ one error front end:
   error, within 10 clocks of the output beat;
 - the rotation loop updates the rotation matrix ahead of the FIR on every
   beat from the same error, so that rotation of the polarization on
-  either side of the DGD is followed.
+  either side of the DGD is followed. Above P = 8 it also integrates its
+  steps, so that it follows a constant rotation rate without lag.
 
 All three write the working set, and each new set is pushed to zm_mimo
 whole in the clock after it is written.
@@ -95,7 +96,14 @@ use ``a8 = max(a, 3)``, so that below eight lanes every loop takes the
 step per symbol of P = 8. With the shifts of P = 8, the loops at P = 4
 would take twice that step, and in 16QAM their gradient noise would
 leave the output SNR about 0.5 dB lower and could hold acquisition in
-CPR. ``fo_phase`` is an
+CPR. Above eight lanes the shifts stay those of the lane mean, so at
+P = 64 every loop steps once per 64-symbol beat by what it steps per
+8-symbol beat at P = 8. The loop delays are about the same number of
+clocks at every P and limit the step per beat. In the float receiver at
+P = 64, twice the CMA step of the FIR lost the signal and twice its
+decision step cost 2 dB. Above P = 8 the rotation loop therefore adds a
+rate path and the FIR starts from low-pass taps, which make up for the
+slower adaptation per symbol. ``fo_phase`` is an
 added output of zm_foe: the table index ``idx_l`` of lane l that rotated
 the symbols of the same output beat.
 
@@ -105,16 +113,42 @@ Coefficients
 Filter f is hxx (0), hxy (1), hyx (2) or hyy (3), with X_out = hxx X +
 hxy Y and Y_out = hyx X + hyy Y. Taps and matrix elements are 16-bit I and
 Q with 1.0 = 16384, and the tap order and the formulas that use them are
-those of the zm_mimo specification. After reset the working set is a
-centred unit tap on hxx and hyy (tap C = (NTAPS - 1) / 2 is 16384, every
-other tap zero) and the identity for both matrices, which equals the
-reset contents of zm_mimo, so no push is needed after reset.
+those of the zm_mimo specification. After reset hxy and hyx are zero,
+both matrices are the identity, and hxx and hyy hold the start taps:
+
+- up to P = 8, a centred unit tap (tap C = (NTAPS - 1) / 2 is 16384,
+  every other tap zero);
+- above P = 8, the low-pass taps below.
+
+This equals the reset contents of zm_mimo, so no push is needed after
+reset. The low-pass taps are ``hxx[C + k] = hyy[C + k] = L(k)`` for
+``-C <= k <= C``, with these values (the table of NTAPS = 15 holds for
+every larger C, with zero beyond ``|k| = 7``):
+
+====== ============================================================
+NTAPS  L(k) for k = 0, +/-1, +/-2, ... (the same for -k)
+====== ============================================================
+7      10534, 5130, -1421, -784
+15     9838, 4790, -1327, -732, 670, 0, -178, 50
+====== ============================================================
+
+For ``k != 0`` they are the nearest integers to ``16384 v(k) / S``, with
+``v(k) = sinc(0.6 k) (0.54 + 0.46 cos(pi k / 8))`` for ``|k| <= 7``, zero
+beyond, ``sinc(x) = sin(pi x) / (pi x)`` and S the sum of v(k) over
+``-C <= k <= C``. ``L(0)`` makes the taps sum to 16384, so that the flat
+response ``g_f`` and the singularity detector read as for the unit tap.
+The sinc passes the signal band up to 0.6 Rs (roll-off 0.2) and stops the
+noise above it. From a unit tap the FIR learns to stop that noise only
+slowly, because the gradient there is as weak as the noise, and at
+P = 64 the float receiver on the accuracy channel then reads about 1 dB
+less two superframes after lock.
 
 Each tap of the working set is held as a 24-bit accumulator with
 1.0 = 2^22, and the 16-bit value that zm_mimo, the window and the
-detector see is ``floor(acc / 256)``. A window write of value v sets the
-accumulator to ``v * 256``. Row operations act on the accumulators, with
-negation saturating at 2^23 - 1.
+detector see is ``floor(acc / 256)``. The reset values, which a restart
+(``seq_clear``) also loads, are the tap values times 256. A window write
+of value v sets the accumulator to ``v * 256``. Row operations act on the
+accumulators, with negation saturating at 2^23 - 1.
 
 Each matrix is held as two complex values, a and b for the tracker and c
 and d for the rotation, each part a 24-bit accumulator with 1.0 = 2^22.
@@ -379,8 +413,10 @@ the same beat:
    Re Q[i][j] = sat16(rne_12(Re N[j][i]))
    Im Q[i][j] = sat16(-rne_12(Im N[j][i]))
    K       = Q S                                                        (exact, 1.0 = 2^28)
-   p2      = sat16(rne_14(Im K00 - Im K11))                             (1.0 = 2^14)
-   q2      = sat16(rne_14(Re K01 - Re K10)) + j sat16(rne_14(Im K01 + Im K10))
+   gp      = sat16(rne_14(Im K00 - Im K11))                             (1.0 = 2^14)
+   gq      = sat16(rne_14(Re K01 - Re K10)) + j sat16(rne_14(Im K01 + Im K10))
+   p2      = sat16(rne_14(Im K00 - Im K11 + 2^14 rp))
+   q2      = sat16(rne_14(Re K01 - Re K10 + 2^14 Re rq)) + j sat16(rne_14(Im K01 + Im K10 + 2^14 Im rq))
    Dc      = j p2 c16 - q2 conj(d16)                                    (exact)
    Dd      = j p2 d16 + q2 conj(c16)
    c       = sat24(c + rne_s(Dc) + Cc),  d = sat24(d + rne_s(Dd) + Cd),  s = MU_TRK + 7 + a8 - log2(NADAPT)
@@ -394,7 +430,46 @@ is taken onto the form as for the tracker, with ``p = (K00 + conj K11) /
 ``2 q``. The real part of p is a gain change and is left out, and the
 halving is taken into the shift, so s is one larger than for the
 tracker. Q is formed from the M and G of clock t + 6 and c16 and d16 are
-those of clock t + 12.
+those of clock t + 12. gp and gq are the gradient of the beat, and rp and
+rq are the rate terms of the next section, zero up to P = 8, where p2 and
+q2 equal gp and gq.
+
+Rate path
+~~~~~~~~~
+
+Above P = 8 the unit holds two rate sums, Vp (24 bits) and Vq (24 bits
+for each of its real and imaginary parts), with 1.0 = 2^14 as for gp and
+gq. The rate terms of a beat on ``mi_*`` in clock t are
+
+::
+
+   rp = rne_6(Vp),  rq = rne_6(Re Vq) + j rne_6(Im Vq)
+
+from the sums as they are in clock t + 10. In the clock of each rotation
+loop write, the sums add the gradient of the beat written:
+
+::
+
+   Vp = sat24(Vp + gp),  Vq = sat24(Re Vq + Re gq) + j sat24(Im Vq + Im gq)
+
+A rotation write that is not made (suspended clock, enable low) leaves
+the sums unchanged. Both sums are set to zero by reset, by a carried-out
+``seq_clear``, and at the end of every clock in which ``CTRL.ADAPT_EN``
+or ``ADAPT_CTRL.ROT_EN`` is low. Up to P = 8 the sums do not exist and
+the rate terms are zero.
+
+At P = 64 a first-order rotation loop follows a constant rotation with
+a lag of the rotation per beat (2.5e-3 rad at 1 Mrad/s) over its gain
+per beat, and its delay of about 35 beats from the mimo input to the
+output limits that gain. The rate sum makes it a second-order loop,
+which follows a constant rate without lag once the sum has reached it.
+On the accuracy channel of the test plan at P = 64 the float receiver
+reads 17.5 to 17.7 dB on both outputs (twelve seeds) with the rate path
+and the low-pass start taps. Without the rate path it loses the
+polarization on one of three seeds and reads 13.7 to 16.3 dB on the
+others, and with the sum scaled by 2^-5 in place of 2^-6 it reads 17.0
+to 17.5 dB. On the same channel without SOP rotation the rate path costs
+up to 0.12 dB.
 
 Renormalization
 ~~~~~~~~~~~~~~~
@@ -557,15 +632,22 @@ CMA error e registered                     end of t + 4
 S registered                               end of t + 8
 Q read, formed from M and G of t + 6       t + 9
 K registered                               end of t + 10
-p2 and q2 registered                       end of t + 11
+rp and rq registered (above P = 8)         end of t + 10
+gp, gq, p2 and q2 registered               end of t + 11
 c16 and d16 read for Dc and Dd             t + 12
 c and d written, with Cc and Cd of t + 10  end of t + 15
+Vp and Vq written with gp and gq           end of t + 15
 ``ad_rot_load``                            t + 16
 rotation matrix in use in zm_mimo          t + 17
 ========================================== ================
 
 Q is registered in every clock from the M and G of three clocks before,
-and G in clock c is formed from the working taps of clock c - 4.
+and G in clock c is formed from the working taps of clock c - 4. The
+rate sums written at the end of t + 15 are first read for the beat on
+``mi_*`` in clock t + 6, so the rate terms of a beat leave out the
+gradients of the five beats before it. ``2^14 rp`` has no bits below
+2^14, so the rate terms enter p2 and q2 as a third operand of the
+rounding adder.
 
 A loop write in a suspended clock is dropped, and so is its load strobe.
 
@@ -716,7 +798,7 @@ used.
 ======== ================= ================================================================================================================ ====================
 Priority Request           Change to the working set                                                                                        Push
 ======== ================= ================================================================================================================ ====================
-1        ``seq_clear``     reset values of the taps and of both matrices (a = c = 2^22, b = d = 0)                                          all three, no mark
+1        ``seq_clear``     reset values of the taps and of both matrices (a = c = 2^22, b = d = 0), rate sums zero                          all three, no mark
 2        ``seq_reseed``    ``hyy[n] = conj(hxx[NTAPS-1-n])``, ``hyx[n] = -conj(hxy[NTAPS-1-n])``, the tracker is unchanged                  taps marked, tracker
 3        ``sy_swap_req``   exchange hxx with hyx, hxy with hyy, and set ``a = conj(a)``, ``b = -conj(b)``                                   taps marked, tracker
 4        ``sy_yshift_req`` hyx and hyy move by two taps per symbol of ``sy_yshift``, zero filled                                                           taps marked
@@ -891,7 +973,7 @@ Reset
 -----
 
 The chip has a single clock domain, and ``rst_n`` resets the whole unit.
-It sets the working set to its reset values, clears every pending
+It sets the working set to its reset values, clears the rate sums, every pending
 operation, push in flight, the Y shift and centering counts, the valid
 flags of the detector, the centroid and every loop pipeline, the block
 sum, regressor history and convergence count, sets the active tap count, step sizes and format to

@@ -190,10 +190,13 @@ A tap set loaded with ``ad_taps_mark`` high sets the mark bit of the first
 valid output beat that uses it. If a second marked set is loaded before
 any beat has used the first, that beat carries one mark.
 
-After reset the taps are a centred unit tap on hxx and hyy
-(``hxx[C] = hyy[C] = 16384``, every other tap zero), and both matrices are
-the identity (``m00 = m11 = 16384``, ``m01 = m10 = 0``). With these values
-the unit passes each polarization through unchanged.
+After reset hxy and hyx are zero, and both matrices are the identity
+(``m00 = m11 = 16384``, ``m01 = m10 = 0``). Up to P = 8, hxx and hyy are
+a centred unit tap (``hxx[C] = hyy[C] = 16384``, every other tap zero),
+and the unit passes each polarization through unchanged. Above P = 8 they
+hold the low-pass start taps of the zm_adapt specification
+(Coefficients), which sum to 16384 and pass the signal band with unit
+gain.
 
 Timing
 ------
