@@ -30,6 +30,7 @@ Part                            Contents
 ``tests/top/``                  cocotb test modules of ``zm_top`` and the ADC player
 ``tests/test_top_*.py``         pytest entries, one build per parameter set
 ``tests/test_channel.py``       checks of the channel, the transmitter and the float receiver
+``tests/test_float_p64.py``     the float receiver at the default build on the accuracy channel
 =============================== ================================================================
 
 Each top-level test is a pyuvm ``uvm_test``. Its environment holds the ADC

@@ -2875,33 +2875,50 @@ or eight times larger), 0x5586 (tracker and DD      0x5686, LOCKED at 3.98 and r
 step twice larger)
 =================================================== =====================================================
 
-The float receiver misses at P = 64 as well, so the algorithm, not the
-RTL, falls short there. It ran with ``float_rx.measure_blind`` outside
-the test suite, with its RDE change at 256 beats and its frame search at
-512 beats so that it enters DD at about the time of the RTL:
+The float receiver with the same rules missed at P = 64 as well, so the
+algorithm, not the RTL, fell short there. The zm_adapt specification now
+adds a rate path to the rotation update and starts the FIR from low-pass
+taps above P = 8, and the RTL has not yet been changed to it.
+``test_float_accuracy_p64`` (in CI) runs the float receiver with these
+rules on seeds 8111 to 8114 of the channel of ``test_top_accuracy_p64``
+and requires 16.8 dB on both outputs. The study ran
+``float_rx.measure_blind`` over eight superframes, with its RDE change at
+256 beats and its frame search at 512 beats, so that it enters DD at
+about the time of the RTL, and measured the superframes from two after
+the frame search on:
 
 =================================================== =====================================================
-Float receiver, seed 8111 unless stated             Output SNR X / Y
+Float receiver at P = 64                            Output SNR X / Y, seeds 8111 and 8112
 =================================================== =====================================================
-every loop real, P = 64                             -0.62 / -0.67 dB, track lost (8112: 4.53 / 2.99 dB)
-known carrier phase                                 15.35 / 15.28 dB (8112: 15.39 / 15.30 dB)
-FIR at the known channel                            17.93 / 17.85 dB (8112: 17.83 / 17.87 dB)
-tracker and rotation at the true SOP                17.08 / 17.05 dB
-no SOP rotation                                     16.95 / 16.97 dB
-no DGD                                              15.88 / 15.93 dB
-rotation step twice larger                          15.68 / 15.60 dB (8112: 15.77 / 15.73 dB)
-rotation step four or eight times larger            8.12 / 8.81 and 3.51 / 3.27 dB
-every loop real, P = 8                              17.56 / 17.54 dB
+rules of the present RTL                            14.41 / 0.94 and 2.76 / 1.82 dB, track lost
+every step eight times larger (the step per symbol  track lost, the taps diverge
+of P = 8)
+tracker and rotation at the true SOP                16.85 / 16.80 and 16.77 / 16.82 dB
+tracker and rotation steps twice larger, on all 64  16.01 / 15.98 and 16.00 / 15.95 dB
+lanes
+rate path only                                      16.68 / 16.63 and 16.60 / 16.66 dB
+low-pass start taps only                            16.29 / 13.65 dB, and track lost on 8112
+rate path and low-pass start taps                   17.60 / 17.54 and 17.56 / 17.59 dB, 17.47 to 17.72 dB
+                                                    on every output of seeds 8111 to 8122
+P = 8, RDE change and search at 1024 beats          17.56 / 17.54 and 17.59 / 17.55 dB, the same as
+                                                    before (the rules of P = 8 are unchanged)
 =================================================== =====================================================
 
-The polarization loops are the ones that fall short. With the rotation
-stage at the true SOP the float receiver meets the target, and with the
-real loops it loses track. A rotation step twice larger keeps track but
-stays 1 dB short, and larger steps add more gradient noise, because each
-beat feeds only 16 of its 64 symbols to the loops. No ``SH_MU`` setting
-tried locked the RTL. A change of the loops at P = 64 (more adaptation
-lanes, or a rotation update that is not driven by the CMA error) has not
-been made.
+The polarization loops fell short first. At P = 64 they step once per
+64-symbol beat over the same delay in clocks as at P = 8, and a first-order
+rotation loop that is stable over that delay lags a 1 Mrad/s rotation. The
+rate path removes the lag. The FIR then limits, because from a unit tap it
+learns to stop the noise above the signal band only slowly. A FIR leakage
+of 2^-12 in place of the low-pass taps (with the rate path and the
+polarization gradients on all 64 lanes) reached 16.9 to 17.3 dB on five
+of seeds 8111 to 8116, which points to that cause, but lost track on 8115.
+Larger FIR steps are not stable over the loop delays. Twice the CMA step
+lost the signal, and twice the decision step cost about 2 dB even with
+the rotation stage at the true SOP. With 1000 ps/nm of CD, which the
+channel of ``test_top_accuracy_p64`` does not have, the float receiver at
+P = 64 loses the Y output on seeds 8111 and 8112 under the present rules
+and the new ones alike, while P = 8 and P = 16 track. That case has not
+been investigated.
 
 Float receiver timing and modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2913,11 +2930,18 @@ beat whose error it carries: 15 for the tracker, 35 for the rotation
 stage, 27 for the blind FIR and 58 for the decision-directed FIR. These are
 the zm_adapt loop latencies at P = 8 (10, 17, 15 and 46 clocks) plus the
 zm_mimo stages from where the set is used to the output, and the float
-receiver uses the same beat counts at every P, so its bound at another P
-is approximate. Below eight lanes it scales every step by the lanes over
-eight, as zm_adapt does. It changes the FIR error from CMA to RDE at a fixed beat
-and to the decision error on its own frame search rather than by the
-sequencer, and it has no tap centering and no error saturation.
+receiver uses the same beat counts at every P. They also hold at P = 64,
+where zm_mimo has the same look-ahead (D = 2) and zm_cpr the same 22
+clocks to its pre-hold outputs, but at P = 4 and P = 16 the RTL differs
+by one or two clocks, so the bound there is approximate. Below eight
+lanes the float receiver scales every step by the lanes over eight, as
+zm_adapt does. Above P = 8 it starts the FIR from the low-pass taps and
+adds the rate path to the rotation steps, as the zm_adapt specification
+gives them, with the sum of every earlier step where the specification
+leaves out the last five beats. It changes the FIR error from CMA to RDE
+at a fixed beat and to the decision error on its own frame search rather
+than by the sequencer, and it has no tap centering and no error
+saturation.
 
 Half turn at a reference
 ~~~~~~~~~~~~~~~~~~~~~~~~

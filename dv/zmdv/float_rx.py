@@ -62,6 +62,11 @@ class RxConfig:
     rot_delay: int = 17 + 18
     dd_delay: int = 46 + 12
     adapt_lanes: tuple = None
+    # Above P = 8 the rotation stage also steps by its summed past steps, scaled by 2^-rot_rate_shift, and the
+    # FIR starts from the low-pass set of start_taps(). None takes the build's rule (P > 8), as zm_adapt does.
+    rot_rate: bool = None
+    rot_rate_shift: int = 6
+    lowpass_start: bool = None
     adapt_after: int = 64
     rde_after: int = 1024
     search_after: int = 1024
@@ -485,6 +490,25 @@ def _find_sent(link, symbols):
     return sent[:, first * sf:], first
 
 
+START_CUTOFF = 0.6
+START_HALF_WINDOW = 8
+
+
+def start_taps(ntaps):
+    """Reset taps of hxx and hyy above P = 8 (16-bit, 1.0 = 16384), element C + k for the offset k from tap C.
+
+    A Hamming-windowed sinc cut off at the band edge of roll-off 0.2 (0.6 Rs at two samples per symbol),
+    with its centre tap set so that the taps sum to 16384, the flat response of the unit tap.
+    """
+    centre = (ntaps - 1) // 2
+    k = np.arange(-centre, centre + 1)
+    window = np.where(np.abs(k) < START_HALF_WINDOW, 0.54 + 0.46 * np.cos(np.pi * k / START_HALF_WINDOW), 0.0)
+    shape = np.sinc(START_CUTOFF * k) * window
+    taps = np.rint(16384 * shape / shape.sum()).astype(np.int64)
+    taps[centre] = 16384 - (taps.sum() - taps[centre])
+    return taps
+
+
 def unitary(matrix):
     """Nearest special unitary matrix, so a blind stage keeps neither gain nor common phase."""
     a = 0.5 * (matrix[0, 0] + np.conj(matrix[1, 1]))
@@ -503,7 +527,10 @@ class AdaptiveEqualizer:
     The FIR runs CMA, then radius-directed updates (16QAM), then takes the
     decision-directed errors of the carrier stage, one update per beat. The
     rotation stage and the tracker follow the CMA error on every beat
-    throughout. Every update waits for the loop delay of its loop.
+    throughout. Every update waits for the loop delay of its loop. Above
+    P = 8 the FIR starts from low-pass taps, and each rotation step adds
+    the sum of the earlier ones scaled by 2^-rot_rate_shift, which follows a
+    constant rotation rate without lag.
     """
 
     def __init__(self, cfg):
@@ -518,6 +545,18 @@ class AdaptiveEqualizer:
         self.centre = (n - 1) // 2 - ((n - 1) // 2) % 2
         self.taps[0, 0, self.centre] = cfg.start_tap
         self.taps[1, 1, self.centre] = cfg.start_tap
+        lowpass = cfg.p > 8 if cfg.lowpass_start is None else cfg.lowpass_start
+        if lowpass:
+            # the float start tap lies one tap before C, so an end tap of the table can fall outside
+            start = start_taps(n) / 16384
+            offsets = np.arange(start.size) - (start.size - 1) // 2
+            inside = (self.centre + offsets >= 0) & (self.centre + offsets < n)
+            self.taps[0, 0] = 0.0
+            self.taps[0, 0, self.centre + offsets[inside]] = cfg.start_tap * start[inside]
+            self.taps[1, 1] = self.taps[0, 0]
+        self.rot_rate = cfg.p > 8 if cfg.rot_rate is None else cfg.rot_rate
+        # sum of the rotation steps applied so far, for the rate path
+        self.rot_sum = np.zeros((2, 2), dtype=complex)
         lanes = range(min(cfg.p, 16)) if cfg.adapt_lanes is None else cfg.adapt_lanes
         self.lanes = np.asarray(lanes)
         # below eight lanes every step shrinks with the lanes, to the per-symbol steps of P = 8
@@ -574,7 +613,11 @@ class AdaptiveEqualizer:
             if kind == "tracker":
                 self.tracker = unitary(self.tracker - self.step_scale * cfg.trk_mu * update)
             elif kind == "rotation":
-                self.rotation = unitary(self.rotation - self.step_scale * cfg.rot_mu * update @ self.rotation)
+                step = update
+                if self.rot_rate:
+                    step = update + 2.0**-cfg.rot_rate_shift * self.rot_sum
+                    self.rot_sum = self.rot_sum + update
+                self.rotation = unitary(self.rotation - self.step_scale * cfg.rot_mu * step @ self.rotation)
             else:
                 self.taps = (1.0 - cfg.leak) * self.taps - self.step_scale * update
 

@@ -139,7 +139,7 @@ the verification document.
 - [Symbol errors under random commits](doc/verification.rst#symbol-errors-under-random-commits). The reconfiguration target is not met (expected failure), because 3 symbol errors fall in 51 superframes, all far from any commit and at a rate that white noise at the present implementation loss explains.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
-- [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64` is an expected failure, because at P=64 the tracker, rotation and FIR loops step once per 64-symbol beat from 16 lanes and follow a 1 Mrad/s rotation too slowly, so the sequencer stays in CPR or restarts after DD. The float receiver at P=64 loses track on the same channel as well, so the algorithm must change there.
+- [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64` is an expected failure, because at P=64 the tracker, rotation and FIR loops step once per 64-symbol beat from 16 lanes and follow a 1 Mrad/s rotation too slowly, so the sequencer stays in CPR or restarts after DD. The zm_adapt specification now adds a rate path to the rotation update and starts the FIR from low-pass taps above P=8, with which the float receiver reads 17.47 to 17.72 dB at P=64 on seeds 8111 to 8122 (`test_float_accuracy_p64` on 8111 to 8114), and the RTL does not have them yet.
 - [Cycle-slip seed 8304](doc/verification.rst#cycle-slip-runs). The cycle-slip target is not met, because seed 8304 stays in CPR without `cp_lock` for the 8 superframes of its run on the present RTL, where it once locked at 3.94 superframes, and the cause was not located.
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and acquisition seed 8200 locks 3 beats inside the four-superframe bound.
 - [Short EVM blocks in DD](doc/verification.rst#short-evm-blocks-in-dd). DD waits for a pilot EVM result of eight pilots before LOCKED, which costs about 75 clocks at P = 8, and 64 beats more for each block that does not pass, and which a link within about 3 dB of the `EVM_MAX` limit can pass by chance before the first full block ends its lock with cause EVM.
@@ -167,7 +167,7 @@ the verification document.
 - [Centering driven by written taps](doc/verification.rst#centering-driven-by-written-taps). The top-level centering case starts from taps written off centre, because no channel condition of the testbench moves the FIR energy, so centering of energy that walks during CMA is run in no test.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
 - [Ideal FIR run on the accuracy channel](doc/verification.rst#ideal-fir-run-on-the-accuracy-channel). The floor study on the accuracy channel is an expected failure, because its run with the FIR at the known channel falls 0.36 dB below every loop real on Y while the tracker and rotation keep adding their CMA noise.
-- [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, and has no tap centering.
+- [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, which are also those of P=64 but differ by a clock or two at P=4 and P=16, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, and has no tap centering.
 - [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout routes with no DRC violation and meets setup, but misses hold by 23.5 ps at BC and 5.1 ps at WC on the present RTL (capture row register to a capture macro).
