@@ -2912,6 +2912,11 @@ learns to stop the noise above the signal band only slowly. A FIR leakage
 of 2^-12 in place of the low-pass taps (with the rate path and the
 polarization gradients on all 64 lanes) reached 16.9 to 17.3 dB on five
 of seeds 8111 to 8116, which points to that cause, but lost track on 8115.
+With the RDE change at 128 beats and the frame search at 256, one
+superframe earlier, and six superframes in all, the new rules read 16.95
+to 17.76 dB on 11 of seeds 8111 to 8122 over the two superframes measured.
+On seed 8121 the Y output read 6.5 dB in the first of them and 17.54 dB
+in the next, so an early DD entry can still cost a superframe.
 Larger FIR steps are not stable over the loop delays. Twice the CMA step
 lost the signal, and twice the decision step cost about 2 dB even with
 the rotation stage at the true SOP. With 1000 ps/nm of CD, which the
