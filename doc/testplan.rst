@@ -334,6 +334,14 @@ FIR blocks of several beats    BLOCK 2 from reset in 16QAM, tap loads four      
                                clocks apart in CMA, RDE, DD and LOCKED, mimo and                                              failure
                                adapt bit-exact, lock, no restart, output checks
                                of the blind cases
+rate path and start taps       the start taps of the specification's table       ``test_model_adapt``,                        written
+(above P = 8)                  after reset and after a restart (the unit tap up  ``test_model_mimo``
+                               to P = 8), rate sums that grow by the gradient of
+                               each rotation write, saturate, hold in suspended
+                               clocks and clear on ROT_EN or ADAPT_EN low and on
+                               a restart, rate terms from the sums ten clocks
+                               after the beat, a constant SOP rate followed
+                               without the lag of the first-order loop
 IQ imbalance and DC residual   residual after ingress against the specified      none                                         not yet
                                limit
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only

@@ -345,6 +345,18 @@ Equalization and adaptation
        0.09 dB of the float from one superframe after tracking (limit
        0.5 dB), output SNR 17.12 / 17.29 dB against 16.94 / 17.16 dB
      - ``test_adapt_trajectory``
+   * - Start taps and rotation rate path of the zm_adapt and zm_mimo
+       models above P = 8, with a beat of constant rotation gradient in
+       every clock at P = 16 and 64 and a closed rotation loop on QPSK at
+       16 lanes under 3e-4 rad of SOP rotation per beat
+     - hxx and hyy equal the table of the zm_adapt specification after
+       reset and after a restart, and the unit tap at P = 4 and 8. The rate
+       sums grow by the gradient from the first rotation write, 15 clocks
+       after the first beat, stop at 2^23 - 1, hold through a re-seed and
+       clear on ``ROT_EN`` or ``ADAPT_EN`` low and on a restart. Crosstalk
+       is -77.5 dB with the rate path against -46.3 dB without it.
+     - ``test_model_adapt``, ``test_model_mimo``
+       (``test_reset_taps_without_a_load``)
 
 The centering case starts from taps written off centre, because no
 condition of the channel moves the FIR energy by itself. A delay common to

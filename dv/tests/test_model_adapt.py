@@ -1,10 +1,13 @@
-"""adapt model: window, pushes, row operations and the singularity detector."""
+"""adapt model: window, pushes, row operations, the singularity detector, the loop rules and the start taps."""
+
+from fractions import Fraction
 
 import numpy as np
+import pytest
 
 from model_drive import run
 from zmdv import framing
-from zmdv.model import adapt
+from zmdv.model import adapt, fxp
 
 NTAPS = 15
 
@@ -412,3 +415,241 @@ def test_reseed_on_accumulators():
     assert np.array_equal(new_re[2], np.minimum(-acc_re[1, ::-1], (1 << 23) - 1))
     assert np.array_equal(new_im[2], acc_im[1, ::-1])
     assert np.array_equal(new_re[:2], acc_re[:2])
+
+
+# start taps and rotation rate path above P = 8
+
+START_TABLE = {7: (10534, 5130, -1421, -784), 15: (9838, 4790, -1327, -732, 670, 0, -178, 50)}
+TOP24 = (1 << 23) - 1
+
+
+def expected_start(p, ntaps):
+    """hxx and hyy after reset: the unit tap up to P = 8, the table of L(k) above."""
+    centre = (ntaps - 1) // 2
+    taps = np.zeros(ntaps, dtype=np.int64)
+    if p <= 8:
+        taps[centre] = 16384
+        return taps
+    for k, value in enumerate(START_TABLE[min(ntaps, 15)]):
+        taps[centre + k] = taps[centre - k] = value
+    return taps
+
+
+@pytest.mark.parametrize("p, ntaps", [(4, 25), (8, 15), (16, 7), (16, 15), (64, 15), (64, 25)])
+def test_reset_taps(p, ntaps):
+    start = expected_start(p, ntaps)
+    assert start.sum() == 16384
+    model = adapt.AdaptModel(p, ntaps)
+    assert np.array_equal(model.taps_re[0], start << 8) and np.array_equal(model.taps_re[3], start << 8)
+    assert not np.any(model.taps_re[1:3]) and not np.any(model.taps_im)
+    assert model.detector() == 256, "the start taps have the flat response of the unit tap"
+
+    # every tap of hxx and hyy reads back through the window
+    records = []
+    for f in (0, 3):
+        for n in range(ntaps):
+            window_access(records, 0, f * 32 + n)
+    run(model, records)
+    reads = [answer["rdata"] for answer in model.expect["window"]]
+    assert reads == [word(int(value), 0) for value in start] * 2
+    print(f"P={p} NTAPS={ntaps}: hxx and hyy start as {start.tolist()}")
+
+
+@pytest.mark.parametrize("p, ntaps", [(8, 15), (16, 7), (64, 15)])
+def test_restart_loads_the_start_taps(p, ntaps):
+    centre = (ntaps - 1) // 2
+    records = []
+    window_access(records, 1, centre, word(1234, -55))
+    window_access(records, 1, 32, word(77, 88))
+    window_access(records, 1, 3 * 32 + centre - 1, word(-500, 9))
+    window_access(records, 1, adapt.WORD_ROT + 1, word(3000, -4000))
+    records += [idle(cfg_ctrl=2) for _ in range(4)]
+    clear_clock = len(records)
+    records.append(idle(cfg_ctrl=2, seq_clear=1))
+    records += [idle(cfg_ctrl=2) for _ in range(20)]
+    model = run(adapt.AdaptModel(p, ntaps), records)
+    loads = model.expect["taps"]
+    assert len(loads) == 1 and loads[0]["clock"] == clear_clock + 1 + adapt.TAPS_DELAY and loads[0]["mark"] == 0
+    re = loads[0]["taps_re"].reshape(4, ntaps)
+    start = expected_start(p, ntaps)
+    assert np.array_equal(re[0], start) and np.array_equal(re[3], start)
+    assert not np.any(re[1:3]) and not np.any(loads[0]["taps_im"])
+    rot = model.expect["rot"][0]
+    assert list(rot["rot_re"]) == [16384, 0, 0, 16384] and not np.any(rot["rot_im"])
+
+
+def half_even(value, shift):
+    """value / 2^shift rounded to the nearest integer, a tie to the even one."""
+    return round(Fraction(int(value), 1 << shift))
+
+
+def test_rate_terms_round_half_even():
+    values = [0, 31, 32, 33, 95, 96, 97, -31, -32, -33, -96, -97, 12345, TOP24, -TOP24 - 1]
+    for value in values:
+        terms = adapt.rate_terms((value, -value, value // 3))
+        assert terms == (half_even(value, 6), half_even(-value, 6), half_even(value // 3, 6)), value
+    assert adapt.rate_terms((32, 96, -32)) == (0, 2, 0)
+
+
+def test_rate_sums_saturate():
+    sums = np.array([TOP24 - 5, -TOP24 + 3, 100], dtype=np.int64)
+    assert adapt.rate_sum(sums, (100, -100, -32768)).tolist() == [TOP24, -TOP24 - 1, 100 - 32768]
+    assert adapt.rate_sum(sums, (-7, 2, 5)).tolist() == [TOP24 - 12, -TOP24 + 5, 105]
+
+
+def test_rate_enters_p2_and_q2_before_the_rounding():
+    """p2 = sat16(rne_14(x + 2^14 rp)) with x = Im K00 - Im K11, and so for q2, against exact fractions."""
+    # one lane, u = 64 on both polarizations and Q = I / 2, so S[i][j] = e_i and K = S / 2
+    half = np.array([8192, 0, 0, 8192], dtype=np.int64)
+    zero = np.zeros(4, dtype=np.int64)
+    u = (np.array([64]), np.array([0]))
+    for ex, ey in (((5, 7), (-3, 2)), ((4, -9), (1, 6)), ((-2047, 2047), (2047, -2047)), ((0, 0), (0, 0))):
+        e_x = (np.array([ex[0]]), np.array([ex[1]]))
+        e_y = (np.array([ey[0]]), np.array([ey[1]]))
+        halves = (Fraction(ex[1] - ey[1], 2), Fraction(ex[0] - ey[0], 2), Fraction(ex[1] + ey[1], 2))
+        gradient, terms = adapt.rotation_gradient(e_x, e_y, u, u, half, zero, 0)
+        assert gradient == tuple(max(-32768, min(32767, round(v))) for v in halves)
+        assert terms == gradient, "without rate terms p2 and q2 are gp and gq"
+        for rate in ((1, -1, 3), (-5, 2, 0), (40000, -40000, 17), (131071, -131072, 1)):
+            gradient_rate, terms = adapt.rotation_gradient(e_x, e_y, u, u, half, zero, 0, rate)
+            assert gradient_rate == gradient, "the gradient leaves the rate terms out"
+            assert terms == tuple(max(-32768, min(32767, round(v + r))) for v, r in zip(halves, rate))
+    # a tie rounds after the rate term is added: 1/2 + 1 gives 2, where rne(1/2) + 1 would give 1
+    one = (np.array([1]), np.array([0]))
+    _, terms = adapt.rotation_gradient(one, (np.array([0]), np.array([0])), u, u, half, zero, 0, (0, 1, 0))
+    assert terms[1] == 2
+
+
+# rotation loop only: FIR, tracker and centering off, so M and G stay at their reset values
+RATE_CTRL = 0x1004_0020
+FIRST_BEAT = 2
+
+
+def rate_run(p, ntaps, clocks, events, monkeypatch):
+    """Drive a beat with a constant rotation gradient in every clock, with events {clock: fields}.
+
+    Returns the rate sums after every clock and, per beat clock, the gradient
+    and the rate terms that its rotation step used.
+    """
+    model = adapt.AdaptModel(p, ntaps)
+    lanes = min(p, 16)
+    centre = (ntaps - 1) // 2
+    reg_xi = np.zeros((lanes, ntaps), dtype=np.int64)
+    reg_yq = np.zeros((lanes, ntaps), dtype=np.int64)
+    reg_xi[:, centre] = 2047
+    reg_yq[:, centre] = 2047
+    beat = {"mi_xi": fxp.pack(np.full(p, 2000), 12), "mi_xq": 0, "mi_yi": fxp.pack(np.full(p, 2000), 12),
+            "mi_yq": 0, "mi_reg_valid": 1, "mi_reg_xi": fxp.pack(reg_xi, 12), "mi_reg_xq": 0,
+            "mi_reg_yi": 0, "mi_reg_yq": fxp.pack(reg_yq, 12)}
+    used = {}
+    real = adapt.rotation_gradient
+
+    def spy(*args):
+        gradient, terms = real(*args)
+        used[model.time - 12] = (gradient, tuple(args[-1]))
+        return gradient, terms
+
+    monkeypatch.setattr(adapt, "rotation_gradient", spy)
+    sums = []
+    for clock in range(clocks):
+        rec = idle(cfg_ctrl=2, cfg_adapt_ctrl=RATE_CTRL, seq_state=adapt.SEQ_CMA,
+                   mi_valid=int(clock >= FIRST_BEAT), _clock=clock, **beat)
+        rec.update(events.get(clock, {}))
+        model.clock(rec)
+        sums.append(tuple(int(v) for v in model.rate))
+    return sums, used
+
+
+def expected_sums(gradient, clocks, zero, blocked):
+    """Rate sums after each clock: a write at b + 15 for the beat of clock b adds the gradient."""
+    sums = []
+    value = (0, 0, 0)
+    for clock in range(clocks):
+        if clock in zero:
+            value = (0, 0, 0)
+        elif clock - 15 >= FIRST_BEAT and clock not in blocked:
+            value = tuple(max(-TOP24 - 1, min(TOP24, v + g)) for v, g in zip(value, gradient))
+        sums.append(value)
+    return sums
+
+
+@pytest.mark.parametrize("p, ntaps", [(16, 7), (64, 15)])
+def test_rate_sums_follow_the_rotation_writes(p, ntaps, monkeypatch):
+    rot_off, adapt_off, reseed, restart, clocks = 300, 330, 350, 390, 430
+    events = {rot_off: {"cfg_adapt_ctrl": RATE_CTRL & ~(1 << adapt.ADAPT_ROT_EN)},
+              adapt_off: {"cfg_ctrl": 0},
+              reseed: {"seq_reseed": 1},
+              restart: {"seq_clear": 1}}
+    sums, used = rate_run(p, ntaps, clocks, events, monkeypatch)
+    gradients = {gradient for gradient, _ in used.values()}
+    assert len(gradients) == 1
+    gradient = gradients.pop()
+    print(f"P={p}: gradient (gp, gq) of every beat {gradient}")
+    assert min(abs(g) for g in gradient) > 16384, "the gradient reaches the sum limit within the run"
+
+    # a reseed is carried out in the clock after its request and its push is in flight for 14 clocks
+    # after that; a restart likewise, and it clears the sums in the clock it is carried out
+    zero = {rot_off, adapt_off, restart + 1}
+    blocked = set(range(reseed + 1, reseed + 16)) | set(range(restart + 1, restart + 16))
+    want = expected_sums(gradient, clocks, zero, blocked)
+    first = next(clock for clock, value in enumerate(sums) if any(value))
+    print(f"first rate sum write at clock {first}, limit reached at clock "
+          f"{next(clock for clock, value in enumerate(sums) if TOP24 in value or -TOP24 - 1 in value)}")
+    assert first == FIRST_BEAT + 15
+    assert sums == want
+
+    # the rate terms of a beat in clock b are rne_6 of the sums of clock b + 10 (after clock b + 9)
+    for clock, (_, rate) in used.items():
+        before = sums[clock + 9] if clock + 9 >= 0 else (0, 0, 0)
+        assert rate == tuple(half_even(v, 6) for v in before), clock
+
+
+def test_no_rate_path_up_to_p8(monkeypatch):
+    sums, used = rate_run(8, 15, 120, {}, monkeypatch)
+    assert not any(any(value) for value in sums)
+    assert used and all(rate == (0, 0, 0) for _, rate in used.values())
+
+
+def rotation_tracking(rng, rate_path, speed, beats, mu=4, lanes=16):
+    """Closed rotation loop on QPSK under a constant SOP rate; crosstalk of the last 1000 beats in dB.
+
+    The rate terms read the sums of five beats before, as the model does
+    with one beat per clock. The step is applied at once, without the
+    loop delay of the unit.
+    """
+    lanes_log2 = lanes.bit_length() - 1
+    identity_re, zero = np.array([16384, 0, 0, 16384], dtype=np.int64), np.zeros(4, dtype=np.int64)
+    acc_re, acc_im = unit_form()
+    sums = [np.zeros(3, dtype=np.int64)] * 6
+    crosstalk = []
+    for b in range(beats):
+        angle = 0.3 + speed * b
+        u = np.array([[np.cos(angle), -np.sin(angle) * np.exp(-0.7j)],
+                      [np.sin(angle) * np.exp(0.7j), np.cos(angle)]])
+        r = form_matrix(acc_re, acc_im)
+        rotated = r @ u @ np.stack([qpsk(rng, lanes), qpsk(rng, lanes)])
+        ex = adapt.blind_error(*to_fixed(rotated[0]), adapt.MODE_CMA, adapt.QPSK)[:2]
+        ey = adapt.blind_error(*to_fixed(rotated[1]), adapt.MODE_CMA, adapt.QPSK)[:2]
+        rate = adapt.rate_terms(sums[-6]) if rate_path else None
+        gradient, terms = adapt.rotation_gradient(ex, ey, to_fixed(rotated[0]), to_fixed(rotated[1]),
+                                                  identity_re, zero, lanes_log2, rate)
+        step = adapt.rotation_apply(terms, *adapt.views(acc_re, acc_im))
+        correction = adapt.renormalization(*adapt.views(acc_re, acc_im))
+        acc_re, acc_im = adapt.matrix_write(acc_re, acc_im, *step, mu + 7, correction)
+        if rate_path:
+            sums.append(adapt.rate_sum(sums[-1], gradient))
+        total = r @ u
+        crosstalk.append((abs(total[0, 1]) ** 2 + abs(total[1, 0]) ** 2)
+                         / (abs(total[0, 0]) ** 2 + abs(total[1, 1]) ** 2))
+    return 10 * np.log10(np.mean(crosstalk[-1000:])), r
+
+
+def test_rate_path_follows_a_constant_rotation_rate():
+    speed = 3e-4
+    first, _ = rotation_tracking(np.random.default_rng(RNG_SEED + 8), False, speed, 4000)
+    second, r = rotation_tracking(np.random.default_rng(RNG_SEED + 8), True, speed, 4000)
+    det = np.linalg.det(r)
+    print(f"rotation of {speed} rad per beat: crosstalk {first:.1f} dB first order, {second:.1f} dB with the rate path")
+    assert second < first - 15, "the rate path removes the lag of the first-order loop"
+    assert second < -60
+    assert abs(abs(det) - 1) < 0.005 and abs(np.angle(det)) < 1e-3

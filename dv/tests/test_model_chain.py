@@ -1,6 +1,7 @@
 """The model chain from the equalizer input to the LLRs acquires a clean frame-aligned link."""
 
 import numpy as np
+import pytest
 
 from zmdv import framing
 from zmdv.model import chain, frame, fxp
@@ -29,8 +30,8 @@ def transmit(p, symbols_count, offset, freq, rng):
     return np.stack(rows), bits
 
 
-def test_acquire_from_mimo_to_demap():
-    p = 8
+@pytest.mark.parametrize("p", [8, 16])
+def test_acquire_from_mimo_to_demap(p):
     rng = np.random.default_rng(11)
     # the first training arrives after the frame search has filled its history
     offset, freq = 237, 0.004

@@ -132,3 +132,36 @@ def test_token_placement(lane, placed, moved):
     tokens = [k for k, e in enumerate(events) if e["token"]]
     assert tokens == [8 + placed]
     assert events[tokens[0]]["moved"] == moved
+
+
+# hxx and hyy start taps above P = 8, L(k) for k = 0, 1, 2, ...
+START_TABLE = {7: (10534, 5130, -1421, -784), 15: (9838, 4790, -1327, -732, 670, 0, -178, 50)}
+
+
+@pytest.mark.parametrize("p, ntaps", BUILDS)
+def test_reset_taps_without_a_load(p, ntaps):
+    centre = (ntaps - 1) // 2
+    start = np.zeros(ntaps, dtype=np.int64)
+    if p <= 8:
+        start[centre] = 16384
+    else:
+        for k, value in enumerate(START_TABLE[min(ntaps, 15)]):
+            start[centre + k] = start[centre - k] = value
+    taps = np.zeros((2, 4, ntaps), dtype=np.int64)
+    taps[0, 0] = taps[0, 3] = start
+    identity = np.array([[16384, 0, 0, 16384], [0, 0, 0, 0]])
+    rng = np.random.default_rng(40 + p)
+    records = []
+    beats = []
+    for _ in range(30):
+        data = rng.integers(-700, 700, (4, 2 * p))
+        records.append(dict(quiet(p), tr_valid=1, **bus_fields("tr", data)))
+        beats.append(data)
+    model = run(mimo.MimoModel(p, ntaps), records)
+    got = stream_data(model.expect["stream"])
+    want = expected_fir(np.concatenate(beats, axis=1), taps, identity, p, ntaps, len(model.expect["stream"]), 0)
+    print(f"P={p} NTAPS={ntaps}: {got.shape[1] // p} beats through the reset taps {start.tolist()}")
+    assert np.array_equal(got, want)
+    if p <= 8:
+        sent = np.concatenate(beats, axis=1)[:, 0::2]
+        assert np.array_equal(got, sent[:, : got.shape[1]]), "the unit tap passes each polarization unchanged"

@@ -1,5 +1,6 @@
 """zm_adapt model: working coefficient set, tap window, row operations, pushes and the three loops."""
 
+import math
 from collections import deque
 
 import numpy as np
@@ -81,6 +82,8 @@ class AdaptModel(UnitModel):
         self.lanes_log2 = self.lanes.bit_length() - 1
         self.step_log2 = step_log2(self.lanes_log2)
         self.matrix_shift = self.step_log2 - self.lanes_log2
+        # the rotation rate path exists above P = 8 only
+        self.has_rate = p > SMALL_P_MAX
         self.reset()
 
     def reset(self):
@@ -88,6 +91,7 @@ class AdaptModel(UnitModel):
         self.taps_re, self.taps_im = self.reset_taps()
         self.trk_re, self.trk_im = self.identity()
         self.rot_re, self.rot_im = self.identity()
+        self.rate = np.zeros(3, dtype=np.int64)
         self.pending = {}
         self.new_requests = {}
         self.loads = {}
@@ -135,14 +139,16 @@ class AdaptModel(UnitModel):
         taps_re, taps_im = self.reset16()
         self.reset_entry = {"trk": form_elements(*identity), "g": detector_response(taps_re, taps_im, self.ntaps),
                             "centroid": centroid(taps_re, taps_im), "trk_view": views(*identity),
-                            "rot_view": views(*identity)}
+                            "rot_view": views(*identity), "rate": np.zeros(3, dtype=np.int64)}
 
     # working set, held as 24-bit accumulators
 
     def reset_taps(self):
+        """Start taps on hxx and hyy as accumulators, loaded by reset and by a restart."""
         re = np.zeros((4, self.ntaps), dtype=np.int64)
-        re[0, self.centre] = fxp.TAP_ONE << ACC_SHIFT
-        re[3, self.centre] = fxp.TAP_ONE << ACC_SHIFT
+        start = start_taps(self.p, self.ntaps) << ACC_SHIFT
+        re[0] = start
+        re[3] = start
         return re, np.zeros((4, self.ntaps), dtype=np.int64)
 
     @staticmethod
@@ -191,6 +197,7 @@ class AdaptModel(UnitModel):
             self.taps_re, self.taps_im = self.reset_taps()
             self.trk_re, self.trk_im = self.identity()
             self.rot_re, self.rot_im = self.identity()
+            self.rate = np.zeros(3, dtype=np.int64)
         elif op == OP_RESEED:
             self.taps_re, self.taps_im = reseed_acc(re, im)
         elif op == OP_SWAP:
@@ -453,7 +460,8 @@ class AdaptModel(UnitModel):
         response, moment_energy = self.derived(count)
         self.detect.append((owner, self.detector(count)))
         self.history.append({"trk": self.trk16(), "g": response, "centroid": moment_energy,
-                             "trk_view": views(self.trk_re, self.trk_im), "rot_view": views(self.rot_re, self.rot_im)})
+                             "trk_view": views(self.trk_re, self.trk_im), "rot_view": views(self.rot_re, self.rot_im),
+                             "rate": self.rate})
         # the centroid pipeline shows zero until its valid flag arrives
         moment, energy = self.history[-8]["centroid"] if len(self.history) >= 8 else (0, 0)
         centroid_word = centroid_register(moment, energy)
@@ -486,8 +494,11 @@ class AdaptModel(UnitModel):
                 _, parts = self.rebuilt(number)
                 ux = (parts[0][:, self.centre], parts[1][:, self.centre])
                 uy = (parts[2][:, self.centre], parts[3][:, self.centre])
-                step = rotation_step(ex, ey, ux, uy, q_re, q_im, *views(self.rot_re, self.rot_im), self.lanes_log2)
-                self.schedule(t + 3, "rot_write", (step, mu_trk))
+                # rate terms from the sums ten clocks after the beat
+                rate = rate_terms(self.past(beat_clock + 10, t)["rate"]) if self.has_rate else RATE_ZERO
+                gradient, terms = rotation_gradient(ex, ey, ux, uy, q_re, q_im, self.lanes_log2, rate)
+                step = rotation_apply(terms, *views(self.rot_re, self.rot_im))
+                self.schedule(t + 3, "rot_write", (step, mu_trk, gradient))
             elif kind == "rot_write":
                 writes["rot"] = value
 
@@ -520,12 +531,17 @@ class AdaptModel(UnitModel):
             shift = mu_trk + 6 + self.matrix_shift
             self.trk_re, self.trk_im = matrix_write(self.trk_re, self.trk_im, step_re, step_im, shift, correction)
             self.load(t + 1, "trk")
-        if "rot" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_ROT_EN, 1):
-            (step_re, step_im), mu_trk = writes["rot"]
+        rot_enable = fxp.field(adapt_ctrl, ADAPT_ROT_EN, 1)
+        if "rot" in writes and allowed and rot_enable:
+            (step_re, step_im), mu_trk, gradient = writes["rot"]
             correction = renormalization(*self.past(t - 5, t)["rot_view"])
             shift = mu_trk + 7 + self.matrix_shift
             self.rot_re, self.rot_im = matrix_write(self.rot_re, self.rot_im, step_re, step_im, shift, correction)
             self.load(t + 1, "rot")
+            if self.has_rate:
+                self.rate = rate_sum(self.rate, gradient)
+        if not owner or not rot_enable:
+            self.rate = np.zeros(3, dtype=np.int64)
 
         # requests of this clock become pending from the next one
         if rec.get("seq_clear"):
@@ -639,6 +655,14 @@ def acc_value(acc):
 
 # the tracker and rotation loops take the CMA error in every mode
 LOOP_MODE = MODE_CMA
+
+# builds up to this P keep the unit start tap and have no rotation rate path
+SMALL_P_MAX = 8
+RATE_W = 24
+RATE_SHIFT = 6
+RATE_ZERO = (0, 0, 0)
+START_CUTOFF = 0.6
+START_REACH = 7
 
 
 def modes(state, fmt):
@@ -848,12 +872,14 @@ def rotation_q(m_re, m_im, g_re, g_im):
     return clip16(rne(n_re[order], 12)), clip16(-rne(n_im[order], 12))
 
 
-def rotation_step(ex, ey, ux, uy, q_re, q_im, view_re, view_im, lanes_log2):
-    """Rotation steps (Dc, Dd) before the rounding shift, from K = Q S taken onto the form.
+def rotation_gradient(ex, ey, ux, uy, q_re, q_im, lanes_log2, rate=None):
+    """Gradient (gp, gq) of a beat and the terms (p2, q2) of its step, each as (p, q re, q im).
 
     ex, ey are the blind errors before the tracker and ux, uy the centre-tap
-    regressors, each a (re, im) pair of lane arrays.
+    regressors, each a (re, im) pair of lane arrays. rate holds the rate
+    terms (rp, rq re, rq im), which enter p2 and q2 before their rounding.
     """
+    rate = RATE_ZERO if rate is None else rate
     s_re, s_im = [], []
     for e in (ex, ey):
         for u in (ux, uy):
@@ -862,9 +888,15 @@ def rotation_step(ex, ey, ux, uy, q_re, q_im, view_re, view_im, lanes_log2):
             s_re.append(fxp.sat(rne(np.sum(er * ur + ei * ui), 6 + lanes_log2), 16))
             s_im.append(fxp.sat(rne(np.sum(ei * ur - er * ui), 6 + lanes_log2), 16))
     k_re, k_im = cmatmul(q_re, q_im, s_re, s_im)
-    p2 = int(clip16(rne(k_im[0] - k_im[3], 14)))
-    q2_re = int(clip16(rne(k_re[1] - k_re[2], 14)))
-    q2_im = int(clip16(rne(k_im[1] + k_im[2], 14)))
+    sums = (int(k_im[0] - k_im[3]), int(k_re[1] - k_re[2]), int(k_im[1] + k_im[2]))
+    gradient = tuple(int(clip16(rne(value, 14))) for value in sums)
+    terms = tuple(int(clip16(rne(value + (int(r) << 14), 14))) for value, r in zip(sums, rate))
+    return gradient, terms
+
+
+def rotation_apply(terms, view_re, view_im):
+    """Rotation steps (Dc, Dd) before the rounding shift: Dc = j p2 c16 - q2 conj(d16), Dd = j p2 d16 + q2 conj(c16)."""
+    p2, q2_re, q2_im = terms
     c_re, d_re = int(view_re[0]), int(view_re[1])
     c_im, d_im = int(view_im[0]), int(view_im[1])
     cc_im, cd_im = int(neg(c_im)), int(neg(d_im))
@@ -875,6 +907,46 @@ def rotation_step(ex, ey, ux, uy, q_re, q_im, view_re, view_im, lanes_log2):
     dd_re = -p2 * d_im + (q2_re * c_re - q2_im * cc_im)
     dd_im = p2 * d_re + (q2_re * cc_im + q2_im * c_re)
     return np.array([dc_re, dd_re], dtype=np.int64), np.array([dc_im, dd_im], dtype=np.int64)
+
+
+def rotation_step(ex, ey, ux, uy, q_re, q_im, view_re, view_im, lanes_log2, rate=None):
+    """Rotation steps (Dc, Dd) before the rounding shift, from K = Q S taken onto the form."""
+    _, terms = rotation_gradient(ex, ey, ux, uy, q_re, q_im, lanes_log2, rate)
+    return rotation_apply(terms, view_re, view_im)
+
+
+def rate_terms(sums):
+    """Rate terms (rp, rq re, rq im) of the rate sums (Vp, Vq re, Vq im): rne_6 of each."""
+    return tuple(int(rne(value, RATE_SHIFT)) for value in sums)
+
+
+def rate_sum(sums, gradient):
+    """Rate sums after a rotation write that adds the gradient (gp, gq re, gq im) of its beat."""
+    return fxp.sat(fxp.i64(sums) + fxp.i64(gradient), RATE_W)
+
+
+def start_taps(p, ntaps):
+    """Reset taps of hxx and hyy (16-bit): a centred unit tap up to P = 8, the low-pass taps L(k) above."""
+    centre = (ntaps - 1) // 2
+    taps = np.zeros(ntaps, dtype=np.int64)
+    if p <= SMALL_P_MAX:
+        taps[centre] = fxp.TAP_ONE
+        return taps
+
+    # Hamming-windowed sinc, nearest integers off the centre, the centre making the sum 16384
+    def shape(k):
+        if abs(k) > START_REACH:
+            return 0.0
+        sinc = 1.0 if k == 0 else math.sin(math.pi * START_CUTOFF * k) / (math.pi * START_CUTOFF * k)
+        return sinc * (0.54 + 0.46 * math.cos(math.pi * k / (START_REACH + 1)))
+
+    offsets = range(-centre, centre + 1)
+    total = sum(shape(k) for k in offsets)
+    for k in offsets:
+        if k:
+            taps[centre + k] = int(math.floor(fxp.TAP_ONE * shape(k) / total + 0.5))
+    taps[centre] = fxp.TAP_ONE - int(taps.sum())
+    return taps
 
 
 def detector_response(taps_re, taps_im, count):

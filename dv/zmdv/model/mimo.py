@@ -6,6 +6,7 @@ from collections import deque
 import numpy as np
 
 from . import frame, fxp
+from .adapt import start_taps
 from .base import UnitModel
 
 # stage offsets from the input clock
@@ -85,8 +86,8 @@ class MimoModel(UnitModel):
         p, n = self.p, self.ntaps
         self.time = 0
         taps_re = np.zeros((4, n), dtype=np.int64)
-        taps_re[0, self.centre] = fxp.TAP_ONE
-        taps_re[3, self.centre] = fxp.TAP_ONE
+        taps_re[0] = start_taps(p, n)
+        taps_re[3] = start_taps(p, n)
         zero4 = np.zeros(4, dtype=np.int64)
         self.rot = LoadLog((IDENTITY_RE.copy(), zero4.copy()))
         self.taps = LoadLog((taps_re, np.zeros((4, n), dtype=np.int64), 0))
