@@ -2890,7 +2890,9 @@ step twice larger)
 The float receiver with the same rules missed at P = 64 as well, so the
 algorithm, not the RTL, fell short there. The zm_adapt specification now
 adds a rate path to the rotation update and starts the FIR from low-pass
-taps above P = 8, and the RTL has not yet been changed to it.
+taps above P = 8, and the RTL has not yet been changed to it, so zm_adapt
+against its model at the mid build (``test_unit_against_model[adapt-mid]``)
+is an expected failure.
 ``test_float_accuracy_p64`` (in CI) runs the float receiver with these
 rules on seeds 8111 to 8114 of the channel of ``test_top_accuracy_p64``
 and requires 16.8 dB on both outputs. The study ran

@@ -34,12 +34,18 @@ def has_rtl(unit):
 
 
 # expected failures by (unit, build), with their reasons
-KNOWN = {}
+KNOWN = {
+    ("adapt", "mid"): "zm_adapt does not have the rotation rate path and the low-pass start taps above P = 8 yet",
+}
+
+
+# units whose rules differ above P = 8, which are also checked at the mid build
+ABOVE_P8 = ("adapt",)
 
 
 def cases():
     for unit in UNITS:
-        for build in ("main", "small"):
+        for build in ("main", "small") + (("mid",) if unit in ABOVE_P8 else ()):
             reason = KNOWN.get((unit, build))
             marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
             yield pytest.param(unit, build, marks=marks, id=f"{unit}-{build}")
