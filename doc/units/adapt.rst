@@ -122,13 +122,15 @@ both matrices are the identity, and hxx and hyy hold the start taps:
 
 This equals the reset contents of zm_mimo, so no push is needed after
 reset. The low-pass taps are ``hxx[C + k] = hyy[C + k] = L(k)`` for
-``-C <= k <= C``, with these values (the table of NTAPS = 15 holds for
+``-C <= k <= C``, with these values (the row of NTAPS = 15 holds for
 every larger C, with zero beyond ``|k| = 7``):
 
 ====== ============================================================
 NTAPS  L(k) for k = 0, +/-1, +/-2, ... (the same for -k)
 ====== ============================================================
 7      10534, 5130, -1421, -784
+9, 11  9688, 4716, -1307, -721, 660, 0
+13     9900, 4819, -1335, -737, 674, 0, -179
 15     9838, 4790, -1327, -732, 670, 0, -178, 50
 ====== ============================================================
 

@@ -34,9 +34,7 @@ def has_rtl(unit):
 
 
 # expected failures by (unit, build), with their reasons
-KNOWN = {
-    ("adapt", "mid"): "zm_adapt does not have the rotation rate path and the low-pass start taps above P = 8 yet",
-}
+KNOWN = {}
 
 
 # units whose rules differ above P = 8, which are also checked at the mid build

@@ -448,10 +448,13 @@ module zm_adapt #(
   );
 
   zm_adapt_rot #(
+      .P     (P),
       .NADAPT(NADAPT)
   ) u_rot (
       .clk          (clk),
       .rst_n        (rst_n),
+      .rt_rate_we   (ad_rot_we),
+      .rt_rate_clear(ad_exec_clear || !ad_adapt_en || !ad_rot_en),
       .rt_valid     (ad_bl_err_valid && ad_bl_side_err[0]),
       .rt_mu        (ad_bl_side_err[SIDE_TRK+:ZM_MU_SHIFT_W]),
       .rt_ex_re     (ad_bl_cx_re),
@@ -646,6 +649,7 @@ module zm_adapt #(
 
   // coefficient accumulators
   zm_adapt_store #(
+      .P    (P),
       .NTAPS(NTAPS),
       .BLK_W(BLK_W)
   ) u_store (

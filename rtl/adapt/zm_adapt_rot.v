@@ -1,10 +1,14 @@
 // Rotation stage step in the special unitary form
 
 module zm_adapt_rot #(
+    parameter P = 8,
     parameter NADAPT = 8
 ) (
     input wire clk,
     input wire rst_n,
+
+    input wire rt_rate_we,
+    input wire rt_rate_clear,
 
     input wire                 rt_valid,
     input wire [          3:0] rt_mu,
@@ -45,6 +49,13 @@ module zm_adapt_rot #(
   localparam MU_BASE = 7 + STEP_BITS - LANE_BITS;
   // valid from the lane products to the rounded step
   localparam LAT = 10;
+  // rate path above P = 8
+  localparam RATE = (P > 8);
+  localparam RATE_W = 24;
+  localparam RATE_SHIFT = 6;
+  localparam TERM_W = RATE_W - RATE_SHIFT + 1;
+  localparam PK_W = MM_W + 2;
+  localparam GRAD_LAT = 4;
 
   // parts of the step: c re, c im, d re, d im
   localparam C_RE = 0;
@@ -185,11 +196,76 @@ module zm_adapt_rot #(
   reg signed [W-1:0] rt_q2_re_s7;
   reg signed [W-1:0] rt_q2_im_s7;
 
-  always @(posedge clk) begin
-    rt_p2_s7 <= k_round(k_part(rt_k_im, K00) - k_part(rt_k_im, K11));
-    rt_q2_re_s7 <= k_round(k_part(rt_k_re, K01) - k_part(rt_k_re, K10));
-    rt_q2_im_s7 <= k_round(k_part(rt_k_im, K01) + k_part(rt_k_im, K10));
-  end
+  wire signed [MM_W:0] rt_p_diff_s6 = k_part(rt_k_im, K00) - k_part(rt_k_im, K11);
+  wire signed [MM_W:0] rt_q_re_diff_s6 = k_part(rt_k_re, K01) - k_part(rt_k_re, K10);
+  wire signed [MM_W:0] rt_q_im_sum_s6 = k_part(rt_k_im, K01) + k_part(rt_k_im, K10);
+
+  // rate sums Vp, Re Vq and Im Vq
+  wire [3*RATE_W-1:0] rt_rate_sums;
+
+  generate
+    if (RATE) begin : g_rate
+      reg signed [RATE_W-1:0] rt_rate_q[0:2];
+      reg signed [TERM_W-1:0] rt_term_s6[0:2];
+      reg [3*W-1:0] rt_grad_q[0:GRAD_LAT-1];
+      wire signed [W-1:0] rt_grad_s10[0:2];
+
+      // rate terms from the sums of the clock before p2
+      integer sum;
+      always @(posedge clk) begin
+        for (sum = 0; sum < 3; sum = sum + 1) begin
+          rt_term_s6[sum] <= rate_round(rt_rate_sums[sum*RATE_W+:RATE_W]);
+        end
+      end
+
+      // gradient of the beat and the step with its rate term
+      always @(posedge clk) begin
+        rt_grad_q[0] <= {k_round(rt_q_im_sum_s6), k_round(rt_q_re_diff_s6), k_round(rt_p_diff_s6)};
+        rt_p2_s7 <= pk_round(widen_k(rt_p_diff_s6) + lift(rt_term_s6[0]));
+        rt_q2_re_s7 <= pk_round(widen_k(rt_q_re_diff_s6) + lift(rt_term_s6[1]));
+        rt_q2_im_s7 <= pk_round(widen_k(rt_q_im_sum_s6) + lift(rt_term_s6[2]));
+      end
+
+      // carry the gradient to the clock of the rotation write
+      integer stage;
+      always @(posedge clk) begin
+        for (stage = 1; stage < GRAD_LAT; stage = stage + 1) begin
+          rt_grad_q[stage] <= rt_grad_q[stage-1];
+        end
+      end
+
+      // add the gradient of each write made, clear while the loop is off
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (sum = 0; sum < 3; sum = sum + 1) begin
+            rt_rate_q[sum] <= {RATE_W{1'b0}};
+          end
+        end else if (rt_rate_clear) begin
+          for (sum = 0; sum < 3; sum = sum + 1) begin
+            rt_rate_q[sum] <= {RATE_W{1'b0}};
+          end
+        end else if (rt_rate_we) begin
+          for (sum = 0; sum < 3; sum = sum + 1) begin
+            rt_rate_q[sum] <= rate_add(rt_rate_q[sum], rt_grad_s10[sum]);
+          end
+        end
+      end
+
+      genvar component;
+      for (component = 0; component < 3; component = component + 1) begin : g_sum
+        assign rt_grad_s10[component] = rt_grad_q[GRAD_LAT-1][component*W+:W];
+        assign rt_rate_sums[component*RATE_W+:RATE_W] = rt_rate_q[component];
+      end
+    end else begin : g_no_rate
+      always @(posedge clk) begin
+        rt_p2_s7 <= k_round(rt_p_diff_s6);
+        rt_q2_re_s7 <= k_round(rt_q_re_diff_s6);
+        rt_q2_im_s7 <= k_round(rt_q_im_sum_s6);
+      end
+
+      assign rt_rate_sums = {3 * RATE_W{1'b0}};
+    end
+  endgenerate
 
   // Dc = j p2 c - q2 conj(d), Dd = j p2 d + q2 conj(c) on the views of this clock
   wire signed [W-1:0] rt_c_re = rt_c[0+:W];
@@ -293,6 +369,65 @@ module zm_adapt_rot #(
         sat16_s = 16'sh8000;
       end else begin
         sat16_s = value[W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [PK_W-1:0] widen_k;
+    input signed [MM_W:0] value;
+    begin
+      widen_k = {value[MM_W], value};
+    end
+  endfunction
+
+  function signed [PK_W-1:0] lift;
+    input signed [TERM_W-1:0] value;
+    begin
+      lift = {{(PK_W - TERM_W - P_SHIFT) {value[TERM_W-1]}}, value, {P_SHIFT{1'b0}}};
+    end
+  endfunction
+
+  // rne_6 of a rate sum
+  function signed [TERM_W-1:0] rate_round;
+    input signed [RATE_W-1:0] value;
+    reg up;
+    reg signed [TERM_W-1:0] shifted;
+    begin
+      up = value[RATE_SHIFT-1] && (value[RATE_SHIFT] || (value[RATE_SHIFT-2:0] != 0));
+      shifted = {value[RATE_W-1], value[RATE_W-1:RATE_SHIFT]};
+      rate_round = shifted + $signed({{(TERM_W - 1) {1'b0}}, up});
+    end
+  endfunction
+
+  // sat24 of a rate sum and a gradient
+  function signed [RATE_W-1:0] rate_add;
+    input signed [RATE_W-1:0] rate;
+    input signed [W-1:0] grad;
+    reg signed [RATE_W:0] sum;
+    begin
+      sum = {rate[RATE_W-1], rate} + {{(RATE_W + 1 - W) {grad[W-1]}}, grad};
+      if (sum[RATE_W] != sum[RATE_W-1]) begin
+        rate_add = {sum[RATE_W], {(RATE_W - 1) {!sum[RATE_W]}}};
+      end else begin
+        rate_add = sum[RATE_W-1:0];
+      end
+    end
+  endfunction
+
+  // sat16(rne_14) of a K difference with its rate term
+  function signed [W-1:0] pk_round;
+    input signed [PK_W-1:0] value;
+    reg up;
+    reg signed [PK_W-1:0] shifted;
+    begin
+      up = value[P_SHIFT-1] && (value[P_SHIFT] || (value[P_SHIFT-2:0] != 0));
+      shifted = (value >>> P_SHIFT) + $signed({{(PK_W - 1) {1'b0}}, up});
+      if (shifted > 32767) begin
+        pk_round = 16'sh7FFF;
+      end else if (shifted < -32768) begin
+        pk_round = 16'sh8000;
+      end else begin
+        pk_round = shifted[W-1:0];
       end
     end
   endfunction

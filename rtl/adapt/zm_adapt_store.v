@@ -1,6 +1,7 @@
 // Coefficient accumulators
 
 module zm_adapt_store #(
+    parameter P = 8,
     parameter NTAPS = 15,
     parameter BLK_W = 32
 ) (
@@ -47,6 +48,8 @@ module zm_adapt_store #(
     output wire [      4*16-1:0] st_trk_view,
     output wire [      4*16-1:0] st_rot_view
 );
+
+  `include "zm_start_taps.vh"
 
   localparam CENTRE = (NTAPS - 1) / 2;
   localparam COEFS = 4 * NTAPS;
@@ -271,10 +274,20 @@ module zm_adapt_store #(
     st_rot_view[A_IM*TAP_W+:TAP_W]
   };
 
+  // unit tap up to P = 8, low-pass taps above
   function [ACC_W-1:0] reset_tap;
     input integer slot_index;
+    integer filter;
+    integer distance;
     begin
-      if (slot_index == FILTER_XX * NTAPS + CENTRE || slot_index == FILTER_YY * NTAPS + CENTRE) begin
+      filter   = slot_index / NTAPS;
+      distance = slot_index % NTAPS - CENTRE;
+      distance = (distance < 0) ? -distance : distance;
+      if (filter != FILTER_XX && filter != FILTER_YY) begin
+        reset_tap = {ACC_W{1'b0}};
+      end else if (P > 8) begin
+        reset_tap = {zm_start_tap(distance), {FRAC{1'b0}}};
+      end else if (distance == 0) begin
         reset_tap = ACC_ONE;
       end else begin
         reset_tap = {ACC_W{1'b0}};

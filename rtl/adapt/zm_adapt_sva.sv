@@ -6,6 +6,7 @@ module zm_adapt_sva #(
     input logic        clk,
     input logic        rst_n,
     input logic [31:0] cfg_ctrl,
+    input logic [31:0] cfg_adapt_ctrl,
     input logic        seq_clear,
     input logic        seq_reseed,
     input logic        ad_win_req,
@@ -36,10 +37,12 @@ module zm_adapt_sva #(
     input logic        fo_valid,
     input logic        cp_pre_valid,
     input logic [ 5:0] ad_mi_count_q,
-    input logic [ 5:0] ad_cp_count_q
+    input logic [ 5:0] ad_cp_count_q,
+    input logic [71:0] ad_rate_sums
 );
 
   localparam int ADAPT_EN = 1;
+  localparam int ROT_EN = 18;
   localparam int RESEED_BOUND = 40;
 
   // acknowledge answers a held request, one clock long
@@ -119,6 +122,41 @@ module zm_adapt_sva #(
       mi_valid, ROT_LOAD
   ));
 
+  // rate sums: zero up to P = 8 and while the rotation loop is off, moved only by a loop write
+  localparam int RATE_W = 24;
+  localparam int GRAD_MAX = 32767;
+
+  function automatic logic rate_step_fits(logic [71:0] later, logic [71:0] earlier);
+    int   step;
+    logic fits;
+    fits = 1'b1;
+    for (int sum = 0; sum < 3; sum++) begin
+      step = int'($signed(later[sum*RATE_W+:RATE_W])) - int'($signed(earlier[sum*RATE_W+:RATE_W]));
+      if (step > GRAD_MAX || step < -GRAD_MAX - 1) fits = 1'b0;
+    end
+    return fits;
+  endfunction
+
+  if (P <= 8) begin : g_no_rate
+    a_rate_none :
+    assert property (@(posedge clk) disable iff (!rst_n) ad_rate_sums == '0);
+  end
+
+  a_rate_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ad_exec_clear || !cfg_ctrl[ADAPT_EN] || !cfg_adapt_ctrl[ROT_EN]) |=> ad_rate_sums == '0);
+
+  a_rate_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ad_rot_we && !ad_exec_clear && cfg_ctrl[ADAPT_EN] && cfg_adapt_ctrl[ROT_EN] |=> $stable(
+      ad_rate_sums
+  ));
+
+  a_rate_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ad_rot_we |=> rate_step_fits(
+      ad_rate_sums, $past(ad_rate_sums)
+  ));
+
   // both matrices keep the form [a b; -conj(b) conj(a)]
   function automatic logic [15:0] negate16(logic [15:0] value);
     return (value == 16'h8000) ? 16'h7FFF : -value;
@@ -187,6 +225,7 @@ bind zm_adapt zm_adapt_sva #(
     .clk           (clk),
     .rst_n         (rst_n),
     .cfg_ctrl      (cfg_ctrl),
+    .cfg_adapt_ctrl(cfg_adapt_ctrl),
     .seq_clear     (seq_clear),
     .seq_reseed    (seq_reseed),
     .ad_win_req    (ad_win_req),
@@ -217,5 +256,6 @@ bind zm_adapt zm_adapt_sva #(
     .fo_valid      (fo_valid),
     .cp_pre_valid  (cp_pre_valid),
     .ad_mi_count_q (ad_mi_count_q),
-    .ad_cp_count_q (ad_cp_count_q)
+    .ad_cp_count_q (ad_cp_count_q),
+    .ad_rate_sums  (u_rot.rt_rate_sums)
 );

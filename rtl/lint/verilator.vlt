@@ -116,3 +116,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt.v" -match "*cm_pend_taps*
 lint_off -rule UNUSEDPARAM -file "*rtl/adapt/zm_adapt_ops.v"
 // adapt: the tracker takes the floor of each power, so their low bits are dropped on purpose
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_blind.v" -match "*'power'*"
+// adapt: up to P = 8 the rotation loop has no rate path, so its write and clear inputs and its zero rate sums go unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_rot.v" -match "*'rt_rate_*"

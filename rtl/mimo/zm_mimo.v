@@ -46,6 +46,7 @@ module zm_mimo #(
 
   `include "zm_params.vh"
   `include "zm_regs.vh"
+  `include "zm_start_taps.vh"
 
   // lane groups and pipeline depths
   localparam GROUP_LANES = (P < 8) ? P : 8;
@@ -75,6 +76,10 @@ module zm_mimo #(
   localparam [MAT3_W-1:0] IDENTITY3_RE = {TAP_THREE, {2 * TRIPLE_W{1'b0}}, TAP_THREE};
   localparam [SET3_W-1:0] UNIT_TAP3 = {{SET3_W - TRIPLE_W{1'b0}}, TAP_THREE} << (CENTRE * TRIPLE_W);
   localparam [SET3_W-1:0] UNIT_TAPS3_RE = UNIT_TAP3 | (UNIT_TAP3 << (3 * NTAPS * TRIPLE_W));
+  localparam [SET_W-1:0] LOWPASS_TAPS_RE = lowpass_taps(NTAPS);
+  localparam [SET3_W-1:0] LOWPASS_TAPS3_RE = lowpass_taps3(NTAPS);
+  localparam [SET_W-1:0] RESET_TAPS_RE = (P > 8) ? LOWPASS_TAPS_RE : UNIT_TAPS_RE;
+  localparam [SET3_W-1:0] RESET_TAPS3_RE = (P > 8) ? LOWPASS_TAPS3_RE : UNIT_TAPS3_RE;
 
   // triples of the loaded coefficients
   wire [SET3_W-1:0] mi_ad_taps3_re;
@@ -187,11 +192,11 @@ module zm_mimo #(
       // group copies of the broadcast sets
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          mi_taps_re_q  <= UNIT_TAPS_RE;
+          mi_taps_re_q  <= RESET_TAPS_RE;
           mi_taps_im_q  <= {SET_W{1'b0}};
           mi_trk_re_q   <= IDENTITY_RE;
           mi_trk_im_q   <= {MAT_W{1'b0}};
-          mi_taps3_re_q <= UNIT_TAPS3_RE;
+          mi_taps3_re_q <= RESET_TAPS3_RE;
           mi_taps3_im_q <= {SET3_W{1'b0}};
           mi_trk3_re_q  <= IDENTITY3_RE;
           mi_trk3_im_q  <= {MAT3_W{1'b0}};
@@ -421,6 +426,39 @@ module zm_mimo #(
       end
     end
   endgenerate
+
+  // hxx and hyy of the low-pass start taps, and their triples
+  function [SET_W-1:0] lowpass_taps;
+    input integer count;
+    integer index;
+    integer distance;
+    reg [ZM_TAP_W-1:0] value;
+    begin
+      lowpass_taps = {SET_W{1'b0}};
+      for (index = 0; index < count; index = index + 1) begin
+        distance = (index > CENTRE) ? index - CENTRE : CENTRE - index;
+        value = zm_start_tap(distance);
+        lowpass_taps[index*ZM_TAP_W+:ZM_TAP_W] = value;
+        lowpass_taps[(3*count+index)*ZM_TAP_W+:ZM_TAP_W] = value;
+      end
+    end
+  endfunction
+
+  function [SET3_W-1:0] lowpass_taps3;
+    input integer count;
+    integer index;
+    integer distance;
+    reg [TRIPLE_W-1:0] value;
+    begin
+      lowpass_taps3 = {SET3_W{1'b0}};
+      for (index = 0; index < count; index = index + 1) begin
+        distance = (index > CENTRE) ? index - CENTRE : CENTRE - index;
+        value = triple(zm_start_tap(distance));
+        lowpass_taps3[index*TRIPLE_W+:TRIPLE_W] = value;
+        lowpass_taps3[(3*count+index)*TRIPLE_W+:TRIPLE_W] = value;
+      end
+    end
+  endfunction
 
   function [TRIPLE_W-1:0] triple;
     input [ZM_TAP_W-1:0] value;
