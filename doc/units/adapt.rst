@@ -448,11 +448,13 @@ gq. The rate terms of a beat on ``mi_*`` in clock t are
    rp = rne_6(Vp),  rq = rne_6(Re Vq) + j rne_6(Im Vq)
 
 from the sums as they are in clock t + 10. In the clock of each rotation
-loop write, the sums add the gradient of the beat written:
+loop write, the sums add the gradient of the beat written, weighted by
+n = 2 while S names a blind FIR error (CMA to RDE) and n = 1 in DD and
+LOCKED, with the S of the clock of the write:
 
 ::
 
-   Vp = sat24(Vp + gp),  Vq = sat24(Re Vq + Re gq) + j sat24(Im Vq + Im gq)
+   Vp = sat24(Vp + n gp),  Vq = sat24(Re Vq + n Re gq) + j sat24(Im Vq + n Im gq)
 
 A rotation write that is not made (suspended clock, enable low) leaves
 the sums unchanged. Both sums are set to zero by reset, by a carried-out
@@ -472,6 +474,16 @@ polarization on one of three seeds and reads 13.7 to 16.3 dB on the
 others, and with the sum scaled by 2^-5 in place of 2^-6 it reads 17.0
 to 17.5 dB. On the same channel without SOP rotation the rate path costs
 up to 0.12 dB.
+
+The weight of 2 before DD lets the sums reach the rotation rate sooner
+during the blind phases, which at P = 64 end about three superframes
+after the start. With n = 1 throughout, the float receiver on seeds 8112
+and 8416 of the accuracy channel still read 13.9 and 5.4 dB in the first
+eighth of a superframe after DD was entered at the RTL's time, and the
+RTL restarted from LOCKED on the pilot EVM (8112) and from DD on a slip
+(8416). With n = 2 the float reads 15.2 and 16.1 dB there, and with
+n = 4 it read 1.7 dB on 8416. The weight falls back to 1 in DD and
+LOCKED, so the steady rate noise is that of the 2^-6 sum.
 
 Renormalization
 ~~~~~~~~~~~~~~~
@@ -638,7 +650,7 @@ rp and rq registered (above P = 8)         end of t + 10
 gp, gq, p2 and q2 registered               end of t + 11
 c16 and d16 read for Dc and Dd             t + 12
 c and d written, with Cc and Cd of t + 10  end of t + 15
-Vp and Vq written with gp and gq           end of t + 15
+Vp and Vq written with n gp and n gq       end of t + 15
 ``ad_rot_load``                            t + 16
 rotation matrix in use in zm_mimo          t + 17
 ========================================== ================

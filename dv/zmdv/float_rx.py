@@ -64,8 +64,10 @@ class RxConfig:
     adapt_lanes: tuple = None
     # Above P = 8 the rotation stage also steps by its summed past steps, scaled by 2^-rot_rate_shift, and the
     # FIR starts from the low-pass set of start_taps(). None takes the build's rule (P > 8), as zm_adapt does.
+    # The sum takes each step rot_rate_blind_weight times until decisions take over the FIR, and once after.
     rot_rate: bool = None
     rot_rate_shift: int = 6
+    rot_rate_blind_weight: int = 2
     lowpass_start: bool = None
     adapt_after: int = 64
     rde_after: int = 1024
@@ -530,7 +532,8 @@ class AdaptiveEqualizer:
     throughout. Every update waits for the loop delay of its loop. Above
     P = 8 the FIR starts from low-pass taps, and each rotation step adds
     the sum of the earlier ones scaled by 2^-rot_rate_shift, which follows a
-    constant rotation rate without lag.
+    constant rotation rate without lag. Until decisions take over the FIR
+    that sum takes each step twice.
     """
 
     def __init__(self, cfg):
@@ -616,7 +619,8 @@ class AdaptiveEqualizer:
                 step = update
                 if self.rot_rate:
                     step = update + 2.0**-cfg.rot_rate_shift * self.rot_sum
-                    self.rot_sum = self.rot_sum + update
+                    weight = 1 if self.decision_directed else cfg.rot_rate_blind_weight
+                    self.rot_sum = self.rot_sum + weight * update
                 self.rotation = unitary(self.rotation - self.step_scale * cfg.rot_mu * step @ self.rotation)
             else:
                 self.taps = (1.0 - cfg.leak) * self.taps - self.step_scale * update

@@ -8,6 +8,7 @@ module zm_adapt_rot #(
     input wire rst_n,
 
     input wire rt_rate_we,
+    input wire rt_rate_double,
     input wire rt_rate_clear,
 
     input wire                 rt_valid,
@@ -234,7 +235,7 @@ module zm_adapt_rot #(
         end
       end
 
-      // add the gradient of each write made, clear while the loop is off
+      // add the gradient of each write made, twice before DD, and clear while the loop is off
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           for (sum = 0; sum < 3; sum = sum + 1) begin
@@ -246,7 +247,7 @@ module zm_adapt_rot #(
           end
         end else if (rt_rate_we) begin
           for (sum = 0; sum < 3; sum = sum + 1) begin
-            rt_rate_q[sum] <= rate_add(rt_rate_q[sum], rt_grad_s10[sum]);
+            rt_rate_q[sum] <= rate_add(rt_rate_q[sum], rt_grad_s10[sum], rt_rate_double);
           end
         end
       end
@@ -399,13 +400,16 @@ module zm_adapt_rot #(
     end
   endfunction
 
-  // sat24 of a rate sum and a gradient
+  // sat24 of a rate sum and one or two gradients
   function signed [RATE_W-1:0] rate_add;
     input signed [RATE_W-1:0] rate;
     input signed [W-1:0] grad;
+    input twice;
+    reg signed [RATE_W:0] step;
     reg signed [RATE_W:0] sum;
     begin
-      sum = {rate[RATE_W-1], rate} + {{(RATE_W + 1 - W) {grad[W-1]}}, grad};
+      step = twice ? {{(RATE_W - W) {grad[W-1]}}, grad, 1'b0} : {{(RATE_W + 1 - W) {grad[W-1]}}, grad};
+      sum = {rate[RATE_W-1], rate} + step;
       if (sum[RATE_W] != sum[RATE_W-1]) begin
         rate_add = {sum[RATE_W], {(RATE_W - 1) {!sum[RATE_W]}}};
       end else begin

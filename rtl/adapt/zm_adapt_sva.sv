@@ -124,7 +124,7 @@ module zm_adapt_sva #(
 
   // rate sums: zero up to P = 8 and while the rotation loop is off, moved only by a loop write
   localparam int RATE_W = 24;
-  localparam int GRAD_MAX = 32767;
+  localparam int GRAD_MAX = 2 * 32767;
 
   function automatic logic rate_step_fits(logic [71:0] later, logic [71:0] earlier);
     int   step;
@@ -132,7 +132,7 @@ module zm_adapt_sva #(
     fits = 1'b1;
     for (int sum = 0; sum < 3; sum++) begin
       step = int'($signed(later[sum*RATE_W+:RATE_W])) - int'($signed(earlier[sum*RATE_W+:RATE_W]));
-      if (step > GRAD_MAX || step < -GRAD_MAX - 1) fits = 1'b0;
+      if (step > GRAD_MAX || step < -GRAD_MAX - 2) fits = 1'b0;
     end
     return fits;
   endfunction
