@@ -342,6 +342,9 @@ rate path and start taps       the start taps of the specification's table      
                                a restart, rate terms from the sums ten clocks
                                after the beat, a constant SOP rate followed
                                without the lag of the first-order loop
+bit-exact models at P = 64     zm_mimo and zm_adapt models beside the float      ``test_adapt_trajectory_p64``                written
+                               receiver on the P = 64 accuracy channel, seeds
+                               8111 to 8114, output SNR within 1.2 dB of 18 dB
 IQ imbalance and DC residual   residual after ingress against the specified      none                                         not yet
                                limit
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only

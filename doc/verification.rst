@@ -345,6 +345,14 @@ Equalization and adaptation
        0.09 dB of the float from one superframe after tracking (limit
        0.5 dB), output SNR 17.12 / 17.29 dB against 16.94 / 17.16 dB
      - ``test_adapt_trajectory``
+   * - Bit-exact zm_mimo and zm_adapt models at P = 64 beside the float
+       receiver on the channel of ``test_top_accuracy_p64`` (seeds 8111 to
+       8114, eight superframes, RDE after one superframe and the frame
+       search after two, SNR from two superframes after tracking)
+     - 17.68 to 17.80 dB on both outputs against 17.54 to 17.72 dB for the
+       float receiver, target 16.8 dB. The models with the unit start tap
+       and no rate path read 0.86 to 15.49 dB on the same seeds.
+     - ``test_adapt_trajectory_p64``
    * - Start taps and rotation rate path of the zm_adapt and zm_mimo
        models above P = 8, with a beat of constant rotation gradient in
        every clock at P = 16 and 64 and a closed rotation loop on QPSK at

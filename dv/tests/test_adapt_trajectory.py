@@ -1,6 +1,10 @@
 """Bit-exact zm_mimo and zm_adapt models against the float receiver on the accuracy channel"""
 
+import numpy as np
+import pytest
+
 from adapt import trajectory
+from top.top_targets import ACCURACY_MARGIN_DB, SEEDS_ACCURACY_BUILD, build_accuracy_channel
 from zmdv import channel, framing
 
 ACCURACY_CHANNEL = channel.ChannelConfig(
@@ -28,3 +32,20 @@ def test_adapt_trajectory_accuracy_channel():
         assert first is None, f"{quantity} leaves the float trajectory at beat {first} (largest {worst:.3f})"
     assert run.model_snr is not None and run.float_snr is not None
     assert all(run.model_snr >= run.float_snr - SNR_MARGIN_DB), "output SNR more than 0.4 dB below the float"
+
+
+# the default build: RDE after one superframe and the frame search after two, as in the float P = 64 case
+P64 = {"p": 64, "ntaps": 15, "nphases": 32, "rde_after": 256, "search_after": 512}
+P64_FRAMES = 8
+
+
+@pytest.mark.parametrize("seed", SEEDS_ACCURACY_BUILD)
+def test_adapt_trajectory_p64(seed):
+    """The bit-exact models at P = 64, with the rate path and the low-pass start taps, on the accuracy channel."""
+    cfg = build_accuracy_channel(seed)
+    run = trajectory.run(cfg, seed, framing.QAM16, P64_FRAMES, skip_frames=2, **P64)
+    assert run.model_tracking is not None, "the model equalizer never started decision-directed tracking"
+    print(f"seed {seed} at P=64: output SNR X/Y float {run.float_snr} dB, bit-exact equalizer {run.model_snr} dB")
+    assert run.model_snr is not None and run.float_snr is not None
+    assert np.all(run.model_snr >= cfg.snr_db - ACCURACY_MARGIN_DB), \
+        f"more than {ACCURACY_MARGIN_DB} dB below the channel SNR"

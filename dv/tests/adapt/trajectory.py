@@ -221,11 +221,17 @@ def snr_of(link, cfg, recovered, start, stop, skip_frames=1):
     return 10 * np.log10(np.mean(np.abs(sent[:, data]) ** 2, axis=1) / np.mean(np.abs(error) ** 2, axis=1))
 
 
-def run(channel_cfg, seed, fmt, frames, log=print):
-    """Float receiver and bit-exact equalizer on the same timing recovery output; sampled trajectories."""
+def run(channel_cfg, seed, fmt, frames, log=print, skip_frames=1, **rx):
+    """Float receiver and bit-exact equalizer on the same timing recovery output; sampled trajectories.
+
+    rx overrides fields of the float receiver configuration, such as p and
+    the beats of its RDE change and frame search.
+    """
     link = channel.Link(channel_cfg, seed, fmt, SynthModel(0))
     # the float defaults are the images of the reset start tap and of the steps of RESET_MU
-    cfg = float_rx.RxConfig(p=8, fmt=fmt, cd_ps_nm=channel_cfg.cd_ps_nm, cd_band=coeffs.signal_band(channel_cfg))
+    settings = dict(p=8, fmt=fmt, cd_ps_nm=channel_cfg.cd_ps_nm, cd_band=coeffs.signal_band(channel_cfg))
+    settings.update(rx)
+    cfg = float_rx.RxConfig(**settings)
     beats = frames * framing.SF_LEN // cfg.p
     receiver = float_rx.BlindReceiver(link, cfg, beats)
     model = ModelEqualizer(cfg, beats)
@@ -278,9 +284,10 @@ def run(channel_cfg, seed, fmt, frames, log=print):
 
     if receiver.carrier is not None:
         trajectory.float_snr = snr_of(link, cfg, receiver.recovered, receiver.carrier.frame_start,
-                                      receiver.carrier.next)
+                                      receiver.carrier.next, skip_frames)
     if model.carrier is not None:
-        trajectory.model_snr = snr_of(link, cfg, model.recovered, model.carrier.frame_start, model.carrier.next)
+        trajectory.model_snr = snr_of(link, cfg, model.recovered, model.carrier.frame_start, model.carrier.next,
+                                      skip_frames)
     return trajectory
 
 
