@@ -102,8 +102,8 @@ P = 64 every loop steps once per 64-symbol beat by what it steps per
 clocks at every P and limit the step per beat. In the float receiver at
 P = 64, twice the CMA step of the FIR lost the signal and twice its
 decision step cost 2 dB. Above P = 8 the rotation loop therefore adds a
-rate path and the FIR starts from low-pass taps, which make up for the
-slower adaptation per symbol. ``fo_phase`` is an
+rate path, the FIR starts from low-pass taps and its RDE step is
+doubled, which make up for the slower adaptation per symbol. ``fo_phase`` is an
 added output of zm_foe: the table index ``idx_l`` of lane l that rotated
 the symbols of the same output beat.
 
@@ -346,16 +346,27 @@ accumulator is written, real and imaginary parts separately, as
 
 ::
 
-   s    = m + a8 + b - 2
+   s    = m + a8 + b - 2 - r
    leak = floor(acc / 2^L) if L > 0, else 0
    acc  = sat24(acc - leak + rnd_s(A[f][n]))     for an active tap
    acc  = 0                                       for an inactive tap
 
 where m is the step-size shift of the mode (``MU_CMA``, ``MU_RDE`` or
-``MU_DD``) of the last beat of the block and L is ``ADAPT_CTRL.LEAK``. A
+``MU_DD``) of the last beat of the block, r is 1 for the RDE mode above
+P = 8 and 0 otherwise, and L is ``ADAPT_CTRL.LEAK``. A
 tap is active under the same rule and the same committed count as in
 zm_mimo. This is an LMS step of ``2^-m`` on the gradient averaged over
-the lanes and beats of the block, halved at P = 4.
+the lanes and beats of the block, halved at P = 4 and doubled for RDE
+above P = 8.
+
+At P = 64 the sequencer enters DD about three superframes after the
+start, and the decision-directed FIR then takes about half a superframe
+to settle. With r = 0, seeds 8413 and 8416 of the accuracy channel read
+13.4 to 14.5 dB in the first 64-pilot EVM block of LOCKED and restarted
+with cause EVM. With the RDE step doubled (``SH_MU`` 0x6676 committed
+with the format on the same build) they, 8111 and 8112 entered LOCKED
+at 3.04 to 3.07 superframes with no restart and read 17.36 to 17.61 dB
+a superframe later.
 
 Tracker update
 ~~~~~~~~~~~~~~

@@ -65,9 +65,11 @@ class RxConfig:
     # Above P = 8 the rotation stage also steps by its summed past steps, scaled by 2^-rot_rate_shift, and the
     # FIR starts from the low-pass set of start_taps(). None takes the build's rule (P > 8), as zm_adapt does.
     # The sum takes each step rot_rate_blind_weight times until decisions take over the FIR, and once after.
+    # rde_boost doubles the RDE step (None: above P = 8).
     rot_rate: bool = None
     rot_rate_shift: int = 6
     rot_rate_blind_weight: int = 2
+    rde_boost: bool = None
     lowpass_start: bool = None
     adapt_after: int = 64
     rde_after: int = 1024
@@ -533,7 +535,8 @@ class AdaptiveEqualizer:
     P = 8 the FIR starts from low-pass taps, and each rotation step adds
     the sum of the earlier ones scaled by 2^-rot_rate_shift, which follows a
     constant rotation rate without lag. Until decisions take over the FIR
-    that sum takes each step twice.
+    that sum takes each step twice, and the RDE step is twice that of
+    P = 8.
     """
 
     def __init__(self, cfg):
@@ -558,6 +561,8 @@ class AdaptiveEqualizer:
             self.taps[0, 0, self.centre + offsets[inside]] = cfg.start_tap * start[inside]
             self.taps[1, 1] = self.taps[0, 0]
         self.rot_rate = cfg.p > 8 if cfg.rot_rate is None else cfg.rot_rate
+        rde_boost = cfg.p > 8 if cfg.rde_boost is None else cfg.rde_boost
+        self.rde_mu = 2 * cfg.rde_mu if rde_boost else cfg.rde_mu
         # sum of the rotation steps applied so far, for the rate path
         self.rot_sum = np.zeros((2, 2), dtype=complex)
         lanes = range(min(cfg.p, 16)) if cfg.adapt_lanes is None else cfg.adapt_lanes
@@ -648,7 +653,7 @@ class AdaptiveEqualizer:
 
         # step the FIR until decisions take over
         if not self.decision_directed and not cfg.known_fir:
-            mu = cfg.rde_mu if rde else cfg.cma_mu
+            mu = self.rde_mu if rde else cfg.cma_mu
             back = self.tracker.conj().T @ error
             gradient = np.einsum("ok,ikn->oin", back, regressor[:, lanes].conj()) / count
             self.schedule(cfg.blind_delay, "fir", mu * gradient)

@@ -41,6 +41,9 @@ module zm_adapt_grad #(
   localparam LANE_W = COMB_W + LANE_BITS;
   // Below eight lanes the step shrinks with the lanes, so every P takes the per-symbol step of P = 8.
   localparam STEP_BITS = (LANE_BITS < 3) ? 3 : LANE_BITS;
+  // Above eight lanes the RDE step doubles, so the FIR is settled when DD is entered at P = 64.
+  localparam [4:0] RDE_BOOST = (NADAPT > 8) ? 5'd1 : 5'd0;
+  localparam [1:0] MODE_RDE = 2'd2;
   localparam BLK_W = LANE_W + 4;
   localparam TERMS = 4 * NADAPT;
   localparam SQ_W = PROD_W;
@@ -171,7 +174,8 @@ module zm_adapt_grad #(
   assign gr_first = (gr_fill_q == 5'd0) || (gr_mode_s4 != gr_blk_mode_q);
   assign gr_fill_next = (gr_first ? 5'd0 : gr_fill_q) + 5'd1;
   assign gr_last = gr_fill_next >= (5'd1 << gr_b);
-  assign gr_shift = {1'b0, gr_mu_s4} + STEP_BITS[4:0] + {2'b00, gr_b} - 5'd2;
+  assign gr_shift = {1'b0, gr_mu_s4} + STEP_BITS[4:0] + {2'b00, gr_b} - 5'd2 -
+      ((gr_mode_s4 == MODE_RDE) ? RDE_BOOST : 5'd0);
   assign gr_pw_sum = (gr_first ? {PW_W{1'b0}} : gr_pw_acc_q) + {{(PW_W - PW_LANE_W) {1'b0}}, gr_pw_lane};
   assign gr_pw_scaled = gr_pw_sum >> (LANE_BITS[4:0] + {2'b00, gr_b} + 5'd9);
   assign gr_pw_clipped = (gr_pw_scaled > 65535) ? 16'hFFFF : gr_pw_scaled[15:0];
