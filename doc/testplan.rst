@@ -264,6 +264,10 @@ accuracy by build              the accuracy channel without CD at P=4 and P=64, 
                                16.8 dB on each polarization                      ``test_top_accuracy_p64`` (``make targets``)
 acquisition target             19 of 20 seeded channels lock blind within four   ``test_top_acquisition_19_of_20``            written,
                                superframes, misses printed                       (``make targets``)                           own target
+acquisition at P=64            19 of 20 accuracy channels without CD (seeds      ``test_top_acquisition_p64_19_of_20``        written,
+                               8400 to 8419) lock blind at the default build     (``make targets``)                           own target
+                               within four superframes and hold LOCKED for one
+                               superframe after it, misses printed
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds from  ``CycleSlipsSeed8301`` to ``8304``           written,
                                the first LOCKED, no restart, half turn or        (``make targets``)                           own target
                                rotated block, after a lock within eight

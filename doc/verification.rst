@@ -167,9 +167,18 @@ Requirement targets
      - ``test_top_accuracy_small`` (8111, in CI), ``make targets``
        (``test_top_accuracy_small_seeds``)
    * - The same channel at the default build (P = 64), seeds 8111 to 8114
-     - not met (expected failure): no LOCKED within four superframes on any
-       seed; see Accuracy at P = 64
+     - met on 8111, 8113 and 8114: LOCKED at 3.05 superframes, no
+       restart, output SNR 17.50 / 17.48, 17.47 / 17.44 and 17.36 / 17.51
+       dB. Not met on 8112 (expected failure): LOCKED at 3.05 superframes
+       with no restart, 16.84 / 16.67 dB; see Accuracy at P = 64
      - ``make targets`` (``test_top_accuracy_p64``)
+   * - Acquisition on the same channel at the default build, seeds 8400
+       to 8419
+     - not met (expected failure): 18 of 20 enter LOCKED at 3.05 to 3.56
+       superframes and hold it for a superframe; 8405 and 8418 enter
+       LOCKED at 3.05 and 3.18 superframes and restart with cause EVM 64
+       beats later; about 40 s of wall time per seed, two seeds at a time
+     - ``make targets`` (``test_top_acquisition_p64_19_of_20``)
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
        offset)
@@ -2868,15 +2877,75 @@ Accuracy at P = 64
 ~~~~~~~~~~~~~~~~~~
 
 ``test_top_accuracy_p64`` (``make targets``) runs the channel of
-``test_top_accuracy_small`` at the default build and is an expected
-failure. No seed enters LOCKED within four superframes. Seeds 8111, 8113
-and 8114 enter CPR at 2.23, 2.46 and 2.19 superframes and stay there,
-and 8112 passes RDE and DD at 2.95 superframes and restarts with cause
-0x0001_0073.
+``test_top_accuracy_small`` at the default build, and
+``test_top_acquisition_p64_19_of_20`` (``make targets``) runs it on seeds
+8400 to 8419 and requires 19 of them to enter LOCKED within four
+superframes and hold it for one superframe more. Above P = 8 zm_adapt
+has the rotation rate path, whose sums take each gradient twice before
+DD, the low-pass start taps and the doubled RDE step. Every seed leaves
+CMA at 1.25 to 1.52 superframes, and the sequencer enters RDE at 2.89
+superframes and DD 16 beats later on all but one of them (8416 at 2.97
+in one run). The present RTL and two earlier versions of these rules
+gave:
 
-zm_adapt steps every loop once per beat on the mean gradient of 16
-lanes, so at P = 64 a loop moves eight times less per symbol than at
-P = 8. The runs below were made outside the test suite on seeds 8111
+=================================================== =====================================================
+Run at P = 64 (``make targets``)                    Result
+=================================================== =====================================================
+present RTL, ``test_top_accuracy_p64``              8111, 8113 and 8114 met: LOCKED at 3.05
+                                                    superframes, no restart, 17.50 / 17.48,
+                                                    17.47 / 17.44 and 17.36 / 17.51 dB. 8112 not met
+                                                    (expected failure): LOCKED at 3.05 superframes,
+                                                    no restart, 16.84 / 16.67 dB
+present RTL, ``test_top_acquisition_p64_19_of_20``  18 of 20 (expected failure). The 18 enter LOCKED
+                                                    at 3.05 to 3.56 superframes and hold it. 8405 and
+                                                    8418 enter LOCKED at 3.05 and 3.18 superframes and
+                                                    restart with cause EVM 64 beats later
+RDE step not doubled                                the same on the four accuracy seeds (8112 at
+                                                    16.83 / 16.68 dB). 18 of 20 acquisitions, 8413
+                                                    and 8416 restart with cause EVM
+RDE step not doubled, rate sums taking each         8112 restarts from LOCKED with cause EVM at the
+gradient once                                       end of the first 64-pilot block. 18 of 20
+                                                    acquisitions, 8407 restarts from LOCKED with
+                                                    cause EVM and 8416 from DD with cause SLIP
+=================================================== =====================================================
+
+The acquisition misses come from the settling of the FIR after DD is
+entered. At P = 64 the decision-directed FIR steps once per 64-symbol
+beat, so it takes about half a superframe from the DD entry to settle,
+where at P = 8 it takes a sixteenth, and DD is left for LOCKED after one
+passing block of eight pilots (see Short EVM blocks in DD). The first
+64-pilot block of LOCKED then falls in the settling. Run outside the
+test suite with the output SNR taken over each eighth of a superframe,
+seed 8416 (RDE step not doubled) read 14.5 / 13.4 dB in the eighths that
+hold that block and 17.1 to 17.8 dB a superframe later. On that build,
+mimo, sync, foe, cpr and adapt matched their bit-exact models over the
+4,304 clocks of that run, and on the present RTL adapt matched over the
+4,044 clocks of 8416 from reset to LOCKED, so the RTL follows its rules.
+With the same rules the float receiver reads 16.0 / 16.7 dB in that
+first eighth on 8416 and 17.1 / 17.0 dB on 8413, where the RTL missed,
+so it does not predict which seeds miss. Each change of the rules moved the misses to other
+seeds rather than removing them. A lock rule that waits for a full EVM
+block, or a longer first block, was not tried, because it changes the
+sequencer.
+
+The zm_adapt model does not yet weight the rate sums by 2 before DD or
+double the RDE step above P = 8. For the adapt runs above both rules
+were added to it outside the test suite, and with them zm_adapt against
+its model at the mid build passes. In the suite that case
+(``test_unit_against_model[adapt-mid]``) is an expected failure until
+the model has them.
+
+Seed 8112 sits close to the accuracy target. In a run of four
+superframes after the lock, outside the test suite with the RDE step not
+doubled, its outputs read 16.3 to 17.8 dB by eighths of a superframe
+from the second superframe after the lock on, and the superframe that
+the test measures fell below 16.8 dB on Y. What sets the lower level on
+this seed was not found.
+
+Before the rules above P = 8, no seed of ``test_top_accuracy_p64``
+entered LOCKED within four superframes. zm_adapt steps every loop once
+per beat on the mean gradient of 16 lanes, so at P = 64 a loop moves
+eight times less per symbol than at P = 8. The runs below were made outside the test suite on seeds 8111
 and 8112, with one channel condition removed or ``SH_MU`` committed with
 the format:
 
@@ -2896,14 +2965,14 @@ step twice larger)
 =================================================== =====================================================
 
 The float receiver with the same rules missed at P = 64 as well, so the
-algorithm, not the RTL, fell short there. The zm_adapt specification now
-adds a rate path to the rotation update and starts the FIR from low-pass
-taps above P = 8, and the RTL has not yet been changed to it, so zm_adapt
-against its model at the mid build (``test_unit_against_model[adapt-mid]``)
-is an expected failure.
+algorithm, not the RTL, fell short there, and the rate path and the
+low-pass start taps were chosen from the float study below.
 ``test_float_accuracy_p64`` (in CI) runs the float receiver with these
 rules on seeds 8111 to 8114 of the channel of ``test_top_accuracy_p64``
-and requires 16.8 dB on both outputs. The study ran
+and requires 16.8 dB on both outputs. With the present rules it reads
+17.61 / 17.55, 17.57 / 17.61, 17.66 / 17.62 and 17.74 / 17.73 dB. The
+study ran before the rate sums took each gradient twice before DD and
+before the RDE step was doubled. It ran
 ``float_rx.measure_blind`` over eight superframes, with its RDE change at
 256 beats and its frame search at 512 beats, so that it enters DD at
 about the time of the RTL, and measured the superframes from two after
@@ -2962,10 +3031,11 @@ where zm_mimo has the same look-ahead (D = 2) and zm_cpr the same 22
 clocks to its pre-hold outputs, but at P = 4 and P = 16 the RTL differs
 by one or two clocks, so the bound there is approximate. Below eight
 lanes the float receiver scales every step by the lanes over eight, as
-zm_adapt does. Above P = 8 it starts the FIR from the low-pass taps and
-adds the rate path to the rotation steps, as the zm_adapt specification
-gives them, with the sum of every earlier step where the specification
-leaves out the last five beats. It changes the FIR error from CMA to RDE
+zm_adapt does. Above P = 8 it starts the FIR from the low-pass taps,
+doubles the RDE step and adds the rate path to the rotation steps, with
+each step counted twice in the sum before DD, as the zm_adapt
+specification gives them, and with the sum of every earlier step where
+the specification leaves out the last five beats. It changes the FIR error from CMA to RDE
 at a fixed beat and to the decision error on its own frame search rather
 than by the sequencer, and it has no tap centering and no error
 saturation.

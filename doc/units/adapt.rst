@@ -361,12 +361,14 @@ above P = 8.
 
 At P = 64 the sequencer enters DD about three superframes after the
 start, and the decision-directed FIR then takes about half a superframe
-to settle. With r = 0, seeds 8413 and 8416 of the accuracy channel read
-13.4 to 14.5 dB in the first 64-pilot EVM block of LOCKED and restarted
-with cause EVM. With the RDE step doubled (``SH_MU`` 0x6676 committed
-with the format on the same build) they, 8111 and 8112 entered LOCKED
-at 3.04 to 3.07 superframes with no restart and read 17.36 to 17.61 dB
-a superframe later.
+to settle, so the FIR should be as close as it can be when DD is
+entered. With r = 0, seeds 8413 and 8416 of the accuracy channel
+restarted with cause EVM at the end of the first 64-pilot EVM block of
+LOCKED (8416 read 14.5 / 13.4 dB there). With r = 1 both held LOCKED,
+and the float receiver on 8416 read 16.9 / 17.3 dB in place of
+16.0 / 16.7 dB in the first eighth of a superframe after DD. Over the 20
+acquisition seeds of Verification (Accuracy at P = 64) two such restarts
+remain, on other seeds (8405 and 8418).
 
 Tracker update
 ~~~~~~~~~~~~~~

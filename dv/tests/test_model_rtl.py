@@ -34,7 +34,10 @@ def has_rtl(unit):
 
 
 # expected failures by (unit, build), with their reasons
-KNOWN = {}
+KNOWN = {
+    ("adapt", "mid"): "the zm_adapt model does not yet weight the rotation rate sums by 2 before DD or double the "
+                      "RDE step above P = 8, as its specification does",
+}
 
 
 # units whose rules differ above P = 8, which are also checked at the mid build

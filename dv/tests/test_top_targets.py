@@ -8,6 +8,7 @@ import pytest
 from zmdv.sim import BUILDS, run
 
 ACQUISITION_SEEDS = [8200 + k for k in range(20)]
+ACQUISITION_P64_SEEDS = [8400 + k for k in range(20)]
 SLIP_SEEDS = [8301, 8302, 8303, 8304]
 ACCURACY_SEEDS = [8102, 8103, 8104, 7001]
 ACCURACY_BUILD_SEEDS = [8111, 8112, 8113, 8114]
@@ -45,14 +46,15 @@ def test_top_accuracy_small_seeds(seed):
 
 # Known issue of the accuracy channel at P=64, kept as an expected failure.
 ACCURACY_P64_MISS = {
-    "all": "at P=64 the sequencer stays in CPR or restarts from DD past four superframes, because the "
-           "adaptation loops step once per 64-symbol beat on 16 lanes and follow the 1 Mrad/s rotation too slowly",
+    8112: "the Y output reads 16.67 dB in the last whole superframe, 2.2 superframes after the lock, "
+          "below the 16.8 dB of the target",
 }
 
 
 def accuracy_p64_cases():
-    marks = [pytest.mark.xfail(reason=ACCURACY_P64_MISS["all"], strict=False)] if ACCURACY_P64_MISS else []
     for seed in ACCURACY_BUILD_SEEDS:
+        reason = ACCURACY_P64_MISS.get(seed)
+        marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
         yield pytest.param(seed, marks=marks, id=str(seed))
 
 
@@ -81,6 +83,35 @@ def test_top_acquisition_19_of_20():
     for seed, error in results:
         print(f"seed {seed}: {'no lock within four superframes: ' + error if error else 'locked'}")
     print(f"missed {len(missed)} of the {len(ACQUISITION_SEEDS)} seeded channels: {missed}")
+    assert len(missed) <= 1
+
+
+def acquire_p64_seed(seed):
+    try:
+        run("zm_top", "top.top_targets", BUILDS["default"], "top_default", testcase=f"AcquireAccuracy{seed}")
+    except AssertionError as error:
+        return seed, str(error)
+    return seed, None
+
+
+# The acquisition target on the accuracy channel at the default build. Its
+# workers share one P=64 build (ZM_TARGET_JOBS, 2 by default). Known issue,
+# kept as an expected failure.
+ACQUISITION_P64_MISS = ("2 of the 20 seeds restart from LOCKED with cause EVM at the end of the first "
+                        "64-pilot block, while the FIR is still settling after DD was entered")
+
+
+@LONG
+@pytest.mark.p64top
+@pytest.mark.xfail(reason=ACQUISITION_P64_MISS, strict=False)
+def test_top_acquisition_p64_19_of_20():
+    workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
+    with ThreadPoolExecutor(workers) as pool:
+        results = list(pool.map(acquire_p64_seed, ACQUISITION_P64_SEEDS))
+    missed = [seed for seed, error in results if error]
+    for seed, error in results:
+        print(f"seed {seed}: {'missed: ' + error if error else 'locked within four superframes, no restart'}")
+    print(f"missed {len(missed)} of the {len(ACQUISITION_P64_SEEDS)} seeded accuracy channels at P=64: {missed}")
     assert len(missed) <= 1
 
 

@@ -184,6 +184,54 @@ for _seed in SEEDS_ACCURACY_BUILD:
         type(_name, (AccuracyBuild,), {"CHANNEL": build_accuracy_channel(_seed), "SEED": _seed}))
 
 
+# The acquisition target on the accuracy channel at any build, on its own fixed seeds
+SEEDS_ACQUISITION_ACCURACY = tuple(8400 + k for k in range(20))
+HOLD_FRAMES = 1.0
+
+
+class AccuracyAcquisition(TopTest):
+    """One of the 20 seeded accuracy channels for the acquisition target, blind from reset at the reset settings.
+
+    The run must lock within four superframes and hold LOCKED without a
+    restart through the superframe after it, which holds the first EVM
+    blocks of LOCKED.
+    """
+
+    FORMAT = framing.QAM16
+    PROBE = False
+    LOCK_FRAMES = 4
+
+    def build_phase(self):
+        self.CLOCKS = int((self.LOCK_FRAMES + LOCK_POLL_SLACK + HOLD_FRAMES + 1) * framing.SF_LEN * 3
+                          // build_params()["P"])
+        super().build_phase()
+
+    async def body(self):
+        bench = self.bench
+        times = StateTimes(bench)
+        restarts = cocotb.start_soon(watch_restarts(bench))
+        try:
+            await blind_acquire(bench, frames=self.LOCK_FRAMES + LOCK_POLL_SLACK)
+            await bench.run_frames(HOLD_FRAMES)
+        finally:
+            restarts.cancel()
+            rows = times.report()
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        locked = [k for k, row in enumerate(rows) if row[0] == "LOCKED"]
+        assert locked, "LOCKED never entered"
+        lock_frames = rows[locked[0]][2] / bench.beats_per_frame
+        bench.log(f"seed {self.SEED} at P={bench.p}: LOCKED after {lock_frames:.2f} superframes, "
+                  f"{len(rows) - locked[0] - 1} state changes after it, CAUSE 0x{cause:08x}")
+        assert lock_frames <= self.LOCK_FRAMES, f"LOCKED entered after {self.LOCK_FRAMES} superframes"
+        assert len(rows) == locked[0] + 1, f"restart after the first LOCKED, CAUSE 0x{cause:08x}"
+
+
+for _seed in SEEDS_ACQUISITION_ACCURACY:
+    _name = f"AcquireAccuracy{_seed}"
+    globals()[_name] = pyuvm.test()(
+        type(_name, (AccuracyAcquisition,), {"CHANNEL": build_accuracy_channel(_seed), "SEED": _seed}))
+
+
 LEVELS = ("sy_found", "fo_coarse_done", "fo_lock", "cp_lock", "tr_lock", "ad_converged")
 
 
