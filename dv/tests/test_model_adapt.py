@@ -419,7 +419,13 @@ def test_reseed_on_accumulators():
 
 # start taps and rotation rate path above P = 8
 
-START_TABLE = {7: (10534, 5130, -1421, -784), 15: (9838, 4790, -1327, -732, 670, 0, -178, 50)}
+START_TABLE = {
+    7: (10534, 5130, -1421, -784),
+    9: (9688, 4716, -1307, -721, 660, 0),
+    11: (9688, 4716, -1307, -721, 660, 0),
+    13: (9900, 4819, -1335, -737, 674, 0, -179),
+    15: (9838, 4790, -1327, -732, 670, 0, -178, 50),
+}
 TOP24 = (1 << 23) - 1
 
 
@@ -430,12 +436,13 @@ def expected_start(p, ntaps):
     if p <= 8:
         taps[centre] = 16384
         return taps
-    for k, value in enumerate(START_TABLE[min(ntaps, 15)]):
+    for k, value in enumerate(START_TABLE[min(ntaps, 15)][: centre + 1]):
         taps[centre + k] = taps[centre - k] = value
     return taps
 
 
-@pytest.mark.parametrize("p, ntaps", [(4, 25), (8, 15), (16, 7), (16, 15), (64, 15), (64, 25)])
+@pytest.mark.parametrize("p, ntaps", [(4, 25), (8, 15), (16, 7), (16, 9), (16, 11), (16, 13), (16, 15), (64, 15),
+                                     (64, 25)])
 def test_reset_taps(p, ntaps):
     start = expected_start(p, ntaps)
     assert start.sum() == 16384
@@ -495,6 +502,9 @@ def test_rate_sums_saturate():
     sums = np.array([TOP24 - 5, -TOP24 + 3, 100], dtype=np.int64)
     assert adapt.rate_sum(sums, (100, -100, -32768)).tolist() == [TOP24, -TOP24 - 1, 100 - 32768]
     assert adapt.rate_sum(sums, (-7, 2, 5)).tolist() == [TOP24 - 12, -TOP24 + 5, 105]
+    # the weight multiplies the gradient before the saturating add
+    assert adapt.rate_sum(sums, (-7, 2, 5), 2).tolist() == [TOP24 - 19, -TOP24 + 7, 110]
+    assert adapt.rate_sum(sums, (3, -2, -32768), 2).tolist() == [TOP24, -TOP24 - 1, 100 - 65536]
 
 
 def test_rate_enters_p2_and_q2_before_the_rounding():
@@ -520,16 +530,90 @@ def test_rate_enters_p2_and_q2_before_the_rounding():
     assert terms[1] == 2
 
 
+# FIR loop only, one beat per block, step shifts CMA 9, RDE 7, DD 5 and tracker 6
+FIR_CTRL = 0x0001_0020
+FIR_MU = 0x6579
+STEP_FIELD = {adapt.MODE_CMA: 9, adapt.MODE_RDE: 7}
+
+
+def own_rnd(value, shift):
+    """rnd_s of the specification: floor(v / 2^s) plus bit s - 1 of v."""
+    value = np.asarray(value, dtype=np.int64)
+    if shift == 0:
+        return value
+    return (value >> shift) + ((value >> (shift - 1)) & 1)
+
+
+def fir_run(p, ntaps, state, fmt, monkeypatch, beats=6):
+    """Blind beats in a fixed state with the format committed on the first; every FIR write as (before, sums, after)."""
+    rng = np.random.default_rng(RNG_SEED + 11 + p)
+    model = adapt.AdaptModel(p, ntaps)
+    writes = []
+    real = adapt.fir_write
+
+    def spy(acc_re, acc_im, sum_re, sum_im, *args):
+        after = real(acc_re, acc_im, sum_re, sum_im, *args)
+        writes.append(((acc_re.copy(), acc_im.copy()), (sum_re.copy(), sum_im.copy()), after))
+        return after
+
+    monkeypatch.setattr(adapt, "fir_write", spy)
+    lanes = min(p, 16)
+    records = []
+    for clock in range(beats + 20):
+        rec = idle(cfg_ctrl=2, cfg_adapt_ctrl=FIR_CTRL, seq_state=state, cm_pend_mu=FIR_MU, cm_pend_format=fmt,
+                   cm_pend_taps=ntaps)
+        if 2 <= clock < 2 + beats:
+            rec.update(mi_valid=1, mi_tag=int(clock == 2), mi_reg_valid=1)
+            for bus in ("xi", "xq", "yi", "yq"):
+                rec[f"mi_{bus}"] = fxp.pack(rng.integers(-1400, 1400, p), 12)
+                rec[f"mi_reg_{bus}"] = fxp.pack(rng.integers(-1400, 1400, (lanes, ntaps)), 12)
+        records.append(rec)
+    run(model, records)
+    return writes
+
+
+@pytest.mark.parametrize("p, ntaps", [(4, 15), (8, 15), (16, 7), (64, 15)])
+@pytest.mark.parametrize("state, fmt, mode", [(adapt.SEQ_CMA, adapt.QAM16, adapt.MODE_CMA),
+                                              (adapt.SEQ_RDE, adapt.QAM16, adapt.MODE_RDE),
+                                              (adapt.SEQ_FOE, adapt.QAM16, adapt.MODE_RDE),
+                                              (adapt.SEQ_RDE, adapt.QPSK, adapt.MODE_CMA)],
+                         ids=["cma", "rde", "rde-in-foe", "qpsk-in-rde"])
+def test_fir_step_shift_by_mode_and_p(p, ntaps, state, fmt, mode, monkeypatch):
+    """s = m + a8 + b - 2 - r, with r = 1 for the RDE mode above P = 8 only (a QPSK beat in RDE takes CMA)."""
+    beats = 6
+    writes = fir_run(p, ntaps, state, fmt, monkeypatch, beats)
+    assert len(writes) == beats, "every beat is a block of one"
+    a8 = max(min(p, 16).bit_length() - 1, 3)
+    r = int(p > 8 and mode == adapt.MODE_RDE)
+    shift = STEP_FIELD[mode] + a8 + 0 - 2 - r
+    print(f"P={p} S={state} format={fmt}: FIR step shift {shift}")
+    for number, ((acc_re, acc_im), (sum_re, sum_im), (new_re, new_im)) in enumerate(writes):
+        assert np.any(sum_re) and np.any(sum_im)
+        for acc, total, new in ((acc_re, sum_re, new_re), (acc_im, sum_im, new_im)):
+            want = np.clip(acc + own_rnd(total, shift), -TOP24 - 1, TOP24)
+            assert np.array_equal(new, want), f"block {number}"
+            # one shift more or less would give other accumulators
+            assert not np.array_equal(new, np.clip(acc + own_rnd(total, shift + 1), -TOP24 - 1, TOP24))
+
+
+def test_rde_boost():
+    for p in (4, 8, 16, 32, 64):
+        for mode in (adapt.MODE_NONE, adapt.MODE_CMA, adapt.MODE_RDE, adapt.MODE_DD):
+            assert adapt.rde_boost(p, mode) == int(p > 8 and mode == adapt.MODE_RDE), (p, mode)
+
+
 # rotation loop only: FIR, tracker and centering off, so M and G stay at their reset values
 RATE_CTRL = 0x1004_0020
 FIRST_BEAT = 2
 
 
-def rate_run(p, ntaps, clocks, events, monkeypatch):
+def rate_run(p, ntaps, clocks, events, monkeypatch, states=lambda clock: adapt.SEQ_CMA, level=2000):
     """Drive a beat with a constant rotation gradient in every clock, with events {clock: fields}.
 
-    Returns the rate sums after every clock and, per beat clock, the gradient
-    and the rate terms that its rotation step used.
+    states(clock) is the seq_state input of each clock and level the in-phase
+    amplitude of the output symbols. Returns the rate sums after every clock
+    and, per beat clock, the gradient and the rate terms that its rotation
+    step used.
     """
     model = adapt.AdaptModel(p, ntaps)
     lanes = min(p, 16)
@@ -538,7 +622,7 @@ def rate_run(p, ntaps, clocks, events, monkeypatch):
     reg_yq = np.zeros((lanes, ntaps), dtype=np.int64)
     reg_xi[:, centre] = 2047
     reg_yq[:, centre] = 2047
-    beat = {"mi_xi": fxp.pack(np.full(p, 2000), 12), "mi_xq": 0, "mi_yi": fxp.pack(np.full(p, 2000), 12),
+    beat = {"mi_xi": fxp.pack(np.full(p, level), 12), "mi_xq": 0, "mi_yi": fxp.pack(np.full(p, level), 12),
             "mi_yq": 0, "mi_reg_valid": 1, "mi_reg_xi": fxp.pack(reg_xi, 12), "mi_reg_xq": 0,
             "mi_reg_yi": 0, "mi_reg_yq": fxp.pack(reg_yq, 12)}
     used = {}
@@ -552,7 +636,7 @@ def rate_run(p, ntaps, clocks, events, monkeypatch):
     monkeypatch.setattr(adapt, "rotation_gradient", spy)
     sums = []
     for clock in range(clocks):
-        rec = idle(cfg_ctrl=2, cfg_adapt_ctrl=RATE_CTRL, seq_state=adapt.SEQ_CMA,
+        rec = idle(cfg_ctrl=2, cfg_adapt_ctrl=RATE_CTRL, seq_state=states(clock),
                    mi_valid=int(clock >= FIRST_BEAT), _clock=clock, **beat)
         rec.update(events.get(clock, {}))
         model.clock(rec)
@@ -560,15 +644,15 @@ def rate_run(p, ntaps, clocks, events, monkeypatch):
     return sums, used
 
 
-def expected_sums(gradient, clocks, zero, blocked):
-    """Rate sums after each clock: a write at b + 15 for the beat of clock b adds the gradient."""
+def expected_sums(gradient, clocks, zero, blocked, weight=lambda clock: 2):
+    """Rate sums after each clock: a write at b + 15 for the beat of clock b adds weight(b + 15) times the gradient."""
     sums = []
     value = (0, 0, 0)
     for clock in range(clocks):
         if clock in zero:
             value = (0, 0, 0)
         elif clock - 15 >= FIRST_BEAT and clock not in blocked:
-            value = tuple(max(-TOP24 - 1, min(TOP24, v + g)) for v, g in zip(value, gradient))
+            value = tuple(max(-TOP24 - 1, min(TOP24, v + weight(clock) * g)) for v, g in zip(value, gradient))
         sums.append(value)
     return sums
 
@@ -602,6 +686,46 @@ def test_rate_sums_follow_the_rotation_writes(p, ntaps, monkeypatch):
     for clock, (_, rate) in used.items():
         before = sums[clock + 9] if clock + 9 >= 0 else (0, 0, 0)
         assert rate == tuple(half_even(v, 6) for v in before), clock
+
+
+BLIND_STATES = (adapt.SEQ_CMA, adapt.SEQ_FRAME, adapt.SEQ_FOE, adapt.SEQ_CPR, adapt.SEQ_RDE)
+# seq_state input from each clock on: every tracker state, with a move back to the blind states from LOCKED
+STATE_PLAN = ((0, adapt.SEQ_CMA), (40, adapt.SEQ_FRAME), (63, adapt.SEQ_FOE), (81, adapt.SEQ_CPR),
+              (100, adapt.SEQ_RDE), (121, adapt.SEQ_DD), (150, adapt.SEQ_LOCKED), (190, adapt.SEQ_FRAME),
+              (214, adapt.SEQ_RDE), (235, adapt.SEQ_DD), (252, adapt.SEQ_RDE))
+
+
+def planned_state(clock):
+    return [state for start, state in STATE_PLAN if start <= clock][-1]
+
+
+@pytest.mark.parametrize("p, ntaps", [(16, 7), (64, 15)])
+def test_rate_weight_follows_the_state_of_the_write_clock(p, ntaps, monkeypatch):
+    """n is 2 while S names a blind FIR error and 1 in DD and LOCKED, with the S of the clock of the write.
+
+    S is the registered seq_state, so the write at the end of clock c takes
+    the seq_state input of clock c - 1.
+    """
+    clocks = 280
+    sums, used = rate_run(p, ntaps, clocks, {}, monkeypatch, states=planned_state, level=1200)
+    gradients = {gradient for gradient, _ in used.values()}
+    assert len(gradients) == 1
+    gradient = gradients.pop()
+    assert all(gradient), "every part of the gradient is nonzero"
+
+    def weight(clock):
+        return 2 if planned_state(clock - 1) in BLIND_STATES else 1
+
+    want = expected_sums(gradient, clocks, set(), set(), weight)
+    assert max(abs(v) for value in want for v in value) < TOP24, "the sums stay inside their range"
+    print(f"P={p}: gradient {gradient}, sums at the end {sums[-1]}")
+
+    # the rule must tell the S of the write clock from the S one clock either side and from that of the beat
+    for other in (lambda c: planned_state(c), lambda c: planned_state(c - 2), lambda c: planned_state(c - 16)):
+        assert want != expected_sums(gradient, clocks, set(), set(),
+                                     lambda c, other=other: 2 if other(c) in BLIND_STATES else 1)
+    for clock, (value, expected) in enumerate(zip(sums, want)):
+        assert value == expected, f"clock {clock}: sums {value}, expected {expected} (S {planned_state(clock - 1)})"
 
 
 def test_no_rate_path_up_to_p8(monkeypatch):

@@ -409,7 +409,8 @@ class AdaptModel(UnitModel):
         threshold = fxp.field(thr, 16, 16) if kind == MODE_DD else fxp.field(thr, 0, 16) + floor
         self.count = convergence_count(self.count, self.power, threshold, kind, self.mode)
         self.mode = kind
-        self.schedule(t + 1, "fir_write", (self.block_re.copy(), self.block_im.copy(), shift, block_log2))
+        boost = rde_boost(self.p, kind)
+        self.schedule(t + 1, "fir_write", (self.block_re.copy(), self.block_im.copy(), shift, block_log2, boost))
         self.block_re[:] = 0
         self.block_im[:] = 0
         self.block_count = 0
@@ -519,11 +520,11 @@ class AdaptModel(UnitModel):
         self.block_step(t, rec, block_beat, clear)
         allowed = owner and not suspended and not operation
         if "fir" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_FIR_EN, 1):
-            sum_re, sum_im, shift, block_log2 = writes["fir"]
+            sum_re, sum_im, shift, block_log2, boost = writes["fir"]
             active = active_taps(self.ntaps, count)
             leak = fxp.field(adapt_ctrl, ADAPT_LEAK, 4)
             self.taps_re, self.taps_im = fir_write(self.taps_re, self.taps_im, sum_re, sum_im, shift,
-                                                   self.step_log2, block_log2, leak, active)
+                                                   self.step_log2, block_log2, leak, active, boost)
             self.load(t + 1, "taps")
         if "trk" in writes and allowed and fxp.field(adapt_ctrl, ADAPT_TRK_EN, 1):
             (step_re, step_im), mu_trk = writes["trk"]
@@ -539,7 +540,7 @@ class AdaptModel(UnitModel):
             self.rot_re, self.rot_im = matrix_write(self.rot_re, self.rot_im, step_re, step_im, shift, correction)
             self.load(t + 1, "rot")
             if self.has_rate:
-                self.rate = rate_sum(self.rate, gradient)
+                self.rate = rate_sum(self.rate, gradient, rate_weight(state))
         if not owner or not rot_enable:
             self.rate = np.zeros(3, dtype=np.int64)
 
@@ -754,9 +755,14 @@ def step_log2(lanes_log2):
     return max(lanes_log2, 3)
 
 
-def fir_write(acc_re, acc_im, sum_re, sum_im, mu, lanes_log2, block_log2, leak, active):
+def rde_boost(p, mode):
+    """r of the FIR step shift: 1 for a block of the RDE mode above P = 8, which doubles its step."""
+    return int(p > SMALL_P_MAX and mode == MODE_RDE)
+
+
+def fir_write(acc_re, acc_im, sum_re, sum_im, mu, lanes_log2, block_log2, leak, active, boost=0):
     """Accumulators after a block end: leakage, rounded block sum, inactive taps cleared."""
-    shift = mu + lanes_log2 + block_log2 - 2
+    shift = mu + lanes_log2 + block_log2 - 2 - boost
 
     def one(acc, total):
         acc = fxp.i64(acc)
@@ -920,9 +926,18 @@ def rate_terms(sums):
     return tuple(int(rne(value, RATE_SHIFT)) for value in sums)
 
 
-def rate_sum(sums, gradient):
-    """Rate sums after a rotation write that adds the gradient (gp, gq re, gq im) of its beat."""
-    return fxp.sat(fxp.i64(sums) + fxp.i64(gradient), RATE_W)
+def rate_weight(state):
+    """n of the rate sums: 2 while S names a blind FIR error (CMA to RDE), 1 in DD and LOCKED.
+
+    Writes still in flight when CTRL.SEQ_EN is cleared meet IDLE or WAIT,
+    and they take 1 as well.
+    """
+    return 2 if SEQ_CMA <= state <= SEQ_RDE else 1
+
+
+def rate_sum(sums, gradient, weight=1):
+    """Rate sums after a rotation write that adds n times the gradient (gp, gq re, gq im) of its beat."""
+    return fxp.sat(fxp.i64(sums) + weight * fxp.i64(gradient), RATE_W)
 
 
 def start_taps(p, ntaps):
