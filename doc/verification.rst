@@ -358,20 +358,25 @@ Equalization and adaptation
        receiver on the channel of ``test_top_accuracy_p64`` (seeds 8111 to
        8114, eight superframes, RDE after one superframe and the frame
        search after two, SNR from two superframes after tracking)
-     - 17.68 to 17.80 dB on both outputs against 17.54 to 17.72 dB for the
+     - 17.69 to 17.80 dB on both outputs against 17.55 to 17.74 dB for the
        float receiver, target 16.8 dB. The models with the unit start tap
        and no rate path read 0.86 to 15.49 dB on the same seeds.
      - ``test_adapt_trajectory_p64``
-   * - Start taps and rotation rate path of the zm_adapt and zm_mimo
-       models above P = 8, with a beat of constant rotation gradient in
-       every clock at P = 16 and 64 and a closed rotation loop on QPSK at
-       16 lanes under 3e-4 rad of SOP rotation per beat
-     - hxx and hyy equal the table of the zm_adapt specification after
-       reset and after a restart, and the unit tap at P = 4 and 8. The rate
-       sums grow by the gradient from the first rotation write, 15 clocks
-       after the first beat, stop at 2^23 - 1, hold through a re-seed and
-       clear on ``ROT_EN`` or ``ADAPT_EN`` low and on a restart. Crosstalk
-       is -77.5 dB with the rate path against -46.3 dB without it.
+   * - Start taps, rotation rate path and RDE step of the zm_adapt and
+       zm_mimo models above P = 8, with a beat of constant rotation gradient
+       in every clock at P = 16 and 64, blind FIR blocks of one beat at P =
+       4, 8, 16 and 64, and a closed rotation loop on QPSK at 16 lanes under
+       3e-4 rad of SOP rotation per beat
+     - hxx and hyy equal the table of the zm_adapt specification for NTAPS
+       of 7 to 25 after reset and after a restart, and the unit tap at P = 4
+       and 8. The rate sums grow by twice the gradient in CMA to RDE and by
+       the gradient in DD and LOCKED, with the state registered in the
+       clock before the write, from the first rotation write, 15 clocks
+       after the first beat. They stop at 2^23 - 1, hold through a re-seed
+       and clear on ``ROT_EN`` or ``ADAPT_EN`` low and on a restart. The FIR
+       step shift is one less for a block of RDE beats above P = 8 and
+       unchanged for CMA, for QPSK in RDE and at P = 4 and 8. Crosstalk is
+       -77.5 dB with the rate path against -46.3 dB without it.
      - ``test_model_adapt``, ``test_model_mimo``
        (``test_reset_taps_without_a_load``)
 
@@ -2928,12 +2933,11 @@ seeds rather than removing them. A lock rule that waits for a full EVM
 block, or a longer first block, was not tried, because it changes the
 sequencer.
 
-The zm_adapt model does not yet weight the rate sums by 2 before DD or
-double the RDE step above P = 8. For the adapt runs above both rules
-were added to it outside the test suite, and with them zm_adapt against
-its model at the mid build passes. In the suite that case
-(``test_unit_against_model[adapt-mid]``) is an expected failure until
-the model has them.
+The zm_adapt model weights the rate sums by 2 before DD and doubles the
+RDE step above P = 8, as the adapt runs above did.
+``test_unit_against_model[adapt-mid]`` (P = 16) compares zm_adapt with
+it while the sequencer state steps from CMA to LOCKED and back and
+``ROT_EN`` or ``ADAPT_EN`` drops for single clocks, and it passes.
 
 Seed 8112 sits close to the accuracy target. In a run of four
 superframes after the lock, outside the test suite with the RDE step not

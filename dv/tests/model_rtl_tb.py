@@ -70,6 +70,33 @@ class Restarts:
         return self.state
 
 
+class StateWalk:
+    """Sequencer states for adapt: CMA to LOCKED in order, then back to CMA or FRAME, each held 30 to 90 clocks.
+
+    Every FIR error kind, RDE step and rate weight is then met, and so are
+    the clocks at which each of them changes.
+    """
+
+    ORDER = (2, 3, 4, 5, 6, 7, 8)
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.index = 0
+        self.left = self.dwell()
+
+    def dwell(self):
+        return int(self.rng.integers(30, 91))
+
+    def clock(self):
+        self.left -= 1
+        if self.left <= 0:
+            self.index = (self.index + 1) % len(self.ORDER)
+            if self.index == 0:
+                self.index = int(self.rng.integers(0, 2))
+            self.left = self.dwell()
+        return self.ORDER[self.index]
+
+
 class Stimulus:
     """Random per-clock inputs of one unit, with a frame-tagged symbol stream where it needs one."""
 
@@ -82,6 +109,7 @@ class Stimulus:
         self.config["seq_state"] = {"cpr": 8, "demap": 8, "foe": 5, "sync": 8, "mon": 8}.get(unit, 2)
         self.later = {}
         self.restart = Restarts(rng) if unit == "demap" else None
+        self.walk = StateWalk(rng) if unit == "adapt" else None
 
     def flush(self):
         """Drop the beats in flight, as a reset of the whole chain does."""
@@ -138,6 +166,8 @@ class Stimulus:
         unit = self.unit
         if self.restart:
             rec["seq_state"] = self.restart.clock()
+        if self.walk:
+            rec["seq_state"] = self.walk.clock()
         if unit == "ingress":
             buses = self.lanes(2 * self.p, fxp.ADC_W, 127)
             rec.update({"adc_valid": valid, "cm_tok": token, "cm_tok_lane": lane})
@@ -181,6 +211,11 @@ class Stimulus:
             if unit == "adapt":
                 rec.update({"seq_reseed": int(rng.random() < 0.005), "sy_swap_req": int(rng.random() < 0.005),
                             "seq_clear": int(rng.random() < 0.003)})
+                # drop ROT_EN or ADAPT_EN for a clock, which clears the rate sums
+                if rng.random() < 0.01:
+                    rec["cfg_adapt_ctrl"] = self.config["cfg_adapt_ctrl"] & ~(1 << 18)
+                if rng.random() < 0.003:
+                    rec["cfg_ctrl"] = self.config["cfg_ctrl"] & ~2
         return rec
 
 
@@ -216,7 +251,7 @@ async def drive_and_check(dut, unit):
         in_reset = reset_at <= clock < reset_at + 3
         dut.rst_n.value = 0 if clock < 2 or in_reset else 1
         rec = stimulus.clock(clock)
-        if stimulus.restart and rec["seq_state"] != state:
+        if (stimulus.restart or stimulus.walk) and rec["seq_state"] != state:
             dut._log.info(f"{unit}: seq_state {state} to {rec['seq_state']} at clock {clock}")
             state = rec["seq_state"]
         # Upstream units share the reset, so only the ADC side can be valid while it is low.

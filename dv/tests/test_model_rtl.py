@@ -23,10 +23,10 @@ PARAMS = {
 
 # units whose sources use modules of another unit
 EXTRA_LISTS = {}
-# enough clocks for one statistics period of ingress at P = 8, and for
+# enough clocks for one statistics period of ingress at P = 8, for
 # several noise blocks and restarts of demap, so that beats meet each
-# change of its scale
-CLOCKS = {"ingress": 2600, "demap": 8000}
+# change of its scale, and for adapt to walk the sequencer states twice
+CLOCKS = {"ingress": 2600, "demap": 8000, "adapt": 1500}
 
 
 def has_rtl(unit):
@@ -34,10 +34,7 @@ def has_rtl(unit):
 
 
 # expected failures by (unit, build), with their reasons
-KNOWN = {
-    ("adapt", "mid"): "the zm_adapt model does not yet weight the rotation rate sums by 2 before DD or double the "
-                      "RDE step above P = 8, as its specification does",
-}
+KNOWN = {}
 
 
 # units whose rules differ above P = 8, which are also checked at the mid build

@@ -140,7 +140,7 @@ the verification document.
 - [Symbol errors under random commits](doc/verification.rst#symbol-errors-under-random-commits). The reconfiguration target is not met (expected failure), because 3 symbol errors fall in 51 superframes, all far from any commit and at a rate that white noise at the present implementation loss explains.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
-- [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64[8112]` is an expected failure, because its Y output reads 16.67 dB in the superframe measured, 0.13 dB under the target, although it locks at 3.05 superframes and holds. `test_top_acquisition_p64_19_of_20` is an expected failure, because 2 of its 20 seeds restart with cause EVM at the end of the first 64-pilot block of LOCKED, while the FIR is still settling from the DD entry, because at P=64 it settles over about half a superframe and DD is left after one passing block of eight pilots. `test_unit_against_model[adapt-mid]` is an expected failure, because the zm_adapt model does not yet weight the rate sums by 2 before DD or double the RDE step above P=8, as the specification does.
+- [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64[8112]` is an expected failure, because its Y output reads 16.67 dB in the superframe measured, 0.13 dB under the target, although it locks at 3.05 superframes and holds. `test_top_acquisition_p64_19_of_20` is an expected failure, because 2 of its 20 seeds restart with cause EVM at the end of the first 64-pilot block of LOCKED, while the FIR is still settling from the DD entry, because at P=64 it settles over about half a superframe and DD is left after one passing block of eight pilots.
 - [Cycle-slip seed 8304](doc/verification.rst#cycle-slip-runs). The cycle-slip target is not met, because seed 8304 stays in CPR without `cp_lock` for the 8 superframes of its run on the present RTL, where it once locked at 3.94 superframes, and the cause was not located.
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and acquisition seed 8200 locks 3 beats inside the four-superframe bound.
 - [Short EVM blocks in DD](doc/verification.rst#short-evm-blocks-in-dd). DD waits for a pilot EVM result of eight pilots before LOCKED, which costs about 75 clocks at P = 8, and 64 beats more for each block that does not pass, and which a link within about 3 dB of the `EVM_MAX` limit can pass by chance before the first full block ends its lock with cause EVM.
