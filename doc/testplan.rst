@@ -30,6 +30,7 @@ Part                            Contents
 ``tests/top/``                  cocotb test modules of ``zm_top`` and the ADC player
 ``tests/test_top_*.py``         pytest entries, one build per parameter set
 ``tests/test_channel.py``       checks of the channel, the transmitter and the float receiver
+``tests/test_float_p64.py``     the float receiver at the default build on the accuracy channel
 =============================== ================================================================
 
 Each top-level test is a pyuvm ``uvm_test``. Its environment holds the ADC
@@ -280,6 +281,10 @@ accuracy by build              the accuracy channel without CD at P=4 and P=64, 
                                16.8 dB on each polarization                      ``test_top_accuracy_p64`` (``make targets``)
 acquisition target             19 of 20 seeded channels lock blind within four   ``test_top_acquisition_19_of_20``            written,
                                superframes, misses printed                       (``make targets``)                           own target
+acquisition at P=64            19 of 20 accuracy channels without CD (seeds      ``test_top_acquisition_p64_19_of_20``        written,
+                               8400 to 8419) lock blind at the default build     (``make targets``)                           own target
+                               within four superframes and hold LOCKED for one
+                               superframe after it, misses printed
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds from  ``CycleSlipsSeed8301`` to ``8304``           written,
                                the first LOCKED, no restart, half turn or        (``make targets``)                           own target
                                rotated block, after a lock within eight
@@ -366,6 +371,17 @@ FIR blocks of several beats    BLOCK 2 from reset in 16QAM, tap loads four      
                                clocks apart in CMA, RDE, DD and LOCKED, mimo and                                              failure
                                adapt bit-exact, lock, no restart, output checks
                                of the blind cases
+rate path and start taps       the start taps of the specification's table       ``test_model_adapt``,                        written
+(above P = 8)                  after reset and after a restart (the unit tap up  ``test_model_mimo``
+                               to P = 8), rate sums that grow by the gradient of
+                               each rotation write, saturate, hold in suspended
+                               clocks and clear on ROT_EN or ADAPT_EN low and on
+                               a restart, rate terms from the sums ten clocks
+                               after the beat, a constant SOP rate followed
+                               without the lag of the first-order loop
+bit-exact models at P = 64     zm_mimo and zm_adapt models beside the float      ``test_adapt_trajectory_p64``                written
+                               receiver on the P = 64 accuracy channel, seeds
+                               8111 to 8114, output SNR within 1.2 dB of 18 dB
 IQ imbalance and DC residual   residual after ingress against the specified      none                                         not yet
                                limit
 AGC settling                   from saturated and all-zero input                 ``SaturatedInput``, ``LosAllZero``           recovery only

@@ -170,9 +170,18 @@ Requirement targets
      - ``test_top_accuracy_small`` (8111, in CI), ``make targets``
        (``test_top_accuracy_small_seeds``)
    * - The same channel at the default build (P = 64), seeds 8111 to 8114
-     - not met (expected failure): no LOCKED within four superframes on any
-       seed; see Accuracy at P = 64
+     - met on 8111, 8113 and 8114: LOCKED at 3.05 superframes, no
+       restart, output SNR 17.50 / 17.48, 17.47 / 17.44 and 17.36 / 17.51
+       dB. Not met on 8112 (expected failure): LOCKED at 3.05 superframes
+       with no restart, 16.84 / 16.67 dB; see Accuracy at P = 64
      - ``make targets`` (``test_top_accuracy_p64``)
+   * - Acquisition on the same channel at the default build, seeds 8400
+       to 8419
+     - not met (expected failure): 18 of 20 enter LOCKED at 3.05 to 3.56
+       superframes and hold it for a superframe; 8405 and 8418 enter
+       LOCKED at 3.05 and 3.18 superframes and restart with cause EVM 64
+       beats later; about 40 s of wall time per seed, two seeds at a time
+     - ``make targets`` (``test_top_acquisition_p64_19_of_20``)
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
        offset)
@@ -349,6 +358,31 @@ Equalization and adaptation
        0.09 dB of the float from one superframe after tracking (limit
        0.5 dB), output SNR 17.12 / 17.29 dB against 16.94 / 17.16 dB
      - ``test_adapt_trajectory``
+   * - Bit-exact zm_mimo and zm_adapt models at P = 64 beside the float
+       receiver on the channel of ``test_top_accuracy_p64`` (seeds 8111 to
+       8114, eight superframes, RDE after one superframe and the frame
+       search after two, SNR from two superframes after tracking)
+     - 17.69 to 17.80 dB on both outputs against 17.55 to 17.74 dB for the
+       float receiver, target 16.8 dB. The models with the unit start tap
+       and no rate path read 0.86 to 15.49 dB on the same seeds.
+     - ``test_adapt_trajectory_p64``
+   * - Start taps, rotation rate path and RDE step of the zm_adapt and
+       zm_mimo models above P = 8, with a beat of constant rotation gradient
+       in every clock at P = 16 and 64, blind FIR blocks of one beat at P =
+       4, 8, 16 and 64, and a closed rotation loop on QPSK at 16 lanes under
+       3e-4 rad of SOP rotation per beat
+     - hxx and hyy equal the table of the zm_adapt specification for NTAPS
+       of 7 to 25 after reset and after a restart, and the unit tap at P = 4
+       and 8. The rate sums grow by twice the gradient in CMA to RDE and by
+       the gradient in DD and LOCKED, with the state registered in the
+       clock before the write, from the first rotation write, 15 clocks
+       after the first beat. They stop at 2^23 - 1, hold through a re-seed
+       and clear on ``ROT_EN`` or ``ADAPT_EN`` low and on a restart. The FIR
+       step shift is one less for a block of RDE beats above P = 8 and
+       unchanged for CMA, for QPSK in RDE and at P = 4 and 8. Crosstalk is
+       -77.5 dB with the rate path against -46.3 dB without it.
+     - ``test_model_adapt``, ``test_model_mimo``
+       (``test_reset_taps_without_a_load``)
 
 The centering case starts from taps written off centre, because no
 condition of the channel moves the FIR energy by itself. A delay common to
@@ -2926,15 +2960,74 @@ Accuracy at P = 64
 ~~~~~~~~~~~~~~~~~~
 
 ``test_top_accuracy_p64`` (``make targets``) runs the channel of
-``test_top_accuracy_small`` at the default build and is an expected
-failure. No seed enters LOCKED within four superframes. Seeds 8111, 8113
-and 8114 enter CPR at 2.23, 2.46 and 2.19 superframes and stay there,
-and 8112 passes RDE and DD at 2.95 superframes and restarts with cause
-0x0001_0073.
+``test_top_accuracy_small`` at the default build, and
+``test_top_acquisition_p64_19_of_20`` (``make targets``) runs it on seeds
+8400 to 8419 and requires 19 of them to enter LOCKED within four
+superframes and hold it for one superframe more. Above P = 8 zm_adapt
+has the rotation rate path, whose sums take each gradient twice before
+DD, the low-pass start taps and the doubled RDE step. Every seed leaves
+CMA at 1.25 to 1.52 superframes, and the sequencer enters RDE at 2.89
+superframes and DD 16 beats later on all but one of them (8416 at 2.97
+in one run). The present RTL and two earlier versions of these rules
+gave:
 
-zm_adapt steps every loop once per beat on the mean gradient of 16
-lanes, so at P = 64 a loop moves eight times less per symbol than at
-P = 8. The runs below were made outside the test suite on seeds 8111
+=================================================== =====================================================
+Run at P = 64 (``make targets``)                    Result
+=================================================== =====================================================
+present RTL, ``test_top_accuracy_p64``              8111, 8113 and 8114 met: LOCKED at 3.05
+                                                    superframes, no restart, 17.50 / 17.48,
+                                                    17.47 / 17.44 and 17.36 / 17.51 dB. 8112 not met
+                                                    (expected failure): LOCKED at 3.05 superframes,
+                                                    no restart, 16.84 / 16.67 dB
+present RTL, ``test_top_acquisition_p64_19_of_20``  18 of 20 (expected failure). The 18 enter LOCKED
+                                                    at 3.05 to 3.56 superframes and hold it. 8405 and
+                                                    8418 enter LOCKED at 3.05 and 3.18 superframes and
+                                                    restart with cause EVM 64 beats later
+RDE step not doubled                                the same on the four accuracy seeds (8112 at
+                                                    16.83 / 16.68 dB). 18 of 20 acquisitions, 8413
+                                                    and 8416 restart with cause EVM
+RDE step not doubled, rate sums taking each         8112 restarts from LOCKED with cause EVM at the
+gradient once                                       end of the first 64-pilot block. 18 of 20
+                                                    acquisitions, 8407 restarts from LOCKED with
+                                                    cause EVM and 8416 from DD with cause SLIP
+=================================================== =====================================================
+
+The acquisition misses come from the settling of the FIR after DD is
+entered. At P = 64 the decision-directed FIR steps once per 64-symbol
+beat, so it takes about half a superframe from the DD entry to settle,
+where at P = 8 it takes a sixteenth, and DD is left for LOCKED after one
+passing block of eight pilots (see Short EVM blocks in DD). The first
+64-pilot block of LOCKED then falls in the settling. Run outside the
+test suite with the output SNR taken over each eighth of a superframe,
+seed 8416 (RDE step not doubled) read 14.5 / 13.4 dB in the eighths that
+hold that block and 17.1 to 17.8 dB a superframe later. On that build,
+mimo, sync, foe, cpr and adapt matched their bit-exact models over the
+4,304 clocks of that run, and on the present RTL adapt matched over the
+4,044 clocks of 8416 from reset to LOCKED, so the RTL follows its rules.
+With the same rules the float receiver reads 16.0 / 16.7 dB in that
+first eighth on 8416 and 17.1 / 17.0 dB on 8413, where the RTL missed,
+so it does not predict which seeds miss. Each change of the rules moved the misses to other
+seeds rather than removing them. A lock rule that waits for a full EVM
+block, or a longer first block, was not tried, because it changes the
+sequencer.
+
+The zm_adapt model weights the rate sums by 2 before DD and doubles the
+RDE step above P = 8, as the adapt runs above did.
+``test_unit_against_model[adapt-mid]`` (P = 16) compares zm_adapt with
+it while the sequencer state steps from CMA to LOCKED and back and
+``ROT_EN`` or ``ADAPT_EN`` drops for single clocks, and it passes.
+
+Seed 8112 sits close to the accuracy target. In a run of four
+superframes after the lock, outside the test suite with the RDE step not
+doubled, its outputs read 16.3 to 17.8 dB by eighths of a superframe
+from the second superframe after the lock on, and the superframe that
+the test measures fell below 16.8 dB on Y. What sets the lower level on
+this seed was not found.
+
+Before the rules above P = 8, no seed of ``test_top_accuracy_p64``
+entered LOCKED within four superframes. zm_adapt steps every loop once
+per beat on the mean gradient of 16 lanes, so at P = 64 a loop moves
+eight times less per symbol than at P = 8. The runs below were made outside the test suite on seeds 8111
 and 8112, with one channel condition removed or ``SH_MU`` committed with
 the format:
 
@@ -2953,33 +3046,57 @@ or eight times larger), 0x5586 (tracker and DD      0x5686, LOCKED at 3.98 and r
 step twice larger)
 =================================================== =====================================================
 
-The float receiver misses at P = 64 as well, so the algorithm, not the
-RTL, falls short there. It ran with ``float_rx.measure_blind`` outside
-the test suite, with its RDE change at 256 beats and its frame search at
-512 beats so that it enters DD at about the time of the RTL:
+The float receiver with the same rules missed at P = 64 as well, so the
+algorithm, not the RTL, fell short there, and the rate path and the
+low-pass start taps were chosen from the float study below.
+``test_float_accuracy_p64`` (in CI) runs the float receiver with these
+rules on seeds 8111 to 8114 of the channel of ``test_top_accuracy_p64``
+and requires 16.8 dB on both outputs. With the present rules it reads
+17.61 / 17.55, 17.57 / 17.61, 17.66 / 17.62 and 17.74 / 17.73 dB. The
+study ran before the rate sums took each gradient twice before DD and
+before the RDE step was doubled. It ran
+``float_rx.measure_blind`` over eight superframes, with its RDE change at
+256 beats and its frame search at 512 beats, so that it enters DD at
+about the time of the RTL, and measured the superframes from two after
+the frame search on:
 
 =================================================== =====================================================
-Float receiver, seed 8111 unless stated             Output SNR X / Y
+Float receiver at P = 64                            Output SNR X / Y, seeds 8111 and 8112
 =================================================== =====================================================
-every loop real, P = 64                             -0.62 / -0.67 dB, track lost (8112: 4.53 / 2.99 dB)
-known carrier phase                                 15.35 / 15.28 dB (8112: 15.39 / 15.30 dB)
-FIR at the known channel                            17.93 / 17.85 dB (8112: 17.83 / 17.87 dB)
-tracker and rotation at the true SOP                17.08 / 17.05 dB
-no SOP rotation                                     16.95 / 16.97 dB
-no DGD                                              15.88 / 15.93 dB
-rotation step twice larger                          15.68 / 15.60 dB (8112: 15.77 / 15.73 dB)
-rotation step four or eight times larger            8.12 / 8.81 and 3.51 / 3.27 dB
-every loop real, P = 8                              17.56 / 17.54 dB
+rules of the present RTL                            14.41 / 0.94 and 2.76 / 1.82 dB, track lost
+every step eight times larger (the step per symbol  track lost, the taps diverge
+of P = 8)
+tracker and rotation at the true SOP                16.85 / 16.80 and 16.77 / 16.82 dB
+tracker and rotation steps twice larger, on all 64  16.01 / 15.98 and 16.00 / 15.95 dB
+lanes
+rate path only                                      16.68 / 16.63 and 16.60 / 16.66 dB
+low-pass start taps only                            16.29 / 13.65 dB, and track lost on 8112
+rate path and low-pass start taps                   17.60 / 17.54 and 17.56 / 17.59 dB, 17.47 to 17.72 dB
+                                                    on every output of seeds 8111 to 8122
+P = 8, RDE change and search at 1024 beats          17.56 / 17.54 and 17.59 / 17.55 dB, the same as
+                                                    before (the rules of P = 8 are unchanged)
 =================================================== =====================================================
 
-The polarization loops are the ones that fall short. With the rotation
-stage at the true SOP the float receiver meets the target, and with the
-real loops it loses track. A rotation step twice larger keeps track but
-stays 1 dB short, and larger steps add more gradient noise, because each
-beat feeds only 16 of its 64 symbols to the loops. No ``SH_MU`` setting
-tried locked the RTL. A change of the loops at P = 64 (more adaptation
-lanes, or a rotation update that is not driven by the CMA error) has not
-been made.
+The polarization loops fell short first. At P = 64 they step once per
+64-symbol beat over the same delay in clocks as at P = 8, and a first-order
+rotation loop that is stable over that delay lags a 1 Mrad/s rotation. The
+rate path removes the lag. The FIR then limits, because from a unit tap it
+learns to stop the noise above the signal band only slowly. A FIR leakage
+of 2^-12 in place of the low-pass taps (with the rate path and the
+polarization gradients on all 64 lanes) reached 16.9 to 17.3 dB on five
+of seeds 8111 to 8116, which points to that cause, but lost track on 8115.
+With the RDE change at 128 beats and the frame search at 256, one
+superframe earlier, and six superframes in all, the new rules read 16.95
+to 17.76 dB on 11 of seeds 8111 to 8122 over the two superframes measured.
+On seed 8121 the Y output read 6.5 dB in the first of them and 17.54 dB
+in the next, so an early DD entry can still cost a superframe.
+Larger FIR steps are not stable over the loop delays. Twice the CMA step
+lost the signal, and twice the decision step cost about 2 dB even with
+the rotation stage at the true SOP. With 1000 ps/nm of CD, which the
+channel of ``test_top_accuracy_p64`` does not have, the float receiver at
+P = 64 loses the Y output on seeds 8111 and 8112 under the present rules
+and the new ones alike, while P = 8 and P = 16 track. That case has not
+been investigated.
 
 Float receiver timing and modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2991,11 +3108,19 @@ beat whose error it carries: 15 for the tracker, 35 for the rotation
 stage, 27 for the blind FIR and 58 for the decision-directed FIR. These are
 the zm_adapt loop latencies at P = 8 (10, 17, 15 and 46 clocks) plus the
 zm_mimo stages from where the set is used to the output, and the float
-receiver uses the same beat counts at every P, so its bound at another P
-is approximate. Below eight lanes it scales every step by the lanes over
-eight, as zm_adapt does. It changes the FIR error from CMA to RDE at a fixed beat
-and to the decision error on its own frame search rather than by the
-sequencer, and it has no tap centering and no error saturation.
+receiver uses the same beat counts at every P. They also hold at P = 64,
+where zm_mimo has the same look-ahead (D = 2) and zm_cpr the same 22
+clocks to its pre-hold outputs, but at P = 4 and P = 16 the RTL differs
+by one or two clocks, so the bound there is approximate. Below eight
+lanes the float receiver scales every step by the lanes over eight, as
+zm_adapt does. Above P = 8 it starts the FIR from the low-pass taps,
+doubles the RDE step and adds the rate path to the rotation steps, with
+each step counted twice in the sum before DD, as the zm_adapt
+specification gives them, and with the sum of every earlier step where
+the specification leaves out the last five beats. It changes the FIR error from CMA to RDE
+at a fixed beat and to the decision error on its own frame search rather
+than by the sequencer, and it has no tap centering and no error
+saturation.
 
 Half turn at a reference
 ~~~~~~~~~~~~~~~~~~~~~~~~

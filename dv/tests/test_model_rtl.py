@@ -23,10 +23,10 @@ PARAMS = {
 
 # units whose sources use modules of another unit
 EXTRA_LISTS = {}
-# enough clocks for one statistics period of ingress at P = 8, and for
+# enough clocks for one statistics period of ingress at P = 8, for
 # several noise blocks and restarts of demap, so that beats meet each
-# change of its scale
-CLOCKS = {"ingress": 2600, "demap": 8000}
+# change of its scale, and for adapt to walk the sequencer states twice
+CLOCKS = {"ingress": 2600, "demap": 8000, "adapt": 1500}
 
 
 def has_rtl(unit):
@@ -37,9 +37,13 @@ def has_rtl(unit):
 KNOWN = {}
 
 
+# units whose rules differ above P = 8, which are also checked at the mid build
+ABOVE_P8 = ("adapt",)
+
+
 def cases():
     for unit in UNITS:
-        for build in ("main", "small"):
+        for build in ("main", "small") + (("mid",) if unit in ABOVE_P8 else ()):
             reason = KNOWN.get((unit, build))
             marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
             yield pytest.param(unit, build, marks=marks, id=f"{unit}-{build}")

@@ -448,27 +448,31 @@ module zm_adapt #(
   );
 
   zm_adapt_rot #(
+      .P     (P),
       .NADAPT(NADAPT)
   ) u_rot (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rt_valid     (ad_bl_err_valid && ad_bl_side_err[0]),
-      .rt_mu        (ad_bl_side_err[SIDE_TRK+:ZM_MU_SHIFT_W]),
-      .rt_ex_re     (ad_bl_cx_re),
-      .rt_ex_im     (ad_bl_cx_im),
-      .rt_ey_re     (ad_bl_cy_re),
-      .rt_ey_im     (ad_bl_cy_im),
-      .rt_ux_re     (ad_centre_reg[0*LANES_W+:LANES_W]),
-      .rt_ux_im     (ad_centre_reg[1*LANES_W+:LANES_W]),
-      .rt_uy_re     (ad_centre_reg[2*LANES_W+:LANES_W]),
-      .rt_uy_im     (ad_centre_reg[3*LANES_W+:LANES_W]),
-      .rt_back_re   (ad_back_re),
-      .rt_back_im   (ad_back_im),
-      .rt_c         (ad_rot_view[0+:32]),
-      .rt_d         (ad_rot_view[32+:32]),
-      .rt_step_valid(ad_rot_step_valid),
-      .rt_step      (ad_rot_step),
-      .rt_step_up   (ad_rot_step_up)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rt_rate_we    (ad_rot_we),
+      .rt_rate_double(!ad_state_fir_dd),
+      .rt_rate_clear (ad_exec_clear || !ad_adapt_en || !ad_rot_en),
+      .rt_valid      (ad_bl_err_valid && ad_bl_side_err[0]),
+      .rt_mu         (ad_bl_side_err[SIDE_TRK+:ZM_MU_SHIFT_W]),
+      .rt_ex_re      (ad_bl_cx_re),
+      .rt_ex_im      (ad_bl_cx_im),
+      .rt_ey_re      (ad_bl_cy_re),
+      .rt_ey_im      (ad_bl_cy_im),
+      .rt_ux_re      (ad_centre_reg[0*LANES_W+:LANES_W]),
+      .rt_ux_im      (ad_centre_reg[1*LANES_W+:LANES_W]),
+      .rt_uy_re      (ad_centre_reg[2*LANES_W+:LANES_W]),
+      .rt_uy_im      (ad_centre_reg[3*LANES_W+:LANES_W]),
+      .rt_back_re    (ad_back_re),
+      .rt_back_im    (ad_back_im),
+      .rt_c          (ad_rot_view[0+:32]),
+      .rt_d          (ad_rot_view[32+:32]),
+      .rt_step_valid (ad_rot_step_valid),
+      .rt_step       (ad_rot_step),
+      .rt_step_up    (ad_rot_step_up)
   );
 
   zm_adapt_norm u_rot_norm (
@@ -645,6 +649,7 @@ module zm_adapt #(
 
   // coefficient accumulators
   zm_adapt_store #(
+      .P    (P),
       .NTAPS(NTAPS),
       .BLK_W(BLK_W)
   ) u_store (
