@@ -30,6 +30,8 @@ ZM_UNIT_PARAMS := $(call zm_param,P,$(ZM_P)) $(call zm_param,NTAPS,$(ZM_NTAPS)) 
 # real output parts. Stage 0 of the forward FFT has the most twiddles
 # that are not trivial.
 ZM_MODULE_PARAMS_zm_adapt_grad_coef = NADAPT 4
+ZM_MODULE_PARAMS_zm_adapt_dd = NADAPT 4
+ZM_MODULE_PARAMS_zm_cpr_hold = P 4 NPHASES 16 SIDE_W 52
 ZM_MODULE_PARAMS_zm_cpr_dist_pair = TEST_PHASE 16
 ZM_MODULE_PARAMS_zm_cpr_window_phase = P 4 HB 4
 ZM_MODULE_PARAMS_zm_mimo_dot = A_W 12 B_W 16 OUT_W 30 NEGATE 10
@@ -79,4 +81,11 @@ endif
 # so that a RAM written in behavioural code is still caught.
 ifeq ($(DESIGN_NAME),zm_foe_lane)
   export SYNTH_MEMORY_MAX_BITS = 5632
+endif
+
+# The hold of zm_cpr keeps its symbols in an array of 32 slots of 192 bits
+# that shifts by one slot a beat, which Yosys maps to flops. Raise the
+# memory limit to exactly its size.
+ifeq ($(DESIGN_NAME),zm_cpr_hold)
+  export SYNTH_MEMORY_MAX_BITS = 6144
 endif
