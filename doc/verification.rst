@@ -2356,6 +2356,27 @@ the machine. The router's memory grows with the work done and hardly with
 the thread count (4.6 and 4.5 GB at 10 %). zm_adapt_grad_coef peaked at
 5.9 GB.
 
+zm_cpr hold layout
+~~~~~~~~~~~~~~~~~~
+
+The 128-symbol hold of zm_cpr (``zm_cpr_hold`` at P = 4, 16 test phases
+and its 52-bit tags, ``make pnr PNR_UNITS=zm_cpr_hold NUM_CORES=2``) was
+laid out alone, because its unit is past 40,000 cells and the hold is the
+part that changed. The flow's memory limit is raised to exactly the 6,144
+bits of its symbol slots, which shift by one slot a beat and map to
+flops. It synthesizes to 55,262 cells and 8,298 um2 in Yosys and has
+54,593 cells after clock tree synthesis, where hold repair added about
+4,400 buffers on 3,870 endpoints fed from the inputs. After global
+routing, with no overflow at 9.7 % use of the routing resources, setup
+passes at WC with +10.6 ps and no hold violation is left. Detailed
+routing did not finish in two runs. The first was ended by the kernel's
+out-of-memory killer at 17.6 GB at 60 % of the first iteration, while a
+P = 64 verilation ran beside it. The second, resumed from the global
+route on a machine otherwise nearly idle, ended its first iteration with
+11,644 violations after 30 minutes at a peak of 19.7 GB and was stopped
+in the second iteration with no memory left on the machine. No BC figure
+exists for it.
+
 zm_mon layout
 ~~~~~~~~~~~~~
 

@@ -169,6 +169,7 @@ the verification document.
 - [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, which are also those of P=64 but differ by a clock or two at P=4 and P=16, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, and has no tap centering.
 - [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
+- [zm_cpr hold layout](doc/verification.rst#zm-cpr-hold-layout). The 128-symbol hold of zm_cpr, laid out alone at P=4, meets setup by 10.6 ps with no hold violation after global routing, but detailed routing did not finish in two runs, because it needs more than the 19.7 GB it reached on the machine (11,644 violations after the first iteration).
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout routes with no DRC violation and meets setup, but misses hold by 23.5 ps at BC and 5.1 ps at WC on the present RTL (capture row register to a capture macro).
 - [zm_cdeq layout](doc/verification.rst#zm-cdeq-layout). zm_cdeq is represented by one FFT stage and one coefficient bin laid out alone, because the whole unit is past 40,000 cells at P=4.
 - [Unit outputs through logic](doc/verification.rst#unit-outputs-through-logic). The tracker and rotation words and `ad_centroid` of zm_adapt are formed by logic after their last flop, so a path through them is timed only in two halves and `make elab` leaves them out of its check of registered outputs.
