@@ -79,7 +79,7 @@ endif
 # The quarter-wave table of zm_sincos is inferred as two 512 x 11 ROMs,
 # which Yosys maps to gates. Raise the memory limit to exactly their size
 # so that a RAM written in behavioural code is still caught.
-ifeq ($(DESIGN_NAME),zm_foe_lane)
+ifneq ($(filter $(DESIGN_NAME),zm_foe_lane zm_adapt_dd),)
   export SYNTH_MEMORY_MAX_BITS = 5632
 endif
 
