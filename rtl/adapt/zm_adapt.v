@@ -454,7 +454,7 @@ module zm_adapt #(
       .clk           (clk),
       .rst_n         (rst_n),
       .rt_rate_we    (ad_rot_we),
-      .rt_rate_double(!ad_state_fir_dd),
+      .rt_rate_double(ad_trk_en && !ad_state_fir_dd),
       .rt_rate_clear (ad_exec_clear || !ad_adapt_en || !ad_rot_en),
       .rt_valid      (ad_bl_err_valid && ad_bl_side_err[0]),
       .rt_mu         (ad_bl_side_err[SIDE_TRK+:ZM_MU_SHIFT_W]),

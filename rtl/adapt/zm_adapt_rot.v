@@ -55,6 +55,8 @@ module zm_adapt_rot #(
   localparam RATE_W = 24;
   localparam RATE_SHIFT = 6;
   localparam TERM_W = RATE_W - RATE_SHIFT + 1;
+  localparam signed [RATE_W:0] RATE_HIGH = 32767 * (1 << RATE_SHIFT);
+  localparam signed [RATE_W:0] RATE_LOW = -RATE_HIGH;
   localparam PK_W = MM_W + 2;
   localparam GRAD_LAT = 4;
 
@@ -235,7 +237,7 @@ module zm_adapt_rot #(
         end
       end
 
-      // add the gradient of each write made, twice before DD, and clear while the loop is off
+      // add the gradient of each write made, twice before DD with the tracker on, and clear while the loop is off
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           for (sum = 0; sum < 3; sum = sum + 1) begin
@@ -400,7 +402,7 @@ module zm_adapt_rot #(
     end
   endfunction
 
-  // sat24 of a rate sum and one or two gradients
+  // a rate sum and one or two gradients, clamped where the rate term reaches 16 bits
   function signed [RATE_W-1:0] rate_add;
     input signed [RATE_W-1:0] rate;
     input signed [W-1:0] grad;
@@ -410,8 +412,10 @@ module zm_adapt_rot #(
     begin
       step = twice ? {{(RATE_W - W) {grad[W-1]}}, grad, 1'b0} : {{(RATE_W + 1 - W) {grad[W-1]}}, grad};
       sum = {rate[RATE_W-1], rate} + step;
-      if (sum[RATE_W] != sum[RATE_W-1]) begin
-        rate_add = {sum[RATE_W], {(RATE_W - 1) {!sum[RATE_W]}}};
+      if (sum > RATE_HIGH) begin
+        rate_add = RATE_HIGH[RATE_W-1:0];
+      end else if (sum < RATE_LOW) begin
+        rate_add = RATE_LOW[RATE_W-1:0];
       end else begin
         rate_add = sum[RATE_W-1:0];
       end

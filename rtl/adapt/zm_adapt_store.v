@@ -104,7 +104,7 @@ module zm_adapt_store #(
       end
     end else if (st_exec_clear) begin
       for (tap = 0; tap < COEFS; tap = tap + 1) begin
-        st_tap_re_q[tap] <= reset_tap(tap);
+        st_tap_re_q[tap] <= restart_tap(tap, st_active_mask);
         st_tap_im_q[tap] <= {ACC_W{1'b0}};
       end
     end else if (st_exec_reseed) begin
@@ -291,6 +291,36 @@ module zm_adapt_store #(
         reset_tap = ACC_ONE;
       end else begin
         reset_tap = {ACC_W{1'b0}};
+      end
+    end
+  endfunction
+
+  // start taps of the active count, for a restart
+  function [ACC_W-1:0] restart_tap;
+    input integer slot_index;
+    input [NTAPS-1:0] mask;
+    integer filter;
+    integer distance;
+    integer half;
+    integer side;
+    begin
+      filter = slot_index / NTAPS;
+      distance = slot_index % NTAPS - CENTRE;
+      distance = (distance < 0) ? -distance : distance;
+      half = 0;
+      for (side = 1; side <= CENTRE; side = side + 1) begin
+        if (mask[CENTRE+side]) begin
+          half = side;
+        end
+      end
+      if (filter != FILTER_XX && filter != FILTER_YY) begin
+        restart_tap = {ACC_W{1'b0}};
+      end else if (P > 8) begin
+        restart_tap = {zm_start_row_tap(2 * half + 1, distance), {FRAC{1'b0}}};
+      end else if (distance == 0) begin
+        restart_tap = ACC_ONE;
+      end else begin
+        restart_tap = {ACC_W{1'b0}};
       end
     end
   endfunction

@@ -152,6 +152,23 @@ module zm_adapt_sva #(
       ad_rate_sums
   ));
 
+  // each rate sum stays where its rate term fits 16 bits
+  localparam int RATE_MAX = 32767 * 64;
+
+  function automatic logic rate_in_range(logic [71:0] sums);
+    int   value;
+    logic fits;
+    fits = 1'b1;
+    for (int sum = 0; sum < 3; sum++) begin
+      value = int'($signed(sums[sum*RATE_W+:RATE_W]));
+      if (value > RATE_MAX || value < -RATE_MAX) fits = 1'b0;
+    end
+    return fits;
+  endfunction
+
+  a_rate_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_in_range(ad_rate_sums));
+
   a_rate_step :
   assert property (@(posedge clk) disable iff (!rst_n) ad_rot_we |=> rate_step_fits(
       ad_rate_sums, $past(ad_rate_sums)
