@@ -114,20 +114,25 @@ Filter f is hxx (0), hxy (1), hyx (2) or hyy (3), with X_out = hxx X +
 hxy Y and Y_out = hyx X + hyy Y. Taps and matrix elements are 16-bit I and
 Q with 1.0 = 16384, and the tap order and the formulas that use them are
 those of the zm_mimo specification. After reset hxy and hyx are zero,
-both matrices are the identity, and hxx and hyy hold the start taps:
+both matrices are the identity, and hxx and hyy hold the start taps of
+NTAPS. The start taps of a count N are:
 
 - up to P = 8, a centred unit tap (tap C = (NTAPS - 1) / 2 is 16384,
-  every other tap zero);
-- above P = 8, the low-pass taps below.
+  every other tap zero), whatever N;
+- above P = 8, the low-pass taps of N below.
 
 This equals the reset contents of zm_mimo, so no push is needed after
-reset. The low-pass taps are ``hxx[C + k] = hyy[C + k] = L(k)`` for
-``-C <= k <= C``, with these values (the row of NTAPS = 15 holds for
-every larger C, with zero beyond ``|k| = 7``):
+reset. The low-pass taps of N are ``hxx[C + k] = hyy[C + k] = L(k)`` for
+``abs(k) <= (N - 1) / 2`` and zero on every other tap, with these values
+(the row of N = 15 holds for every larger N, with zero beyond
+``abs(k) = 7``):
 
 ====== ============================================================
-NTAPS  L(k) for k = 0, +/-1, +/-2, ... (the same for -k)
+N      L(k) for k = 0, +/-1, +/-2, ... (the same for -k)
 ====== ============================================================
+1      16384
+3      8300, 4042
+5      9614, 4682, -1297
 7      10534, 5130, -1421, -784
 9, 11  9688, 4716, -1307, -721, 660, 0
 13     9900, 4819, -1335, -737, 674, 0, -179
@@ -135,20 +140,40 @@ NTAPS  L(k) for k = 0, +/-1, +/-2, ... (the same for -k)
 ====== ============================================================
 
 For ``k != 0`` they are the nearest integers to ``16384 v(k) / S``, with
-``v(k) = sinc(0.6 k) (0.54 + 0.46 cos(pi k / 8))`` for ``|k| <= 7``, zero
-beyond, ``sinc(x) = sin(pi x) / (pi x)`` and S the sum of v(k) over
-``-C <= k <= C``. ``L(0)`` makes the taps sum to 16384, so that the flat
-response ``g_f`` and the singularity detector read as for the unit tap.
-The sinc passes the signal band up to 0.6 Rs (roll-off 0.2) and stops the
-noise above it. From a unit tap the FIR learns to stop that noise only
-slowly, because the gradient there is as weak as the noise, and at
-P = 64 the float receiver on the accuracy channel then reads about 1 dB
-less two superframes after lock.
+``v(k) = sinc(0.6 k) (0.54 + 0.46 cos(pi k / 8))`` for ``abs(k) <= 7``,
+zero beyond, ``sinc(x) = sin(pi x) / (pi x)`` and S the sum of v(k) over
+``abs(k) <= (N - 1) / 2``. ``L(0)`` makes each row sum to 16384, so that
+the flat response ``g_f`` and the singularity detector read as for the
+unit tap. The taps are spaced half a symbol apart, and the gain of each
+row relative to its gain at zero frequency is:
+
+====== ======== ======== ======== ======== ========
+N      0.3 Rs   0.4 Rs   0.5 Rs   0.6 Rs   0.8 Rs
+====== ======== ======== ======== ======== ========
+7      +1.26 dB +0.46 dB -1.76 dB -5.8 dB  -25 dB
+9, 11  0.0 dB   -0.05 dB -1.60 dB -6.1 dB  -36 dB
+13     0.0 dB   +0.08 dB -1.20 dB -6.0 dB  -58 dB
+15     0.0 dB   -0.02 dB -1.25 dB -6.0 dB  -50 dB
+====== ======== ======== ======== ======== ========
+
+From 9 taps on, the rows are flat within 0.3 dB up to 0.4 Rs, fall by
+1.2 to 1.6 dB at 0.5 Rs and by 6 dB at 0.6 Rs, and stop the noise beyond.
+The 7-tap row rises by up to 1.3 dB near 0.3 Rs. The rows of 1, 3 and 5
+taps serve only a restart under a small active count. From a unit tap the
+FIR learns to stop the out-of-band noise only slowly, because the
+gradient there is as weak as the noise, and at P = 64 the float receiver
+on the accuracy channel then reads about 1 dB less two superframes after
+lock.
 
 Each tap of the working set is held as a 24-bit accumulator with
 1.0 = 2^22, and the 16-bit value that zm_mimo, the window and the
-detector see is ``floor(acc / 256)``. The reset values, which a restart
-(``seq_clear``) also loads, are the tap values times 256. A window write
+detector see is ``floor(acc / 256)``. The reset values are the start
+taps of NTAPS times 256. A restart (``seq_clear``) loads the start taps of
+N times 256, where N is ``min(2 floor(A / 2) + 1, NTAPS)`` for the active
+tap count A of the clock in which the restart is carried out (see
+Singularity detector). Under an active count below NTAPS the active taps
+then again sum to 16384, and the inactive ones are zero. Up to P = 8 a
+restart loads the unit tap under every count. A window write
 of value v sets the accumulator to ``v * 256``. Row operations act on the
 accumulators, with negation saturating at 2^23 - 1.
 
@@ -463,28 +488,44 @@ q2 equal gp and gq.
 Rate path
 ~~~~~~~~~
 
-Above P = 8 the unit holds two rate sums, Vp (24 bits) and Vq (24 bits
-for each of its real and imaginary parts), with 1.0 = 2^14 as for gp and
-gq. The rate terms of a beat on ``mi_*`` in clock t are
+Above P = 8 the unit holds two rate sums, Vp and Vq (real and imaginary
+parts), with 1.0 = 2^14 as for gp and gq. Each part lies within
+``+/-VMAX``, ``VMAX = 2^6 * 32767 = 2097088``, where its rate term reaches
+the 16-bit range of gp. The rate terms of a beat on ``mi_*`` in clock t
+are
 
 ::
 
    rp = rne_6(Vp),  rq = rne_6(Re Vq) + j rne_6(Im Vq)
 
 from the sums as they are in clock t + 10. In the clock of each rotation
-loop write, the sums add the gradient of the beat written, weighted by
-n = 2 while S names a blind FIR error (CMA to RDE) and n = 1 in DD and
-LOCKED, with the S of the clock of the write:
+loop write that is made, the sums add the gradient of the beat written,
+weighted by n:
 
 ::
 
-   Vp = sat24(Vp + n gp),  Vq = sat24(Re Vq + n Re gq) + j sat24(Im Vq + n Im gq)
+   Vp = clampV(Vp + n gp),  Vq = clampV(Re Vq + n Re gq) + j clampV(Im Vq + n Im gq)
 
-A rotation write that is not made (suspended clock, enable low) leaves
-the sums unchanged. Both sums are set to zero by reset, by a carried-out
-``seq_clear``, and at the end of every clock in which ``CTRL.ADAPT_EN``
-or ``ADAPT_CTRL.ROT_EN`` is low. Up to P = 8 the sums do not exist and
-the rate terms are zero.
+where ``clampV(v)`` is v clipped to ``-VMAX`` to ``VMAX``. n is 2 when, in
+the clock of the write, ``ADAPT_CTRL.TRK_EN`` is high and S is neither DD
+nor LOCKED, and 1 otherwise. S can be IDLE or WAIT in the clock of a
+write when ``CTRL.SEQ_EN`` is cleared while beats are in the pipeline,
+and those writes also take n = 2 with the tracker on.
+
+Both sums are set to zero by reset, by a carried-out ``seq_clear``, and
+at the end of every clock in which ``CTRL.ADAPT_EN`` or
+``ADAPT_CTRL.ROT_EN`` is low. Clearing takes precedence over a write in
+the same clock. The sums are unchanged at the end of any other clock
+without a rotation write made, that is with no beat at the write stage
+or with the unit suspended (which includes a clock in which a row
+operation cancels the write). Up to P = 8 the sums do not exist and the
+rate terms are zero.
+
+The clamp keeps the loop closed after a reversal of the rotation. A
+term at its limit of 32767 still lets an opposite gradient move p2 and
+q2 below their saturation, whereas a sum that grew on to the 24-bit range would
+hold p2 at its limit for as many beats as the sum takes to fall back to
+that level, up to about 190 beats of full opposite gradient at n = 1.
 
 At P = 64 a first-order rotation loop follows a constant rotation with
 a lag of the rotation per beat (2.5e-3 rad at 1 Mrad/s) over its gain
@@ -508,6 +549,12 @@ RTL restarted from LOCKED on the pilot EVM (8112) and from DD on a slip
 (8416). With n = 2 the float reads 15.2 and 16.1 dB there, and with
 n = 4 it read 1.7 dB on 8416. The weight falls back to 1 in DD and
 LOCKED, so the steady rate noise is that of the 2^-6 sum.
+
+The weight of 2 also needs the tracker. With ``ADAPT_CTRL.TRK_EN`` low
+the rotation loop alone follows the polarization, and with its delay of
+about 35 beats from the mimo input to the output at P = 64 the doubled
+rate gain leaves it a negative phase margin at every step size, so n is
+1 then.
 
 Renormalization
 ~~~~~~~~~~~~~~~

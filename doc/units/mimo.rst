@@ -194,9 +194,11 @@ After reset hxy and hyx are zero, and both matrices are the identity
 (``m00 = m11 = 16384``, ``m01 = m10 = 0``). Up to P = 8, hxx and hyy are
 a centred unit tap (``hxx[C] = hyy[C] = 16384``, every other tap zero),
 and the unit passes each polarization through unchanged. Above P = 8 they
-hold the low-pass start taps of the zm_adapt specification
-(Coefficients), which sum to 16384 and pass the signal band with unit
-gain.
+hold the low-pass start taps of NTAPS of the zm_adapt specification
+(Coefficients). They sum to 16384, so the unit has unit gain at zero
+frequency. From 9 taps on the response is flat within 0.3 dB up to
+0.4 Rs and falls by 1.2 to 1.6 dB at 0.5 Rs and by 6 dB at 0.6 Rs, and
+the 7-tap row rises by up to 1.3 dB near 0.3 Rs.
 
 Timing
 ------
