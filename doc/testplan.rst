@@ -372,13 +372,19 @@ FIR blocks of several beats    BLOCK 2 from reset in 16QAM, tap loads four      
                                adapt bit-exact, lock, no restart, output checks
                                of the blind cases
 rate path and start taps       the start taps of the specification's table       ``test_model_adapt``,                        written
-(above P = 8)                  after reset and after a restart (the unit tap up  ``test_model_mimo``
-                               to P = 8), rate sums that grow by the gradient of
-                               each rotation write, saturate, hold in suspended
-                               clocks and clear on ROT_EN or ADAPT_EN low and on
-                               a restart, rate terms from the sums ten clocks
-                               after the beat, a constant SOP rate followed
-                               without the lag of the first-order loop
+(above P = 8)                  after reset, and after a restart the row of the   ``test_model_mimo``
+                               active count of its own clock, for counts 0 to
+                               31 (the unit tap up to P = 8), rate sums that
+                               grow by n times the gradient of each rotation
+                               write, stop at +/-VMAX, hold in suspended clocks
+                               and clear on ROT_EN or ADAPT_EN low (also with a
+                               write in that clock) and on a restart, n of the
+                               write clock's TRK_EN and S, IDLE and WAIT
+                               included, a reversed gradient that moves p2 and
+                               q2 off their limit at once from the clamp, rate
+                               terms from the sums ten clocks after the beat, a
+                               constant SOP rate followed without the lag of
+                               the first-order loop
 bit-exact models at P = 64     zm_mimo and zm_adapt models beside the float      ``test_adapt_trajectory_p64``                written
                                receiver on the P = 64 accuracy channel, seeds
                                8111 to 8114, output SNR within 1.2 dB of 18 dB

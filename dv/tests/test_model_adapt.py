@@ -474,6 +474,9 @@ def test_reseed_on_accumulators():
 # start taps and rotation rate path above P = 8
 
 START_TABLE = {
+    1: (16384,),
+    3: (8300, 4042),
+    5: (9614, 4682, -1297),
     7: (10534, 5130, -1421, -784),
     9: (9688, 4716, -1307, -721, 660, 0),
     11: (9688, 4716, -1307, -721, 660, 0),
@@ -481,16 +484,18 @@ START_TABLE = {
     15: (9838, 4790, -1327, -732, 670, 0, -178, 50),
 }
 TOP24 = (1 << 23) - 1
+VMAX = 64 * 32767
 
 
-def expected_start(p, ntaps):
-    """hxx and hyy after reset: the unit tap up to P = 8, the table of L(k) above."""
+def expected_start(p, ntaps, row=None):
+    """hxx and hyy of the start row N (NTAPS unless given): the unit tap up to P = 8, the table of L(k) above."""
     centre = (ntaps - 1) // 2
     taps = np.zeros(ntaps, dtype=np.int64)
     if p <= 8:
         taps[centre] = 16384
         return taps
-    for k, value in enumerate(START_TABLE[min(ntaps, 15)][: centre + 1]):
+    row = ntaps if row is None else row
+    for k, value in enumerate(START_TABLE[min(row, 15)][: row // 2 + 1]):
         taps[centre + k] = taps[centre - k] = value
     return taps
 
@@ -539,6 +544,48 @@ def test_restart_loads_the_start_taps(p, ntaps):
     assert list(rot["rot_re"]) == [16384, 0, 0, 16384] and not np.any(rot["rot_im"])
 
 
+def restart_records(ntaps, first_count, later_count):
+    """Commit first_count, request a restart behind a re-seed and commit later_count while it waits.
+
+    Returns the records and the clock of the later token beat.
+    """
+    records = [idle(cfg_ctrl=2) for _ in range(3)]
+    records.append(idle(cfg_ctrl=2, mi_valid=1, mi_tag=1, cm_pend_taps=first_count))
+    records += [idle(cfg_ctrl=2, cm_pend_taps=first_count) for _ in range(4)]
+    records.append(idle(cfg_ctrl=2, seq_reseed=1))
+    records += [idle(cfg_ctrl=2) for _ in range(2)]
+    records.append(idle(cfg_ctrl=2, seq_clear=1))
+    records += [idle(cfg_ctrl=2) for _ in range(3)]
+    token_clock = len(records)
+    records.append(idle(cfg_ctrl=2, mi_valid=1, mi_tag=1, cm_pend_taps=later_count))
+    records += [idle(cfg_ctrl=2, cm_pend_taps=later_count) for _ in range(40)]
+    return records, token_clock
+
+
+@pytest.mark.parametrize("p, ntaps", [(8, 15), (16, 7), (16, 15), (64, 15), (64, 25)])
+def test_restart_loads_the_row_of_the_active_count(p, ntaps):
+    """A restart loads the start row N = min(2 floor(A / 2) + 1, NTAPS) of the count A of its own clock."""
+    centre = (ntaps - 1) // 2
+    for count in (0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 13, 14, 15, 24, 25, 31):
+        row = min(2 * (count // 2) + 1, ntaps)
+        # the restart waits behind the re-seed push, so the count of the request clock is another one
+        other = ntaps if count != ntaps else 1
+        records, token_clock = restart_records(ntaps, other, count)
+        model = run(adapt.AdaptModel(p, ntaps), records)
+        restart = model.expect["taps"][-1]
+        assert restart["mark"] == 0 and restart["clock"] - adapt.TAPS_DELAY > token_clock
+        re = restart["taps_re"].reshape(4, ntaps)
+        start = expected_start(p, ntaps, row)
+        assert np.array_equal(re[0], start) and np.array_equal(re[3], start), (count, re[0].tolist())
+        assert not np.any(re[1:3]) and not np.any(restart["taps_im"])
+
+        # the active taps sum to 16384 again and the inactive ones are zero
+        active = np.abs(np.arange(ntaps) - centre) <= count // 2
+        assert re[0][active].sum() == 16384 and not np.any(re[0][~active])
+        assert model.detector(count) == 256, "the flat response of the unit tap under the active count"
+        print(f"P={p} NTAPS={ntaps} A={count}: restart loads the row of {row} taps, {start[centre:].tolist()}")
+
+
 def half_even(value, shift):
     """value / 2^shift rounded to the nearest integer, a tie to the even one."""
     return round(Fraction(int(value), 1 << shift))
@@ -552,13 +599,43 @@ def test_rate_terms_round_half_even():
     assert adapt.rate_terms((32, 96, -32)) == (0, 2, 0)
 
 
-def test_rate_sums_saturate():
-    sums = np.array([TOP24 - 5, -TOP24 + 3, 100], dtype=np.int64)
-    assert adapt.rate_sum(sums, (100, -100, -32768)).tolist() == [TOP24, -TOP24 - 1, 100 - 32768]
-    assert adapt.rate_sum(sums, (-7, 2, 5)).tolist() == [TOP24 - 12, -TOP24 + 5, 105]
-    # the weight multiplies the gradient before the saturating add
-    assert adapt.rate_sum(sums, (-7, 2, 5), 2).tolist() == [TOP24 - 19, -TOP24 + 7, 110]
-    assert adapt.rate_sum(sums, (3, -2, -32768), 2).tolist() == [TOP24, -TOP24 - 1, 100 - 65536]
+def test_rate_sums_clamp_at_vmax():
+    assert adapt.RATE_MAX == VMAX == 2097088
+    sums = np.array([VMAX - 5, -VMAX + 3, 100], dtype=np.int64)
+    assert adapt.rate_sum(sums, (100, -100, -32768)).tolist() == [VMAX, -VMAX, 100 - 32768]
+    assert adapt.rate_sum(sums, (-7, 2, 5)).tolist() == [VMAX - 12, -VMAX + 5, 105]
+    # the weight multiplies the gradient before the clamp
+    assert adapt.rate_sum(sums, (-7, 2, 5), 2).tolist() == [VMAX - 19, -VMAX + 7, 110]
+    assert adapt.rate_sum(sums, (3, -2, -32768), 2).tolist() == [VMAX, -VMAX, 100 - 65536]
+    # the clamp is symmetric, and a sum at it gives a rate term of exactly the 16-bit step limit
+    at_limit = adapt.rate_sum(np.array([VMAX, -VMAX, 0], dtype=np.int64), (32767, -32768, 0), 2)
+    assert at_limit.tolist() == [VMAX, -VMAX, 0]
+    assert adapt.rate_terms(at_limit) == (32767, -32767, 0)
+    assert adapt.rate_sum(at_limit, (-1, 1, 0)).tolist() == [VMAX - 1, -VMAX + 1, 0]
+
+
+@pytest.mark.parametrize("state", range(9))
+def test_rate_weight_by_state_and_tracker(state):
+    """n is 2 with TRK_EN high and S neither DD nor LOCKED (IDLE and WAIT included), 1 otherwise."""
+    assert adapt.rate_weight(state, 0) == 1, "the rotation loop alone takes n = 1"
+    assert adapt.rate_weight(state, 1) == (1 if state in (adapt.SEQ_DD, adapt.SEQ_LOCKED) else 2)
+
+
+def test_clamped_rate_term_still_lets_a_reversed_gradient_through():
+    """p2 = sat16(rne_14(x + 2^14 rp)) moves off its limit for an opposite x when rp is at the clamp."""
+    half = np.array([8192, 0, 0, 8192], dtype=np.int64)
+    zero = np.zeros(4, dtype=np.int64)
+    u = (np.array([64]), np.array([0]))
+    # K = S / 2 with S[i][j] = e_i, so gp = (Im ex - Im ey) / 2 and so on
+    ex, ey = (np.array([-900]), np.array([-1500])), (np.array([700]), np.array([1400]))
+    gradient, _ = adapt.rotation_gradient(ex, ey, u, u, half, zero, 0)
+    assert gradient == (-1450, -800, -50)
+    clamped = adapt.rate_terms((VMAX, VMAX, VMAX))
+    _, terms = adapt.rotation_gradient(ex, ey, u, u, half, zero, 0, clamped)
+    assert terms == (32767 - 1450, 32767 - 800, 32767 - 50)
+    # a sum grown on to the 24-bit range would hold the step at its limit whatever the gradient
+    _, stuck = adapt.rotation_gradient(ex, ey, u, u, half, zero, 0, adapt.rate_terms((TOP24, TOP24, TOP24)))
+    assert stuck == (32767, 32767, 32767)
 
 
 def test_rate_enters_p2_and_q2_before_the_rounding():
@@ -656,57 +733,73 @@ def test_rde_boost():
             assert adapt.rde_boost(p, mode) == int(p > 8 and mode == adapt.MODE_RDE), (p, mode)
 
 
-# rotation loop only: FIR, tracker and centering off, so M and G stay at their reset values
+# rotation loop only: FIR and centering off, so G stays at its reset value. The beats have equal X and Y
+# power, so the tracker step is zero and M stays the identity with TRK_EN on as well.
 RATE_CTRL = 0x1004_0020
+RATE_CTRL_TRK = RATE_CTRL | 1 << adapt.ADAPT_TRK_EN
 FIRST_BEAT = 2
 
 
-def rate_run(p, ntaps, clocks, events, monkeypatch, states=lambda clock: adapt.SEQ_CMA, level=2000):
+def rate_run(p, ntaps, clocks, events, monkeypatch, states=lambda clock: adapt.SEQ_CMA, level=2000,
+             control=lambda clock: RATE_CTRL_TRK, reverse=None):
     """Drive a beat with a constant rotation gradient in every clock, with events {clock: fields}.
 
-    states(clock) is the seq_state input of each clock and level the in-phase
-    amplitude of the output symbols. Returns the rate sums after every clock
-    and, per beat clock, the gradient and the rate terms that its rotation
-    step used.
+    states(clock) and control(clock) are the seq_state and ADAPT_CTRL inputs
+    of each clock and level the in-phase amplitude of the output symbols.
+    From clock reverse on, the centre regressors change sign, which reverses
+    the gradient. Returns the rate sums after every clock and, per beat
+    clock, the gradient, the rate terms and the terms p2 and q2 that its
+    rotation step used.
     """
     model = adapt.AdaptModel(p, ntaps)
     lanes = min(p, 16)
     centre = (ntaps - 1) // 2
-    reg_xi = np.zeros((lanes, ntaps), dtype=np.int64)
-    reg_yq = np.zeros((lanes, ntaps), dtype=np.int64)
-    reg_xi[:, centre] = 2047
-    reg_yq[:, centre] = 2047
-    beat = {"mi_xi": fxp.pack(np.full(p, level), 12), "mi_xq": 0, "mi_yi": fxp.pack(np.full(p, level), 12),
-            "mi_yq": 0, "mi_reg_valid": 1, "mi_reg_xi": fxp.pack(reg_xi, 12), "mi_reg_xq": 0,
-            "mi_reg_yi": 0, "mi_reg_yq": fxp.pack(reg_yq, 12)}
+
+    def beat(sign):
+        reg_xi = np.zeros((lanes, ntaps), dtype=np.int64)
+        reg_yq = np.zeros((lanes, ntaps), dtype=np.int64)
+        reg_xi[:, centre] = sign * 2047
+        reg_yq[:, centre] = sign * 2047
+        return {"mi_xi": fxp.pack(np.full(p, level), 12), "mi_xq": 0, "mi_yi": fxp.pack(np.full(p, level), 12),
+                "mi_yq": 0, "mi_reg_xi": fxp.pack(reg_xi, 12), "mi_reg_xq": 0, "mi_reg_yi": 0,
+                "mi_reg_yq": fxp.pack(reg_yq, 12)}
+
+    forward, backward = beat(1), beat(-1)
     used = {}
     real = adapt.rotation_gradient
 
     def spy(*args):
         gradient, terms = real(*args)
-        used[model.time - 12] = (gradient, tuple(args[-1]))
+        used[model.time - 12] = (gradient, tuple(args[-1]), terms)
         return gradient, terms
 
     monkeypatch.setattr(adapt, "rotation_gradient", spy)
     sums = []
     for clock in range(clocks):
-        rec = idle(cfg_ctrl=2, cfg_adapt_ctrl=RATE_CTRL, seq_state=states(clock),
-                   mi_valid=int(clock >= FIRST_BEAT), _clock=clock, **beat)
+        fields = backward if reverse is not None and clock >= reverse else forward
+        rec = idle(cfg_ctrl=2, cfg_adapt_ctrl=control(clock), seq_state=states(clock),
+                   mi_valid=int(clock >= FIRST_BEAT), mi_reg_valid=int(clock >= FIRST_BEAT), _clock=clock, **fields)
         rec.update(events.get(clock, {}))
         model.clock(rec)
         sums.append(tuple(int(v) for v in model.rate))
     return sums, used
 
 
-def expected_sums(gradient, clocks, zero, blocked, weight=lambda clock: 2):
-    """Rate sums after each clock: a write at b + 15 for the beat of clock b adds weight(b + 15) times the gradient."""
+def expected_sums(gradient, clocks, zero, blocked, weight=lambda clock: 2, made=lambda clock: True):
+    """Rate sums after each clock: a write at b + 15 for the beat of clock b adds weight(b + 15) times the gradient.
+
+    gradient(clock) gives the gradient of the beat written in that clock
+    when it is not a constant, and made(clock) whether that beat drove the
+    rotation loop.
+    """
     sums = []
     value = (0, 0, 0)
     for clock in range(clocks):
         if clock in zero:
             value = (0, 0, 0)
-        elif clock - 15 >= FIRST_BEAT and clock not in blocked:
-            value = tuple(max(-TOP24 - 1, min(TOP24, v + weight(clock) * g)) for v, g in zip(value, gradient))
+        elif clock - 15 >= FIRST_BEAT and clock not in blocked and made(clock):
+            step = gradient(clock) if callable(gradient) else gradient
+            value = tuple(max(-VMAX, min(VMAX, v + weight(clock) * g)) for v, g in zip(value, step))
         sums.append(value)
     return sums
 
@@ -714,78 +807,149 @@ def expected_sums(gradient, clocks, zero, blocked, weight=lambda clock: 2):
 @pytest.mark.parametrize("p, ntaps", [(16, 7), (64, 15)])
 def test_rate_sums_follow_the_rotation_writes(p, ntaps, monkeypatch):
     rot_off, adapt_off, reseed, restart, clocks = 300, 330, 350, 390, 430
-    events = {rot_off: {"cfg_adapt_ctrl": RATE_CTRL & ~(1 << adapt.ADAPT_ROT_EN)},
+    events = {rot_off: {"cfg_adapt_ctrl": RATE_CTRL_TRK & ~(1 << adapt.ADAPT_ROT_EN)},
               adapt_off: {"cfg_ctrl": 0},
               reseed: {"seq_reseed": 1},
               restart: {"seq_clear": 1}}
     sums, used = rate_run(p, ntaps, clocks, events, monkeypatch)
-    gradients = {gradient for gradient, _ in used.values()}
+    gradients = {gradient for gradient, _, _ in used.values()}
     assert len(gradients) == 1
     gradient = gradients.pop()
     print(f"P={p}: gradient (gp, gq) of every beat {gradient}")
-    assert min(abs(g) for g in gradient) > 16384, "the gradient reaches the sum limit within the run"
+    assert min(abs(g) for g in gradient) > 16384, "the gradient reaches the clamp within the run"
 
-    # a reseed is carried out in the clock after its request and its push is in flight for 14 clocks
-    # after that; a restart likewise, and it clears the sums in the clock it is carried out
+    # a write and a clear in one clock (rot_off, adapt_off) leave zero; a reseed is carried out in the
+    # clock after its request and its push is in flight for 14 clocks after that, and so is a restart,
+    # which clears the sums in the clock it is carried out
     zero = {rot_off, adapt_off, restart + 1}
     blocked = set(range(reseed + 1, reseed + 16)) | set(range(restart + 1, restart + 16))
     want = expected_sums(gradient, clocks, zero, blocked)
     first = next(clock for clock, value in enumerate(sums) if any(value))
-    print(f"first rate sum write at clock {first}, limit reached at clock "
-          f"{next(clock for clock, value in enumerate(sums) if TOP24 in value or -TOP24 - 1 in value)}")
+    limit = next(clock for clock, value in enumerate(sums) if VMAX in value or -VMAX in value)
+    print(f"first rate sum write at clock {first}, clamp reached at clock {limit}")
     assert first == FIRST_BEAT + 15
+    assert limit < rot_off and all(abs(v) == VMAX for v in sums[rot_off - 1])
     assert sums == want
 
     # the rate terms of a beat in clock b are rne_6 of the sums of clock b + 10 (after clock b + 9)
-    for clock, (_, rate) in used.items():
+    for clock, (_, rate, _) in used.items():
         before = sums[clock + 9] if clock + 9 >= 0 else (0, 0, 0)
         assert rate == tuple(half_even(v, 6) for v in before), clock
 
 
+@pytest.mark.parametrize("p, ntaps", [(16, 7), (64, 15)])
+def test_reversed_gradient_moves_the_step_off_the_clamp(p, ntaps, monkeypatch):
+    """After the sums reach the clamp, the first beat of the opposite gradient steps below the 16-bit limit."""
+    reverse, clocks = 150, 200
+    sums, used = rate_run(p, ntaps, clocks, {}, monkeypatch, level=1300, reverse=reverse)
+    ahead = {gradient for clock, (gradient, _, _) in used.items() if clock < reverse}
+    behind = {gradient for clock, (gradient, _, _) in used.items() if clock >= reverse}
+    assert len(ahead) == 1 and len(behind) == 1
+    ahead, behind = ahead.pop(), behind.pop()
+    assert all(a * b < 0 for a, b in zip(ahead, behind)), "every part of the gradient reverses"
+    clamped = tuple(VMAX if g > 0 else -VMAX for g in ahead)
+    assert sums[reverse + 9] == clamped, "the sums sit at the clamp when the gradient reverses"
+
+    # beats that read the clamped sums take rate terms of +/-32767, and their terms move by the new gradient
+    for clock in range(reverse, reverse + 6):
+        gradient, rate, terms = used[clock]
+        assert rate == tuple(v // 64 for v in clamped)
+        assert terms == tuple(r + g for r, g in zip(rate, gradient)), clock
+        assert all(abs(t) < 32767 - 16384 for t in terms), "the step leaves its limit at once"
+    print(f"P={p}: gradient {ahead} reversed to {behind}, terms at the clamp {used[reverse][2]}")
+
+    # the first write of the reversed gradient takes the sums off the clamp
+    want = expected_sums(lambda clock: ahead if clock - 15 < reverse else behind, clocks, set(), set())
+    assert sums == want
+    assert sums[reverse + 15] == tuple(c + 2 * g for c, g in zip(clamped, behind))
+
+
 BLIND_STATES = (adapt.SEQ_CMA, adapt.SEQ_FRAME, adapt.SEQ_FOE, adapt.SEQ_CPR, adapt.SEQ_RDE)
-# seq_state input from each clock on: every tracker state, with a move back to the blind states from LOCKED
+TRACKER_STATES = BLIND_STATES + (adapt.SEQ_DD, adapt.SEQ_LOCKED)
+# seq_state input from each clock on: every tracker state, with a move back to the blind states from LOCKED,
+# and CTRL.SEQ_EN cleared from LOCKED (IDLE, then WAIT) while beats are in flight
 STATE_PLAN = ((0, adapt.SEQ_CMA), (40, adapt.SEQ_FRAME), (63, adapt.SEQ_FOE), (81, adapt.SEQ_CPR),
               (100, adapt.SEQ_RDE), (121, adapt.SEQ_DD), (150, adapt.SEQ_LOCKED), (190, adapt.SEQ_FRAME),
-              (214, adapt.SEQ_RDE), (235, adapt.SEQ_DD), (252, adapt.SEQ_RDE))
+              (214, adapt.SEQ_RDE), (235, adapt.SEQ_DD), (252, adapt.SEQ_RDE), (270, adapt.SEQ_LOCKED),
+              (290, adapt.SEQ_IDLE), (296, adapt.SEQ_WAIT), (320, adapt.SEQ_CMA))
 
 
 def planned_state(clock):
     return [state for start, state in STATE_PLAN if start <= clock][-1]
 
 
+def driven(clock):
+    """The write at the end of clock c is of the beat of clock c - 15, which drove the loop if its S was CMA to LOCKED."""
+    return planned_state(clock - 16) in TRACKER_STATES
+
+
+@pytest.mark.parametrize("tracker", [1, 0], ids=["trk-on", "trk-off"])
 @pytest.mark.parametrize("p, ntaps", [(16, 7), (64, 15)])
-def test_rate_weight_follows_the_state_of_the_write_clock(p, ntaps, monkeypatch):
-    """n is 2 while S names a blind FIR error and 1 in DD and LOCKED, with the S of the clock of the write.
+def test_rate_weight_follows_the_state_of_the_write_clock(p, ntaps, tracker, monkeypatch):
+    """n is 2 with TRK_EN high and S neither DD nor LOCKED, IDLE and WAIT included, with the S of the write clock.
 
     S is the registered seq_state, so the write at the end of clock c takes
-    the seq_state input of clock c - 1.
+    the seq_state input of clock c - 1. With TRK_EN low n is 1 in every state.
     """
-    clocks = 280
-    sums, used = rate_run(p, ntaps, clocks, {}, monkeypatch, states=planned_state, level=1200)
-    gradients = {gradient for gradient, _ in used.values()}
+    clocks = 360
+    control = RATE_CTRL_TRK if tracker else RATE_CTRL
+    sums, used = rate_run(p, ntaps, clocks, {}, monkeypatch, states=planned_state, level=1000,
+                          control=lambda clock: control)
+    gradients = {gradient for gradient, _, _ in used.values()}
     assert len(gradients) == 1
     gradient = gradients.pop()
     assert all(gradient), "every part of the gradient is nonzero"
 
-    def weight(clock):
-        return 2 if planned_state(clock - 1) in BLIND_STATES else 1
+    def rule(states, on):
+        return lambda c: 2 if on and states(c) not in (adapt.SEQ_DD, adapt.SEQ_LOCKED) else 1
 
-    want = expected_sums(gradient, clocks, set(), set(), weight)
-    assert max(abs(v) for value in want for v in value) < TOP24, "the sums stay inside their range"
-    print(f"P={p}: gradient {gradient}, sums at the end {sums[-1]}")
+    want = expected_sums(gradient, clocks, set(), set(), rule(lambda c: planned_state(c - 1), tracker), driven)
+    assert max(abs(v) for value in want for v in value) < VMAX, "the sums stay inside the clamp"
+    idle_writes = [c for c in range(FIRST_BEAT + 15, clocks) if driven(c) and planned_state(c - 1) in (adapt.SEQ_IDLE, adapt.SEQ_WAIT)]
+    print(f"P={p} TRK_EN={tracker}: gradient {gradient}, writes in IDLE or WAIT at clocks "
+          f"{idle_writes[0]} to {idle_writes[-1]}, sums at the end {sums[-1]}")
+    assert {planned_state(c - 1) for c in idle_writes} == {adapt.SEQ_IDLE, adapt.SEQ_WAIT}
 
-    # the rule must tell the S of the write clock from the S one clock either side and from that of the beat
-    for other in (lambda c: planned_state(c), lambda c: planned_state(c - 2), lambda c: planned_state(c - 16)):
-        assert want != expected_sums(gradient, clocks, set(), set(),
-                                     lambda c, other=other: 2 if other(c) in BLIND_STATES else 1)
+    # the rule must tell the S of the write clock from the S one clock either side and from that of the beat,
+    # IDLE and WAIT from DD and LOCKED, and the tracker enable from its opposite
+    if tracker:
+        others = [rule(lambda c: planned_state(c), 1), rule(lambda c: planned_state(c - 2), 1),
+                  rule(lambda c: planned_state(c - 16), 1), rule(lambda c: planned_state(c - 1), 0),
+                  lambda c: 2 if planned_state(c - 1) in BLIND_STATES else 1]
+    else:
+        others = [rule(lambda c: planned_state(c - 1), 1)]
+    for other in others:
+        assert want != expected_sums(gradient, clocks, set(), set(), other, driven)
     for clock, (value, expected) in enumerate(zip(sums, want)):
         assert value == expected, f"clock {clock}: sums {value}, expected {expected} (S {planned_state(clock - 1)})"
+
+
+# ADAPT_CTRL.TRK_EN low in these clocks of a run in CMA
+TRACKER_OFF = set(range(60, 80)) | {100} | {130, 131} | set(range(150, 152))
+
+
+@pytest.mark.parametrize("p, ntaps", [(16, 7), (64, 15)])
+def test_rate_weight_takes_the_tracker_enable_of_the_write_clock(p, ntaps, monkeypatch):
+    clocks = 170
+
+    def control(clock):
+        return RATE_CTRL if clock in TRACKER_OFF else RATE_CTRL_TRK
+
+    sums, used = rate_run(p, ntaps, clocks, {}, monkeypatch, level=1000, control=control)
+    gradient = {gradient for gradient, _, _ in used.values()}.pop()
+    want = expected_sums(gradient, clocks, set(), set(), lambda c: 1 if c in TRACKER_OFF else 2)
+    assert max(abs(v) for value in want for v in value) < VMAX, "the sums stay inside the clamp"
+    for shift in (-1, 1, -15):
+        assert want != expected_sums(gradient, clocks, set(), set(),
+                                     lambda c, shift=shift: 1 if c + shift in TRACKER_OFF else 2)
+    print(f"P={p}: gradient {gradient}, sums at the end {sums[-1]}")
+    assert sums == want
 
 
 def test_no_rate_path_up_to_p8(monkeypatch):
     sums, used = rate_run(8, 15, 120, {}, monkeypatch)
     assert not any(any(value) for value in sums)
-    assert used and all(rate == (0, 0, 0) for _, rate in used.values())
+    assert used and all(rate == (0, 0, 0) for _, rate, _ in used.values())
 
 
 def rotation_tracking(rng, rate_path, speed, beats, mu=4, lanes=16):

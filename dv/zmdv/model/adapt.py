@@ -143,10 +143,10 @@ class AdaptModel(UnitModel):
 
     # working set, held as 24-bit accumulators
 
-    def reset_taps(self):
-        """Start taps on hxx and hyy as accumulators, loaded by reset and by a restart."""
+    def reset_taps(self, count=None):
+        """Start taps on hxx and hyy as accumulators: those of NTAPS after reset, of the active count on a restart."""
         re = np.zeros((4, self.ntaps), dtype=np.int64)
-        start = start_taps(self.p, self.ntaps) << ACC_SHIFT
+        start = start_taps(self.p, self.ntaps, restart_row(self.ntaps, count)) << ACC_SHIFT
         re[0] = start
         re[3] = start
         return re, np.zeros((4, self.ntaps), dtype=np.int64)
@@ -191,10 +191,10 @@ class AdaptModel(UnitModel):
             self.push_from = t + 1
         self.busy_until = max(self.busy_until, last)
 
-    def row_operation(self, op, value):
+    def row_operation(self, op, value, count):
         re, im = self.taps_re, self.taps_im
         if op == OP_CLEAR:
-            self.taps_re, self.taps_im = self.reset_taps()
+            self.taps_re, self.taps_im = self.reset_taps(count)
             self.trk_re, self.trk_im = self.identity()
             self.rot_re, self.rot_im = self.identity()
             self.rate = np.zeros(3, dtype=np.int64)
@@ -507,7 +507,7 @@ class AdaptModel(UnitModel):
         if not seen and self.pending and t > self.busy_until:
             op = min(self.pending)
             value = self.pending.pop(op)
-            self.row_operation(op, value)
+            self.row_operation(op, value, count)
             sets, mark = OP_PUSH[op]
             self.start_push(t, sets, mark, op == OP_RESEED)
             self.last_op = t
@@ -538,7 +538,8 @@ class AdaptModel(UnitModel):
             self.rot_re, self.rot_im = matrix_write(self.rot_re, self.rot_im, step_re, step_im, shift, correction)
             self.load(t + 1, "rot")
             if self.has_rate:
-                self.rate = rate_sum(self.rate, gradient, rate_weight(state))
+                self.rate = rate_sum(self.rate, gradient, rate_weight(state, fxp.field(adapt_ctrl, ADAPT_TRK_EN, 1)))
+        # clearing wins over a write of the same clock
         if not owner or not rot_enable:
             self.rate = np.zeros(3, dtype=np.int64)
 
@@ -657,8 +658,9 @@ LOOP_MODE = MODE_CMA
 
 # builds up to this P keep the unit start tap and have no rotation rate path
 SMALL_P_MAX = 8
-RATE_W = 24
 RATE_SHIFT = 6
+# each part of a rate sum stays where its rate term reaches the 16-bit range of gp
+RATE_MAX = (1 << RATE_SHIFT) * 32767
 RATE_ZERO = (0, 0, 0)
 START_CUTOFF = 0.6
 START_REACH = 7
@@ -924,27 +926,39 @@ def rate_terms(sums):
     return tuple(int(rne(value, RATE_SHIFT)) for value in sums)
 
 
-def rate_weight(state):
-    """n of the rate sums: 2 while S names a blind FIR error (CMA to RDE), 1 in DD and LOCKED.
+def rate_weight(state, tracker):
+    """n of the rate sums: 2 with ADAPT_CTRL.TRK_EN high and S neither DD nor LOCKED, otherwise 1.
 
-    Writes still in flight when CTRL.SEQ_EN is cleared meet IDLE or WAIT,
-    and they take 1 as well.
+    IDLE and WAIT take 2 as well, which writes still in flight meet when
+    CTRL.SEQ_EN is cleared. The rotation loop alone is not stable with 2.
     """
-    return 2 if SEQ_CMA <= state <= SEQ_RDE else 1
+    return 2 if tracker and state not in (SEQ_DD, SEQ_LOCKED) else 1
 
 
 def rate_sum(sums, gradient, weight=1):
-    """Rate sums after a rotation write that adds n times the gradient (gp, gq re, gq im) of its beat."""
-    return fxp.sat(fxp.i64(sums) + weight * fxp.i64(gradient), RATE_W)
+    """Rate sums after a rotation write that adds n times the gradient (gp, gq re, gq im) of its beat, within VMAX."""
+    return np.clip(fxp.i64(sums) + weight * fxp.i64(gradient), -RATE_MAX, RATE_MAX)
 
 
-def start_taps(p, ntaps):
-    """Reset taps of hxx and hyy (16-bit): a centred unit tap up to P = 8, the low-pass taps L(k) above."""
+def restart_row(ntaps, count):
+    """Start-tap row N loaded by a restart under the active count A: min(2 floor(A / 2) + 1, NTAPS)."""
+    if count is None:
+        return ntaps
+    return min(2 * (int(count) // 2) + 1, ntaps)
+
+
+def start_taps(p, ntaps, row=None):
+    """Start taps of hxx and hyy (16-bit) of the row N, NTAPS unless given, centred in NTAPS taps.
+
+    Up to P = 8 they are a centred unit tap whatever N, above it the low-pass
+    taps L(k) of N, zero outside abs(k) <= (N - 1) / 2.
+    """
     centre = (ntaps - 1) // 2
     taps = np.zeros(ntaps, dtype=np.int64)
     if p <= SMALL_P_MAX:
         taps[centre] = fxp.TAP_ONE
         return taps
+    reach = (ntaps if row is None else row) // 2
 
     # Hamming-windowed sinc, nearest integers off the centre, the centre making the sum 16384
     def shape(k):
@@ -953,7 +967,7 @@ def start_taps(p, ntaps):
         sinc = 1.0 if k == 0 else math.sin(math.pi * START_CUTOFF * k) / (math.pi * START_CUTOFF * k)
         return sinc * (0.54 + 0.46 * math.cos(math.pi * k / (START_REACH + 1)))
 
-    offsets = range(-centre, centre + 1)
+    offsets = range(-reach, reach + 1)
     total = sum(shape(k) for k in offsets)
     for k in offsets:
         if k:
