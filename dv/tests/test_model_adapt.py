@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from model_drive import run
-from zmdv import framing
+from zmdv import float_rx, framing
 from zmdv.model import adapt, fxp
 from zmdv.model.frame import Tag
 
@@ -542,6 +542,40 @@ def test_restart_loads_the_start_taps(p, ntaps):
     assert not np.any(re[1:3]) and not np.any(loads[0]["taps_im"])
     rot = model.expect["rot"][0]
     assert list(rot["rot_re"]) == [16384, 0, 0, 16384] and not np.any(rot["rot_im"])
+
+
+# gain of each start row relative to zero frequency, in dB at 0.3, 0.4, 0.5, 0.6 and 0.8 Rs, as specified
+START_RESPONSE = {
+    7: ("+1.26", "+0.46", "-1.76", "-5.8", "-25"),
+    9: ("0.0", "-0.05", "-1.60", "-6.1", "-36"),
+    13: ("0.0", "+0.08", "-1.20", "-6.0", "-58"),
+    15: ("0.0", "-0.02", "-1.25", "-6.0", "-50"),
+}
+
+
+def row_response(taps, frequencies):
+    """Gain in dB of taps spaced half a symbol apart, relative to zero frequency, at frequencies in Rs."""
+    k = np.arange(taps.size) - (taps.size - 1) // 2
+    gain = np.abs(np.exp(-1j * np.pi * np.outer(frequencies, k)) @ taps.astype(float)) / taps.sum()
+    return 20 * np.log10(gain)
+
+
+def test_start_rows_match_the_float_receiver_and_the_stated_response():
+    for row in range(1, 26, 2):
+        taps = adapt.start_taps(16, 25, row)[12 - row // 2: 13 + row // 2]
+        assert np.array_equal(taps, float_rx.start_taps(row)), row
+    for row, figures in START_RESPONSE.items():
+        gain = row_response(adapt.start_taps(16, row), (0.3, 0.4, 0.5, 0.6, 0.8))
+        print(f"{row} taps: " + ", ".join(f"{g:+.2f}" for g in gain) + " dB at 0.3, 0.4, 0.5, 0.6 and 0.8 Rs")
+        # each figure holds to half a unit of its last digit
+        for value, figure in zip(gain, figures):
+            digits = len(figure.partition(".")[2])
+            assert abs(value - float(figure)) <= 0.5 * 10.0**-digits, (row, figure, value)
+        band = row_response(adapt.start_taps(16, row), np.linspace(0, 0.4, 401))
+        if row >= 9:
+            assert np.all(np.abs(band) <= 0.3), "flat within 0.3 dB up to 0.4 Rs"
+        else:
+            assert 1.2 < band.max() < 1.3, "the 7-tap row rises by up to 1.3 dB"
 
 
 def restart_records(ntaps, first_count, later_count):
