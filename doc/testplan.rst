@@ -371,20 +371,21 @@ FIR blocks of several beats    BLOCK 2 from reset in 16QAM, tap loads four      
                                clocks apart in CMA, RDE, DD and LOCKED, mimo and                                              failure
                                adapt bit-exact, lock, no restart, output checks
                                of the blind cases
-rate path and start taps       the start taps of the specification's table       ``test_model_adapt``,                        written
-(above P = 8)                  after reset, and after a restart the row of the   ``test_model_mimo``
-                               active count of its own clock, for counts 0 to
-                               31 (the unit tap up to P = 8), rate sums that
-                               grow by n times the gradient of each rotation
-                               write, stop at +/-VMAX, hold in suspended clocks
-                               and clear on ROT_EN or ADAPT_EN low (also with a
-                               write in that clock) and on a restart, n of the
-                               write clock's TRK_EN and S, IDLE and WAIT
-                               included, a reversed gradient that moves p2 and
-                               q2 off their limit at once from the clamp, rate
-                               terms from the sums ten clocks after the beat, a
-                               constant SOP rate followed without the lag of
-                               the first-order loop
+rate path and start taps       the start taps of the specification's table after ``test_model_adapt``,                        written
+(above P = 8)                  reset, and after a restart the row of the active  ``test_model_mimo``
+                               count of its own clock, for counts 0 to 31 (the
+                               unit tap up to P = 8), every row equal to that of
+                               the float receiver and with the stated gains,
+                               rate sums that grow by n times the gradient of
+                               each rotation write, stop at +/-VMAX, hold in
+                               suspended clocks and clear on ROT_EN or ADAPT_EN
+                               low (also with a beat at the write stage) and on
+                               a restart, n of the write clock's TRK_EN and S,
+                               IDLE and WAIT included, a reversed gradient that
+                               moves p2 and q2 off their limit at once from the
+                               clamp, rate terms from the sums ten clocks after
+                               the beat, a constant SOP rate followed without
+                               the lag of the first-order loop
 bit-exact models at P = 64     zm_mimo and zm_adapt models beside the float      ``test_adapt_trajectory_p64``                written
                                receiver on the P = 64 accuracy channel, seeds
                                8111 to 8114, output SNR within 1.2 dB of 18 dB
