@@ -3098,6 +3098,12 @@ P = 64 loses the Y output on seeds 8111 and 8112 under the present rules
 and the new ones alike, while P = 8 and P = 16 track. That case has not
 been investigated.
 
+At the mid build (P = 16, 7 taps) the low-pass start taps are worth
+about 0.25 dB in the float receiver. Over eight superframes, with the RDE
+change at 512 beats and the frame search at 1024, it reads 17.40 / 17.59
+and 17.53 / 17.39 dB on seeds 8111 and 8112 with them, and 17.15 / 17.35
+and 17.28 / 17.17 dB from the unit tap.
+
 Float receiver timing and modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3117,10 +3123,12 @@ zm_adapt does. Above P = 8 it starts the FIR from the low-pass taps,
 doubles the RDE step and adds the rate path to the rotation steps, with
 each step counted twice in the sum before DD, as the zm_adapt
 specification gives them, and with the sum of every earlier step where
-the specification leaves out the last five beats. It changes the FIR error from CMA to RDE
-at a fixed beat and to the decision error on its own frame search rather
-than by the sequencer, and it has no tap centering and no error
-saturation.
+the specification leaves out the last five beats. Its decision error takes the known symbol on
+pilots only and decides training symbols like data, as zm_adapt does. It
+changes the FIR error from CMA to RDE at a fixed beat and to the decision
+error on its own frame search rather than by the sequencer, and it has
+no tap centering, no error saturation and no clamp on the rate sum. Its
+tracker always runs, so its rate weight before DD is always 2.
 
 Half turn at a reference
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -23,6 +23,9 @@ CLOCKS = int(os.environ.get("ZM_MODEL_CLOCKS", "600"))
 UNIT_CONFIG = {"cfg_ctrl": 0x0000_0003}
 # clocks from a regressor export to its beat at the mimo output, the foe output and the cpr output before the hold
 ADAPT_LEAD = {"mi": 12, "fo": 20, "cp_pre": 42}
+# adapt clocks with coherent inputs, after the mid-run reset, and the clock from which their turn reverses
+COHERENT_START = 2 * CLOCKS // 3 + 10
+COHERENT_REVERSE = CLOCKS - 200
 
 
 class Restarts:
@@ -71,28 +74,36 @@ class Restarts:
 
 
 class StateWalk:
-    """Sequencer states for adapt: CMA to LOCKED in order, then back to CMA or FRAME, each held 30 to 90 clocks.
+    """Sequencer states for adapt: CMA to LOCKED in order, each held 30 to 90 clocks, then back to CMA or
+    FRAME, on every other round through IDLE for 5 to 20 clocks as when CTRL.SEQ_EN is cleared.
 
     Every FIR error kind, RDE step and rate weight is then met, and so are
-    the clocks at which each of them changes.
+    the clocks at which each of them changes, with beats still in flight.
     """
 
     ORDER = (2, 3, 4, 5, 6, 7, 8)
+    IDLE = 0
 
     def __init__(self, rng):
         self.rng = rng
         self.index = 0
         self.left = self.dwell()
+        self.idle = 0
 
     def dwell(self):
         return int(self.rng.integers(30, 91))
 
     def clock(self):
+        if self.idle > 0:
+            self.idle -= 1
+            return self.IDLE
         self.left -= 1
         if self.left <= 0:
             self.index = (self.index + 1) % len(self.ORDER)
             if self.index == 0:
                 self.index = int(self.rng.integers(0, 2))
+                if self.rng.random() < 0.5:
+                    self.idle = int(self.rng.integers(5, 21))
             self.left = self.dwell()
         return self.ORDER[self.index]
 
@@ -110,6 +121,7 @@ class Stimulus:
         self.later = {}
         self.restart = Restarts(rng) if unit == "demap" else None
         self.walk = StateWalk(rng) if unit == "adapt" else None
+        self.restart_at = None
 
     def flush(self):
         """Drop the beats in flight, as a reset of the whole chain does."""
@@ -124,10 +136,14 @@ class Stimulus:
         rec = {"mi_reg_valid": valid}
         if valid:
             regressors = self.lanes(nadapt * self.ntaps)
+            outputs = self.lanes(self.p)
+            turn = self.coherent_turn(clock)
+            if turn:
+                regressors, outputs = self.coherent(nadapt, turn)
             rec.update({f"mi_reg_{b}": v for b, v in zip(frame.BUS_NAMES, regressors)})
             tag = self.symbol_tag(token)
             mimo = {"mi_valid": 1, "mi_tag": tag}
-            mimo.update({f"mi_{b}": v for b, v in zip(frame.BUS_NAMES, self.lanes(self.p))})
+            mimo.update({f"mi_{b}": v for b, v in zip(frame.BUS_NAMES, outputs)})
             foe = {"fo_valid": 1, "fo_phase": fxp.pack(rng.integers(0, 1024, nadapt), 10)}
             cpr = {"cp_pre_valid": 1, "cp_pre_tag": tag,
                    "cp_pre_phase_x": fxp.pack(rng.integers(0, 1024, self.p), 10),
@@ -138,6 +154,28 @@ class Stimulus:
         rec.update({"mi_valid": 0, "mi_tag": 0, "fo_valid": 0, "cp_pre_valid": 0, "cp_pre_tag": 0})
         rec.update(self.later.pop(clock, {}))
         return rec
+
+    @staticmethod
+    def coherent_turn(clock):
+        """+1 or -1 in the late clocks of an adapt run whose Y outputs are the X regressor turned by +j or -j."""
+        if COHERENT_START <= clock < COHERENT_REVERSE:
+            return 1
+        if clock >= COHERENT_REVERSE:
+            return -1
+        return 0
+
+    def coherent(self, nadapt, turn):
+        """One regressor sample v for every X tap and lane and Y output lanes turn * j * v, so that the rotation
+        gradient keeps its sign and drives the rate sums to their limit, then back from it."""
+        v = self.rng.integers(300, 701, 2) * self.rng.choice([-1, 1], 2)
+        count = nadapt * self.ntaps
+        y = self.rng.integers(-700, 701, (2, count))
+        regressors = [fxp.pack(np.full(count, v[0]), fxp.SW), fxp.pack(np.full(count, v[1]), fxp.SW),
+                      fxp.pack(y[0], fxp.SW), fxp.pack(y[1], fxp.SW)]
+        x = self.rng.integers(-700, 701, (2, self.p))
+        outputs = [fxp.pack(x[0], fxp.SW), fxp.pack(x[1], fxp.SW),
+                   fxp.pack(np.full(self.p, -turn * v[1]), fxp.SW), fxp.pack(np.full(self.p, turn * v[0]), fxp.SW)]
+        return regressors, outputs
 
     def lanes(self, count, width=fxp.SW, scale=700):
         high = min(scale, (1 << (width - 1)) - 1)
@@ -159,7 +197,12 @@ class Stimulus:
         if token:
             self.config["cm_pend_format"] = int(rng.integers(0, 2))
             self.config["cm_pend_cd_bank"] = 0
-            self.config["cm_pend_taps"] = int(rng.choice([7, 9, self.ntaps]))
+            # adapt also meets active counts below the smallest build, which pick the short start rows
+            counts = [3, 5, 7, 9, self.ntaps] if self.unit == "adapt" else [7, 9, self.ntaps]
+            self.config["cm_pend_taps"] = int(rng.choice(counts))
+            # restart soon after a short count takes effect, which loads its own start row
+            if self.unit == "adapt" and self.config["cm_pend_taps"] < 7:
+                self.restart_at = clock + 40
             self.config["cm_pend_nphase"] = int(rng.choice([16, self.nphases]))
             rec.update({k: self.config[k] for k in ("cm_pend_format", "cm_pend_taps", "cm_pend_nphase")})
         lane = int(rng.integers(0, self.p))
@@ -208,13 +251,21 @@ class Stimulus:
                             "ig_clip_x": int(rng.integers(0, 100)), "ig_clip_y": int(rng.integers(0, 100)),
                             "sy_frame_miss": int(rng.random() < 0.01), "sy_frame_ok": int(rng.random() < 0.01),
                             "cp_uncorrectable": int(rng.random() < 0.002), "cfg_mon_watchdog": 6})
-            if unit == "adapt":
+            if unit == "adapt" and self.coherent_turn(clock):
+                rec.update({"seq_reseed": 0, "sy_swap_req": 0, "seq_clear": 0})
+            elif unit == "adapt" and clock == self.restart_at:
+                rec.update({"seq_reseed": 0, "sy_swap_req": 0, "seq_clear": 1})
+            elif unit == "adapt":
                 rec.update({"seq_reseed": int(rng.random() < 0.005), "sy_swap_req": int(rng.random() < 0.005),
                             "seq_clear": int(rng.random() < 0.003)})
+                # turn TRK_EN over now and then, which changes the rate weight before DD
+                if rng.random() < 0.004:
+                    self.config["cfg_adapt_ctrl"] ^= 1 << 17
+                    rec["cfg_adapt_ctrl"] = self.config["cfg_adapt_ctrl"]
                 # drop ROT_EN or ADAPT_EN for a clock, which clears the rate sums
-                if rng.random() < 0.01:
+                if rng.random() < 0.01 and not self.coherent_turn(clock):
                     rec["cfg_adapt_ctrl"] = self.config["cfg_adapt_ctrl"] & ~(1 << 18)
-                if rng.random() < 0.003:
+                if rng.random() < 0.003 and not self.coherent_turn(clock):
                     rec["cfg_ctrl"] = self.config["cfg_ctrl"] & ~2
         return rec
 

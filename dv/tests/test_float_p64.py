@@ -18,6 +18,10 @@ SEARCH_AFTER = 512
 # reset taps above P = 8 for 15 and 7 taps, from the zm_adapt specification (Coefficients)
 START_15 = (50, -178, 0, 670, -732, -1327, 4790, 9838, 4790, -1327, -732, 670, 0, -178, 50)
 START_7 = (-784, -1421, 5130, 10534, 5130, -1421, -784)
+# rows that a restart loads under an active count of 5, 3 and 1
+START_5 = (-1297, 4682, 9614, 4682, -1297)
+START_3 = (4042, 8300, 4042)
+START_1 = (16384,)
 
 
 @pytest.mark.parametrize("seed", SEEDS_ACCURACY_BUILD)
@@ -37,6 +41,9 @@ def test_float_accuracy_p64(seed):
 def test_start_taps():
     assert tuple(float_rx.start_taps(15)) == START_15
     assert tuple(float_rx.start_taps(7)) == START_7
+    assert tuple(float_rx.start_taps(5)) == START_5
+    assert tuple(float_rx.start_taps(3)) == START_3
+    assert tuple(float_rx.start_taps(1)) == START_1
 
 
 @pytest.mark.parametrize("p", (4, 8, 16, 64))

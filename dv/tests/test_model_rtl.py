@@ -26,7 +26,8 @@ EXTRA_LISTS = {}
 # enough clocks for one statistics period of ingress at P = 8, for
 # several noise blocks and restarts of demap, so that beats meet each
 # change of its scale, and for adapt to walk the sequencer states twice
-CLOCKS = {"ingress": 2600, "demap": 8000, "adapt": 1500}
+# and then drive its rate sums to their limit and back
+CLOCKS = {"ingress": 2600, "demap": 8000, "adapt": 2400}
 
 
 def has_rtl(unit):

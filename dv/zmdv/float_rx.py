@@ -767,9 +767,10 @@ class CarrierStage:
                 out[pol, k] *= np.exp(-1j * self.quadrant[pol] * np.pi / 2)
                 total[pol, k] += self.quadrant[pol] * np.pi / 2
 
-        # decide data, use the known symbol on references
+        # decide data and training, use the known symbol on pilots
         decided = self.points[np.argmin(np.abs(out[..., None] - self.points), axis=-1)]
-        decided[:, kind != 2] = refs[:, kind != 2]
+        pilots = kind == 1
+        decided[:, pilots] = refs[:, pilots]
         back = (out - decided) * np.exp(1j * total)
         self.total = total
         self.next += framing.BLK_LEN
@@ -823,9 +824,10 @@ class KnownCarrierStage(CarrierStage):
         error = np.angle(np.sum(out[:, known] * np.conj(refs[:, known]), axis=1))
         self.offset += self.OFFSET_GAIN * error
 
-        # decide data, use the known symbol on references
+        # decide data and training, use the known symbol on pilots
         decided = self.points[np.argmin(np.abs(out[..., None] - self.points), axis=-1)]
-        decided[:, known] = refs[:, known]
+        pilots = kind == 1
+        decided[:, pilots] = refs[:, pilots]
         back = (out - decided) * np.exp(1j * total)
         self.total = total
         self.next += framing.BLK_LEN
