@@ -278,3 +278,77 @@ here in the same form, with the case that called for it.
      - ``test_model_demap::test_training_leaves_the_noise_estimate``,
        ``test_top_causes_blind[CorruptedTraining16qamSeed6321]`` and
        ``[CorruptedTraining16qamSeed6322]``.
+
+Review of the P = 64 adaptation rules
+-------------------------------------
+
+The rate path and the low-pass start taps of zm_adapt were reviewed from
+the requirements and the zm_adapt and zm_mimo specifications.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - #
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - A1
+     - Above P = 8 with ``ADAPT_CTRL.TRK_EN`` low, the rotation loop alone
+       took the rate weight of 2 before DD. With its delay of about 35
+       beats its phase margin is negative at every step size, and a
+       discrete root check gives a radius above 1 for every gain from
+       5e-4 to 0.04.
+     - medium
+     - The weight is 2 only with ``TRK_EN`` high and S neither DD nor
+       LOCKED, and 1 otherwise.
+     - ``test_model_adapt`` (weight by state and tracker enable),
+       ``test_unit_against_model[adapt-mid]`` with ``TRK_EN`` turning
+       over.
+   * - A2
+     - The rate sums saturated at 24 bits, but their rate term saturates
+       p2 once it passes 32767. A sum beyond 2^6 * 32767 held p2 at its
+       limit whatever the gradient, so after a reversal the loop was open
+       for up to about 190 beats.
+     - medium
+     - The sums are clamped at ``VMAX = 2^6 * 32767``, and the bound
+       checker asserts the range (``a_rate_clamp``).
+     - ``test_model_adapt`` (clamp, reversed gradient off the clamp),
+       ``test_unit_against_model[adapt-mid]`` (coherent inputs to the
+       clamp and back).
+   * - A3
+     - With ``CTRL.SEQ_EN`` cleared in mid-traffic, S becomes IDLE while
+       rotation writes of earlier beats are still to come, and the weight
+       was defined only for CMA to LOCKED.
+     - low
+     - The weight rule of A1 covers every state, IDLE and WAIT included.
+     - ``test_model_adapt`` (weight in IDLE and WAIT),
+       ``test_unit_against_model[adapt-mid]`` through IDLE.
+   * - A4
+     - The rate path stated both that a write not made leaves the sums
+       unchanged and that they clear in every clock with ``ADAPT_EN`` or
+       ``ROT_EN`` low.
+     - low
+     - Clearing takes precedence, and the sums are unchanged only in a
+       clock without a write made for another reason.
+     - ``test_model_adapt`` (clear with a beat at the write stage).
+   * - A5
+     - Under an active tap count below NTAPS a restart loaded the
+       truncated NTAPS row. At 7 active taps of 15 its active taps summed
+       to 15300, g_f read 3825 and the detector 223, against the stated
+       16384.
+     - low
+     - A restart loads the start row of the active count, with rows for
+       1, 3 and 5 taps added.
+     - ``test_model_adapt`` (row of the active count),
+       ``test_unit_against_model[adapt-mid]`` (restarts under 3 and 5
+       active taps).
+   * - A6
+     - The zm_mimo specification stated that the start taps pass the
+       signal band with unit gain. The 7-tap row reads +1.26 dB at
+       0.3 Rs and -1.76 dB at 0.5 Rs, and the 15-tap row -1.25 dB at
+       0.5 Rs and -6 dB at 0.6 Rs.
+     - low
+     - Both specifications give the response in figures.
+     - ``test_model_adapt`` (stated gains of each row).

@@ -373,10 +373,10 @@ Equalization and adaptation
        3e-4 rad of SOP rotation per beat
      - hxx and hyy equal the table of the zm_adapt specification for NTAPS
        of 7 to 25 after reset and after a restart, and the unit tap at P = 4
-       and 8. The rate sums grow by twice the gradient in CMA to RDE and by
-       the gradient in DD and LOCKED, with the state registered in the
+       and 8. The rate sums grow by twice the gradient in IDLE to RDE with
+       ``TRK_EN`` high and by the gradient otherwise, with the state registered in the
        clock before the write, from the first rotation write, 15 clocks
-       after the first beat. They stop at 2^23 - 1, hold through a re-seed
+       after the first beat. They stop at VMAX, hold through a re-seed
        and clear on ``ROT_EN`` or ``ADAPT_EN`` low and on a restart. The FIR
        step shift is one less for a block of RDE beats above P = 8 and
        unchanged for CMA, for QPSK in RDE and at P = 4 and 8. Crosstalk is
@@ -3012,10 +3012,18 @@ block, or a longer first block, was not tried, because it changes the
 sequencer.
 
 The zm_adapt model weights the rate sums by 2 before DD and doubles the
-RDE step above P = 8, as the adapt runs above did.
+RDE step above P = 8, as the adapt runs above did. It now also clamps
+the sums at VMAX, weights them by 1 with ``TRK_EN`` low and restarts on
+the start row of the active count, which the adapt runs above did not.
 ``test_unit_against_model[adapt-mid]`` (P = 16) compares zm_adapt with
-it while the sequencer state steps from CMA to LOCKED and back and
-``ROT_EN`` or ``ADAPT_EN`` drops for single clocks, and it passes.
+it over 2400 clocks while the sequencer state steps from CMA to LOCKED
+and back, on every other round through IDLE with beats in flight,
+``TRK_EN`` turns over, ``ROT_EN`` or ``ADAPT_EN`` drops for single
+clocks, and active counts of 3 and 5 are each followed by a restart. Its
+last 790 clocks have coherent inputs that drive the rate sums to VMAX
+and then reverse the gradient. It passes. With the clamp, the weight
+rule or the restart row undone in the RTL, one at a time, it fails (the
+clamp through ``a_rate_clamp``).
 
 Seed 8112 sits close to the accuracy target. In a run of four
 superframes after the lock, outside the test suite with the RDE step not
