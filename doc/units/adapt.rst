@@ -963,7 +963,7 @@ Bits   Field            Reset Meaning
 10:8   ``BLOCK``        0     FIR block of 2^BLOCK beats, values above 4 act as 4
 15:12  ``LEAK``         0     FIR leakage shift L, 0 disables leakage
 16     ``FIR_EN``       1     the FIR loop writes the taps
-17     ``TRK_EN``       1     the tracker loop writes the tracker matrix
+17     ``TRK_EN``       1     the tracker loop writes the tracker matrix, and above P = 8 allows the rate weight of 2
 18     ``ROT_EN``       1     the rotation loop writes the rotation matrix
 19     ``CENTER_EN``    1     tap centering during CMA
 23:20                   0     write zero
