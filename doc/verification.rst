@@ -3060,7 +3060,13 @@ low-pass start taps were chosen from the float study below.
 ``test_float_accuracy_p64`` (in CI) runs the float receiver with these
 rules on seeds 8111 to 8114 of the channel of ``test_top_accuracy_p64``
 and requires 16.8 dB on both outputs. With the present rules it reads
-17.61 / 17.55, 17.57 / 17.61, 17.66 / 17.62 and 17.74 / 17.73 dB. The
+17.61 / 17.55, 17.57 / 17.61, 17.66 / 17.62 and 17.74 / 17.73 dB. On
+seeds 8111 to 8130, outside the test suite, it reads 17.48 to 17.77 dB
+on both outputs of 19 seeds and loses the track on 8121 (9.42 / 4.49 dB,
+BER 8.6e-2). On 8121 it reads 17.60 / 17.56 dB with the rate weight 1
+throughout, 17.57 / 17.38 dB with the RDE step not doubled and
+17.61 / 17.62 dB with neither change, so the two rules added after the
+study lose that seed together. The
 study ran before the rate sums took each gradient twice before DD and
 before the RDE step was doubled. It ran
 ``float_rx.measure_blind`` over eight superframes, with its RDE change at

@@ -532,13 +532,16 @@ a lag of the rotation per beat (2.5e-3 rad at 1 Mrad/s) over its gain
 per beat, and its delay of about 35 beats from the mimo input to the
 output limits that gain. The rate sum makes it a second-order loop,
 which follows a constant rate without lag once the sum has reached it.
-On the accuracy channel of the test plan at P = 64 the float receiver
-reads 17.5 to 17.7 dB on both outputs (twelve seeds) with the rate path
-and the low-pass start taps. Without the rate path it loses the
-polarization on one of three seeds and reads 13.7 to 16.3 dB on the
-others, and with the sum scaled by 2^-5 in place of 2^-6 it reads 17.0
-to 17.5 dB. On the same channel without SOP rotation the rate path costs
-up to 0.12 dB.
+On the accuracy channel of the test plan at P = 64, over seeds 8111 to
+8130, the float receiver with the present rules reads 17.48 to 17.77 dB
+on both outputs of 19 seeds and loses the track on seed 8121 (9.4 /
+4.5 dB). That seed reads 17.4 to 17.6 dB with n = 1 throughout or with
+the RDE step not doubled. Before those two rules, the rate path and the
+low-pass start taps read 17.5 to 17.7 dB on seeds 8111 to 8122. In that
+study, without the rate path the float receiver lost the polarization on
+one of three seeds and read 13.7 to 16.3 dB on the others, and with the
+sum scaled by 2^-5 in place of 2^-6 it read 17.0 to 17.5 dB. On the same
+channel without SOP rotation the rate path costs up to 0.12 dB.
 
 The weight of 2 before DD lets the sums reach the rotation rate sooner
 during the blind phases, which at P = 64 end about three superframes
