@@ -373,10 +373,10 @@ Equalization and adaptation
        3e-4 rad of SOP rotation per beat
      - hxx and hyy equal the table of the zm_adapt specification for NTAPS
        of 7 to 25 after reset and after a restart, and the unit tap at P = 4
-       and 8. The rate sums grow by twice the gradient in CMA to RDE and by
-       the gradient in DD and LOCKED, with the state registered in the
+       and 8. The rate sums grow by twice the gradient in IDLE to RDE with
+       ``TRK_EN`` high and by the gradient otherwise, with the state registered in the
        clock before the write, from the first rotation write, 15 clocks
-       after the first beat. They stop at 2^23 - 1, hold through a re-seed
+       after the first beat. They stop at VMAX, hold through a re-seed
        and clear on ``ROT_EN`` or ``ADAPT_EN`` low and on a restart. The FIR
        step shift is one less for a block of RDE beats above P = 8 and
        unchanged for CMA, for QPSK in RDE and at P = 4 and 8. Crosstalk is
@@ -3033,10 +3033,18 @@ block, or a longer first block, was not tried, because it changes the
 sequencer.
 
 The zm_adapt model weights the rate sums by 2 before DD and doubles the
-RDE step above P = 8, as the adapt runs above did.
+RDE step above P = 8, as the adapt runs above did. It now also clamps
+the sums at VMAX, weights them by 1 with ``TRK_EN`` low and restarts on
+the start row of the active count, which the adapt runs above did not.
 ``test_unit_against_model[adapt-mid]`` (P = 16) compares zm_adapt with
-it while the sequencer state steps from CMA to LOCKED and back and
-``ROT_EN`` or ``ADAPT_EN`` drops for single clocks, and it passes.
+it over 2400 clocks while the sequencer state steps from CMA to LOCKED
+and back, on every other round through IDLE with beats in flight,
+``TRK_EN`` turns over, ``ROT_EN`` or ``ADAPT_EN`` drops for single
+clocks, and active counts of 3 and 5 are each followed by a restart. Its
+last 790 clocks have coherent inputs that drive the rate sums to VMAX
+and then reverse the gradient. It passes. With the clamp, the weight
+rule or the restart row undone in the RTL, one at a time, it fails (the
+clamp through ``a_rate_clamp``).
 
 Seed 8112 sits close to the accuracy target. In a run of four
 superframes after the lock, outside the test suite with the RDE step not
@@ -3073,7 +3081,13 @@ low-pass start taps were chosen from the float study below.
 ``test_float_accuracy_p64`` (in CI) runs the float receiver with these
 rules on seeds 8111 to 8114 of the channel of ``test_top_accuracy_p64``
 and requires 16.8 dB on both outputs. With the present rules it reads
-17.61 / 17.55, 17.57 / 17.61, 17.66 / 17.62 and 17.74 / 17.73 dB. The
+17.61 / 17.55, 17.57 / 17.61, 17.66 / 17.62 and 17.74 / 17.73 dB. On
+seeds 8111 to 8130, outside the test suite, it reads 17.48 to 17.77 dB
+on both outputs of 19 seeds and loses the track on 8121 (9.42 / 4.49 dB,
+BER 8.6e-2). On 8121 it reads 17.60 / 17.56 dB with the rate weight 1
+throughout, 17.57 / 17.38 dB with the RDE step not doubled and
+17.61 / 17.62 dB with neither change, so the two rules added after the
+study lose that seed together. The
 study ran before the rate sums took each gradient twice before DD and
 before the RDE step was doubled. It ran
 ``float_rx.measure_blind`` over eight superframes, with its RDE change at
@@ -3119,6 +3133,12 @@ P = 64 loses the Y output on seeds 8111 and 8112 under the present rules
 and the new ones alike, while P = 8 and P = 16 track. That case has not
 been investigated.
 
+At the mid build (P = 16, 7 taps) the low-pass start taps are worth
+about 0.25 dB in the float receiver. Over eight superframes, with the RDE
+change at 512 beats and the frame search at 1024, it reads 17.40 / 17.59
+and 17.53 / 17.39 dB on seeds 8111 and 8112 with them, and 17.15 / 17.35
+and 17.28 / 17.17 dB from the unit tap.
+
 Float receiver timing and modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3138,10 +3158,12 @@ zm_adapt does. Above P = 8 it starts the FIR from the low-pass taps,
 doubles the RDE step and adds the rate path to the rotation steps, with
 each step counted twice in the sum before DD, as the zm_adapt
 specification gives them, and with the sum of every earlier step where
-the specification leaves out the last five beats. It changes the FIR error from CMA to RDE
-at a fixed beat and to the decision error on its own frame search rather
-than by the sequencer, and it has no tap centering and no error
-saturation.
+the specification leaves out the last five beats. Its decision error takes the known symbol on
+pilots only and decides training symbols like data, as zm_adapt does. It
+changes the FIR error from CMA to RDE at a fixed beat and to the decision
+error on its own frame search rather than by the sequencer, and it has
+no tap centering, no error saturation and no clamp on the rate sum. Its
+tracker always runs, so its rate weight before DD is always 2.
 
 Half turn at a reference
 ~~~~~~~~~~~~~~~~~~~~~~~~
