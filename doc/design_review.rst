@@ -192,7 +192,11 @@ Later changes
 -------------
 
 A later change of a port, a register or a loop's decision rule is listed
-here in the same form, with the case that called for it.
+here in the same form, with the case that called for it. The 128-symbol
+hold of zm_cpr (R6) was reviewed from the requirements and the
+specification alone, and that review found T1 and T2. It found the hold
+depth, the latencies at every P and the midpoint placement across the
+training sound.
 
 .. list-table::
    :header-rows: 1
