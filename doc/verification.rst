@@ -170,16 +170,16 @@ Requirement targets
      - ``test_top_accuracy_small`` (8111, in CI), ``make targets``
        (``test_top_accuracy_small_seeds``)
    * - The same channel at the default build (P = 64), seeds 8111 to 8114
-     - met on 8111, 8113 and 8114: LOCKED at 3.05 superframes, no
-       restart, output SNR 17.50 / 17.48, 17.47 / 17.44 and 17.36 / 17.51
-       dB. Not met on 8112 (expected failure): LOCKED at 3.05 superframes
-       with no restart, 16.84 / 16.67 dB; see Accuracy at P = 64
+     - met on 8111, 8113 and 8114: LOCKED at 3.06 superframes, no
+       restart, output SNR 17.50 / 17.46, 17.46 / 17.45 and 17.37 / 17.52
+       dB. Not met on 8112 (expected failure): LOCKED at 3.06 superframes
+       with no restart, 16.82 / 16.66 dB; see Accuracy at P = 64
      - ``make targets`` (``test_top_accuracy_p64``)
    * - Acquisition on the same channel at the default build, seeds 8400
        to 8419
-     - not met (expected failure): 18 of 20 enter LOCKED at 3.05 to 3.56
+     - not met (expected failure): 18 of 20 enter LOCKED at 3.06 to 3.56
        superframes and hold it for a superframe; 8405 and 8418 enter
-       LOCKED at 3.05 and 3.18 superframes and restart with cause EVM 64
+       LOCKED at 3.06 and 3.18 superframes and restart with cause EVM 64
        beats later; about 40 s of wall time per seed, two seeds at a time
      - ``make targets`` (``test_top_acquisition_p64_19_of_20``)
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
@@ -2995,14 +2995,14 @@ gave:
 =================================================== =====================================================
 Run at P = 64 (``make targets``)                    Result
 =================================================== =====================================================
-present RTL, ``test_top_accuracy_p64``              8111, 8113 and 8114 met: LOCKED at 3.05
-                                                    superframes, no restart, 17.50 / 17.48,
-                                                    17.47 / 17.44 and 17.36 / 17.51 dB. 8112 not met
-                                                    (expected failure): LOCKED at 3.05 superframes,
-                                                    no restart, 16.84 / 16.67 dB
+present RTL, ``test_top_accuracy_p64``              8111, 8113 and 8114 met: LOCKED at 3.06
+                                                    superframes, no restart, 17.50 / 17.46,
+                                                    17.46 / 17.45 and 17.37 / 17.52 dB. 8112 not met
+                                                    (expected failure): LOCKED at 3.06 superframes,
+                                                    no restart, 16.82 / 16.66 dB
 present RTL, ``test_top_acquisition_p64_19_of_20``  18 of 20 (expected failure). The 18 enter LOCKED
-                                                    at 3.05 to 3.56 superframes and hold it. 8405 and
-                                                    8418 enter LOCKED at 3.05 and 3.18 superframes and
+                                                    at 3.06 to 3.56 superframes and hold it. 8405 and
+                                                    8418 enter LOCKED at 3.06 and 3.18 superframes and
                                                     restart with cause EVM 64 beats later
 RDE step not doubled                                the same on the four accuracy seeds (8112 at
                                                     16.83 / 16.68 dB). 18 of 20 acquisitions, 8413

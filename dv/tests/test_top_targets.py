@@ -46,7 +46,7 @@ def test_top_accuracy_small_seeds(seed):
 
 # Known issue of the accuracy channel at P=64, kept as an expected failure.
 ACCURACY_P64_MISS = {
-    8112: "the Y output reads 16.67 dB in the last whole superframe, 2.2 superframes after the lock, "
+    8112: "the Y output reads 16.66 dB in the last whole superframe, 2.2 superframes after the lock, "
           "below the 16.8 dB of the target",
 }
 

@@ -99,9 +99,9 @@ conditions and the rest of the figures.
 | Target or check | Figure | Make target or test |
 |---|---|---|
 | [Accuracy](doc/verification.rst#requirement-targets), 16QAM at 18 dB, within 0.4 dB of the float model and 1.2 dB of the channel | met: 17.04 / 17.17 dB against 17.27 / 17.23 dB for the float model at the reset settings (seed 8101), and met on seeds 8102, 8103, 8104 and 7001 | `test_top_accuracy`, `make targets` (`test_top_accuracy_seeds`) |
-| [Accuracy at P=4 and P=64](doc/verification.rst#requirement-targets), the accuracy channel without CD, lock within four superframes, no restart and 16.8 dB | P=4 met on seeds 8111 to 8114: LOCKED at 2.04 to 2.10 superframes, 17.30 to 17.41 dB; P=64 met on 8111, 8113 and 8114: LOCKED at 3.05 superframes, no restart, 17.36 to 17.51 dB; not met on 8112, LOCKED at 3.05 superframes with no restart but 16.84 / 16.67 dB (expected failure) | `test_top_accuracy_small`, `make targets` (`test_top_accuracy_small_seeds`, `test_top_accuracy_p64`) |
+| [Accuracy at P=4 and P=64](doc/verification.rst#requirement-targets), the accuracy channel without CD, lock within four superframes, no restart and 16.8 dB | P=4 met on seeds 8111 to 8114: LOCKED at 2.04 to 2.10 superframes, 17.30 to 17.41 dB; P=64 met on 8111, 8113 and 8114: LOCKED at 3.06 superframes, no restart, 17.37 to 17.52 dB; not met on 8112, LOCKED at 3.06 superframes with no restart but 16.82 / 16.66 dB (expected failure) | `test_top_accuracy_small`, `make targets` (`test_top_accuracy_small_seeds`, `test_top_accuracy_p64`) |
 | [Acquisition](doc/verification.rst#requirement-targets), lock within four superframes on 19 of 20 seeds | met: 20 of 20, the last two at 4.00 (8200, 3 beats inside the bound) and 3.97 (8211) superframes, with DD waiting for a pilot EVM result | `make targets` (`test_top_acquisition_19_of_20`) |
-| [Acquisition at P=64](doc/verification.rst#accuracy-at-p-64), the accuracy channel without CD at the default build, 19 of 20 seeds lock within four superframes and hold LOCKED | not met: 18 of 20 at 3.05 to 3.56 superframes; 8405 and 8418 restart with cause EVM at the end of the first 64-pilot block (expected failure) | `make targets` (`test_top_acquisition_p64_19_of_20`) |
+| [Acquisition at P=64](doc/verification.rst#accuracy-at-p-64), the accuracy channel without CD at the default build, 19 of 20 seeds lock within four superframes and hold LOCKED | not met: 18 of 20 at 3.06 to 3.56 superframes; 8405 and 8418 restart with cause EVM at the end of the first 64-pilot block (expected failure) | `make targets` (`test_top_acquisition_p64_19_of_20`) |
 | [Cycle slips](doc/verification.rst#requirement-targets), none uncorrected in 10^6 symbols per seed at 16 dB | met: 8301 to 8304 pass, each from its first LOCKED (3.00 to 4.03 superframes) with no restart, no half turn and no rotated block, at `MON_LOL.EVM_MAX` 25 %, `CPR_CTRL.HALF` 15 and `CPR_CTRL.LOCK_SCORE` 63 for a 16 dB link | `make targets` (`test_top_cycle_slips`) |
 | [Reconfiguration](doc/verification.rst#requirement-targets), 50 random commits at 22 dB | not met: no loss of lock, every commit on its programmed superframe, every boundary bit-exact, but 3 symbol errors in 51 output superframes (expected failure) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | [Coverage](doc/verification.rst#coverage) (90 %) | 99.2 % of lines, 98.9 % of branches, 8 of 8 cover properties, every unit at 93 % or more (counters in the P=8 builds only) | `make coverage` |
@@ -139,7 +139,7 @@ the verification document.
 - [Symbol errors under random commits](doc/verification.rst#symbol-errors-under-random-commits). The reconfiguration target is not met (expected failure), because 3 symbol errors fall in 51 superframes, all far from any commit and at a rate that white noise at the present implementation loss explains.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
-- [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64[8112]` is an expected failure, because its Y output reads 16.67 dB in the superframe measured, 0.13 dB under the target, although it locks at 3.05 superframes and holds. `test_top_acquisition_p64_19_of_20` is an expected failure, because 2 of its 20 seeds restart with cause EVM at the end of the first 64-pilot block of LOCKED, while the FIR is still settling from the DD entry, because at P=64 it settles over about half a superframe and DD is left after one passing block of eight pilots.
+- [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64[8112]` is an expected failure, because its Y output reads 16.66 dB in the superframe measured, 0.14 dB under the target, although it locks at 3.05 superframes and holds. `test_top_acquisition_p64_19_of_20` is an expected failure, because 2 of its 20 seeds restart with cause EVM at the end of the first 64-pilot block of LOCKED, while the FIR is still settling from the DD entry, because at P=64 it settles over about half a superframe and DD is left after one passing block of eight pilots.
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and acquisition seed 8200 locks 5 beats past the four-superframe bound (19 of 20 are met), 8 clocks later than with the one-block cpr hold.
 - [Short EVM blocks in DD](doc/verification.rst#short-evm-blocks-in-dd). DD waits for a pilot EVM result of eight pilots before LOCKED, which costs about 75 clocks at P = 8, and 64 beats more for each block that does not pass, and which a link within about 3 dB of the `EVM_MAX` limit can pass by chance before the first full block ends its lock with cause EVM.
 - [CI time](doc/verification.rst#measured-runs). The last CI run took 12,747 s of CPU against the aim of 7,200 s, and the cases added since the earlier two-core run (77 minutes, 8,831 s of CPU) have not been measured on two cores.
