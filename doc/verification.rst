@@ -1868,12 +1868,12 @@ placement.
        error), 0 of 5,187 endpoints failing; zm_ctl 8,337 cells, +899 ps;
        zm_mimo 1,490,208 cells,
        198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of
-       43,269 endpoints failing; zm_adapt 3,320,988 cells, 438,621 um2 (60 x
-       zm_adapt_grad_coef at 32,260 cells, history 452,396), +738 ps
-       (tracker matrix of zm_adapt_store to the back-rotation product of
-       zm_adapt_back), 0 of 143,844 endpoints failing, timed in parts by
-       ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_adapt`` (1,019 s in
-       Yosys, peak 2.8 GB)
+       43,269 endpoints failing; zm_adapt with its training lanes decided
+       3,322,415 cells, 438,713 um2 (60 x zm_adapt_grad_coef at 30,648
+       cells, history 452,396), +770 ps (tracker matrix of zm_adapt_store
+       to the back-rotation product of zm_adapt_back), 0 of 143,847
+       endpoints failing, timed in parts by ``make synth SYNTH_BUILDS=main
+       SYNTH_UNITS=zm_adapt`` (17 minutes in all)
      - ``make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>``
    * - Synthesis of zm_cpr at the slow corner, 2.5 ns, module by module,
        timed in parts (main build)
