@@ -1936,7 +1936,7 @@ zm_mon     224,352    56,614 (24,278 in +1,294 ps   pilot SNR sum
                       macros)
 zm_mimo    12,009,063 1,585,355         +1,024 ps   rotation and tracker matrix, sample to
                                                     Booth sum
-zm_adapt   6,013,523  793,672           +1,026 ps   rotation matrix of zm_adapt_store to the
+zm_adapt   6,009,324  793,609           +930 ps     rotation matrix of zm_adapt_store to the
                                                     rotation-stage product of zm_adapt_rot
 ========== ========== ================= =========== ==========================================
 
@@ -2003,7 +2003,7 @@ zm_adapt is synthesized module by module. The whole netlist is past what
 OpenSTA holds in 6 GB at P = 8, so ``make synth`` times it in parts with
 the ``SYNTH_SPLIT`` rule of every unit. Its parts at P = 8 are the unit,
 the 60 block sums (+1,211 ps), the history (+1,896 ps) and the two matrix
-products (+1,223 ps). The earlier rule of its own (every module below the
+products (+1,194 ps). The earlier rule of its own (every module below the
 top with its submodules) gave +550 ps on ``gr_block`` through the step
 shift of zm_adapt_grad into the block sums. The shared rule cuts that
 path at the block-sum pins and times it in pieces. The small-build figure
@@ -2018,16 +2018,16 @@ same clock.
 
 At P = 64
 (``make synth SYNTH_BUILDS=default SYNTH_UNITS=zm_adapt SYNTH_HIER=zm_adapt SYNTH_SPLIT=zm_adapt``)
-zm_adapt comes to 6,013,523 cells and 793,672 um2 (138,797 um2 of
-registers), with 0 of 234,784 endpoints failing. The run took 1,612 s in
-Yosys and 31 minutes in all, at a peak of 4.5 GB. Its parts are listed
-below.
+zm_adapt, with the rate path, the low-pass start taps and the decided
+training lanes, comes to 6,009,324 cells and 793,609 um2 (138,916 um2 of
+registers), with 0 of 235,106 endpoints failing. The run took 36 minutes
+in all beside other jobs. Its parts are listed below.
 
 =================== ========= ========= ========== =========================================
 Part                Instances Cells     Worst      Worst path
                               (own)     slack
 =================== ========= ========= ========== =========================================
-zm_adapt            1         16,225    +1,026 ps  rotation matrix of zm_adapt_store to the
+zm_adapt            1         16,217    +930 ps    rotation matrix of zm_adapt_store to the
                                                    rotation-stage product of zm_adapt_rot
 zm_adapt_hist       1         701,886   +1,903 ps  read pointer to the read register
 zm_adapt_back       1         316,907   +1,285 ps  tracker matrix to the back-rotation product

@@ -108,8 +108,8 @@ conditions and the rest of the figures.
 | [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound, token order through each unit from ingress to demap on its RTL at P = 4, and token order through a model of the chain, all proved (unbounded) | `make formal` |
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,351 s and elab 834 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
-| [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +636 ps (zm_cpr slip correction), zm_mimo tracker matrix +736 ps (rotation matrices +1,024 ps after their per-matrix copies) | `make synth` |
-| [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +680 ps (zm_cpr window argmin), zm_cpr slip correction +859 ps, zm_adapt 6,013,523 cells +1,026 ps; zm_cpr 2,365,427 um2 before and 2,000,220 um2 (Yosys area, timing not finished) after its mirror test phases shared their rotation products | `make synth SYNTH_BUILDS=default` |
+| [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr slip correction +815 ps with the 128-symbol hold, zm_adapt +770 ps and zm_demap +1,106 ps on the present RTL | `make synth` |
+| [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +710 ps (zm_cpr window argmin), zm_cpr 14,896,500 cells and 2,006,041 um2 with slip correction +822 ps on the 128-symbol hold, zm_adapt 6,009,324 cells +930 ps with the rate path; zm_mimo not rerun after its start taps, which change reset values only | `make synth SYNTH_BUILDS=default` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap misses (memory) and zm_mon misses hold by 23.5 ps at BC after routing on the present RTL | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 2,328 s on 8 cores and 12,747 s of CPU, with a zm_ctl layout beside it; 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
