@@ -2699,10 +2699,13 @@ The target is 90 % of the lines and of the branches, and every cover
 property hit. ``make coverage`` fails below it, and also when no coverage
 data is found or a line of the merged data cannot be parsed. The option
 ``--known-below`` reports a shortfall without failing, for a run whose
-shortfall is a listed known issue. The last CI run reached 99.2 % of the
-lines (5,026 of 5,064) and 98.9 % of the branches (5,821 of 5,886), with
-every unit at 93 % or more (zm_cdeq branches the lowest) and all eight
-cover properties hit, so CI runs the report without it. Verilator (``--coverage-line``)
+shortfall is a listed known issue. The last CI run reached 98.0 % of the
+lines (5,192 of 5,297) and 97.7 % of the branches (6,020 of 6,159), with
+every unit at 89 % or more and all eight cover properties hit, so CI runs
+the report without it. zm_mimo is the lowest (182 of 204 lines), because
+the functions that form its low-pass start taps are called only by
+builds above P = 8, and Verilator still counts their lines in the P = 8
+build. Verilator (``--coverage-line``)
 counts the lines and branches of procedural code and the arms of conditional
 expressions, so a continuous assignment without a condition
 is not a point of its own.
@@ -2812,17 +2815,17 @@ elab-small with ``make elab-small``, each under ``/usr/bin/time``.
 Measured runs
 ~~~~~~~~~~~~~
 
-The last run, on a clean clone of commit ``55037a4`` with an empty HOME
-and 8 cores, passed 432 checks with 0 failures in 2,328 s of wall time,
-with 12,747 s of CPU (test 7,527 s, P=64 top level 1,729 s, mutants
-1,473 s, elab 940 s, lint 860 s, formal 184 s). The test step ran 445
-cases, 19 of them expected failures or skipped. A layout of zm_ctl on two
-threads ran beside it for most of the run, and at most 18.5 GB was in use
-on the machine, the layout included. The elab step now also reads every
-unit alone for the check of registered outputs. No two-core run was made
-of this commit. The commits after it change only the documents.
+The last run, on a clean clone of commit ``8779774`` with an empty HOME
+and 8 cores, passed 542 checks with 0 failures in 2,037 s of wall time,
+with 11,004 s of CPU (test 6,553 s, lint 1,229 s, P=64 top level 1,233 s,
+mutants 1,074 s, elab 758 s, formal 133 s). The test step ran 559 cases,
+23 of them expected failures or skipped. A synthesis of zm_adapt at
+P = 64 ran beside it, and at most 19.5 GB was in use on the machine, the
+synthesis included. The lint step now also reads every build with its
+bound checkers. No two-core run was made of this commit. The commits
+after it change only the documents.
 
-The run before it, on 8 cores, passed 421 checks in 2,500 s of wall time
+An earlier run, on 8 cores, passed 421 checks in 2,500 s of wall time
 with 17,176 s of CPU on a machine that was slower than in the runs below
 (``make speed`` on the former commit beside it gave 1,174 beats per process
 second against 3,177), so its CPU figures do not compare.
