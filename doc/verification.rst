@@ -197,8 +197,7 @@ Requirement targets
        ``CPR_CTRL.HALF`` at 15 and ``CPR_CTRL.LOCK_SCORE`` at 63
      - all four pass (target met): first LOCKED at 3.00, 4.03, 4.03 and
        4.00 superframes, no restart and no half turn after it, one
-       corrected slip (8304), 236 s of wall time for the four with two
-       workers beside other jobs
+       corrected slip (8304), worst data block 0.111 in each
      - ``make targets`` (``test_top_cycle_slips``)
    * - 50 random commits at 22 dB after blind acquisition (seed 4101; format
        19, CD bank 25, taps 18, step sizes 27, timing gains 29, foe gains
@@ -689,15 +688,16 @@ error ratio reaches 0.25 (a rotated constellation gives 0.25 or more).
 Seed   First LOCKED  After it                         cpr slips   Worst block  CPU
                                                       corrected
 ====== ============= ================================ =========== ============ ========
-8301   3.00          no restart, no half turn          0           0.111        89 s
-8302   4.03          no restart, no half turn          0           0.111        137 s
-8303   4.03          no restart, no half turn          0           0.111        95 s
-8304   4.00          no restart, no half turn          1           0.127        131 s
+8301   3.00          no restart, no half turn          0           0.111        53 s
+8302   4.03          no restart, no half turn          0           0.111        59 s
+8303   4.03          no restart, no half turn          0           0.111        62 s
+8304   4.00          no restart, no half turn          1           0.111        55 s
 ====== ============= ================================ =========== ============ ========
 
 First LOCKED is in superframes from the start of acquisition, and CPU is
 the time of the simulator process in ``make targets``, on the RTL with the
-128-symbol cpr hold and beside other jobs.
+128-symbol cpr hold, the decided training lanes of zm_adapt and the
+pilots-only noise estimate of zm_demap.
 
 The slip score check is off in these runs. At the reset ``LOCK_SCORE`` of
 24, seed 8304 stayed in CPR for the 8 superframes of its run. Until

@@ -100,7 +100,7 @@ conditions and the rest of the figures.
 |---|---|---|
 | [Accuracy](doc/verification.rst#requirement-targets), 16QAM at 18 dB, within 0.4 dB of the float model and 1.2 dB of the channel | met: 17.04 / 17.17 dB against 17.27 / 17.23 dB for the float model at the reset settings (seed 8101), and met on seeds 8102, 8103, 8104 and 7001 | `test_top_accuracy`, `make targets` (`test_top_accuracy_seeds`) |
 | [Accuracy at P=4 and P=64](doc/verification.rst#requirement-targets), the accuracy channel without CD, lock within four superframes, no restart and 16.8 dB | P=4 met on seeds 8111 to 8114: LOCKED at 2.04 to 2.10 superframes, 17.30 to 17.41 dB; P=64 met on 8111, 8113 and 8114: LOCKED at 3.06 superframes, no restart, 17.37 to 17.52 dB; not met on 8112, LOCKED at 3.06 superframes with no restart but 16.82 / 16.66 dB (expected failure) | `test_top_accuracy_small`, `make targets` (`test_top_accuracy_small_seeds`, `test_top_accuracy_p64`) |
-| [Acquisition](doc/verification.rst#requirement-targets), lock within four superframes on 19 of 20 seeds | met: 20 of 20, the last two at 4.00 (8200, 3 beats inside the bound) and 3.97 (8211) superframes, with DD waiting for a pilot EVM result | `make targets` (`test_top_acquisition_19_of_20`) |
+| [Acquisition](doc/verification.rst#requirement-targets), lock within four superframes on 19 of 20 seeds | met: 19 of 20, LOCKED at 1.97 to 3.97 superframes (8211 the last), with DD waiting for a pilot EVM result; 8200 enters LOCKED at beat 8197, 5 beats past the bound, since the cpr hold grew to 128 symbols | `make targets` (`test_top_acquisition_19_of_20`) |
 | [Acquisition at P=64](doc/verification.rst#accuracy-at-p-64), the accuracy channel without CD at the default build, 19 of 20 seeds lock within four superframes and hold LOCKED | not met: 18 of 20 at 3.06 to 3.56 superframes; 8405 and 8418 restart with cause EVM at the end of the first 64-pilot block (expected failure) | `make targets` (`test_top_acquisition_p64_19_of_20`) |
 | [Cycle slips](doc/verification.rst#requirement-targets), none uncorrected in 10^6 symbols per seed at 16 dB | met: 8301 to 8304 pass, each from its first LOCKED (3.00 to 4.03 superframes) with no restart, no half turn and no rotated block, at `MON_LOL.EVM_MAX` 25 %, `CPR_CTRL.HALF` 15 and `CPR_CTRL.LOCK_SCORE` 63 for a 16 dB link | `make targets` (`test_top_cycle_slips`) |
 | [Reconfiguration](doc/verification.rst#requirement-targets), 50 random commits at 22 dB | not met: no loss of lock, every commit on its programmed superframe, every boundary bit-exact, but 3 symbol errors in 51 output superframes (expected failure) | `make targets` (`test_top_reconfig[RandomCommits]`) |
