@@ -2106,7 +2106,10 @@ chains (``SYNTH_ARGS = -noabc``), and times two corners, WC (SS, 0.63 V,
 ``fakeram7`` macros of its capture banks with a halo of 2 um. The sine
 table of ``zm_sincos`` in zm_foe_lane is inferred as two ROMs of 512 x 11
 bits, which Yosys maps to gates, so the flow's memory limit
-(``SYNTH_MEMORY_MAX_BITS``) is raised to exactly 5,632 bits for that module.
+(``SYNTH_MEMORY_MAX_BITS``) is raised to exactly 5,632 bits for that module
+and for zm_adapt_dd, which holds the same tables. A module whose unit is
+past 40,000 cells and which changed after the unit's parts were laid out
+is laid out alone as well (zm_adapt_dd, and zm_cpr_hold below).
 
 The constraints are those of a unit inside zm_top. Every unit output
 comes straight from a flop of the unit, with only wires between the flop
@@ -2174,6 +2177,7 @@ Part                 Cells    Area       WC setup   WC hold   BC setup   BC hold
 ==================== ======== ========== ========== ========= ========== =========
 zm_ctl               12,272   1,434.4    533.7      19.9      1,433.2    13.0
 zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
+zm_adapt_dd          58,162   7,196.6    754.6      38.7      1,437.7    7.0
 zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
 zm_cpr_dist_pair     2,848    363.1      899.6      13.6      1,483.9    16.3
 zm_cpr_dist_lane     805      100.0      1,342.2    70.8      1,677.9    24.8
@@ -2213,6 +2217,14 @@ enters zm_ctl only as a constant of the build register.
        fan out to all copies are not in it
      - Passes
      - ``make pnr PNR_UNITS=zm_adapt_grad_coef NUM_CORES=2``
+   * - zm_adapt_dd
+     - NADAPT=4
+     - The decision-directed error of every adaptation lane, with its
+       decisions on training lanes and its sine tables, one instance;
+       58,275 nets, 40 minutes on four threads with detailed routing at a
+       peak of 19.0 GB on an otherwise idle machine
+     - Passes
+     - ``make pnr PNR_UNITS=zm_adapt_dd NUM_CORES=4``
    * - zm_cpr_window_phase
      - P=4, HB=4
      - The window sums of one test phase and polarization, 32 copies; with
