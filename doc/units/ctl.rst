@@ -163,7 +163,7 @@ Module         Tests                                                            
                past, too close, during training), refusal while armed and in flight,
                a ``COMMIT`` write without strobes idle and armed, cancel, CD bank lock,
                rebase while armed, in flight and in the token clock, unlocked
-``ctl_seq``    acquisition path in QPSK and 16QAM with DD held until ``EVM_VALID``,     main, default
+``ctl_seq``    acquisition path in QPSK and 16QAM with DD held until ``EVM_VALID``,         main, default
                every timeout with ``adc_valid`` low,
                watchdog and LOS in every state, every recovery from LOCKED, loss of lock
                in DD (EVM holds, frame miss and slip restart), causes that meet in one
