@@ -32,7 +32,7 @@ ADC  ---->| ingress |-->| cdeq |-->| tr |-->| mimo |-->| sync |-->| foe |-->| cp
 - zm_mimo: 2x2 T/2-spaced butterfly FIR with a rotation stage ahead of it, a
   polarization tracker after it and frame alignment at its input.
 - zm_adapt: CMA, radius-directed updates, pilot-aided DD-LMS, tracker and
-  rotation-stage updates, leakage, tap centering, convergence detection and
+  rotation-stage updates (with a rate path and low-pass start taps above P=8), leakage, tap centering, convergence detection and
   singularity detection with Y-row re-seed, row exchange and Y-row shift.
 - zm_sync, zm_foe, zm_cpr and zm_demap: training correlation with
   polarization-swap detection, superframe counting and frame tags,
