@@ -2109,7 +2109,7 @@ bits, which Yosys maps to gates, so the flow's memory limit
 (``SYNTH_MEMORY_MAX_BITS``) is raised to exactly 5,632 bits for that module
 and for zm_adapt_dd, which holds the same tables. A module whose unit is
 past 40,000 cells and which changed after the unit's parts were laid out
-is laid out alone as well (zm_adapt_dd, and zm_cpr_hold below).
+is laid out alone as well (zm_adapt_dd and zm_cpr_hold).
 
 The constraints are those of a unit inside zm_top. Every unit output
 comes straight from a flop of the unit, with only wires between the flop
@@ -2178,6 +2178,7 @@ Part                 Cells    Area       WC setup   WC hold   BC setup   BC hold
 zm_ctl               12,272   1,434.4    533.7      19.9      1,433.2    13.0
 zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
 zm_adapt_dd          58,162   7,196.6    754.6      38.7      1,437.7    7.0
+zm_cpr_hold          59,916   8,927.9    5.8        50.1      893.8      6.4
 zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
 zm_cpr_dist_pair     2,848    363.1      899.6      13.6      1,483.9    16.3
 zm_cpr_dist_lane     805      100.0      1,342.2    70.8      1,677.9    24.8
@@ -2225,6 +2226,17 @@ enters zm_ctl only as a constant of the build register.
        peak of 19.0 GB on an otherwise idle machine
      - Passes
      - ``make pnr PNR_UNITS=zm_adapt_dd NUM_CORES=4``
+   * - zm_cpr_hold
+     - P=4, NPHASES=16, SIDE_W=52
+     - The 128-symbol hold of zm_cpr with its slip correction, one
+       instance; its 6,144 bits of symbol slots shift one slot a beat and
+       map to flops, so the memory limit is raised to exactly that size.
+       59,770 nets, 44 minutes of detailed routing on four threads at a
+       peak of 21.1 GB on an otherwise idle machine. Two earlier runs did
+       not finish (the out-of-memory killer at 17.6 GB beside a P=64
+       build, and a run on two threads stopped with no memory left)
+     - Passes, WC setup by only 5.8 ps
+     - ``make pnr PNR_UNITS=zm_cpr_hold NUM_CORES=4``
    * - zm_cpr_window_phase
      - P=4, HB=4
      - The window sums of one test phase and polarization, 32 copies; with
@@ -2367,27 +2379,6 @@ kernel's out-of-memory killer at 3.7 GB while other jobs held the rest of
 the machine. The router's memory grows with the work done and hardly with
 the thread count (4.6 and 4.5 GB at 10 %). zm_adapt_grad_coef peaked at
 5.9 GB.
-
-zm_cpr hold layout
-~~~~~~~~~~~~~~~~~~
-
-The 128-symbol hold of zm_cpr (``zm_cpr_hold`` at P = 4, 16 test phases
-and its 52-bit tags, ``make pnr PNR_UNITS=zm_cpr_hold NUM_CORES=2``) was
-laid out alone, because its unit is past 40,000 cells and the hold is the
-part that changed. The flow's memory limit is raised to exactly the 6,144
-bits of its symbol slots, which shift by one slot a beat and map to
-flops. It synthesizes to 55,262 cells and 8,298 um2 in Yosys and has
-54,593 cells after clock tree synthesis, where hold repair added about
-4,400 buffers on 3,870 endpoints fed from the inputs. After global
-routing, with no overflow at 9.7 % use of the routing resources, setup
-passes at WC with +10.6 ps and no hold violation is left. Detailed
-routing did not finish in two runs. The first was ended by the kernel's
-out-of-memory killer at 17.6 GB at 60 % of the first iteration, while a
-P = 64 verilation ran beside it. The second, resumed from the global
-route on a machine otherwise nearly idle, ended its first iteration with
-11,644 violations after 30 minutes at a peak of 19.7 GB and was stopped
-in the second iteration with no memory left on the machine. No BC figure
-exists for it.
 
 zm_mon layout
 ~~~~~~~~~~~~~

@@ -110,7 +110,7 @@ conditions and the rest of the figures.
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,383 s (each build alone and with its bound checkers) and elab 665 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr slip correction +815 ps with the 128-symbol hold, zm_adapt +770 ps and zm_demap +1,106 ps on the present RTL | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +710 ps (zm_cpr window argmin), zm_cpr 14,896,500 cells and 2,006,041 um2 with slip correction +822 ps on the 128-symbol hold, zm_adapt 6,009,324 cells +930 ps with the rate path; zm_mimo not rerun after its start taps, which change reset values only | `make synth SYNTH_BUILDS=default` |
-| [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl, zm_adapt_dd (58,162 cells, WC +754.6 / +38.7 ps, BC +1,437.7 / +7.0 ps) and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap and zm_cpr_hold do not finish detailed routing (memory) and zm_mon misses hold by 23.5 ps at BC after routing on the present RTL | `make pnr` |
+| [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl, zm_adapt_dd (58,162 cells, WC +754.6 / +38.7 ps, BC +1,437.7 / +7.0 ps), the 128-symbol zm_cpr_hold (59,916 cells, WC +5.8 / +50.1 ps, BC +893.8 / +6.4 ps) and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap does not finish detailed routing (memory) and zm_mon misses hold by 23.5 ps at BC after routing on the present RTL | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 2,037 s on 8 cores and 11,004 s of CPU, with a zm_adapt synthesis beside it; 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_adapt in three pieces (2,928,315 cells in all); the first zm_adapt piece (747,490 cells) also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model | `make gates`, `make gates-blind` |
@@ -169,7 +169,6 @@ the verification document.
 - [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, which are also those of P=64 but differ by a clock or two at P=4 and P=16, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, and has no tap centering.
 - [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
-- [zm_cpr hold layout](doc/verification.rst#zm-cpr-hold-layout). The 128-symbol hold of zm_cpr, laid out alone at P=4, meets setup by 10.6 ps with no hold violation after global routing, but detailed routing did not finish in two runs, because it needs more than the 19.7 GB it reached on the machine (11,644 violations after the first iteration).
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout routes with no DRC violation and meets setup, but misses hold by 23.5 ps at BC and 5.1 ps at WC on the present RTL (capture row register to a capture macro).
 - [zm_cdeq layout](doc/verification.rst#zm-cdeq-layout). zm_cdeq is represented by one FFT stage and one coefficient bin laid out alone, because the whole unit is past 40,000 cells at P=4.
 - [Unit outputs through logic](doc/verification.rst#unit-outputs-through-logic). The tracker and rotation words and `ad_centroid` of zm_adapt are formed by logic after their last flop, so a path through them is timed only in two halves and `make elab` leaves them out of its check of registered outputs.
