@@ -274,28 +274,15 @@ module zm_adapt_store #(
     st_rot_view[A_IM*TAP_W+:TAP_W]
   };
 
-  // unit tap up to P = 8, low-pass taps above
+  // start taps of every tap active, for reset
   function [ACC_W-1:0] reset_tap;
     input integer slot_index;
-    integer filter;
-    integer distance;
     begin
-      filter   = slot_index / NTAPS;
-      distance = slot_index % NTAPS - CENTRE;
-      distance = (distance < 0) ? -distance : distance;
-      if (filter != FILTER_XX && filter != FILTER_YY) begin
-        reset_tap = {ACC_W{1'b0}};
-      end else if (P > 8) begin
-        reset_tap = {zm_start_tap(distance), {FRAC{1'b0}}};
-      end else if (distance == 0) begin
-        reset_tap = ACC_ONE;
-      end else begin
-        reset_tap = {ACC_W{1'b0}};
-      end
+      reset_tap = restart_tap(slot_index, {NTAPS{1'b1}});
     end
   endfunction
 
-  // start taps of the active count, for a restart
+  // unit tap up to P = 8, low-pass taps of the active count above
   function [ACC_W-1:0] restart_tap;
     input integer slot_index;
     input [NTAPS-1:0] mask;
