@@ -249,8 +249,9 @@ WAIT       wait for signal (no LOS and no watchdog)
 CMA        timing loop and blind equalizer adaptation run together
 FRAME      frame search, alignment shift and polarization swap
 FOE        coarse frequency estimate from the correlation sum, then the fine loop
-CPR        phase search with quadrant resolution from the first references
-RDE        radius-directed adaptation (16QAM only)
+CPR        phase search with quadrant resolution from the first references, and
+           above P = 8 decision-directed FIR adaptation
+RDE        radius-directed adaptation (16QAM only), decision-directed above P = 8
 DD         decision-directed tracking until the lock criteria hold
 LOCKED     ``llr_valid`` is high on every valid beat
 ========== ====================================================================

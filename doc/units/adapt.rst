@@ -237,11 +237,24 @@ S                         FIR error      Blind error of FIR    Tracker and rotat
 ========================= ============== ===================== =======================
 IDLE, WAIT                none           --                    no update
 CMA, FRAME                blind          CMA                   CMA error
-FOE, CPR, RDE             blind          RDE if F is 16QAM,    CMA error
+FOE                       blind          RDE if F is 16QAM,    CMA error
                                          otherwise CMA
+CPR, RDE                  blind up to    RDE if F is 16QAM,    CMA error
+                          P = 8,         otherwise CMA
+                          decision above
 DD, LOCKED                decision       RDE if F is 16QAM,    CMA error
                                          otherwise CMA
 ========================= ============== ===================== =======================
+
+Above P = 8 the FIR takes the decision error from CPR on. There a beat
+holds 64 symbols or more, so the decision-directed FIR steps eight times
+less per symbol than at P = 8 and takes about half a superframe to settle
+from the blind taps. Taken from DD on, as up to P = 8, it was still
+settling when the first pilot EVM block of LOCKED ended. In CPR the phase
+search of zm_cpr runs unlocked and can sit a quarter turn off, but a
+decision is turned with the symbol, so its error is the same, and the
+pilot references are read only once zm_cpr has locked, from RDE on (see
+Decision-directed error).
 
 Every beat forms a blind error, and it enters the FIR if S names a blind
 error five clocks later. A beat seen while S is IDLE or WAIT forms a CMA
@@ -293,10 +306,12 @@ Decision-directed error
 For each adaptation lane k of a valid ``cp_pre`` beat and each
 polarization, with the symbol z before the hold:
 
-- the target d is the reference symbol on lane 0 of a ``plt`` beat,
-  taken from ``ref_x`` or ``ref_y`` as +/-972 (16QAM) or +/-724 (QPSK)
-  per dimension, with bit value 1 negative;
-- on every other lane, and on every lane of a ``trn`` beat, d is the
+- the target d is the reference symbol on lane 0 of a ``plt`` beat
+  while S is RDE, DD or LOCKED in the clock in which the beat is on
+  ``cp_pre_*``, taken from ``ref_x`` or ``ref_y`` as +/-972 (16QAM) or
+  +/-724 (QPSK) per dimension, with bit value 1 negative;
+- on every other lane, on lane 0 of a ``plt`` beat in any other state,
+  and on every lane of a ``trn`` beat, d is the
   decision per dimension: in QPSK +724 for a value at or above zero and
   -724 below it, and in 16QAM 972 for ``v >= 648``, 324 for
   ``0 <= v < 648``, -324 for ``-648 <= v < 0`` and -972 below;
@@ -395,16 +410,10 @@ zm_mimo. This is an LMS step of ``2^-m`` on the gradient averaged over
 the lanes and beats of the block, halved at P = 4 and doubled for RDE
 above P = 8.
 
-At P = 64 the sequencer enters DD about three superframes after the
-start, and the decision-directed FIR then takes about half a superframe
-to settle, so the FIR should be as close as it can be when DD is
-entered. With r = 0, seeds 8413 and 8416 of the accuracy channel
-restarted with cause EVM at the end of the first 64-pilot EVM block of
-LOCKED (8416 read 14.5 / 13.4 dB there). With r = 1 both held LOCKED,
-and the float receiver on 8416 read 16.9 / 17.3 dB in place of
-16.0 / 16.7 dB in the first eighth of a superframe after DD. Over the 20
-acquisition seeds of Verification (Accuracy at P = 64) two such restarts
-remain, on other seeds (8405 and 8418).
+Above P = 8 the RDE step is doubled (r = 1), because there the blind
+phases leave the FIR far from its decision-directed taps, and the larger
+step brings it closer before decisions take over. The runs that chose
+this rule are in the verification document (Accuracy at P = 64).
 
 Tracker update
 ~~~~~~~~~~~~~~
@@ -532,26 +541,15 @@ a lag of the rotation per beat (2.5e-3 rad at 1 Mrad/s) over its gain
 per beat, and its delay of about 35 beats from the mimo input to the
 output limits that gain. The rate sum makes it a second-order loop,
 which follows a constant rate without lag once the sum has reached it.
-On the accuracy channel of the test plan at P = 64, over seeds 8111 to
-8130, the float receiver with the present rules reads 17.48 to 17.77 dB
-on both outputs of 19 seeds and loses the track on seed 8121 (9.4 /
-4.5 dB). That seed reads 17.4 to 17.6 dB with n = 1 throughout or with
-the RDE step not doubled. Before those two rules, the rate path and the
-low-pass start taps read 17.5 to 17.7 dB on seeds 8111 to 8122. In that
-study, without the rate path the float receiver lost the polarization on
-one of three seeds and read 13.7 to 16.3 dB on the others, and with the
-sum scaled by 2^-5 in place of 2^-6 it read 17.0 to 17.5 dB. On the same
-channel without SOP rotation the rate path costs up to 0.12 dB.
+The scale of 2^-6 keeps the rate noise small, at the cost of up to
+0.12 dB on a channel without SOP rotation.
 
 The weight of 2 before DD lets the sums reach the rotation rate sooner
 during the blind phases, which at P = 64 end about three superframes
-after the start. With n = 1 throughout, the float receiver on seeds 8112
-and 8416 of the accuracy channel still read 13.9 and 5.4 dB in the first
-eighth of a superframe after DD was entered at the RTL's time, and the
-RTL restarted from LOCKED on the pilot EVM (8112) and from DD on a slip
-(8416). With n = 2 the float reads 15.2 and 16.1 dB there, and with
-n = 4 it read 1.7 dB on 8416. The weight falls back to 1 in DD and
-LOCKED, so the steady rate noise is that of the 2^-6 sum.
+after the start. A weight of 4 lost the polarization in the float
+receiver. The weight falls back to 1 in DD and LOCKED, so the steady
+rate noise is that of the 2^-6 sum. The float runs behind these choices
+are in the verification document (Accuracy at P = 64).
 
 The weight of 2 also needs the tracker. With ``ADAPT_CTRL.TRK_EN`` low
 the rotation loop alone follows the polarization, and with its delay of

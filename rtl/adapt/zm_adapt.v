@@ -163,7 +163,15 @@ module zm_adapt #(
 
   wire ad_state_blind = (ad_state_q >= ZM_SEQ_CMA) && (ad_state_q <= ZM_SEQ_LOCKED);
   wire ad_state_rde = (ad_state_q >= ZM_SEQ_FOE) && (ad_state_q <= ZM_SEQ_LOCKED);
-  wire ad_state_fir_dd = (ad_state_q == ZM_SEQ_DD) || (ad_state_q == ZM_SEQ_LOCKED);
+  wire ad_state_locking = (ad_state_q == ZM_SEQ_DD) || (ad_state_q == ZM_SEQ_LOCKED);
+  wire ad_state_ref = (ad_state_q >= ZM_SEQ_RDE) && (ad_state_q <= ZM_SEQ_LOCKED);
+
+  // Above P = 8 the FIR takes decisions from CPR on, because there the
+  // decision-directed FIR needs about half a superframe to settle. A
+  // decision follows any quarter turn of the unlocked phase search, and the
+  // pilot references wait for the lock.
+  wire ad_state_fir_dd = ad_state_locking ||
+      ((P > 8) && ((ad_state_q == ZM_SEQ_CPR) || (ad_state_q == ZM_SEQ_RDE)));
   wire ad_state_fir_blind = ad_state_blind && !ad_state_fir_dd;
 
   // tap centroid
@@ -454,7 +462,7 @@ module zm_adapt #(
       .clk           (clk),
       .rst_n         (rst_n),
       .rt_rate_we    (ad_rot_we),
-      .rt_rate_double(ad_trk_en && !ad_state_fir_dd),
+      .rt_rate_double(ad_trk_en && !ad_state_locking),
       .rt_rate_clear (ad_exec_clear || !ad_adapt_en || !ad_rot_en),
       .rt_valid      (ad_bl_err_valid && ad_bl_side_err[0]),
       .rt_mu         (ad_bl_side_err[SIDE_TRK+:ZM_MU_SHIFT_W]),
@@ -503,6 +511,7 @@ module zm_adapt #(
       .dd_valid    (cp_pre_valid),
       .dd_qam      (ad_cp_fields[ZM_MU_W]),
       .dd_plt      (cp_pre_tag[ZM_TAG_PLT]),
+      .dd_ref_en   (ad_state_ref),
       .dd_ref_x    (cp_pre_tag[ZM_TAG_REFX+:2]),
       .dd_ref_y    (cp_pre_tag[ZM_TAG_REFY+:2]),
       .dd_xi       (cp_pre_xi[LANES_W-1:0]),

@@ -12,6 +12,7 @@ module zm_adapt_dd #(
     input wire                 dd_valid,
     input wire                 dd_qam,
     input wire                 dd_plt,
+    input wire                 dd_ref_en,
     input wire [          1:0] dd_ref_x,
     input wire [          1:0] dd_ref_y,
     input wire [NADAPT*12-1:0] dd_xi,
@@ -86,7 +87,7 @@ module zm_adapt_dd #(
   genvar pol;
   generate
     for (lane = 0; lane < NADAPT; lane = lane + 1) begin : g_lane
-      wire dd_pilot = dd_plt && lane == 0;
+      wire dd_pilot = dd_plt && dd_ref_en && lane == 0;
       for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
         wire signed [SW-1:0] dd_zi = (pol == 0) ? dd_xi[lane*SW+:SW] : dd_yi[lane*SW+:SW];
         wire signed [SW-1:0] dd_zq = (pol == 0) ? dd_xq[lane*SW+:SW] : dd_yq[lane*SW+:SW];
