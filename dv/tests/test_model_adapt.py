@@ -136,11 +136,16 @@ def test_blind_error_matches_float():
 
 
 def test_modes_follow_the_sequencer():
-    assert adapt.modes(adapt.SEQ_WAIT, adapt.QAM16) == (adapt.MODE_NONE, adapt.MODE_NONE)
-    assert adapt.modes(adapt.SEQ_FRAME, adapt.QAM16) == (adapt.MODE_CMA, adapt.MODE_CMA)
-    assert adapt.modes(adapt.SEQ_CPR, adapt.QAM16) == (adapt.MODE_RDE, adapt.MODE_RDE)
-    assert adapt.modes(adapt.SEQ_RDE, adapt.QPSK) == (adapt.MODE_CMA, adapt.MODE_CMA)
-    assert adapt.modes(adapt.SEQ_LOCKED, adapt.QAM16) == (adapt.MODE_DD, adapt.MODE_RDE)
+    for p in (8, 16):
+        assert adapt.modes(adapt.SEQ_WAIT, adapt.QAM16, p) == (adapt.MODE_NONE, adapt.MODE_NONE)
+        assert adapt.modes(adapt.SEQ_FRAME, adapt.QAM16, p) == (adapt.MODE_CMA, adapt.MODE_CMA)
+        assert adapt.modes(adapt.SEQ_FOE, adapt.QAM16, p) == (adapt.MODE_RDE, adapt.MODE_RDE)
+        assert adapt.modes(adapt.SEQ_LOCKED, adapt.QAM16, p) == (adapt.MODE_DD, adapt.MODE_RDE)
+    assert adapt.modes(adapt.SEQ_CPR, adapt.QAM16, 8) == (adapt.MODE_RDE, adapt.MODE_RDE)
+    assert adapt.modes(adapt.SEQ_RDE, adapt.QPSK, 8) == (adapt.MODE_CMA, adapt.MODE_CMA)
+    # above P = 8 the decision error takes the FIR from CPR on
+    assert adapt.modes(adapt.SEQ_CPR, adapt.QAM16, 16) == (adapt.MODE_DD, adapt.MODE_RDE)
+    assert adapt.modes(adapt.SEQ_RDE, adapt.QPSK, 64) == (adapt.MODE_DD, adapt.MODE_CMA)
 
 
 def test_decision_error_rotated_back():
@@ -170,8 +175,8 @@ def test_decision_error_rotated_back():
     assert list(adapt.decide(np.array([648, 647, 0, -1, -648, -649]), adapt.QAM16)) == [972, 324, 324, -324, -324, -972]
 
 
-def decision_beat_errors(fmt, kind, z, refs, p=8):
-    """(emi, emq) of X and Y that the model schedules for one cp_pre beat at zero phase.
+def decision_beat_errors(fmt, kind, z, refs, p=8, state=adapt.SEQ_LOCKED):
+    """(emi, emq) of X and Y that the model schedules for one cp_pre beat at zero phase, seen while S is state.
 
     z and refs are indexed by polarization, dimension and lane; refs are the
     sign bits of the reference symbols (1 negative).
@@ -184,6 +189,7 @@ def decision_beat_errors(fmt, kind, z, refs, p=8):
         for dim, part in enumerate("iq"):
             rec[f"cp_pre_{name}{part}"] = fxp.pack(z[pol, dim], fxp.SW)
     model = adapt.AdaptModel(p, NTAPS)
+    model.state = state
     model.decision_beat(rec, 0)
     [(event, (mode, ex, ey, _, _, _))] = [item for items in model.pipe.values() for item in items]
     assert event == "decision" and mode == adapt.MODE_DD
@@ -221,6 +227,144 @@ def test_training_lanes_take_the_decision():
             lanes = np.flatnonzero(np.any(errors[0] != errors[1], axis=(0, 1)))
             expected = [] if kind == "trn" else [0]
             assert list(lanes) == expected, f"{kind} references changed the error on lanes {list(lanes)}"
+
+
+# FIR error source and pilot target by S. The tracker stays the identity, so the error at the FIR is em itself.
+
+IDLE, WAIT, CMA, FRAME, FOE = adapt.SEQ_IDLE, adapt.SEQ_WAIT, adapt.SEQ_CMA, adapt.SEQ_FRAME, adapt.SEQ_FOE
+CPR, RDE, DD, LOCKED = adapt.SEQ_CPR, adapt.SEQ_RDE, adapt.SEQ_DD, adapt.SEQ_LOCKED
+# ADAPT_ERR.MODE by S in 16QAM, from the table of Modes: 0 none, 1 CMA, 2 RDE, 3 decision
+SOURCE_UP_TO_P8 = {IDLE: 0, WAIT: 0, CMA: 1, FRAME: 1, FOE: 2, CPR: 2, RDE: 2, DD: 3, LOCKED: 3}
+SOURCE_ABOVE_P8 = {state: 3 if state in (CPR, RDE) else mode for state, mode in SOURCE_UP_TO_P8.items()}
+
+
+def back_rotated(ec):
+    """em at zero phase: zm_sincos gives cos 0 = 2047, so em = rnd_11(2047 ec)."""
+    return (ec * 2047 + 1024) >> 11
+
+
+def error_fields(model):
+    """POWER and MODE of ADAPT_ERR at the end of a run."""
+    word = model.expect["err"][-1]["err"]
+    return word & 0xFFFF, (word >> 24) & 3
+
+
+def source_run(p, state, fmt, beats=8):
+    """Beats on mi and cp_pre in every clock while S holds state.
+
+    The mimo outputs and regressors are zero, so every blind error is zero and
+    no coefficient moves. Every cp_pre lane is a data symbol 200 off its
+    decision on I and Q.
+    """
+    z_i, z_q = (1172, 124) if fmt == adapt.QAM16 else (924, -524)
+    records = []
+    for clock in range(beats + 20):
+        rec = idle(cfg_ctrl=2, cfg_adapt_ctrl=adapt.RST_ADAPT_CTRL, seq_state=state, cm_pend_mu=adapt.RST_MU,
+                   cm_pend_format=fmt)
+        if 2 <= clock < 2 + beats:
+            tag = Tag(token=int(clock == 2)).encode(p)
+            rec.update(mi_valid=1, mi_tag=tag, mi_reg_valid=1, fo_valid=1, fo_phase=0, cp_pre_valid=1, cp_pre_tag=tag)
+            for name in "xy":
+                rec[f"cp_pre_{name}i"] = fxp.pack(np.full(p, z_i), fxp.SW)
+                rec[f"cp_pre_{name}q"] = fxp.pack(np.full(p, z_q), fxp.SW)
+        records.append(rec)
+    return run(adapt.AdaptModel(p, NTAPS), records)
+
+
+@pytest.mark.parametrize("fmt", [adapt.QAM16, adapt.QPSK], ids=["16qam", "qpsk"])
+@pytest.mark.parametrize("p", [8, 16, 64])
+def test_fir_error_source_by_state_and_p(p, fmt):
+    """Above P = 8 the FIR takes the decision error in CPR and RDE, up to P = 8 the blind error."""
+    table = SOURCE_ABOVE_P8 if p > 8 else SOURCE_UP_TO_P8
+    lanes = min(p, 16)
+    # 16QAM decides 1172 as 972 and 124 as 324, QPSK 924 as 724 and -524 as -724, so ec is +/-200
+    em = back_rotated(-200), back_rotated(200)
+    assert em == (-200, 200)
+    decision_power = (lanes * 2 * (em[0] ** 2 + em[1] ** 2)) >> (1 + lanes.bit_length() - 1 + 8)
+    assert decision_power == 312
+    for state, mode in table.items():
+        if fmt == adapt.QPSK and mode == 2:
+            mode = 1
+        power, seen = error_fields(source_run(p, state, fmt))
+        print(f"P={p} format {fmt} S={state}: MODE {seen}, POWER {power}")
+        assert seen == mode, f"S={state}: FIR error {seen}, expected {mode}"
+        assert power == (decision_power if mode == 3 else 0), f"S={state}: POWER {power}"
+
+
+def pilot_run(p, beat_state, later_state, z_lane0, refs_lane0, beat_clock=5):
+    """One 16QAM pilot beat on cp_pre in beat_clock, S being beat_state up to that clock and later_state after it.
+
+    S is the registered seq_state, so the input of clock c is S in clock c + 1.
+    Lanes other than 0 sit on their decisions.
+    """
+    ref = refs_lane0[0] | refs_lane0[1] << 1
+    tag = Tag(token=1, plt=1, ref_x=ref, ref_y=ref).encode(p)
+    records = []
+    for clock in range(beat_clock + 24):
+        rec = idle(cfg_ctrl=2, cfg_adapt_ctrl=adapt.RST_ADAPT_CTRL, cm_pend_mu=adapt.RST_MU,
+                   cm_pend_format=adapt.QAM16, seq_state=beat_state if clock < beat_clock else later_state)
+        if clock == beat_clock:
+            rec.update(cp_pre_valid=1, cp_pre_tag=tag, fo_valid=1, fo_phase=0)
+            for name in "xy":
+                for part, value, rest in (("i", z_lane0[0], 972), ("q", z_lane0[1], -324)):
+                    lanes = np.full(p, rest)
+                    lanes[0] = value
+                    rec[f"cp_pre_{name}{part}"] = fxp.pack(lanes, fxp.SW)
+        records.append(rec)
+    return run(adapt.AdaptModel(p, NTAPS), records)
+
+
+# lane 0 of the pilot is (660, -640) and its reference (-972, -972): decided (972, -324), ec = (312, 316),
+# or from the reference ec = (-1632, -332)
+PILOT_Z = (660, -640)
+PILOT_REFS = (1, 1)
+DECIDED_EC = (312, 316)
+REFERENCE_EC = (-1632, -332)
+# POWER of each target, both polarizations on lane 0 only: W >> (1 + a + 8)
+PILOT_POWER = {8: {"decided": 96, "reference": 1352}, 16: {"decided": 48, "reference": 676}}
+# (S in the clock of the beat, S from the next clock on)
+PILOT_CASES = [(CPR, CPR), (CPR, RDE), (CPR, DD), (FOE, RDE), (RDE, RDE), (RDE, CPR), (RDE, DD), (DD, DD),
+               (LOCKED, LOCKED)]
+
+
+@pytest.mark.parametrize("p", [8, 16])
+def test_pilot_reference_only_from_rde(p):
+    """Lane 0 of a plt beat takes its reference only while S of its cp_pre clock is RDE, DD or LOCKED.
+
+    Other lanes are decided. The error enters if S names the decision error
+    six clocks after the beat, which above P = 8 holds from CPR on.
+    """
+    # the target is that of the beat's own S, on lane 0 only, and a trn beat is decided in every state
+    rng = np.random.default_rng(RNG_SEED + 12)
+    z = np.empty((2, 2, p), dtype=np.int64)
+    z[:, 0], z[:, 1] = 972, -324
+    z[:, :, 0] = PILOT_Z
+    for state in SOURCE_UP_TO_P8:
+        refs = rng.integers(0, 2, (2, 2, p))
+        refs[:, :, 0] = PILOT_REFS
+        referenced = state in (RDE, DD, LOCKED)
+        ec = REFERENCE_EC if referenced else DECIDED_EC
+        pilot = decision_beat_errors(adapt.QAM16, "plt", z, refs, p, state)
+        training = decision_beat_errors(adapt.QAM16, "trn", z, refs, p, state)
+        for pol in range(2):
+            assert [int(pilot[pol, dim, 0]) for dim in range(2)] == [back_rotated(v) for v in ec], f"S={state}"
+            assert [int(training[pol, dim, 0]) for dim in range(2)] == [back_rotated(v) for v in DECIDED_EC]
+        assert not np.any(pilot[:, :, 1:]) and not np.any(training[:, :, 1:]), "other lanes sit on their decisions"
+
+    # through the pipeline: the S of the beat's clock picks the target, the S of its entry the source
+    shift = 1 + min(p, 16).bit_length() - 1 + 8
+    for target, ec in (("decided", DECIDED_EC), ("reference", REFERENCE_EC)):
+        power = (2 * sum(back_rotated(v) ** 2 for v in ec)) >> shift
+        assert power == PILOT_POWER[p][target]
+    for beat_state, later_state in PILOT_CASES:
+        enters = later_state in (DD, LOCKED) or (p > 8 and later_state in (CPR, RDE))
+        target = "reference" if beat_state in (RDE, DD, LOCKED) else "decided"
+        power, mode = error_fields(pilot_run(p, beat_state, later_state, PILOT_Z, PILOT_REFS))
+        print(f"P={p} pilot beat in S={beat_state}, then S={later_state}: MODE {mode}, POWER {power}")
+        if enters:
+            assert (mode, power) == (3, PILOT_POWER[p][target]), f"S {beat_state} then {later_state}"
+        else:
+            assert (mode, power) == (0, 0), f"S {beat_state} then {later_state}: the error entered the FIR"
 
 
 def test_error_at_fir_is_tracker_hermitian():
@@ -744,9 +888,15 @@ def fir_run(p, ntaps, state, fmt, monkeypatch, beats=6):
                                               (adapt.SEQ_RDE, adapt.QPSK, adapt.MODE_CMA)],
                          ids=["cma", "rde", "rde-in-foe", "qpsk-in-rde"])
 def test_fir_step_shift_by_mode_and_p(p, ntaps, state, fmt, mode, monkeypatch):
-    """s = m + a8 + b - 2 - r, with r = 1 for the RDE mode above P = 8 only (a QPSK beat in RDE takes CMA)."""
+    """s = m + a8 + b - 2 - r, with r = 1 for the RDE mode above P = 8 only (a QPSK beat in RDE takes CMA).
+
+    Above P = 8 the FIR takes the decision error in RDE, so there the blind beats write nothing.
+    """
     beats = 6
     writes = fir_run(p, ntaps, state, fmt, monkeypatch, beats)
+    if p > 8 and state == adapt.SEQ_RDE:
+        assert not writes, "a blind error entered the FIR in RDE above P = 8"
+        return
     assert len(writes) == beats, "every beat is a block of one"
     a8 = max(min(p, 16).bit_length() - 1, 3)
     r = int(p > 8 and mode == adapt.MODE_RDE)

@@ -242,7 +242,8 @@ def run(channel_cfg, seed, fmt, frames, log=print, skip_frames=1, **rx):
         if model.carrier is not None and model.cp_fed * cfg.p > model.carrier_start:
             model.state = adapt.SEQ_DD
         elif rde_from is not None and beat >= rde_from:
-            model.state = adapt.SEQ_RDE
+            # FOE keeps the FIR on the blind RDE error at every P, where above P = 8 RDE would take decisions
+            model.state = adapt.SEQ_FOE
         elif beat >= cfg.adapt_after:
             model.state = adapt.SEQ_CMA
 

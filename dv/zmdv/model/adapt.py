@@ -340,9 +340,10 @@ class AdaptModel(UnitModel):
         self.decision_count += 1
         nco = self.nco.popleft() if self.nco else np.zeros(self.lanes, dtype=np.int64)
         tag = Tag.decode(rec.get("cp_pre_tag", 0), self.p)
-        # decide every training lane, because a training is judged only after it has left this stage
+        # decide every training lane, because a training is judged only after it has left this stage,
+        # and a pilot before RDE, because the phase search of zm_cpr can still sit a quarter turn off
         known = np.zeros(self.lanes, dtype=bool)
-        known[0] = tag.plt and not tag.trn
+        known[0] = tag.plt and not tag.trn and self.state in REFERENCE_STATES
         errors = []
         for pol, (part, refs) in enumerate(zip(self.lanes_of(rec, "cp_pre"), (tag.ref_x, tag.ref_y))):
             ref_i = np.array([(refs >> (2 * k)) & 1 for k in range(self.lanes)])
@@ -470,10 +471,9 @@ class AdaptModel(UnitModel):
         steps = self.pipe.pop(t, [])
         writes = {}
         block_beat = None
+        source = fir_source(state, self.p)
         for kind, value in steps:
-            if kind == "blind" and state in (SEQ_CMA, SEQ_FRAME, SEQ_FOE, SEQ_CPR, SEQ_RDE):
-                self.enter(t, value)
-            elif kind == "decision" and state in (SEQ_DD, SEQ_LOCKED):
+            if kind == source:
                 self.enter(t, value)
             elif kind == "block":
                 block_beat = value
@@ -636,6 +636,8 @@ REF_LEVEL = {QPSK: 724, QAM16: 972}
 QAM_INNER = 324
 QAM_EDGE = 648
 SEQ_IDLE, SEQ_WAIT, SEQ_CMA, SEQ_FRAME, SEQ_FOE, SEQ_CPR, SEQ_RDE, SEQ_DD, SEQ_LOCKED = range(9)
+# states of the cp_pre beat in which lane 0 of a pilot beat takes its reference
+REFERENCE_STATES = (SEQ_RDE, SEQ_DD, SEQ_LOCKED)
 
 
 def rnd(value, shift):
@@ -666,12 +668,25 @@ START_CUTOFF = 0.6
 START_REACH = 7
 
 
-def modes(state, fmt):
+def fir_source(state, p):
+    """Error that enters the FIR in a registered sequencer state: "blind", "decision" or None.
+
+    Above P = 8 the decision error takes over from CPR on, up to P = 8 from DD on.
+    """
+    if state in (SEQ_DD, SEQ_LOCKED) or (p > SMALL_P_MAX and state in (SEQ_CPR, SEQ_RDE)):
+        return "decision"
+    if state in (SEQ_CMA, SEQ_FRAME, SEQ_FOE, SEQ_CPR, SEQ_RDE):
+        return "blind"
+    return None
+
+
+def modes(state, fmt, p):
     """FIR error and the FIR's blind error of a registered sequencer state."""
-    if state in (SEQ_IDLE, SEQ_WAIT):
+    source = fir_source(state, p)
+    if source is None:
         return MODE_NONE, MODE_NONE
     blind = MODE_CMA if state in (SEQ_CMA, SEQ_FRAME) or fmt == QPSK else MODE_RDE
-    fir = MODE_DD if state in (SEQ_DD, SEQ_LOCKED) else blind
+    fir = MODE_DD if source == "decision" else blind
     return fir, blind
 
 
