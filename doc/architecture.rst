@@ -251,7 +251,8 @@ FRAME      frame search, alignment shift and polarization swap
 FOE        coarse frequency estimate from the correlation sum, then the fine loop
 CPR        phase search with quadrant resolution from the first references, and
            above P = 8 decision-directed FIR adaptation
-RDE        radius-directed adaptation (16QAM only), decision-directed above P = 8
+RDE        radius-directed adaptation (16QAM only) up to P = 8, above it a wait
+           for 128 beats of decisions
 DD         decision-directed tracking until the lock criteria hold
 LOCKED     ``llr_valid`` is high on every valid beat
 ========== ====================================================================

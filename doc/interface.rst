@@ -617,7 +617,7 @@ search of zm_cpr turn by a half turn between two pilots after about
 5 x 10^5 symbols. zm_cpr cannot place that turn, so the sequencer
 restarted. Such a link also needs the slip score check turned off
 (``CPR_CTRL.LOCK_SCORE`` 63). Until zm_cpr locks, the equalizer adapts
-blind and can leave one polarization about 2 dB below the other, where
+blind (up to P = 8) and can leave one polarization about 2 dB below the other, where
 the search slips on about one reference in five. Its score then stays
 above the reset limit of 24 and the link stays in CPR, although a lock
 taken there holds once DD has taken over. Keep the check at the reset

@@ -15,8 +15,8 @@ one error front end:
 
 - the FIR loop updates the four filters once per block of beats, from a
   blind error (CMA or radius-directed) at the mimo output during
-  acquisition and from a decision-directed error at the cpr output in
-  tracking;
+  acquisition and from a decision-directed error at the cpr output from
+  DD on, or from CPR on above P = 8;
 - the tracker loop updates the tracker matrix on every beat from the CMA
   error, within 10 clocks of the output beat;
 - the rotation loop updates the rotation matrix ahead of the FIR on every
@@ -246,15 +246,18 @@ DD, LOCKED                decision       RDE if F is 16QAM,    CMA error
                                          otherwise CMA
 ========================= ============== ===================== =======================
 
-Above P = 8 the FIR takes the decision error from CPR on. There a beat
-holds 64 symbols or more, so the decision-directed FIR steps eight times
-less per symbol than at P = 8 and takes about half a superframe to settle
-from the blind taps. Taken from DD on, as up to P = 8, it was still
-settling when the first pilot EVM block of LOCKED ended. In CPR the phase
-search of zm_cpr runs unlocked and can sit a quarter turn off, but a
-decision is turned with the symbol, so its error is the same, and the
-pilot references are read only once zm_cpr has locked, from RDE on (see
-Decision-directed error).
+Above P = 8 the FIR takes the decision error from CPR on. The
+decision-directed FIR steps once per beat and takes about 128 beats to
+settle from the blind taps, which is a sixteenth of a superframe at P = 8
+but an eighth at P = 16 and half a superframe at P = 64. There the first
+64-pilot EVM block of LOCKED ends less than 100 beats after DD is
+entered, so a FIR that took its first decisions in DD could still be
+settling when that block ended. In CPR the phase search of zm_cpr runs
+unlocked and can sit a quarter turn off, but a decision is turned with
+the symbol, so its error is the same. Above P = 8 the pilot references
+are read only from DD on (see Decision-directed error), and the
+convergence count holds RDE and DD until the FIR has taken decisions for
+128 beats (see Convergence).
 
 Every beat forms a blind error, and it enters the FIR if S names a blind
 error five clocks later. A beat seen while S is IDLE or WAIT forms a CMA
@@ -306,12 +309,13 @@ Decision-directed error
 For each adaptation lane k of a valid ``cp_pre`` beat and each
 polarization, with the symbol z before the hold:
 
-- the target d is the reference symbol on lane 0 of a ``plt`` beat
-  while S is RDE, DD or LOCKED in the clock in which the beat is on
-  ``cp_pre_*``, taken from ``ref_x`` or ``ref_y`` as +/-972 (16QAM) or
-  +/-724 (QPSK) per dimension, with bit value 1 negative;
-- on every other lane, on lane 0 of a ``plt`` beat in any other state,
-  and on every lane of a ``trn`` beat, d is the
+- the target d is the reference symbol on lane 0 of a ``plt`` beat,
+  taken from ``ref_x`` or ``ref_y`` as +/-972 (16QAM) or +/-724 (QPSK)
+  per dimension, with bit value 1 negative; above P = 8 this holds only
+  while S is DD or LOCKED in the clock in which the beat is on
+  ``cp_pre_*``;
+- on every other lane, on lane 0 of a ``plt`` beat that takes no
+  reference, and on every lane of a ``trn`` beat, d is the
   decision per dimension: in QPSK +724 for a value at or above zero and
   -724 below it, and in 16QAM 972 for ``v >= 648``, 324 for
   ``0 <= v < 648``, -324 for ``-648 <= v < 0`` and -972 below;
@@ -327,6 +331,13 @@ The format F used by the decision is that of the ``cp_pre`` beat (a
 ``zm_commit_stage`` on the ``cp_pre_tag`` token), and the NCO phase is
 matched to the beat by counting valid beats, because zm_cpr neither drops
 nor adds one.
+
+Above P = 8 a pilot in CPR or RDE is decided like data. In CPR zm_cpr
+has not resolved its quadrants yet, and in RDE a half-turn reference error
+can end its lock without a restart, so a reference there could be a turn
+away from the symbol and pull the gain of every filter down. Up to P = 8
+the decision error enters only in DD and LOCKED, and the reference is
+taken in every state.
 
 Training symbols are decided like data, and their references are not
 read. zm_sync judges a training at the cpr output, after its beats have
@@ -413,7 +424,8 @@ above P = 8.
 Above P = 8 the RDE step is doubled (r = 1), because there the blind
 phases leave the FIR far from its decision-directed taps, and the larger
 step brings it closer before decisions take over. The runs that chose
-this rule are in the verification document (Accuracy at P = 64).
+this rule, made while the FIR still took the RDE error in CPR and RDE,
+are in the verification document (Accuracy at P = 64).
 
 Tracker update
 ~~~~~~~~~~~~~~
@@ -541,15 +553,18 @@ a lag of the rotation per beat (2.5e-3 rad at 1 Mrad/s) over its gain
 per beat, and its delay of about 35 beats from the mimo input to the
 output limits that gain. The rate sum makes it a second-order loop,
 which follows a constant rate without lag once the sum has reached it.
-The scale of 2^-6 keeps the rate noise small, at the cost of up to
-0.12 dB on a channel without SOP rotation.
+The scale of 2^-6 keeps the rate noise small. A scale of 2^-5 read up to
+0.5 dB less in the float receiver, and on a channel without SOP rotation
+the rate path costs up to 0.12 dB.
 
 The weight of 2 before DD lets the sums reach the rotation rate sooner
-during the blind phases, which at P = 64 end about three superframes
-after the start. A weight of 4 lost the polarization in the float
-receiver. The weight falls back to 1 in DD and LOCKED, so the steady
-rate noise is that of the 2^-6 sum. The float runs behind these choices
-are in the verification document (Accuracy at P = 64).
+during acquisition, which at P = 64 reaches DD about three and a half
+superframes after the first beat. The weight stays 2 in CPR and RDE, where
+the FIR already takes decisions above P = 8, and falls back to 1 in DD
+and LOCKED, so the steady rate noise is that of the 2^-6 sum. The float
+runs behind these choices, among them a weight of 4 that lost the
+polarization on one seed, are in the verification document (Accuracy at
+P = 64).
 
 The weight of 2 also needs the tracker. With ``ADAPT_CTRL.TRK_EN`` low
 the rotation loop alone follows the polarization, and with its delay of
@@ -633,7 +648,11 @@ set to 0 by a block at or above it, to 1 by a block below threshold
 whose mode differs from that of the previous block, and to 0 in the
 clocks that clear the block sum. ``ad_converged`` is registered: in
 clock t + 1 it is high when, in clock t, ``CTRL.ADAPT_EN`` was low, or
-COUNT was at least ``ADAPT_CTRL.CONV_BLOCKS`` and S was CMA to LOCKED.
+COUNT was at least ``ADAPT_CTRL.CONV_BLOCKS``, S was CMA to LOCKED and,
+if MODE was the decision error, COUNT was also at least ``128 / 2^b``
+above P = 8 (b as under FIR update, read in clock t). The last term
+holds RDE and DD until the FIR has taken decisions for 128 beats, however
+short CPR was, and it is zero up to P = 8.
 
 Step sizes and format
 ~~~~~~~~~~~~~~~~~~~~~

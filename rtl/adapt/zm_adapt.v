@@ -97,6 +97,7 @@ module zm_adapt #(
   localparam [1:0] MODE_CMA = 2'd1;
   localparam [1:0] MODE_RDE = 2'd2;
   localparam [1:0] MODE_DD = 2'd3;
+  localparam [7:0] DD_SETTLE_BEATS = 8'd128;
 
   // committed fields carried with each beat: mu, format
   localparam FIELDS_W = ZM_MU_W + 1;
@@ -164,14 +165,14 @@ module zm_adapt #(
   wire ad_state_blind = (ad_state_q >= ZM_SEQ_CMA) && (ad_state_q <= ZM_SEQ_LOCKED);
   wire ad_state_rde = (ad_state_q >= ZM_SEQ_FOE) && (ad_state_q <= ZM_SEQ_LOCKED);
   wire ad_state_locking = (ad_state_q == ZM_SEQ_DD) || (ad_state_q == ZM_SEQ_LOCKED);
-  wire ad_state_ref = (ad_state_q >= ZM_SEQ_RDE) && (ad_state_q <= ZM_SEQ_LOCKED);
 
-  // Above P = 8 the FIR takes decisions from CPR on, because there the
-  // decision-directed FIR needs about half a superframe to settle. A
-  // decision follows any quarter turn of the unlocked phase search, and the
-  // pilot references wait for the lock.
+  // Above P = 8 the FIR takes decisions from CPR on, because its
+  // decision-directed settling of about 128 beats would otherwise overlap
+  // the first EVM block of LOCKED. A decision follows any quarter turn of
+  // the unlocked phase search, and the pilot references wait for DD.
   wire ad_state_fir_dd = ad_state_locking ||
       ((P > 8) && ((ad_state_q == ZM_SEQ_CPR) || (ad_state_q == ZM_SEQ_RDE)));
+  wire ad_state_ref = (P <= 8) || ad_state_locking;
   wire ad_state_fir_blind = ad_state_blind && !ad_state_fir_dd;
 
   // tap centroid
@@ -758,14 +759,21 @@ module zm_adapt #(
       .dt_gain_im      (ad_gain_im)
   );
 
+  // Above P = 8 the decision-directed blocks of the count must also span
+  // DD_SETTLE_BEATS, so DD and LOCKED follow a settled FIR however short
+  // CPR was.
+  wire [2:0] ad_block_log = (ad_block > 3'd4) ? 3'd4 : ad_block;
+  wire [7:0] ad_dd_settle = (P > 8) ? (DD_SETTLE_BEATS >> ad_block_log) : 8'd0;
+
   // convergence level and status words
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ad_converged <= 1'b0;
       ad_owner_q   <= 1'b0;
     end else begin
-      ad_owner_q   <= ad_adapt_en;
-      ad_converged <= !ad_adapt_en || (ad_state_blind && (ad_conv_count >= ad_conv_blocks));
+      ad_owner_q <= ad_adapt_en;
+      ad_converged <= !ad_adapt_en || (ad_state_blind && (ad_conv_count >= ad_conv_blocks) &&
+          ((ad_grad_mode != MODE_DD) || (ad_conv_count >= ad_dd_settle)));
     end
   end
 
