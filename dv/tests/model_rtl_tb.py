@@ -26,6 +26,12 @@ ADAPT_LEAD = {"mi": 12, "fo": 20, "cp_pre": 42}
 # adapt clocks with coherent inputs, after the mid-run reset, and the clock from which their turn reverses
 COHERENT_START = 2 * CLOCKS // 3 + 10
 COHERENT_REVERSE = CLOCKS - 200
+# adapt thresholds and FIR blocks by part of the run, (first clock, ADAPT_THR, ADAPT_CTRL.BLOCK by round of
+# the state walk). The reset thresholds come first, and most QPSK decision blocks are above their DD_THR.
+# Later a DD_THR of 3072 passes every decision block of the random symbols, so that COUNT can run past
+# 128 / 2^b under the decision error in a long CPR to LOCKED stretch. The coherent clocks have no reseed,
+# swap, clear or ADAPT_EN drop, which restart COUNT, and there the block changes with each round.
+ADAPT_PARTS = ((0, 0x019A_0400, (0,)), (CLOCKS // 3, 0x0C00_0500, (2,)), (COHERENT_START, 0x0C00_0400, (0, 2)))
 
 
 class Restarts:
@@ -79,16 +85,21 @@ class StateWalk:
 
     Every FIR error kind, RDE step and rate weight is then met, and so are
     the clocks at which each of them changes, with beats still in flight.
+    Every second round turns between CPR and DD every five clocks for the
+    time of RDE, so that up to P = 8 pilots seen in CPR reach the FIR as
+    decision errors.
     """
 
     ORDER = (2, 3, 4, 5, 6, 7, 8)
     IDLE = 0
+    CPR, RDE, DD = 5, 6, 7
 
     def __init__(self, rng):
         self.rng = rng
         self.index = 0
         self.left = self.dwell()
         self.idle = 0
+        self.rounds = 0
 
     def dwell(self):
         return int(self.rng.integers(30, 91))
@@ -101,11 +112,15 @@ class StateWalk:
         if self.left <= 0:
             self.index = (self.index + 1) % len(self.ORDER)
             if self.index == 0:
+                self.rounds += 1
                 self.index = int(self.rng.integers(0, 2))
                 if self.rng.random() < 0.5:
                     self.idle = int(self.rng.integers(5, 21))
             self.left = self.dwell()
-        return self.ORDER[self.index]
+        state = self.ORDER[self.index]
+        if state == self.RDE and self.rounds % 2:
+            return self.DD if self.left // 5 % 2 else self.CPR
+        return state
 
 
 class Stimulus:
@@ -121,6 +136,8 @@ class Stimulus:
         self.later = {}
         self.restart = Restarts(rng) if unit == "demap" else None
         self.walk = StateWalk(rng) if unit == "adapt" else None
+        if unit == "adapt":
+            self.config["cfg_adapt_thr"] = ADAPT_PARTS[0][1]
         self.restart_at = None
 
     def flush(self):
@@ -154,6 +171,12 @@ class Stimulus:
         rec.update({"mi_valid": 0, "mi_tag": 0, "fo_valid": 0, "cp_pre_valid": 0, "cp_pre_tag": 0})
         rec.update(self.later.pop(clock, {}))
         return rec
+
+    def adapt_part(self, clock, adapt_ctrl):
+        """ADAPT_THR and ADAPT_CTRL of one clock, with the thresholds and block of its part of the run."""
+        _, threshold, blocks = [part for part in ADAPT_PARTS if part[0] <= clock][-1]
+        block = blocks[self.walk.rounds % len(blocks)]
+        return {"cfg_adapt_thr": threshold, "cfg_adapt_ctrl": (adapt_ctrl & ~(7 << 8)) | (block << 8)}
 
     @staticmethod
     def coherent_turn(clock):
@@ -267,6 +290,8 @@ class Stimulus:
                     rec["cfg_adapt_ctrl"] = self.config["cfg_adapt_ctrl"] & ~(1 << 18)
                 if rng.random() < 0.003 and not self.coherent_turn(clock):
                     rec["cfg_ctrl"] = self.config["cfg_ctrl"] & ~2
+            if unit == "adapt":
+                rec.update(self.adapt_part(clock, rec["cfg_adapt_ctrl"]))
         return rec
 
 

@@ -323,13 +323,19 @@ REFERENCE_EC = (-1632, -332)
 # POWER of each target, both polarizations on lane 0 only: W >> (1 + a + 8)
 PILOT_POWER = {8: {"decided": 96, "reference": 1352}, 16: {"decided": 48, "reference": 676}}
 # (S in the clock of the beat, S from the next clock on)
-PILOT_CASES = [(CPR, CPR), (CPR, RDE), (CPR, DD), (FOE, RDE), (RDE, RDE), (RDE, CPR), (RDE, DD), (DD, DD),
-               (LOCKED, LOCKED)]
+PILOT_CASES = [(CPR, CPR), (CPR, RDE), (CPR, DD), (FOE, RDE), (FOE, DD), (RDE, RDE), (RDE, CPR), (RDE, DD),
+               (RDE, LOCKED), (DD, DD), (DD, RDE), (LOCKED, LOCKED), (LOCKED, CPR)]
+
+
+def takes_reference(p, state):
+    """Up to P = 8 a pilot takes its reference in every state, above it only in DD and LOCKED."""
+    return p <= 8 or state in (DD, LOCKED)
 
 
 @pytest.mark.parametrize("p", [8, 16])
-def test_pilot_reference_only_from_rde(p):
-    """Lane 0 of a plt beat takes its reference only while S of its cp_pre clock is RDE, DD or LOCKED.
+def test_pilot_reference_by_state_and_p(p):
+    """Lane 0 of a plt beat takes its reference in every S up to P = 8, above it only while S of its cp_pre
+    clock is DD or LOCKED.
 
     Other lanes are decided. The error enters if S names the decision error
     six clocks after the beat, which above P = 8 holds from CPR on.
@@ -342,8 +348,7 @@ def test_pilot_reference_only_from_rde(p):
     for state in SOURCE_UP_TO_P8:
         refs = rng.integers(0, 2, (2, 2, p))
         refs[:, :, 0] = PILOT_REFS
-        referenced = state in (RDE, DD, LOCKED)
-        ec = REFERENCE_EC if referenced else DECIDED_EC
+        ec = REFERENCE_EC if takes_reference(p, state) else DECIDED_EC
         pilot = decision_beat_errors(adapt.QAM16, "plt", z, refs, p, state)
         training = decision_beat_errors(adapt.QAM16, "trn", z, refs, p, state)
         for pol in range(2):
@@ -358,13 +363,124 @@ def test_pilot_reference_only_from_rde(p):
         assert power == PILOT_POWER[p][target]
     for beat_state, later_state in PILOT_CASES:
         enters = later_state in (DD, LOCKED) or (p > 8 and later_state in (CPR, RDE))
-        target = "reference" if beat_state in (RDE, DD, LOCKED) else "decided"
+        target = "reference" if takes_reference(p, beat_state) else "decided"
         power, mode = error_fields(pilot_run(p, beat_state, later_state, PILOT_Z, PILOT_REFS))
-        print(f"P={p} pilot beat in S={beat_state}, then S={later_state}: MODE {mode}, POWER {power}")
+        print(f"P={p} pilot beat in S={beat_state}, then S={later_state}: MODE {mode}, POWER {power} ({target})")
         if enters:
             assert (mode, power) == (3, PILOT_POWER[p][target]), f"S {beat_state} then {later_state}"
         else:
             assert (mode, power) == (0, 0), f"S {beat_state} then {later_state}: the error entered the FIR"
+
+
+# ad_converged under a run of blocks below threshold. Beats are on mi and cp_pre in every clock from clock 2,
+# so with a block of 2^b beats COUNT = k from the clock after the block sum of beat 2^b k - 1: clock 2^b k + 15
+# for a decision error (end of t + 13) and 2^b k + 14 for a blind one (end of t + 12). ad_converged follows
+# COUNT one clock later, so it rises in clock 2^b N + 16 (decision) or 2^b N + 15 (blind), N being the least
+# COUNT that it takes: CONV_BLOCKS, or above P = 8 under the decision error also 128 / 2^b.
+# (P, S, BLOCK, CONV_BLOCKS, clock in which ad_converged rises)
+CONVERGENCE_CASES = [
+    (8, DD, 0, 16, 32),           # N = 16
+    (8, LOCKED, 1, 16, 48),       # 2 x 16 + 16
+    (8, DD, 4, 4, 80),            # 16 x 4 + 16
+    (16, DD, 0, 16, 144),         # N = 128 from the decision term, not 16
+    (16, LOCKED, 0, 16, 144),
+    (16, CPR, 0, 16, 144),        # the decision error from CPR on
+    (16, RDE, 0, 16, 144),
+    (16, DD, 1, 16, 144),         # 2 x 64 + 16
+    (16, DD, 2, 16, 144),         # 4 x 32 + 16
+    (16, DD, 3, 4, 144),          # 8 x 16 + 16
+    (16, DD, 4, 4, 144),          # 16 x 8 + 16
+    (16, DD, 7, 4, 144),          # BLOCK above 4 acts as 4
+    (16, DD, 4, 16, 272),         # 16 x 16 + 16, CONV_BLOCKS above 128 / 16
+    (16, DD, 0, 200, 216),        # 200 + 16, CONV_BLOCKS above 128
+    (16, FOE, 0, 16, 31),         # blind RDE error: 16 + 15, no decision term
+    (64, DD, 0, 16, 144),
+    (64, CPR, 2, 8, 144),
+]
+
+
+def convergence_records(p, state, adapt_ctrl, clocks, adapt_off=range(0), later=None, switch=None):
+    """Zero mimo outputs, whose blind error is zero, and cp_pre symbols 200 off their 16QAM decisions, whose
+    decision POWER is 312 at every P, below the reset DD_THR of 410.
+
+    CTRL.ADAPT_EN is low in adapt_off, and seq_state is state until clock
+    switch and later from it on.
+    """
+    records = []
+    for clock in range(clocks):
+        seq_state = later if switch is not None and clock >= switch else state
+        rec = idle(cfg_ctrl=0 if clock in adapt_off else 2, cfg_adapt_ctrl=adapt_ctrl, seq_state=seq_state,
+                   cm_pend_mu=adapt.RST_MU, cm_pend_format=adapt.QAM16)
+        if clock >= 2:
+            tag = Tag(token=int(clock == 2)).encode(p)
+            rec.update(mi_valid=1, mi_tag=tag, mi_reg_valid=1, fo_valid=1, fo_phase=0, cp_pre_valid=1, cp_pre_tag=tag)
+            for name in "xy":
+                rec[f"cp_pre_{name}i"] = fxp.pack(np.full(p, 1172), fxp.SW)
+                rec[f"cp_pre_{name}q"] = fxp.pack(np.full(p, 124), fxp.SW)
+        records.append(rec)
+    return records
+
+
+def converged_events(model):
+    return [(event["clock"], event["converged"]) for event in model.expect["converged"]]
+
+
+@pytest.mark.parametrize("p, state, block, conv_blocks, rise", CONVERGENCE_CASES,
+                         ids=[f"p{p}-s{state}-b{block}-n{blocks}" for p, state, block, blocks, _ in CONVERGENCE_CASES])
+def test_convergence_waits_for_128_decision_beats_above_p8(p, state, block, conv_blocks, rise):
+    """Above P = 8 ad_converged under the decision error also waits for COUNT >= 128 / 2^b; up to P = 8 and
+    under a blind error it rises at CONV_BLOCKS."""
+    adapt_ctrl = (adapt.RST_ADAPT_CTRL & ~(0xFF << 24) & ~(7 << 8)) | (conv_blocks << 24) | (block << 8)
+    model = run(adapt.AdaptModel(p, NTAPS), convergence_records(p, state, adapt_ctrl, 300))
+    events = converged_events(model)
+    counts = [(event["clock"], (event["err"] >> 16) & 0xFF, (event["err"] >> 24) & 3) for event in model.expect["err"]]
+    decision = state in (DD, LOCKED) or (p > 8 and state in (CPR, RDE))
+    print(f"P={p} S={state} BLOCK={block} CONV_BLOCKS={conv_blocks}: ad_converged {events}")
+    assert all(mode == (3 if decision else 2) for _, count, mode in counts if count), "MODE of the blocks"
+    assert all(power == (312 if decision else 0) for power in
+               (event["err"] & 0xFFFF for event in model.expect["err"][1:])), "POWER of the blocks"
+    assert events == [(0, 0), (rise, 1)], f"ad_converged rises in clock {rise}"
+    # COUNT in the clock before the rise is the least that it takes
+    blocks = max(conv_blocks, 128 >> min(block, 4) if decision and p > 8 else 0)
+    before = [count for clock, count, _ in counts if clock <= rise - 1][-1]
+    assert before == blocks, f"COUNT {before} in clock {rise - 1}"
+
+
+def test_convergence_term_follows_mode_and_adapt_en():
+    """The decision term follows MODE of the clock itself, a block of another mode restarts COUNT at 1, and
+    ADAPT_EN low sets ad_converged whatever COUNT."""
+    assert adapt.decision_blocks(16, adapt.MODE_DD, 0) == 128
+    assert adapt.decision_blocks(16, adapt.MODE_DD, 3) == 16
+    assert adapt.decision_blocks(64, adapt.MODE_DD, 4) == 8
+    assert adapt.decision_blocks(16, adapt.MODE_RDE, 0) == 0
+    assert adapt.decision_blocks(16, adapt.MODE_CMA, 0) == 0
+    assert adapt.decision_blocks(8, adapt.MODE_DD, 0) == 0
+    assert adapt.decision_blocks(4, adapt.MODE_DD, 0) == 0
+
+    # ADAPT_EN low in clocks 40 to 49 of a P = 16 decision run sets ad_converged in clocks 41 to 50, and
+    # clears COUNT, which counts again from the beat that reaches the block sum in clock 50 and is 128 in clock 178
+    model = run(adapt.AdaptModel(16, NTAPS), convergence_records(16, DD, adapt.RST_ADAPT_CTRL, 200, range(40, 50)))
+    events = converged_events(model)
+    print(f"P=16 DD, ADAPT_EN low in clocks 40 to 49: ad_converged {events}")
+    assert events == [(0, 0), (41, 1), (51, 0), (179, 1)]
+
+    # DD until S turns FOE in clock 61. The last decision beat (clock 54) leaves COUNT 53 from clock 68, short
+    # of 128, and the first blind beat (clock 56) sets COUNT 1 and MODE RDE from clock 69. COUNT is 16 from
+    # clock 84, so ad_converged rises in clock 85.
+    model = run(adapt.AdaptModel(16, NTAPS),
+                convergence_records(16, DD, adapt.RST_ADAPT_CTRL, 120, later=FOE, switch=60))
+    events = converged_events(model)
+    print(f"P=16 DD, then FOE from clock 61: ad_converged {events}")
+    assert events == [(0, 0), (85, 1)]
+
+    # FOE until S turns DD in clock 61. The blind COUNT is 16 from clock 30 and 54 from clock 68. The beat of
+    # clock 55 enters both ways, and its decision error sets COUNT 1 and MODE decision from clock 69, which
+    # is 128 from clock 196.
+    model = run(adapt.AdaptModel(16, NTAPS),
+                convergence_records(16, FOE, adapt.RST_ADAPT_CTRL, 220, later=DD, switch=60))
+    events = converged_events(model)
+    print(f"P=16 FOE, then DD from clock 61: ad_converged {events}")
+    assert events == [(0, 0), (31, 1), (70, 0), (197, 1)]
 
 
 def test_error_at_fir_is_tracker_hermitian():

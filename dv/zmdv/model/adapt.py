@@ -35,6 +35,7 @@ RST_ADAPT_THR = 0x019A0400
 CMA_FLOOR_16QAM = 891
 ADAPT_BLOCK, ADAPT_LEAK = 8, 12
 ADAPT_FIR_EN, ADAPT_TRK_EN, ADAPT_ROT_EN, ADAPT_CENTER_EN = 16, 17, 18, 19
+ADAPT_CONV_BLOCKS = 24
 MU_FIELD_TRK = 12
 
 
@@ -341,9 +342,9 @@ class AdaptModel(UnitModel):
         nco = self.nco.popleft() if self.nco else np.zeros(self.lanes, dtype=np.int64)
         tag = Tag.decode(rec.get("cp_pre_tag", 0), self.p)
         # decide every training lane, because a training is judged only after it has left this stage,
-        # and a pilot before RDE, because the phase search of zm_cpr can still sit a quarter turn off
+        # and above P = 8 a pilot before DD, because zm_cpr can still sit a quarter or half turn off
         known = np.zeros(self.lanes, dtype=bool)
-        known[0] = tag.plt and not tag.trn and self.state in REFERENCE_STATES
+        known[0] = tag.plt and not tag.trn and takes_reference(self.state, self.p)
         errors = []
         for pol, (part, refs) in enumerate(zip(self.lanes_of(rec, "cp_pre"), (tag.ref_x, tag.ref_y))):
             ref_i = np.array([(refs >> (2 * k)) & 1 for k in range(self.lanes)])
@@ -443,7 +444,7 @@ class AdaptModel(UnitModel):
             self.err_value = err
             self.emit("err", {"clock": t, "err": err})
 
-        count_seen = self.count
+        count_seen, mode_seen = self.count, self.mode
 
         # requests of the clock before are pending now
         self.pending.update(self.new_requests)
@@ -592,11 +593,13 @@ class AdaptModel(UnitModel):
 
         # ad_converged is a register that leaves reset low
         converged = self.converged_q
-        self.converged_q = int(not owner or (count_seen >= fxp.field(adapt_ctrl, 24, 8)
-                                             and SEQ_CMA <= state <= SEQ_LOCKED))
+        block_log2 = min(fxp.field(adapt_ctrl, ADAPT_BLOCK, 3), 4)
+        self.converged_q = int(not owner or (count_seen >= fxp.field(adapt_ctrl, ADAPT_CONV_BLOCKS, 8)
+                                             and SEQ_CMA <= state <= SEQ_LOCKED
+                                             and count_seen >= decision_blocks(self.p, mode_seen, block_log2)))
         if converged != self.converged:
             self.converged = converged
-            self.emit("converged", {"converged": converged})
+            self.emit("converged", {"clock": t, "converged": converged})
         self.state = rec.get("seq_state", SEQ_IDLE)
         self.time += 1
 
@@ -616,7 +619,7 @@ class AdaptModel(UnitModel):
         if stream == "window":
             return {"clock": t, "rdata": rec["ad_win_rdata"], "err": rec["ad_win_err"]}
         if stream == "converged":
-            return {"converged": rec["ad_converged"]}
+            return {"clock": t, "converged": rec["ad_converged"]}
         if stream in ("err", "status", "centroid"):
             return {"clock": t, stream: rec[f"ad_{stream}"]}
         return {}
@@ -636,8 +639,10 @@ REF_LEVEL = {QPSK: 724, QAM16: 972}
 QAM_INNER = 324
 QAM_EDGE = 648
 SEQ_IDLE, SEQ_WAIT, SEQ_CMA, SEQ_FRAME, SEQ_FOE, SEQ_CPR, SEQ_RDE, SEQ_DD, SEQ_LOCKED = range(9)
-# states of the cp_pre beat in which lane 0 of a pilot beat takes its reference
-REFERENCE_STATES = (SEQ_RDE, SEQ_DD, SEQ_LOCKED)
+# states of the cp_pre beat in which lane 0 of a pilot beat takes its reference above P = 8
+REFERENCE_STATES = (SEQ_DD, SEQ_LOCKED)
+# beats of decisions that hold ad_converged low above P = 8
+DECISION_SETTLE_BEATS = 128
 
 
 def rnd(value, shift):
@@ -678,6 +683,18 @@ def fir_source(state, p):
     if state in (SEQ_CMA, SEQ_FRAME, SEQ_FOE, SEQ_CPR, SEQ_RDE):
         return "blind"
     return None
+
+
+def takes_reference(state, p):
+    """Whether lane 0 of a pilot beat seen on cp_pre while S is state takes its reference: always up to P = 8."""
+    return p <= SMALL_P_MAX or state in REFERENCE_STATES
+
+
+def decision_blocks(p, mode, block_log2):
+    """Least COUNT for ad_converged under ADAPT_ERR.MODE: 128 / 2^b for the decision error above P = 8, else 0."""
+    if p > SMALL_P_MAX and mode == MODE_DD:
+        return DECISION_SETTLE_BEATS >> block_log2
+    return 0
 
 
 def modes(state, fmt, p):
