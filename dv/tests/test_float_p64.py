@@ -3,17 +3,16 @@
 import numpy as np
 import pytest
 
-from top.top_targets import ACCURACY_MARGIN_DB, SEEDS_ACCURACY_BUILD, build_accuracy_channel
+from top.top_targets import (ACCURACY_MARGIN_DB, FLOAT_P64_FRAMES, FLOAT_P64_RDE_AFTER, FLOAT_P64_SEARCH_AFTER,
+                             SEEDS_ACCURACY_BUILD, build_accuracy_channel)
 from zmdv import channel, coeffs, float_rx, framing
 from zmdv.synth import SynthModel
 
 P = 64
-FRAMES = 8
+FRAMES = FLOAT_P64_FRAMES
 SKIP_FRAMES = 2
-# A beat at P = 64 is eight times as many symbols as at P = 8, so the FIR error moves to RDE after one
-# superframe and the frame search runs after two, about where the RTL enters RDE and DD.
-RDE_AFTER = 256
-SEARCH_AFTER = 512
+RDE_AFTER = FLOAT_P64_RDE_AFTER
+SEARCH_AFTER = FLOAT_P64_SEARCH_AFTER
 
 # reset taps above P = 8 for 15 and 7 taps, from the zm_adapt specification (Coefficients)
 START_15 = (50, -178, 0, 670, -732, -1327, 4790, 9838, 4790, -1327, -732, 670, 0, -178, 50)

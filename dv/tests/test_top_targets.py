@@ -46,7 +46,7 @@ def test_top_accuracy_small_seeds(seed):
 
 # Known issue of the accuracy channel at P=64, kept as an expected failure.
 ACCURACY_P64_MISS = {
-    8112: "the Y output reads 16.66 dB in the last whole superframe, 2.2 superframes after the lock, "
+    8112: "the Y output reads 16.67 dB in the last whole superframe, 2.2 superframes after the lock, "
           "below the 16.8 dB of the target",
 }
 
@@ -94,16 +94,10 @@ def acquire_p64_seed(seed):
     return seed, None
 
 
-# The acquisition target on the accuracy channel at the default build. Its
-# workers share one P=64 build (ZM_TARGET_JOBS, 2 by default). Known issue,
-# kept as an expected failure.
-ACQUISITION_P64_MISS = ("2 of the 20 seeds restart from LOCKED with cause EVM at the end of the first "
-                        "64-pilot block, while the FIR is still settling after DD was entered")
-
-
+# The acquisition target on the accuracy channel without CD at the default build. Its
+# workers share one P=64 build (ZM_TARGET_JOBS, 2 by default).
 @LONG
 @pytest.mark.p64top
-@pytest.mark.xfail(reason=ACQUISITION_P64_MISS, strict=False)
 def test_top_acquisition_p64_19_of_20():
     workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
     with ThreadPoolExecutor(workers) as pool:
@@ -113,6 +107,41 @@ def test_top_acquisition_p64_19_of_20():
         print(f"seed {seed}: {'missed: ' + error if error else 'locked within four superframes, no restart'}")
     print(f"missed {len(missed)} of the {len(ACQUISITION_P64_SEEDS)} seeded accuracy channels at P=64: {missed}")
     assert len(missed) <= 1
+
+
+RESET_P64_SEEDS = [8500 + k for k in range(20)]
+
+
+def reset_p64_seed(seed):
+    try:
+        run("zm_top", "top.top_targets", BUILDS["default"], "top_default", testcase=f"ResetAccuracy{seed}")
+    except AssertionError as error:
+        return seed, str(error)
+    return seed, None
+
+
+# One seed of the target below runs in CI, beside the P=64 smoke test.
+@pytest.mark.p64top
+def test_top_reset_accuracy_p64_ci():
+    run("zm_top", "top.top_targets", BUILDS["default"], "top_default", testcase="ResetAccuracy8511")
+
+
+# The accuracy and acquisition targets on the whole accuracy channel, CD included, at the default build and
+# from reset. At most one seed may miss the lock or its hold, and every seed that holds must meet the
+# accuracy bounds. Workers share one P=64 build (ZM_TARGET_JOBS, 2 by default).
+@LONG
+@pytest.mark.p64top
+def test_top_reset_accuracy_p64():
+    workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
+    with ThreadPoolExecutor(workers) as pool:
+        results = list(pool.map(reset_p64_seed, RESET_P64_SEEDS))
+    acquisition = [seed for seed, error in results if error and "accuracy:" not in error]
+    accuracy = [seed for seed, error in results if error and "accuracy:" in error]
+    for seed, error in results:
+        print(f"seed {seed}: {'missed: ' + error if error else 'locked within four superframes, held, accurate'}")
+    print(f"acquisition missed on {len(acquisition)} of {len(RESET_P64_SEEDS)} seeds: {acquisition}; "
+          f"accuracy missed on {accuracy}")
+    assert len(acquisition) <= 1 and not accuracy
 
 
 def slip_cases():

@@ -256,6 +256,12 @@ class TimingRecovery:
         self.previous = np.zeros((2, n), dtype=complex)
         self.window = 0.5 - 0.5 * np.cos(2 * np.pi * np.arange(2 * n) / (2 * n))
         self.held = False
+        # Scale the per-beat gains above P = 8 so that the loop pulls in as fast in symbols as at P = 8, as the
+        # per-512-sample loop of zm_tr does. With the gains of P = 8 the loop at P = 64 still moved after four
+        # superframes on a channel with 1,000 ps/nm, and the FIR lost one polarization while it followed.
+        scale = max(1.0, cfg.p / 8)
+        self.kp = cfg.tr_kp * scale
+        self.ki = cfg.tr_ki * scale**2
 
     @staticmethod
     def cubic(samples, base, frac):
@@ -293,8 +299,8 @@ class TimingRecovery:
         self.errors.append(error)
 
         # steer the phase and the synthesizer
-        self.phase -= self.cfg.tr_kp * error
-        self.integral += self.cfg.tr_ki * error
+        self.phase -= self.kp * error
+        self.integral += self.ki * error
         if self.synth is not None:
             self.synth.force(self.integral * 1e6 / n)
         else:

@@ -75,8 +75,8 @@ class Bench:
     def log(self, message):
         cocotb.log.info(f"[{self.name}] {message}")
 
-    async def start(self, probe=True):
-        """Clock, reset, agents and probes."""
+    async def start(self, probe=True, adc=True):
+        """Clock, reset, agents and probes, and the ADC beats unless adc is False."""
         self.log(f"P={self.p} NTAPS={self.ntaps} NPHASES={self.nphases} seed={self.seed} channel {self.cfg}")
         self.apb = ApbDriver(self.dut)
         await env.clock_and_reset(self.dut, CLOCK_NS)
@@ -93,7 +93,8 @@ class Bench:
         # them again and again during a long run.
         gc.collect()
         gc.freeze()
-        self.adc.start()
+        if adc:
+            self.adc.start()
 
     async def clocks(self, count):
         """Return on the count-th rising edge from now, as ClockCycles does.
@@ -379,6 +380,8 @@ class TopTest(uvm_test):
     CLOCKS = 40000
     PROBE = True
     PROBE_UNITS = UNITS
+    # False leaves the ADC idle after reset, so that body() can program the block before the first beat
+    START_ADC = True
 
     def make_gaps(self):
         return env.GapPlan()
@@ -392,7 +395,7 @@ class TopTest(uvm_test):
     async def run_phase(self):
         self.raise_objection()
         try:
-            await self.bench.start(probe=self.PROBE)
+            await self.bench.start(probe=self.PROBE, adc=self.START_ADC)
             await timed(self.bench.dut, self.body(), self.CLOCKS)
         finally:
             self.bench.stop()

@@ -238,6 +238,90 @@ for _seed in SEEDS_ACQUISITION_ACCURACY:
         type(_name, (AccuracyAcquisition,), {"CHANNEL": build_accuracy_channel(_seed), "SEED": _seed}))
 
 
+# The accuracy and acquisition targets on the whole accuracy channel, 1,000 ps/nm included, from reset.
+# The seed draws the polarization rotation, its parity the sign of the carrier offset and its second bit the
+# sign of the CD.
+SEEDS_RESET_ACCURACY = tuple(8500 + k for k in range(20))
+RESET_HOLD_FRAMES = 2.0
+
+
+def build_accuracy_cd_channel(seed):
+    return dataclasses.replace(build_accuracy_channel(seed),
+                               cd_ps_nm=ACCURACY.cd_ps_nm if (seed >> 1) % 2 == 0 else -ACCURACY.cd_ps_nm)
+
+
+class ResetAcquisition(TopTest):
+    """One seeded accuracy channel with its CD, acquired blind from reset with every other register at reset.
+
+    The host loads CD bank 1, writes ``SH_CD_BANK`` and ``SH_FORMAT`` and
+    commits them for superframe 0 before the first ADC beat, and writes
+    ``CTRL`` with the sequencer and adaptation enabled in the first clocks
+    of traffic. Superframes count ADC beats from the first beat. The run
+    passes when LOCKED is entered within four superframes, held without a
+    restart for two superframes more, and the last whole output superframe
+    reaches the channel SNR less 1.2 dB and the float receiver less 0.4 dB
+    on each polarization.
+    """
+
+    FORMAT = framing.QAM16
+    PROBE = False
+    START_ADC = False
+    LOCK_FRAMES = 4
+
+    def build_phase(self):
+        self.CLOCKS = int((self.LOCK_FRAMES + RESET_HOLD_FRAMES + 1.5) * framing.SF_LEN * 3 // build_params()["P"])
+        super().build_phase()
+
+    async def body(self):
+        bench = self.bench
+        await bench.check_id()
+        await bench.load_cd_bank(1)
+        await bench.commit({regs.REG_SH_CD_BANK: 1, regs.REG_SH_FORMAT: bench.fmt}, target=0, wait=False)
+        times = StateTimes(bench)
+        restarts = cocotb.start_soon(watch_restarts(bench))
+        tracer = cocotb.start_soon(trace_states(bench, every=bench.beats_per_frame // 16))
+        bench.adc.start()
+        await bench.apb.write_ok(regs.REG_CTRL, regs.CTRL_SEQ_EN | regs.CTRL_ADAPT_EN)
+        bench.log("ADC beats started, sequencer and adaptation enabled")
+
+        # run to the lock bound, then hold two superframes past the first LOCKED
+        limit = self.LOCK_FRAMES * bench.beats_per_frame
+        try:
+            while bench.adc.beats <= limit and not any(e[2] == regs.SEQ_LOCKED for e in times.entries):
+                await bench.clocks(64)
+            locked = [e for e in times.entries if e[2] == regs.SEQ_LOCKED]
+            end = (locked[0][1] if locked else bench.adc.beats) + RESET_HOLD_FRAMES * bench.beats_per_frame
+            await bench.run_frames((end - bench.adc.beats) / bench.beats_per_frame)
+        finally:
+            restarts.cancel()
+            tracer.cancel()
+            times.report()
+        cause = await bench.apb.read_ok(regs.REG_CAUSE)
+        entries = times.entries
+        first = next((k for k, e in enumerate(entries) if e[2] == regs.SEQ_LOCKED), None)
+        for clock, beat, state in entries[1:]:
+            bench.log(f"{state_name(state)} at clock {clock}, {beat / bench.beats_per_frame:.2f} superframes")
+        assert first is not None, f"LOCKED never entered, CAUSE 0x{cause:08x}"
+        lock_frames = entries[first][1] / bench.beats_per_frame
+        data_db, _ = frame_snr(bench)
+        ref_db = float_accuracy(bench)
+        bench.log(f"seed {self.SEED} at P={bench.p}, CD {bench.cfg.cd_ps_nm:+.0f} ps/nm: LOCKED after "
+                  f"{lock_frames:.2f} superframes, {len(entries) - first - 1} state changes after it, "
+                  f"CAUSE 0x{cause:08x}; output SNR X/Y {data_db[0]:.2f}/{data_db[1]:.2f} dB, "
+                  f"float receiver {ref_db[0]:.2f}/{ref_db[1]:.2f} dB, channel {bench.cfg.snr_db} dB")
+        assert lock_frames <= self.LOCK_FRAMES, f"LOCKED entered after {self.LOCK_FRAMES} superframes"
+        assert len(entries) == first + 1, f"restart after the first LOCKED, CAUSE 0x{cause:08x}"
+        assert np.all(data_db >= bench.cfg.snr_db - ACCURACY_MARGIN_DB), \
+            f"accuracy: more than {ACCURACY_MARGIN_DB} dB below the channel SNR"
+        assert np.all(data_db >= ref_db - 0.4), "accuracy: more than 0.4 dB below the float receiver"
+
+
+for _seed in SEEDS_RESET_ACCURACY:
+    _name = f"ResetAccuracy{_seed}"
+    globals()[_name] = pyuvm.test()(
+        type(_name, (ResetAcquisition,), {"CHANNEL": build_accuracy_cd_channel(_seed), "SEED": _seed}))
+
+
 LEVELS = ("sy_found", "fo_coarse_done", "fo_lock", "cp_lock", "tr_lock", "ad_converged")
 
 
@@ -326,13 +410,25 @@ def log_foe_lock(bench):
     bench.log("foe lock count at state entries: " + ", ".join(entries))
 
 
+# A beat at P = 64 is eight times as many symbols as at P = 8, so there the float receiver moves its FIR error
+# to RDE and searches the frame after two superframes, and takes decisions from the next superframe, about where
+# the RTL enters CPR.
+FLOAT_P64_RDE_AFTER = 512
+FLOAT_P64_SEARCH_AFTER = 512
+FLOAT_P64_FRAMES = 8
+
+
 def float_accuracy(bench):
     """Output SNR of the blind float receiver on the same channel and seed."""
     cfg = bench.cfg
     rx_cfg = float_rx.RxConfig(p=bench.p, ntaps=bench.ntaps, nphases=bench.nphases, fmt=bench.fmt,
                                cd_ps_nm=cfg.cd_ps_nm, cd_band=coeffs.signal_band(cfg))
+    frames = 6
+    if bench.p == 64:
+        rx_cfg = dataclasses.replace(rx_cfg, rde_after=FLOAT_P64_RDE_AFTER, search_after=FLOAT_P64_SEARCH_AFTER)
+        frames = FLOAT_P64_FRAMES
     link = channel.Link(cfg, bench.seed, bench.fmt, SynthModel(0))
-    result, blind, _ = float_rx.measure_blind(link, rx_cfg, beats=6 * bench.beats_per_frame, skip_frames=2)
+    result, blind, _ = float_rx.measure_blind(link, rx_cfg, beats=frames * bench.beats_per_frame, skip_frames=2)
     bench.log(f"float model: SNR {result.snr_db} dB, BER {result.ber:.2e}, tracking from symbol {blind.lock_symbol}")
     # a float run that lost track would make the 0.4 dB comparison meaningless
     assert result.ber < 1e-2, f"the float reference did not track this channel (BER {result.ber:.2e})"
