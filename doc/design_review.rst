@@ -356,3 +356,93 @@ the requirements and the zm_adapt and zm_mimo specifications.
      - low
      - Both specifications give the response in figures.
      - ``test_model_adapt`` (stated gains of each row).
+
+Review of the decision rule above P = 8
+---------------------------------------
+
+Above P = 8 zm_adapt takes the decision error from CPR on. The rule was
+reviewed from the requirements and the zm_adapt, zm_cpr, zm_sync and
+zm_mon specifications, before the convergence term and the pilot gate of
+rows D2 and D3 were added. D1 is the fault that the rule mends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - #
+     - Failing case
+     - Sev.
+     - Fix
+     - Test or run
+   * - D1
+     - At P = 64 the decision-directed FIR steps once per 64-symbol beat
+       and settles over about 128 beats, and DD is left for LOCKED after
+       one passing block of eight pilots. On the accuracy channel with
+       1,000 ps/nm from reset, 8511 and 8518 restarted from LOCKED with
+       cause EVM at the end of the first 64-pilot block, and 8505 locked
+       at 4.06 superframes after its Y output read 13.0 to 14.5 dB in DD.
+     - high
+     - Above P = 8 the FIR takes decisions from CPR on, which zm_cpr
+       leaves at the next training, so the FIR has had 115 to 210 beats
+       of decisions when DD is entered.
+     - ``test_top_reset_accuracy_p64`` (20 seeds, ``make targets``),
+       ``test_top_reset_accuracy_p64_ci`` (8511, in CI).
+   * - D2
+     - In RDE a pilot with a half-turn reference error clears the lock and
+       the resolved state of zm_cpr, and zm_mon restarts on that only in
+       DD and LOCKED. A pilot reference read in RDE is then a half turn
+       from the symbol, and on one lane of sixteen it pulls the gain of
+       every filter down by about 2 dB while RDE waits for the next
+       training.
+     - medium
+     - Above P = 8 the reference of a pilot is read only while S is DD or
+       LOCKED, where the restart follows.
+     - ``test_model_adapt::test_pilot_reference_by_state_and_p``,
+       ``test_unit_against_model[adapt-mid]``.
+   * - D3
+     - The rule helps only as long as CPR lasts. If FOE ends a few beats
+       before a training, CPR ends a few beats after it, RDE and DD pass
+       in about 40 beats, and the first 64-pilot block of LOCKED again
+       ends while the FIR settles.
+     - medium
+     - Above P = 8 ``ad_converged`` also needs 128 / 2^b decision blocks
+       below threshold, so RDE and DD wait until the FIR has taken
+       decisions for 128 beats.
+     - ``test_model_adapt`` (convergence with and without the term at
+       P = 8, 16 and 64 and BLOCK 0 to 7),
+       ``test_unit_against_model[adapt-mid]`` (233 clocks where the term
+       changes ``ad_converged``).
+   * - D4
+     - Up to P = 8 a state gate on the pilot reference, read in the clock
+       in which the beat is on ``cp_pre_*``, would decide a pilot that
+       enters the FIR in DD but was seen in the last clocks of CPR, so
+       P = 8 would change.
+     - low
+     - Up to P = 8 the reference is read in every state, as before.
+     - ``test_model_adapt::test_pilot_reference_by_state_and_p`` (CPR then
+       DD at P = 8), ``test_unit_against_model[adapt-main]``.
+   * - D5
+     - The specification gave a reason that holds only at P = 64 (a beat of
+       64 symbols), and the rule also applies at P = 16.
+     - low
+     - The reason is given in beats (about 128 to settle) for every P.
+     - ``test_unit_against_model[adapt-mid]``. No blind top-level run at
+       P = 16 was made.
+   * - D6
+     - Statements of the specification and of the interface specification
+       still said that the equalizer adapts blind until zm_cpr locks, that
+       the rate weight of 2 covers the blind phases, and gave study
+       readings in place of rules.
+     - low
+     - The texts state the rule and its reason, and the readings are in
+       the verification document (Accuracy at P = 64).
+     - Reading of the changed documents.
+   * - D7
+     - The float receiver of the accuracy bound takes decisions from its
+       own frame search and reads pilot references in every state, so its
+       schedule differs from the RTL's above P = 8.
+     - low
+     - Stated under Float receiver timing and modes in the verification
+       document. At P = 64 it takes decisions from about 3.0 superframes,
+       where the RTL enters CPR at 2.8 to 3.1.
+     - ``test_float_accuracy_p64``, ``test_top_reset_accuracy_p64``.

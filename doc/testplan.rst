@@ -285,6 +285,13 @@ acquisition at P=64            19 of 20 accuracy channels without CD (seeds     
                                8400 to 8419) lock blind at the default build     (``make targets``)                           own target
                                within four superframes and hold LOCKED for one
                                superframe after it, misses printed
+accuracy and acquisition at    the whole accuracy channel with 1,000 ps/nm of    ``test_top_reset_accuracy_p64``              written,
+P=64 from reset                either sign (seeds 8500 to 8519) at the default   (``make targets``),                          own target
+                               build, CD bank and commit written before the      ``test_top_reset_accuracy_p64_ci`` (8511)
+                               first ADC beat: 19 of 20 lock within four
+                               superframes of the first beat, each lock held
+                               two superframes, channel SNR less 1.2 dB and
+                               float receiver less 0.4 dB on every seed
 cycle-slip target              10^6 symbols at 16 dB on each of four seeds from  ``CycleSlipsSeed8301`` to ``8304``           written,
                                the first LOCKED, no restart, half turn or        (``make targets``)                           own target
                                rotated block, after a lock within eight

@@ -169,18 +169,27 @@ Requirement targets
        and cpr equal to their models over 25,928 clocks (17,515 tap loads)
      - ``test_top_accuracy_small`` (8111, in CI), ``make targets``
        (``test_top_accuracy_small_seeds``)
-   * - The same channel at the default build (P = 64), seeds 8111 to 8114
-     - met on 8111, 8113 and 8114: LOCKED at 3.06 superframes, no
-       restart, output SNR 17.50 / 17.46, 17.46 / 17.45 and 17.37 / 17.52
-       dB. Not met on 8112 (expected failure): LOCKED at 3.06 superframes
-       with no restart, 16.82 / 16.66 dB; see Accuracy at P = 64
+   * - The whole accuracy channel, 1,000 ps/nm included, at the default
+       build (P = 64) from reset, seeds 8500 to 8519: lock within four
+       superframes from the first ADC beat on 19 of 20, hold for two more,
+       and the channel SNR less 1.2 dB and the float receiver less 0.4 dB
+     - met: 20 of 20 enter LOCKED at 3.75 to 3.81 superframes and hold
+       it, output SNR 17.27 to 17.70 dB against 17.26 to 17.73 dB for the
+       float receiver, at most 0.39 dB below it; see Accuracy at P = 64
+     - ``make targets`` (``test_top_reset_accuracy_p64``), seed 8511 in
+       CI (``test_top_reset_accuracy_p64_ci``)
+   * - The same channel without CD at the default build, seeds 8111 to
+       8114, with the sequencer started after the CD commit
+     - met on 8111, 8113 and 8114: LOCKED at 3.03 to 3.17 superframes, no
+       restart, output SNR 17.55 / 17.55, 17.54 / 17.54 and
+       17.31 / 17.34 dB. Not met on 8112 (expected failure): LOCKED at
+       3.06 superframes with no restart, 16.83 / 16.67 dB
      - ``make targets`` (``test_top_accuracy_p64``)
-   * - Acquisition on the same channel at the default build, seeds 8400
-       to 8419
-     - not met (expected failure): 18 of 20 enter LOCKED at 3.06 to 3.56
-       superframes and hold it for a superframe; 8405 and 8418 enter
-       LOCKED at 3.06 and 3.18 superframes and restart with cause EVM 64
-       beats later; about 40 s of wall time per seed, two seeds at a time
+   * - Acquisition on the channel without CD at the default build, seeds
+       8400 to 8419
+     - met: 19 of 20 enter LOCKED at 3.03 to 3.06 superframes and hold it
+       for a superframe; 8419 enters LOCKED at 3.06 superframes and
+       restarts with cause EVM 64 beats later
      - ``make targets`` (``test_top_acquisition_p64_19_of_20``)
    * - Blind acquisition within four superframes, 20 seeded 16QAM channels
        at 18 dB (random frequency offset, CD, DGD, polarization and clock
@@ -361,9 +370,11 @@ Equalization and adaptation
        receiver on the channel of ``test_top_accuracy_p64`` (seeds 8111 to
        8114, eight superframes, RDE after one superframe and the frame
        search after two, SNR from two superframes after tracking)
-     - 17.69 to 17.80 dB on both outputs against 17.55 to 17.74 dB for the
-       float receiver, target 16.8 dB. The models with the unit start tap
-       and no rate path read 0.86 to 15.49 dB on the same seeds.
+     - 17.62 to 17.76 dB on both outputs against 17.51 to 17.71 dB for the
+       float receiver, target 16.8 dB, with the decision rule above P = 8
+       and the timing gains of the float receiver scaled by P. The models
+       with the unit start tap and no rate path read 0.86 to 15.49 dB on
+       the same seeds before those two changes.
      - ``test_adapt_trajectory_p64``
    * - Start taps, rotation rate path and RDE step of the zm_adapt and
        zm_mimo models above P = 8, with a beat of constant rotation gradient
@@ -2986,30 +2997,112 @@ has not been changed to hold the two loops in that run.
 Accuracy at P = 64
 ~~~~~~~~~~~~~~~~~~
 
-``test_top_accuracy_p64`` (``make targets``) runs the channel of
-``test_top_accuracy_small`` at the default build, and
-``test_top_acquisition_p64_19_of_20`` (``make targets``) runs it on seeds
-8400 to 8419 and requires 19 of them to enter LOCKED within four
-superframes and hold it for one superframe more. Above P = 8 zm_adapt
-has the rotation rate path, whose sums take each gradient twice before
-DD, the low-pass start taps and the doubled RDE step. Every seed leaves
-CMA at 1.25 to 1.52 superframes, and the sequencer enters RDE at 2.89
-superframes and DD 16 beats later on all but one of them (8416 at 2.97
-in one run). The present RTL and two earlier versions of these rules
-gave:
+``test_top_reset_accuracy_p64`` (``make targets``) runs the whole
+accuracy channel, 1,000 ps/nm of either sign included, at the default
+build on seeds 8500 to 8519, as a host starts the block: CD bank 1 and its
+commit for superframe 0 are written before the first ADC beat, ``CTRL``
+enables the sequencer and adaptation in the first clocks of traffic, every
+other register stays at reset, and superframes count ADC beats from the
+first beat. Each seed must enter LOCKED within four superframes, hold it
+for two superframes more and reach the channel SNR less 1.2 dB and the
+float receiver less 0.4 dB in the last whole output superframe. At most
+one seed may miss the lock or its hold. ``test_top_reset_accuracy_p64_ci``
+runs seed 8511 in CI. ``test_top_accuracy_p64`` and
+``test_top_acquisition_p64_19_of_20`` (``make targets``) run the same
+channel without CD, with the sequencer started after the CD commit, on
+seeds 8111 to 8114 and 8400 to 8419.
 
 =================================================== =====================================================
-Run at P = 64 (``make targets``)                    Result
+Run at P = 64 on the present RTL (``make targets``) Result
 =================================================== =====================================================
-present RTL, ``test_top_accuracy_p64``              8111, 8113 and 8114 met: LOCKED at 3.06
+``test_top_reset_accuracy_p64``                     met: 20 of 20 enter LOCKED at 3.75 to 3.81
+                                                    superframes and hold it, output SNR 17.27 to
+                                                    17.70 dB against 17.26 to 17.73 dB for the float
+                                                    receiver, at most 0.39 dB below it (8511)
+``test_top_acquisition_p64_19_of_20``               met: 19 of 20 enter LOCKED at 3.03 to 3.06
+                                                    superframes and hold it. 8419 enters LOCKED at
+                                                    3.06 superframes and restarts with cause EVM 64
+                                                    beats later
+``test_top_accuracy_p64``                           met on 8111, 8113 and 8114: LOCKED at 3.03 to 3.17
+                                                    superframes, no restart, 17.55 / 17.55,
+                                                    17.54 / 17.54 and 17.31 / 17.34 dB. Not met on
+                                                    8112 (expected failure): LOCKED at 3.06
+                                                    superframes, no restart, 16.83 / 16.67 dB, against
+                                                    17.50 / 17.54 dB for the float receiver
+=================================================== =====================================================
+
+The 20 runs take 110 s of wall time with six at a time on one P = 64
+build (about 30 s of simulation and 10 s of float receiver each).
+
+From the first beat, the sequencer spends about 100 beats filling the
+chain to zm_tr, whose aid measures over 32 blocks of four beats and hands
+over to the PI loop, which sets ``tr_lock`` at 1.56 to 1.69 superframes.
+CMA ends with it, just after a training has passed zm_sync, so zm_sync
+finds the frame on the next training (FOE at 2.59 to 2.68 superframes),
+zm_cpr resolves its quadrants on the training after that and RDE follows
+at 3.61 to 3.68 superframes. The lock time on this channel is therefore
+set by the trainings, and each of the last three steps waits for one.
+Run outside the test suite with ``TR_CTRL.AID`` clear, ``tr_lock`` came at
+1.06 superframes and seeds 8500 and 8501 entered LOCKED at 2.78 and 3.22
+superframes. The aid stays on at reset, because at P = 64 the PI loop
+alone pulls in only about 20 ppm.
+
+Before the decision rule above P = 8 (zm_adapt specification, Modes),
+the same 20 runs gave 17 of 20. 8505 entered LOCKED at 4.06 superframes
+after its first DD blocks failed, with the Y output at 13.0 to 14.5 dB
+in the eighths of a superframe after DD, and 8511 and 8518 restarted from
+LOCKED with cause EVM at the end of the first 64-pilot block, at 15.1 to
+15.8 dB on both outputs of 8518 there. The FIR then took its first
+decisions in DD, 27 to 35 beats before LOCKED, and needs about 128 beats
+to settle. With decisions from CPR on and the pilot references from RDE
+on, all 20 locked at 3.75 to 3.78 superframes and held, at 17.28 to
+17.70 dB. The pilot gate from DD on and the settling count of the
+present rule (design review D2 and D3) left that unchanged. In CPR the
+FIR has 120 to 210 beats of decisions before RDE on this channel, so the
+settling count held no run back.
+
+Seed 8419 of the channel without CD restarts on the present rule and did
+not on the rule before it. Its outputs read about 16 dB in the first
+superframe after LOCKED, and the pilot EVM per 16 pilots was 17 to 22 %
+against the limit of 18.75 %, so a block of 64 pilots failed. Every unit
+from zm_sync to zm_mon matched its model over that run (4,304 clocks). At
+P = 64 the outputs reach about 17.5 dB only one to two superframes after
+LOCKED, and the reset ``EVM_MAX`` leaves about 1.5 dB of margin in the
+first of them. Seed 8112 dips in the same way: over four superframes
+after the lock, outside the test suite, it reads 16.2 to 17.8 dB by
+eighths of a superframe, and the superframe that the test measures falls
+below 16.8 dB on Y. What sets these dips was not found.
+
+The float receiver at P = 64 lost one polarization on this channel with
+its former timing loop, whose gains per beat were those of P = 8, so that
+it pulled in eight times more slowly in symbols and the phase still moved
+after four superframes (seed 8111, 1,000 ps/nm: Y at 1 to 7 dB, 17.66 /
+17.64 dB with the timing at its known value). With the gains scaled by P
+it tracked, but with its FIR error moved to RDE after one superframe it
+lost both outputs of 8504 and 8514. With RDE after two superframes it
+reads 17.26 to 17.73 dB on seeds 8500 to 8519, and 17.47 to 17.72 dB on
+seeds 8111 to 8130 without CD, where its former rules lost seed 8121.
+
+The runs below were made on earlier rules, with the sequencer started
+after the CD commit, on the channel without CD. Above P = 8 zm_adapt then
+had the rotation rate path, whose sums take each gradient twice before
+DD, the low-pass start taps and the doubled RDE step, and took its first
+decisions in DD. Every seed left CMA at 1.25 to 1.52 superframes, and the
+sequencer entered RDE at 2.89 superframes and DD 16 beats later on all but
+one of them (8416 at 2.97 in one run).
+
+=================================================== =====================================================
+Run at P = 64 on earlier rules (``make targets``)   Result
+=================================================== =====================================================
+decisions from DD, ``test_top_accuracy_p64``        8111, 8113 and 8114 met: LOCKED at 3.06
                                                     superframes, no restart, 17.50 / 17.46,
-                                                    17.46 / 17.45 and 17.37 / 17.52 dB. 8112 not met
-                                                    (expected failure): LOCKED at 3.06 superframes,
-                                                    no restart, 16.82 / 16.66 dB
-present RTL, ``test_top_acquisition_p64_19_of_20``  18 of 20 (expected failure). The 18 enter LOCKED
-                                                    at 3.06 to 3.56 superframes and hold it. 8405 and
-                                                    8418 enter LOCKED at 3.06 and 3.18 superframes and
-                                                    restart with cause EVM 64 beats later
+                                                    17.46 / 17.45 and 17.37 / 17.52 dB. 8112 not met:
+                                                    LOCKED at 3.06 superframes, no restart,
+                                                    16.82 / 16.66 dB
+decisions from DD,                                  18 of 20. The 18 enter LOCKED at 3.06 to 3.56
+``test_top_acquisition_p64_19_of_20``               superframes and hold it. 8405 and 8418 enter
+                                                    LOCKED at 3.06 and 3.18 superframes and restart
+                                                    with cause EVM 64 beats later
 RDE step not doubled                                the same on the four accuracy seeds (8112 at
                                                     16.83 / 16.68 dB). 18 of 20 acquisitions, 8413
                                                     and 8416 restart with cause EVM
@@ -3019,24 +3112,17 @@ gradient once                                       end of the first 64-pilot bl
                                                     cause EVM and 8416 from DD with cause SLIP
 =================================================== =====================================================
 
-The acquisition misses come from the settling of the FIR after DD is
-entered. At P = 64 the decision-directed FIR steps once per 64-symbol
-beat, so it takes about half a superframe from the DD entry to settle,
-where at P = 8 it takes a sixteenth, and DD is left for LOCKED after one
-passing block of eight pilots (see Short EVM blocks in DD). The first
-64-pilot block of LOCKED then falls in the settling. Run outside the
-test suite with the output SNR taken over each eighth of a superframe,
-seed 8416 (RDE step not doubled) read 14.5 / 13.4 dB in the eighths that
-hold that block and 17.1 to 17.8 dB a superframe later. On that build,
-mimo, sync, foe, cpr and adapt matched their bit-exact models over the
-4,304 clocks of that run, and on the present RTL adapt matched over the
-4,044 clocks of 8416 from reset to LOCKED, so the RTL follows its rules.
-With the same rules the float receiver reads 16.0 / 16.7 dB in that
-first eighth on 8416 and 17.1 / 17.0 dB on 8413, where the RTL missed,
-so it does not predict which seeds miss. Each change of the rules moved the misses to other
-seeds rather than removing them. A lock rule that waits for a full EVM
-block, or a longer first block, was not tried, because it changes the
-sequencer.
+With the RDE step not doubled, seed 8416 read 14.5 / 13.4 dB in the
+eighths of a superframe that hold the first 64-pilot block of LOCKED and
+17.1 to 17.8 dB a superframe later, and the float receiver on 8416 read
+16.0 / 16.7 dB in the first eighth after DD, against 16.9 / 17.3 dB with
+the step doubled. With the rate sums taking each gradient once, the float
+receiver on seeds 8112 and 8416 read 13.9 and 5.4 dB in the first eighth
+after DD at the RTL's time, with each gradient twice 15.2 and 16.1 dB,
+and four times 1.7 dB on 8416. Over seeds 8111 to 8130 the float receiver
+of those rules read 17.48 to 17.77 dB on 19 seeds and lost seed 8121
+(9.4 / 4.5 dB), which read 17.4 to 17.6 dB with either of the two rules
+undone.
 
 The zm_adapt model weights the rate sums by 2 before DD and doubles the
 RDE step above P = 8, as the adapt runs above did. It now also clamps
@@ -3051,13 +3137,6 @@ last 790 clocks have coherent inputs that drive the rate sums to VMAX
 and then reverse the gradient. It passes. With the clamp, the weight
 rule or the restart row undone in the RTL, one at a time, it fails (the
 clamp through ``a_rate_clamp``).
-
-Seed 8112 sits close to the accuracy target. In a run of four
-superframes after the lock, outside the test suite with the RDE step not
-doubled, its outputs read 16.3 to 17.8 dB by eighths of a superframe
-from the second superframe after the lock on, and the superframe that
-the test measures fell below 16.8 dB on Y. What sets the lower level on
-this seed was not found.
 
 Before the rules above P = 8, no seed of ``test_top_accuracy_p64``
 entered LOCKED within four superframes. zm_adapt steps every loop once
@@ -3086,11 +3165,13 @@ algorithm, not the RTL, fell short there, and the rate path and the
 low-pass start taps were chosen from the float study below.
 ``test_float_accuracy_p64`` (in CI) runs the float receiver with these
 rules on seeds 8111 to 8114 of the channel of ``test_top_accuracy_p64``
-and requires 16.8 dB on both outputs. With the present rules it reads
-17.61 / 17.55, 17.57 / 17.61, 17.66 / 17.62 and 17.74 / 17.73 dB. On
-seeds 8111 to 8130, outside the test suite, it reads 17.48 to 17.77 dB
-on both outputs of 19 seeds and loses the track on 8121 (9.42 / 4.49 dB,
-BER 8.6e-2). On 8121 it reads 17.60 / 17.56 dB with the rate weight 1
+and requires 16.8 dB on both outputs. With the present rules, RDE after
+two superframes and the timing gains scaled by P, it reads
+17.57 / 17.52, 17.50 / 17.54, 17.57 / 17.53 and 17.70 / 17.72 dB. With
+RDE after one superframe and the timing gains of P = 8, on seeds 8111 to
+8130, outside the test suite, it read 17.48 to 17.77 dB
+on both outputs of 19 seeds and lost the track on 8121 (9.42 / 4.49 dB,
+BER 8.6e-2). On 8121 it read 17.60 / 17.56 dB with the rate weight 1
 throughout, 17.57 / 17.38 dB with the RDE step not doubled and
 17.61 / 17.62 dB with neither change, so the two rules added after the
 study lose that seed together. The
@@ -3133,11 +3214,10 @@ On seed 8121 the Y output read 6.5 dB in the first of them and 17.54 dB
 in the next, so an early DD entry can still cost a superframe.
 Larger FIR steps are not stable over the loop delays. Twice the CMA step
 lost the signal, and twice the decision step cost about 2 dB even with
-the rotation stage at the true SOP. With 1000 ps/nm of CD, which the
-channel of ``test_top_accuracy_p64`` does not have, the float receiver at
-P = 64 loses the Y output on seeds 8111 and 8112 under the present rules
-and the new ones alike, while P = 8 and P = 16 track. That case has not
-been investigated.
+the rotation stage at the true SOP. With 1,000 ps/nm of CD the float
+receiver of that study lost the Y output on seeds 8111 and 8112, because
+its timing loop with the gains of P = 8 still moved (see above), while
+P = 8 and P = 16 tracked.
 
 At the mid build (P = 16, 7 taps) the low-pass start taps are worth
 about 0.25 dB in the float receiver. Over eight superframes, with the RDE
@@ -3169,7 +3249,18 @@ pilots only and decides training symbols like data, as zm_adapt does. It
 changes the FIR error from CMA to RDE at a fixed beat and to the decision
 error on its own frame search rather than by the sequencer, and it has
 no tap centering, no error saturation and no clamp on the rate sum. Its
-tracker always runs, so its rate weight before DD is always 2.
+tracker always runs, so its rate weight before DD is always 2. It reads
+the pilot references from its first decision on, where zm_adapt above
+P = 8 decides the pilots like data until DD. At P = 64 the accuracy runs
+move its FIR error to RDE after two superframes and search the frame
+after two, so it takes decisions from about 3.0 superframes, where the
+RTL enters CPR at 2.8 to 3.1.
+
+Its timing loop is a Godard detector with a PI loop per beat, not the
+zm_tr loop. Above P = 8 it scales its gains per beat by P / 8
+(proportional) and (P / 8)^2 (integral), so that it pulls in as fast in
+symbols as at P = 8, as zm_tr does with its loop of 512 samples at every
+P.
 
 Half turn at a reference
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -32,7 +32,8 @@ ADC  ---->| ingress |-->| cdeq |-->| tr |-->| mimo |-->| sync |-->| foe |-->| cp
 - zm_mimo: 2x2 T/2-spaced butterfly FIR with a rotation stage ahead of it, a
   polarization tracker after it and frame alignment at its input.
 - zm_adapt: CMA, radius-directed updates, pilot-aided DD-LMS, tracker and
-  rotation-stage updates (with a rate path and low-pass start taps above P=8), leakage, tap centering, convergence detection and
+  rotation-stage updates (with a rate path, low-pass start taps and DD-LMS
+  from CPR on above P=8), leakage, tap centering, convergence detection and
   singularity detection with Y-row re-seed, row exchange and Y-row shift.
 - zm_sync, zm_foe, zm_cpr and zm_demap: training correlation with
   polarization-swap detection, superframe counting and frame tags,
@@ -65,8 +66,8 @@ The test command is `make test`.
 | `make lint` | Verilator `-Wall` and slang on the four builds, each alone and with its bound checkers |
 | `make test` | every unit and top-level test that fits CI (`python3 -m pytest -n <cores> dv/tests`) |
 | `make test-p64` | the P=64 cdeq cases on their own build (`P64_JOBS` workers, 2 by default) |
-| `make test-p64-top` | the P=64 top-level smoke test (CI runs it once, after lint) |
-| `make targets` | the acquisition (20 seeds at P=8 and at P=64), cycle-slip and 50-commit reconfiguration targets and the accuracy seeds at P=4 and P=64 (outside CI) |
+| `make test-p64-top` | the P=64 top-level smoke test and seed 8511 of the accuracy channel from reset (CI runs it once, after lint) |
+| `make targets` | the acquisition (20 seeds at P=8 and at P=64), the accuracy and acquisition target on the whole accuracy channel from reset at P=64 (20 seeds), cycle-slip and 50-commit reconfiguration targets and the accuracy seeds at P=4 and P=64 (outside CI) |
 | `make speed` | simulated beats per second of the P=8 top level |
 | `make elab` | Yosys elaboration, with no latch, loop, undriven or multiply driven net, and every unit output straight from a flop |
 | `make formal` | SymbiYosys proofs |
@@ -99,9 +100,10 @@ conditions and the rest of the figures.
 | Target or check | Figure | Make target or test |
 |---|---|---|
 | [Accuracy](doc/verification.rst#requirement-targets), 16QAM at 18 dB, within 0.4 dB of the float model and 1.2 dB of the channel | met: 17.04 / 17.17 dB against 17.27 / 17.23 dB for the float model at the reset settings (seed 8101), and met on seeds 8102, 8103, 8104 and 7001 | `test_top_accuracy`, `make targets` (`test_top_accuracy_seeds`) |
-| [Accuracy at P=4 and P=64](doc/verification.rst#requirement-targets), the accuracy channel without CD, lock within four superframes, no restart and 16.8 dB | P=4 met on seeds 8111 to 8114: LOCKED at 2.04 to 2.10 superframes, 17.30 to 17.41 dB; P=64 met on 8111, 8113 and 8114: LOCKED at 3.06 superframes, no restart, 17.37 to 17.52 dB; not met on 8112, LOCKED at 3.06 superframes with no restart but 16.82 / 16.66 dB (expected failure) | `test_top_accuracy_small`, `make targets` (`test_top_accuracy_small_seeds`, `test_top_accuracy_p64`) |
+| [Accuracy at P=4 and P=64](doc/verification.rst#requirement-targets), the accuracy channel without CD, lock within four superframes, no restart and 16.8 dB | P=4 met on seeds 8111 to 8114: LOCKED at 2.04 to 2.10 superframes, 17.30 to 17.41 dB; P=64 met on 8111, 8113 and 8114: LOCKED at 3.03 to 3.17 superframes, no restart, 17.31 to 17.55 dB; not met on 8112, LOCKED at 3.06 superframes with no restart but 16.83 / 16.67 dB (expected failure) | `test_top_accuracy_small`, `make targets` (`test_top_accuracy_small_seeds`, `test_top_accuracy_p64`) |
 | [Acquisition](doc/verification.rst#requirement-targets), lock within four superframes on 19 of 20 seeds | met: 19 of 20, LOCKED at 1.97 to 3.97 superframes (8211 the last), with DD waiting for a pilot EVM result; 8200 enters LOCKED at beat 8197, 5 beats past the bound, since the cpr hold grew to 128 symbols | `make targets` (`test_top_acquisition_19_of_20`) |
-| [Acquisition at P=64](doc/verification.rst#accuracy-at-p-64), the accuracy channel without CD at the default build, 19 of 20 seeds lock within four superframes and hold LOCKED | not met: 18 of 20 at 3.06 to 3.56 superframes; 8405 and 8418 restart with cause EVM at the end of the first 64-pilot block (expected failure) | `make targets` (`test_top_acquisition_p64_19_of_20`) |
+| [Accuracy and acquisition at P=64](doc/verification.rst#accuracy-at-p-64), the whole accuracy channel with 1,000 ps/nm at the default build from reset, 19 of 20 seeds lock within four superframes of the first ADC beat, each lock held, within 0.4 dB of the float model and 1.2 dB of the channel | met: 20 of 20 enter LOCKED at 3.75 to 3.81 superframes and hold it, 17.27 to 17.70 dB, at most 0.39 dB below the float model | `make targets` (`test_top_reset_accuracy_p64`), seed 8511 in CI |
+| [Acquisition at P=64](doc/verification.rst#accuracy-at-p-64), the accuracy channel without CD at the default build, 19 of 20 seeds lock within four superframes and hold LOCKED | met: 19 of 20 at 3.03 to 3.06 superframes; 8419 restarts with cause EVM at the end of the first 64-pilot block | `make targets` (`test_top_acquisition_p64_19_of_20`) |
 | [Cycle slips](doc/verification.rst#requirement-targets), none uncorrected in 10^6 symbols per seed at 16 dB | met: 8301 to 8304 pass, each from its first LOCKED (3.00 to 4.03 superframes) with no restart, no half turn and no rotated block, at `MON_LOL.EVM_MAX` 25 %, `CPR_CTRL.HALF` 15 and `CPR_CTRL.LOCK_SCORE` 63 for a 16 dB link | `make targets` (`test_top_cycle_slips`) |
 | [Reconfiguration](doc/verification.rst#requirement-targets), 50 random commits at 22 dB | not met: no loss of lock, every commit on its programmed superframe, every boundary bit-exact, but 3 symbol errors in 51 output superframes (expected failure) | `make targets` (`test_top_reconfig[RandomCommits]`) |
 | [Coverage](doc/verification.rst#coverage) (90 %) | 98.0 % of lines, 97.7 % of branches, 8 of 8 cover properties, every unit at 89 % or more, zm_mimo the lowest because the functions of its start taps, which only builds above P=8 call, are counted and never run (counters in the P=8 builds only) | `make coverage` |
@@ -139,7 +141,7 @@ the verification document.
 - [Symbol errors under random commits](doc/verification.rst#symbol-errors-under-random-commits). The reconfiguration target is not met (expected failure), because 3 symbol errors fall in 51 superframes, all far from any commit and at a rate that white noise at the present implementation loss explains.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
 - [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
-- [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64[8112]` is an expected failure, because its Y output reads 16.66 dB in the superframe measured, 0.14 dB under the target, although it locks at 3.05 superframes and holds. `test_top_acquisition_p64_19_of_20` is an expected failure, because 2 of its 20 seeds restart with cause EVM at the end of the first 64-pilot block of LOCKED, while the FIR is still settling from the DD entry, because at P=64 it settles over about half a superframe and DD is left after one passing block of eight pilots.
+- [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64[8112]` is an expected failure, because its Y output reads 16.67 dB in the superframe measured, 0.13 dB under the target and 0.87 dB under the float model, in a dip between 16.2 and 17.8 dB by eighths of a superframe whose cause was not found. At P=64 the outputs read about 16 dB in the first superframe after LOCKED, 1.5 dB above the reset pilot EVM limit, so a 64-pilot block can still end a lock (seed 8419 of the channel without CD, 1 of the 40 runs of the two acquisition targets).
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and acquisition seed 8200 locks 5 beats past the four-superframe bound (19 of 20 are met), 8 clocks later than with the one-block cpr hold.
 - [Short EVM blocks in DD](doc/verification.rst#short-evm-blocks-in-dd). DD waits for a pilot EVM result of eight pilots before LOCKED, which costs about 75 clocks at P = 8, and 64 beats more for each block that does not pass, and which a link within about 3 dB of the `EVM_MAX` limit can pass by chance before the first full block ends its lock with cause EVM.
 - [CI time](doc/verification.rst#measured-runs). The last CI run took 11,004 s of CPU against the aim of 7,200 s, which would take at least 92 minutes on two cores, and the cases added since the earlier two-core run (77 minutes, 8,831 s of CPU) have not been measured on two cores.
@@ -166,7 +168,7 @@ the verification document.
 - [Centering driven by written taps](doc/verification.rst#centering-driven-by-written-taps). The top-level centering case starts from taps written off centre, because no channel condition of the testbench moves the FIR energy, so centering of energy that walks during CMA is run in no test.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
 - [Ideal FIR run on the accuracy channel](doc/verification.rst#ideal-fir-run-on-the-accuracy-channel). The floor study on the accuracy channel is an expected failure, because its run with the FIR at the known channel falls 0.36 dB below every loop real on Y while the tracker and rotation keep adding their CMA noise.
-- [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, which are also those of P=64 but differ by a clock or two at P=4 and P=16, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, and has no tap centering.
+- [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, which are also those of P=64 but differ by a clock or two at P=4 and P=16, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, reads the pilot references from its first decision, has its own timing loop and has no tap centering.
 - [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
 - [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
 - [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout routes with no DRC violation and meets setup, but misses hold by 23.5 ps at BC and 5.1 ps at WC on the present RTL (capture row register to a capture macro).
