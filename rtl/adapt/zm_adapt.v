@@ -762,8 +762,15 @@ module zm_adapt #(
   // Above P = 8 the decision-directed blocks of the count must also span
   // DD_SETTLE_BEATS, so DD and LOCKED follow a settled FIR however short
   // CPR was.
-  wire [2:0] ad_block_log = (ad_block > 3'd4) ? 3'd4 : ad_block;
-  wire [7:0] ad_dd_settle = (P > 8) ? (DD_SETTLE_BEATS >> ad_block_log) : 8'd0;
+  wire ad_dd_settled;
+  generate
+    if (P > 8) begin : g_dd_settle
+      wire [2:0] ad_block_log = (ad_block > 3'd4) ? 3'd4 : ad_block;
+      assign ad_dd_settled = ad_conv_count >= (DD_SETTLE_BEATS >> ad_block_log);
+    end else begin : g_no_dd_settle
+      assign ad_dd_settled = 1'b1;
+    end
+  endgenerate
 
   // convergence level and status words
   always @(posedge clk or negedge rst_n) begin
@@ -773,7 +780,7 @@ module zm_adapt #(
     end else begin
       ad_owner_q <= ad_adapt_en;
       ad_converged <= !ad_adapt_en || (ad_state_blind && (ad_conv_count >= ad_conv_blocks) &&
-          ((ad_grad_mode != MODE_DD) || (ad_conv_count >= ad_dd_settle)));
+          ((ad_grad_mode != MODE_DD) || ad_dd_settled));
     end
   end
 
