@@ -38,11 +38,14 @@ module zm_adapt_sva #(
     input logic        cp_pre_valid,
     input logic [ 5:0] ad_mi_count_q,
     input logic [ 5:0] ad_cp_count_q,
-    input logic [71:0] ad_rate_sums
+    input logic [71:0] ad_rate_sums,
+    input logic        ad_converged,
+    input logic [ 7:0] ad_conv_count
 );
 
   localparam int ADAPT_EN = 1;
   localparam int ROT_EN = 18;
+  localparam int BLOCK = 8;
   localparam int RESEED_BOUND = 40;
 
   // acknowledge answers a held request, one clock long
@@ -229,6 +232,20 @@ module zm_adapt_sva #(
     )] <= DD_BOUND));
   end
 
+  // above P = 8 a decision-directed count converges only after 128 beats of blocks
+  function automatic logic [7:0] dd_settle(logic [2:0] block);
+    return 8'd128 >> ((block > 3'd4) ? 3'd4 : block);
+  endfunction
+
+  if (P > 8) begin : g_dd_settle
+    a_dd_settle :
+    assert property (@(posedge clk) disable iff (!rst_n) ad_converged && $past(
+        cfg_ctrl[ADAPT_EN] && (ad_grad_mode == 2'd3)
+    ) |-> $past(
+        ad_conv_count >= dd_settle(cfg_adapt_ctrl[BLOCK+:3])
+    ));
+  end
+
   // beats between the regressor export and the cpr error fit the history, once cpr delivers
   a_hist_fits :
   assert property (@(posedge clk) disable iff (!rst_n) seen_cp |-> hist_fill < HIST_DEPTH);
@@ -277,5 +294,7 @@ bind zm_adapt zm_adapt_sva #(
     .cp_pre_valid  (cp_pre_valid),
     .ad_mi_count_q (ad_mi_count_q),
     .ad_cp_count_q (ad_cp_count_q),
-    .ad_rate_sums  (u_rot.rt_rate_sums)
+    .ad_rate_sums  (u_rot.rt_rate_sums),
+    .ad_converged  (ad_converged),
+    .ad_conv_count (ad_conv_count)
 );

@@ -132,5 +132,7 @@ lint_off -rule UNUSEDSIGNAL -file "*adapt/zm_adapt_sva.sv" -match "*'ad_grad_mod
 lint_off -rule UNUSEDSIGNAL -file "*adapt/zm_adapt_sva.sv" -match "*'ad_cp_count_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*adapt/zm_adapt_sva.sv" -match "*'last_gap'*"
 lint_off -rule UNUSEDSIGNAL -file "*adapt/zm_adapt_sva.sv" -match "*'stamp'*"
+// checkers: the decision settling count of zm_adapt exists above P = 8 only
+lint_off -rule UNUSEDSIGNAL -file "*adapt/zm_adapt_sva.sv" -match "*'ad_conv*'*"
 // adapt: up to P = 8 the rotation loop has no rate path, so its write and clear inputs and its zero rate sums go unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapt/zm_adapt_rot.v" -match "*'rt_rate_*"
