@@ -2,6 +2,7 @@
 
 import os
 from concurrent.futures import ThreadPoolExecutor
+from functools import partial
 
 import pytest
 
@@ -66,9 +67,10 @@ def test_top_accuracy_p64(seed):
     run("zm_top", "top.top_targets", BUILDS["default"], "top_default", testcase=f"AccuracyBuild{seed}")
 
 
-def acquire_seed(seed):
+def run_seed(build, case, seed):
+    """Run one seed of a target case; return the seed and its failure, or None."""
     try:
-        run("zm_top", "top.top_targets", BUILDS["main"], "top_main", testcase=f"AcquireSeed{seed}")
+        run("zm_top", "top.top_targets", BUILDS[build], f"top_{build}", testcase=f"{case}{seed}")
     except AssertionError as error:
         return seed, str(error)
     return seed, None
@@ -78,20 +80,12 @@ def acquire_seed(seed):
 def test_top_acquisition_19_of_20():
     workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
     with ThreadPoolExecutor(workers) as pool:
-        results = list(pool.map(acquire_seed, ACQUISITION_SEEDS))
+        results = list(pool.map(partial(run_seed, "main", "AcquireSeed"), ACQUISITION_SEEDS))
     missed = [seed for seed, error in results if error]
     for seed, error in results:
         print(f"seed {seed}: {'no lock within four superframes: ' + error if error else 'locked'}")
     print(f"missed {len(missed)} of the {len(ACQUISITION_SEEDS)} seeded channels: {missed}")
     assert len(missed) <= 1
-
-
-def acquire_p64_seed(seed):
-    try:
-        run("zm_top", "top.top_targets", BUILDS["default"], "top_default", testcase=f"AcquireAccuracy{seed}")
-    except AssertionError as error:
-        return seed, str(error)
-    return seed, None
 
 
 # The acquisition target on the accuracy channel without CD at the default build. Its
@@ -101,7 +95,7 @@ def acquire_p64_seed(seed):
 def test_top_acquisition_p64_19_of_20():
     workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
     with ThreadPoolExecutor(workers) as pool:
-        results = list(pool.map(acquire_p64_seed, ACQUISITION_P64_SEEDS))
+        results = list(pool.map(partial(run_seed, "default", "AcquireAccuracy"), ACQUISITION_P64_SEEDS))
     missed = [seed for seed, error in results if error]
     for seed, error in results:
         print(f"seed {seed}: {'missed: ' + error if error else 'locked within four superframes, no restart'}")
@@ -110,14 +104,6 @@ def test_top_acquisition_p64_19_of_20():
 
 
 RESET_P64_SEEDS = [8500 + k for k in range(20)]
-
-
-def reset_p64_seed(seed):
-    try:
-        run("zm_top", "top.top_targets", BUILDS["default"], "top_default", testcase=f"ResetAccuracy{seed}")
-    except AssertionError as error:
-        return seed, str(error)
-    return seed, None
 
 
 # One seed of the target below runs in CI, beside the P=64 smoke test.
@@ -134,7 +120,7 @@ def test_top_reset_accuracy_p64_ci():
 def test_top_reset_accuracy_p64():
     workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
     with ThreadPoolExecutor(workers) as pool:
-        results = list(pool.map(reset_p64_seed, RESET_P64_SEEDS))
+        results = list(pool.map(partial(run_seed, "default", "ResetAccuracy"), RESET_P64_SEEDS))
     acquisition = [seed for seed, error in results if error and "accuracy:" not in error]
     accuracy = [seed for seed, error in results if error and "accuracy:" in error]
     for seed, error in results:
