@@ -83,7 +83,8 @@ times the default size, because each file loads the precompiled header of
 the whole model. The other builds are flat and keep the default.
 
 CI runs the P = 64 top level once (``make test-p64-top``, started when
-lint ends), without coverage. Its build takes about 1,200 s of CPU and
+lint ends), without coverage, for the smoke test and seed 8511 of the
+accuracy channel from reset (about 40 s more). Its build takes about 1,200 s of CPU and
 6.7 GB. The table gives the builds of ``make test-p64-top`` (its first
 run builds) with three compile jobs on a loaded 8-core machine.
 
@@ -1879,12 +1880,12 @@ placement.
        error), 0 of 5,187 endpoints failing; zm_ctl 8,337 cells, +899 ps;
        zm_mimo 1,490,208 cells,
        198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of
-       43,269 endpoints failing; zm_adapt with its training lanes decided
-       3,322,415 cells, 438,713 um2 (60 x zm_adapt_grad_coef at 30,648
-       cells, history 452,396), +770 ps (tracker matrix of zm_adapt_store
+       43,269 endpoints failing; zm_adapt on the present RTL
+       3,323,940 cells, 438,818 um2 (60 x zm_adapt_grad_coef at 30,648
+       cells, history 452,396), +743 ps (tracker matrix of zm_adapt_store
        to the back-rotation product of zm_adapt_back), 0 of 143,847
        endpoints failing, timed in parts by ``make synth SYNTH_BUILDS=main
-       SYNTH_UNITS=zm_adapt`` (17 minutes in all)
+       SYNTH_UNITS=zm_adapt`` (15 minutes in all beside other jobs)
      - ``make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>``
    * - Synthesis of zm_cpr at the slow corner, 2.5 ns, module by module,
        timed in parts (main build)
@@ -1945,9 +1946,9 @@ zm_demap   563,758    72,505            +1,111 ps   LLR product stage
 zm_mon     224,352    56,614 (24,278 in +1,294 ps   pilot SNR sum
                       16 capture
                       macros)
-zm_mimo    12,009,063 1,585,355         +1,024 ps   rotation and tracker matrix, sample to
+zm_mimo    12,124,945 1,604,833         +1,024 ps   rotation and tracker matrix, sample to
                                                     Booth sum
-zm_adapt   6,009,324  793,609           +930 ps     rotation matrix of zm_adapt_store to the
+zm_adapt   6,010,076  793,560           +919 ps     rotation matrix of zm_adapt_store to the
                                                     rotation-stage product of zm_adapt_rot
 ========== ========== ================= =========== ==========================================
 
@@ -1962,11 +1963,16 @@ hold, and is the worst path of the unit outside its parts. The run took
 cells in its 256 coefficient bins, 2 x 2,280,056 in the FFTs and
 2 x 2,190,983 in the IFFTs, with 833,960 endpoints timed. zm_foe has
 56,250 endpoints, its 64 NCO lanes 533,632 cells and its 128 training
-lanes 449,920. zm_mimo maps 11 distinct modules in 336 s of Yosys at a
-peak of 4.3 GB, most of it held since the read. Its 64 FIR lanes come to
-64 x 155,613 cells, its 192 rotation and tracker matrices to 192 x 9,540
-and the window alignment to 191,019. It has 49,987 endpoints, with
-+1,091 ps in the FIR lane and +1,719 ps in the rest of the unit.
+lanes 449,920. zm_mimo, rerun on the present RTL with the low-pass start
+taps (``make synth SYNTH_BUILDS=default SYNTH_UNITS=zm_mimo
+SYNTH_HIER=zm_mimo SYNTH_SPLIT=zm_mimo``, 6 minutes), maps 11 distinct
+modules in 252 s of Yosys. It has 119,107 endpoints, with +1,024 ps in
+the rotation and tracker matrix (192 instances), +1,091 ps in the FIR
+lane (64 instances) and +1,719 ps in the rest of the unit. Timed whole, as
+the default ``SYNTH_SPLIT`` leaves it, its STA was killed twice, once
+beside a P = 64 simulation build and once with about 12 GB free. In the earlier run
+its FIR lanes came to 64 x 155,613 cells, its matrices to 192 x 9,540 and
+the window alignment to 191,019, with a peak of 4.3 GB in Yosys.
 
 The zm_cpr row is the RTL with the shared rotation products of test
 phases ``i`` and ``NPHASES - i`` and the 128-symbol hold. Before the
@@ -2029,16 +2035,17 @@ same clock.
 
 At P = 64
 (``make synth SYNTH_BUILDS=default SYNTH_UNITS=zm_adapt SYNTH_HIER=zm_adapt SYNTH_SPLIT=zm_adapt``)
-zm_adapt, with the rate path, the low-pass start taps and the decided
-training lanes, comes to 6,009,324 cells and 793,609 um2 (138,916 um2 of
-registers), with 0 of 235,106 endpoints failing. The run took 36 minutes
-in all beside other jobs. Its parts are listed below.
+zm_adapt on the present RTL, with the rate path, the low-pass start taps,
+the decided training lanes and the decision rule above P = 8, comes to
+6,010,076 cells and 793,560 um2 (138,916 um2 of registers), with 0 of
+235,106 endpoints failing. The run took 31 minutes in all beside other
+jobs. Its parts are listed below.
 
 =================== ========= ========= ========== =========================================
 Part                Instances Cells     Worst      Worst path
                               (own)     slack
 =================== ========= ========= ========== =========================================
-zm_adapt            1         16,217    +930 ps    rotation matrix of zm_adapt_store to the
+zm_adapt            1         16,255    +919 ps    rotation matrix of zm_adapt_store to the
                                                    rotation-stage product of zm_adapt_rot
 zm_adapt_hist       1         701,886   +1,903 ps  read pointer to the read register
 zm_adapt_back       1         316,907   +1,285 ps  tracker matrix to the back-rotation product
@@ -2498,8 +2505,11 @@ block sums and history replaced, do not build in Icarus within 6 GB. With
 zm_adapt_store replaced as well, the detector magnitude in ``ad_status``
 is unknown, so the store stays in the check.
 
-The table lists the runs on the present RTL. Peak memory is that of
-Icarus.
+The table lists the last run of each unit. zm_cpr, zm_demap, zm_mimo and
+zm_adapt ran on the present RTL, the others on the RTL before the
+128-symbol cpr hold, the decided training lanes, the rate path and the
+decision rule above P = 8, none of which changed them. Peak memory is
+that of Icarus.
 
 ============ ========== ================ ======== ==================================
 Unit         Cells      Control outputs  Peak     Result
@@ -2508,24 +2518,26 @@ zm_ctl       7,844      18               0.5 GB   every output known, APB read
 zm_ingress   205,903    2                2.3 GB   every output known
 zm_cdeq      342,342    3                3.6 GB   every output known
 zm_tr        183,488    6                2.1 GB   every output known
-zm_mimo      1,184,229  3                1.9 GB   every output known, with the
+zm_mimo      1,194,760  3                --       every output known, with the
                                                   lanes driving X
-zm_adapt     2,926,223  11               4.5 GB   every output known, with the
+zm_adapt     2,921,244  11               4.7 GB   every output known, with the
                                                   modules above driving X
-zm_cpr       644,120    7                6.1 GB   every output known
+zm_cpr       585,587    7                5.5 GB   every output known
 zm_foe       105,804    5                1.2 GB   every output known
-zm_demap     39,586     4                0.5 GB   every output known
+zm_demap     31,503     4                --       every output known
 zm_mon       22,731     7                0.5 GB   every output known, with two
                                                   ``fakeram7_256x256`` models
 zm_sync      164,062    12               --       every output known
 ============ ========== ================ ======== ==================================
 
-zm_ctl, zm_demap and zm_mon ran in one call, which peaked at 0.5 GB.
-zm_cpr ran on its own (``syn/synth.sh small zm_cpr``, 77 s in Yosys, then
-``dv/gates/xcheck.py zm_cpr``, 84 s), whole and with no module driving X.
-Its peak is the largest resident size that ``/usr/bin/time -v`` reports
-for the run, and the machine kept 17 GB free throughout. The peak of the
-zm_sync run was not measured.
+On the present RTL, zm_cpr, zm_demap and zm_mimo ran in one call
+(``syn/synth.sh small zm_cpr zm_demap zm_mimo``, 85, 20 and 33 s in
+Yosys, then ``dv/gates/xcheck.py zm_cpr zm_demap zm_mimo``, 85 s), whose
+largest resident size by ``/usr/bin/time -v`` was 5.5 GB, taken as that
+of zm_cpr, the largest of the three netlists, which ran whole and with no
+module driving X. The table gives it to zm_cpr. zm_adapt ran on its own
+(791 s in Yosys, then 56 s in the check). The peaks of zm_demap, zm_mimo
+and zm_sync were not measured apart.
 
 The netlists are those of ``syn/synth.sh``, not of the flow, and the
 check covers reset only.
@@ -2579,21 +2591,21 @@ a gigabyte.
 Unit         Cells      Netlist Libraries Library build Top build  Run    Peak     Result
 ============ ========== ======= ========= ============= ========== ====== ======== ======
 zm_ctl       7,844      1.0 MB  1         17 s          122 s      159 s  0.9 GB   pass
-zm_demap     39,586     4.5 MB  1         78 s          106 s      177 s  0.9 GB   pass
+zm_demap     31,503     3.6 MB  1         62 s          52 s       107 s  --       pass
 zm_mon       22,731     2.6 MB  1         46 s          125 s      173 s  0.9 GB   pass
 zm_foe       105,804    13 MB   1         199 s         127 s      186 s  1.7 GB   pass
 zm_tr        183,488    22 MB   1         334 s         119 s      163 s  2.7 GB   pass
 zm_ingress   205,903    24 MB   1         439 s         126 s      183 s  3.2 GB   pass
 zm_cdeq      342,342    30 MB   3         472 s         108 s      190 s  3.2 GB   pass
-zm_cpr       638,440    13 MB   22        254 s         99 s       172 s  1.3 GB   pass
-zm_mimo      1,184,229  8.5 MB  9         152 s         73 s       212 s  1.0 GB   pass
+zm_cpr       585,587    14 MB   17        509 s         63 s       136 s  --       pass
+zm_mimo      1,194,760  9.6 MB  9         213 s         36 s       140 s  --       pass
 zm_sync      164,062    22 MB   1         --            134 s      234 s  --       pass
 ============ ========== ======= ========= ============= ========== ====== ======== ======
 
-The zm_cpr row is of its netlist before the slip search moved one clock
-ahead of the reference beat (638,440 cells). The test was repeated on the
-present netlist (644,120 cells) beside a CI run and passed, at 1.3 GB
-peak. Its times are left out, because the machine was loaded.
+The zm_cpr, zm_demap and zm_mimo rows are of the present RTL, run in one
+call beside other jobs with their peaks not measured. The other rows
+above are of earlier RTL, which the later changes left as it was in those
+units.
 
 Library build is the Verilator and C++ time of all of a unit's
 libraries, and top build that of the top level that links them. The run
@@ -2755,7 +2767,7 @@ lint         ``make -j <nproc> lint``                one rule per tool and build
                                                      the bound checkers, the default build last,
                                                      once 10 GB are available, its two
                                                      Verilator runs one after the other
-test-p64-top ``make test-p64-top``                   one case, its build on four compile jobs,
+test-p64-top ``make test-p64-top``                   two cases, its build on four compile jobs,
                                                      started when lint ends and 10 GB are
                                                      available (both verilations peak near 8 GB)
 elab         ``make -j 2 elab``                      one rule per build and one per unit for
