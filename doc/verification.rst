@@ -2652,10 +2652,16 @@ include those of the top and count every instance.
 ===== ========== ========= ============= ========= ======== ========= ======
 Piece Cells      Libraries Library build Top build Run      Peak      Result
 ===== ========== ========= ============= ========= ======== ========= ======
-1     747,490    18        1,129 s       105 s     168 s    2.9 GB    pass
-2     1,702,352  6         86 s          94 s      162 s    1.0 GB    pass
-3     488,663    8         1,332 s       106 s     187 s    5.5 GB    pass
+1     740,305    18        2,533 s       55 s      185 s    --        pass
+2     1,702,463  6         153 s         75 s      190 s    --        pass
+3     488,660    8         1,154 s       57 s      129 s    --        pass
 ===== ========== ========= ============= ========= ======== ========= ======
+
+The table is of the present RTL, run in one call
+(``dv/gates/top.py --each --jobs 1`` on the three pieces) beside a
+zm_adapt synthesis at P = 64, so the library builds took longer than on
+an idle machine and the peaks were not measured. An earlier call on the
+RTL before the decision rule above P = 8 peaked at 2.9, 1.0 and 5.5 GB.
 
 The libraries include those of the shims that repeat (``zm_adapt_norm``
 and a commit stage), which are built from the RTL. The first piece's
@@ -2689,16 +2695,16 @@ expected 0, seen 1048576), so the test does see the pieces' netlists.
 ``make gates-blind`` (the last step of ``make gates``) runs the pieces
 again in the blind QPSK acquisition ``BlindQpsk`` of the small build, with
 the adaptation on from reset (20 dB, metro channel) and the zm_adapt
-boundary replayed against its model. The first piece passes. It locks
-after 2.03 superframes, ends in DD with no bit error at 19.32 / 19.24 dB,
-and the adapt boundary matches the model over 25,928 clocks (17,519 tap
-loads, 17,519 tracker loads, 17,512 rotation loads and 17,316 error
-changes), so the blind and decision-directed errors, the trackers, the
-back rotation and the tap store of that piece compute in gates as in the
-RTL. The whole call took 57 minutes with one compile job and peaked at
-2.4 GB. The second and third pieces (the gradient and the history) were
-not run in the blind case, so their arithmetic is still checked at gate
-level only through the outputs that the fixed-tap test sees.
+boundary replayed against its model. On the present RTL all three pieces
+pass. Each locks after 2.09 superframes, ends in DD with no bit error at
+19.35 / 19.26 dB, and the adapt boundary matches the model over 26,188
+clocks (17,779 tap loads, 17,779 tracker loads, 17,772 rotation loads and
+17,556 error changes), so the blind and decision-directed errors, the
+trackers, the back rotation, the tap store, the gradient and the history
+compute in gates as in the RTL at P = 4. The three runs took 78, 58 and
+41 s on the libraries of the smoke test. On the earlier RTL only the
+first piece had been run in this case (57 minutes with one compile job,
+2.4 GB).
 
 For zm_sync the library build time and the peak memory were not
 recorded. The whole top level as one netlist has not been run.

@@ -114,8 +114,8 @@ conditions and the rest of the figures.
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +710 ps (zm_cpr window argmin), zm_cpr 14,896,500 cells and 2,006,041 um2 with slip correction +822 ps on the 128-symbol hold, zm_adapt 6,010,076 cells +919 ps and zm_mimo 12,124,945 cells +1,024 ps on the present RTL | `make synth SYNTH_BUILDS=default` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl, zm_adapt_dd (58,162 cells, WC +754.6 / +38.7 ps, BC +1,437.7 / +7.0 ps), the 128-symbol zm_cpr_hold (59,916 cells, WC +5.8 / +50.1 ps, BC +893.8 / +6.4 ps) and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap does not finish detailed routing (memory) and zm_mon misses hold by 23.5 ps at BC after routing on the present RTL | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 2,037 s on 8 cores and 11,004 s of CPU, with a zm_adapt synthesis beside it; 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
-| [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | on the RTL before the 128-symbol cpr hold, the decided training lanes and the rate path, not rerun since: every control output known in every unit, zm_cpr whole (644,120 cells, 6.1 GB in Icarus) | `make gates` |
-| [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | on the same earlier RTL, not rerun since: passes with each unit's netlist, zm_adapt in three pieces (2,928,315 cells in all); the first zm_adapt piece (747,490 cells) also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model | `make gates`, `make gates-blind` |
+| [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit; zm_cpr (585,587 cells, whole, 5.5 GB in Icarus), zm_demap, zm_mimo and zm_adapt on the present RTL, the other units on earlier RTL that later changes left as it was | `make gates` |
+| [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_cpr, zm_demap, zm_mimo and the three zm_adapt pieces (2,931,428 cells in all) on the present RTL, the others on earlier RTL that later changes left as it was; each zm_adapt piece also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model, at P=4, where the rules above P=8 do not exist | `make gates`, `make gates-blind` |
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
 | [Fixed-tap acquisition](doc/verification.rst#acquisition-and-smoke-tests), QPSK and 16QAM at 20 dB | lock after 2.79 superframes, every unit boundary bit-exact, 0 bit errors in QPSK and bit errors within the white-noise bound in 16QAM | `test_top_acquire` |
 | [Blind acquisition](doc/verification.rst#acquisition-and-smoke-tests) | QPSK at 20 dB 19.51 / 19.42 dB with 0 bit errors, 16QAM at 22 dB 20.74 / 20.61 dB | `test_top_blind` |
@@ -176,7 +176,7 @@ the verification document.
 - [Unit outputs through logic](doc/verification.rst#unit-outputs-through-logic). The tracker and rotation words and `ad_centroid` of zm_adapt are formed by logic after their last flop, so a path through them is timed only in two halves and `make elab` leaves them out of its check of registered outputs.
 - [Modules laid out alone](doc/verification.rst#modules-laid-out-alone). A repeated module laid out alone is checked only up to its ports, so fan-out nets, the zm_foe alignment product and the zm_ingress coefficient updates are in no layout.
 - [Gate-level reset check](doc/verification.rst#gate-level-reset-check). The mimo lanes and the adapt modules without reset drive X in the check, because those netlists would need 13 to 33 GB in Icarus.
-- [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). Of the three zm_adapt pieces only the first has run in the blind acquisition with adaptation on, so the arithmetic of the gradient and history netlists is not checked at gate level, and the whole top level as one netlist has not been run, because each netlist is run in place of its unit instead.
+- [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test). The netlists are of the small build (P=4), so the zm_adapt rules above P=8 are checked at gate level by no run, and the whole top level as one netlist has not been run, because each netlist is run in place of its unit instead.
 - [Mutant proofs and waivers](doc/verification.rst#status). Rows 08, 09, 11 and 25 rest on eqy proofs that CI does not rerun, rows 13 and 28 are waived, and rows 18, 26 and 29 apply their fault to rewritten lines.
 - [Token-order proof in parts](doc/verification.rst#limits). Each unit is proved on its RTL at the small build only, and the whole chain on a model whose composition with the unit proofs is argued, not proved. `zm_token_chk` checks the whole chain in every top-level simulation.
 - [Recorder sampling edge](doc/verification.rst#recorder-sampling-edge). An input changed in the first half of a clock shows in that clock's record, because the recorder samples on the falling edge.
