@@ -651,8 +651,8 @@ clock t + 1 it is high when, in clock t, ``CTRL.ADAPT_EN`` was low, or
 COUNT was at least ``ADAPT_CTRL.CONV_BLOCKS``, S was CMA to LOCKED and,
 if MODE was the decision error, COUNT was also at least ``128 / 2^b``
 above P = 8 (b as under FIR update, read in clock t). The last term
-holds RDE and DD until the FIR has taken decisions for 128 beats, however
-short CPR was, and it is zero up to P = 8.
+holds RDE and DD until the decision blocks have stayed below threshold for
+128 beats in a row, however short CPR was, and it is zero up to P = 8.
 
 Step sizes and format
 ~~~~~~~~~~~~~~~~~~~~~
