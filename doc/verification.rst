@@ -2127,7 +2127,10 @@ bits, which Yosys maps to gates, so the flow's memory limit
 (``SYNTH_MEMORY_MAX_BITS``) is raised to exactly 5,632 bits for that module
 and for zm_adapt_dd, which holds the same tables. A module whose unit is
 past 40,000 cells and which changed after the unit's parts were laid out
-is laid out alone as well (zm_adapt_dd and zm_cpr_hold).
+is laid out alone as well (zm_adapt_dd and zm_cpr_hold). The decision
+rule above P = 8 changed zm_adapt_dd, laid out again with its pilot
+reference gate as a free input, and the top of zm_adapt, whose state
+decode and settling term are in no layout, like the rest of that top.
 
 The constraints are those of a unit inside zm_top. Every unit output
 comes straight from a flop of the unit, with only wires between the flop
@@ -2195,7 +2198,7 @@ Part                 Cells    Area       WC setup   WC hold   BC setup   BC hold
 ==================== ======== ========== ========== ========= ========== =========
 zm_ctl               12,272   1,434.4    533.7      19.9      1,433.2    13.0
 zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
-zm_adapt_dd          58,162   7,196.6    754.6      38.7      1,437.7    7.0
+zm_adapt_dd          58,564   7,232.4    744.2      38.5      1,423.1    7.8
 zm_cpr_hold          59,916   8,927.9    5.8        50.1      893.8      6.4
 zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
 zm_cpr_dist_pair     2,848    363.1      899.6      13.6      1,483.9    16.3
@@ -2239,9 +2242,10 @@ enters zm_ctl only as a constant of the build register.
    * - zm_adapt_dd
      - NADAPT=4
      - The decision-directed error of every adaptation lane, with its
-       decisions on training lanes and its sine tables, one instance;
-       58,275 nets, 40 minutes on four threads with detailed routing at a
-       peak of 19.0 GB on an otherwise idle machine
+       decisions on training lanes, its pilot reference gate and its sine
+       tables, one instance; 58,696 nets, 43 minutes on four threads on an
+       otherwise idle machine, about 17 GB in use on the machine in
+       detailed routing
      - Passes
      - ``make pnr PNR_UNITS=zm_adapt_dd NUM_CORES=4``
    * - zm_cpr_hold
