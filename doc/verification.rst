@@ -2851,15 +2851,16 @@ elab-small with ``make elab-small``, each under ``/usr/bin/time``.
 Measured runs
 ~~~~~~~~~~~~~
 
-The last run, on a clean clone of commit ``8779774`` with an empty HOME
-and 8 cores, passed 542 checks with 0 failures in 2,037 s of wall time,
-with 11,004 s of CPU (test 6,553 s, lint 1,229 s, P=64 top level 1,233 s,
-mutants 1,074 s, elab 758 s, formal 133 s). The test step ran 559 cases,
-23 of them expected failures or skipped. A synthesis of zm_adapt at
-P = 64 ran beside it, and at most 19.5 GB was in use on the machine, the
-synthesis included. The lint step now also reads every build with its
-bound checkers. No two-core run was made of this commit. The commits
-after it change only the documents.
+The last run, on a clean clone of commit ``d2c9f3b`` with an empty HOME
+and 8 cores on an otherwise idle machine, passed 569 checks with 0
+failures in 1,593 s of wall time, with 8,857 s of CPU (test 5,288 s,
+P=64 top level 1,077 s, lint 902 s, mutants 866 s, elab 607 s, formal
+95 s). The test step ran 585 cases, 23 of them expected failures or
+skipped, and at most 15.1 GB was in use on the machine. Coverage came to
+98.1 % of lines and 97.8 % of branches with 8 of 8 cover properties hit,
+and 31 of 31 mutants were killed. The earlier run on ``8779774``, beside a
+zm_adapt synthesis at P = 64, took 2,037 s and 11,004 s of CPU. No
+two-core run was made of either commit.
 
 An earlier run, on 8 cores, passed 421 checks in 2,500 s of wall time
 with 17,176 s of CPU on a machine that was slower than in the runs below

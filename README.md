@@ -106,14 +106,14 @@ conditions and the rest of the figures.
 | [Acquisition at P=64](doc/verification.rst#accuracy-at-p-64), the accuracy channel without CD at the default build, 19 of 20 seeds lock within four superframes and hold LOCKED | met: 19 of 20 at 3.03 to 3.06 superframes; 8419 restarts with cause EVM at the end of the first 64-pilot block | `make targets` (`test_top_acquisition_p64_19_of_20`) |
 | [Cycle slips](doc/verification.rst#requirement-targets), none uncorrected in 10^6 symbols per seed at 16 dB | met: 8301 to 8304 pass, each from its first LOCKED (3.00 to 4.03 superframes) with no restart, no half turn and no rotated block, at `MON_LOL.EVM_MAX` 25 %, `CPR_CTRL.HALF` 15 and `CPR_CTRL.LOCK_SCORE` 63 for a 16 dB link | `make targets` (`test_top_cycle_slips`) |
 | [Reconfiguration](doc/verification.rst#requirement-targets), 50 random commits at 22 dB | not met: no loss of lock, every commit on its programmed superframe, every boundary bit-exact, but 3 symbol errors in 51 output superframes (expected failure) | `make targets` (`test_top_reconfig[RandomCommits]`) |
-| [Coverage](doc/verification.rst#coverage) (90 %) | 98.0 % of lines, 97.7 % of branches, 8 of 8 cover properties, every unit at 89 % or more, zm_mimo the lowest because the functions of its start taps, which only builds above P=8 call, are counted and never run (counters in the P=8 builds only) | `make coverage` |
+| [Coverage](doc/verification.rst#coverage) (90 %) | 98.1 % of lines, 97.8 % of branches, 8 of 8 cover properties, every unit at 89 % or more, zm_mimo the lowest because the functions of its start taps, which only builds above P=8 call, are counted and never run (counters in the P=8 builds only) | `make coverage` |
 | [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound, token order through each unit from ingress to demap on its RTL at P = 4, and token order through a model of the chain, all proved (unbounded) | `make formal` |
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
-| [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,383 s (each build alone and with its bound checkers) and elab 665 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
+| [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,024 s (each build alone and with its bound checkers) and elab 497 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
 | [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr slip correction +815 ps with the 128-symbol hold, zm_adapt +743 ps and zm_demap +1,106 ps on the present RTL | `make synth` |
 | [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +710 ps (zm_cpr window argmin), zm_cpr 14,896,500 cells and 2,006,041 um2 with slip correction +822 ps on the 128-symbol hold, zm_adapt 6,010,076 cells +919 ps and zm_mimo 12,124,945 cells +1,024 ps on the present RTL | `make synth SYNTH_BUILDS=default` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl, zm_adapt_dd with its pilot reference gate (58,564 cells, WC +744.2 / +38.5 ps, BC +1,423.1 / +7.8 ps), the 128-symbol zm_cpr_hold (59,916 cells, WC +5.8 / +50.1 ps, BC +893.8 / +6.4 ps) and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap does not finish detailed routing (memory) and zm_mon misses hold by 23.5 ps at BC after routing on the present RTL | `make pnr` |
-| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 2,037 s on 8 cores and 11,004 s of CPU, with a zm_adapt synthesis beside it; 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
+| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 1,593 s on 8 cores and 8,857 s of CPU on an idle machine; 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit; zm_cpr (585,587 cells, whole, 5.5 GB in Icarus), zm_demap, zm_mimo and zm_adapt on the present RTL, the other units on earlier RTL that later changes left as it was | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_cpr, zm_demap, zm_mimo and the three zm_adapt pieces (2,931,428 cells in all) on the present RTL, the others on earlier RTL that later changes left as it was; each zm_adapt piece also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model, at P=4, where the rules above P=8 do not exist | `make gates`, `make gates-blind` |
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
@@ -144,7 +144,7 @@ the verification document.
 - [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64[8112]` is an expected failure, because its Y output reads 16.67 dB in the superframe measured, 0.13 dB under the target and 0.87 dB under the float model, in a dip between 16.2 and 17.8 dB by eighths of a superframe whose cause was not found. At P=64 the outputs read about 16 dB in the first superframe after LOCKED, 1.5 dB above the reset pilot EVM limit, so a 64-pilot block can still end a lock (seed 8419 of the channel without CD, 1 of the 40 runs of the two acquisition targets).
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and acquisition seed 8200 locks 5 beats past the four-superframe bound (19 of 20 are met), 8 clocks later than with the one-block cpr hold.
 - [Short EVM blocks in DD](doc/verification.rst#short-evm-blocks-in-dd). DD waits for a pilot EVM result of eight pilots before LOCKED, which costs about 75 clocks at P = 8, and 64 beats more for each block that does not pass, and which a link within about 3 dB of the `EVM_MAX` limit can pass by chance before the first full block ends its lock with cause EVM.
-- [CI time](doc/verification.rst#measured-runs). The last CI run took 11,004 s of CPU against the aim of 7,200 s, which would take at least 92 minutes on two cores, and the cases added since the earlier two-core run (77 minutes, 8,831 s of CPU) have not been measured on two cores.
+- [CI time](doc/verification.rst#measured-runs). The last CI run took 8,857 s of CPU against the aim of 7,200 s, which would take at least 74 minutes on two cores, and the cases added since the earlier two-core run (77 minutes, 8,831 s of CPU) have not been measured on two cores.
 - [Cases outside CI](doc/verification.rst#continuous-integration). The P=64 cdeq cases (`make test-p64`) and the P=4 and P=16 top-level smoke tests (`make test-sizes`) run outside CI to cut its CPU time, and both targets passed before the move.
 - [P=64 top level in CI](doc/verification.rst#p-64-top-level). It runs once and without coverage, because its build takes about 1,200 s of CPU and 6.7 GB.
 - [Verilator cost of the Booth rows](doc/verification.rst#p-64-top-level). The radix-8 Booth rows of zm_mimo halve its cells but raise the Verilator memory, so CI starts the P=64 top level only after the P=64 lint (350 s of CPU, 6.8 GB) has ended.
