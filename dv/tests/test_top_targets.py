@@ -76,11 +76,16 @@ def run_seed(build, case, seed):
     return seed, None
 
 
-@LONG
-def test_top_acquisition_19_of_20():
+def run_seeds(build, case, seeds):
+    """Run every seed of a target case on one build, ZM_TARGET_JOBS (2 by default) at a time."""
     workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
     with ThreadPoolExecutor(workers) as pool:
-        results = list(pool.map(partial(run_seed, "main", "AcquireSeed"), ACQUISITION_SEEDS))
+        return list(pool.map(partial(run_seed, build, case), seeds))
+
+
+@LONG
+def test_top_acquisition_19_of_20():
+    results = run_seeds("main", "AcquireSeed", ACQUISITION_SEEDS)
     missed = [seed for seed, error in results if error]
     for seed, error in results:
         print(f"seed {seed}: {'no lock within four superframes: ' + error if error else 'locked'}")
@@ -93,9 +98,7 @@ def test_top_acquisition_19_of_20():
 @LONG
 @pytest.mark.p64top
 def test_top_acquisition_p64_19_of_20():
-    workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
-    with ThreadPoolExecutor(workers) as pool:
-        results = list(pool.map(partial(run_seed, "default", "AcquireAccuracy"), ACQUISITION_P64_SEEDS))
+    results = run_seeds("default", "AcquireAccuracy", ACQUISITION_P64_SEEDS)
     missed = [seed for seed, error in results if error]
     for seed, error in results:
         print(f"seed {seed}: {'missed: ' + error if error else 'locked within four superframes, no restart'}")
@@ -118,9 +121,7 @@ def test_top_reset_accuracy_p64_ci():
 @LONG
 @pytest.mark.p64top
 def test_top_reset_accuracy_p64():
-    workers = int(os.environ.get("ZM_TARGET_JOBS", "2"))
-    with ThreadPoolExecutor(workers) as pool:
-        results = list(pool.map(partial(run_seed, "default", "ResetAccuracy"), RESET_P64_SEEDS))
+    results = run_seeds("default", "ResetAccuracy", RESET_P64_SEEDS)
     acquisition = [seed for seed, error in results if error and "accuracy:" not in error]
     accuracy = [seed for seed, error in results if error and "accuracy:" in error]
     for seed, error in results:
