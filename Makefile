@@ -144,20 +144,29 @@ floor:
 
 .PHONY: synth
 
-# Synthesize and time every unit at the slow corner; SYNTH_BUILDS picks the
-# builds, SYNTH_UNITS the units (all when empty), SYNTH_HIER the units
-# synthesized module by module, SYNTH_SPLIT those of them timed in parts and
-# SYNTH_PART_CELLS the size above which a part is split further
-SYNTH_BUILDS ?= main default
-SYNTH_UNITS ?=
-SYNTH_HIER ?= zm_cpr zm_cdeq zm_mimo zm_adapt
-SYNTH_SPLIT ?= zm_cpr zm_adapt
+# Synthesize and time every unit of the default build (P=64) and the main
+# build (P=8) at the slow corner. SYNTH_BUILDS picks the builds,
+# SYNTH_UNITS the units, SYNTH_HIER the units synthesized module by module
+# (a unit of more than SYNTH_PART_CELLS cells among them is timed in parts,
+# the others whole) and SYNTH_JOBS the units run at once, one per 8 GB of
+# memory. zm_ctl and zm_mon are small enough to map flat at every build.
+# The longest units are listed first, so that they start first.
+SYNTH_BUILDS ?= default main
+SYNTH_UNITS ?= zm_cpr zm_cdeq zm_mimo zm_adapt zm_tr zm_ingress zm_sync zm_foe zm_demap zm_mon zm_ctl
+SYNTH_HIER ?= zm_cpr zm_cdeq zm_mimo zm_adapt zm_tr zm_ingress zm_sync zm_foe zm_demap
 SYNTH_PART_CELLS ?= 1000000
+SYNTH_JOBS ?= $(shell awk -v cores=$$(nproc) '/MemTotal/ { n = int($$2 / 8000000); if (n > cores) n = cores; print (n < 1 ? 1 : n) }' /proc/meminfo)
+SYNTH_RUNS := $(foreach b,$(SYNTH_BUILDS),$(foreach u,$(SYNTH_UNITS),synth-$(b)-$(u)))
+
 synth:
-	@set -e; for b in $(SYNTH_BUILDS); do \
-	  SYNTH_HIER="$(SYNTH_HIER)" SYNTH_SPLIT="$(SYNTH_SPLIT)" SYNTH_PART_CELLS="$(SYNTH_PART_CELLS)" \
-	    syn/synth.sh $$b $(SYNTH_UNITS); \
-	done
+	@echo "synth: $(words $(SYNTH_RUNS)) runs, $(SYNTH_JOBS) at once"
+	@$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_RUNS) || true
+	@$(PYTHON) syn/report.py $(BUILD_DIR)/syn "$(SYNTH_BUILDS)" "$(SYNTH_UNITS)"
+
+# One unit of one build, as synth-<build>-<unit>
+synth-%:
+	@SYNTH_HIER="$(SYNTH_HIER)" SYNTH_PART_CELLS="$(SYNTH_PART_CELLS)" \
+	  syn/synth.sh $(firstword $(subst -, ,$*)) $(patsubst $(firstword $(subst -, ,$*))-%,%,$*)
 
 .PHONY: pnr gates
 
@@ -193,8 +202,9 @@ GATES_ADAPT_PIECES = \
   zm_adapt/zm_adapt_grad zm_adapt/zm_adapt_hist
 GATES_TOP_UNITS ?= zm_ctl zm_ingress zm_cdeq zm_tr zm_mimo zm_sync zm_foe zm_cpr zm_demap zm_mon $(GATES_ADAPT_PIECES)
 GATES_JOBS ?= 1
+GATES_HIER ?= zm_cpr zm_cdeq zm_mimo zm_adapt
 gates:
-	SYNTH_HIER="$(SYNTH_HIER)" syn/synth.sh small $(GATES_UNITS)
+	SYNTH_HIER="$(GATES_HIER)" syn/synth.sh small $(GATES_UNITS)
 	$(PYTHON) dv/gates/xcheck.py $(GATES_UNITS)
 	$(PYTHON) dv/gates/top.py --each --jobs $(GATES_JOBS) $(GATES_TOP_UNITS)
 	$(MAKE) --no-print-directory gates-blind

@@ -87,10 +87,11 @@ def parts(path, top, limit):
 
 def timing(unit):
     """Endpoint slacks and failing paths of a unit, timed whole or in parts."""
-    if not (unit / "sta").is_dir():
+    if not (unit / "parts.txt").is_file():
         return endpoints(unit / "endpoints.txt"), failing(unit / "failing.txt"), {}
     slacks, paths, worst = [], [], {}
-    for folder in sorted((unit / "sta").iterdir()):
+    for name in (unit / "parts.txt").read_text().split():
+        folder = unit / "sta" / name
         module_slacks = endpoints(folder / "endpoints.txt")
         slacks += module_slacks
         worst[folder.name] = (min(module_slacks), sum(1 for slack in module_slacks if slack < 0))
@@ -117,17 +118,24 @@ def main():
     if len(sys.argv) == 5 and sys.argv[1] == "--parts":
         print(" ".join(parts(Path(sys.argv[2]), sys.argv[3], int(sys.argv[4]))))
         return
-    root = Path(sys.argv[1]) if len(sys.argv) > 1 else Path("build/syn")
+    # Count the cells of one top
+    if len(sys.argv) == 3 and sys.argv[1] == "--cells":
+        print(area(Path(sys.argv[2]))[0])
+        return
+    # Read the builds and units that the run was asked for, every one of
+    # which must have a result
+    if len(sys.argv) != 4:
+        sys.exit("usage: report.py <folder> <builds> <units>")
+    root = Path(sys.argv[1])
+    builds, units = sys.argv[2].split(), sys.argv[3].split()
     lines, problems, failing_units = [], [], []
-    for build in ("main", "default"):
+    for build in builds:
         folder = root / build
-        if not folder.is_dir():
-            continue
         lines.append(f"== {build}")
         lines.append(f"{'unit':12s} {'cells':>9s} {'area um2':>10s} {'reg um2':>9s} "
                      f"{'WNS ps':>8s} {'failing':>8s} {'endpoints':>9s}")
         rows, details = [], []
-        for unit in sorted(folder.iterdir()):
+        for unit in [folder / name for name in sorted(units)]:
             try:
                 cells, total, registers = area(unit / "area.json")
                 slacks, paths, worst = timing(unit)

@@ -6,12 +6,13 @@
 #        syn/synth.sh small [unit...]    small build (P=4), for the gate-level check
 #
 # A unit named in SYNTH_HIER keeps its own modules and synthesizes each
-# distinct one once, with the shared leaves folded into them. A unit named
-# in SYNTH_HIER and SYNTH_SPLIT is timed in parts: the unit with every part
-# below it reduced to its ports, whose pins are then timed as ports, and
-# each part once in the same way. The parts are the modules with more than
-# one instance and 20,000 cells, and then the largest submodule of any part
-# that still has more than SYNTH_PART_CELLS cells.
+# distinct one once, with the shared leaves folded into them. Such a unit
+# with more than SYNTH_PART_CELLS cells is timed in parts: the unit with
+# every part below it reduced to its ports, whose pins are then timed as
+# ports, and each part once in the same way. The parts are the modules with
+# more than one instance and 20,000 cells, and then the largest submodule
+# of any part that still has more than SYNTH_PART_CELLS cells. Every other
+# unit is timed whole.
 set -eu
 
 build=${1:-main}
@@ -28,7 +29,11 @@ mkdir -p "$out_root/lib"
 libs=""
 for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120; do
   target=$out_root/lib/asap7sc7p5t_$name.lib
-  [ -s "$target" ] || gzip -dc "$lib_dir/asap7sc7p5t_$name.lib.gz" > "$target"
+  # Unpack to a private name first, because several units can start at once
+  if [ ! -s "$target" ]; then
+    gzip -dc "$lib_dir/asap7sc7p5t_$name.lib.gz" > "$target.$$"
+    mv "$target.$$" "$target"
+  fi
   libs="$libs $target"
 done
 dff_lib=$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
@@ -62,7 +67,6 @@ esac
 
 for top in $tops; do
   out=$out_root/$build/$top
-  mkdir -p "$out"
   case $top in
     zm_top) keep="zm_top/c:u_* %M" ;;
     *) keep="" ;;
@@ -70,10 +74,6 @@ for top in $tops; do
   leaves=""
   case " ${SYNTH_HIER:-} " in
     *" $top "*) leaves="zm_sincos zm_cmul zm_delay" ;;
-  esac
-  split=""
-  case " ${SYNTH_SPLIT:-} " in
-    *" $top "*) [ -n "$leaves" ] && split=1 ;;
   esac
 
   # Keep only the parameters that this top declares
@@ -86,6 +86,9 @@ for top in $tops; do
     fi
   done
 
+  # Start from an empty folder, so that no result of an earlier run is read
+  rm -rf "$out"
+  mkdir -p "$out"
   echo "synth: $build $top yosys"
   start=$(date +%s)
   (cd "$root" && ZM_TOP=$top ZM_OUT=$out ZM_PARAMS="$top_params" ZM_KEEP="$keep" ZM_HIER="$leaves" \
@@ -98,13 +101,14 @@ for top in $tops; do
     echo "synth: $build $top netlist ($(($(date +%s) - start)) s in yosys)"
     continue
   fi
-  echo "synth: $build $top sta ($(($(date +%s) - start)) s in yosys)"
-  rm -rf "$out/sta"
-  if [ -z "$split" ]; then
+  cells=$(python3 "$root/syn/report.py" --cells "$out/area.json")
+  echo "synth: $build $top sta of $cells cells ($(($(date +%s) - start)) s in yosys)"
+  if [ -z "$leaves" ] || [ "$cells" -le "$part_cells" ]; then
     ZM_TOP=$top ZM_OUT=$out sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
       echo "synth: $build $top timing failed, see $out/sta.log" >&2
       exit 1
     }
+    echo "synth: $build $top done ($(($(date +%s) - start)) s)"
     continue
   fi
 
@@ -112,6 +116,7 @@ for top in $tops; do
   # part once with the same rule below it
   parts=$(python3 "$root/syn/report.py" --parts "$out/area.json" "$top" "$part_cells")
   echo "synth: $build $top parts: $top $parts"
+  echo "$top $parts" > "$out/parts.txt"
   for part in $top $parts; do
     mkdir -p "$out/sta/$part"
     echo "synth: $build $top sta of $part"
@@ -126,7 +131,5 @@ for top in $tops; do
       exit 1
     }
   done
+  echo "synth: $build $top done ($(($(date +%s) - start)) s)"
 done
-if [ "$build" != small ]; then
-  python3 "$root/syn/report.py" "$out_root"
-fi
