@@ -168,24 +168,46 @@ synth-%:
 	@SYNTH_HIER="$(SYNTH_HIER)" SYNTH_PART_CELLS="$(SYNTH_PART_CELLS)" \
 	  syn/synth.sh $(firstword $(subst -, ,$*)) $(patsubst $(firstword $(subst -, ,$*))-%,%,$*)
 
-.PHONY: pnr gates
+.PHONY: pnr pnr-large gates
 
-# Layout of each unit at the small build's parameters on ASAP7, one at a
-# time; PNR_UNITS picks the units and NUM_CORES the flow's threads
+# Layout of every unit at the small build's parameters on ASAP7. A unit of
+# up to 40,000 cells is laid out whole, and each larger unit by the
+# repeated modules that make up most of it (see the README). PNR_UNITS
+# picks the layouts and PNR_JOBS the layouts run at once, one per 12 GB of
+# memory, each on NUM_CORES threads. The five largest (PNR_LARGE), whose
+# detailed routing takes 10 to 20 GB, run one after another in one of those
+# slots, and the others share the rest.
 FLOW_HOME ?= /opt/orfs/flow
-PNR_UNITS ?= zm_ctl zm_mon
-NUM_CORES ?= $(shell nproc)
+PNR_LARGE := zm_cdeq_fft_stage zm_demap zm_mon zm_adapt_dd zm_cpr_hold
+PNR_UNITS ?= $(PNR_LARGE) zm_adapt_grad_coef zm_sync_lane zm_ctl zm_cdeq_coef_bin \
+  zm_ingress_sample zm_foe_lane zm_cpr_window_phase zm_tr_farrow_lane \
+  zm_ingress_lane zm_cpr_dist_pair zm_mimo_dot zm_cpr_dist_lane
+PNR_JOBS ?= $(shell awk -v cores=$$(nproc) '/MemTotal/ { n = int($$2 / 12000000); if (n > cores) n = cores; print (n < 1 ? 1 : n) }' /proc/meminfo)
+NUM_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
+
 pnr:
-	@set -e; for unit in $(PNR_UNITS); do \
-	  out=$(CURDIR)/$(BUILD_DIR)/pnr/$$unit; \
-	  mkdir -p $$out; \
-	  echo "pnr: $$unit flow, log in $$out/flow.log"; \
-	  TMPDIR=/tmp $(MAKE) --no-print-directory -C $$out -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$$unit \
-	    NUM_CORES=$(NUM_CORES) WORK_HOME=$$out > $$out/flow.log 2>&1 || \
-	    { echo "pnr: $$unit flow failed, see $$out/flow.log"; exit 1; }; \
-	  $(PYTHON) syn/pnr/check.py $$out $$unit; \
+	@echo "pnr: $(words $(PNR_UNITS)) layouts, $(PNR_JOBS) at once on $(NUM_CORES) threads each"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-large $(addprefix pnr-,$(filter-out $(PNR_LARGE),$(PNR_UNITS))) || true
+	@$(PYTHON) syn/pnr/check.py --summary $(CURDIR)/$(BUILD_DIR)/pnr $(PNR_UNITS)
+
+# The largest layouts in turn, each judged on its own
+pnr-large:
+	@for unit in $(filter $(PNR_LARGE),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || true; \
 	done
+
+# One layout from an empty folder, as pnr-<unit>
+pnr-%:
+	@out=$(CURDIR)/$(BUILD_DIR)/pnr/$*; \
+	rm -rf $$out; mkdir -p $$out; \
+	echo "pnr: $* flow, log in $$out/flow.log"; \
+	start=$$(date +%s); \
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $$out -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$* \
+	  NUM_CORES=$(NUM_CORES) WORK_HOME=$$out > $$out/flow.log 2>&1 || \
+	  { echo "pnr: $* failed: flow stopped after $$(( $$(date +%s) - start )) s, see $$out/flow.log" | tee $$out/verdict.txt; exit 1; }; \
+	echo "pnr: $* flow took $$(( $$(date +%s) - start )) s"; \
+	$(PYTHON) syn/pnr/check.py $$out $*
 
 # Reset from X of each unit's small-build netlist in Icarus with the ASAP7
 # cell models, then the small build's top-level smoke test with each

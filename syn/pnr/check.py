@@ -41,21 +41,46 @@ def signoff(report):
     return figures
 
 
+def summary(root, designs):
+    """Print the figures and verdict of every layout, and fail unless all passed."""
+    failed = 0
+    for design in designs:
+        record = root / design / "verdict.txt"
+        lines = record.read_text().split("\n")[:-1] if record.is_file() else []
+        if not lines:
+            lines = [f"pnr: {design} failed: no verdict"]
+        print("\n".join(lines))
+        failed += not lines[-1].endswith(" passed")
+    print(f"pnr: {len(designs) - failed} of {len(designs)} layouts passed")
+    sys.exit(1 if failed else 0)
+
+
 def main():
+    if len(sys.argv) > 2 and sys.argv[1] == "--summary":
+        summary(Path(sys.argv[2]), sys.argv[3:])
     if len(sys.argv) != 3:
-        sys.exit("usage: check.py <flow folder> <design>")
+        sys.exit("usage: check.py <flow folder> <design> | --summary <folder> <design>...")
     folder, design = Path(sys.argv[1]), sys.argv[2]
     logs = folder / "logs" / "asap7" / design / "base"
     reports = folder / "reports" / "asap7" / design / "base"
+    lines = []
+
+    # Print each line and keep them all for the summary
+    def say(line):
+        print(line)
+        lines.append(line)
+        (folder / "verdict.txt").write_text("\n".join(lines) + "\n")
+
     try:
         violations = route_violations(logs / "5_2_route.log")
         figures = signoff(reports / "6_signoff.rpt")
     except (OSError, ValueError) as error:
-        sys.exit(f"pnr: {design} failed: {error}")
+        say(f"pnr: {design} failed: {error}")
+        sys.exit(1)
 
     # Print the figures, then every miss
-    print(f"pnr: {design} {figures['cells']} cells, {figures['area']:.1f} um2, "
-          f"{figures['nets']} nets, {figures['unrouted']} unrouted, {violations} route DRC")
+    say(f"pnr: {design} {figures['cells']} cells, {figures['area']:.1f} um2, "
+        f"{figures['nets']} nets, {figures['unrouted']} unrouted, {violations} route DRC")
     misses = []
     if figures["unrouted"]:
         misses.append(f"{figures['unrouted']} nets unrouted")
@@ -63,14 +88,15 @@ def main():
         misses.append(f"{violations} route DRC violations")
     for corner in CORNERS:
         setup, hold = figures["corners"][corner]
-        print(f"pnr: {design} {corner} setup {setup:.1f} ps, hold {hold:.1f} ps")
+        say(f"pnr: {design} {corner} setup {setup:.1f} ps, hold {hold:.1f} ps")
         if setup < 0:
             misses.append(f"{corner} setup slack {setup:.1f} ps")
         if hold < 0:
             misses.append(f"{corner} hold slack {hold:.1f} ps")
     if misses:
-        sys.exit(f"pnr: {design} failed: {', '.join(misses)}")
-    print(f"pnr: {design} passed")
+        say(f"pnr: {design} failed: {', '.join(misses)}")
+        sys.exit(1)
+    say(f"pnr: {design} passed")
 
 
 if __name__ == "__main__":
