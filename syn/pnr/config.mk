@@ -60,11 +60,6 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.50
 export TNS_END_PERCENT = 100
 
-# Repair hold to 40 ps above zero on the global-route parasitics, because
-# the extracted parasitics of the routed block give hold slacks up to about
-# 25 ps lower at BC (zm_mon missed by 23.5 ps when repaired to zero)
-export HOLD_SLACK_MARGIN = 40
-
 # Capture banks of zm_mon
 ifeq ($(DESIGN_NAME),zm_mon)
   ZM_RAMS = fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256
@@ -79,6 +74,14 @@ endif
 # banks take their input launch from a register clock pin of their own
 ifneq ($(filter $(DESIGN_NAME),zm_mon zm_demap),)
   export ZM_INPUT_LAUNCH = register
+endif
+
+# The same units repair hold to 40 ps above zero on the global-route
+# parasitics. Their register tree is the deepest, and the extracted
+# parasitics of the routed zm_mon gave hold slacks up to 25 ps lower at BC
+# than the estimate it was repaired on.
+ifneq ($(filter $(DESIGN_NAME),zm_mon zm_demap),)
+  export HOLD_SLACK_MARGIN = 40
 endif
 
 # The quarter-wave table of zm_sincos is inferred as two 512 x 11 ROMs,
