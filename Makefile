@@ -196,13 +196,15 @@ pnr-large:
 	  $(MAKE) --no-print-directory pnr-$$unit || true; \
 	done
 
-# One layout from an empty folder, as pnr-<unit>
+# One layout from an empty folder, as pnr-<unit>. The flow's own make is
+# started without the flags of this one, because it runs its steps in
+# order and stops at the first error, and -j or -k would change both.
 pnr-%:
 	@out=$(CURDIR)/$(BUILD_DIR)/pnr/$*; \
 	rm -rf $$out; mkdir -p $$out; \
 	echo "pnr: $* flow, log in $$out/flow.log"; \
 	start=$$(date +%s); \
-	TMPDIR=/tmp $(MAKE) --no-print-directory -C $$out -f $(FLOW_HOME)/Makefile \
+	env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp make --no-print-directory -C $$out -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DESIGN_NAME=$* \
 	  NUM_CORES=$(NUM_CORES) WORK_HOME=$$out > $$out/flow.log 2>&1 || \
 	  { echo "pnr: $* failed: flow stopped after $$(( $$(date +%s) - start )) s, see $$out/flow.log" | tee $$out/verdict.txt; exit 1; }; \

@@ -1759,10 +1759,15 @@ The accuracy channel is an expected failure, and both 22 dB channels pass.
 Synthesis and timing
 --------------------
 
-``make synth`` synthesizes and times every unit of the main build
-(P = 8) and of the default build (P = 64) on ASAP7. ``SYNTH_BUILDS``
-selects the builds and ``SYNTH_UNITS`` the units (all of them when it is
-empty), for example ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_demap``.
+``make synth`` synthesizes and times every unit of the default build
+(P = 64) and then of the main build (P = 8) on ASAP7. ``SYNTH_BUILDS``
+selects the builds and ``SYNTH_UNITS`` the units (all of them by
+default), for example ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_demap``.
+Each unit of a build is a make target of its own
+(``synth-<build>-<unit>``), and ``SYNTH_JOBS`` of them run at once, one
+for each 8 GB of memory and no more than the cores (three on a machine of
+24 GB). The largest units start first. A unit's folder is emptied before
+its run, so no result of an earlier run is read.
 For each unit, ``syn/synth.sh`` runs Yosys with
 ``read_slang`` on the unit as its own top with the build's parameters,
 maps the registers with ``dfflibmap`` and the logic with ``abc`` to the
@@ -1782,12 +1787,16 @@ endpoint's slack and up to 200 failing paths, and
 ``build/syn/report.txt`` sums them up per unit: cells, area, register
 area, worst slack, failing endpoints and each failing path with its start
 and end register. ``make synth`` fails when any endpoint has negative
-slack, as it does when a report is missing or cannot be read.
+slack, as it does when a unit that was asked for has no result, or a
+report is missing or cannot be read.
 
 ``read_slang`` flattens a unit into one module, and a flat zm_cpr or
-zm_cdeq at P = 8 does not fit in 7 GB during techmap. The units named in
-``SYNTH_HIER`` (zm_cpr and zm_cdeq by default) are therefore read with
-their hierarchy. The reader gives every instance a module of its own.
+zm_cdeq at P = 8 does not fit in 7 GB during techmap. A flat unit of a
+few million cells at P = 64 also keeps abc busy for hours, and a
+``make synth`` that mapped zm_ingress, zm_tr, zm_sync and zm_foe flat at
+P = 64 was still running after six hours. The units named in
+``SYNTH_HIER`` (every unit but zm_ctl and zm_mon by default) are
+therefore read with their hierarchy. The reader gives every instance a module of its own.
 Identical copies of a module (the mimo lanes, the lanes of one cpr test
 phase, the cpr window phases, the cdeq butterflies with one twiddle, the X
 and Y transforms of cdeq) are merged first, deepest first, so the later
@@ -1808,8 +1817,10 @@ stops the run unless it is a delay line or the adapt regressor history.
 
 OpenSTA on the whole netlist of zm_cpr at P = 8 (2.3 million cells)
 passed 6 GB before its first report, so a unit of that size is not timed
-whole. A unit named in both ``SYNTH_HIER`` and ``SYNTH_SPLIT`` is timed
-in parts instead. Every module with more than one instance and more than
+whole. A unit read with its hierarchy that has more than
+``SYNTH_PART_CELLS`` cells (one million by default) is timed in parts
+instead, and every other unit is timed whole. Timed whole, zm_mimo at
+P = 64 (12 million cells) was killed twice. Every module with more than one instance and more than
 20,000 cells with its submodules is a part of its own. Smaller repeated
 modules (a butterfly, an interpolator lane) are timed inside their parent.
 Then, while a part with its submodules still holds more than

@@ -73,10 +73,37 @@ The test command is `make test`.
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/joined.txt` |
 | `make coverage` | line, branch and cover-property coverage of the runs of `ZM_COVERAGE=1 make test` |
-| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, unit by unit (`SYNTH_HIER`, `SYNTH_SPLIT`) |
-| `make pnr` | the OpenROAD flow on ASAP7, unit by unit at the small build's parameters, with a sign-off check (outside CI) |
+| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, every unit of the default and main builds, several at once (`SYNTH_JOBS`) |
+| `make pnr` | the OpenROAD flow on ASAP7 for every unit at the small build's parameters, with a sign-off check of each layout (outside CI) |
 | `make gates` | small-build netlists from unknown values in Icarus, then the top-level smoke test with one netlist at a time (outside CI) |
 | `.ci/run` | every CI step on `nproc` cores, with the wall time of each step and the CPU time of all |
+
+`make pnr` lays out every unit at the small build (P=4) from one
+configuration (`syn/pnr/config.mk`) and one set of constraints
+(`syn/pnr/constraint.sdc`). zm_ctl, zm_demap and zm_mon are laid out
+whole. Every other unit is past 40,000 cells at P=4, so it is laid out by
+the modules that make up most of it, each alone with the parameters that
+the unit gives it:
+
+| Unit | Laid out as |
+|---|---|
+| zm_ingress | `zm_ingress_lane` (deskew and DC removal of one ADC component) and `zm_ingress_sample` (Gram-Schmidt and AGC of one sample) |
+| zm_cdeq | `zm_cdeq_fft_stage` (one forward FFT stage) and `zm_cdeq_coef_bin` (one coefficient bin) |
+| zm_tr | `zm_tr_farrow_lane` (one cubic Farrow lane) |
+| zm_mimo | `zm_mimo_dot` (one four-product Booth term of the FIR) |
+| zm_adapt | `zm_adapt_grad_coef` (the block sum of one FIR coefficient) and `zm_adapt_dd` (the decision-directed error) |
+| zm_sync | `zm_sync_lane` (the coarse correlation of one candidate lane) |
+| zm_foe | `zm_foe_lane` (the NCO rotation of one lane) |
+| zm_cpr | `zm_cpr_hold` (the 128-symbol hold), `zm_cpr_window_phase`, `zm_cpr_dist_pair` and `zm_cpr_dist_lane` (one test phase's window sums, rotation pair and distance lane) |
+
+The logic between these modules is in no layout (see the known issues).
+A layout passes when every net is routed, the router leaves no DRC
+violation and no setup or hold slack is negative at WC or BC, and
+`make pnr` fails unless all 17 pass. It runs `PNR_JOBS` layouts at once,
+one per 12 GB of memory. The five largest, whose detailed routing takes
+10 to 20 GB, run one after another in one of those slots. Set
+`PNR_UNITS` to lay out some of them, for example
+`make pnr PNR_UNITS=zm_mon`.
 
 | Build | P | NTAPS | NPHASES | File list |
 |---|---|---|---|---|
