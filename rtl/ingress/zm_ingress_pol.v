@@ -75,6 +75,10 @@ module zm_ingress_pol #(
 
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_coef
+      // Keep every group copy, so that each drives only its own lanes. Yosys
+      // merges identical registers, and one merged copy drove all 128 lanes
+      // at P = 64.
+      (* keep *)
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pl_a_q[group*ZM_IG_COEF_W+:ZM_IG_COEF_W] <= ZM_IG_A_ONE;
