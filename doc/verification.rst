@@ -2116,32 +2116,43 @@ pins of a part is not checked.
 Layout
 ------
 
-``make pnr`` lays out units on ASAP7 with the stock OpenROAD flow, one
-unit at a time, at the small build's parameters (P = 4, 25 taps, 16 test
-phases). A whole unit is laid out where it stays near 40,000 cells or
-fewer. Past that size, its largest repeated module that stays under that
-size is laid out alone, with the parameters that the unit gives it at
-P = 4. These are set in
-``syn/pnr/config.mk`` (``ZM_MODULE_PARAMS_<module>``), so ``PNR_UNITS``
-takes a module name as well as a unit name. ``PNR_UNITS`` picks the
-units (zm_ctl and zm_mon by default), and ``NUM_CORES`` the flow's
-threads, for example ``make pnr PNR_UNITS=zm_ctl NUM_CORES=3``. Each unit
-runs in ``build/pnr/<unit>``.
+``make pnr`` lays out every unit on ASAP7 with the stock OpenROAD flow at
+the small build's parameters (P = 4, 25 taps, 16 test phases). A unit of
+up to 40,000 cells is laid out whole (zm_ctl, zm_demap and zm_mon). Every
+other unit is past that size at P = 4 and is laid out by the modules that
+make up most of it, each alone with the parameters that the unit gives it
+at P = 4. These are set in ``syn/pnr/config.mk``
+(``ZM_MODULE_PARAMS_<module>``), so ``PNR_UNITS`` takes a module name as
+well as a unit name. The README lists the modules of each unit, and the
+table below says what each stands for.
+
+``PNR_UNITS`` picks the layouts (all 17 by default), ``PNR_JOBS`` the
+layouts run at once (one per 12 GB of memory, two on a machine of 24 GB)
+and ``NUM_CORES`` the flow's threads in each (the cores shared among the
+jobs), for example ``make pnr PNR_UNITS=zm_ctl NUM_CORES=3``. The five
+largest layouts (zm_cdeq_fft_stage, zm_demap, zm_mon, zm_adapt_dd and
+zm_cpr_hold), whose detailed routing takes 10 to 20 GB, run one after
+another in one job, so that two of them never route at once. Each layout
+runs in an emptied ``build/pnr/<unit>``, and its flow is started without
+the job and keep-going flags of ``make pnr``, because the flow's own
+makefile runs its steps in order and stops at the first error.
 
 Every unit uses ``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc``. The
 flow reads the RTL with ``read_slang``, maps adders without ABC's adder
 chains (``SYNTH_ARGS = -noabc``), and times two corners, WC (SS, 0.63 V,
-100 C) for setup and BC (FF) for hold. zm_mon places the platform's
+100 C) for setup and BC (FF) for hold. It repairs hold on the
+global-route parasitics to zero slack, except in zm_mon and zm_demap,
+whose inputs are launched from a register of their own (see the port
+table) and which repair it to 40 ps. zm_mon places the platform's
 ``fakeram7`` macros of its capture banks with a halo of 2 um. The sine
 table of ``zm_sincos`` in zm_foe_lane is inferred as two ROMs of 512 x 11
 bits, which Yosys maps to gates, so the flow's memory limit
 (``SYNTH_MEMORY_MAX_BITS``) is raised to exactly 5,632 bits for that module
-and for zm_adapt_dd, which holds the same tables. A module whose unit is
-past 40,000 cells and which changed after the unit's parts were laid out
-is laid out alone as well (zm_adapt_dd and zm_cpr_hold). The decision
-rule above P = 8 changed zm_adapt_dd, laid out again with its pilot
-reference gate as a free input, and the top of zm_adapt, whose state
-decode and settling term are in no layout, like the rest of that top.
+and for zm_adapt_dd, which holds the same tables. zm_adapt_dd, with its
+pilot reference gate as a free input, and zm_cpr_hold are single
+modules, laid out because they hold the decision error and the slip
+correction. The state decode and settling term of the zm_adapt top are
+in no layout, like the rest of that top.
 
 The constraints are those of a unit inside zm_top. Every unit output
 comes straight from a flop of the unit, with only wires between the flop
@@ -2197,7 +2208,10 @@ area without fill and tap cells, and the worst setup and hold slack of
 each corner. ``syn/pnr/check.py`` then fails the unit if a net is
 unrouted, if the router's last count of DRC violations is not zero, if
 any slack is negative, or if the report or a line of it is missing or
-cannot be parsed.
+cannot be parsed, and a layout whose flow stops fails as well. Each check
+leaves its figures and verdict in ``build/pnr/<unit>/verdict.txt``, and
+``make pnr`` ends by printing them all and fails unless every layout
+passed.
 
 The parts in the table pass. Each routes all of its nets with no router
 DRC violation (13,317 nets in zm_ctl, laid out on the present RTL in 53

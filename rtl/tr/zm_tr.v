@@ -169,6 +169,10 @@ module zm_tr #(
   genvar group;
   generate
     for (group = 0; group < ZM_TR_GROUPS; group = group + 1) begin : g_phase
+      // Keep every group copy, so that each drives only its own Farrow lanes.
+      // Yosys merges identical registers, and one merged copy drove every
+      // lane of the four interpolators.
+      (* keep *)
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           tr_sel_s1[group*ZM_TR_SEL_W+:ZM_TR_SEL_W] <= SEL_CENTRE;
