@@ -172,25 +172,31 @@ synth-%:
 
 # Layout of every unit at the small build's parameters on ASAP7. A unit of
 # up to 40,000 cells is laid out whole, and each larger unit by the
-# repeated modules that make up most of it (see the README). PNR_UNITS
-# picks the layouts and PNR_JOBS the layouts run at once, one per 12 GB of
-# memory, each on NUM_CORES threads. The five largest (PNR_LARGE), whose
-# detailed routing takes 10 to 20 GB, run one after another in one of those
-# slots, and the others share the rest.
+# modules that make up most of it (see the README). PNR_UNITS picks the
+# layouts and PNR_JOBS the layouts run at once, one per 12 GB of memory,
+# each on NUM_CORES threads. Three layouts whose detailed routing takes 10
+# to 15 GB (PNR_LARGE) run one after another in one of those slots, and
+# the small ones share the rest. The two that take 17 to 21 GB
+# (PNR_ALONE) then run alone, on PNR_ALONE_CORES threads.
 FLOW_HOME ?= /opt/orfs/flow
-PNR_LARGE := zm_cdeq_fft_stage zm_demap zm_mon zm_adapt_dd zm_cpr_hold
-PNR_UNITS ?= $(PNR_LARGE) zm_adapt_grad_coef zm_sync_lane zm_ctl zm_cdeq_coef_bin \
-  zm_ingress_sample zm_foe_lane zm_cpr_window_phase zm_tr_farrow_lane \
-  zm_ingress_lane zm_cpr_dist_pair zm_mimo_dot zm_cpr_dist_lane
+PNR_LARGE := zm_cdeq_fft_stage zm_demap zm_mon
+PNR_ALONE := zm_adapt_dd zm_cpr_hold
+PNR_UNITS ?= $(PNR_LARGE) $(PNR_ALONE) zm_adapt_grad_coef zm_sync_lane zm_ctl \
+  zm_cdeq_coef_bin zm_ingress_sample zm_foe_lane zm_cpr_window_phase \
+  zm_tr_farrow_lane zm_ingress_lane zm_cpr_dist_pair zm_mimo_dot zm_cpr_dist_lane
 PNR_JOBS ?= $(shell awk -v cores=$$(nproc) '/MemTotal/ { n = int($$2 / 12000000); if (n > cores) n = cores; print (n < 1 ? 1 : n) }' /proc/meminfo)
 NUM_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
+PNR_ALONE_CORES ?= $(shell nproc)
 
 pnr:
-	@echo "pnr: $(words $(PNR_UNITS)) layouts, $(PNR_JOBS) at once on $(NUM_CORES) threads each"
-	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-large $(addprefix pnr-,$(filter-out $(PNR_LARGE),$(PNR_UNITS))) || true
+	@echo "pnr: $(words $(PNR_UNITS)) layouts, $(PNR_JOBS) at once on $(NUM_CORES) threads each, then $(words $(filter $(PNR_ALONE),$(PNR_UNITS))) alone"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-large $(addprefix pnr-,$(filter-out $(PNR_LARGE) $(PNR_ALONE),$(PNR_UNITS))) || true
+	@for unit in $(filter $(PNR_ALONE),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-$$unit NUM_CORES=$(PNR_ALONE_CORES) || true; \
+	done
 	@$(PYTHON) syn/pnr/check.py --summary $(CURDIR)/$(BUILD_DIR)/pnr $(PNR_UNITS)
 
-# The largest layouts in turn, each judged on its own
+# The large layouts in turn, each judged on its own
 pnr-large:
 	@for unit in $(filter $(PNR_LARGE),$(PNR_UNITS)); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || true; \

@@ -1844,151 +1844,82 @@ The main build is synthesized unit by unit, not under zm_top, because a
 whole-design run had not left coarse synthesis after 48 minutes on the
 shared machine.
 
-Results of the main build
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Results of the default and main builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every figure is taken at the slow corner against 2.5 ns, before
-placement.
+The tables are one plain ``make synth`` on the present RTL, run with two
+units at a time (``SYNTH_JOBS=2``) beside layouts on an 8-core machine
+with 24 GB. It took 3 hours and 13 minutes, most of it zm_cpr at P = 64
+(128 minutes, 21 of them in Yosys) and zm_cdeq at P = 64 (81 minutes). The
+units zm_ingress and zm_tr were run again on their own
+(``make synth SYNTH_UNITS='zm_ingress zm_tr'``) after the changes
+described below, and ``build/syn/report.txt`` was then written over the
+results of both runs. Every figure is taken at the slow corner against
+2.5 ns, before placement. No endpoint fails in either build.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 50 20
+========== ========== ========== =========== ===========================================
+Unit       Cells      Area (um2) Worst slack Worst path (part where timed in parts)
+========== ========== ========== =========== ===========================================
+zm_ctl     7,775      1,072      +1,205 ps   APB address to the commit target
+zm_ingress 1,691,923  211,538    +779 ps     Gram-Schmidt coefficient copy to its
+                                             product in zm_ingress_sample
+                                             (zm_ingress_pol)
+zm_cdeq    11,635,301 1,716,365  +1,304 ps   coefficient to its product
+                                             (zm_cdeq_coef_bin)
+zm_tr      3,740,973  475,936    +1,321 ps   loop step of the PI loop (zm_tr)
+zm_mimo    12,124,945 1,604,833  +1,024 ps   sample to the Booth sum (zm_mimo_mat)
+zm_adapt   6,010,076  793,560    +919 ps     rotation matrix of zm_adapt_store to the
+                                             rotation-stage product of zm_adapt_rot
+                                             (zm_adapt)
+zm_sync    1,507,819  209,516    +1,233 ps   chosen lane to the rotated term of the
+                                             full-precision sum (zm_sync_corr)
+zm_foe     1,113,234  148,076    +1,061 ps   training tag to the polarization-alignment
+                                             product (zm_foe)
+zm_cpr     14,896,500 2,006,041  +710 ps     window mask to the level of the argmin
+                                             tree (zm_cpr_window)
+zm_demap   558,016    71,718     +1,046 ps   LLR product stage
+zm_mon     48,426     32,069     +520 ps     capture write enable to a capture macro
+========== ========== ========== =========== ===========================================
 
-   * - Case
-     - Result
-     - Test or target
-   * - Synthesis at the slow corner, 2.5 ns, before placement, flat
-     - on the present RTL (``make synth SYNTH_BUILDS=main
-       SYNTH_UNITS='zm_ctl zm_mon zm_demap'``): zm_ctl 8,041 cells,
-       1,093 um2, +1,233 ps (APB address to the commit target), 0 of 2,116
-       endpoints failing; zm_mon 23,640 cells with two fakeram7_2048x39,
-       9,013 um2, +981 ps (EVM block length to the held EVM result), 0 of
-       4,473 endpoints failing. zm_demap with its noise estimate on the
-       pilots alone (``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_demap``)
-       56,074 cells, 7,180 um2, +1,106 ps (block length to the noise
-       estimate), 0 of 3,788 endpoints failing.
-       Earlier RTL: zm_foe 169,941 cells,
-       23,276 um2, +997 ps (polarization-alignment product), 0 of 15,054
-       endpoints failing; zm_ingress with the filtered Gram-Schmidt update
-       and zm_ingress_sample 379,058 cells, 48,953 um2, +768 ps
-       (Gram-Schmidt coefficient to its product in zm_ingress_sample), 0 of
-       17,903 endpoints failing; zm_tr with the 17-bit synthesizer word
-       338,904 cells, 49,129 um2, +1,092 ps (Farrow interpolator), 0 of
-       36,782 endpoints failing (these three rerun on the present RTL by
-       ``syn/synth.sh main zm_ingress zm_tr zm_ctl``, before the unit
-       outputs were registered); zm_sync 247,179 cells, 40,496 um2, +1,175 ps
-       (flywheel beat counter to superframe count), 0 of 52,370 endpoints
-       failing; zm_ctl at P=64 6,757 cells, +1,142 ps
-     - ``make synth SYNTH_UNITS=<unit>``
-   * - Synthesis at the slow corner, 2.5 ns, hierarchical (each module
-       mapped once, area over every instance)
-     - zm_cdeq 856,598 cells, 126,000 um2 (coefficient multiply 319,673
-       cells, FFT 2 x 132,468, IFFT 2 x 127,897), +744 ps, 0 of 111,175
-       endpoints failing, measured before its FFT stages and coefficient
-       bins became modules of their own and its butterflies took their
-       twiddles as parameters, not rerun; zm_demap before its block rule
-       76,603 cells, 9,898 um2, +1,270 ps (format to the reference-power
-       error), 0 of 5,187 endpoints failing; zm_ctl 8,337 cells, +899 ps;
-       zm_mimo 1,490,208 cells,
-       198,671 um2 (8 lanes x 151,941, 24 matrices x 9,586), +236 ps, 0 of
-       43,269 endpoints failing; zm_adapt on the present RTL
-       3,323,940 cells, 438,818 um2 (60 x zm_adapt_grad_coef at 30,648
-       cells, history 452,396), +743 ps (tracker matrix of zm_adapt_store
-       to the back-rotation product of zm_adapt_back), 0 of 143,847
-       endpoints failing, timed in parts by ``make synth SYNTH_BUILDS=main
-       SYNTH_UNITS=zm_adapt`` (15 minutes in all beside other jobs)
-     - ``make synth SYNTH_UNITS=<unit> SYNTH_HIER=<unit>``
-   * - Synthesis of zm_cpr at the slow corner, 2.5 ns, module by module,
-       timed in parts (main build)
-     - with the 128-symbol hold, 1,969,914 cells, 273,141 um2 (76,244 um2
-       registers); worst slack +815 ps on the slip correction (training tag
-       through the reference error to the quarter counts of the hold), 0 of
-       74,144 endpoints failing; distance lanes +1,505 ps, window +1,537 ps,
-       window phases and their prefix sums +1,709 ps. The one-block hold
-       that kept the training values until the next pilot gave +636 ps.
-     -
-       ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr SYNTH_SPLIT=zm_cpr``
-   * - Synthesis of the cpr distance path (zm_cpr_dist, 8 lanes x 32 test
-       phases) at the slow corner, 2.5 ns, module by module
-     - 384,762 cells, 54,386 um2 (14,015 um2 registers), +1,505 ps (format
-       delay to a lane distance), 0 of 42,291 endpoints failing. The 15
-       rotation pairs map to 157 to 324 um2 each and the 256 lane distances
-       to 75 um2 each. With a rotation of its own for every test phase the
-       same run gave 549,651 cells, 77,401 um2 and +1,123 ps. In this run phase 0 was rotated by a ``zm_cmul`` of its own. It is
-       now a pair like the others, with a zero sine and its mirror outputs
-       unused, which forms the same products, and was not resynthesized.
-     -
-       ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_cpr_dist SYNTH_HIER=zm_cpr_dist``
-   * - Synthesis of one zm_mimo FIR lane on its own, P=8 and 15 taps, slow
-       corner, 2.5 ns
-     - 157,955 cells, 20,623 um2 (60 four-product radix-8 Booth sums,
-       145,260 cells; 316,389 cells with the former multipliers), +1,084 ps,
-       0 of 2,776 endpoints failing; inside the P=64 unit a lane maps to
-       155,613 cells (see Synthesis of the default build)
-     -
-       ``make synth SYNTH_BUILDS=main SYNTH_UNITS=zm_mimo_lane SYNTH_HIER=zm_mimo_lane``
+The default build (P = 64) above. Every unit but zm_ctl, zm_demap and
+zm_mon is timed in parts. The main build (P = 8) below, where zm_cpr,
+zm_mimo and zm_adapt are timed in parts and the rest whole.
 
-Results of the default build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+========== ========== ========== =========== ===========================================
+Unit       Cells      Area (um2) Worst slack Worst path (part where timed in parts)
+========== ========== ========== =========== ===========================================
+zm_ctl     8,041      1,093      +1,233 ps   APB address to the commit target
+zm_ingress 414,315    53,737     +770 ps     Gram-Schmidt coefficient to its product in
+                                             zm_ingress_sample
+zm_cdeq    870,455    128,984    +1,309 ps   coefficient bank select to the coefficient
+                                             register of a bin
+zm_tr      508,216    65,248     +56 ps      interpolator select register to the Farrow
+                                             coefficients of every lane
+zm_mimo    1,530,823  203,312    +736 ps     tracker matrix to the Booth sum (zm_mimo)
+zm_adapt   3,323,940  438,818    +743 ps     tracker matrix of zm_adapt_store to the
+                                             back-rotation product (zm_adapt)
+zm_sync    301,344    46,222     +1,281 ps   chosen lane to the rotated term of the
+                                             full-precision sum
+zm_foe     207,756    28,869     +1,038 ps   alignment turn count to the
+                                             polarization-alignment product
+zm_cpr     1,969,914  273,141    +815 ps     training tag to the quarter counts of the
+                                             hold (zm_cpr)
+zm_demap   76,424     9,864      +1,139 ps   noise estimate
+zm_mon     23,640     9,013      +981 ps     EVM block length to the held EVM result
+========== ========== ========== =========== ===========================================
 
-The default build (P = 64) is synthesized module by module and timed in
-parts at the slow corner against 2.5 ns, before placement, with
-``make synth SYNTH_BUILDS=default SYNTH_UNITS=<unit> SYNTH_HIER=<unit> SYNTH_SPLIT=<unit>``.
-Each distinct module is mapped once and its area counted once per
-instance. zm_tr was timed with its Farrow lanes as parts of their own,
-before repeated modules under 20,000 cells were timed inside their
-parent.
-
-========== ========== ================= =========== ==========================================
-Unit       Cells      Area (um2)        Worst slack Worst path
-========== ========== ================= =========== ==========================================
-zm_ctl     8,851      1,186             +1,068 ps   APB address to the commit target
-zm_ingress 1,623,635  204,367           +915 ps     polarization stage, coefficient to product
-zm_cdeq    11,616,060 1,715,821         +1,305 ps   last FFT stage, butterfly difference to
-                                                    twiddle product
-zm_tr      2,938,714  398,014           +1,307 ps   Godard detector lane, interpolated sample
-                                                    to error product
-zm_sync    1,502,697  209,012           +1,207 ps   full-precision sum, chosen lane to the
-                                                    rotated term
-zm_foe     1,100,728  147,119           +1,031 ps   polarization-alignment product
-zm_cpr     14,896,500 2,006,041         +710 ps     window argmin, phase mask to the level
-                                                    of the argmin tree
-zm_demap   563,758    72,505            +1,111 ps   LLR product stage
-zm_mon     224,352    56,614 (24,278 in +1,294 ps   pilot SNR sum
-                      16 capture
-                      macros)
-zm_mimo    12,124,945 1,604,833         +1,024 ps   rotation and tracker matrix, sample to
-                                                    Booth sum
-zm_adapt   6,010,076  793,560           +919 ps     rotation matrix of zm_adapt_store to the
-                                                    rotation-stage product of zm_adapt_rot
-========== ========== ================= =========== ==========================================
-
-No endpoint fails in any unit. zm_cpr, with the 128-symbol hold, has
-297,376 endpoints, its 4,096 distance lanes come to 537 cells each beside
-their rotation pairs (1,886 to 2,290 cells for each of 128 instances of a
-phase pair) and its 64 window phases to 87,053 cells each. The slip
-correction, which searches the hold one clock ahead of the reference
-beat, has +822 ps from the training tag to the quarter counts of the
-hold, and is the worst path of the unit outside its parts. The run took
-103 minutes in all beside other jobs. zm_cdeq comes to 2,548,480
-cells in its 256 coefficient bins, 2 x 2,280,056 in the FFTs and
-2 x 2,190,983 in the IFFTs, with 833,960 endpoints timed. zm_foe has
-56,250 endpoints, its 64 NCO lanes 533,632 cells and its 128 training
-lanes 449,920. zm_mimo, rerun on the present RTL with the low-pass start
-taps (``make synth SYNTH_BUILDS=default SYNTH_UNITS=zm_mimo
-SYNTH_HIER=zm_mimo SYNTH_SPLIT=zm_mimo``, 6 minutes), maps 11 distinct
-modules in 252 s of Yosys. It has 119,107 endpoints, with +1,024 ps in
-the rotation and tracker matrix (192 instances), +1,091 ps in the FIR
-lane (64 instances) and +1,719 ps in the rest of the unit. Timed whole, as
-the default ``SYNTH_SPLIT`` leaves it, its STA was killed twice, once
-beside a P = 64 simulation build and once with about 12 GB free. In the earlier run
-its FIR lanes came to 64 x 155,613 cells, its matrices to 192 x 9,540 and
-the window alignment to 191,019, with a peak of 4.3 GB in Yosys.
-
-The zm_cpr row is the RTL with the shared rotation products of test
-phases ``i`` and ``NPHASES - i`` and the 128-symbol hold. Before the
-products were shared, the same call mapped zm_cpr to 17,460,380 cells and
-2,365,427 um2 (+680 ps, window argmin) with the 64-symbol hold.
+zm_ingress and zm_tr keep a copy of each broadcast coefficient for every
+group of 16 lanes, and Yosys merged the identical copies into one
+register. In the first run that register drove all 128 sample lanes of a
+polarization stage at P = 64 through one inverter (3,003 ps), and
+zm_ingress failed by 2,624 ps on 11,656 endpoints. The copies now carry
+the ``keep`` attribute, as the rotation-matrix copies of zm_mimo do, and
+zm_ingress passes with +779 ps. At P = 8 there is one group, so the
+interpolator select register of zm_tr still drives the 64 Farrow lanes of
+its four interpolators through one inverter (1,439 ps), which leaves
++56 ps before placement. At P = 64 each copy drives the same 64 lanes, but
+the Farrow interpolators are parts there, so that load is not timed (see
+Scope of the results).
 
 Results of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2020,7 +1951,7 @@ not timed by ``make synth``.
        sums), 0 of 227,563 endpoints failing; every other part +939 ps or
        more
      - the former ``sta_parts`` step of ``syn/synth.sh``, since replaced by
-       the ``SYNTH_SPLIT`` parts and not rerun, on the netlist of
+       the parts rule of ``make synth`` and not rerun, on the netlist of
        ``make gates GATES_UNITS=zm_adapt`` (the small build is not timed by
        ``make synth``)
 
@@ -2029,7 +1960,7 @@ zm_adapt synthesis
 
 zm_adapt is synthesized module by module. The whole netlist is past what
 OpenSTA holds in 6 GB at P = 8, so ``make synth`` times it in parts with
-the ``SYNTH_SPLIT`` rule of every unit. Its parts at P = 8 are the unit,
+the rule of every unit. Its parts at P = 8 are the unit,
 the 60 block sums (+1,211 ps), the history (+1,896 ps) and the two matrix
 products (+1,194 ps). The earlier rule of its own (every module below the
 top with its submodules) gave +550 ps on ``gr_block`` through the step
@@ -2044,13 +1975,11 @@ decision-error phase FIFO of zm_adapt_dd keeps one array of 32 entries of
 lanes of P = 64 would be 5,120 bits and needs a read and a write in the
 same clock.
 
-At P = 64
-(``make synth SYNTH_BUILDS=default SYNTH_UNITS=zm_adapt SYNTH_HIER=zm_adapt SYNTH_SPLIT=zm_adapt``)
-zm_adapt on the present RTL, with the rate path, the low-pass start taps,
+At P = 64 (``make synth``) zm_adapt on the present RTL, with the rate path, the low-pass start taps,
 the decided training lanes and the decision rule above P = 8, comes to
 6,010,076 cells and 793,560 um2 (138,916 um2 of registers), with 0 of
-235,106 endpoints failing. The run took 31 minutes in all beside other
-jobs. Its parts are listed below.
+235,106 endpoints failing. The unit took 40 minutes in the run of the
+tables above. Its parts are listed below.
 
 =================== ========= ========= ========== =========================================
 Part                Instances Cells     Worst      Worst path
@@ -2068,50 +1997,25 @@ zm_adapt_matmul     2         56,537    +1,209 ps  matrix input to the first pro
 Scope of the results
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` has results for every unit of the main build, and for
-zm_ctl, zm_ingress, zm_cdeq, zm_tr, zm_sync, zm_foe, zm_cpr, zm_demap,
-zm_mon and zm_mimo at P = 64. Apart from zm_cdeq, zm_foe and zm_mimo,
-these units were timed with the former rule, in which every repeated
-module was a part, and have not been rerun with the current one. The
-main-build figures of zm_ctl, zm_mon and zm_cdeq were measured before the
-current mapping script, which runs abc with one choice pass and
-delay-driven sizing and leaves out resource sharing. The others come from
-it. With the default abc script, which starts with ``&fraig`` and
-``scorr``, zm_ingress did not finish mapping in 95 minutes on the main
-build, and ``&fraig`` alone ran for more than six minutes on its P = 4 abc
-input, which the current script maps in about two minutes.
+Every figure is before placement, with an ideal clock and no wire load,
+and no buffer tree is built for a net of high fanout. A unit of more than
+one million cells is timed in parts, and a path through the pins of a
+part is timed in pieces, each against the whole period, without the load
+of those pins and without the sum of the pieces being checked. At P = 64
+this leaves out the fanout of the Farrow select and fraction copies into
+the interpolator lanes of zm_tr, and of the zm_mimo matrices and window
+samples into its lanes, whose P = 8 counterparts are timed whole above.
 
-At P = 64, zm_tr maps with one Farrow lane per module (peak 0.9 GB, 302 s
-in Yosys). zm_cdeq maps with one coefficient bin per module and one module
-per distinct butterfly twiddle in 4,379 s of Yosys. Before the butterflies
-took their twiddles as parameters, each FFT stage of 128 butterflies was
-mapped on its own, at 3 to 10 minutes a stage, and that run was stopped
-after 4 of 16 stages. zm_foe maps with one module per NCO lane and per
-training lane in 246 s of Yosys (155 s of it in its check) at a peak of
-2.0 GB. Before that split, the check of ``zm_foe_trn`` ran out of 7 GB
-after 36 minutes, and a second run was still in the same check after 24
-minutes when it was stopped. At P = 64 the reader gives zm_mimo about
-20,000 modules, one per instance (4.0 GB). A run that folded the leaves
-and cleaned the design before merging the copies was stopped after 8
-minutes at 4.1 GB. A run that merged first but retyped each copy with its
-own ``chtype``, which walks every cell of the design, was stopped after 3
-minutes in the merge. With one ``chtype`` per merge pass, the copies merge
-in under a minute.
+The mapping script runs abc with one choice pass and delay-driven sizing
+and leaves out resource sharing. With the default abc script, which starts
+with ``&fraig`` and ``scorr``, zm_ingress did not finish mapping in 95
+minutes on the main build. At P = 64 the reader gives zm_mimo about 20,000
+modules, one per instance, and the copies merge in under a minute with one
+``chtype`` per merge pass, where one ``chtype`` per copy was stopped after
+3 minutes.
 
-zm_mimo meets 2.5 ns at P = 8 with +236 ps. Its worst path runs from a
-group copy of the rotation matrix through one inverter that drives all 16
-rotation matrices of the group (739 ps before layout buffering). On its
-own netlist a FIR lane has +1,084 ps (P = 8, 15 taps) and +1,042 ps
-(P = 4, 25 taps), and +753 ps inside the unit, where each window sample
-fans out to the lanes. At P = 64 the matrices and lanes are parts, so both
-of these paths are timed in pieces, without the load of the matrix and
-lane pins. A group still drives 16 rotation matrices there, as at P = 8.
-
-No failing path is known in the units synthesized, so nothing was
-pipelined from a synthesis result. Every figure is before placement. A
-unit too large for OpenSTA (zm_cpr and zm_adapt at P = 8 and every unit at
-P = 64) is timed in parts, and the sum of the pieces of a path through the
-pins of a part is not checked.
+No failing path is left, and the merged copies of zm_ingress are the only
+failing path that was fixed from a synthesis result.
 
 Layout
 ------
@@ -2129,10 +2033,12 @@ table below says what each stands for.
 ``PNR_UNITS`` picks the layouts (all 17 by default), ``PNR_JOBS`` the
 layouts run at once (one per 12 GB of memory, two on a machine of 24 GB)
 and ``NUM_CORES`` the flow's threads in each (the cores shared among the
-jobs), for example ``make pnr PNR_UNITS=zm_ctl NUM_CORES=3``. The five
-largest layouts (zm_cdeq_fft_stage, zm_demap, zm_mon, zm_adapt_dd and
-zm_cpr_hold), whose detailed routing takes 10 to 20 GB, run one after
-another in one job, so that two of them never route at once. Each layout
+jobs), for example ``make pnr PNR_UNITS=zm_ctl NUM_CORES=3``.
+zm_cdeq_fft_stage, zm_demap and zm_mon, whose detailed routing takes 10
+to 15 GB, run one after another in one job, so that two of them never
+route at once, and the other jobs take the small layouts. zm_adapt_dd and
+zm_cpr_hold, which take 17 to 21 GB, then run alone on every core
+(``PNR_ALONE_CORES``). Each layout
 runs in an emptied ``build/pnr/<unit>``, and its flow is started without
 the job and keep-going flags of ``make pnr``, because the flow's own
 makefile runs its steps in order and stops at the first error.
@@ -2413,72 +2319,41 @@ are in no layout.
 zm_demap layout
 ~~~~~~~~~~~~~~~
 
-zm_demap was laid out whole and did not finish. After clock tree synthesis
-it had 49,952 cells and 6,165.7 um2, with +738.7 ps of setup slack and
-+0.07 ps of hold slack at WC on estimated parasitics
-(``4_cts_final.rpt``). Hold repair had added 3,151 buffers on 900
-endpoints, the worst of them the symbol input registers ``dm_sym_s1`` at
--290 ps. No BC figure exists for it. Detailed routing needs more memory
-than the 10 GB that a layout may take on the shared machine. It reached
-11.1 GB at 30 % of the first iteration on four threads and 9.9 GB at 20 %
-on two, and both runs were stopped there. A first run was ended by the
-kernel's out-of-memory killer at 3.7 GB while other jobs held the rest of
-the machine. The router's memory grows with the work done and hardly with
-the thread count (4.6 and 4.5 GB at 10 %). zm_adapt_grad_coef peaked at
-5.9 GB.
+zm_demap is laid out whole and passes. It has 39,296 cells, 4,851.2 um2
+and 39,383 nets, none of them unrouted, with no router DRC violation,
++469.9 ps of setup and +84.0 ps of hold slack at WC and +1,542.7 ps and
++30.0 ps at BC (``make pnr PNR_UNITS=zm_demap NUM_CORES=4``, 61 minutes
+beside other jobs). Its detailed routing peaked at 13.0 GB and took 41
+minutes on four threads. The router's memory grows through its first
+iteration (4.0 GB at 10 %, 8.0 GB at 20 %, 10.1 GB at 50 %) and then
+levels off, so the earlier runs, stopped at 10 and 11 GB, were cut short
+by the memory budget of the machine they ran on, not by a fault of the
+block.
 
 zm_mon layout
 ~~~~~~~~~~~~~
 
-zm_mon is routed but misses hold by a few picoseconds. On the present RTL
-(the pilot EVM blocks of DD, the dropped block of a lowered length and
-the registered outputs) it has 28,631 cells, 9,317.6 um2 and 29,669
-nets, none of them unrouted, with no router DRC violation. Setup passes
-at both corners (+619.7 ps WC, +1,379.9 ps BC), and hold misses by
-5.1 ps at WC and 23.5 ps at BC, the worst path again from the capture
-row register ``u_cap.ca_row_s1`` to a 256 x 256 capture macro. The run
-took 52 minutes on three threads (``make pnr PNR_UNITS=zm_mon
-NUM_CORES=3``). The figures below are from the run before these changes.
+zm_mon is laid out whole with its two 256 x 256 capture macros and
+passes. It has 33,155 cells, 9,647.4 um2 and 34,193 nets, none of them
+unrouted, with no router DRC violation, +613.4 ps of setup and +63.4 ps
+of hold slack at WC and +1,356.3 ps and +7.5 ps at BC
+(``make pnr PNR_UNITS=zm_mon NUM_CORES=3``, 81 minutes, 57 of them in
+detailed routing at a peak of 15.0 GB). Its register tree is balanced
+against the clock pins of the two capture macros, so its registers see a
+larger insertion delay than the 100 ps that the fixed minimum input delay
+assumes. zm_mon and zm_demap therefore take their input launch from the
+clock pin of one of their own registers (``ZM_INPUT_LAUNCH = register``
+in ``syn/pnr/config.mk``, which applies ``set_input_delay -reference_pin``
+with a minimum of 0 ps), because inside zm_top the driving unit sits on
+the same balanced tree.
 
-Its register tree
-is balanced against the clock pins of the two capture macros, so its
-registers see a larger insertion delay than the 100 ps that the fixed
-minimum input delay assumes. zm_mon and zm_demap therefore take their
-input launch from the clock pin of one of their own registers
-(``ZM_INPUT_LAUNCH = register`` in ``syn/pnr/config.mk``, which applies
-``set_input_delay -reference_pin`` with a minimum of 0 ps), because inside
-zm_top the driving unit sits on the same balanced tree.
-
-With that constraint clock tree synthesis adds 575 hold buffers for 339
-endpoints and passes (+760 ps of WC setup slack on estimated parasitics).
-The routed block has 28,844 cells, 9,318.2 um2, 29,886 nets, none of them
-unrouted, and no router DRC violation. Setup passes at both corners
-(+764.0 ps WC, +1,172.6 ps BC), but hold does not.
-
-=============================================== ========== ==========
-Worst hold path                                 Corner     Slack
-=============================================== ========== ==========
-``u_cap.ca_row_s1`` to a 256 x 256 capture      BC         -21.96 ps
-macro
-``rst_n`` to ``u_ber.br_errors_x`` (removal)    BC         -5.13 ps
-worst at WC                                     WC         -3.6 ps
-=============================================== ========== ==========
-
-The first path is internal to the unit, from the capture row register to
-the data pins of a macro. The second comes from the new constraint,
-because ``rst_n`` is launched with the other inputs at 0 ps from the
-reference register. A hold repair margin in the flow was not tried with
-this constraint. The router took 14.3 GB and 55 minutes on three threads
-(``make pnr PNR_UNITS=zm_mon NUM_CORES=3``), and its first run was stopped
-at 13.9 GB to leave memory for other work, then resumed from global
-routing.
-
-Before this constraint, zm_mon stopped in clock tree synthesis in two
-attempts, once with a minimum input delay of 50 ps and once with 100 ps,
-both measured from the ideal clock. Hold repair reached the flow's buffer
-limit (6,130 buffers) with -117 ps left, from 1,355 endpoints below zero,
-the worst at -277 ps on ``u_ber.br_sym_s1``, the first register of the
-symbol inputs.
+With hold repaired to zero slack on the global-route parasitics, the
+routed zm_mon missed hold by 23.5 ps at BC and 5.1 ps at WC, from the
+capture row register ``u_cap.ca_row_s1`` to the data pins of a capture
+macro, because the extracted parasitics of the routed block give lower
+hold slack than the estimate the repair works on. Both units launched
+from a register now repair hold to 40 ps (``HOLD_SLACK_MARGIN``), which
+leaves +7.5 ps at BC after routing. No constraint was changed.
 
 zm_cdeq layout
 ~~~~~~~~~~~~~~

@@ -100,10 +100,11 @@ The logic between these modules is in no layout (see the known issues).
 A layout passes when every net is routed, the router leaves no DRC
 violation and no setup or hold slack is negative at WC or BC, and
 `make pnr` fails unless all 17 pass. It runs `PNR_JOBS` layouts at once,
-one per 12 GB of memory. The five largest, whose detailed routing takes
-10 to 20 GB, run one after another in one of those slots. Set
-`PNR_UNITS` to lay out some of them, for example
-`make pnr PNR_UNITS=zm_mon`.
+one per 12 GB of memory. zm_cdeq_fft_stage, zm_demap and zm_mon, whose
+detailed routing takes 10 to 15 GB, run one after another in one of
+those slots, and zm_adapt_dd and zm_cpr_hold, which take 17 to 21 GB,
+run alone at the end. Set `PNR_UNITS` to lay out some of them, for
+example `make pnr PNR_UNITS=zm_mon`.
 
 | Build | P | NTAPS | NPHASES | File list |
 |---|---|---|---|---|
@@ -137,8 +138,7 @@ conditions and the rest of the figures.
 | [Formal](doc/verification.rst#formal-proofs) | commit stage, commit engine, sequencer progress bound, token order through each unit from ingress to demap on its RTL at P = 4, and token order through a model of the chain, all proved (unbounded) | `make formal` |
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,024 s (each build alone and with its bound checkers) and elab 497 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
-| [Synthesis, main build](doc/verification.rst#results-of-the-main-build), 2.5 ns at the slow corner | every unit, no failing path, worst slack +736 ps (zm_mimo tracker matrix, rotation matrices +1,024 ps after their per-matrix copies), zm_cpr slip correction +815 ps with the 128-symbol hold, zm_adapt +743 ps and zm_demap +1,106 ps on the present RTL | `make synth` |
-| [Synthesis, default build](doc/verification.rst#results-of-the-default-build) (P=64) | every unit timed, 0 failing endpoints, worst slack +710 ps (zm_cpr window argmin), zm_cpr 14,896,500 cells and 2,006,041 um2 with slip correction +822 ps on the 128-symbol hold, zm_adapt 6,010,076 cells +919 ps and zm_mimo 12,124,945 cells +1,024 ps on the present RTL | `make synth SYNTH_BUILDS=default` |
+| [Synthesis](doc/verification.rst#results-of-the-default-and-main-builds), every unit of the default build (P=64) and the main build (P=8), 2.5 ns at the slow corner before placement | no failing endpoint; worst slack +520 ps at P=64 (zm_mon capture write enable), +710 ps in zm_cpr (14,896,500 cells), +779 ps in zm_ingress after its coefficient copies were kept apart; +56 ps at P=8 (zm_tr interpolator select into its 64 Farrow lanes); one plain run took 3 hours 13 minutes with two units at a time | `make synth` |
 | [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl, zm_adapt_dd with its pilot reference gate (58,564 cells, WC +744.2 / +38.5 ps, BC +1,423.1 / +7.8 ps), the 128-symbol zm_cpr_hold (59,916 cells, WC +5.8 / +50.1 ps, BC +893.8 / +6.4 ps) and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap does not finish detailed routing (memory) and zm_mon misses hold by 23.5 ps at BC after routing on the present RTL | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 1,593 s on 8 cores and 8,857 s of CPU on an idle machine; 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit; zm_cpr (585,587 cells, whole, 5.5 GB in Icarus), zm_demap, zm_mimo and zm_adapt on the present RTL, the other units on earlier RTL that later changes left as it was | `make gates` |
