@@ -2119,30 +2119,41 @@ leaves its figures and verdict in ``build/pnr/<unit>/verdict.txt``, and
 ``make pnr`` ends by printing them all and fails unless every layout
 passed.
 
-The parts in the table pass. Each routes all of its nets with no router
-DRC violation (13,317 nets in zm_ctl, laid out on the present RTL in 53
-minutes on two threads). Every part is placed at 30 % core
-utilization and 0.50 placement density.
+Every layout in the table passes. Each routes all of its nets with no
+router DRC violation, and every part is placed at 30 % core utilization
+and 0.50 placement density. The rows marked present were laid out by
+``make pnr`` as it stands, in calls of some units each on an 8-core
+machine with 24 GB (a zm_mon run of 81 minutes on three threads, zm_demap
+in 61 minutes and zm_adapt_grad_coef in 29 minutes on four, and the small
+layouts two or three at a time on two threads each, 5 to 44 minutes
+each, and zm_foe_lane 60 minutes with a pause of 21 minutes to leave
+memory to zm_demap). The
+rows marked earlier were laid out before ``make pnr`` took every unit and
+were not run again, because neither their RTL, their parameters nor
+their settings changed since. The 17 layouts have not been run together
+in one call of ``make pnr``.
 
-==================== ======== ========== ========== ========= ========== =========
-Part                 Cells    Area       WC setup   WC hold   BC setup   BC hold
-==================== ======== ========== ========== ========= ========== =========
-zm_ctl               12,272   1,434.4    533.7      19.9      1,433.2    13.0
-zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8
-zm_adapt_dd          58,564   7,232.4    744.2      38.5      1,423.1    7.8
-zm_cpr_hold          59,916   8,927.9    5.8        50.1      893.8      6.4
-zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1
-zm_cpr_dist_pair     2,848    363.1      899.6      13.6      1,483.9    16.3
-zm_cpr_dist_lane     805      100.0      1,342.2    70.8      1,677.9    24.8
-zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8
-zm_tr_farrow_lane    6,435    815.1      739.0      18.5      1,397.1    8.1
-zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4
-zm_ingress_sample    11,522   1,403.8    702.7      39.0      1,391.8    11.1
-zm_foe_lane          11,120   1,350.7    674.6      38.9      1,385.9    12.2
-zm_sync_lane         17,520   2,252.3    1,401.7    34.4      1,712.6    15.8
-zm_cdeq_fft_stage    30,513   3,948.5    407.0      38.9      1,275.3    6.6
-zm_cdeq_coef_bin     11,610   1,440.8    659.9      41.7      1,374.3    12.5
-==================== ======== ========== ========== ========= ========== =========
+==================== ======== ========== ========== ========= ========== ========= ========
+Part                 Cells    Area       WC setup   WC hold   BC setup   BC hold   Run
+==================== ======== ========== ========== ========= ========== ========= ========
+zm_ctl               12,272   1,434.4    533.7      19.9      1,433.2    13.0      earlier
+zm_demap             39,296   4,851.2    469.9      84.0      1,542.7    30.0      present
+zm_mon               33,155   9,647.4    613.4      63.4      1,356.3    7.5       present
+zm_adapt_grad_coef   18,583   2,385.7    447.9      40.2      1,283.4    7.8       present
+zm_adapt_dd          58,564   7,232.4    744.2      38.5      1,423.1    7.8       earlier
+zm_cpr_hold          59,916   8,927.9    5.8        50.1      893.8      6.4       earlier
+zm_cpr_window_phase  6,642    1,005.1    1,055.3    28.6      1,525.0    31.1      present
+zm_cpr_dist_pair     2,848    363.1      899.6      13.6      1,483.9    16.3      present
+zm_cpr_dist_lane     805      100.0      1,342.2    70.8      1,677.9    24.8      present
+zm_mimo_dot          2,718    354.0      620.3      173.2     1,345.2    75.8      present
+zm_tr_farrow_lane    6,432    814.9      767.7      12.0      1,419.1    11.7      present
+zm_ingress_lane      4,239    521.2      1,097.8    4.9       1,563.8    2.4       present
+zm_ingress_sample    11,522   1,403.8    702.7      39.0      1,391.8    11.1      earlier
+zm_foe_lane          11,120   1,350.7    674.6      38.9      1,385.9    12.2      present
+zm_sync_lane         17,520   2,252.3    1,401.7    34.4      1,712.6    15.8      present
+zm_cdeq_fft_stage    30,513   3,948.5    407.0      38.9      1,275.3    6.6       earlier
+zm_cdeq_coef_bin     11,610   1,440.8    659.9      41.7      1,374.3    12.5      present
+==================== ======== ========== ========== ========= ========== ========= ========
 
 Areas are in square micrometres and slacks in picoseconds, each from the
 command in the table below. The zm_ctl layout holds at every P, because P
@@ -2280,15 +2291,13 @@ enters zm_ctl only as a constant of the build register.
      - ``make pnr PNR_UNITS=zm_cdeq_coef_bin NUM_CORES=2``
    * - zm_demap
      - P=4
-     - The whole unit (39,788 cells in ``make gates`` synthesis)
-     - Miss: detailed routing passes the 10 GB budget (three runs, see
-       below)
-     - ``make pnr PNR_UNITS=zm_demap NUM_CORES=2``
+     - The whole unit (39,296 cells after layout)
+     - Passes (detailed routing peaks at 13.0 GB, see below)
+     - ``make pnr PNR_UNITS=zm_demap NUM_CORES=4``
    * - zm_mon
      - P=4, two fakeram7_256x256
      - The capture banks are the only macros of the block
-     - Miss: routed, hold -23.5 ps at BC and -5.1 ps at WC on the present
-       RTL (four attempts, see below)
+     - Passes, with hold repaired to 40 ps (see below)
      - ``make pnr PNR_UNITS=zm_mon NUM_CORES=3``
 
 
@@ -2409,8 +2418,9 @@ block sums and history replaced, do not build in Icarus within 6 GB. With
 zm_adapt_store replaced as well, the detector magnitude in ``ad_status``
 is unknown, so the store stays in the check.
 
-The table lists the last run of each unit. zm_cpr, zm_demap, zm_mimo and
-zm_adapt ran on the present RTL, the others on the RTL before the
+The table lists the last run of each unit. zm_cpr, zm_demap, zm_mimo,
+zm_adapt, zm_ingress and zm_tr ran on the present RTL (the last two beside
+layouts, their peaks not measured), the others on the RTL before the
 128-symbol cpr hold, the decided training lanes, the rate path and the
 decision rule above P = 8, none of which changed them. Peak memory is
 that of Icarus.
@@ -2419,9 +2429,9 @@ that of Icarus.
 Unit         Cells      Control outputs  Peak     Result
 ============ ========== ================ ======== ==================================
 zm_ctl       7,844      18               0.5 GB   every output known, APB read
-zm_ingress   205,903    2                2.3 GB   every output known
+zm_ingress   221,887    2                --       every output known
 zm_cdeq      342,342    3                3.6 GB   every output known
-zm_tr        183,488    6                2.1 GB   every output known
+zm_tr        182,190    6                --       every output known
 zm_mimo      1,194,760  3                --       every output known, with the
                                                   lanes driving X
 zm_adapt     2,921,244  11               4.7 GB   every output known, with the
@@ -2498,16 +2508,19 @@ zm_ctl       7,844      1.0 MB  1         17 s          122 s      159 s  0.9 GB
 zm_demap     31,503     3.6 MB  1         62 s          52 s       107 s  --       pass
 zm_mon       22,731     2.6 MB  1         46 s          125 s      173 s  0.9 GB   pass
 zm_foe       105,804    13 MB   1         199 s         127 s      186 s  1.7 GB   pass
-zm_tr        183,488    22 MB   1         334 s         119 s      163 s  2.7 GB   pass
-zm_ingress   205,903    24 MB   1         439 s         126 s      183 s  3.2 GB   pass
+zm_tr        182,190    --      1         609 s         103 s      268 s  --       pass
+zm_ingress   221,887    --      1         796 s         100 s      262 s  --       pass
 zm_cdeq      342,342    30 MB   3         472 s         108 s      190 s  3.2 GB   pass
 zm_cpr       585,587    14 MB   17        509 s         63 s       136 s  --       pass
 zm_mimo      1,194,760  9.6 MB  9         213 s         36 s       140 s  --       pass
 zm_sync      164,062    22 MB   1         --            134 s      234 s  --       pass
 ============ ========== ======= ========= ============= ========== ====== ======== ======
 
-The zm_cpr, zm_demap and zm_mimo rows are of the present RTL, run in one
-call beside other jobs with their peaks not measured. The other rows
+The zm_cpr, zm_demap, zm_mimo, zm_tr and zm_ingress rows are of the
+present RTL, run beside other jobs with their peaks not measured (zm_tr
+and zm_ingress with the ``keep`` on their coefficient copies, by
+``syn/synth.sh small``, ``dv/gates/xcheck.py`` and ``dv/gates/top.py
+--each`` on those two units). The other rows
 above are of earlier RTL, which the later changes left as it was in those
 units.
 

@@ -139,10 +139,10 @@ conditions and the rest of the figures.
 | [Mutants](doc/verification.rst#status) | rows of every unit run in CI, 08, 09, 11 and 25 proved equivalent with eqy, 13 and 28 waived | `make mutants` |
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,024 s (each build alone and with its bound checkers) and elab 497 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
 | [Synthesis](doc/verification.rst#results-of-the-default-and-main-builds), every unit of the default build (P=64) and the main build (P=8), 2.5 ns at the slow corner before placement | no failing endpoint; worst slack +520 ps at P=64 (zm_mon capture write enable), +710 ps in zm_cpr (14,896,500 cells), +779 ps in zm_ingress after its coefficient copies were kept apart; +56 ps at P=8 (zm_tr interpolator select into its 64 Farrow lanes); one plain run took 3 hours 13 minutes with two units at a time | `make synth` |
-| [Layout](doc/verification.rst#layout) at P=4, 2.5 ns, WC and BC | zm_ctl, zm_adapt_dd with its pilot reference gate (58,564 cells, WC +744.2 / +38.5 ps, BC +1,423.1 / +7.8 ps), the 128-symbol zm_cpr_hold (59,916 cells, WC +5.8 / +50.1 ps, BC +893.8 / +6.4 ps) and twelve repeated modules pass, among them zm_ingress_sample (11,522 cells, WC +702.7 / +39.0 ps, BC +1,391.8 / +11.1 ps), zm_cdeq_fft_stage (30,513 cells, WC +407.0 / +38.9 ps, BC +1,275.3 / +6.6 ps) and zm_cdeq_coef_bin (11,610 cells, WC +659.9 / +41.7 ps, BC +1,374.3 / +12.5 ps); zm_demap does not finish detailed routing (memory) and zm_mon misses hold by 23.5 ps at BC after routing on the present RTL | `make pnr` |
+| [Layout](doc/verification.rst#layout) of every unit at P=4, 2.5 ns, WC and BC | all 17 layouts pass: zm_demap whole (39,296 cells, WC +469.9 / +84.0 ps, BC +1,542.7 / +30.0 ps), zm_mon whole with hold repaired to 40 ps (33,155 cells, WC +613.4 / +63.4 ps, BC +1,356.3 / +7.5 ps), zm_ctl whole, and the modules of the larger units, the closest zm_cpr_hold (59,916 cells, WC setup +5.8 ps) and zm_ingress_lane (BC hold +2.4 ps); 12 run on the present make pnr, 5 earlier with nothing changed since | `make pnr` |
 | [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 1,593 s on 8 cores and 8,857 s of CPU on an idle machine; 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
-| [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit; zm_cpr (585,587 cells, whole, 5.5 GB in Icarus), zm_demap, zm_mimo and zm_adapt on the present RTL, the other units on earlier RTL that later changes left as it was | `make gates` |
-| [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_cpr, zm_demap, zm_mimo and the three zm_adapt pieces (2,931,428 cells in all) on the present RTL, the others on earlier RTL that later changes left as it was; each zm_adapt piece also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model, at P=4, where the rules above P=8 do not exist | `make gates`, `make gates-blind` |
+| [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit; zm_cpr (585,587 cells, whole, 5.5 GB in Icarus), zm_demap, zm_mimo, zm_adapt, zm_ingress and zm_tr on the present RTL, the other units on earlier RTL that later changes left as it was | `make gates` |
+| [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_cpr, zm_demap, zm_mimo, zm_ingress, zm_tr and the three zm_adapt pieces (2,931,428 cells in all) on the present RTL, the others on earlier RTL that later changes left as it was; each zm_adapt piece also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model, at P=4, where the rules above P=8 do not exist | `make gates`, `make gates-blind` |
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
 | [Fixed-tap acquisition](doc/verification.rst#acquisition-and-smoke-tests), QPSK and 16QAM at 20 dB | lock after 2.79 superframes, every unit boundary bit-exact, 0 bit errors in QPSK and bit errors within the white-noise bound in 16QAM | `test_top_acquire` |
 | [Blind acquisition](doc/verification.rst#acquisition-and-smoke-tests) | QPSK at 20 dB 19.51 / 19.42 dB with 0 bit errors, 16QAM at 22 dB 20.74 / 20.61 dB | `test_top_blind` |
@@ -196,9 +196,8 @@ the verification document.
 - [Bit-error bound in 16QAM](doc/verification.rst#bit-error-bound-in-16qam). The 16QAM acquisition tests allow the white-noise count of bit errors, because noise alone gives a few symbol errors per superframe at 20 dB.
 - [Ideal FIR run on the accuracy channel](doc/verification.rst#ideal-fir-run-on-the-accuracy-channel). The floor study on the accuracy channel is an expected failure, because its run with the FIR at the known channel falls 0.36 dB below every loop real on Y while the tracker and rotation keep adding their CMA noise.
 - [Float receiver timing and modes](doc/verification.rst#float-receiver-timing-and-modes). The float model of the accuracy bound uses the P=8 loop delays of zm_adapt at every P, which are also those of P=64 but differ by a clock or two at P=4 and P=16, changes its FIR error at a fixed beat and on its own frame search rather than by the sequencer, reads the pilot references from its first decision, has its own timing loop and has no tap centering.
-- [Scope of the results](doc/verification.rst#scope-of-the-results). Several synthesis figures come from former rules or scripts and were not rerun, and every figure is before placement with parts timed in pieces.
-- [zm_demap layout](doc/verification.rst#zm-demap-layout). The layout does not finish, because detailed routing needs more than the 10 GB that a layout may take on the shared machine.
-- [zm_mon layout](doc/verification.rst#zm-mon-layout). The layout routes with no DRC violation and meets setup, but misses hold by 23.5 ps at BC and 5.1 ps at WC on the present RTL (capture row register to a capture macro).
+- [Scope of the results](doc/verification.rst#scope-of-the-results). Every synthesis figure is before placement, with no buffer tree on a net of high fanout, and a unit of more than one million cells is timed in parts, so at P=64 the fanout of the zm_tr Farrow select and fraction copies and of the zm_mimo matrices into their lanes is timed in pieces without the load of the lane pins.
+- [Layouts not run again](doc/verification.rst#layout). zm_ctl, zm_ingress_sample, zm_cdeq_fft_stage, zm_adapt_dd and zm_cpr_hold were laid out on the present RTL and settings before `make pnr` took every unit, and were not run again since, and all 17 layouts have not yet been run in one call of `make pnr`.
 - [zm_cdeq layout](doc/verification.rst#zm-cdeq-layout). zm_cdeq is represented by one FFT stage and one coefficient bin laid out alone, because the whole unit is past 40,000 cells at P=4.
 - [Unit outputs through logic](doc/verification.rst#unit-outputs-through-logic). The tracker and rotation words and `ad_centroid` of zm_adapt are formed by logic after their last flop, so a path through them is timed only in two halves and `make elab` leaves them out of its check of registered outputs.
 - [Modules laid out alone](doc/verification.rst#modules-laid-out-alone). A repeated module laid out alone is checked only up to its ports, so fan-out nets, the zm_foe alignment product and the zm_ingress coefficient updates are in no layout.
