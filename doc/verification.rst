@@ -2764,7 +2764,20 @@ elab-small with ``make elab-small``, each under ``/usr/bin/time``.
 Measured runs
 ~~~~~~~~~~~~~
 
-The last run, on a clean clone of commit ``d2c9f3b`` with an empty HOME
+The last run, on a clean clone of commit ``70b3d4a`` with an empty HOME
+and 8 cores on an otherwise idle machine, passed 569 checks with 0
+failures in 2,736 s of wall time, with 16,278 s of CPU (test 9,690 s,
+P=64 top level 2,057 s, mutants 1,765 s, lint 1,453 s, elab 1,073 s,
+formal 198 s), at most 16.3 GB in use. The machine was slower than in the
+run below, by about as much in every step, the proofs included: ``make
+speed`` on the same clone right after it gave 1,427 beats per process
+second for the whole bench and 1,903 for the simulator alone, against
+3,177 and more before, although the P = 8 build that it simulates is the
+same RTL as before (the ``keep`` copies added since exist only above
+P = 8). Its CPU figures therefore do not compare with the run below, and
+on two cores of such a machine CI would take at least 136 minutes.
+
+The run before, on a clean clone of commit ``d2c9f3b`` with an empty HOME
 and 8 cores on an otherwise idle machine, passed 569 checks with 0
 failures in 1,593 s of wall time, with 8,857 s of CPU (test 5,288 s,
 P=64 top level 1,077 s, lint 902 s, mutants 866 s, elab 607 s, formal

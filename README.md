@@ -140,7 +140,7 @@ conditions and the rest of the figures.
 | [Lint and elaboration](doc/verification.rst#measured-runs) | lint 1,024 s (each build alone and with its bound checkers) and elab 497 s of wall time in the last CI run; every unit output comes straight from a flop but five of zm_adapt | `make lint`, `make elab` |
 | [Synthesis](doc/verification.rst#results-of-the-default-and-main-builds), every unit of the default build (P=64) and the main build (P=8), 2.5 ns at the slow corner before placement | no failing endpoint; worst slack +520 ps at P=64 (zm_mon capture write enable), +710 ps in zm_cpr (14,896,500 cells), +779 ps in zm_ingress after its coefficient copies were kept apart; +56 ps at P=8 (zm_tr interpolator select into its 64 Farrow lanes); one plain run took 3 hours 13 minutes with two units at a time | `make synth` |
 | [Layout](doc/verification.rst#layout) of every unit at P=4, 2.5 ns, WC and BC | all 17 layouts pass: zm_demap whole (39,296 cells, WC +469.9 / +84.0 ps, BC +1,542.7 / +30.0 ps), zm_mon whole with hold repaired to 40 ps (33,155 cells, WC +613.4 / +63.4 ps, BC +1,356.3 / +7.5 ps), zm_ctl whole, and the modules of the larger units, the closest zm_cpr_hold (59,916 cells, WC setup +5.8 ps) and zm_ingress_lane (BC hold +2.4 ps); 12 run on the present make pnr, 5 earlier with nothing changed since | `make pnr` |
-| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 1,593 s on 8 cores and 8,857 s of CPU on an idle machine; 4,622 s on two cores and 8,831 s of CPU at an earlier commit | `.ci/run` |
+| [CI time](doc/verification.rst#measured-runs) (aim ten minutes, at most 7,200 s of CPU) | 2,736 s on 8 cores and 16,278 s of CPU on a machine about twice as slow as before (`make speed` 1,427 against 3,177 beats per second); 1,593 s and 8,857 s on the faster machine at an earlier commit; 4,622 s on two cores and 8,831 s of CPU at an older commit | `.ci/run` |
 | [Gate-level reset](doc/verification.rst#gate-level-reset-check) from X | every control output known in every unit; zm_cpr (585,587 cells, whole, 5.5 GB in Icarus), zm_demap, zm_mimo, zm_adapt, zm_ingress and zm_tr on the present RTL, the other units on earlier RTL that later changes left as it was | `make gates` |
 | [Gate-level smoke test](doc/verification.rst#gate-level-smoke-test) | passes with each unit's netlist, zm_cpr, zm_demap, zm_mimo, zm_ingress, zm_tr and the three zm_adapt pieces (2,931,428 cells in all) on the present RTL, the others on earlier RTL that later changes left as it was; each zm_adapt piece also passes the blind QPSK acquisition with adaptation on, its boundary equal to the model, at P=4, where the rules above P=8 do not exist | `make gates`, `make gates-blind` |
 | [Directed reconfiguration](doc/verification.rst#reconfiguration-traffic-and-reset) and token order | all 10 directed cases pass, token on the same beat at every unit under `zm_token_chk` | `test_top_reconfig`, `test_top_token` |
@@ -155,7 +155,7 @@ conditions and the rest of the figures.
 | [Frequency ramp](doc/verification.rst#frequency-and-phase-recovery) from +0.05 to -0.05 Rs over four superframes while locked, blind | no restart, no uncorrectable or timing slip, 0 bit errors | `test_top_directed[FrequencyRampThroughZero]` |
 | [Monitoring](doc/verification.rst#monitoring) | pilot SNR 16.09 / 15.67 dB at 16 dB (float 16.06 / 15.13 dB), training BER inside the 99.9 % interval, captures equal to the driven and cpr streams | `test_top_mon`, `test_mon_against_model` |
 | [Reset](doc/verification.rst#reconfiguration-traffic-and-reset) in mid-traffic | every unit equal to its model from the first clock after reset, top level relocks 2.16 superframes after the host restarts acquisition, 0 bit errors | `test_reset_units`, `test_top_reset` |
-| [Simulation speed](doc/verification.rst#testbench) (2,000 beats per second) | 3,177 to 3,228 beats per process second | `make speed` |
+| [Simulation speed](doc/verification.rst#testbench) (2,000 beats per second) | 3,177 to 3,228 beats per process second on the earlier machine; 1,427 (1,903 for the simulator alone) on the slower machine of the last CI run, below the target | `make speed` |
 
 ## Known issues
 
@@ -167,11 +167,11 @@ the verification document.
 - [Half turn at a reference](doc/verification.rst#half-turn-at-a-reference). zm_cpr still ends its lock on a half-turn reference error and the sequencer restarts, which cost 3.88 superframes once at the reset phase-search window on a 16 dB link where a correction would lose one pilot interval, because the correction needs zm_mon and the sequencer to change as well.
 - [Symbol errors under random commits](doc/verification.rst#symbol-errors-under-random-commits). The reconfiguration target is not met (expected failure), because 3 symbol errors fall in 51 superframes, all far from any commit and at a rate that white noise at the present implementation loss explains.
 - [Errors before a tracker step commit](doc/verification.rst#errors-before-a-tracker-step-commit). `TrackerStepUnder16qam` is an expected failure, because its first output superframe, before the commit, has 2 symbol errors where white noise gives 0.07.
-- [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second.
+- [Simulation speed in CI](doc/verification.rst#simulation-speed-in-ci). `SpeedFull` is an expected failure in CI only, because coverage counters and seven other workers once brought the bench below 2,000 beats per second. On the slower machine of the last CI run, `make speed` itself read 1,427 beats per process second, below the target, with the simulator alone at 1,903.
 - [Accuracy at P=64](doc/verification.rst#accuracy-at-p-64). `test_top_accuracy_p64[8112]` is an expected failure, because its Y output reads 16.67 dB in the superframe measured, 0.13 dB under the target and 0.87 dB under the float model, in a dip between 16.2 and 17.8 dB by eighths of a superframe whose cause was not found. At P=64 the outputs read about 16 dB in the first superframe after LOCKED, 1.5 dB above the reset pilot EVM limit, so a 64-pilot block can still end a lock (seed 8419 of the channel without CD, 1 of the 40 runs of the two acquisition targets).
 - [Targets outside CI](doc/verification.rst#targets-outside-ci). The acquisition, cycle-slip and 50-commit targets run only from `make targets`, because they do not fit the CI time, and acquisition seed 8200 locks 5 beats past the four-superframe bound (19 of 20 are met), 8 clocks later than with the one-block cpr hold.
 - [Short EVM blocks in DD](doc/verification.rst#short-evm-blocks-in-dd). DD waits for a pilot EVM result of eight pilots before LOCKED, which costs about 75 clocks at P = 8, and 64 beats more for each block that does not pass, and which a link within about 3 dB of the `EVM_MAX` limit can pass by chance before the first full block ends its lock with cause EVM.
-- [CI time](doc/verification.rst#measured-runs). The last CI run took 8,857 s of CPU against the aim of 7,200 s, which would take at least 74 minutes on two cores, and the cases added since the earlier two-core run (77 minutes, 8,831 s of CPU) have not been measured on two cores.
+- [CI time](doc/verification.rst#measured-runs). The last CI run took 16,278 s of CPU and 2,736 s of wall time on a machine that ran `make speed` at 1,427 beats per process second against 3,177 before, where the run before took 8,857 s of CPU, so CI is above the 7,200 s aim on either machine and would take at least 136 minutes on two cores of the slower one, past the 120-minute limit, and no two-core run was made.
 - [Cases outside CI](doc/verification.rst#continuous-integration). The P=64 cdeq cases (`make test-p64`) and the P=4 and P=16 top-level smoke tests (`make test-sizes`) run outside CI to cut its CPU time, and both targets passed before the move.
 - [P=64 top level in CI](doc/verification.rst#p-64-top-level). It runs once and without coverage, because its build takes about 1,200 s of CPU and 6.7 GB.
 - [Verilator cost of the Booth rows](doc/verification.rst#p-64-top-level). The radix-8 Booth rows of zm_mimo halve its cells but raise the Verilator memory, so CI starts the P=64 top level only after the P=64 lint (350 s of CPU, 6.8 GB) has ended.
