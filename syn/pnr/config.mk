@@ -71,16 +71,13 @@ ifeq ($(DESIGN_NAME),zm_mon)
 endif
 
 # Units whose register tree is balanced to large macros or wide input
-# banks take their input launch from a register clock pin of their own
+# banks take their input launch from a register clock pin of their own.
+# They also repair hold to 40 ps above zero on the global-route parasitics,
+# because their register tree is the deepest and the extracted parasitics
+# of the routed zm_mon gave hold slacks up to 25 ps lower at BC than the
+# estimate it was repaired on.
 ifneq ($(filter $(DESIGN_NAME),zm_mon zm_demap),)
   export ZM_INPUT_LAUNCH = register
-endif
-
-# The same units repair hold to 40 ps above zero on the global-route
-# parasitics. Their register tree is the deepest, and the extracted
-# parasitics of the routed zm_mon gave hold slacks up to 25 ps lower at BC
-# than the estimate it was repaired on.
-ifneq ($(filter $(DESIGN_NAME),zm_mon zm_demap),)
   export HOLD_SLACK_MARGIN = 40
 endif
 
